@@ -1,0 +1,471 @@
+// Controller for one two-bit MLC phase-change macro.
+//
+// AXI reads and line jobs share the single-bank macro through the operation
+// arbiter. Reads are sensed, decoded and returned from the read slots, writes
+// combine in the line buffer and are programmed by the sequencer, which spends
+// current granted through the current scheduler.
+module lzf_pcmc
+  import lzf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4 write address
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_awlock,
+    input  logic [           3:0] s_axi_awcache,
+    input  logic [           2:0] s_axi_awprot,
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+
+    // AXI4 write data
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wlast,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+
+    // AXI4 write response
+    output logic [AXI_ID_W-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+
+    // AXI4 read address
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    input  logic                  s_axi_arlock,
+    input  logic [           3:0] s_axi_arcache,
+    input  logic [           2:0] s_axi_arprot,
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+
+    // AXI4 read data
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+
+    // APB4 registers
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output logic irq,
+
+    // Programming current
+    output units_t cur_req_units,
+    output units_t cur_req_min,
+    input  units_t cur_grant_units,
+
+    // Macro
+    output logic                         mac_cmd_valid,
+    output macro_op_e                    mac_cmd_op,
+    output row_t                         mac_cmd_row,
+    output ref_set_t                     mac_cmd_refs,
+    output pulse_kind_e                  mac_cmd_kind,
+    output cell_mask_t                   mac_cmd_mask,
+    output logic                         mac_pulse_en,
+    input  levels_t                      mac_levels,
+    output logic                         mac_power_down,
+    input  logic                         mac_ready
+);
+
+  logic rst_sync_n;
+
+  cfg_t cfg;
+
+  // Read side
+  rd_sense_req_t rd_arb_sense;
+  logic arb_rd_sense_ok;
+  rd_sense_req_t rd_arb_retry;
+  logic arb_rd_retry_ack;
+  la_t rd_lb_acc_la;
+  logic lb_rd_acc_hit;
+  lb_line_t lb_rd_acc_line;
+  la_t rd_lb_grant_la;
+  logic lb_rd_grant_hit;
+  lb_line_t lb_rd_grant_line;
+  rd_event_t rd_tel_event;
+  logic rd_idle;
+
+  // Write side
+  logic wr_lb_open_valid;
+  la_t wr_lb_open_la;
+  logic lb_wr_open_ready;
+  lb_idx_t lb_wr_open_entry;
+  logic wr_lb_beat_valid;
+  lb_idx_t wr_lb_beat_entry;
+  logic [BEAT_W-1:0] wr_lb_beat_index;
+  logic [AXI_DATA_W-1:0] wr_lb_beat_data;
+  logic [AXI_STRB_W-1:0] wr_lb_beat_strb;
+  logic wr_lb_beat_last;
+  logic wr_idle;
+
+  // Line buffer toward the arbiter and the sequencer
+  lb_job_t lb_arb_job;
+  logic lb_arb_full;
+  logic arb_lb_start_valid;
+  lb_idx_t arb_lb_start_entry;
+  lb_idx_t pv_lb_rd_entry;
+  lb_line_t lb_pv_line;
+  lb_fill_t pv_lb_fill;
+  job_done_t pv_job_done;
+  logic lb_empty;
+
+  // Arbiter, translation and references
+  logic arb_wl_pre_valid;
+  la_t arb_wl_pre_la;
+  xlate_t wl_xlate;
+  region_t arb_ref_region;
+  ladder_step_t arb_ref_step;
+  ref_set_t ref_arb_codes;
+  logic [MAP_SEQ_W-1:0] wl_map_seq;
+  logic wl_map_change;
+  job_grant_t arb_pv_job;
+  logic pv_arb_done;
+  logic arb_idle;
+
+  // Macro port
+  sense_cmd_t arb_mp_sense;
+  logic mp_arb_issue_ok;
+  sense_cmd_t pv_mp_sense;
+  logic mp_pv_sense_ready;
+  pulse_cmd_t cs_mp_pulse;
+  logic mp_cs_pulse_ready;
+  logic mp_cs_pulse_done;
+  sense_res_t mp_sense;
+  logic mp_idle;
+
+  // Codec
+  enc_req_t pv_enc_req;
+  enc_res_t enc_pv_res;
+  dec_res_t dec_res;
+  logic dec_arb_ready;
+  logic dec_idle;
+
+  // Sequencer and current
+  region_t pv_ref_region;
+  ref_set_t ref_pv_codes;
+  region_event_t pv_ref_prog;
+  pulse_cmd_t pv_cs_phase;
+  logic cs_pv_phase_done;
+  logic pv_fill_fail;
+  logic pv_write_fail;
+  logic pv_idle;
+  logic cs_idle;
+
+  // Register file side doors
+  map_wr_t reg_unit_wr;
+  logic [APB_ADDR_W-1:2] reg_unit_addr;
+  logic [APB_DATA_W-1:0] wl_reg_rdata;
+  logic wl_reg_hit;
+  logic wl_reg_wr_err;
+  logic [APB_DATA_W-1:0] ref_reg_rdata;
+  logic ref_reg_hit;
+
+  // Reset
+  lzf_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // Registers
+  lzf_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .cfg_o            (cfg),
+      .reg_unit_wr_o    (reg_unit_wr),
+      .reg_unit_addr_o  (reg_unit_addr),
+      .wl_reg_rdata_i   (wl_reg_rdata),
+      .wl_reg_hit_i     (wl_reg_hit),
+      .wl_reg_wr_err_i  (wl_reg_wr_err),
+      .ref_reg_rdata_i  (ref_reg_rdata),
+      .ref_reg_hit_i    (ref_reg_hit),
+      .wl_map_seq_i     (wl_map_seq),
+      .wl_map_change_i  (wl_map_change),
+      .rd_tel_event_i   (rd_tel_event),
+      .pv_fill_fail_i   (pv_fill_fail),
+      .pv_write_fail_i  (pv_write_fail),
+      .busy_i           (~(rd_idle & wr_idle & lb_empty & arb_idle & mp_idle & dec_idle & pv_idle & cs_idle)),
+      .irq_o            (irq)
+  );
+
+  // Host front end
+  lzf_axi_rd u_axi_rd (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .cfg_i             (cfg),
+      .s_axi_arid        (s_axi_arid),
+      .s_axi_araddr      (s_axi_araddr),
+      .s_axi_arlen       (s_axi_arlen),
+      .s_axi_arsize      (s_axi_arsize),
+      .s_axi_arburst     (s_axi_arburst),
+      .s_axi_arlock      (s_axi_arlock),
+      .s_axi_arvalid     (s_axi_arvalid),
+      .s_axi_arready     (s_axi_arready),
+      .s_axi_rid         (s_axi_rid),
+      .s_axi_rdata       (s_axi_rdata),
+      .s_axi_rresp       (s_axi_rresp),
+      .s_axi_rlast       (s_axi_rlast),
+      .s_axi_rvalid      (s_axi_rvalid),
+      .s_axi_rready      (s_axi_rready),
+      .rd_arb_sense_o    (rd_arb_sense),
+      .arb_rd_sense_ok_i (arb_rd_sense_ok),
+      .rd_arb_retry_o    (rd_arb_retry),
+      .arb_rd_retry_ack_i(arb_rd_retry_ack),
+      .rd_lb_acc_la_o    (rd_lb_acc_la),
+      .lb_rd_acc_hit_i   (lb_rd_acc_hit),
+      .lb_rd_acc_line_i  (lb_rd_acc_line),
+      .rd_lb_grant_la_o  (rd_lb_grant_la),
+      .lb_rd_grant_hit_i (lb_rd_grant_hit),
+      .lb_rd_grant_line_i(lb_rd_grant_line),
+      .dec_rd_res_i      (dec_res),
+      .rd_tel_event_o    (rd_tel_event),
+      .rd_idle_o         (rd_idle)
+  );
+
+  lzf_axi_wr u_axi_wr (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .cfg_i             (cfg),
+      .s_axi_awid        (s_axi_awid),
+      .s_axi_awaddr      (s_axi_awaddr),
+      .s_axi_awlen       (s_axi_awlen),
+      .s_axi_awsize      (s_axi_awsize),
+      .s_axi_awburst     (s_axi_awburst),
+      .s_axi_awlock      (s_axi_awlock),
+      .s_axi_awvalid     (s_axi_awvalid),
+      .s_axi_awready     (s_axi_awready),
+      .s_axi_wdata       (s_axi_wdata),
+      .s_axi_wstrb       (s_axi_wstrb),
+      .s_axi_wlast       (s_axi_wlast),
+      .s_axi_wvalid      (s_axi_wvalid),
+      .s_axi_wready      (s_axi_wready),
+      .s_axi_bid         (s_axi_bid),
+      .s_axi_bresp       (s_axi_bresp),
+      .s_axi_bvalid      (s_axi_bvalid),
+      .s_axi_bready      (s_axi_bready),
+      .wr_lb_open_valid_o(wr_lb_open_valid),
+      .wr_lb_open_la_o   (wr_lb_open_la),
+      .lb_wr_open_ready_i(lb_wr_open_ready),
+      .lb_wr_open_entry_i(lb_wr_open_entry),
+      .wr_lb_beat_valid_o(wr_lb_beat_valid),
+      .wr_lb_beat_entry_o(wr_lb_beat_entry),
+      .wr_lb_beat_index_o(wr_lb_beat_index),
+      .wr_lb_beat_data_o (wr_lb_beat_data),
+      .wr_lb_beat_strb_o (wr_lb_beat_strb),
+      .wr_lb_beat_last_o (wr_lb_beat_last),
+      .job_done_i        (pv_job_done),
+      .wr_idle_o         (wr_idle)
+  );
+
+  lzf_line_buf u_line_buf (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .rd_lb_acc_la_i    (rd_lb_acc_la),
+      .lb_rd_acc_hit_o   (lb_rd_acc_hit),
+      .lb_rd_acc_line_o  (lb_rd_acc_line),
+      .rd_lb_grant_la_i  (rd_lb_grant_la),
+      .lb_rd_grant_hit_o (lb_rd_grant_hit),
+      .lb_rd_grant_line_o(lb_rd_grant_line),
+      .wr_lb_open_valid_i(wr_lb_open_valid),
+      .wr_lb_open_la_i   (wr_lb_open_la),
+      .lb_wr_open_ready_o(lb_wr_open_ready),
+      .lb_wr_open_entry_o(lb_wr_open_entry),
+      .wr_lb_beat_valid_i(wr_lb_beat_valid),
+      .wr_lb_beat_entry_i(wr_lb_beat_entry),
+      .wr_lb_beat_index_i(wr_lb_beat_index),
+      .wr_lb_beat_data_i (wr_lb_beat_data),
+      .wr_lb_beat_strb_i (wr_lb_beat_strb),
+      .wr_lb_beat_last_i (wr_lb_beat_last),
+      .lb_arb_job_o      (lb_arb_job),
+      .lb_arb_full_o     (lb_arb_full),
+      .arb_lb_start_valid_i(arb_lb_start_valid),
+      .arb_lb_start_entry_i(arb_lb_start_entry),
+      .pv_lb_rd_entry_i  (pv_lb_rd_entry),
+      .lb_pv_line_o      (lb_pv_line),
+      .pv_lb_fill_i      (pv_lb_fill),
+      .job_done_i        (pv_job_done),
+      .lb_empty_o        (lb_empty)
+  );
+
+  // Operation arbiter
+  lzf_op_arb u_op_arb (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .cfg_i               (cfg),
+      .rd_arb_sense_i      (rd_arb_sense),
+      .arb_rd_sense_ok_o   (arb_rd_sense_ok),
+      .rd_arb_retry_i      (rd_arb_retry),
+      .arb_rd_retry_ack_o  (arb_rd_retry_ack),
+      .lb_arb_job_i        (lb_arb_job),
+      .lb_arb_full_i       (lb_arb_full),
+      .arb_lb_start_valid_o(arb_lb_start_valid),
+      .arb_lb_start_entry_o(arb_lb_start_entry),
+      .wl_map_seq_i        (wl_map_seq),
+      .arb_wl_pre_valid_o  (arb_wl_pre_valid),
+      .arb_wl_pre_la_o     (arb_wl_pre_la),
+      .wl_xlate_i          (wl_xlate),
+      .arb_ref_region_o    (arb_ref_region),
+      .arb_ref_step_o      (arb_ref_step),
+      .ref_arb_codes_i     (ref_arb_codes),
+      .dec_arb_ready_i     (dec_arb_ready),
+      .arb_mp_sense_o      (arb_mp_sense),
+      .mp_arb_issue_ok_i   (mp_arb_issue_ok),
+      .arb_pv_job_o        (arb_pv_job),
+      .pv_arb_done_i       (pv_arb_done),
+      .arb_idle_o          (arb_idle)
+  );
+
+  // Translation
+  lzf_wear_lvl u_wear_lvl (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .cfg_i             (cfg),
+      .arb_wl_pre_valid_i(arb_wl_pre_valid),
+      .arb_wl_pre_la_i   (arb_wl_pre_la),
+      .wl_xlate_o        (wl_xlate),
+      .reg_unit_wr_i     (reg_unit_wr),
+      .reg_unit_addr_i   (reg_unit_addr),
+      .wl_reg_rdata_o    (wl_reg_rdata),
+      .wl_reg_hit_o      (wl_reg_hit),
+      .wl_reg_wr_err_o   (wl_reg_wr_err),
+      .wl_map_seq_o      (wl_map_seq),
+      .wl_map_change_o   (wl_map_change)
+  );
+
+  // Read references
+  lzf_read_ref u_read_ref (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .cfg_i           (cfg),
+      .arb_ref_region_i(arb_ref_region),
+      .arb_ref_step_i  (arb_ref_step),
+      .ref_arb_codes_o (ref_arb_codes),
+      .pv_ref_region_i (pv_ref_region),
+      .ref_pv_codes_o  (ref_pv_codes),
+      .pv_ref_prog_i   (pv_ref_prog),
+      .reg_unit_addr_i (reg_unit_addr),
+      .ref_reg_rdata_o (ref_reg_rdata),
+      .ref_reg_hit_o   (ref_reg_hit)
+  );
+
+  // Macro port
+  lzf_macro_port u_macro_port (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cfg_i              (cfg),
+      .arb_mp_sense_i     (arb_mp_sense),
+      .mp_arb_issue_ok_o  (mp_arb_issue_ok),
+      .pv_mp_sense_i      (pv_mp_sense),
+      .mp_pv_sense_ready_o(mp_pv_sense_ready),
+      .cs_mp_pulse_i      (cs_mp_pulse),
+      .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
+      .mp_cs_pulse_done_o (mp_cs_pulse_done),
+      .mp_sense_o         (mp_sense),
+      .mac_cmd_valid      (mac_cmd_valid),
+      .mac_cmd_op         (mac_cmd_op),
+      .mac_cmd_row        (mac_cmd_row),
+      .mac_cmd_refs       (mac_cmd_refs),
+      .mac_cmd_kind       (mac_cmd_kind),
+      .mac_cmd_mask       (mac_cmd_mask),
+      .mac_pulse_en       (mac_pulse_en),
+      .mac_levels         (mac_levels),
+      .mac_power_down     (mac_power_down),
+      .mac_ready          (mac_ready),
+      .mp_idle_o          (mp_idle)
+  );
+
+  // Line codec
+  lzf_line_enc u_line_enc (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .enc_req_i(pv_enc_req),
+      .enc_res_o(enc_pv_res)
+  );
+
+  lzf_line_dec u_line_dec (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .mp_sense_i     (mp_sense),
+      .dec_arb_ready_o(dec_arb_ready),
+      .dec_res_o      (dec_res),
+      .dec_idle_o     (dec_idle)
+  );
+
+  // Program-and-verify sequencer
+  lzf_pv_seq u_pv_seq (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cfg_i              (cfg),
+      .arb_pv_job_i       (arb_pv_job),
+      .pv_arb_done_o      (pv_arb_done),
+      .pv_lb_rd_entry_o   (pv_lb_rd_entry),
+      .lb_pv_line_i       (lb_pv_line),
+      .pv_lb_fill_o       (pv_lb_fill),
+      .pv_job_done_o      (pv_job_done),
+      .pv_enc_req_o       (pv_enc_req),
+      .enc_pv_res_i       (enc_pv_res),
+      .pv_mp_sense_o      (pv_mp_sense),
+      .mp_pv_sense_ready_i(mp_pv_sense_ready),
+      .mp_sense_i         (mp_sense),
+      .dec_pv_res_i       (dec_res),
+      .pv_ref_region_o    (pv_ref_region),
+      .ref_pv_codes_i     (ref_pv_codes),
+      .pv_ref_prog_o      (pv_ref_prog),
+      .pv_cs_phase_o      (pv_cs_phase),
+      .cs_pv_phase_done_i (cs_pv_phase_done),
+      .pv_fill_fail_o     (pv_fill_fail),
+      .pv_write_fail_o    (pv_write_fail),
+      .pv_idle_o          (pv_idle)
+  );
+
+  // Current scheduler
+  lzf_cur_sched u_cur_sched (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cfg_i              (cfg),
+      .pv_cs_phase_i      (pv_cs_phase),
+      .cs_pv_phase_done_o (cs_pv_phase_done),
+      .cs_mp_pulse_o      (cs_mp_pulse),
+      .mp_cs_pulse_ready_i(mp_cs_pulse_ready),
+      .mp_cs_pulse_done_i (mp_cs_pulse_done),
+      .cur_req_units      (cur_req_units),
+      .cur_req_min        (cur_req_min),
+      .cur_grant_units    (cur_grant_units),
+      .cs_idle_o          (cs_idle)
+  );
+
+  // Unused AXI attributes: cache and protection carry no meaning for this memory
+  logic unused_axi_attr;
+  assign unused_axi_attr = ^{s_axi_awcache, s_axi_awprot, s_axi_arcache, s_axi_arprot};
+
+endmodule
