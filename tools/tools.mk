@@ -1,0 +1,11 @@
+# Commands of the team's simulator and synthesis tools, used by the Makefile
+
+# Simulator: compiles and runs in one step, four-state, exits 1 on $error or a failed assertion
+SIM ?= poppy sim
+SIM_SEED_OPT = --seed
+SIM_TOP_OPT = --top
+SIM_RANDOM_INIT_OPT = --two-state=random:$(1) --two-state-module lzf_pcmc
+
+# Synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven
+# or multiply driven net
+ELAB ?= gatesyn lint --top lzf_pcmc --rules chip --no-latches --blackbox lzf_clk_gate
