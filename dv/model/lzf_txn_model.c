@@ -1,0 +1,615 @@
+// Transaction-level reference model of the controller
+//
+// We keep, per instance and logical line, the last event that set the array
+// content outside the host path (preload, injected damage, a reset that cut a
+// program short) and the history of every host write. A read byte is checked
+// against the write with the latest AW among those acknowledged before the
+// AR handshake, or against any write still open at that time whose AW came
+// before the beat.
+#include "lzf_txn_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define NEVER INT64_MAX
+
+// Register addresses (bytes)
+#define REG_ID 0x000
+#define REG_CTRL 0x004
+#define REG_START 0x100
+#define REG_GAP 0x104
+#define REG_SPARE_PTR 0x108
+#define REG_REGION0 0x180
+#define REG_RETIRE0 0x200
+#define REG_SPACE 0x1000
+#define ID_VALUE 0x4c5a4601u
+
+enum reg_kind { REG_NONE, REG_RW, REG_RO_CONST, REG_RO_LIVE, REG_W1C, REG_MAP };
+
+typedef struct {
+  enum reg_kind kind;
+  uint32_t mask;
+  uint32_t reset;
+} reg_def_t;
+
+enum write_state { WR_OPEN, WR_OKAY, WR_SLVERR, WR_ABORTED };
+
+typedef struct {
+  int inst;
+  int id;
+  int la;
+  int addr, len, size, burst;
+  int error_burst;
+  int full;
+  int beats_seen;
+  int last_seen;
+  enum write_state state;
+  int64_t aw_time;
+  int64_t ack_time;
+  uint8_t data[LZF_TXN_LINE_BYTES];
+  uint8_t mask[LZF_TXN_LINE_BYTES];
+} write_t;
+
+typedef struct {
+  int inst;
+  int id;
+  int la;
+  int addr, len, size, burst;
+  int error_burst;
+  int beats_seen;
+  int okay_beats;
+  int slverr_beats;
+  int aborted;
+  int64_t ar_time;
+} read_t;
+
+typedef struct {
+  int touched;
+  int event_state;
+  int64_t event_time;
+  int fmt;
+  uint8_t value[LZF_TXN_LINE_BYTES];
+  uint8_t known[LZF_TXN_LINE_BYTES];
+  int count, capacity;
+  int *writes;
+} line_t;
+
+typedef struct {
+  uint32_t regs[REG_SPACE / 4];
+  int map_hw_changed;
+  line_t *lines[LZF_TXN_LINES];
+} instance_t;
+
+static reg_def_t reg_defs[REG_SPACE / 4];
+static instance_t instances[LZF_TXN_INSTANCES];
+static write_t *writes;
+static int write_count, write_capacity;
+static read_t *reads;
+static int read_count, read_capacity;
+static char message[1024];
+
+static int fail(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  vsnprintf(message, sizeof message, format, args);
+  va_end(args);
+  return 1;
+}
+
+const char *lzf_txn_message(void) { return message; }
+
+// Register map
+
+static void define_reg(int addr, enum reg_kind kind, uint32_t mask, uint32_t reset) {
+  reg_defs[addr / 4].kind = kind;
+  reg_defs[addr / 4].mask = mask;
+  reg_defs[addr / 4].reset = reset;
+}
+
+static void define_regs(void) {
+  const uint32_t ref_mask = 0x3f3f3fu;
+  memset(reg_defs, 0, sizeof reg_defs);
+  define_reg(REG_ID, REG_RO_CONST, 0xffffffffu, ID_VALUE);
+  define_reg(REG_CTRL, REG_RW, 0x1fu, 0x04u);
+  define_reg(0x008, REG_RO_LIVE, 0x3u, 0);
+  define_reg(0x00c, REG_W1C, 0xffu, 0);
+  define_reg(0x010, REG_RW, 0xffu, 0);
+  define_reg(0x014, REG_RO_LIVE, 0xffffu, 0);
+  define_reg(0x018, REG_RW, 0xffffu, 0);
+  define_reg(0x020, REG_RW, 0xff0fu, 0x1008u);
+  define_reg(0x024, REG_RW, 0xffffffu, 0x081804u);
+  define_reg(0x028, REG_RW, 0x77fffu, 0x10844u);
+  define_reg(0x02c, REG_RW, 0xffffffffu, 0x80010204u);
+  define_reg(0x030, REG_RW, 0xffu, 0x08u);
+  define_reg(0x034, REG_RW, 0xffffu, 100u);
+  define_reg(0x038, REG_RW, 0x0337ffffu, 0x03320400u);
+  define_reg(0x03c, REG_RW, 0xffffu, 256u);
+  define_reg(0x040, REG_RW, 0x1fu, 20u);
+  define_reg(0x044, REG_RW, 0xffffu, 0x0010u);
+  define_reg(0x048, REG_RW, 0xffffu, 0x0100u);
+  define_reg(0x04c, REG_RW, 0xffffu, 0x1000u);
+  define_reg(0x050, REG_RW, 0xffffffu, 0x000400u);
+  define_reg(0x054, REG_RW, 0xffffffu, 0x004000u);
+  define_reg(0x058, REG_RW, 0xffffffu, 0x040000u);
+  define_reg(0x05c, REG_RW, ref_mask, (38u << 16) | (21u << 8) | 16u);
+  define_reg(0x060, REG_RW, ref_mask, (42u << 16) | (23u << 8) | 18u);
+  define_reg(0x064, REG_RW, 0xfu, 0);
+  for (int k = 0; k < 16; k++)
+    define_reg(0x080 + 4 * k, REG_RW, ref_mask, (40u << 16) | (22u << 8) | 17u);
+  for (int k = 0; k < 8; k++) define_reg(0x0c0 + 4 * k, REG_RW, ref_mask, 0);
+  define_reg(REG_START, REG_MAP, 0x7fffu, 0);
+  define_reg(REG_GAP, REG_MAP, 0xffffu, LZF_TXN_GAP_RESET);
+  define_reg(REG_SPARE_PTR, REG_MAP, 0x7fu, 0);
+  for (int k = 0; k < LZF_TXN_REGIONS; k++) define_reg(REG_REGION0 + 4 * k, REG_MAP, 0x3u, 0);
+  for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++)
+    define_reg(REG_RETIRE0 + 4 * k, REG_MAP, 0x803fffffu, 0);
+  for (int k = 0; k < 32; k++) {
+    define_reg(0x300 + 4 * k, REG_RO_LIVE, 0xffffffu, 0);
+    define_reg(0x380 + 4 * k, REG_RO_LIVE, 0xffffu, 0);
+  }
+  for (int k = 0; k < 4; k++) define_reg(0x400 + 4 * k, REG_RO_LIVE, 0xffffffffu, 0);
+  define_reg(0x410, REG_RO_LIVE, 0x10fu, 0);
+  define_reg(0x414, REG_RO_LIVE, 0x1fffffu, 0);
+}
+
+static void reset_regs(instance_t *instance) {
+  for (int k = 0; k < REG_SPACE / 4; k++) instance->regs[k] = reg_defs[k].reset;
+  instance->map_hw_changed = 0;
+}
+
+static int valid_inst(int inst) { return inst >= 0 && inst < LZF_TXN_INSTANCES; }
+
+int lzf_txn_host_en(int inst) { return instances[inst].regs[REG_CTRL / 4] & 1u; }
+
+int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
+  instance_t *instance = &instances[inst];
+  int word = (addr & (REG_SPACE - 1)) / 4;
+  const reg_def_t *def = &reg_defs[word];
+  uint32_t byte_mask = 0;
+
+  for (int k = 0; k < 4; k++)
+    if (strb & (1 << k)) byte_mask |= 0xffu << (8 * k);
+
+  switch (def->kind) {
+    case REG_NONE:
+    case REG_RO_CONST:
+    case REG_RO_LIVE:
+      return 1;
+    case REG_W1C:
+      return 0;
+    case REG_MAP:
+      if (lzf_txn_host_en(inst)) return 1;
+      break;
+    default:
+      break;
+  }
+  instance->regs[word] =
+      ((instance->regs[word] & ~byte_mask) | ((uint32_t)wdata & byte_mask)) & def->mask;
+  return 0;
+}
+
+int lzf_txn_apb_read(int inst, int addr, int *data, int *check_mask) {
+  instance_t *instance = &instances[inst];
+  int word = (addr & (REG_SPACE - 1)) / 4;
+  const reg_def_t *def = &reg_defs[word];
+
+  *data = 0;
+  *check_mask = 0;
+  switch (def->kind) {
+    case REG_NONE:
+      *check_mask = -1;
+      return 1;
+    case REG_RO_LIVE:
+    case REG_W1C:
+      *check_mask = (int)~def->mask;
+      return 0;
+    case REG_MAP:
+      *data = (int)instance->regs[word];
+      *check_mask = instance->map_hw_changed ? (int)~def->mask : -1;
+      return 0;
+    default:
+      *data = (int)instance->regs[word];
+      *check_mask = -1;
+      return 0;
+  }
+}
+
+void lzf_txn_map_adopt(int inst, int addr, int value) {
+  int word = (addr & (REG_SPACE - 1)) / 4;
+  if (reg_defs[word].kind == REG_MAP)
+    instances[inst].regs[word] = (uint32_t)value & reg_defs[word].mask;
+}
+
+void lzf_txn_map_hw_changed(int inst) { instances[inst].map_hw_changed = 1; }
+
+// Address map
+
+int lzf_txn_translate(int inst, int la, int *row, int *region, int *fmt) {
+  const uint32_t *regs = instances[inst].regs;
+  int start = (int)regs[REG_START / 4];
+  int gap = (int)regs[REG_GAP / 4];
+  int slot = (la + start) % LZF_TXN_LINES;
+
+  if (slot >= gap) slot += 1;
+  *region = slot >= LZF_TXN_LINES ? LZF_TXN_REGIONS - 1 : slot >> 10;
+  *fmt = (int)(regs[REG_REGION0 / 4 + *region] & 1u);
+  *row = slot;
+  for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
+    uint32_t entry = regs[REG_RETIRE0 / 4 + k];
+    if ((entry >> 31) && (int)(entry & 0xffffu) == slot) {
+      *row = LZF_TXN_SPARE_BASE + (int)((entry >> 16) & 0x3fu);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+// Burst rules
+
+int lzf_txn_burst_legal(int addr, int len, int size, int burst) {
+  int beats = len + 1;
+  int bytes;
+
+  if (size > 3) return 0;
+  bytes = 1 << size;
+  if (burst == 1) return ((addr & 63) & ~(bytes - 1)) + beats * bytes <= 64;
+  if (burst == 2) {
+    if (beats != 2 && beats != 4 && beats != 8 && beats != 16) return 0;
+    if (addr & (bytes - 1)) return 0;
+    return beats * bytes <= 64;
+  }
+  return 0;
+}
+
+// Byte offsets [low, high) of one beat of a legal burst inside its line
+int lzf_txn_beat_range(int addr, int len, int size, int burst, int beat, int *low, int *high) {
+  int bytes = 1 << size;
+  int offset = addr & 63;
+
+  if (!lzf_txn_burst_legal(addr, len, size, burst) || beat > len) return 0;
+  if (burst == 1) {
+    int aligned = offset & ~(bytes - 1);
+    *low = beat == 0 ? offset : aligned + beat * bytes;
+    *high = aligned + (beat + 1) * bytes;
+  } else {
+    int total = (len + 1) * bytes;
+    int base = offset & ~(total - 1);
+    *low = base + ((offset - base + beat * bytes) & (total - 1));
+    *high = *low + bytes;
+  }
+  return 1;
+}
+
+// Lines
+
+static line_t *line_get(int inst, int la) {
+  instance_t *instance = &instances[inst];
+  line_t *line = instance->lines[la];
+  if (!line) {
+    line = calloc(1, sizeof *line);
+    line->event_state = LZF_LINE_UNKNOWN;
+    line->event_time = -1;
+    instance->lines[la] = line;
+  }
+  return line;
+}
+
+static void line_add_write(line_t *line, int handle) {
+  if (line->count == line->capacity) {
+    line->capacity = line->capacity ? 2 * line->capacity : 16;
+    line->writes = realloc(line->writes, (size_t)line->capacity * sizeof *line->writes);
+  }
+  line->writes[line->count++] = handle;
+}
+
+static void line_event(int inst, int la, int state, int64_t time) {
+  line_t *line = line_get(inst, la);
+  line->touched = 1;
+  line->event_state = state;
+  line->event_time = time;
+  memset(line->known, 0, sizeof line->known);
+}
+
+void lzf_txn_preload(int inst, int la, const svBitVecVal *data, int fmt, int64_t time) {
+  line_t *line;
+  line_event(inst, la, LZF_LINE_KNOWN, time);
+  line = line_get(inst, la);
+  line->fmt = fmt;
+  for (int k = 0; k < LZF_TXN_LINE_BYTES; k++) {
+    line->value[k] = (uint8_t)(data[k / 4] >> (8 * (k % 4)));
+    line->known[k] = 1;
+  }
+}
+
+void lzf_txn_mark_bad(int inst, int la, int64_t time) {
+  line_event(inst, la, LZF_LINE_BAD, time);
+}
+
+void lzf_txn_mark_unknown(int inst, int la, int64_t time) {
+  line_event(inst, la, LZF_LINE_UNKNOWN, time);
+}
+
+// The line may read as uncorrectable for an access at time: its last event
+// left it bad or unknown and no write has rewritten it since
+static int line_may_fail(const line_t *line, int64_t time) {
+  if (line->event_state == LZF_LINE_KNOWN) return 0;
+  for (int k = 0; k < line->count; k++) {
+    const write_t *write = &writes[line->writes[k]];
+    if (write->state == WR_OKAY && write->ack_time > line->event_time && write->ack_time < time)
+      return 0;
+  }
+  return 1;
+}
+
+// Committed value of one byte for a read accepted at time; returns 0 when
+// any value is allowed, 1 with a value, -1 when there is none (bad line)
+static int byte_base(const line_t *line, int offset, int64_t time, uint8_t *value) {
+  const write_t *best = NULL;
+  for (int k = 0; k < line->count; k++) {
+    const write_t *write = &writes[line->writes[k]];
+    if (write->state != WR_OKAY || !write->mask[offset]) continue;
+    if (write->ack_time <= line->event_time || write->ack_time >= time) continue;
+    if (!best || write->aw_time > best->aw_time) best = write;
+  }
+  if (best) {
+    *value = best->data[offset];
+    return 1;
+  }
+  if (line->event_state == LZF_LINE_KNOWN && line->known[offset]) {
+    *value = line->value[offset];
+    return 1;
+  }
+  if (line->event_state == LZF_LINE_BAD) return -1;
+  return 0;
+}
+
+// A write still open at the AR handshake whose AW came before the beat
+static int byte_concurrent(const line_t *line, int offset, int64_t ar_time, int64_t beat_time,
+                           uint8_t value) {
+  for (int k = 0; k < line->count; k++) {
+    const write_t *write = &writes[line->writes[k]];
+    if (!write->mask[offset] || write->aw_time >= beat_time) continue;
+    if (write->state != WR_OPEN && write->ack_time < ar_time) continue;
+    if (write->data[offset] == value) return 1;
+  }
+  return 0;
+}
+
+// Controller reset
+
+void lzf_txn_reset(int inst, int64_t time) {
+  reset_regs(&instances[inst]);
+  for (int handle = 0; handle < write_count; handle++) {
+    write_t *write = &writes[handle];
+    if (write->inst != inst || write->state != WR_OPEN) continue;
+    write->state = WR_ABORTED;
+    write->ack_time = time;
+    if (!write->error_burst) lzf_txn_mark_unknown(inst, write->la, time);
+  }
+  for (int handle = 0; handle < read_count; handle++)
+    if (reads[handle].inst == inst) reads[handle].aborted = 1;
+}
+
+void lzf_txn_init(void) {
+  for (int inst = 0; inst < LZF_TXN_INSTANCES; inst++) {
+    for (int la = 0; la < LZF_TXN_LINES; la++) {
+      line_t *line = instances[inst].lines[la];
+      if (line) {
+        free(line->writes);
+        free(line);
+      }
+    }
+  }
+  memset(instances, 0, sizeof instances);
+  free(writes);
+  free(reads);
+  writes = NULL;
+  reads = NULL;
+  write_count = write_capacity = 0;
+  read_count = read_capacity = 0;
+  define_regs();
+  for (int inst = 0; inst < LZF_TXN_INSTANCES; inst++) reset_regs(&instances[inst]);
+  message[0] = 0;
+}
+
+// Writes
+
+int lzf_txn_aw(int inst, int64_t time, int id, int addr, int len, int size, int burst) {
+  write_t *write;
+  int handle;
+
+  if (!valid_inst(inst)) return -1;
+  if (write_count == write_capacity) {
+    write_capacity = write_capacity ? 2 * write_capacity : 1024;
+    writes = realloc(writes, (size_t)write_capacity * sizeof *writes);
+  }
+  handle = write_count++;
+  write = &writes[handle];
+  memset(write, 0, sizeof *write);
+  write->inst = inst;
+  write->id = id;
+  write->la = (addr >> 6) & (LZF_TXN_LINES - 1);
+  write->addr = addr;
+  write->len = len;
+  write->size = size;
+  write->burst = burst;
+  write->error_burst = !lzf_txn_burst_legal(addr, len, size, burst) || !lzf_txn_host_en(inst);
+  write->state = WR_OPEN;
+  write->aw_time = time;
+  write->ack_time = NEVER;
+  if (!write->error_burst) {
+    line_t *line = line_get(inst, write->la);
+    line->touched = 1;
+    line_add_write(line, handle);
+  }
+  return handle;
+}
+
+int lzf_txn_w(int handle, int64_t time, int beat, uint64_t data, int strb, int last) {
+  write_t *write = &writes[handle];
+  int low, high;
+  (void)time;
+
+  if (beat != write->beats_seen) return fail("W beat %d of write %d arrived as beat %d", beat, handle, write->beats_seen);
+  write->beats_seen++;
+  if (beat > write->len) return fail("write %d got W beat %d past its length %d", handle, beat, write->len);
+  if (last != (beat == write->len)) return fail("write %d: WLAST %d on beat %d of %d", handle, last, beat, write->len + 1);
+  if (last) write->last_seen = 1;
+  if (write->error_burst) return 0;
+  lzf_txn_beat_range(write->addr, write->len, write->size, write->burst, beat, &low, &high);
+  for (int offset = low; offset < high; offset++) {
+    int lane = offset & 7;
+    if (!(strb & (1 << lane))) continue;
+    write->data[offset] = (uint8_t)(data >> (8 * lane));
+    write->mask[offset] = 1;
+  }
+  if (last) {
+    write->full = 1;
+    for (int offset = 0; offset < LZF_TXN_LINE_BYTES; offset++)
+      if (!write->mask[offset]) write->full = 0;
+  }
+  return 0;
+}
+
+int lzf_txn_b(int handle, int64_t time, int resp) {
+  write_t *write = &writes[handle];
+
+  if (write->state != WR_OPEN) return fail("write %d got a second B", handle);
+  if (!write->last_seen) return fail("write %d got B before its WLAST beat", handle);
+  write->ack_time = time;
+  if (write->error_burst) {
+    write->state = WR_SLVERR;
+    if (resp != LZF_RESP_SLVERR)
+      return fail("write %d (addr 0x%06x len %d size %d burst %d) is an error burst but got BRESP %d",
+                  handle, write->addr, write->len, write->size, write->burst, resp);
+    return 0;
+  }
+  if (resp == LZF_RESP_OKAY) {
+    write->state = WR_OKAY;
+    return 0;
+  }
+  write->state = WR_SLVERR;
+  if (resp == LZF_RESP_SLVERR && !write->full &&
+      line_may_fail(line_get(write->inst, write->la), write->aw_time))
+    return 0;
+  return fail("write %d (line 0x%04x addr 0x%06x) got BRESP %d, expected OKAY", handle,
+              write->la, write->addr, resp);
+}
+
+// Reads
+
+int lzf_txn_ar(int inst, int64_t time, int id, int addr, int len, int size, int burst) {
+  read_t *read;
+  int handle;
+
+  if (!valid_inst(inst)) return -1;
+  if (read_count == read_capacity) {
+    read_capacity = read_capacity ? 2 * read_capacity : 1024;
+    reads = realloc(reads, (size_t)read_capacity * sizeof *reads);
+  }
+  handle = read_count++;
+  read = &reads[handle];
+  memset(read, 0, sizeof *read);
+  read->inst = inst;
+  read->id = id;
+  read->la = (addr >> 6) & (LZF_TXN_LINES - 1);
+  read->addr = addr;
+  read->len = len;
+  read->size = size;
+  read->burst = burst;
+  read->error_burst = !lzf_txn_burst_legal(addr, len, size, burst) || !lzf_txn_host_en(inst);
+  read->ar_time = time;
+  return handle;
+}
+
+int lzf_txn_r(int handle, int64_t time, uint64_t data, int resp, int last) {
+  read_t *read = &reads[handle];
+  int beat = read->beats_seen++;
+  const line_t *line;
+  int low, high;
+
+  if (read->aborted) return fail("read %d got R after its controller was reset", handle);
+  if (beat > read->len) return fail("read %d got beat %d past its length %d", handle, beat, read->len);
+  if (last != (beat == read->len))
+    return fail("read %d: RLAST %d on beat %d of %d", handle, last, beat, read->len + 1);
+  if (resp == LZF_RESP_SLVERR) read->slverr_beats++;
+  else read->okay_beats++;
+
+  if (read->error_burst) {
+    if (resp != LZF_RESP_SLVERR || data != 0)
+      return fail("read %d (addr 0x%06x len %d size %d burst %d) is an error burst: beat %d "
+                  "got RRESP %d data 0x%016llx, expected SLVERR and zero",
+                  handle, read->addr, read->len, read->size, read->burst, beat, resp,
+                  (unsigned long long)data);
+    return 0;
+  }
+  if (resp != LZF_RESP_OKAY && resp != LZF_RESP_SLVERR)
+    return fail("read %d beat %d got RRESP %d", handle, beat, resp);
+  if (read->slverr_beats && read->okay_beats)
+    return fail("read %d mixes OKAY and SLVERR beats (beat %d RRESP %d)", handle, beat, resp);
+
+  line = line_get(read->inst, read->la);
+  if (resp == LZF_RESP_SLVERR) {
+    if (!line_may_fail(line, read->ar_time))
+      return fail("read %d of line 0x%04x beat %d got SLVERR but the line holds good data",
+                  handle, read->la, beat);
+    if (data != 0)
+      return fail("read %d beat %d: uncorrectable beat with data 0x%016llx, expected zero", handle,
+                  beat, (unsigned long long)data);
+    return 0;
+  }
+
+  lzf_txn_beat_range(read->addr, read->len, read->size, read->burst, beat, &low, &high);
+  low &= ~7;
+  for (int offset = low; offset < low + 8; offset++) {
+    uint8_t seen = (uint8_t)(data >> (8 * (offset & 7)));
+    uint8_t expected = 0;
+    int base = byte_base(line, offset, read->ar_time, &expected);
+    if (base == 0) continue;
+    if (base == 1 && seen == expected) continue;
+    if (byte_concurrent(line, offset, read->ar_time, time, seen)) continue;
+    if (base == 1)
+      return fail("read %d (id %d addr 0x%06x len %d size %d burst %d) beat %d: line 0x%04x "
+                  "byte %d is 0x%02x, expected 0x%02x",
+                  handle, read->id, read->addr, read->len, read->size, read->burst, beat, read->la,
+                  offset, seen, expected);
+    return fail("read %d beat %d: line 0x%04x is bad, but byte %d read 0x%02x with OKAY", handle,
+                beat, read->la, offset, seen);
+  }
+  return 0;
+}
+
+int lzf_txn_read_done(int handle) { return reads[handle].beats_seen > reads[handle].len; }
+
+int lzf_txn_read_slverr(int handle) { return reads[handle].slverr_beats != 0; }
+
+// Expected content at the end of a test
+
+int lzf_txn_next_line(int inst, int after) {
+  for (int la = after + 1; la < LZF_TXN_LINES; la++) {
+    const line_t *line = instances[inst].lines[la];
+    if (line && line->touched) return la;
+  }
+  return -1;
+}
+
+int lzf_txn_line_expect(int inst, int la, svBitVecVal *data, svBitVecVal *known, int *fmt) {
+  const line_t *line = line_get(inst, la);
+  int any_value = 0;
+  int translated_row, region;
+
+  lzf_txn_translate(inst, la, &translated_row, &region, fmt);
+  for (int word = 0; word < 16; word++) data[word] = 0;
+  for (int word = 0; word < 2; word++) known[word] = 0;
+  if (line_may_fail(line, NEVER)) return line->event_state;
+  for (int offset = 0; offset < LZF_TXN_LINE_BYTES; offset++) {
+    uint8_t value = 0;
+    if (byte_base(line, offset, NEVER, &value) != 1) continue;
+    any_value = 1;
+    data[offset / 4] |= (svBitVecVal)value << (8 * (offset % 4));
+    known[offset / 32] |= (svBitVecVal)1u << (offset % 32);
+  }
+  return any_value ? LZF_LINE_KNOWN : LZF_LINE_UNKNOWN;
+}
