@@ -1,0 +1,323 @@
+// Command timing on the macro pins and capture of sensed levels.
+//
+// Senses come from the arbiter (first) and the sequencer, pulses from the
+// current scheduler. A command flop drives the pins and a wait counter keeps
+// the next command off them until the macro is ready again by the tSENSE and
+// pulse-width rules, so back-to-back senses run every tSENSE+1 cycles. Levels
+// are captured at the end of cycle c+tSENSE and broadcast the cycle after.
+module lzf_macro_port
+  import lzf_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  cfg_t        cfg_i,
+    input  sense_cmd_t  arb_mp_sense_i,
+    output logic        mp_arb_issue_ok_o,
+    input  sense_cmd_t  pv_mp_sense_i,
+    output logic        mp_pv_sense_ready_o,
+    input  pulse_cmd_t  cs_mp_pulse_i,
+    output logic        mp_cs_pulse_ready_o,
+    output logic        mp_cs_pulse_done_o,
+    output sense_res_t  mp_sense_o,
+    output logic        mac_cmd_valid,
+    output macro_op_e   mac_cmd_op,
+    output row_t        mac_cmd_row,
+    output ref_set_t    mac_cmd_refs,
+    output pulse_kind_e mac_cmd_kind,
+    output cell_mask_t  mac_cmd_mask,
+    output logic        mac_pulse_en,
+    input  levels_t     mac_levels,
+    output logic        mac_power_down,
+    input  logic        mac_ready,
+    output logic        mp_idle_o
+);
+
+  localparam int unsigned WIDTH_W = 8;
+  localparam int unsigned WAIT_W = WIDTH_W + 1;
+
+  typedef logic [WIDTH_W-1:0] width_t;
+  typedef logic [WAIT_W-1:0] wait_t;
+
+  logic power_down_q;
+  logic up_q;
+  width_t pwrup_count_q;
+  wait_t wait_q;
+  logic cmd_valid_q;
+  macro_op_e cmd_op_q;
+  row_t cmd_row_q;
+  ref_set_t cmd_refs_q;
+  pulse_kind_e cmd_kind_q;
+  cell_mask_t cmd_mask_q;
+  logic sense_busy_q;
+  sense_tag_t sense_tag_q;
+  width_t pulse_left_q;
+  logic pulse_en_q;
+  logic pulse_done_q;
+  logic capture_valid_q;
+  sense_tag_t capture_tag_q;
+  levels_t capture_levels_q;
+
+  // Power. The power manager will drive pwr_power_down_req; until it exists
+  // the macro stays powered.
+  logic pwr_power_down_req;
+
+  assign pwr_power_down_req = 1'b0;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_power_down (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pwr_power_down_req != power_down_q),
+      .d    (pwr_power_down_req),
+      .q    (power_down_q)
+  );
+
+  assign mac_power_down = power_down_q;
+
+  // Power-up wait after reset or power-down, then the macro's own ready
+  logic pwrup_done;
+
+  assign pwrup_done = (pwrup_count_q >= cfg_i.timing.t_pwrup);
+
+  lzf_reg #(
+      .T(width_t)
+  ) u_pwrup_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (power_down_q || !pwrup_done),
+      .d    (power_down_q ? '0 : pwrup_count_q + 1'b1),
+      .q    (pwrup_count_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_up (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (!power_down_q && (up_q || (pwrup_done && mac_ready))),
+      .q    (up_q)
+  );
+
+  // Source selection, arbiter first
+  logic load_ok;
+  logic arb_load;
+  logic pv_load;
+  logic sense_load;
+  logic pulse_load;
+  logic cmd_load;
+  row_t sense_row;
+  ref_set_t sense_refs;
+  sense_tag_t sense_tag;
+  width_t pulse_width;
+
+  assign load_ok = up_q && (wait_q == '0);
+  assign mp_arb_issue_ok_o = up_q && (wait_q <= wait_t'(1));
+  assign mp_pv_sense_ready_o = load_ok && !arb_mp_sense_i.valid;
+  assign mp_cs_pulse_ready_o = load_ok && !arb_mp_sense_i.valid && !pv_mp_sense_i.valid;
+
+  assign arb_load = load_ok && arb_mp_sense_i.valid;
+  assign pv_load = mp_pv_sense_ready_o && pv_mp_sense_i.valid;
+  assign sense_load = arb_load || pv_load;
+  assign pulse_load = mp_cs_pulse_ready_o && cs_mp_pulse_i.valid;
+  assign cmd_load = sense_load || pulse_load;
+  assign sense_row = arb_mp_sense_i.valid ? arb_mp_sense_i.row : pv_mp_sense_i.row;
+  assign sense_refs = arb_mp_sense_i.valid ? arb_mp_sense_i.refs : pv_mp_sense_i.refs;
+  assign sense_tag = arb_mp_sense_i.valid ? arb_mp_sense_i.tag : pv_mp_sense_i.tag;
+
+  always_comb begin
+    unique case (cs_mp_pulse_i.kind)
+      PK_SET: pulse_width = cfg_i.timing.t_set;
+      PK_PSET: pulse_width = cfg_i.timing.t_pset;
+      default: pulse_width = cfg_i.timing.t_reset;
+    endcase
+  end
+
+  // Cycles until the next command may be loaded. A sense in cycle c frees
+  // the port at c+tSENSE+1, a pulse of width W at c+W+2.
+  wait_t wait_next;
+
+  always_comb begin
+    if (sense_load) begin
+      wait_next = wait_t'(cfg_i.timing.t_sense);
+    end else if (pulse_load) begin
+      wait_next = wait_t'(pulse_width) + 1'b1;
+    end else begin
+      wait_next = wait_q - 1'b1;
+    end
+  end
+
+  lzf_reg #(
+      .T(wait_t)
+  ) u_wait (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (cmd_load || (wait_q != '0)),
+      .d    (wait_next),
+      .q    (wait_q)
+  );
+
+  // Command on the pins
+  lzf_reg #(
+      .T(logic)
+  ) u_cmd_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (cmd_load || cmd_valid_q),
+      .d    (cmd_load),
+      .q    (cmd_valid_q)
+  );
+
+  lzf_reg #(
+      .T(macro_op_e)
+  ) u_cmd_op (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (cmd_load),
+      .d    (pulse_load ? MOP_PULSE : MOP_SENSE),
+      .q    (cmd_op_q)
+  );
+
+  lzf_reg #(
+      .T(row_t)
+  ) u_cmd_row (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (cmd_load),
+      .d    (pulse_load ? cs_mp_pulse_i.row : sense_row),
+      .q    (cmd_row_q)
+  );
+
+  lzf_reg #(
+      .T(ref_set_t)
+  ) u_cmd_refs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sense_load),
+      .d    (sense_refs),
+      .q    (cmd_refs_q)
+  );
+
+  lzf_reg #(
+      .T(pulse_kind_e)
+  ) u_cmd_kind (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pulse_load),
+      .d    (cs_mp_pulse_i.kind),
+      .q    (cmd_kind_q)
+  );
+
+  lzf_reg #(
+      .T(cell_mask_t)
+  ) u_cmd_mask (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pulse_load),
+      .d    (cs_mp_pulse_i.mask),
+      .q    (cmd_mask_q)
+  );
+
+  assign mac_cmd_valid = cmd_valid_q;
+  assign mac_cmd_op = cmd_op_q;
+  assign mac_cmd_row = cmd_row_q;
+  assign mac_cmd_refs = cmd_refs_q;
+  assign mac_cmd_kind = cmd_kind_q;
+  assign mac_cmd_mask = cmd_mask_q;
+
+  // Pulse enable for the kind's width, then the done pulse
+  lzf_reg #(
+      .T(width_t)
+  ) u_pulse_left (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pulse_load || (pulse_left_q != '0)),
+      .d    (pulse_load ? pulse_width : pulse_left_q - 1'b1),
+      .q    (pulse_left_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_pulse_en (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pulse_en_q || (pulse_left_q != '0)),
+      .d    (pulse_left_q != '0),
+      .q    (pulse_en_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_pulse_done (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pulse_en_q || pulse_done_q),
+      .d    (pulse_en_q && (pulse_left_q == '0)),
+      .q    (pulse_done_q)
+  );
+
+  assign mac_pulse_en = pulse_en_q;
+  assign mp_cs_pulse_done_o = pulse_done_q;
+
+  // Sense in flight and level capture
+  logic capture;
+
+  assign capture = sense_busy_q && (wait_q == '0);
+
+  lzf_reg #(
+      .T(logic)
+  ) u_sense_busy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sense_load || capture),
+      .d    (sense_load),
+      .q    (sense_busy_q)
+  );
+
+  lzf_reg #(
+      .T(sense_tag_t)
+  ) u_sense_tag (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sense_load),
+      .d    (sense_tag),
+      .q    (sense_tag_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_capture_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (capture || capture_valid_q),
+      .d    (capture),
+      .q    (capture_valid_q)
+  );
+
+  lzf_reg #(
+      .T(sense_tag_t)
+  ) u_capture_tag (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (capture),
+      .d    (sense_tag_q),
+      .q    (capture_tag_q)
+  );
+
+  lzf_reg #(
+      .T(levels_t)
+  ) u_capture_levels (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (capture),
+      .d    (mac_levels),
+      .q    (capture_levels_q)
+  );
+
+  assign mp_sense_o = '{valid: capture_valid_q, tag: capture_tag_q, levels: capture_levels_q};
+
+  assign mp_idle_o = !cmd_valid_q && (wait_q == '0) && !sense_busy_q && !capture_valid_q
+      && !pulse_en_q && !pulse_done_q;
+
+endmodule

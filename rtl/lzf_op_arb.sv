@@ -1,0 +1,205 @@
+// Operation arbiter: picks the next user of the macro one cycle ahead.
+//
+// In the decision cycle we choose between a read retry, a new read and the
+// oldest ready program job, and hand the chosen line to translation. In the
+// grant cycle the translated read goes to the macro port with its reference
+// codes, or the job goes to the sequencer, which then owns the macro until it
+// reports done. Read acceptance depends only on registered state, so the AR
+// handshake never waits on its own valid.
+module lzf_op_arb
+  import lzf_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  cfg_t                 cfg_i,
+    input  rd_sense_req_t        rd_arb_sense_i,
+    output logic                 arb_rd_sense_ok_o,
+    input  rd_sense_req_t        rd_arb_retry_i,
+    output logic                 arb_rd_retry_ack_o,
+    input  lb_job_t              lb_arb_job_i,
+    input  logic                 lb_arb_full_i,
+    output logic                 arb_lb_start_valid_o,
+    output lb_idx_t              arb_lb_start_entry_o,
+    input  logic [MAP_SEQ_W-1:0] wl_map_seq_i,
+    output logic                 arb_wl_pre_valid_o,
+    output la_t                  arb_wl_pre_la_o,
+    input  xlate_t               wl_xlate_i,
+    output region_t              arb_ref_region_o,
+    output ladder_step_t         arb_ref_step_o,
+    input  ref_set_t             ref_arb_codes_i,
+    input  logic                 dec_arb_ready_i,
+    output sense_cmd_t           arb_mp_sense_o,
+    input  logic                 mp_arb_issue_ok_i,
+    output job_grant_t           arb_pv_job_o,
+    input  logic                 pv_arb_done_i,
+    output logic                 arb_idle_o
+);
+
+  localparam int unsigned PASS_W = 8;
+
+  typedef logic [PASS_W-1:0] pass_count_t;
+
+  typedef enum logic [1:0] {
+    GRANT_NONE = 2'd0,
+    GRANT_READ = 2'd1,
+    GRANT_JOB  = 2'd2
+  } grant_kind_e;
+
+  typedef struct packed {
+    rd_slot_t     slot;
+    ladder_step_t step;
+    lb_idx_t      entry;
+    la_t          la;
+  } grant_t;
+
+  grant_kind_e grant_kind_q;
+  grant_t grant_q;
+  logic job_busy_q;
+  pass_count_t pass_count_q;
+
+  // Maintenance sources. A due gap move will outrank every host read and job
+  // through move_due; scrub will take the macro only when nothing below has
+  // been chosen. Neither source exists yet.
+  logic move_due;
+
+  assign move_due = 1'b0;
+
+  // Decision cycle
+  logic map_hold;
+  logic job_ready;
+  logic run_limit_hit;
+  logic job_due;
+  logic macro_free;
+  logic read_allowed;
+  logic read_take;
+  logic read_decide;
+  logic job_credit;
+  logic job_decide;
+
+  assign map_hold = cfg_i.map_sync && (wl_map_seq_i != cfg_i.map_ack);
+  assign job_ready = lb_arb_job_i.valid && !map_hold;
+  assign run_limit_hit = (cfg_i.read_run_limit != '0) && (pass_count_q >= cfg_i.read_run_limit);
+  assign job_due = job_ready && (run_limit_hit || lb_arb_full_i);
+  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE)
+      && !move_due;
+
+  // Retries first, then new reads, each with room in the decoder
+  assign read_allowed = macro_free && dec_arb_ready_i && !job_due;
+  assign arb_rd_retry_ack_o = read_allowed && rd_arb_retry_i.valid;
+  assign arb_rd_sense_ok_o = read_allowed && !rd_arb_retry_i.valid;
+  assign read_take = arb_rd_sense_ok_o && rd_arb_sense_i.valid;
+  assign read_decide = arb_rd_retry_ack_o || read_take;
+
+  // A job whose entry needs a fill read also needs decoder room
+  assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
+  assign job_decide = macro_free && job_ready && job_credit
+      && (job_due || (!rd_arb_retry_i.valid && !rd_arb_sense_i.valid));
+
+  assign arb_wl_pre_valid_o = read_decide || job_decide;
+
+  always_comb begin
+    if (job_decide) begin
+      arb_wl_pre_la_o = lb_arb_job_i.la;
+    end else if (rd_arb_retry_i.valid) begin
+      arb_wl_pre_la_o = rd_arb_retry_i.la;
+    end else begin
+      arb_wl_pre_la_o = rd_arb_sense_i.la;
+    end
+  end
+
+  grant_kind_e grant_kind_next;
+  grant_t grant_next;
+
+  always_comb begin
+    grant_kind_next = GRANT_NONE;
+    grant_next = '{slot: '0, step: '0, entry: lb_arb_job_i.entry, la: lb_arb_job_i.la};
+    if (read_decide) begin
+      grant_kind_next = GRANT_READ;
+      if (rd_arb_retry_i.valid) begin
+        grant_next = '{slot: rd_arb_retry_i.slot, step: rd_arb_retry_i.step, entry: '0,
+                       la: rd_arb_retry_i.la};
+      end else begin
+        grant_next = '{slot: rd_arb_sense_i.slot, step: rd_arb_sense_i.step, entry: '0,
+                       la: rd_arb_sense_i.la};
+      end
+    end else if (job_decide) begin
+      grant_kind_next = GRANT_JOB;
+    end
+  end
+
+  lzf_reg #(
+      .T(grant_kind_e)
+  ) u_grant_kind (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arb_wl_pre_valid_o || (grant_kind_q != GRANT_NONE)),
+      .d    (grant_kind_next),
+      .q    (grant_kind_q)
+  );
+
+  lzf_reg #(
+      .T(grant_t)
+  ) u_grant (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arb_wl_pre_valid_o),
+      .d    (grant_next),
+      .q    (grant_q)
+  );
+
+  // Reads granted past a ready job, cleared when a job starts
+  logic job_start;
+
+  lzf_reg #(
+      .T(pass_count_t)
+  ) u_pass_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_start || (read_decide && job_ready && (pass_count_q != '1))),
+      .d    (job_start ? '0 : pass_count_q + 1'b1),
+      .q    (pass_count_q)
+  );
+
+  // Grant cycle. A job whose entry took a merging write after the decision is
+  // no longer the ready one, so the grant is dropped and decided again.
+  logic read_grant;
+
+  assign read_grant = (grant_kind_q == GRANT_READ);
+  assign job_start = (grant_kind_q == GRANT_JOB) && lb_arb_job_i.valid
+      && (lb_arb_job_i.entry == grant_q.entry);
+
+  assign arb_ref_region_o = wl_xlate_i.region;
+  assign arb_ref_step_o = read_grant ? grant_q.step : '0;
+
+  assign arb_mp_sense_o = '{
+          valid: read_grant,
+          row: wl_xlate_i.row,
+          refs: ref_arb_codes_i,
+          tag: '{src: SRC_HOST, slot: grant_q.slot, fmt: wl_xlate_i.fmt, step: grant_q.step}
+      };
+
+  assign arb_pv_job_o = '{
+          valid: job_start,
+          kind: JOB_HOST,
+          entry: grant_q.entry,
+          la: grant_q.la,
+          xl: wl_xlate_i
+      };
+
+  assign arb_lb_start_valid_o = job_start;
+  assign arb_lb_start_entry_o = grant_q.entry;
+
+  // The sequencer owns the macro from job start to its done pulse
+  lzf_reg #(
+      .T(logic)
+  ) u_job_busy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_start || pv_arb_done_i),
+      .d    (job_start),
+      .q    (job_busy_q)
+  );
+
+  assign arb_idle_o = (grant_kind_q == GRANT_NONE) && !job_busy_q;
+
+endmodule

@@ -1,0 +1,201 @@
+// Per-region read references: age and program counters, buckets and codes.
+//
+// Every region has a saturating age counter, advanced together once per epoch,
+// and a saturating program count. A sweep visits one region a cycle, buckets
+// its counters against the thresholds and stores the REF_TABLE entry as the
+// region's codes, so a grant only adds the ladder offset of its step.
+module lzf_read_ref
+  import lzf_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  cfg_t                  cfg_i,
+    input  region_t               arb_ref_region_i,
+    input  ladder_step_t          arb_ref_step_i,
+    output ref_set_t              ref_arb_codes_o,
+    input  region_t               pv_ref_region_i,
+    output ref_set_t              ref_pv_codes_o,
+    input  region_event_t         pv_ref_prog_i,
+    input  logic [APB_ADDR_W-1:2] reg_unit_addr_i,
+    output logic [APB_DATA_W-1:0] ref_reg_rdata_o,
+    output logic                  ref_reg_hit_o
+);
+
+  localparam int unsigned EPOCH_W = 32;
+  localparam int unsigned BUCKET_W = 2;
+  localparam int unsigned THRESHOLDS = 3;
+  localparam int unsigned REGION_INDEX_W = 5;
+  localparam int unsigned COUNTER_SEL_BIT = 5;
+  localparam int unsigned SUM_W = REF_W + 2;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [PCOUNT_W-1:0] PCOUNT_MAX = '1;
+
+  // Codes held until the first sweep has passed: the REF_TABLE reset entry
+  localparam ref_set_t REF_RESET = '{r2: 6'd40, r1: 6'd22, r0: 6'd17};
+
+  typedef logic [AGE_W-1:0] age_t;
+  typedef logic [PCOUNT_W-1:0] pcount_t;
+  typedef logic [BUCKET_W-1:0] bucket_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  typedef struct packed {
+    region_t region;
+    bucket_t age_bucket;
+    bucket_t wear_bucket;
+  } sweep_t;
+
+  epoch_t epoch_q;
+  age_t age_q[REGIONS];
+  pcount_t pcount_q[REGIONS];
+  region_t sweep_region_q;
+  sweep_t sweep_q;
+  ref_set_t codes_q[REGIONS];
+
+  // Epoch
+  epoch_t epoch_last;
+  logic epoch_tick;
+
+  assign epoch_last = (epoch_t'(1) << cfg_i.epoch_shift) - 1'b1;
+  assign epoch_tick = (epoch_q >= epoch_last);
+
+  lzf_reg #(
+      .T(epoch_t)
+  ) u_epoch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (epoch_tick ? '0 : epoch_q + 1'b1),
+      .q    (epoch_q)
+  );
+
+  // Region counters
+  for (genvar r = 0; r < REGIONS; r++) begin : g_region
+    lzf_reg #(
+        .T(age_t)
+    ) u_age (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (epoch_tick && (age_q[r] != AGE_MAX)),
+        .d    (age_q[r] + 1'b1),
+        .q    (age_q[r])
+    );
+
+    lzf_reg #(
+        .T(pcount_t)
+    ) u_pcount (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r))
+               && (pcount_q[r] != PCOUNT_MAX)),
+        .d    (pcount_q[r] + 1'b1),
+        .q    (pcount_q[r])
+    );
+  end
+
+  // Sweep, first stage: buckets of one region
+  function automatic bucket_t age_bucket(age_t age, logic [THRESHOLDS-1:0][AGE_W-1:0] thresh);
+    bucket_t count;
+    count = '0;
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      count += bucket_t'(thresh[i] <= age);
+    end
+    return count;
+  endfunction
+
+  function automatic bucket_t wear_bucket(pcount_t pcount,
+                                          logic [THRESHOLDS-1:0][PCOUNT_W-1:0] thresh);
+    bucket_t count;
+    count = '0;
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      count += bucket_t'(thresh[i] <= pcount);
+    end
+    return count;
+  endfunction
+
+  lzf_reg #(
+      .T(region_t)
+  ) u_sweep_region (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (sweep_region_q + 1'b1),
+      .q    (sweep_region_q)
+  );
+
+  lzf_reg #(
+      .T(sweep_t)
+  ) u_sweep (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    ('{
+                 region: sweep_region_q,
+                 age_bucket: age_bucket(age_q[sweep_region_q], cfg_i.age_thresh),
+                 wear_bucket: wear_bucket(pcount_q[sweep_region_q], cfg_i.wear_thresh)
+             }),
+      .q    (sweep_q)
+  );
+
+  // Sweep, second stage: table entry into the region's codes
+  ref_set_t sweep_codes;
+
+  assign sweep_codes = cfg_i.ref_table[{sweep_q.age_bucket, sweep_q.wear_bucket}];
+
+  for (genvar r = 0; r < REGIONS; r++) begin : g_codes
+    lzf_reg #(
+        .T          (ref_set_t),
+        .RESET_VALUE(REF_RESET)
+    ) u_codes (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   ((sweep_q.region == region_t'(r)) && (codes_q[r] != sweep_codes)),
+        .d    (sweep_codes),
+        .q    (codes_q[r])
+    );
+  end
+
+  // Ladder offset of the granted step
+  function automatic ref_code_t offset_code(ref_code_t code, logic signed [REF_W-1:0] delta);
+    logic signed [SUM_W-1:0] sum;
+    sum = $signed({2'b00, code}) + SUM_W'(delta);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > $signed(SUM_W'({REF_W{1'b1}}))) begin
+      return '1;
+    end
+    return sum[REF_W-1:0];
+  endfunction
+
+  ref_set_t arb_base;
+  ref_offset_t arb_offset;
+  logic [$clog2(LADDER_STEPS_MAX)-1:0] arb_ladder_index;
+
+  assign arb_base = codes_q[arb_ref_region_i];
+  assign arb_ladder_index = arb_ref_step_i[$clog2(LADDER_STEPS_MAX)-1:0] - 1'b1;
+  assign arb_offset = (arb_ref_step_i == '0) ? '0 : cfg_i.ladder[arb_ladder_index];
+
+  assign ref_arb_codes_o = '{
+          r2: offset_code(arb_base.r2, arb_offset.d2),
+          r1: offset_code(arb_base.r1, arb_offset.d1),
+          r0: offset_code(arb_base.r0, arb_offset.d0)
+      };
+
+  assign ref_pv_codes_o = codes_q[pv_ref_region_i];
+
+  // Register readback
+  logic [REGION_INDEX_W-1:0] rd_region;
+
+  assign rd_region = reg_unit_addr_i[2+:REGION_INDEX_W];
+  assign ref_reg_hit_o = reg_unit_addr_i[APB_ADDR_W-1:2+COUNTER_SEL_BIT+1]
+      == RA_PCOUNT0[APB_ADDR_W-1:2+COUNTER_SEL_BIT+1];
+
+  always_comb begin
+    ref_reg_rdata_o = '0;
+    if (reg_unit_addr_i[2+COUNTER_SEL_BIT]) begin
+      ref_reg_rdata_o[AGE_W-1:0] = age_q[rd_region];
+    end else begin
+      ref_reg_rdata_o[PCOUNT_W-1:0] = pcount_q[rd_region];
+    end
+  end
+
+endmodule

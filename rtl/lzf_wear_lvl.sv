@@ -1,0 +1,274 @@
+// Start-gap translation, retirement remap and the map registers.
+//
+// We register LA + START in the decision cycle and finish the translation in
+// the grant cycle: GAP compare and +1 give the slot, the slot picks its region,
+// and a 64-entry CAM on the slot swaps a retired slot for its spare row. The
+// map registers are written over APB only while host access is off.
+module lzf_wear_lvl
+  import lzf_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  cfg_t                  cfg_i,
+    input  logic                  arb_wl_pre_valid_i,
+    input  la_t                   arb_wl_pre_la_i,
+    output xlate_t                wl_xlate_o,
+    input  map_wr_t               reg_unit_wr_i,
+    input  logic [APB_ADDR_W-1:2] reg_unit_addr_i,
+    output logic [APB_DATA_W-1:0] wl_reg_rdata_o,
+    output logic                  wl_reg_hit_o,
+    output logic                  wl_reg_wr_err_o,
+    output logic [ MAP_SEQ_W-1:0] wl_map_seq_o,
+    output logic                  wl_map_change_o
+);
+
+  localparam int unsigned SPARE_PTR_W = SPARE_W + 1;
+  localparam int unsigned REGION_INDEX_W = 5;
+  localparam int unsigned RETIRE_INDEX_W = 6;
+  localparam int unsigned RETIRE_VALID_BIT = 31;
+  localparam int unsigned RETIRE_SPARE_LSB = 16;
+  localparam int unsigned REGION_FORMAT_BIT = 0;
+  localparam int unsigned REGION_MIGRATE_BIT = 1;
+  localparam region_t LAST_REGION = region_t'(REGIONS - 1);
+  localparam row_t SPARE_ROW_BASE = row_t'(SPARE_BASE);
+
+  typedef logic [SPARE_PTR_W-1:0] spare_ptr_t;
+  typedef logic [SPARE_W-1:0] spare_t;
+  typedef logic [APB_ADDR_W-1:2] word_addr_t;
+
+  typedef struct packed {
+    logic   valid;
+    spare_t spare;
+    slot_t  slot;
+  } retire_entry_t;
+
+  typedef struct packed {
+    logic migrate;
+    fmt_e fmt;
+  } region_entry_t;
+
+  la_t start_q;
+  slot_t gap_q;
+  spare_ptr_t spare_ptr_q;
+  region_entry_t region_q[REGIONS];
+  retire_entry_t retire_q[SPARES];
+  logic [MAP_SEQ_W-1:0] map_seq_q;
+  logic map_change_q;
+  la_t sum_q;
+
+  // Register decode
+  localparam int unsigned REGION_BLOCK_LSB = 2 + REGION_INDEX_W;
+  localparam int unsigned RETIRE_BLOCK_LSB = 2 + RETIRE_INDEX_W;
+
+  typedef logic [APB_ADDR_W-1:REGION_BLOCK_LSB] region_block_t;
+  typedef logic [APB_ADDR_W-1:RETIRE_BLOCK_LSB] retire_block_t;
+
+  function automatic logic is_region(region_block_t block);
+    return block == RA_REGION0[APB_ADDR_W-1:REGION_BLOCK_LSB];
+  endfunction
+
+  function automatic logic is_retire(retire_block_t block);
+    return block == RA_RETIRE0[APB_ADDR_W-1:RETIRE_BLOCK_LSB];
+  endfunction
+
+  function automatic logic is_map(word_addr_t addr);
+    return (addr == RA_START) || (addr == RA_GAP) || (addr == RA_SPARE_PTR)
+        || is_region(addr[APB_ADDR_W-1:REGION_BLOCK_LSB])
+        || is_retire(addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]);
+  endfunction
+
+  word_addr_t wr_addr;
+  logic [APB_DATA_W-1:0] wr_data;
+  logic wr_hit;
+  logic wr_allowed;
+  logic [REGION_INDEX_W-1:0] wr_region;
+  logic [RETIRE_INDEX_W-1:0] wr_retire;
+  retire_entry_t wr_retire_entry;
+  logic retire_conflict;
+
+  assign wr_addr = reg_unit_wr_i.addr;
+  assign wr_data = reg_unit_wr_i.wdata;
+  assign wr_hit = reg_unit_wr_i.write && is_map(wr_addr);
+  assign wr_region = wr_addr[2+:REGION_INDEX_W];
+  assign wr_retire = wr_addr[2+:RETIRE_INDEX_W];
+  assign wr_retire_entry = '{
+          valid: wr_data[RETIRE_VALID_BIT],
+          spare: wr_data[RETIRE_SPARE_LSB+:SPARE_W],
+          slot: wr_data[SLOT_W-1:0]
+      };
+
+  // A valid retirement entry whose slot or spare is already held by another
+  // valid entry is refused, because the CAM must stay one-hot for the spare
+  // select and two slots on one spare would break the map.
+  always_comb begin
+    retire_conflict = 1'b0;
+    for (int i = 0; i < SPARES; i++) begin
+      if (retire_q[i].valid && (wr_retire != RETIRE_INDEX_W'(i))
+          && ((retire_q[i].slot == wr_retire_entry.slot)
+          || (retire_q[i].spare == wr_retire_entry.spare))) begin
+        retire_conflict = 1'b1;
+      end
+    end
+  end
+
+  assign wl_reg_wr_err_o = wr_hit
+      && (cfg_i.host_en || (is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]) && wr_retire_entry.valid && retire_conflict));
+  assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
+
+  // Start and gap
+  lzf_reg #(
+      .T(la_t)
+  ) u_start (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_allowed && (wr_addr == RA_START)),
+      .d    (wr_data[LA_W-1:0]),
+      .q    (start_q)
+  );
+
+  lzf_reg #(
+      .T          (slot_t),
+      .RESET_VALUE(slot_t'(GAP_RESET))
+  ) u_gap (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_allowed && (wr_addr == RA_GAP)),
+      .d    (wr_data[SLOT_W-1:0]),
+      .q    (gap_q)
+  );
+
+  lzf_reg #(
+      .T(spare_ptr_t)
+  ) u_spare_ptr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_allowed && (wr_addr == RA_SPARE_PTR)),
+      .d    (wr_data[SPARE_PTR_W-1:0]),
+      .q    (spare_ptr_q)
+  );
+
+  // Region table
+  for (genvar r = 0; r < REGIONS; r++) begin : g_region
+    lzf_reg #(
+        .T(region_entry_t)
+    ) u_region (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (wr_allowed && is_region(wr_addr[APB_ADDR_W-1:REGION_BLOCK_LSB]) && (wr_region == REGION_INDEX_W'(r))),
+        .d    ('{migrate: wr_data[REGION_MIGRATE_BIT], fmt: fmt_e'(wr_data[REGION_FORMAT_BIT])}),
+        .q    (region_q[r])
+    );
+  end
+
+  // Retirement table
+  for (genvar e = 0; e < SPARES; e++) begin : g_retire
+    lzf_reg #(
+        .T(retire_entry_t)
+    ) u_retire (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (wr_allowed && is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]) && (wr_retire == RETIRE_INDEX_W'(e))),
+        .d    (wr_retire_entry),
+        .q    (retire_q[e])
+    );
+  end
+
+  // Map sequence. Line jobs that move the gap or retire a slot will drive
+  // job_map_update when they complete; no such job exists yet.
+  logic job_map_update;
+
+  assign job_map_update = 1'b0;
+
+  lzf_reg #(
+      .T(logic [MAP_SEQ_W-1:0])
+  ) u_map_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_map_update),
+      .d    (map_seq_q + 1'b1),
+      .q    (map_seq_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_map_change (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_map_update || map_change_q),
+      .d    (job_map_update),
+      .q    (map_change_q)
+  );
+
+  assign wl_map_seq_o = map_seq_q;
+  assign wl_map_change_o = map_change_q;
+
+  // Decision cycle: rotate by START
+  lzf_reg #(
+      .T(la_t)
+  ) u_sum (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arb_wl_pre_valid_i),
+      .d    (arb_wl_pre_la_i + start_q),
+      .q    (sum_q)
+  );
+
+  // Grant cycle: skip the gap
+  slot_t slot_grant;
+  region_t region_grant;
+  logic [SPARES-1:0] retire_hit_grant;
+  spare_t spare_grant;
+  logic retired_grant;
+
+  assign slot_grant = {1'b0, sum_q} + slot_t'(({1'b0, sum_q} >= gap_q));
+  assign region_grant = slot_grant[SLOT_W-1] ? LAST_REGION
+      : slot_grant[REGION_SHIFT+:REGION_W];
+
+  // Retirement CAM
+  always_comb begin
+    spare_grant = '0;
+    for (int i = 0; i < SPARES; i++) begin
+      retire_hit_grant[i] = retire_q[i].valid && (retire_q[i].slot == slot_grant);
+      spare_grant |= retire_hit_grant[i] ? retire_q[i].spare : '0;
+    end
+  end
+
+  assign retired_grant = |retire_hit_grant;
+
+  assign wl_xlate_o = '{
+          slot: slot_grant,
+          row: retired_grant ? SPARE_ROW_BASE + row_t'(spare_grant) : slot_grant,
+          region: region_grant,
+          fmt: region_q[region_grant].fmt,
+          retired: retired_grant
+      };
+
+  // Register readback
+  word_addr_t rd_addr;
+  retire_entry_t rd_retire;
+  region_entry_t rd_region;
+
+  assign rd_addr = reg_unit_addr_i;
+  assign rd_retire = retire_q[rd_addr[2+:RETIRE_INDEX_W]];
+  assign rd_region = region_q[rd_addr[2+:REGION_INDEX_W]];
+  assign wl_reg_hit_o = is_map(rd_addr);
+
+  always_comb begin
+    wl_reg_rdata_o = '0;
+    if (rd_addr == RA_START) begin
+      wl_reg_rdata_o[LA_W-1:0] = start_q;
+    end else if (rd_addr == RA_GAP) begin
+      wl_reg_rdata_o[SLOT_W-1:0] = gap_q;
+    end else if (rd_addr == RA_SPARE_PTR) begin
+      wl_reg_rdata_o[SPARE_PTR_W-1:0] = spare_ptr_q;
+    end else if (is_region(rd_addr[APB_ADDR_W-1:REGION_BLOCK_LSB])) begin
+      wl_reg_rdata_o[REGION_FORMAT_BIT] = rd_region.fmt;
+      wl_reg_rdata_o[REGION_MIGRATE_BIT] = rd_region.migrate;
+    end else if (is_retire(rd_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB])) begin
+      wl_reg_rdata_o[RETIRE_VALID_BIT] = rd_retire.valid;
+      wl_reg_rdata_o[RETIRE_SPARE_LSB+:SPARE_W] = rd_retire.spare;
+      wl_reg_rdata_o[SLOT_W-1:0] = rd_retire.slot;
+    end
+  end
+
+endmodule
