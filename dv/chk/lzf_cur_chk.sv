@@ -1,0 +1,167 @@
+// Checker bound to lzf_cur_sched: current port, pulse handshake and exact cover of each phase
+module lzf_cur_chk
+  import lzf_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input cfg_t       cfg_i,
+    input pulse_cmd_t pv_cs_phase_i,
+    input logic       cs_pv_phase_done_o,
+    input pulse_cmd_t cs_mp_pulse_o,
+    input logic       mp_cs_pulse_ready_i,
+    input logic       mp_cs_pulse_done_i,
+    input units_t     cur_req_units,
+    input units_t     cur_req_min,
+    input units_t     cur_grant_units,
+    input logic       cs_idle_o
+);
+
+  // Phase and pulse tracking
+  logic phase_active;
+  pulse_cmd_t phase;
+  cell_mask_t pulsed;
+  logic in_flight;
+  int unsigned flight_cells;
+  logic accept;
+
+  assign accept = cs_mp_pulse_o.valid && mp_cs_pulse_ready_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_active <= 1'b0;
+      phase <= '0;
+      pulsed <= '0;
+      in_flight <= 1'b0;
+      flight_cells <= 0;
+    end else begin
+      if (pv_cs_phase_i.valid) begin
+        phase_active <= 1'b1;
+        phase <= pv_cs_phase_i;
+        pulsed <= '0;
+      end
+      if (cs_pv_phase_done_o) begin
+        phase_active <= 1'b0;
+      end
+      if (accept) begin
+        pulsed <= pulsed | cs_mp_pulse_o.mask;
+        in_flight <= 1'b1;
+        flight_cells <= $countones(cs_mp_pulse_o.mask);
+      end else if (mp_cs_pulse_done_i) begin
+        in_flight <= 1'b0;
+        flight_cells <= 0;
+      end
+    end
+  end
+
+  // Units of the pulse in flight, counted from the accepting cycle to the done cycle
+  int unsigned flight_units;
+  assign flight_units = accept ? $countones(cs_mp_pulse_o.mask) * int'(cur_req_min)
+      : (in_flight ? flight_cells * int'(cur_req_min) : 0);
+
+  a_units_within_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_units <= int'(cur_grant_units))
+  else $error("cur: %0d units in flight over grant %0d", flight_units, cur_grant_units);
+
+  a_pulse_needs_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> cur_grant_units != '0)
+  else $error("cur: pulse offered without a grant");
+
+  a_pulse_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cs_mp_pulse_o.valid && !mp_cs_pulse_ready_i |=> cs_mp_pulse_o.valid && $stable(cs_mp_pulse_o))
+  else $error("cur: pulse command dropped or changed before ready");
+
+  a_one_pulse_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight |-> !cs_mp_pulse_o.valid)
+  else $error("cur: next pulse offered before the previous one ended");
+
+  a_pulse_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> phase_active
+      && cs_mp_pulse_o.row == phase.row && cs_mp_pulse_o.kind == phase.kind)
+  else $error("cur: pulse outside its phase or with the wrong row or kind");
+
+  a_pulse_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> cs_mp_pulse_o.mask != '0)
+  else $error("cur: empty pulse");
+
+  a_pulse_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> (cs_mp_pulse_o.mask & pulsed) == '0 && (cs_mp_pulse_o.mask & ~phase.mask) == '0)
+  else $error("cur: cell pulsed twice or outside the phase mask");
+
+  a_phase_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_pv_phase_done_o |-> pulsed == phase.mask)
+  else $error("cur: phase done with cells not pulsed");
+
+  a_phase_done_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_pv_phase_done_o |-> cur_req_units == '0
+      && cur_grant_units == '0 && !cs_mp_pulse_o.valid && !in_flight && phase_active)
+  else $error("cur: phase done while units are held or current flows");
+
+  a_phase_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pv_cs_phase_i.valid |-> cs_idle_o && !phase_active)
+  else $error("cur: phase offered while the scheduler is busy");
+
+  // Current port
+  a_request_drop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(cur_req_units) != '0 && cur_req_units == '0 |-> !in_flight && !cs_mp_pulse_o.valid
+      && pulsed == phase.mask)
+  else $error("cur: request lowered before the last pulse ended");
+
+  a_request_change_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_req_units != $past(cur_req_units) |-> cur_req_units == '0 || $past(cur_grant_units) == '0)
+  else $error("cur: request changed while units are granted");
+
+  a_request_min :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_req_units != '0 |-> cur_req_min != '0
+      && cur_req_min <= cur_req_units && cur_req_min == weight_of(phase.kind))
+  else $error("cur: request minimum is not the weight of the phase kind");
+
+  a_request_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_req_units <= cfg_i.current.max_request || cur_req_units == cur_req_min)
+  else $error("cur: request over MAX_REQUEST");
+
+  a_request_only_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_req_units != '0 |-> phase_active)
+  else $error("cur: request outside a phase");
+
+  // The budget arbiter side, so a broken environment is not mistaken for a scheduler fault
+  a_grant_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_grant_units == '0
+      || (cur_grant_units >= cur_req_min && cur_grant_units <= $past(cur_req_units)))
+  else $error("cur: grant %0d outside [min, previous request]", cur_grant_units);
+
+  a_grant_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(cur_grant_units) != '0 && $past(cur_req_units) != '0 |-> cur_grant_units == $past(cur_grant_units))
+  else $error("cur: grant changed while the request stands");
+
+  // Reset clears the request and the pulse command at once
+  a_reset_clear :
+  assert property (@(posedge clk) !rst_n |-> cur_req_units == '0 && cur_req_min == '0
+      && !cs_mp_pulse_o.valid && !cs_pv_phase_done_o)
+  else $error("cur: request or pulse held in reset");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({cur_req_units, cur_req_min, cs_mp_pulse_o.valid, cs_pv_phase_done_o, cs_idle_o}))
+  else $error("cur: unknown output");
+
+  function automatic units_t weight_of(pulse_kind_e kind);
+    units_t weight;
+    unique case (kind)
+      PK_RESET: weight = cfg_i.current.reset_weight;
+      PK_SET:   weight = cfg_i.current.set_weight;
+      default:  weight = cfg_i.current.pset_weight;
+    endcase
+    return (weight == '0) ? units_t'(1) : weight;
+  endfunction
+
+  c_split_phase :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accept && ((cs_mp_pulse_o.mask & ~pulsed) != phase.mask));
+
+endmodule

@@ -1,0 +1,469 @@
+// Current scheduler: requests programming current for a phase and issues it as pulse groups.
+//
+// A phase from the sequencer is counted and turned into a request of units. When the budget
+// arbiter grants, we divide the grant by the cell weight to get a group size in cells, then scan
+// the phase mask one 16-cell chunk a cycle into the next group while the current pulse runs. The
+// request falls after the last pulse has ended, and the phase is reported done once the grant is
+// back to zero, so units are only returned between phases.
+module lzf_cur_sched
+  import lzf_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  cfg_t       cfg_i,
+    input  pulse_cmd_t pv_cs_phase_i,
+    output logic       cs_pv_phase_done_o,
+    output pulse_cmd_t cs_mp_pulse_o,
+    input  logic       mp_cs_pulse_ready_i,
+    input  logic       mp_cs_pulse_done_i,
+    output units_t     cur_req_units,
+    output units_t     cur_req_min,
+    input  units_t     cur_grant_units,
+    output logic       cs_idle_o
+);
+
+  localparam int unsigned CHUNK = 16;
+  localparam int unsigned CHUNKS = (CELLS + CHUNK - 1) / CHUNK;
+  localparam int unsigned PADDED_W = CHUNKS * CHUNK;
+  localparam int unsigned CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK + 1);
+  localparam int unsigned COUNT_W = $clog2(CELLS + 1);
+  localparam int unsigned COST_W = COUNT_W + UNITS_W;
+  localparam int unsigned DIV_STEP_W = $clog2(UNITS_W);
+
+  typedef logic [COUNT_W-1:0] cell_count_t;
+  typedef logic [CHUNK_IDX_W-1:0] chunk_idx_t;
+  typedef logic [CHUNK_COUNT_W-1:0] chunk_count_t;
+  typedef logic [CHUNK-1:0] chunk_bits_t;
+  typedef logic [DIV_STEP_W-1:0] div_step_t;
+
+  typedef enum logic [2:0] {
+    CS_IDLE,
+    CS_COUNT,
+    CS_REQUEST,
+    CS_GRANT,
+    CS_DIVIDE,
+    CS_PULSE,
+    CS_RETURN
+  } cs_state_e;
+
+  // Restoring division of the grant by the weight, one quotient bit a cycle
+  typedef struct packed {
+    units_t    remainder;
+    units_t    quotient;
+    div_step_t step;
+  } divide_t;
+
+  // Pulse group under construction
+  typedef struct packed {
+    logic       ready;
+    logic       last;
+    units_t     capacity;
+    cell_mask_t mask;
+  } group_t;
+
+  cs_state_e state_q;
+  cs_state_e state_d;
+  row_t row_q;
+  pulse_kind_e kind_q;
+  units_t weight_q;
+  cell_mask_t left_q;
+  cell_count_t cells_left_q;
+  units_t group_cells_q;
+  divide_t divide_q;
+  group_t group_q;
+  pulse_cmd_t pulse_q;
+  logic in_flight_q;
+  logic last_flight_q;
+  units_t request_q;
+  units_t request_min_q;
+  logic phase_done_q;
+
+  logic phase_start;
+  logic count_valid;
+  cell_count_t phase_cells;
+  logic grant_seen;
+  logic divide_end;
+  logic build;
+  logic move;
+  logic pulse_accept;
+  logic pulse_end;
+  logic phase_end;
+  logic return_end;
+  logic request_load;
+
+  assign phase_start = (state_q == CS_IDLE) && pv_cs_phase_i.valid;
+  assign grant_seen = (state_q == CS_GRANT) && (cur_grant_units != '0);
+  assign pulse_accept = pulse_q.valid && mp_cs_pulse_ready_i;
+  assign pulse_end = in_flight_q && mp_cs_pulse_done_i;
+  assign phase_end = pulse_end && last_flight_q;
+  assign return_end = (state_q == CS_RETURN) && (cur_grant_units == '0);
+
+  // Phase capture
+  units_t kind_weight;
+
+  always_comb begin
+    unique case (pv_cs_phase_i.kind)
+      PK_RESET: kind_weight = cfg_i.current.reset_weight;
+      PK_SET:   kind_weight = cfg_i.current.set_weight;
+      default:  kind_weight = cfg_i.current.pset_weight;
+    endcase
+    // A zero weight is taken as one so that a phase always asks for a grant and cannot hang
+    if (kind_weight == '0) begin
+      kind_weight = UNITS_W'(1);
+    end
+  end
+
+  lzf_reg #(
+      .T(row_t)
+  ) u_row (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (phase_start),
+      .d    (pv_cs_phase_i.row),
+      .q    (row_q)
+  );
+
+  lzf_reg #(
+      .T(pulse_kind_e),
+      .RESET_VALUE(PK_RESET)
+  ) u_kind (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (phase_start),
+      .d    (pv_cs_phase_i.kind),
+      .q    (kind_q)
+  );
+
+  lzf_reg #(
+      .T(units_t)
+  ) u_weight (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (phase_start),
+      .d    (kind_weight),
+      .q    (weight_q)
+  );
+
+  // Phase cell count
+  lzf_pv_popcount #(
+      .WIDTH(CELLS),
+      .CHUNK(CHUNK)
+  ) u_phase_count (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(phase_start),
+      .bits_i (pv_cs_phase_i.mask),
+      .valid_o(count_valid),
+      .count_o(phase_cells)
+  );
+
+  // Request: every cell of the phase at its weight, capped at MAX_REQUEST but never below one
+  // cell, because a request under the minimum could never be granted
+  logic [COST_W-1:0] phase_cost;
+  units_t request_units;
+
+  assign phase_cost = COST_W'(phase_cells) * COST_W'(weight_q);
+
+  always_comb begin
+    if (phase_cost > COST_W'(cfg_i.current.max_request)) begin
+      request_units = cfg_i.current.max_request;
+    end else begin
+      request_units = units_t'(phase_cost);
+    end
+    if (request_units < weight_q) begin
+      request_units = weight_q;
+    end
+  end
+
+  assign request_load = (state_q == CS_REQUEST) && (phase_cells != '0);
+
+  lzf_reg #(
+      .T(units_t)
+  ) u_request (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (request_load | phase_end),
+      .d    (request_load ? request_units : '0),
+      .q    (request_q)
+  );
+
+  lzf_reg #(
+      .T(units_t)
+  ) u_request_min (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (request_load | phase_end),
+      .d    (request_load ? weight_q : '0),
+      .q    (request_min_q)
+  );
+
+  assign cur_req_units = request_q;
+  assign cur_req_min   = request_min_q;
+
+  // Group size in cells from the grant
+  divide_t divide_d;
+  logic [UNITS_W:0] divide_shifted;
+
+  assign divide_shifted = {divide_q.remainder, divide_q.quotient[UNITS_W-1]};
+  assign divide_end = (state_q == CS_DIVIDE) && (divide_q.step == div_step_t'(UNITS_W - 1));
+
+  always_comb begin
+    divide_d = divide_q;
+    if (grant_seen) begin
+      divide_d.remainder = '0;
+      divide_d.quotient = cur_grant_units;
+      divide_d.step = '0;
+    end else begin
+      divide_d.step = divide_q.step + 1'b1;
+      if (divide_shifted >= {1'b0, weight_q}) begin
+        divide_d.remainder = units_t'(divide_shifted - {1'b0, weight_q});
+        divide_d.quotient = {divide_q.quotient[UNITS_W-2:0], 1'b1};
+      end else begin
+        divide_d.remainder = units_t'(divide_shifted);
+        divide_d.quotient = {divide_q.quotient[UNITS_W-2:0], 1'b0};
+      end
+    end
+  end
+
+  lzf_reg #(
+      .T(divide_t)
+  ) u_divide (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (grant_seen | (state_q == CS_DIVIDE)),
+      .d    (divide_d),
+      .q    (divide_q)
+  );
+
+  lzf_reg #(
+      .T(units_t)
+  ) u_group_cells (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (divide_end),
+      .d    (divide_d.quotient),
+      .q    (group_cells_q)
+  );
+
+  // Chunk scan: the first chunk that still holds cells of the phase
+  logic [PADDED_W-1:0] left_padded;
+  logic [CHUNKS-1:0] chunk_busy;
+  chunk_idx_t chunk_idx;
+  chunk_bits_t chunk_bits;
+
+  assign left_padded = PADDED_W'(left_q);
+
+  always_comb begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      chunk_busy[c] = |left_padded[c*CHUNK+:CHUNK];
+    end
+  end
+
+  always_comb begin
+    chunk_idx = '0;
+    for (int c = CHUNKS - 1; c >= 0; c--) begin
+      if (chunk_busy[c]) begin
+        chunk_idx = chunk_idx_t'(c);
+      end
+    end
+  end
+
+  assign chunk_bits = left_padded[chunk_idx*CHUNK+:CHUNK];
+
+  // Take cells of the chunk in order while the group has room
+  chunk_count_t [CHUNK-1:0] chunk_prefix;
+  chunk_bits_t chunk_take;
+  chunk_count_t chunk_cells;
+  chunk_count_t taken;
+  units_t capacity_next;
+  cell_count_t cells_left_next;
+  cell_mask_t take_mask;
+  logic group_full;
+
+  always_comb begin
+    chunk_count_t running;
+    running = '0;
+    for (int b = 0; b < CHUNK; b++) begin
+      running = running + chunk_count_t'(chunk_bits[b]);
+      chunk_prefix[b] = running;
+      chunk_take[b] = chunk_bits[b] && (UNITS_W'(running) <= group_q.capacity);
+    end
+  end
+
+  assign chunk_cells = chunk_prefix[CHUNK-1];
+  assign taken = (UNITS_W'(chunk_cells) <= group_q.capacity) ? chunk_cells
+      : chunk_count_t'(group_q.capacity);
+  assign capacity_next = group_q.capacity - UNITS_W'(taken);
+  assign cells_left_next = cells_left_q - COUNT_W'(taken);
+  assign group_full = (capacity_next == '0) || (cells_left_next == '0);
+
+  always_comb begin
+    for (int i = 0; i < CELLS; i++) begin
+      take_mask[i] = chunk_take[i%CHUNK] && (chunk_idx == chunk_idx_t'(i / CHUNK));
+    end
+  end
+
+  assign build = (state_q == CS_PULSE) && !group_q.ready && (cells_left_q != '0);
+  assign move = group_q.ready && !pulse_q.valid && !in_flight_q;
+
+  lzf_reg #(
+      .T(cell_mask_t)
+  ) u_left (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (phase_start | build),
+      .d    (phase_start ? pv_cs_phase_i.mask : (left_q & ~take_mask)),
+      .q    (left_q)
+  );
+
+  lzf_reg #(
+      .T(cell_count_t)
+  ) u_cells_left (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (count_valid | build),
+      .d    (count_valid ? phase_cells : cells_left_next),
+      .q    (cells_left_q)
+  );
+
+  group_t group_d;
+
+  always_comb begin
+    group_d = group_q;
+    if (divide_end) begin
+      group_d = '{ready: 1'b0, last: 1'b0, capacity: divide_d.quotient, mask: '0};
+    end else if (move) begin
+      group_d = '{ready: 1'b0, last: 1'b0, capacity: group_cells_q, mask: '0};
+    end else if (build) begin
+      group_d.mask = group_q.mask | take_mask;
+      group_d.capacity = capacity_next;
+      group_d.ready = group_full;
+      group_d.last = (cells_left_next == '0);
+    end
+  end
+
+  lzf_reg #(
+      .T(group_t)
+  ) u_group (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (divide_end | move | build),
+      .d    (group_d),
+      .q    (group_q)
+  );
+
+  // Pulse command, held until the port takes it
+  pulse_cmd_t pulse_d;
+
+  always_comb begin
+    pulse_d = pulse_q;
+    if (move) begin
+      pulse_d = '{valid: 1'b1, row: row_q, kind: kind_q, mask: group_q.mask};
+    end else if (pulse_accept) begin
+      pulse_d.valid = 1'b0;
+    end
+  end
+
+  lzf_reg #(
+      .T(pulse_cmd_t)
+  ) u_pulse (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (move | pulse_accept),
+      .d    (pulse_d),
+      .q    (pulse_q)
+  );
+
+  assign cs_mp_pulse_o = pulse_q;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_in_flight (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pulse_accept | pulse_end),
+      .d    (pulse_accept),
+      .q    (in_flight_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_last_flight (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (move),
+      .d    (group_q.last),
+      .q    (last_flight_q)
+  );
+
+  // Phase control
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      CS_IDLE: begin
+        if (phase_start) begin
+          state_d = CS_COUNT;
+        end
+      end
+      CS_COUNT: begin
+        if (count_valid) begin
+          state_d = CS_REQUEST;
+        end
+      end
+      CS_REQUEST: begin
+        state_d = (phase_cells == '0) ? CS_RETURN : CS_GRANT;
+      end
+      CS_GRANT: begin
+        if (grant_seen) begin
+          state_d = CS_DIVIDE;
+        end
+      end
+      CS_DIVIDE: begin
+        if (divide_end) begin
+          state_d = CS_PULSE;
+        end
+      end
+      CS_PULSE: begin
+        if (phase_end) begin
+          state_d = CS_RETURN;
+        end
+      end
+      CS_RETURN: begin
+        if (return_end) begin
+          state_d = CS_IDLE;
+        end
+      end
+      default: state_d = CS_IDLE;
+    endcase
+  end
+
+  lzf_reg #(
+      .T(cs_state_e),
+      .RESET_VALUE(CS_IDLE)
+  ) u_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (state_d != state_q),
+      .d    (state_d),
+      .q    (state_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_phase_done (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (return_end | phase_done_q),
+      .d    (return_end),
+      .q    (phase_done_q)
+  );
+
+  assign cs_pv_phase_done_o = phase_done_q;
+  assign cs_idle_o = (state_q == CS_IDLE) && !phase_done_q;
+
+  // Fields of the configuration that belong to other units
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
+endmodule
