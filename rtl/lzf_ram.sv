@@ -1,23 +1,29 @@
-// Flop-array RAM: one write port with word enables, one asynchronous read port
+// Flop-array RAM: one write port with lane enables, one asynchronous read port
 module lzf_ram #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned WIDTH = 64,
+    parameter int unsigned LANES = 1,
     parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
-    input  logic              wr_en,
+    input  logic [LANES-1:0]  wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data
 );
 
+  localparam int unsigned LANE_W = WIDTH / LANES;
+
   // Data words are not reset: every word is written before it is read.
   logic [WIDTH-1:0] mem_q[DEPTH];
 
+  // Each lane of the addressed word is written only when its enable is set
   always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem_q[wr_addr] <= wr_data;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (wr_en[lane]) begin
+        mem_q[wr_addr][lane*LANE_W+:LANE_W] <= wr_data[lane*LANE_W+:LANE_W];
+      end
     end
   end
 

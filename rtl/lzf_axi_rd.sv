@@ -1,0 +1,549 @@
+// AXI read channels: eight read slots, line buffer lookups and R beat generation.
+//
+// An AR is taken when the arbiter will grant its sense in the next cycle, at once
+// when a full line buffer entry covers its line, or at once as an error burst.
+// At grant we copy whatever the line buffer holds for the line, and the decoded
+// line fills the bytes the copy does not cover. R serves finished slots oldest
+// first without letting a slot pass an older one of the same ID, and the first
+// beat of a freshly decoded line bypasses the data store.
+module lzf_axi_rd
+  import lzf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg_i,
+
+    // AXI read address
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    input  logic                  s_axi_arlock,
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+
+    // AXI read data
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+
+    // Arbiter
+    output rd_sense_req_t rd_arb_sense_o,
+    input  logic          arb_rd_sense_ok_i,
+    output rd_sense_req_t rd_arb_retry_o,
+    input  logic          arb_rd_retry_ack_i,
+
+    // Line buffer lookups
+    output la_t      rd_lb_acc_la_o,
+    input  logic     lb_rd_acc_hit_i,
+    input  lb_line_t lb_rd_acc_line_i,
+    output la_t      rd_lb_grant_la_o,
+    input  logic     lb_rd_grant_hit_i,
+    input  lb_line_t lb_rd_grant_line_i,
+
+    // Decoded lines
+    input dec_res_t dec_rd_res_i,
+
+    output rd_event_t rd_tel_event_o,
+    output logic      rd_idle_o
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef logic [RD_SLOTS-1:0] slot_vec_t;
+  typedef logic [AXI_DATA_W-1:0] word_t;
+
+  typedef enum logic [1:0] {
+    RS_FREE  = 2'd0,
+    RS_SENSE = 2'd1,
+    RS_RETRY = 2'd2,
+    RS_DONE  = 2'd3
+  } rd_state_e;
+
+  typedef struct packed {
+    rd_state_e                state;
+    logic [AXI_ID_W-1:0]      id;
+    la_t                      la;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [7:0]               len;
+    logic [1:0]               size;
+    logic [1:0]               burst;
+    logic                     err;
+    ladder_step_t             step;
+  } rd_slot_ctl_t;
+
+  typedef struct packed {
+    logic     valid;
+    rd_slot_t slot;
+    la_t      la;
+  } grant_t;
+
+  typedef struct packed {
+    logic     valid;
+    rd_slot_t slot;
+  } stage_ctl_t;
+
+  typedef struct packed {
+    logic     active;
+    rd_slot_t slot;
+  } r_lock_t;
+
+  rd_slot_ctl_t slot_q[RD_SLOTS];
+  rd_slot_ctl_t slot_d[RD_SLOTS];
+  logic slot_en[RD_SLOTS];
+  slot_vec_t slot_older_q[RD_SLOTS];
+  slot_vec_t slot_older_d[RD_SLOTS];
+  byte_mask_t slot_mask_q[RD_SLOTS];
+  logic slot_mask_en[RD_SLOTS];
+  grant_t grant_q;
+  grant_t grant_d;
+  stage_ctl_t stage_q;
+  stage_ctl_t stage_d;
+  lb_line_t stage_line_q;
+  r_lock_t r_lock_q;
+  r_lock_t r_lock_d;
+  logic [7:0] r_beat_q;
+  rd_event_t event_q;
+  rd_event_t event_d;
+  logic alive_q;
+
+  slot_vec_t slot_valid;
+  slot_vec_t slot_free;
+  slot_vec_t slot_retry;
+  slot_vec_t slot_blocked;
+  slot_vec_t slot_finish;
+  slot_vec_t r_ready;
+  slot_vec_t r_pick;
+  rd_slot_t free_idx;
+  rd_slot_t retry_idx;
+  rd_slot_t r_pick_idx;
+  rd_slot_t r_idx;
+
+  logic ar_legal;
+  logic ar_ok;
+  logic ar_take_err;
+  logic ar_take_hit;
+  logic ar_take_sense;
+  logic ar_fire;
+  logic sense_fire;
+  logic hit_fire;
+  logic retry_fire;
+  logic port_busy;
+
+  logic dec_host;
+  logic dec_uncorr;
+  logic dec_covered;
+  logic dec_retry;
+  logic dec_fail;
+  logic dec_good;
+  rd_slot_t dec_slot;
+  byte_mask_t dec_mask;
+  logic dec_stage_hit;
+  line_t dec_merged;
+
+  logic store_wr_any;
+  logic [LINE_BYTES-1:0] store_wr_en;
+  rd_slot_t store_wr_addr;
+  line_t store_wr_data;
+  line_t store_rd_data;
+
+  logic r_fire;
+  logic r_last;
+  logic r_bypass;
+  logic r_err;
+  logic [LINE_OFFSET_W-1:0] r_offset;
+  logic [BEAT_BYTES-1:0] r_lanes;
+  word_t r_store_word;
+  word_t r_copy_word;
+  word_t r_dec_word;
+  word_t r_bypass_word;
+  logic [BEAT_BYTES-1:0] r_bypass_mask;
+
+  // Out of reset
+  lzf_reg #(
+      .T(logic)
+  ) u_alive (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (!alive_q),
+      .d    (1'b1),
+      .q    (alive_q)
+  );
+
+  // Slot status
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      slot_valid[i] = slot_q[i].state != RS_FREE;
+      slot_free[i] = slot_q[i].state == RS_FREE;
+      slot_retry[i] = slot_q[i].state == RS_RETRY;
+    end
+    free_idx = '0;
+    retry_idx = '0;
+    for (int i = RD_SLOTS - 1; i >= 0; i--) begin
+      if (slot_free[i]) begin
+        free_idx = rd_slot_t'(i);
+      end
+      if (slot_retry[i]) begin
+        retry_idx = rd_slot_t'(i);
+      end
+    end
+  end
+
+  // Decoded line for a host slot
+  // A copy that covers the whole line makes the decode status irrelevant, so such a
+  // read completes cleanly even when the sense was uncorrectable.
+  assign dec_host = dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST);
+  assign dec_slot = dec_rd_res_i.tag.slot;
+  assign dec_mask = slot_mask_q[dec_slot];
+  assign dec_uncorr = (dec_rd_res_i.odd_status == HALF_UNCORR)
+      || (dec_rd_res_i.even_status == HALF_UNCORR);
+  assign dec_covered = &dec_mask;
+  assign dec_retry = dec_host && dec_uncorr && !dec_covered
+      && (dec_rd_res_i.tag.step < cfg_i.ladder_steps);
+  assign dec_fail = dec_host && dec_uncorr && !dec_covered && !dec_retry;
+  assign dec_good = dec_host && (!dec_uncorr || dec_covered);
+  assign dec_stage_hit = stage_q.valid && (stage_q.slot == dec_slot);
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      dec_merged[8*b+:8] = dec_mask[b] ? stage_line_q.data[8*b+:8] : dec_rd_res_i.data[8*b+:8];
+    end
+  end
+
+  // AR acceptance
+  lzf_axi_burst u_ar_burst (
+      .offset_i(s_axi_araddr[LINE_OFFSET_W-1:0]),
+      .len_i   (s_axi_arlen),
+      .size_i  (s_axi_arsize),
+      .burst_i (s_axi_arburst),
+      .legal_o (ar_legal)
+  );
+
+  assign ar_ok = ar_legal && cfg_i.host_en;
+  assign rd_lb_acc_la_o = s_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
+  assign port_busy = dec_good || stage_q.valid;
+
+  assign rd_arb_sense_o.valid = alive_q && s_axi_arvalid && ar_ok && !lb_rd_acc_hit_i
+      && (|slot_free) && !stage_q.valid;
+  assign rd_arb_sense_o.slot = free_idx;
+  assign rd_arb_sense_o.la = rd_lb_acc_la_o;
+  assign rd_arb_sense_o.step = '0;
+
+  assign ar_take_err = !ar_ok;
+  assign ar_take_hit = ar_ok && lb_rd_acc_hit_i && !port_busy;
+  assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !stage_q.valid && arb_rd_sense_ok_i;
+  assign s_axi_arready = alive_q && (|slot_free) && (ar_take_err || ar_take_hit || ar_take_sense);
+  assign ar_fire = s_axi_arvalid && s_axi_arready;
+  assign sense_fire = ar_fire && ar_take_sense;
+  assign hit_fire = ar_fire && ar_take_hit;
+
+  // Retry offer
+  assign rd_arb_retry_o.valid = alive_q && (|slot_retry) && !stage_q.valid;
+  assign rd_arb_retry_o.slot = retry_idx;
+  assign rd_arb_retry_o.la = slot_q[retry_idx].la;
+  assign rd_arb_retry_o.step = slot_q[retry_idx].step;
+  assign retry_fire = rd_arb_retry_o.valid && arb_rd_retry_ack_i;
+
+  // Grant cycle follows the sense handshake or the retry acknowledge
+  always_comb begin
+    grant_d = '0;
+    if (sense_fire) begin
+      grant_d.valid = 1'b1;
+      grant_d.slot = free_idx;
+      grant_d.la = rd_lb_acc_la_o;
+    end else if (retry_fire) begin
+      grant_d.valid = 1'b1;
+      grant_d.slot = retry_idx;
+      grant_d.la = slot_q[retry_idx].la;
+    end else begin
+      grant_d.slot = grant_q.slot;
+      grant_d.la = grant_q.la;
+    end
+  end
+
+  lzf_reg #(
+      .T(grant_t)
+  ) u_grant (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (grant_q.valid || sense_fire || retry_fire),
+      .d    (grant_d),
+      .q    (grant_q)
+  );
+
+  assign rd_lb_grant_la_o = grant_q.la;
+
+  // Grant copy
+  // The copy waits one cycle in the stage because a decoded line may own the store
+  // write port in the grant cycle. No new grant is asked for while it waits.
+  always_comb begin
+    stage_d = stage_q;
+    if (grant_q.valid && lb_rd_grant_hit_i) begin
+      stage_d.valid = 1'b1;
+      stage_d.slot = grant_q.slot;
+    end else if (!dec_good || dec_stage_hit) begin
+      stage_d.valid = 1'b0;
+    end
+  end
+
+  lzf_reg #(
+      .T(stage_ctl_t)
+  ) u_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (stage_q.valid || grant_q.valid),
+      .d    (stage_d),
+      .q    (stage_q)
+  );
+
+  lzf_reg #(
+      .T(lb_line_t)
+  ) u_stage_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (grant_q.valid && lb_rd_grant_hit_i),
+      .d    (lb_rd_grant_line_i),
+      .q    (stage_line_q)
+  );
+
+  // Read data store, one line per slot
+  always_comb begin
+    store_wr_any = 1'b1;
+    store_wr_en = '1;
+    store_wr_addr = free_idx;
+    store_wr_data = lb_rd_acc_line_i.data;
+    if (dec_good) begin
+      store_wr_addr = dec_slot;
+      store_wr_data = dec_merged;
+      store_wr_en = dec_stage_hit ? '1 : ~dec_mask;
+    end else if (stage_q.valid) begin
+      store_wr_addr = stage_q.slot;
+      store_wr_data = stage_line_q.data;
+      store_wr_en = stage_line_q.mask;
+    end else if (!hit_fire) begin
+      store_wr_any = 1'b0;
+    end
+  end
+
+  lzf_ram #(
+      .DEPTH(RD_SLOTS),
+      .WIDTH(LINE_BITS),
+      .LANES(LINE_BYTES)
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (store_wr_en & {LINE_BYTES{store_wr_any}}),
+      .wr_addr(store_wr_addr),
+      .wr_data(store_wr_data),
+      .rd_addr(r_idx),
+      .rd_data(store_rd_data)
+  );
+
+  // R slot choice
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      slot_finish[i] = (dec_good || dec_fail) && (dec_slot == rd_slot_t'(i));
+      slot_blocked[i] = 1'b0;
+      for (int j = 0; j < RD_SLOTS; j++) begin
+        if (slot_valid[j] && slot_older_q[i][j] && (slot_q[j].id == slot_q[i].id)) begin
+          slot_blocked[i] = 1'b1;
+        end
+      end
+      r_ready[i] = ((slot_q[i].state == RS_DONE) || slot_finish[i]) && !slot_blocked[i];
+    end
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      r_pick[i] = r_ready[i] && !(|(r_ready & slot_older_q[i]));
+    end
+    r_pick_idx = '0;
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      if (r_pick[i]) begin
+        r_pick_idx = rd_slot_t'(i);
+      end
+    end
+  end
+
+  assign r_idx = r_lock_q.active ? r_lock_q.slot : r_pick_idx;
+
+  // R beat
+  lzf_axi_beat u_r_beat (
+      .start_i (slot_q[r_idx].offset),
+      .len_i   (slot_q[r_idx].len[LINE_OFFSET_W-1:0]),
+      .size_i  (slot_q[r_idx].size),
+      .burst_i (slot_q[r_idx].burst),
+      .beat_i  (r_beat_q[LINE_OFFSET_W-1:0]),
+      .offset_o(r_offset),
+      .lanes_o (r_lanes)
+  );
+
+  assign r_bypass = slot_finish[r_idx];
+  assign r_err = slot_q[r_idx].err || (dec_fail && (dec_slot == r_idx));
+  assign r_store_word = store_rd_data[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
+  assign r_copy_word = dec_stage_hit
+      ? stage_line_q.data[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W]
+      : r_store_word;
+  assign r_dec_word = dec_rd_res_i.data[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
+  assign r_bypass_mask = dec_mask[BEAT_BYTES*r_offset[LINE_OFFSET_W-1:BEAT_W]+:BEAT_BYTES];
+
+  always_comb begin
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      r_bypass_word[8*b+:8] = r_bypass_mask[b] ? r_copy_word[8*b+:8] : r_dec_word[8*b+:8];
+    end
+  end
+
+  assign s_axi_rvalid = alive_q && (r_lock_q.active || (|r_ready));
+  assign s_axi_rid = slot_q[r_idx].id;
+  assign s_axi_rresp = r_err ? RESP_SLVERR : RESP_OKAY;
+  assign s_axi_rdata = r_err ? '0 : (r_bypass ? r_bypass_word : r_store_word);
+  assign r_last = (r_beat_q == slot_q[r_idx].len);
+  assign s_axi_rlast = r_last;
+  assign r_fire = s_axi_rvalid && s_axi_rready;
+
+  // A presented burst stays on its slot until RLAST is taken
+  always_comb begin
+    r_lock_d = r_lock_q;
+    if (r_fire && r_last) begin
+      r_lock_d.active = 1'b0;
+    end else if (s_axi_rvalid) begin
+      r_lock_d.active = 1'b1;
+      r_lock_d.slot = r_idx;
+    end
+  end
+
+  lzf_reg #(
+      .T(r_lock_t)
+  ) u_r_lock (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (s_axi_rvalid),
+      .d    (r_lock_d),
+      .q    (r_lock_q)
+  );
+
+  lzf_reg #(
+      .T(logic [7:0])
+  ) u_r_beat_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (r_fire),
+      .d    (r_last ? 8'd0 : r_beat_q + 8'd1),
+      .q    (r_beat_q)
+  );
+
+  // Slot updates
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      slot_d[i] = slot_q[i];
+      slot_en[i] = 1'b0;
+      if (ar_fire && (free_idx == rd_slot_t'(i))) begin
+        slot_d[i].state = sense_fire ? RS_SENSE : RS_DONE;
+        slot_d[i].id = s_axi_arid;
+        slot_d[i].la = rd_lb_acc_la_o;
+        slot_d[i].offset = s_axi_araddr[LINE_OFFSET_W-1:0];
+        slot_d[i].len = s_axi_arlen;
+        slot_d[i].size = s_axi_arsize[1:0];
+        slot_d[i].burst = s_axi_arburst;
+        slot_d[i].err = !ar_ok;
+        slot_d[i].step = '0;
+        slot_en[i] = 1'b1;
+      end
+      if (retry_fire && (retry_idx == rd_slot_t'(i))) begin
+        slot_d[i].state = RS_SENSE;
+        slot_en[i] = 1'b1;
+      end
+      if (dec_host && (dec_slot == rd_slot_t'(i))) begin
+        if (dec_retry) begin
+          slot_d[i].state = RS_RETRY;
+          slot_d[i].step = dec_rd_res_i.tag.step + 1'b1;
+        end else begin
+          slot_d[i].state = RS_DONE;
+          slot_d[i].err = dec_fail;
+        end
+        slot_en[i] = 1'b1;
+      end
+      if (r_fire && r_last && (r_idx == rd_slot_t'(i))) begin
+        slot_d[i].state = RS_FREE;
+        slot_en[i] = 1'b1;
+      end
+    end
+  end
+
+  // Age order: bit j of slot_older_q[i] means slot j was taken before slot i
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      if (ar_fire && (free_idx == rd_slot_t'(i))) begin
+        slot_older_d[i] = slot_valid & ~slot_vec_t'(1 << i);
+      end else begin
+        slot_older_d[i] = slot_older_q[i] & ~(slot_vec_t'(ar_fire) << free_idx);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
+    assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));
+
+    lzf_reg #(
+        .T(rd_slot_ctl_t)
+    ) u_slot (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_en[i]),
+        .d    (slot_d[i]),
+        .q    (slot_q[i])
+    );
+
+    lzf_reg #(
+        .T(slot_vec_t)
+    ) u_older (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (ar_fire),
+        .d    (slot_older_d[i]),
+        .q    (slot_older_q[i])
+    );
+
+    lzf_reg #(
+        .T(byte_mask_t)
+    ) u_mask (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_mask_en[i]),
+        .d    (lb_rd_grant_hit_i ? lb_rd_grant_line_i.mask : '0),
+        .q    (slot_mask_q[i])
+    );
+  end
+
+  // Telemetry, one event per finished sensed read
+  always_comb begin
+    event_d = '0;
+    event_d.valid = dec_good || dec_fail;
+    event_d.addr = {slot_q[dec_slot].la, slot_q[dec_slot].offset};
+    event_d.odd_status = dec_rd_res_i.odd_status;
+    event_d.even_status = dec_rd_res_i.even_status;
+    event_d.even_bits = dec_rd_res_i.even_bits;
+  end
+
+  lzf_reg #(
+      .T(rd_event_t)
+  ) u_event (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (event_q.valid || event_d.valid),
+      .d    (event_d),
+      .q    (event_q)
+  );
+
+  assign rd_tel_event_o = event_q;
+  assign rd_idle_o = !(|slot_valid) && !stage_q.valid && !grant_q.valid;
+
+  // Exclusive access is served as a normal read and answered OKAY
+  logic unused_rd;
+  assign unused_rd = ^{s_axi_arlock, s_axi_arsize[2], r_lanes, r_offset[BEAT_W-1:0],
+      dec_rd_res_i.tag.fmt, dec_rd_res_i.fmt, dec_rd_res_i.flags, dec_rd_res_i.solved,
+      lb_rd_acc_line_i.mask,
+      cfg_i};
+
+endmodule

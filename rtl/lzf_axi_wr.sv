@@ -1,0 +1,333 @@
+// AXI write channels: four write slots feeding the line buffer.
+//
+// An AW takes a free slot and opens or merges into a line buffer entry, or is
+// marked as an error burst when it is illegal or host access is off. W beats go
+// to the oldest slot still owed data and merge into its entry, and B waits for
+// the completion of that entry's job, in AW order per ID.
+module lzf_axi_wr
+  import lzf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg_i,
+
+    // AXI write address
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_awlock,
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+
+    // AXI write data
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wlast,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+
+    // AXI write response
+    output logic [AXI_ID_W-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+
+    // Line buffer
+    output logic                  wr_lb_open_valid_o,
+    output la_t                   wr_lb_open_la_o,
+    input  logic                  lb_wr_open_ready_i,
+    input  lb_idx_t               lb_wr_open_entry_i,
+    output logic                  wr_lb_beat_valid_o,
+    output lb_idx_t               wr_lb_beat_entry_o,
+    output logic [    BEAT_W-1:0] wr_lb_beat_index_o,
+    output logic [AXI_DATA_W-1:0] wr_lb_beat_data_o,
+    output logic [AXI_STRB_W-1:0] wr_lb_beat_strb_o,
+    output logic                  wr_lb_beat_last_o,
+
+    input job_done_t job_done_i,
+
+    output logic wr_idle_o
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef logic [WR_SLOTS-1:0] slot_vec_t;
+  typedef logic [WR_SLOT_W-1:0] wr_slot_t;
+
+  typedef enum logic [1:0] {
+    WS_FREE = 2'd0,
+    WS_DATA = 2'd1,
+    WS_JOB  = 2'd2,
+    WS_RESP = 2'd3
+  } wr_state_e;
+
+  typedef struct packed {
+    wr_state_e                state;
+    logic [AXI_ID_W-1:0]      id;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [7:0]               len;
+    logic [1:0]               size;
+    logic [1:0]               burst;
+    logic                     err;
+    logic                     slverr;
+    lb_idx_t                  entry;
+  } wr_slot_ctl_t;
+
+  typedef struct packed {
+    logic     active;
+    wr_slot_t slot;
+  } b_lock_t;
+
+  wr_slot_ctl_t slot_q[WR_SLOTS];
+  wr_slot_ctl_t slot_d[WR_SLOTS];
+  logic slot_en[WR_SLOTS];
+  slot_vec_t slot_older_q[WR_SLOTS];
+  slot_vec_t slot_older_d[WR_SLOTS];
+  logic [7:0] w_beat_q;
+  b_lock_t b_lock_q;
+  b_lock_t b_lock_d;
+  logic alive_q;
+
+  slot_vec_t slot_valid;
+  slot_vec_t slot_free;
+  slot_vec_t slot_data;
+  slot_vec_t slot_resp;
+  slot_vec_t slot_blocked;
+  slot_vec_t slot_alloc;
+  slot_vec_t w_pick;
+  slot_vec_t b_ready;
+  slot_vec_t b_pick;
+  slot_vec_t job_hit;
+  wr_slot_t free_idx;
+  wr_slot_t w_idx;
+  wr_slot_t b_pick_idx;
+  wr_slot_t b_idx;
+  logic aw_legal;
+  logic aw_ok;
+  logic aw_fire;
+  logic w_fire;
+  logic w_last;
+  logic b_fire;
+  logic [LINE_OFFSET_W-1:0] w_offset;
+  logic [BEAT_BYTES-1:0] w_lanes;
+
+  // Out of reset
+  lzf_reg #(
+      .T(logic)
+  ) u_alive (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (!alive_q),
+      .d    (1'b1),
+      .q    (alive_q)
+  );
+
+  // Slot status
+  always_comb begin
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      slot_valid[i] = slot_q[i].state != WS_FREE;
+      slot_free[i] = slot_q[i].state == WS_FREE;
+      slot_data[i] = slot_q[i].state == WS_DATA;
+      slot_resp[i] = slot_q[i].state == WS_RESP;
+      job_hit[i] = job_done_i.valid && (slot_q[i].state == WS_JOB)
+          && (slot_q[i].entry == job_done_i.entry);
+    end
+  end
+
+  always_comb begin
+    free_idx = '0;
+    for (int i = WR_SLOTS - 1; i >= 0; i--) begin
+      if (slot_free[i]) begin
+        free_idx = wr_slot_t'(i);
+      end
+    end
+  end
+
+  // AW acceptance
+  lzf_axi_burst u_aw_burst (
+      .offset_i(s_axi_awaddr[LINE_OFFSET_W-1:0]),
+      .len_i   (s_axi_awlen),
+      .size_i  (s_axi_awsize),
+      .burst_i (s_axi_awburst),
+      .legal_o (aw_legal)
+  );
+
+  assign aw_ok = aw_legal && cfg_i.host_en;
+  assign wr_lb_open_valid_o = alive_q && s_axi_awvalid && aw_ok && (|slot_free);
+  assign wr_lb_open_la_o = s_axi_awaddr[AXI_ADDR_W-1:LINE_OFFSET_W];
+  assign s_axi_awready = alive_q && (|slot_free) && (!aw_ok || lb_wr_open_ready_i);
+  assign aw_fire = s_axi_awvalid && s_axi_awready;
+
+  always_comb begin
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      slot_alloc[i] = aw_fire && (free_idx == wr_slot_t'(i));
+    end
+  end
+
+  // W goes to the oldest slot still owed data
+  always_comb begin
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      w_pick[i] = slot_data[i] && !(|(slot_data & slot_older_q[i]));
+    end
+    w_idx = '0;
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      if (w_pick[i]) begin
+        w_idx = wr_slot_t'(i);
+      end
+    end
+  end
+
+  assign s_axi_wready = alive_q && (|slot_data);
+  assign w_fire = s_axi_wvalid && s_axi_wready;
+  assign w_last = (w_beat_q == slot_q[w_idx].len);
+
+  lzf_axi_beat u_w_beat (
+      .start_i (slot_q[w_idx].offset),
+      .len_i   (slot_q[w_idx].len[LINE_OFFSET_W-1:0]),
+      .size_i  (slot_q[w_idx].size),
+      .burst_i (slot_q[w_idx].burst),
+      .beat_i  (w_beat_q[LINE_OFFSET_W-1:0]),
+      .offset_o(w_offset),
+      .lanes_o (w_lanes)
+  );
+
+  assign wr_lb_beat_valid_o = w_fire && !slot_q[w_idx].err;
+  assign wr_lb_beat_entry_o = slot_q[w_idx].entry;
+  assign wr_lb_beat_index_o = w_offset[LINE_OFFSET_W-1:BEAT_W];
+  assign wr_lb_beat_data_o = s_axi_wdata;
+  assign wr_lb_beat_strb_o = s_axi_wstrb & w_lanes;
+  assign wr_lb_beat_last_o = w_last;
+
+  // The beat count, not WLAST, closes a burst
+  lzf_reg #(
+      .T(logic [7:0])
+  ) u_w_beat_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (w_fire),
+      .d    (w_last ? 8'd0 : w_beat_q + 8'd1),
+      .q    (w_beat_q)
+  );
+
+  // B in AW order per ID
+  always_comb begin
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      slot_blocked[i] = 1'b0;
+      for (int j = 0; j < WR_SLOTS; j++) begin
+        if (slot_valid[j] && slot_older_q[i][j] && (slot_q[j].id == slot_q[i].id)) begin
+          slot_blocked[i] = 1'b1;
+        end
+      end
+      b_ready[i] = slot_resp[i] && !slot_blocked[i];
+    end
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      b_pick[i] = b_ready[i] && !(|(b_ready & slot_older_q[i]));
+    end
+    b_pick_idx = '0;
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      if (b_pick[i]) begin
+        b_pick_idx = wr_slot_t'(i);
+      end
+    end
+  end
+
+  assign b_idx = b_lock_q.active ? b_lock_q.slot : b_pick_idx;
+  assign s_axi_bvalid = alive_q && (b_lock_q.active || (|b_ready));
+  assign s_axi_bid = slot_q[b_idx].id;
+  assign s_axi_bresp = slot_q[b_idx].slverr ? RESP_SLVERR : RESP_OKAY;
+  assign b_fire = s_axi_bvalid && s_axi_bready;
+
+  // A stalled response is held on the same slot until it is taken
+  always_comb begin
+    b_lock_d = b_lock_q;
+    if (b_fire) begin
+      b_lock_d.active = 1'b0;
+    end else if (s_axi_bvalid) begin
+      b_lock_d.active = 1'b1;
+      b_lock_d.slot = b_idx;
+    end
+  end
+
+  lzf_reg #(
+      .T(b_lock_t)
+  ) u_b_lock (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (s_axi_bvalid),
+      .d    (b_lock_d),
+      .q    (b_lock_q)
+  );
+
+  // Slot updates
+  always_comb begin
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      slot_d[i] = slot_q[i];
+      if (slot_alloc[i]) begin
+        slot_d[i].state = WS_DATA;
+        slot_d[i].id = s_axi_awid;
+        slot_d[i].offset = s_axi_awaddr[LINE_OFFSET_W-1:0];
+        slot_d[i].len = s_axi_awlen;
+        slot_d[i].size = s_axi_awsize[1:0];
+        slot_d[i].burst = s_axi_awburst;
+        slot_d[i].err = !aw_ok;
+        slot_d[i].slverr = !aw_ok;
+        slot_d[i].entry = lb_wr_open_entry_i;
+      end
+      if (w_fire && w_last && (w_idx == wr_slot_t'(i))) begin
+        slot_d[i].state = slot_q[i].err ? WS_RESP : WS_JOB;
+      end
+      if (job_hit[i]) begin
+        slot_d[i].state = WS_RESP;
+        slot_d[i].slverr = job_done_i.slverr;
+      end
+      if (b_fire && (b_idx == wr_slot_t'(i))) begin
+        slot_d[i].state = WS_FREE;
+      end
+      slot_en[i] = slot_alloc[i] || (w_fire && w_last && (w_idx == wr_slot_t'(i))) || job_hit[i]
+          || (b_fire && (b_idx == wr_slot_t'(i)));
+    end
+  end
+
+  // Age order: bit j of slot_older_q[i] means slot j was taken before slot i
+  always_comb begin
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      if (slot_alloc[i]) begin
+        slot_older_d[i] = slot_valid & ~slot_vec_t'(1 << i);
+      end else begin
+        slot_older_d[i] = slot_older_q[i] & ~slot_alloc;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < WR_SLOTS; i++) begin : g_slot
+    lzf_reg #(
+        .T(wr_slot_ctl_t)
+    ) u_slot (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_en[i]),
+        .d    (slot_d[i]),
+        .q    (slot_q[i])
+    );
+
+    lzf_reg #(
+        .T(slot_vec_t)
+    ) u_older (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (aw_fire),
+        .d    (slot_older_d[i]),
+        .q    (slot_older_q[i])
+    );
+  end
+
+  assign wr_idle_o = !(|slot_valid);
+
+  // Exclusive access is served as a normal write and answered OKAY
+  logic unused_aw;
+  assign unused_aw = ^{s_axi_awlock, s_axi_wlast, s_axi_awsize[2], w_offset[BEAT_W-1:0], cfg_i};
+
+endmodule

@@ -1,0 +1,333 @@
+// Write-combining line buffer of four entries with byte masks.
+//
+// An AW opens an entry for its line or merges into the one whose job has not
+// started, and its W beats merge under their strobes. An entry becomes a ready
+// program job once every write merged into it has delivered WLAST, and it stays
+// readable for the read lookups until its job completes.
+module lzf_line_buf
+  import lzf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Read lookups
+    input  la_t      rd_lb_acc_la_i,
+    output logic     lb_rd_acc_hit_o,
+    output lb_line_t lb_rd_acc_line_o,
+    input  la_t      rd_lb_grant_la_i,
+    output logic     lb_rd_grant_hit_o,
+    output lb_line_t lb_rd_grant_line_o,
+
+    // Write side
+    input  logic                  wr_lb_open_valid_i,
+    input  la_t                   wr_lb_open_la_i,
+    output logic                  lb_wr_open_ready_o,
+    output lb_idx_t               lb_wr_open_entry_o,
+    input  logic                  wr_lb_beat_valid_i,
+    input  lb_idx_t               wr_lb_beat_entry_i,
+    input  logic [    BEAT_W-1:0] wr_lb_beat_index_i,
+    input  logic [AXI_DATA_W-1:0] wr_lb_beat_data_i,
+    input  logic [AXI_STRB_W-1:0] wr_lb_beat_strb_i,
+    input  logic                  wr_lb_beat_last_i,
+
+    // Program jobs
+    output lb_job_t lb_arb_job_o,
+    output logic    lb_arb_full_o,
+    input  logic    arb_lb_start_valid_i,
+    input  lb_idx_t arb_lb_start_entry_i,
+
+    // Sequencer
+    input  lb_idx_t   pv_lb_rd_entry_i,
+    output lb_line_t  lb_pv_line_o,
+    input  lb_fill_t  pv_lb_fill_i,
+    input  job_done_t job_done_i,
+
+    output logic lb_empty_o
+);
+
+  localparam int unsigned PENDING_W = $clog2(WR_SLOTS + 1);
+
+  typedef logic [LB_ENTRIES-1:0] entry_vec_t;
+  typedef logic [PENDING_W-1:0] pending_t;
+  typedef logic [AXI_DATA_W-1:0] word_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     started;
+    la_t      la;
+    pending_t pending;
+  } entry_ctl_t;
+
+  entry_ctl_t entry_ctl_q[LB_ENTRIES];
+  entry_ctl_t entry_ctl_d[LB_ENTRIES];
+  logic entry_ctl_en[LB_ENTRIES];
+  entry_vec_t entry_older_q[LB_ENTRIES];
+  entry_vec_t entry_older_d[LB_ENTRIES];
+  logic entry_older_en[LB_ENTRIES];
+  byte_mask_t entry_mask_q[LB_ENTRIES];
+  byte_mask_t entry_mask_d[LB_ENTRIES];
+  logic entry_mask_en[LB_ENTRIES];
+  word_t entry_data_q[LB_ENTRIES][BEATS];
+  word_t entry_data_d[LB_ENTRIES][BEATS];
+  logic entry_data_en[LB_ENTRIES][BEATS];
+
+  entry_vec_t valid;
+  entry_vec_t started_now;
+  entry_vec_t open_match;
+  entry_vec_t open_free;
+  entry_vec_t open_new;
+  entry_vec_t open_merge;
+  entry_vec_t beat_hit;
+  entry_vec_t beat_last;
+  entry_vec_t start_hit;
+  entry_vec_t fill_hit;
+  entry_vec_t done_hit;
+  entry_vec_t ready;
+  entry_vec_t job_pick;
+  entry_vec_t acc_hit;
+  entry_vec_t acc_pick;
+  entry_vec_t grant_hit;
+  entry_vec_t grant_pick;
+  logic open_fire;
+  logic open_has_match;
+  lb_idx_t open_match_idx;
+  lb_idx_t open_free_idx;
+  lb_idx_t job_idx;
+
+  // Per-entry events
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      valid[i] = entry_ctl_q[i].valid;
+      start_hit[i] = arb_lb_start_valid_i && (arb_lb_start_entry_i == lb_idx_t'(i));
+      started_now[i] = entry_ctl_q[i].started || start_hit[i];
+      beat_hit[i] = wr_lb_beat_valid_i && (wr_lb_beat_entry_i == lb_idx_t'(i));
+      beat_last[i] = beat_hit[i] && wr_lb_beat_last_i;
+      fill_hit[i] = pv_lb_fill_i.valid && (pv_lb_fill_i.entry == lb_idx_t'(i));
+      done_hit[i] = job_done_i.valid && (job_done_i.entry == lb_idx_t'(i));
+    end
+  end
+
+  // Open or merge
+  // An entry being started this cycle no longer takes merges, so a same-line
+  // AW in the start cycle opens a fresh entry instead.
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      open_match[i] = valid[i] && !started_now[i] && (entry_ctl_q[i].la == wr_lb_open_la_i);
+      open_free[i] = !valid[i];
+    end
+  end
+
+  always_comb begin
+    open_match_idx = '0;
+    open_free_idx = '0;
+    for (int i = LB_ENTRIES - 1; i >= 0; i--) begin
+      if (open_match[i]) begin
+        open_match_idx = lb_idx_t'(i);
+      end
+      if (open_free[i]) begin
+        open_free_idx = lb_idx_t'(i);
+      end
+    end
+  end
+
+  assign open_has_match = |open_match;
+  assign lb_wr_open_ready_o = open_has_match || (|open_free);
+  assign lb_wr_open_entry_o = open_has_match ? open_match_idx : open_free_idx;
+  assign open_fire = wr_lb_open_valid_i && lb_wr_open_ready_o;
+
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      open_merge[i] = open_fire && open_match[i];
+      open_new[i] = open_fire && !open_has_match && (open_free_idx == lb_idx_t'(i));
+    end
+  end
+
+  // Entry control
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      entry_ctl_d[i] = entry_ctl_q[i];
+      if (open_new[i]) begin
+        entry_ctl_d[i].valid = 1'b1;
+        entry_ctl_d[i].started = 1'b0;
+        entry_ctl_d[i].la = wr_lb_open_la_i;
+        entry_ctl_d[i].pending = pending_t'(1);
+      end else begin
+        entry_ctl_d[i].pending = entry_ctl_q[i].pending + pending_t'(open_merge[i])
+            - pending_t'(beat_last[i]);
+      end
+      if (start_hit[i]) begin
+        entry_ctl_d[i].started = 1'b1;
+      end
+      if (done_hit[i]) begin
+        entry_ctl_d[i].valid = 1'b0;
+        entry_ctl_d[i].started = 1'b0;
+      end
+      entry_ctl_en[i] = open_new[i] || open_merge[i] || beat_last[i] || start_hit[i]
+          || done_hit[i];
+    end
+  end
+
+  // Age order: bit j of entry_older_q[i] means entry j was opened before entry i
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      entry_older_d[i] = entry_older_q[i];
+      entry_older_en[i] = |open_new;
+      if (open_new[i]) begin
+        entry_older_d[i] = valid & ~entry_vec_t'(1 << i);
+      end else begin
+        entry_older_d[i] = entry_older_q[i] & ~open_new;
+      end
+    end
+  end
+
+  // Byte masks and data
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      entry_mask_d[i] = entry_mask_q[i];
+      if (open_new[i]) begin
+        entry_mask_d[i] = '0;
+      end
+      if (beat_hit[i]) begin
+        entry_mask_d[i] = entry_mask_q[i]
+            | (byte_mask_t'(wr_lb_beat_strb_i) << (BEAT_BYTES * wr_lb_beat_index_i));
+      end
+      if (fill_hit[i]) begin
+        entry_mask_d[i] = '1;
+      end
+      entry_mask_en[i] = open_new[i] || (beat_hit[i] && (|wr_lb_beat_strb_i)) || fill_hit[i];
+
+      for (int w = 0; w < BEATS; w++) begin
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          entry_data_d[i][w][8*b+:8] = fill_hit[i] ? pv_lb_fill_i.data[AXI_DATA_W*w+8*b+:8]
+              : (wr_lb_beat_strb_i[b] ? wr_lb_beat_data_i[8*b+:8] : entry_data_q[i][w][8*b+:8]);
+        end
+        entry_data_en[i][w] = fill_hit[i] || (beat_hit[i] && (wr_lb_beat_index_i == BEAT_W'(w))
+            && (|wr_lb_beat_strb_i));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < LB_ENTRIES; i++) begin : g_entry
+    lzf_reg #(
+        .T(entry_ctl_t)
+    ) u_ctl (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (entry_ctl_en[i]),
+        .d    (entry_ctl_d[i]),
+        .q    (entry_ctl_q[i])
+    );
+
+    lzf_reg #(
+        .T(entry_vec_t)
+    ) u_older (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (entry_older_en[i]),
+        .d    (entry_older_d[i]),
+        .q    (entry_older_q[i])
+    );
+
+    lzf_reg #(
+        .T(byte_mask_t)
+    ) u_mask (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (entry_mask_en[i]),
+        .d    (entry_mask_d[i]),
+        .q    (entry_mask_q[i])
+    );
+
+    for (genvar w = 0; w < BEATS; w++) begin : g_word
+      lzf_reg #(
+          .T(word_t)
+      ) u_data (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (entry_data_en[i][w]),
+          .d    (entry_data_d[i][w]),
+          .q    (entry_data_q[i][w])
+      );
+    end
+  end
+
+  // Oldest ready job
+  // An entry taking a merge in this cycle is not offered, so an arbiter deciding
+  // on this cycle's offer never starts a job that still owes a WLAST.
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      ready[i] = valid[i] && !entry_ctl_q[i].started && (entry_ctl_q[i].pending == '0)
+          && !open_merge[i];
+    end
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      job_pick[i] = ready[i] && !(|(ready & entry_older_q[i]));
+    end
+  end
+
+  always_comb begin
+    job_idx = '0;
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      if (job_pick[i]) begin
+        job_idx = lb_idx_t'(i);
+      end
+    end
+  end
+
+  assign lb_arb_job_o.valid = |ready;
+  assign lb_arb_job_o.entry = job_idx;
+  assign lb_arb_job_o.la = entry_ctl_q[job_idx].la;
+  assign lb_arb_job_o.partial = !(&entry_mask_q[job_idx]);
+  assign lb_arb_full_o = &valid;
+  assign lb_empty_o = !(|valid);
+
+  // Read lookups, youngest matching entry wins
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      acc_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_acc_la_i) && (&entry_mask_q[i]);
+      grant_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_grant_la_i);
+    end
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      acc_pick[i] = acc_hit[i];
+      grant_pick[i] = grant_hit[i];
+      for (int j = 0; j < LB_ENTRIES; j++) begin
+        if (acc_hit[j] && entry_older_q[j][i]) begin
+          acc_pick[i] = 1'b0;
+        end
+        if (grant_hit[j] && entry_older_q[j][i]) begin
+          grant_pick[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lb_rd_acc_line_o = '0;
+    lb_rd_grant_line_o = '0;
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      for (int w = 0; w < BEATS; w++) begin
+        lb_rd_acc_line_o.data[AXI_DATA_W*w+:AXI_DATA_W] |=
+            entry_data_q[i][w] & {AXI_DATA_W{acc_pick[i]}};
+        lb_rd_grant_line_o.data[AXI_DATA_W*w+:AXI_DATA_W] |=
+            entry_data_q[i][w] & {AXI_DATA_W{grant_pick[i]}};
+      end
+      lb_rd_acc_line_o.mask |= entry_mask_q[i] & {LINE_BYTES{acc_pick[i]}};
+      lb_rd_grant_line_o.mask |= entry_mask_q[i] & {LINE_BYTES{grant_pick[i]}};
+    end
+  end
+
+  assign lb_rd_acc_hit_o = |acc_hit;
+  assign lb_rd_grant_hit_o = |grant_hit;
+
+  // Sequencer read port
+  always_comb begin
+    for (int w = 0; w < BEATS; w++) begin
+      lb_pv_line_o.data[AXI_DATA_W*w+:AXI_DATA_W] = entry_data_q[pv_lb_rd_entry_i][w];
+    end
+    lb_pv_line_o.mask = entry_mask_q[pv_lb_rd_entry_i];
+  end
+
+  // The completion status is answered by the write slots
+  logic unused_done_slverr;
+  assign unused_done_slverr = job_done_i.slverr;
+
+endmodule
