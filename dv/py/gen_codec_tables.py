@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+"""Writes rtl/lzf_codec_tables_pkg.sv, the constant tables of the line codec."""
+
+import argparse
+import pathlib
+
+CELLS = 292
+DATA_CELLS = 256
+ODD_K = 265
+ODD_N = 275
+ODD_R = 10
+GF_M = 9
+GF_N = 511
+GF_PRIM = 0x211
+GEN_T2 = 0x495C9
+GEN_T4 = 0x1CC2B989A1
+R_T2 = 18
+R_T4 = 36
+SPLIT_CELL = 274
+SYNDROMES = (1, 3, 5, 7)
+CHIEN_LANES = 17
+CHIEN_TERMS = 4
+
+
+def hsiao_columns():
+    weight3 = [v for v in range(1 << ODD_R) if bin(v).count("1") == 3]
+    weight5 = [v for v in range(1 << ODD_R) if bin(v).count("1") == 5]
+    columns = (weight3 + weight5)[:ODD_K]
+    columns += [1 << k for k in range(ODD_R)]
+    assert len(columns) == ODD_N and len(set(columns)) == ODD_N
+    return columns
+
+
+def gf_tables():
+    exp = [0] * GF_N
+    value = 1
+    for power in range(GF_N):
+        exp[power] = value
+        value <<= 1
+        if value >> GF_M:
+            value ^= GF_PRIM
+    assert value == 1 and len(set(exp)) == GF_N
+    return exp
+
+
+def poly_mod(value, modulus):
+    degree = modulus.bit_length() - 1
+    while value.bit_length() - 1 >= degree:
+        value ^= modulus << (value.bit_length() - 1 - degree)
+    return value
+
+
+def poly_mul_mod(a, b, modulus):
+    product = 0
+    while b:
+        if b & 1:
+            product ^= a
+        a <<= 1
+        b >>= 1
+    return poly_mod(product, modulus)
+
+
+def bch_parity_rows(generator, check_bits):
+    # x is invertible modulo g because g(0) = 1, so the check polynomial of
+    # data bit i is x^i * x^-256 mod g
+    x_inverse = generator >> 1
+    shift = 1
+    for _ in range(DATA_CELLS):
+        shift = poly_mul_mod(shift, x_inverse, generator)
+    rows = [0] * check_bits
+    for i in range(DATA_CELLS):
+        parity = poly_mul_mod(1 << i, shift, generator)
+        for j in range(check_bits):
+            if (parity >> j) & 1:
+                rows[j] |= 1 << i
+    return rows
+
+
+def bch_syndrome(exp, bits, length):
+    syndromes = {}
+    for j in SYNDROMES:
+        value = 0
+        for i in range(length):
+            if (bits >> i) & 1:
+                value ^= exp[(j * i) % GF_N]
+        syndromes[j] = value
+    return syndromes
+
+
+def self_check(exp, parity_t2, parity_t4):
+    # Encode a few data words and require zero syndromes
+    pattern = 0x9E3779B97F4A7C15
+    for trial in range(16):
+        data = 0
+        for word in range(4):
+            pattern = (pattern * 6364136223846793005 + 1442695040888963407) % (1 << 64)
+            data |= pattern << (64 * word)
+        data &= (1 << DATA_CELLS) - 1
+        for rows, check_bits, length, count in (
+            (parity_t2, R_T2, 274, 2),
+            (parity_t4, R_T4, 292, 4),
+        ):
+            word = data
+            for j in range(check_bits):
+                if bin(rows[j] & data).count("1") & 1:
+                    word |= 1 << (DATA_CELLS + j)
+            syndromes = bch_syndrome(exp, word, length)
+            for j in SYNDROMES[:count]:
+                assert syndromes[j] == 0, (trial, length, j)
+
+
+def hex_literal(value, width):
+    digits = (width + 3) // 4
+    text = format(value, "0{}x".format(digits))
+    groups = [text[max(0, end - 4):end] for end in range(len(text), 0, -4)]
+    return "{}'h{}".format(width, "_".join(reversed(groups)))
+
+
+def packed_param(name, element_width, values, comment):
+    lines = ["  // " + comment]
+    lines.append(
+        "  localparam logic [{}:0][{}:0] {} = {{".format(len(values) - 1, element_width - 1, name)
+    )
+    body = []
+    for index in reversed(range(len(values))):
+        body.append("      " + hex_literal(values[index], element_width))
+    lines.append(",\n".join(body))
+    lines.append("  };")
+    return "\n".join(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-o", "--output", default="rtl/lzf_codec_tables_pkg.sv")
+    args = parser.parse_args()
+
+    exp = gf_tables()
+    columns = hsiao_columns()
+
+    # SEC-DED rows: bit i of row k is bit k of the column of position i
+    secded_rows = [0] * ODD_R
+    for i, column in enumerate(columns):
+        for k in range(ODD_R):
+            if (column >> k) & 1:
+                secded_rows[k] |= 1 << i
+
+    parity_t2 = bch_parity_rows(GEN_T2, R_T2)
+    parity_t4 = bch_parity_rows(GEN_T4, R_T4)
+    self_check(exp, parity_t2, parity_t4)
+
+    # Syndrome rows: bit i of row (j, b) is bit b of alpha^(j*i)
+    syndrome_rows = []
+    for j in SYNDROMES:
+        for b in range(GF_M):
+            row = 0
+            for i in range(CELLS):
+                if (exp[(j * i) % GF_N] >> b) & 1:
+                    row |= 1 << i
+            syndrome_rows.append(row)
+
+    # Chien constants: lane p, term k is alpha^(-k*p); the step is alpha^(-k*lanes)
+    lane_constants = []
+    for p in range(CHIEN_LANES):
+        for k in range(1, CHIEN_TERMS + 1):
+            lane_constants.append(exp[(-k * p) % GF_N])
+    step_constants = [exp[(-k * CHIEN_LANES) % GF_N] for k in range(1, CHIEN_TERMS + 1)]
+
+    parts = [
+        "// Generated by dv/py/gen_codec_tables.py, do not edit",
+        "package lzf_codec_tables_pkg;",
+        "",
+        "  localparam int unsigned SYN_COUNT = {};".format(len(SYNDROMES)),
+        "  localparam int unsigned CHIEN_LANES = {};".format(CHIEN_LANES),
+        "  localparam int unsigned CHIEN_TERMS = {};".format(CHIEN_TERMS),
+        "",
+        packed_param(
+            "SECDED_COLUMN", ODD_R, columns, "SEC-DED column of each odd codeword position"
+        ),
+        "",
+        packed_param(
+            "SECDED_ROW", ODD_N, secded_rows, "Odd positions that feed each syndrome bit"
+        ),
+        "",
+        packed_param(
+            "BCH_PARITY_T2", DATA_CELLS, parity_t2, "Even data bits that feed each t=2 check bit"
+        ),
+        "",
+        packed_param(
+            "BCH_PARITY_T4", DATA_CELLS, parity_t4, "Even data bits that feed each t=4 check bit"
+        ),
+        "",
+        packed_param(
+            "BCH_SYNDROME_ROW",
+            CELLS,
+            syndrome_rows,
+            "Cells that feed bit b of S1, S3, S5, S7 (row 9*s+b)",
+        ),
+        "",
+        "  // Cells of the first syndrome part",
+        "  localparam logic [{}:0] BCH_LOW_CELLS = {};".format(
+            CELLS - 1, hex_literal((1 << SPLIT_CELL) - 1, CELLS)
+        ),
+        "",
+        packed_param(
+            "CHIEN_LANE_CONST",
+            GF_M,
+            lane_constants,
+            "alpha^(-k*p) for lane p and term k (entry 4*p+k-1)",
+        ),
+        "",
+        packed_param("CHIEN_STEP_CONST", GF_M, step_constants, "alpha^(-k*lanes) for term k"),
+        "",
+        "endpackage",
+        "",
+    ]
+    pathlib.Path(args.output).write_text("\n".join(parts))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,544 @@
+// Unit testbench of the line encoder and decoder against the reference codec
+module tb_codec;
+
+  import lzf_pkg::*;
+  import lzf_ref_codec_pkg::*;
+
+  localparam int unsigned ID_W = 1 + RD_SLOT_W + LADDER_W;
+  localparam int unsigned IDS = 1 << ID_W;
+  localparam int unsigned T_SENSE_NOMINAL = 8;
+  localparam int unsigned T_SENSE_MIN = 2;
+  localparam int unsigned LATENCY_LIMIT_T2 = 30;
+  localparam int unsigned LATENCY_LIMIT_T4 = 46;
+
+  // Injection classes
+  typedef enum int {
+    ERR_ANY,
+    ERR_EVEN_CODE,
+    ERR_ODD_CODE,
+    ERR_SPECIAL,
+    ERR_LEVEL
+  } err_kind_e;
+
+  // One line sent to the decoder with the reference result
+  typedef struct {
+    bit [LEVELS_W-1:0] levels;
+    sense_tag_t        tag;
+    bit [511:0]        data;
+    int                odd_status;
+    int                even_status;
+    int                even_bits;
+    bit                fmt;
+    bit [7:0]          flags;
+    longint            grant_cycle;
+    longint            sense_cycle;
+    int                strength;
+    bit                verify;
+  } line_t_ref;
+
+  logic clk;
+  logic rst_n;
+  enc_req_t enc_req;
+  enc_res_t enc_res;
+  sense_res_t sense;
+  logic dec_ready;
+  dec_res_t dec_res;
+  logic dec_idle;
+
+  longint cycle;
+  int errors;
+  int checked;
+  int seed;
+
+  // Scoreboard, indexed by the line's tag
+  line_t_ref pending[IDS];
+  bit pending_valid[IDS];
+  int next_id;
+  line_t_ref pipe[$];
+
+  // Measurements
+  longint max_clean_latency;
+  longint max_solved_latency[2];
+  longint min_solved_latency[2];
+  longint max_loaded_latency[2];
+  int solved_lines[2];
+  bit loaded_phase;
+  longint solver_starts;
+  longint ready_stalls;
+  longint outputs;
+  int out_of_order;
+  longint last_out_cycle;
+
+  lzf_line_enc u_enc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enc_req_i(enc_req),
+      .enc_res_o(enc_res)
+  );
+
+  lzf_line_dec u_dec (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mp_sense_i     (sense),
+      .dec_arb_ready_o(dec_ready),
+      .dec_res_o      (dec_res),
+      .dec_idle_o     (dec_idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && u_dec.u_bm.load) begin
+      solver_starts <= solver_starts + 1;
+    end
+  end
+
+  // Random helpers
+  function automatic bit [511:0] random_line();
+    bit [511:0] value;
+    for (int w = 0; w < 16; w++) begin
+      value[32*w+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  function automatic int code_length(int strength);
+    return (strength == 4) ? BCH_N_T4 : BCH_N_T2;
+  endfunction
+
+  // Flip one bit of a cell_index's (odd, even) pair and map it back to a level
+  function automatic void flip_bit(ref bit [LEVELS_W-1:0] levels, input int cell_index,
+                                   input bit odd);
+    bit [1:0] level;
+    bit odd_bit;
+    bit even_bit;
+    level = levels[2*cell_index+:2];
+    odd_bit = level[1];
+    even_bit = level[1] ^ level[0];
+    if (odd) begin
+      odd_bit = !odd_bit;
+    end else begin
+      even_bit = !even_bit;
+    end
+    levels[2*cell_index+:2] = {odd_bit, odd_bit ^ even_bit};
+  endfunction
+
+  // A cell_index and bit chosen by the injection class
+  function automatic void pick_position(input err_kind_e kind, input int strength,
+                                        output int cell_index, output bit odd);
+    int choice;
+    case (kind)
+      ERR_EVEN_CODE: begin
+        cell_index = $urandom_range(code_length(strength) - 1, 0);
+        odd = 1'b0;
+      end
+      ERR_ODD_CODE: begin
+        cell_index = $urandom_range(ODD_N - 1, 0);
+        odd = 1'b1;
+      end
+      ERR_SPECIAL: begin
+        choice = $urandom_range(9, 0);
+        odd = $urandom_range(1, 0);
+        case (choice)
+          0: cell_index = ODD_FLAG_CELL + $urandom_range(FLAGS - 1, 0);
+          1: begin
+            cell_index = ODD_FMT_CELL;
+            odd = 1'b1;
+          end
+          2: cell_index = ODD_CHECK_CELL + $urandom_range(ODD_R - 1, 0);
+          3: begin
+            cell_index = BCH_CHECK_CELL + $urandom_range(BCH_R_T4 - 1, 0);
+            odd = 1'b0;
+          end
+          4: cell_index = EVEN_SPLIT_CELL - 1;
+          5: cell_index = EVEN_SPLIT_CELL;
+          6: cell_index = CELLS - 1;
+          7: cell_index = EVEN_SPLIT_CELL + $urandom_range(CELLS - EVEN_SPLIT_CELL - 1, 0);
+          8: cell_index = 0;
+          default: cell_index = $urandom_range(DATA_CELLS - 1, DATA_CELLS - SUBBLOCK_CELLS);
+        endcase
+      end
+      default: begin
+        cell_index = $urandom_range(CELLS - 1, 0);
+        odd = $urandom_range(1, 0);
+      end
+    endcase
+  endfunction
+
+  // Flip count distinct bits
+  function automatic void inject(ref bit [LEVELS_W-1:0] levels, input int count,
+                                 input err_kind_e kind, input int strength);
+    bit used[CELLS][2];
+    int cell_index;
+    bit odd;
+    int placed;
+    int tries;
+    placed = 0;
+    tries  = 0;
+    while (placed < count && tries < 1000) begin
+      tries++;
+      if (kind == ERR_LEVEL) begin
+        cell_index = $urandom_range(CELLS - 1, 0);
+        if (!used[cell_index][0]) begin
+          used[cell_index][0] = 1'b1;
+          levels[2*cell_index+:2] = levels[2*cell_index+:2] ^ 2'($urandom_range(3, 1));
+          placed++;
+        end
+      end else begin
+        pick_position(kind, strength, cell_index, odd);
+        if (!used[cell_index][odd]) begin
+          used[cell_index][odd] = 1'b1;
+          flip_bit(levels, cell_index, odd);
+          placed++;
+        end
+      end
+    end
+  endfunction
+
+  // Encode with the reference and fill in the expected decode
+  function automatic line_t_ref make_line(input int strength, input int count,
+                                          input err_kind_e kind, input bit region_fmt);
+    line_t_ref item;
+    bit [511:0] data;
+    bit [7:0] flags;
+    int odd_status;
+    int even_status;
+    int even_bits;
+    bit fmt;
+    bit [7:0] out_flags;
+    bit [511:0] out_data;
+    data  = random_line();
+    flags = 8'($urandom());
+    lzf_ref_encode(data, flags, strength == 4, item.levels);
+    inject(item.levels, count, kind, strength);
+    lzf_ref_decode(item.levels, region_fmt, out_data, odd_status, even_status, even_bits, fmt,
+                   out_flags);
+    item.data = out_data;
+    item.odd_status = odd_status;
+    item.even_status = even_status;
+    item.even_bits = even_bits;
+    item.fmt = fmt;
+    item.flags = out_flags;
+    item.tag.fmt = fmt_e'(region_fmt);
+    item.tag.src = SRC_HOST;
+    item.tag.slot = '0;
+    item.tag.step = '0;
+    item.strength = strength;
+    item.verify = 1'b0;
+    return item;
+  endfunction
+
+  // Arbiter model: grants when the decoder is ready and the port is free,
+  // the sense reaches the decoder tsense + 2 cycles after the grant
+  task automatic send_lines(ref line_t_ref lines[$], input int tsense, input int gap_max);
+    longint next_ok;
+    int gap;
+    next_ok = cycle;
+    foreach (lines[n]) begin
+      line_t_ref item;
+      item = lines[n];
+      gap  = (gap_max > 0) ? $urandom_range(gap_max, 0) : 0;
+      next_ok += gap;
+      while (cycle < next_ok) @(negedge clk);
+      while (!dec_ready) begin
+        ready_stalls++;
+        @(negedge clk);
+      end
+      if (!item.verify) begin
+        while (pending_valid[next_id]) begin
+          @(negedge clk);
+        end
+        item.tag.src = sense_src_e'(next_id[ID_W-1]);
+        item.tag.slot = next_id[LADDER_W+:RD_SLOT_W];
+        item.tag.step = next_id[LADDER_W-1:0];
+        pending[next_id] = item;
+        pending_valid[next_id] = 1'b1;
+        next_id = (next_id + 1) % IDS;
+      end
+      item.grant_cycle = cycle;
+      item.sense_cycle = cycle + tsense + 2;
+      pipe.push_back(item);
+      next_ok = cycle + tsense + 1;
+      @(negedge clk);
+    end
+  endtask
+
+  // Capture register of the macro port
+  always @(negedge clk) begin
+    sense.valid <= 1'b0;
+    if (pipe.size() > 0 && pipe[0].sense_cycle == cycle) begin
+      line_t_ref item;
+      item = pipe.pop_front();
+      sense.valid <= 1'b1;
+      sense.levels <= item.levels;
+      sense.tag <= item.tag;
+      if (!item.verify) begin
+        int id;
+        id = {item.tag.src[0], item.tag.slot, item.tag.step};
+        pending[id].sense_cycle = cycle;
+      end
+    end
+  end
+
+  // Result monitor
+  always @(negedge clk) begin
+    if (rst_n && dec_res.valid) begin
+      int id;
+      line_t_ref item;
+      longint latency;
+      outputs++;
+      id = {dec_res.tag.src[0], dec_res.tag.slot, dec_res.tag.step};
+      if (dec_res.tag.src == SRC_VERIFY || !pending_valid[id]) begin
+        $error("result for a line that was not sent: tag %0h", dec_res.tag);
+        errors++;
+      end else begin
+        item = pending[id];
+        pending_valid[id] = 1'b0;
+        latency = cycle - item.sense_cycle;
+        checked++;
+        if (dec_res.data !== item.data || dec_res.odd_status !== half_status_e'(item.odd_status)
+            || dec_res.even_status !== half_status_e'(item.even_status)
+            || dec_res.even_bits !== 3'(item.even_bits) || dec_res.fmt !== fmt_e'(item.fmt)
+            || dec_res.flags !== item.flags || dec_res.tag.fmt !== item.tag.fmt) begin
+          errors++;
+          if (errors < 20) begin
+            $error(
+                "decode mismatch id %0d: odd %0d/%0d even %0d/%0d bits %0d/%0d fmt %0d/%0d flags %h/%h data %0s",
+                id, dec_res.odd_status, item.odd_status, dec_res.even_status, item.even_status,
+                dec_res.even_bits, item.even_bits, dec_res.fmt, item.fmt, dec_res.flags,
+                item.flags, (dec_res.data === item.data) ? "ok" : "differs");
+          end
+        end
+        if (dec_res.solved !== (item.even_status != REF_CLEAN)) begin
+          errors++;
+          $error("id %0d: solved %0b but even status %0d", id, dec_res.solved, item.even_status);
+        end
+        if (dec_res.solved) begin
+          int s;
+          s = int'(dec_res.fmt);
+          if (loaded_phase) begin
+            if (latency > max_loaded_latency[s]) max_loaded_latency[s] = latency;
+          end else begin
+            if (latency > max_solved_latency[s]) max_solved_latency[s] = latency;
+            if (latency < min_solved_latency[s]) min_solved_latency[s] = latency;
+          end
+          solved_lines[s]++;
+        end else if (latency > max_clean_latency) begin
+          max_clean_latency = latency;
+        end
+        if (!dec_res.solved && latency != 1) begin
+          errors++;
+          $error("clean line id %0d took %0d cycles", id, latency);
+        end
+      end
+    end
+  end
+
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    foreach (pending_valid[i]) count += pending_valid[i];
+    return count;
+  endfunction
+
+  task automatic drain();
+    int wait_cycles;
+    wait_cycles = 0;
+    while ((outstanding() > 0 || pipe.size() > 0 || !dec_idle) && wait_cycles < 2000) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (outstanding() > 0) begin
+      $error("%0d lines never came out of the decoder", outstanding());
+      errors++;
+      foreach (pending_valid[i]) pending_valid[i] = 1'b0;
+    end
+  endtask
+
+  // Encoder against the reference, one request a cycle
+  task automatic test_encoder(input int lines);
+    bit [LEVELS_W-1:0] expected;
+    bit [LEVELS_W-1:0] expected_q[$];
+    int mismatches;
+    mismatches = 0;
+    for (int n = 0; n <= lines; n++) begin
+      @(negedge clk);
+      if (expected_q.size() > 0) begin
+        bit [LEVELS_W-1:0] want;
+        want = expected_q.pop_front();
+        if (!enc_res.valid || enc_res.levels !== want) begin
+          mismatches++;
+          if (mismatches < 10) $error("encoder mismatch on line %0d", n - 1);
+        end
+      end else if (enc_res.valid) begin
+        mismatches++;
+        $error("encoder valid without a request");
+      end
+      if (n < lines) begin
+        enc_req.valid = 1'b1;
+        enc_req.data  = random_line();
+        enc_req.flags = (n % 4 == 0) ? 8'h00 : 8'($urandom());
+        enc_req.fmt   = fmt_e'($urandom_range(1, 0));
+        lzf_ref_encode(enc_req.data, enc_req.flags, enc_req.fmt, expected);
+        expected_q.push_back(expected);
+      end else begin
+        enc_req.valid = 1'b0;
+      end
+    end
+    errors += mismatches;
+    $display("encoder: %0d lines, %0d mismatches", lines, mismatches);
+  endtask
+
+  // Clean lines of one strength: every one must bypass the solver
+  task automatic test_clean(input int strength, input int lines);
+    line_t_ref stream[$];
+    longint starts_before;
+    starts_before = solver_starts;
+    for (int n = 0; n < lines; n++) begin
+      stream.push_back(make_line(strength, 0, ERR_ANY, $urandom_range(1, 0)));
+    end
+    send_lines(stream, T_SENSE_MIN, 3);
+    drain();
+    if (solver_starts != starts_before) begin
+      errors++;
+      $error("t=%0d clean lines started the solver %0d times", strength,
+             solver_starts - starts_before);
+    end
+    $display("clean t=%0d: %0d lines, solver starts %0d", strength, lines,
+             solver_starts - starts_before);
+  endtask
+
+  // Random error patterns of 0 to t+2 bits
+  task automatic test_errors(input int strength, input int lines, input int tsense,
+                             input int gap_max);
+    line_t_ref stream[$];
+    int checked_before;
+    checked_before = checked;
+    for (int n = 0; n < lines; n++) begin
+      err_kind_e kind;
+      int count;
+      bit region_fmt;
+      kind = err_kind_e'($urandom_range(ERR_LEVEL, ERR_ANY));
+      count = $urandom_range(strength + 2, 0);
+      region_fmt = ($urandom_range(3, 0) == 0) ? !(strength == 4) : (strength == 4);
+      stream.push_back(make_line(strength, count, kind, region_fmt));
+      if ($urandom_range(15, 0) == 0) begin
+        line_t_ref verify_line;
+        verify_line = make_line(strength, 1, ERR_ANY, region_fmt);
+        verify_line.verify = 1'b1;
+        verify_line.tag.src = SRC_VERIFY;
+        stream.push_back(verify_line);
+      end
+    end
+    loaded_phase = (tsense < T_SENSE_NOMINAL);
+    send_lines(stream, tsense, gap_max);
+    drain();
+    loaded_phase = 1'b0;
+    $display("errors t=%0d tsense %0d: %0d lines checked", strength, tsense,
+             checked - checked_before);
+  endtask
+
+  // Back-to-back lines that all need the solver, one sense every tsense + 1
+  // (strength 0 mixes both formats)
+  task automatic test_throughput(input int strength, input int lines);
+    line_t_ref stream[$];
+    longint stalls_before;
+    longint max_before[2];
+    max_before = max_solved_latency;
+    max_solved_latency = '{0, 0};
+    min_solved_latency = '{1000, 1000};
+    stalls_before = ready_stalls;
+    for (int n = 0; n < lines; n++) begin
+      int line_strength;
+      line_strength = (strength == 0) ? 2 * $urandom_range(2, 1) : strength;
+      stream.push_back(
+          make_line(
+          line_strength, $urandom_range(line_strength, 2), ERR_EVEN_CODE, line_strength == 4));
+    end
+    send_lines(stream, T_SENSE_NOMINAL, 0);
+    drain();
+    $display(
+        "throughput t=%0s: %0d lines, one every %0d cycles, latency t=2 %0d..%0d, t=4 %0d..%0d, ready stalls %0d",
+        (strength == 0) ? "mixed" : $sformatf("%0d", strength), lines, T_SENSE_NOMINAL + 1,
+        min_solved_latency[0], max_solved_latency[0], min_solved_latency[1], max_solved_latency[1],
+        ready_stalls - stalls_before);
+    if (ready_stalls != stalls_before) begin
+      errors++;
+      $error("decoder was not ready at one sense every %0d cycles", T_SENSE_NOMINAL + 1);
+    end
+    // A t=2 line can wait up to four cycles for a unit still searching a t=4
+    // line, and one more behind a clean line
+    for (int f = 0; f < 2; f++) begin
+      if (max_solved_latency[f] > min_solved_latency[f] + ((strength == 0) ? 5 : 1)) begin
+        errors++;
+        $error("corrected latency grew under load");
+      end
+      if (max_before[f] > max_solved_latency[f]) max_solved_latency[f] = max_before[f];
+    end
+    min_solved_latency = '{1000, 1000};
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    checked = 0;
+    next_id = 0;
+    max_clean_latency = 0;
+    max_solved_latency = '{0, 0};
+    max_loaded_latency = '{0, 0};
+    loaded_phase = 1'b0;
+    min_solved_latency = '{1000, 1000};
+    solved_lines = '{0, 0};
+    solver_starts = 0;
+    ready_stalls = 0;
+    outputs = 0;
+    out_of_order = 0;
+    last_out_cycle = 0;
+    foreach (pending_valid[i]) pending_valid[i] = 1'b0;
+    enc_req = '0;
+    sense   = '0;
+    rst_n   = 1'b0;
+    repeat (5) @(negedge clk);
+    if (dec_ready !== 1'b0) begin
+      errors++;
+      $error("decoder ready during reset");
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_encoder(2000);
+    test_clean(2, 500);
+    test_clean(4, 500);
+    test_errors(2, 3000, T_SENSE_NOMINAL, 4);
+    test_errors(4, 3000, T_SENSE_NOMINAL, 4);
+    test_errors(2, 1500, T_SENSE_MIN, 0);
+    test_errors(4, 1500, T_SENSE_MIN, 0);
+    test_throughput(2, 400);
+    test_throughput(4, 400);
+    test_throughput(0, 400);
+
+    $display("decode latency: clean %0d, corrected t=2 %0d (%0d lines), t=4 %0d (%0d lines)",
+             max_clean_latency, max_solved_latency[0], solved_lines[0], max_solved_latency[1],
+             solved_lines[1]);
+    $display("corrected latency at one sense every %0d cycles: t=2 %0d, t=4 %0d", T_SENSE_MIN + 1,
+             max_loaded_latency[0], max_loaded_latency[1]);
+    if (max_solved_latency[0] > LATENCY_LIMIT_T2 || max_solved_latency[1] > LATENCY_LIMIT_T4) begin
+      errors++;
+      $error("corrected latency over budget");
+    end
+    if (errors == 0) begin
+      $display("PASS tb_codec: %0d lines decoded, %0d solver starts", checked, solver_starts);
+      $finish;
+    end else begin
+      $display("FAIL tb_codec: %0d errors", errors);
+      $fatal(1, "tb_codec failed");
+    end
+  end
+
+endmodule
