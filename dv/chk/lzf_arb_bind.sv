@@ -1,0 +1,25 @@
+// Bind of the arbiter checker
+bind lzf_op_arb lzf_arb_chk u_lzf_arb_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_i               (cfg_i),
+    .rd_arb_sense_i      (rd_arb_sense_i),
+    .arb_rd_sense_ok_o   (arb_rd_sense_ok_o),
+    .rd_arb_retry_i      (rd_arb_retry_i),
+    .arb_rd_retry_ack_o  (arb_rd_retry_ack_o),
+    .lb_arb_job_i        (lb_arb_job_i),
+    .lb_arb_full_i       (lb_arb_full_i),
+    .arb_lb_start_valid_o(arb_lb_start_valid_o),
+    .arb_lb_start_entry_o(arb_lb_start_entry_o),
+    .wl_map_seq_i        (wl_map_seq_i),
+    .arb_wl_pre_valid_o  (arb_wl_pre_valid_o),
+    .arb_wl_pre_la_o     (arb_wl_pre_la_o),
+    .wl_xlate_i          (wl_xlate_i),
+    .arb_ref_region_o    (arb_ref_region_o),
+    .dec_arb_ready_i     (dec_arb_ready_i),
+    .arb_mp_sense_o      (arb_mp_sense_o),
+    .mp_arb_issue_ok_i   (mp_arb_issue_ok_i),
+    .arb_pv_job_o        (arb_pv_job_o),
+    .pv_arb_done_i       (pv_arb_done_i),
+    .arb_idle_o          (arb_idle_o)
+);

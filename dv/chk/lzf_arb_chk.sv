@@ -1,0 +1,181 @@
+// Checker bound to lzf_op_arb: grant order, credit and macro ownership
+module lzf_arb_chk
+  import lzf_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input cfg_t                 cfg_i,
+    input rd_sense_req_t        rd_arb_sense_i,
+    input logic                 arb_rd_sense_ok_o,
+    input rd_sense_req_t        rd_arb_retry_i,
+    input logic                 arb_rd_retry_ack_o,
+    input lb_job_t              lb_arb_job_i,
+    input logic                 lb_arb_full_i,
+    input logic                 arb_lb_start_valid_o,
+    input lb_idx_t              arb_lb_start_entry_o,
+    input logic [MAP_SEQ_W-1:0] wl_map_seq_i,
+    input logic                 arb_wl_pre_valid_o,
+    input la_t                  arb_wl_pre_la_o,
+    input xlate_t               wl_xlate_i,
+    input region_t              arb_ref_region_o,
+    input logic                 dec_arb_ready_i,
+    input sense_cmd_t           arb_mp_sense_o,
+    input logic                 mp_arb_issue_ok_i,
+    input job_grant_t           arb_pv_job_o,
+    input logic                 pv_arb_done_i,
+    input logic                 arb_idle_o
+);
+
+  localparam int unsigned PASS_W = 8;
+
+  // Decision of this cycle, seen from the ports
+  logic read_take;
+  logic retry_take;
+  logic job_take;
+  logic map_hold;
+  logic job_ready;
+  logic job_due;
+  logic held_q;
+  logic [PASS_W-1:0] passed_q;
+
+  assign read_take = rd_arb_sense_i.valid && arb_rd_sense_ok_o;
+  assign retry_take = arb_rd_retry_ack_o;
+  assign job_take = arb_wl_pre_valid_o && !read_take && !retry_take;
+  assign map_hold = cfg_i.map_sync && (wl_map_seq_i != cfg_i.map_ack);
+  assign job_ready = lb_arb_job_i.valid && !map_hold;
+  assign job_due = job_ready && (lb_arb_full_i || ((cfg_i.read_run_limit != '0)
+      && (passed_q >= cfg_i.read_run_limit)));
+
+  // Macro ownership and the pass-over count, kept independently of the design
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      passed_q <= '0;
+    end else begin
+      if (arb_pv_job_o.valid) begin
+        held_q <= 1'b1;
+      end else if (pv_arb_done_i) begin
+        held_q <= 1'b0;
+      end
+      if (arb_pv_job_o.valid) begin
+        passed_q <= '0;
+      end else if ((read_take || retry_take) && job_ready && (passed_q != '1)) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+  end
+
+  // Ownership
+  a_no_sense_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> !arb_mp_sense_o.valid)
+  else $error("sense granted while a job holds the macro");
+
+  a_no_decision_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> !arb_wl_pre_valid_o)
+  else $error("decision while a job holds the macro");
+
+  a_decide_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_wl_pre_valid_o |-> mp_arb_issue_ok_i)
+  else $error("decision while the macro port is not free");
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(arb_mp_sense_o.valid && arb_pv_job_o.valid))
+  else $error("sense and job granted together");
+
+  a_grant_follows_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_mp_sense_o.valid || arb_pv_job_o.valid) |-> $past(arb_wl_pre_valid_o))
+  else $error("grant without a decision the cycle before");
+
+  a_no_back_to_back_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_wl_pre_valid_o |=> !arb_wl_pre_valid_o)
+  else $error("two decisions in a row");
+
+  // Decoder credit
+  a_read_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_take || retry_take) |-> dec_arb_ready_i)
+  else $error("read granted without decoder credit");
+
+  a_fill_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take |-> (dec_arb_ready_i || !lb_arb_job_i.partial))
+  else $error("partial-line job granted without decoder credit");
+
+  // Grant order
+  a_retry_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_arb_retry_i.valid |-> !arb_rd_sense_ok_o)
+  else $error("new read accepted while a retry waits");
+
+  a_retry_ack_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_rd_retry_ack_o |-> rd_arb_retry_i.valid)
+  else $error("retry acknowledged without a retry");
+
+  a_job_due_blocks_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_due |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o)
+  else $error("read granted past a due job");
+
+  a_job_needs_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take |-> job_ready && (job_due || (!rd_arb_sense_i.valid && !rd_arb_retry_i.valid)))
+  else $error("job chosen out of turn");
+
+  a_held_job_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n) job_take |-> !map_hold)
+  else $error("job chosen while MAP_SYNC holds it");
+
+  a_job_pre_la :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take |-> arb_wl_pre_la_o == lb_arb_job_i.la)
+  else $error("job translated with the wrong line");
+
+  a_read_pre_la :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_take |-> arb_wl_pre_la_o == rd_arb_sense_i.la)
+  else $error("read translated with the wrong line");
+
+  a_retry_pre_la :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_take |-> arb_wl_pre_la_o == rd_arb_retry_i.la)
+  else $error("retry translated with the wrong line");
+
+  // Grant contents
+  a_sense_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_mp_sense_o.valid |-> (arb_mp_sense_o.row == wl_xlate_i.row)
+                             && (arb_mp_sense_o.tag.src == SRC_HOST)
+                             && (arb_mp_sense_o.tag.fmt == wl_xlate_i.fmt)
+                             && (arb_ref_region_o == wl_xlate_i.region))
+  else $error("sense grant does not carry its translation");
+
+  a_job_start_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_lb_start_valid_o == arb_pv_job_o.valid)
+      && (!arb_pv_job_o.valid || ((arb_lb_start_entry_o == arb_pv_job_o.entry)
+                                  && (arb_pv_job_o.kind == JOB_HOST)
+                                  && (arb_pv_job_o.xl == wl_xlate_i))))
+  else $error("job grant and line-buffer start disagree");
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> !arb_idle_o)
+  else $error("arbiter idle while a job holds the macro");
+
+  // Nothing is accepted in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_no_accept_in_reset :
+      assert (!arb_rd_sense_ok_o && !arb_rd_retry_ack_o && !arb_wl_pre_valid_o)
+      else $error("arbiter accepts in reset");
+    end
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({arb_rd_sense_ok_o, arb_rd_retry_ack_o, arb_wl_pre_valid_o,
+                   arb_mp_sense_o.valid, arb_pv_job_o.valid, arb_lb_start_valid_o, arb_idle_o}))
+  else $error("arbiter control output unknown");
+
+endmodule

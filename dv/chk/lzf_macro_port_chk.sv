@@ -1,0 +1,157 @@
+// Checker bound to lzf_macro_port: macro pin timing and the promises to its sources
+module lzf_macro_port_chk
+  import lzf_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input cfg_t        cfg_i,
+    input sense_cmd_t  arb_mp_sense_i,
+    input logic        mp_arb_issue_ok_o,
+    input sense_cmd_t  pv_mp_sense_i,
+    input logic        mp_pv_sense_ready_o,
+    input pulse_cmd_t  cs_mp_pulse_i,
+    input logic        mp_cs_pulse_ready_o,
+    input logic        mp_cs_pulse_done_o,
+    input sense_res_t  mp_sense_o,
+    input logic        mac_cmd_valid,
+    input macro_op_e   mac_cmd_op,
+    input row_t        mac_cmd_row,
+    input pulse_kind_e mac_cmd_kind,
+    input logic        mac_pulse_en,
+    input logic        mac_power_down,
+    input logic        mac_ready
+);
+
+  localparam int unsigned COUNT_W = 16;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic count_t kind_width(pulse_kind_e kind);
+    case (kind)
+      PK_SET: return count_t'(cfg_i.timing.t_set);
+      PK_PSET: return count_t'(cfg_i.timing.t_pset);
+      default: return count_t'(cfg_i.timing.t_reset);
+    endcase
+  endfunction
+
+  // Shadow timing of the macro
+  count_t quiet_q;
+  count_t width_q;
+  count_t pulse_run_q;
+  count_t sense_due_q;
+  count_t since_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+      width_q <= '0;
+      pulse_run_q <= '0;
+      sense_due_q <= '0;
+      since_reset_q <= '0;
+    end else begin
+      if (since_reset_q != '1) begin
+        since_reset_q <= since_reset_q + 1'b1;
+      end
+      if (mac_cmd_valid && (mac_cmd_op == MOP_SENSE)) begin
+        quiet_q <= count_t'(cfg_i.timing.t_sense);
+        sense_due_q <= count_t'(cfg_i.timing.t_sense) + 1'b1;
+      end else if (mac_cmd_valid) begin
+        quiet_q <= kind_width(mac_cmd_kind) + 1'b1;
+        width_q <= kind_width(mac_cmd_kind);
+      end else if (quiet_q != '0) begin
+        quiet_q <= quiet_q - 1'b1;
+      end
+      if (!(mac_cmd_valid && (mac_cmd_op == MOP_SENSE)) && (sense_due_q != '0)) begin
+        sense_due_q <= sense_due_q - 1'b1;
+      end
+      pulse_run_q <= mac_pulse_en ? pulse_run_q + 1'b1 : '0;
+    end
+  end
+
+  // Pins
+  a_cmd_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid |-> mac_ready)
+  else $error("macro command while mac_ready is low");
+
+  a_cmd_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid |-> (quiet_q == '0))
+  else $error("macro command before the previous operation released the port");
+
+  a_cmd_after_pwrup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_cmd_valid |-> (since_reset_q > count_t'(cfg_i.timing.t_pwrup)))
+  else $error("macro command inside the power-up wait");
+
+  a_no_cmd_powered_down :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_power_down |-> !mac_cmd_valid)
+  else $error("macro command while powered down");
+
+  a_pulse_after_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mac_pulse_en && (pulse_run_q == '0)) |-> $past(mac_cmd_valid && (mac_cmd_op == MOP_PULSE)))
+  else $error("pulse enable without a pulse command before it");
+
+  a_pulse_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!mac_pulse_en && (pulse_run_q != '0)) |-> (pulse_run_q == width_q))
+  else $error("pulse enable width differs from the kind's width");
+
+  a_pulse_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_pulse_en |-> (pulse_run_q < width_q))
+  else $error("pulse enable held past the kind's width");
+
+  a_pulse_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mp_cs_pulse_done_o == (!mac_pulse_en && (pulse_run_q != '0)))
+  else $error("pulse done not in the first cycle after pulse enable");
+
+  // Capture
+  a_sense_result_time :
+  assert property (@(posedge clk) disable iff (!rst_n) mp_sense_o.valid == (sense_due_q == 1))
+  else $error("sense result not exactly tSENSE+1 cycles after its command");
+
+  // Sources
+  a_arb_sense_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_mp_sense_i.valid |=> mac_cmd_valid && (mac_cmd_op == MOP_SENSE)
+                             && (mac_cmd_row == $past(arb_mp_sense_i.row)))
+  else $error("arbiter sense not on the pins in the next cycle");
+
+  a_issue_ok_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mp_arb_issue_ok_o ##1 arb_mp_sense_i.valid |=> mac_cmd_valid)
+  else $error("issue-ok promise broken");
+
+  a_pv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pv_mp_sense_i.valid && !mp_pv_sense_ready_o) |=> pv_mp_sense_i.valid)
+  else $error("sequencer sense dropped before it was taken");
+
+  a_cs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cs_mp_pulse_i.valid && !mp_cs_pulse_ready_o) |=> cs_mp_pulse_i.valid)
+  else $error("pulse request dropped before it was taken");
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({arb_mp_sense_i.valid, pv_mp_sense_i.valid && mp_pv_sense_ready_o,
+                cs_mp_pulse_i.valid && mp_cs_pulse_ready_o}))
+  else $error("two command sources taken in one cycle");
+
+  // Readies are low in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_ready_in_reset :
+      assert (!mp_arb_issue_ok_o && !mp_pv_sense_ready_o && !mp_cs_pulse_ready_o && !mac_cmd_valid
+              && !mac_pulse_en)
+      else $error("macro port ready or command in reset");
+    end
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({mac_cmd_valid, mac_pulse_en, mac_power_down, mp_arb_issue_ok_o,
+                   mp_pv_sense_ready_o, mp_cs_pulse_ready_o, mp_cs_pulse_done_o, mp_sense_o.valid}))
+  else $error("macro port control output unknown");
+
+endmodule

@@ -1,0 +1,1066 @@
+// Unit testbench for the arbiter, translation, read references and macro port
+module tb_arb;
+  import lzf_pkg::*;
+
+  localparam time CLK_PERIOD = 10ns;
+
+  localparam int unsigned SEED = 1;
+  localparam int unsigned TIMEOUT = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // DUT connections
+  cfg_t cfg;
+  rd_sense_req_t rd_sense;
+  logic sense_ok;
+  rd_sense_req_t rd_retry;
+  logic retry_ack;
+  lb_job_t lb_job;
+  logic lb_full;
+  logic lb_start_valid;
+  lb_idx_t lb_start_entry;
+  logic [MAP_SEQ_W-1:0] map_seq;
+  logic map_change;
+  logic pre_valid;
+  la_t pre_la;
+  xlate_t xlate;
+  region_t ref_region;
+  ladder_step_t ref_step;
+  ref_set_t ref_codes;
+  logic dec_ready;
+  sense_cmd_t arb_sense;
+  logic issue_ok;
+  job_grant_t pv_job;
+  logic pv_done;
+  logic arb_idle;
+  sense_cmd_t pv_sense;
+  logic pv_sense_ready;
+  pulse_cmd_t cs_pulse;
+  logic cs_pulse_ready;
+  logic cs_pulse_done;
+  sense_res_t mp_sense;
+  logic mp_idle;
+  region_t pv_region;
+  ref_set_t pv_codes;
+  region_event_t pv_prog;
+  map_wr_t reg_wr;
+  logic [APB_ADDR_W-1:2] reg_addr;
+  logic [APB_DATA_W-1:0] wl_rdata;
+  logic wl_hit;
+  logic wl_wr_err;
+  logic [APB_DATA_W-1:0] ref_rdata;
+  logic ref_hit;
+  logic mac_cmd_valid;
+  macro_op_e mac_cmd_op;
+  row_t mac_cmd_row;
+  ref_set_t mac_cmd_refs;
+  pulse_kind_e mac_cmd_kind;
+  cell_mask_t mac_cmd_mask;
+  logic mac_pulse_en;
+  levels_t mac_levels;
+  logic mac_power_down;
+  logic mac_ready;
+
+  lzf_op_arb u_op_arb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_i               (cfg),
+      .rd_arb_sense_i      (rd_sense),
+      .arb_rd_sense_ok_o   (sense_ok),
+      .rd_arb_retry_i      (rd_retry),
+      .arb_rd_retry_ack_o  (retry_ack),
+      .lb_arb_job_i        (lb_job),
+      .lb_arb_full_i       (lb_full),
+      .arb_lb_start_valid_o(lb_start_valid),
+      .arb_lb_start_entry_o(lb_start_entry),
+      .wl_map_seq_i        (map_seq),
+      .arb_wl_pre_valid_o  (pre_valid),
+      .arb_wl_pre_la_o     (pre_la),
+      .wl_xlate_i          (xlate),
+      .arb_ref_region_o    (ref_region),
+      .arb_ref_step_o      (ref_step),
+      .ref_arb_codes_i     (ref_codes),
+      .dec_arb_ready_i     (dec_ready),
+      .arb_mp_sense_o      (arb_sense),
+      .mp_arb_issue_ok_i   (issue_ok),
+      .arb_pv_job_o        (pv_job),
+      .pv_arb_done_i       (pv_done),
+      .arb_idle_o          (arb_idle)
+  );
+
+  lzf_wear_lvl u_wear_lvl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg),
+      .arb_wl_pre_valid_i(pre_valid),
+      .arb_wl_pre_la_i   (pre_la),
+      .wl_xlate_o        (xlate),
+      .reg_unit_wr_i     (reg_wr),
+      .reg_unit_addr_i   (reg_addr),
+      .wl_reg_rdata_o    (wl_rdata),
+      .wl_reg_hit_o      (wl_hit),
+      .wl_reg_wr_err_o   (wl_wr_err),
+      .wl_map_seq_o      (map_seq),
+      .wl_map_change_o   (map_change)
+  );
+
+  lzf_read_ref u_read_ref (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_i           (cfg),
+      .arb_ref_region_i(ref_region),
+      .arb_ref_step_i  (ref_step),
+      .ref_arb_codes_o (ref_codes),
+      .pv_ref_region_i (pv_region),
+      .ref_pv_codes_o  (pv_codes),
+      .pv_ref_prog_i   (pv_prog),
+      .reg_unit_addr_i (reg_addr),
+      .ref_reg_rdata_o (ref_rdata),
+      .ref_reg_hit_o   (ref_hit)
+  );
+
+  lzf_macro_port u_macro_port (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_i              (cfg),
+      .arb_mp_sense_i     (arb_sense),
+      .mp_arb_issue_ok_o  (issue_ok),
+      .pv_mp_sense_i      (pv_sense),
+      .mp_pv_sense_ready_o(pv_sense_ready),
+      .cs_mp_pulse_i      (cs_pulse),
+      .mp_cs_pulse_ready_o(cs_pulse_ready),
+      .mp_cs_pulse_done_o (cs_pulse_done),
+      .mp_sense_o         (mp_sense),
+      .mac_cmd_valid      (mac_cmd_valid),
+      .mac_cmd_op         (mac_cmd_op),
+      .mac_cmd_row        (mac_cmd_row),
+      .mac_cmd_refs       (mac_cmd_refs),
+      .mac_cmd_kind       (mac_cmd_kind),
+      .mac_cmd_mask       (mac_cmd_mask),
+      .mac_pulse_en       (mac_pulse_en),
+      .mac_levels         (mac_levels),
+      .mac_power_down     (mac_power_down),
+      .mac_ready          (mac_ready),
+      .mp_idle_o          (mp_idle)
+  );
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  // Configuration at its register reset values
+  function automatic cfg_t default_cfg();
+    cfg_t c;
+    c = '0;
+    c.scrub_pause = 1'b1;
+    c.timing = '{t_sense: 4'd8, t_reset: 8'd4, t_set: 8'd24, t_pset: 8'd8, t_pwrup: 8'd16};
+    c.read_run_limit = 8'd8;
+    c.gap_interval = 16'd100;
+    c.epoch_shift = 5'd20;
+    c.age_thresh[0] = 16'h0010;
+    c.age_thresh[1] = 16'h0100;
+    c.age_thresh[2] = 16'h1000;
+    c.wear_thresh[0] = 24'h000400;
+    c.wear_thresh[1] = 24'h004000;
+    c.wear_thresh[2] = 24'h040000;
+    for (int i = 0; i < REF_TABLE_ENTRIES; i++) begin
+      c.ref_table[i] = '{r2: 6'd40, r1: 6'd22, r0: 6'd17};
+    end
+    c.verify_lo = '{r2: 6'd38, r1: 6'd21, r0: 6'd16};
+    c.verify_hi = '{r2: 6'd42, r1: 6'd23, r0: 6'd18};
+    return c;
+  endfunction
+
+  // Macro stand-in
+  int unsigned mac_pwrup_cycles = 5;
+  int unsigned mac_pwrup_count;
+  logic mac_powered;
+  logic mac_sensing;
+  int unsigned mac_sense_left;
+  row_t mac_sense_row;
+  ref_set_t mac_sense_refs;
+  logic mac_pulsing;
+  int unsigned mac_pulse_count;
+  int unsigned mac_pulse_width;
+  int unsigned mac_first_cmd;
+  int unsigned pulses_seen;
+
+  function automatic levels_t level_pattern(row_t row, ref_set_t refs);
+    levels_t levels;
+    levels = '0;
+    for (int i = 0; i < LEVELS_W / 32; i++) begin
+      levels[i*32+:32] = {row ^ 16'(i), 16'(refs)};
+    end
+    levels[LEVELS_W-1-:8] = 8'(refs >> 10);
+    return levels;
+  endfunction
+
+  assign mac_ready = mac_powered && !mac_sensing && !mac_pulsing && !mac_power_down;
+  assign mac_levels = (mac_sensing && (mac_sense_left == 0))
+      ? level_pattern(mac_sense_row, mac_sense_refs) : {LEVELS_W / 2{2'b01}};
+
+  function automatic int unsigned width_of(pulse_kind_e kind);
+    case (kind)
+      PK_SET: return cfg.timing.t_set;
+      PK_PSET: return cfg.timing.t_pset;
+      default: return cfg.timing.t_reset;
+    endcase
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_pwrup_count <= 0;
+      mac_powered <= 1'b0;
+      mac_sensing <= 1'b0;
+      mac_sense_left <= 0;
+      mac_pulsing <= 1'b0;
+      mac_pulse_count <= 0;
+      mac_pulse_width <= 0;
+      mac_first_cmd <= 0;
+      if (mac_pulse_en) begin
+        fail("pulse enable not cleared by reset");
+      end
+    end else begin
+      if (!mac_powered) begin
+        mac_pwrup_count <= mac_pwrup_count + 1;
+        if (mac_pwrup_count + 1 >= mac_pwrup_cycles) begin
+          mac_powered <= 1'b1;
+        end
+      end
+      if (mac_cmd_valid) begin
+        if (!mac_ready) begin
+          fail("macro: command while not ready");
+        end
+        if (mac_first_cmd == 0) begin
+          mac_first_cmd <= cycle;
+        end
+        if (mac_cmd_op == MOP_SENSE) begin
+          mac_sensing <= 1'b1;
+          mac_sense_left <= cfg.timing.t_sense - 1;
+          mac_sense_row <= mac_cmd_row;
+          mac_sense_refs <= mac_cmd_refs;
+        end else begin
+          mac_pulsing <= 1'b1;
+          mac_pulse_count <= 0;
+          mac_pulse_width <= width_of(mac_cmd_kind);
+        end
+      end
+      if (mac_sensing) begin
+        if (mac_sense_left == 0) begin
+          mac_sensing <= 1'b0;
+        end else begin
+          mac_sense_left <= mac_sense_left - 1;
+        end
+      end
+      if (mac_pulse_en && !mac_pulsing) begin
+        fail("macro: pulse enable without a pulse command");
+      end
+      if (mac_pulsing) begin
+        if (mac_pulse_en) begin
+          mac_pulse_count <= mac_pulse_count + 1;
+          if (mac_pulse_count + 1 > mac_pulse_width) begin
+            fail("macro: pulse enable longer than the kind's width");
+          end
+        end else if (mac_pulse_count != 0) begin
+          if (mac_pulse_count != mac_pulse_width) begin
+            fail($sformatf("macro: pulse width %0d, expected %0d", mac_pulse_count,
+                           mac_pulse_width));
+          end
+          mac_pulsing <= 1'b0;
+          pulses_seen <= pulses_seen + 1;
+        end else begin
+          fail("macro: pulse command without pulse enable");
+        end
+      end
+    end
+  end
+
+  // Shadow map and reference model
+  la_t model_start;
+  slot_t model_gap;
+  logic model_retire_valid[SPARES];
+  slot_t model_retire_slot[SPARES];
+  logic [SPARE_W-1:0] model_retire_spare[SPARES];
+  fmt_e model_fmt[REGIONS];
+  int unsigned model_age[REGIONS];
+  int unsigned model_pcount[REGIONS];
+
+  function automatic void model_reset();
+    model_start = '0;
+    model_gap = slot_t'(GAP_RESET);
+    for (int i = 0; i < SPARES; i++) begin
+      model_retire_valid[i] = 1'b0;
+      model_retire_slot[i] = '0;
+      model_retire_spare[i] = '0;
+    end
+    for (int r = 0; r < REGIONS; r++) begin
+      model_fmt[r] = FMT_T2;
+      model_age[r] = 0;
+      model_pcount[r] = 0;
+    end
+  endfunction
+
+  function automatic slot_t model_slot(la_t la);
+    int unsigned sum;
+    sum = (int'(la) + int'(model_start)) % LINES;
+    return slot_t'(sum + ((sum >= model_gap) ? 1 : 0));
+  endfunction
+
+  function automatic region_t model_region(la_t la);
+    slot_t slot;
+    slot = model_slot(la);
+    return (slot >= slot_t'(LINES)) ? region_t'(REGIONS - 1) : region_t'(slot >> REGION_SHIFT);
+  endfunction
+
+  function automatic row_t model_row(la_t la);
+    slot_t slot;
+    slot = model_slot(la);
+    for (int i = 0; i < SPARES; i++) begin
+      if (model_retire_valid[i] && (model_retire_slot[i] == slot)) begin
+        return row_t'(SPARE_BASE + model_retire_spare[i]);
+      end
+    end
+    return slot;
+  endfunction
+
+  function automatic int unsigned bucket_of(longint unsigned value, longint unsigned t0,
+                                            longint unsigned t1, longint unsigned t2);
+    return int'(t0 <= value) + int'(t1 <= value) + int'(t2 <= value);
+  endfunction
+
+  function automatic int clamp_code(int value);
+    return (value < 0) ? 0 : ((value > 63) ? 63 : value);
+  endfunction
+
+  function automatic ref_set_t model_refs(region_t region, ladder_step_t step);
+    int unsigned age_b;
+    int unsigned wear_b;
+    ref_set_t base;
+    ref_offset_t offset;
+    age_b = bucket_of(model_age[region], cfg.age_thresh[0], cfg.age_thresh[1], cfg.age_thresh[2]);
+    wear_b = bucket_of(model_pcount[region], cfg.wear_thresh[0], cfg.wear_thresh[1],
+                       cfg.wear_thresh[2]);
+    base = cfg.ref_table[age_b*4+wear_b];
+    offset = (step == 0) ? '0 : cfg.ladder[step-1];
+    return '{
+        r2: 6'(clamp_code(int'(base.r2) + int'(offset.d2))),
+        r1: 6'(clamp_code(int'(base.r1) + int'(offset.d1))),
+        r0: 6'(clamp_code(int'(base.r0) + int'(offset.d0)))
+    };
+  endfunction
+
+  // Read and retry drivers
+  int unsigned reads_left;
+  int unsigned reads_accepted;
+  int unsigned retries_acked;
+  la_t read_la_fixed;
+  logic read_la_use_fixed;
+  rd_sense_req_t retry_pending[$];
+
+  typedef struct {
+    int unsigned cycle;
+    la_t la;
+    rd_slot_t slot;
+    ladder_step_t step;
+    row_t row;
+    region_t region;
+    fmt_e fmt;
+  } expect_t;
+
+  expect_t expect_cmd[$];
+  expect_t expect_res[$];
+  int unsigned senses_checked;
+  int unsigned results_checked;
+  int unsigned last_sense_cycle;
+  int unsigned max_sense_gap;
+  int unsigned min_sense_gap;
+  int unsigned bubble_count;
+  logic pace_check;
+
+  function automatic rd_sense_req_t new_read(rd_slot_t slot);
+    rd_sense_req_t req;
+    req.valid = 1'b1;
+    req.slot = slot;
+    req.la = read_la_use_fixed ? read_la_fixed : la_t'($urandom);
+    req.step = '0;
+    return req;
+  endfunction
+
+  function automatic void push_expect(rd_sense_req_t req);
+    expect_t e;
+    e.cycle = cycle;
+    e.la = req.la;
+    e.slot = req.slot;
+    e.step = req.step;
+    e.row = model_row(req.la);
+    e.region = model_region(req.la);
+    e.fmt = model_fmt[e.region];
+    expect_cmd.push_back(e);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_sense <= '0;
+      rd_retry <= '0;
+    end else begin
+      if (rd_retry.valid && retry_ack) begin
+        push_expect(rd_retry);
+        retries_acked <= retries_acked + 1;
+        rd_retry <= '0;
+      end else if (!rd_retry.valid && (retry_pending.size() != 0)) begin
+        rd_retry <= retry_pending.pop_front();
+      end
+      if (rd_sense.valid && sense_ok) begin
+        push_expect(rd_sense);
+        reads_accepted <= reads_accepted + 1;
+        if (reads_left > 1) begin
+          rd_sense <= new_read(rd_slot_t'(rd_sense.slot + 1'b1));
+        end else begin
+          rd_sense <= '0;
+        end
+        if (reads_left != 0) begin
+          reads_left <= reads_left - 1;
+        end
+      end else if (!rd_sense.valid && (reads_left != 0)) begin
+        rd_sense <= new_read(rd_slot_t'($urandom));
+      end
+    end
+  end
+
+  // Sense commands and results against the accepted reads
+  always @(posedge clk) begin
+    if (rst_n && mac_cmd_valid && (mac_cmd_op == MOP_SENSE) && (expect_cmd.size() != 0)
+        && (expect_cmd[0].cycle + 2 == cycle)) begin
+      expect_t e;
+      ref_set_t refs;
+      e = expect_cmd.pop_front();
+      refs = model_refs(e.region, e.step);
+      if (mac_cmd_row != e.row) begin
+        fail($sformatf("line %0d sensed row %0d, expected %0d", e.la, mac_cmd_row, e.row));
+      end
+      if (mac_cmd_refs != refs) begin
+        fail($sformatf("line %0d step %0d refs %h, expected %h", e.la, e.step, mac_cmd_refs,
+                       refs));
+      end
+      e.cycle = cycle;
+      expect_res.push_back(e);
+      senses_checked <= senses_checked + 1;
+    end else if (rst_n && (expect_cmd.size() != 0) && (expect_cmd[0].cycle + 2 <= cycle)) begin
+      fail($sformatf("read of line %0d accepted in %0d not on the pins two cycles later",
+                     expect_cmd[0].la, expect_cmd[0].cycle));
+      void'(expect_cmd.pop_front());
+    end
+    if (rst_n && mac_cmd_valid && (mac_cmd_op == MOP_SENSE)) begin
+      if (pace_check && (last_sense_cycle != 0)) begin
+        int unsigned gap;
+        gap = cycle - last_sense_cycle;
+        if (gap > max_sense_gap) max_sense_gap = gap;
+        if ((min_sense_gap == 0) || (gap < min_sense_gap)) min_sense_gap = gap;
+      end
+      last_sense_cycle <= cycle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && mp_sense.valid && (mp_sense.tag.src == SRC_HOST)) begin
+      if (expect_res.size() == 0) begin
+        fail("host sense result without a command");
+      end else begin
+        expect_t e;
+        e = expect_res.pop_front();
+        if (cycle != e.cycle + cfg.timing.t_sense + 1) begin
+          fail($sformatf("sense result in %0d for command in %0d", cycle, e.cycle));
+        end
+        if ((mp_sense.tag.slot != e.slot) || (mp_sense.tag.step != e.step)
+            || (mp_sense.tag.fmt != e.fmt)) begin
+          fail($sformatf("sense tag %p, expected slot %0d step %0d fmt %0d", mp_sense.tag,
+                         e.slot, e.step, e.fmt));
+        end
+        if (mp_sense.levels != level_pattern(e.row, model_refs(e.region, e.step))) begin
+          fail("sense levels differ from the macro's");
+        end
+        results_checked <= results_checked + 1;
+      end
+    end
+  end
+
+  // Line buffer and sequencer stand-ins
+  int unsigned jobs_started;
+  int unsigned job_start_cycle;
+  int unsigned reads_at_job_start;
+  int unsigned job_senses;
+  int unsigned job_pulses;
+  int unsigned job_hold_cycles;
+  int unsigned pulse_done_seen;
+  la_t last_job_la;
+  xlate_t last_job_xl;
+  event job_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pv_done <= 1'b0;
+    end else if (pv_job.valid) begin
+      if (!lb_job.valid || (pv_job.entry != lb_job.entry)) begin
+        fail("job started on an entry that is not the ready one");
+      end
+      jobs_started <= jobs_started + 1;
+      job_start_cycle <= cycle;
+      reads_at_job_start <= reads_accepted + retries_acked;
+      last_job_la <= pv_job.la;
+      last_job_xl <= pv_job.xl;
+      lb_job.valid <= 1'b0;
+      ->job_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cs_pulse_done) begin
+      pulse_done_seen <= pulse_done_seen + 1;
+    end
+  end
+
+  task automatic run_job();
+    for (int i = 0; i < job_senses; i++) begin
+      pv_sense <= '{
+          valid: 1'b1,
+          row: row_t'(100 + i),
+          refs: cfg.verify_lo,
+          tag: '{src: SRC_VERIFY, slot: '0, fmt: FMT_T2, step: '0}
+      };
+      do @(posedge clk); while (!(pv_sense_ready && pv_sense.valid));
+      pv_sense.valid <= 1'b0;
+      do @(posedge clk); while (!(mp_sense.valid && (mp_sense.tag.src == SRC_VERIFY)));
+      if (mp_sense.levels != level_pattern(row_t'(100 + i), cfg.verify_lo)) begin
+        fail("verify sense levels differ");
+      end
+    end
+    for (int i = 0; i < job_pulses; i++) begin
+      cs_pulse <= '{
+          valid: 1'b1,
+          row: row_t'(200 + i),
+          kind: pulse_kind_e'(i % 3),
+          mask: {CELLS / 4{4'b1001}}
+      };
+      do @(posedge clk); while (!(cs_pulse_ready && cs_pulse.valid));
+      cs_pulse.valid <= 1'b0;
+      do @(posedge clk); while (!cs_pulse_done);
+    end
+    repeat (job_hold_cycles) @(posedge clk);
+    pv_done <= 1'b1;
+    @(posedge clk);
+    pv_done <= 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      @(job_go);
+      run_job();
+    end
+  end
+
+  // Register access through the side door
+  task automatic reg_write(logic [APB_ADDR_W-1:2] addr, logic [31:0] data, output logic err);
+    reg_wr <= '{write: 1'b1, addr: addr, wdata: data};
+    reg_addr <= addr;
+    @(posedge clk);
+    err = wl_wr_err;
+    reg_wr <= '0;
+  endtask
+
+  task automatic reg_read(logic [APB_ADDR_W-1:2] addr, output logic [31:0] data,
+                          output logic hit);
+    reg_addr <= addr;
+    @(posedge clk);
+    @(negedge clk);
+    data = wl_hit ? wl_rdata : ref_rdata;
+    hit = wl_hit | ref_hit;
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    reads_left <= 0;
+    retry_pending.delete();
+    expect_cmd.delete();
+    expect_res.delete();
+    lb_job <= '0;
+    lb_full <= 1'b0;
+    dec_ready <= 1'b1;
+    pv_sense <= '0;
+    cs_pulse <= '0;
+    pv_prog <= '0;
+    pv_region <= '0;
+    reg_wr <= '0;
+    reg_addr <= '0;
+    read_la_use_fixed <= 1'b0;
+    pace_check <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_reset();
+    reads_accepted <= 0;
+    retries_acked <= 0;
+    senses_checked <= 0;
+    results_checked <= 0;
+    jobs_started <= 0;
+    pulses_seen <= 0;
+    pulse_done_seen <= 0;
+    job_senses <= 1;
+    job_pulses <= 0;
+    job_hold_cycles <= 4;
+    last_sense_cycle <= 0;
+    @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_idle();
+    int unsigned limit;
+    limit = cycle + TIMEOUT;
+    do @(posedge clk);
+    while (((reads_left != 0) || rd_sense.valid || rd_retry.valid || (expect_cmd.size() != 0)
+            || (expect_res.size() != 0) || !arb_idle || !mp_idle) && (cycle < limit));
+    if (cycle >= limit) begin
+      fail("timeout waiting for idle");
+    end
+  endtask
+
+  task automatic wait_up();
+    do @(posedge clk); while (!issue_ok);
+  endtask
+
+  // Tests
+  task automatic test_pwrup(int unsigned t_pwrup, int unsigned macro_cycles);
+    int unsigned release_cycle;
+    cfg = default_cfg();
+    cfg.timing.t_pwrup = 8'(t_pwrup);
+    mac_pwrup_cycles = macro_cycles;
+    apply_reset();
+    release_cycle = cycle;
+    reads_left <= 1;
+    wait_idle();
+    if (mac_first_cmd <= release_cycle + t_pwrup) begin
+      fail($sformatf("first command %0d cycles after reset, power-up wait %0d",
+                     mac_first_cmd - release_cycle, t_pwrup));
+    end
+    if (mac_first_cmd <= release_cycle + macro_cycles) begin
+      fail("first command before the macro was ready");
+    end
+    $display("pwrup t_pwrup=%0d macro=%0d: first command %0d cycles after reset", t_pwrup,
+             macro_cycles, mac_first_cmd - release_cycle);
+    mac_pwrup_cycles = 5;
+  endtask
+
+  task automatic test_pacing(int unsigned t_sense, int unsigned count);
+    int unsigned first;
+    cfg = default_cfg();
+    cfg.timing.t_sense = 4'(t_sense);
+    apply_reset();
+    wait_up();
+    first = cycle;
+    pace_check <= 1'b1;
+    min_sense_gap = 0;
+    max_sense_gap = 0;
+    reads_left <= count;
+    wait_idle();
+    pace_check <= 1'b0;
+    if ((min_sense_gap != t_sense + 1) || (max_sense_gap != t_sense + 1)) begin
+      fail($sformatf("tSENSE %0d: sense spacing %0d..%0d, expected %0d", t_sense, min_sense_gap,
+                     max_sense_gap, t_sense + 1));
+    end
+    if (senses_checked != count || results_checked != count) begin
+      fail($sformatf("pacing: %0d senses and %0d results of %0d", senses_checked,
+                     results_checked, count));
+    end
+    $display("pacing tSENSE=%0d: %0d reads, spacing %0d..%0d cycles", t_sense, count,
+             min_sense_gap, max_sense_gap);
+  endtask
+
+  task automatic test_retry();
+    cfg = default_cfg();
+    cfg.ladder_steps = 4'd3;
+    cfg.ladder[0] = '{d2: 6'sd3, d1: -6'sd2, d0: 6'sd1};
+    cfg.ladder[1] = '{d2: 6'sd31, d1: -6'sd32, d0: 6'sd5};
+    cfg.ladder[2] = '{d2: -6'sd7, d1: 6'sd7, d0: -6'sd17};
+    apply_reset();
+    wait_up();
+    reads_left <= 30;
+    repeat (20) @(posedge clk);
+    for (int s = 1; s <= 3; s++) begin
+      retry_pending.push_back('{valid: 1'b1, slot: rd_slot_t'(s), la: la_t'(1000 * s),
+                                step: ladder_step_t'(s)});
+    end
+    wait_idle();
+    if (retries_acked != 3) begin
+      fail($sformatf("%0d retries acknowledged of 3", retries_acked));
+    end
+    $display("retry: %0d retries and %0d reads sensed with ladder references", retries_acked,
+             reads_accepted);
+  endtask
+
+  task automatic test_run_limit(int unsigned limit);
+    int unsigned reads_before;
+    cfg = default_cfg();
+    cfg.read_run_limit = 8'(limit);
+    apply_reset();
+    wait_up();
+    reads_left <= 100000;
+    repeat (30) @(posedge clk);
+    reads_before = reads_accepted + retries_acked;
+    lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(77), partial: 1'b0};
+    job_pulses <= 3;
+    repeat ((limit + 3) * 10 + 40) @(posedge clk);
+    if (limit == 0) begin
+      if (jobs_started != 0) begin
+        fail("job started in a saturating read stream with READ_RUN_LIMIT 0");
+      end
+      reads_left <= 0;
+      repeat (30) @(posedge clk);
+      if (jobs_started != 1) begin
+        fail("job did not start once reads stopped");
+      end
+    end else begin
+      if (jobs_started != 1) begin
+        fail("job did not start after READ_RUN_LIMIT reads");
+      end else if (reads_at_job_start - reads_before != limit) begin
+        fail($sformatf("job passed over by %0d reads, limit %0d",
+                       reads_at_job_start - reads_before, limit));
+      end
+      if (last_job_la != 77 || last_job_xl.row != model_row(77)) begin
+        fail("job carries the wrong line or translation");
+      end
+      reads_left <= 0;
+    end
+    wait_idle();
+    if (limit == 0) begin
+      $display("run limit 0: no job in a saturating stream, job once reads stopped");
+    end else begin
+      $display("run limit %0d: job after %0d reads, %0d pulses in the job", limit,
+               reads_at_job_start - reads_before, pulses_seen);
+    end
+  endtask
+
+  task automatic test_full_buffer();
+    int unsigned reads_before;
+    cfg = default_cfg();
+    cfg.read_run_limit = 8'd0;
+    apply_reset();
+    wait_up();
+    lb_full <= 1'b1;
+    reads_left <= 100000;
+    repeat (100) @(posedge clk);
+    if (reads_accepted < 9) begin
+      fail("full line buffer without a ready job stopped reads");
+    end
+    reads_before = reads_accepted;
+    lb_job <= '{valid: 1'b1, entry: 2'd3, la: la_t'(5), partial: 1'b1};
+    repeat (20) @(posedge clk);
+    if (jobs_started != 1) begin
+      fail("full line buffer with a ready job did not start it");
+    end else if (reads_at_job_start - reads_before > 1) begin
+      fail($sformatf("%0d reads passed a job with the buffer full",
+                     reads_at_job_start - reads_before));
+    end
+    lb_full <= 1'b0;
+    reads_left <= 0;
+    wait_idle();
+    $display("full buffer: reads continue without a job, job next when ready (%0d reads passed)",
+             reads_at_job_start - reads_before);
+  endtask
+
+  task automatic test_map_sync();
+    int unsigned reads_before;
+    cfg = default_cfg();
+    cfg.read_run_limit = 8'd1;
+    cfg.map_sync = 1'b1;
+    cfg.map_ack = 16'd1;
+    apply_reset();
+    wait_up();
+    lb_full <= 1'b1;
+    lb_job <= '{valid: 1'b1, entry: 2'd0, la: la_t'(9), partial: 1'b0};
+    reads_left <= 100000;
+    repeat (300) @(posedge clk);
+    if (jobs_started != 0) begin
+      fail("job started while MAP_SYNC holds it");
+    end
+    if (reads_accepted < 25) begin
+      fail($sformatf("reads stalled behind a held job (%0d)", reads_accepted));
+    end
+    reads_before = reads_accepted;
+    cfg.map_ack = 16'd0;
+    repeat (20) @(posedge clk);
+    if (jobs_started != 1) begin
+      fail("job did not start after MAP_ACK");
+    end else if (reads_at_job_start - reads_before > 1) begin
+      fail("reads passed the released job");
+    end
+    lb_full <= 1'b0;
+    reads_left <= 0;
+    wait_idle();
+    $display("map sync: %0d reads while held, job after MAP_ACK", reads_before);
+  endtask
+
+  task automatic test_credit();
+    cfg = default_cfg();
+    apply_reset();
+    wait_up();
+    dec_ready <= 1'b0;
+    reads_left <= 5;
+    lb_job <= '{valid: 1'b1, entry: 2'd2, la: la_t'(3), partial: 1'b1};
+    repeat (50) @(posedge clk);
+    if ((reads_accepted != 0) || (jobs_started != 0)) begin
+      fail("grant without decoder credit");
+    end
+    dec_ready <= 1'b1;
+    wait_idle();
+    if (jobs_started != 1 || reads_accepted != 5) begin
+      fail("grants missing after credit returned");
+    end
+    dec_ready <= 1'b0;
+    lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(4), partial: 1'b0};
+    repeat (20) @(posedge clk);
+    if (jobs_started != 2) begin
+      fail("full-line job waited for decoder credit");
+    end
+    dec_ready <= 1'b1;
+    wait_idle();
+    $display("credit: no grant without decoder room, full-line job without it");
+  endtask
+
+  task automatic test_translation(int unsigned maps, int unsigned reads_per_map);
+    logic err;
+    logic [31:0] data;
+    logic hit;
+    int unsigned retired_checked;
+    retired_checked = 0;
+    cfg = default_cfg();
+    apply_reset();
+    wait_up();
+    for (int m = 0; m < maps; m++) begin
+      int unsigned gap;
+      int unsigned entries;
+      cfg.host_en = 1'b0;
+      @(posedge clk);
+      // start and gap, with the ends of the gap range now and then
+      case (m % 4)
+        0: gap = $urandom_range(LINES, 0);
+        1: gap = 0;
+        2: gap = LINES;
+        default: gap = $urandom_range(LINES, 0);
+      endcase
+      model_start = la_t'($urandom);
+      model_gap = slot_t'(gap);
+      reg_write(RA_START, 32'(model_start), err);
+      if (err) fail("START write refused");
+      reg_write(RA_GAP, 32'(gap), err);
+      if (err) fail("GAP write refused");
+      for (int r = 0; r < REGIONS; r++) begin
+        model_fmt[r] = fmt_e'($urandom_range(1, 0));
+        reg_write(RA_REGION0 + 10'(r), 32'(model_fmt[r]), err);
+      end
+      // retirement table: clear, then fill some entries with distinct slots and spares
+      for (int i = 0; i < SPARES; i++) begin
+        model_retire_valid[i] = 1'b0;
+        reg_write(RA_RETIRE0 + 10'(i), 32'(0), err);
+      end
+      entries = $urandom_range(SPARES, 0);
+      for (int i = 0; i < entries; i++) begin
+        slot_t slot;
+        logic [SPARE_W-1:0] spare;
+        logic clash;
+        do begin
+          slot = slot_t'($urandom_range(LINES, 0));
+          clash = (slot == model_gap);
+          for (int k = 0; k < i; k++) begin
+            clash |= (model_retire_slot[k] == slot);
+          end
+        end while (clash);
+        spare = SPARE_W'((i * 37 + m) % SPARES);
+        model_retire_valid[i] = 1'b1;
+        model_retire_slot[i] = slot;
+        model_retire_spare[i] = spare;
+        reg_write(RA_RETIRE0 + 10'(i), {1'b1, 9'b0, spare, slot}, err);
+        if (err) fail("retirement write refused");
+      end
+      // duplicate slot and duplicate spare are refused
+      if (entries >= 2) begin
+        reg_write(RA_RETIRE0 + 10'(entries - 1),
+                  {1'b1, 9'b0, model_retire_spare[entries-1], model_retire_slot[0]}, err);
+        if (!err) fail("duplicate retirement slot accepted");
+        reg_write(RA_RETIRE0 + 10'(entries - 1),
+                  {1'b1, 9'b0, model_retire_spare[0], model_retire_slot[entries-1]}, err);
+        if (!err) fail("duplicate spare accepted");
+      end
+      // readback
+      reg_read(RA_START, data, hit);
+      if (!hit || data != 32'(model_start)) fail("START readback");
+      reg_read(RA_GAP, data, hit);
+      if (!hit || data != 32'(model_gap)) fail("GAP readback");
+      if (entries != 0) begin
+        reg_read(RA_RETIRE0, data, hit);
+        if (!hit || data != {1'b1, 9'b0, model_retire_spare[0], model_retire_slot[0]}) begin
+          fail("RETIRE0 readback");
+        end
+      end
+      cfg.host_en = 1'b1;
+      reg_write(RA_START, 32'(0), err);
+      if (!err) fail("map write with host access on was not refused");
+      // reads: random lines and lines that land on retired slots
+      read_la_use_fixed <= 1'b1;
+      for (int n = 0; n < reads_per_map; n++) begin
+        la_t la;
+        if ((n % 2 == 1) && (entries != 0)) begin
+          int unsigned k;
+          slot_t slot;
+          k = $urandom_range(entries - 1, 0);
+          slot = model_retire_slot[k];
+          la = la_t'((int'(slot) - ((slot > model_gap) ? 1 : 0) - int'(model_start) + 2 * LINES)
+                     % LINES);
+          retired_checked++;
+        end else begin
+          la = la_t'($urandom);
+        end
+        read_la_fixed <= la;
+        reads_left <= 1;
+        do @(posedge clk); while (reads_left != 0);
+      end
+      read_la_use_fixed <= 1'b0;
+      wait_idle();
+    end
+    $display("translation: %0d maps, %0d reads checked against the model (%0d on retired slots)",
+             maps, maps * reads_per_map, retired_checked);
+  endtask
+
+  task automatic test_pulses();
+    cfg = default_cfg();
+    cfg.timing.t_reset = 8'd1;
+    cfg.timing.t_set = 8'd255;
+    cfg.timing.t_pset = 8'd7;
+    apply_reset();
+    wait_up();
+    job_senses <= 2;
+    job_pulses <= 6;
+    job_hold_cycles <= 0;
+    lb_job <= '{valid: 1'b1, entry: 2'd0, la: la_t'(12), partial: 1'b0};
+    reads_left <= 200;
+    wait_idle();
+    if (pulses_seen != 6 || pulse_done_seen != 6) begin
+      fail($sformatf("pulses %0d, done pulses %0d, expected 6", pulses_seen, pulse_done_seen));
+    end
+    $display("pulses: %0d pulses of widths 1, 255, 7 with exact enables", pulses_seen);
+  endtask
+
+  task automatic test_references();
+    logic [31:0] data;
+    logic hit;
+    int unsigned run;
+    cfg = default_cfg();
+    cfg.age_thresh[0] = 16'd4;
+    cfg.age_thresh[1] = 16'd9;
+    cfg.age_thresh[2] = 16'd30;
+    cfg.wear_thresh[0] = 24'd1;
+    cfg.wear_thresh[1] = 24'd3;
+    cfg.wear_thresh[2] = 24'd6;
+    for (int i = 0; i < REF_TABLE_ENTRIES; i++) begin
+      cfg.ref_table[i] = '{r2: 6'(40 + i), r1: 6'(20 + i), r0: 6'(2 * i)};
+    end
+    cfg.ref_table[15] = '{r2: 6'd63, r1: 6'd1, r0: 6'd0};
+    cfg.ladder[0] = '{d2: 6'sd5, d1: -6'sd5, d0: 6'sd3};
+    cfg.ladder[3] = '{d2: 6'sd31, d1: -6'sd32, d0: -6'sd1};
+    cfg.ladder[7] = '{d2: -6'sd32, d1: 6'sd31, d0: 6'sd31};
+    cfg.epoch_shift = 5'd31;
+    apply_reset();
+    wait_up();
+    // program counts: region r gets r % 8 programs
+    for (int r = 0; r < REGIONS; r++) begin
+      for (int k = 0; k < r % 8; k++) begin
+        pv_prog <= '{valid: 1'b1, region: region_t'(r)};
+        @(posedge clk);
+        model_pcount[r]++;
+      end
+    end
+    pv_prog <= '0;
+    // ages: run the epoch fast for a while, then freeze it
+    run = 100 + $urandom_range(200, 0);
+    cfg.epoch_shift = 5'd3;
+    repeat (run) @(posedge clk);
+    cfg.epoch_shift = 5'd31;
+    repeat (2) @(posedge clk);
+    for (int r = 0; r < REGIONS; r++) begin
+      reg_read(RA_AGE0 + 10'(r), data, hit);
+      model_age[r] = data;
+      if (!hit) fail("AGE not mapped");
+      if ((data + 1 < run / 8) || (data > run / 8 + 1)) begin
+        fail($sformatf("region %0d age %0d after %0d cycles at 8 cycles an epoch", r, data, run));
+      end
+      reg_read(RA_PCOUNT0 + 10'(r), data, hit);
+      if (!hit || data != model_pcount[r]) begin
+        fail($sformatf("region %0d program count %0d, expected %0d", r, data, model_pcount[r]));
+      end
+    end
+    repeat (2 * REGIONS + 4) @(posedge clk);
+    // step 0 reads of every region, then ladder steps through retries
+    read_la_use_fixed <= 1'b1;
+    for (int r = 0; r < REGIONS; r++) begin
+      read_la_fixed <= la_t'(r * 1024 + 5);
+      reads_left <= 1;
+      do @(posedge clk); while (reads_left != 0);
+      pv_region <= region_t'(r);
+      @(negedge clk);
+      if (pv_codes != model_refs(region_t'(r), '0)) begin
+        fail($sformatf("sequencer codes of region %0d", r));
+      end
+    end
+    read_la_use_fixed <= 1'b0;
+    wait_idle();
+    for (int r = 0; r < REGIONS; r++) begin
+      for (int s = 1; s <= 8; s++) begin
+        retry_pending.push_back('{valid: 1'b1, slot: rd_slot_t'(s - 1), la: la_t'(r * 1024 + 9),
+                                  step: ladder_step_t'(s)});
+      end
+      wait_idle();
+    end
+    // age saturation
+    cfg.epoch_shift = 5'd0;
+    repeat (70000) @(posedge clk);
+    reg_read(RA_AGE0 + 10'd7, data, hit);
+    if (data != 32'hffff) begin
+      fail($sformatf("age did not saturate (%h)", data));
+    end
+    $display("references: %0d regions at step 0 and 8 ladder steps, ages saturate at %h", REGIONS,
+             data);
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    cfg = default_cfg();
+    test_pwrup(16, 5);
+    test_pwrup(3, 30);
+    test_pacing(8, 60);
+    test_pacing(2, 60);
+    test_pacing(15, 30);
+    test_retry();
+    test_run_limit(3);
+    test_run_limit(8);
+    test_run_limit(0);
+    test_full_buffer();
+    test_map_sync();
+    test_credit();
+    test_pulses();
+    test_translation(24, 40);
+    test_references();
+    if (errors == 0) begin
+      $display("PASS tb_arb");
+      $finish;
+    end
+    $display("FAIL tb_arb: %0d errors", errors);
+    $fatal(1, "tb_arb failed");
+  end
+
+endmodule
