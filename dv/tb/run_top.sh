@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Build and run one top-level test: run_top.sh <test> <seed> [sim|verilator]
+set -u
+
+test_name=${1:?usage: run_top.sh <test> <seed> [sim|verilator]}
+seed=${2:?usage: run_top.sh <test> <seed> [sim|verilator]}
+engine=${3:-sim}
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-$root/build}
+case $build in /*) ;; *) build=$root/$build ;; esac
+out=$build/top/$engine/$test_name.$seed
+mkdir -p "$out"
+cd "$root"
+
+c_sources="dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c dv/model/lzf_macro.c
+  dv/model/lzf_macro_dpi.c dv/model/lzf_txn_model.c"
+
+# Design and checker lists: the shipped ones when present, else every file
+# with the packages first
+rtl_list=rtl/lzf_pcmc.f
+if [ ! -f "$rtl_list" ]; then
+  rtl_list=$out/rtl.f
+  { echo rtl/lzf_pkg.sv; ls rtl/*_pkg.sv | grep -v '^rtl/lzf_pkg.sv$'
+    ls rtl/*.sv | grep -v '_pkg.sv$'; } > "$rtl_list"
+fi
+chk_list=dv/chk/checkers.f
+if [ ! -f "$chk_list" ]; then
+  chk_list=$out/checkers.f
+  { ls dv/chk/*_pkg.sv; ls dv/chk/*_chk.sv; ls dv/chk/*bind*.sv; } > "$chk_list"
+fi
+
+# Simulator command and its random-start option come from the tool include
+tool_var() {
+  make -s --no-print-directory -f tools/tools.mk -f - print <<MAKE
+print:
+	@echo \$(call $1,${2:-})
+MAKE
+}
+
+status=0
+if [ "$engine" = verilator ]; then
+  random_flags=""
+  [ "$test_name" = random_init ] && random_flags="--x-initial unique"
+  run_flags="+verilator+seed+$seed"
+  [ "$test_name" = random_init ] && run_flags="$run_flags +verilator+rand+reset+2"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+    --top-module tb_top -Mdir "$out/obj" $random_flags \
+    -CFLAGS "-O2 -I$root/dv/model" \
+    -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources > "$out/build.log" 2>&1 || {
+    tail -n 30 "$out/build.log"
+    echo "FAIL: $test_name seed $seed (build)"
+    exit 1
+  }
+  "$out/obj/Vtb_top" +TEST="$test_name" +SEED="$seed" $run_flags > "$out/run.log" 2>&1 || status=$?
+else
+  sim=${SIM:-$(tool_var SIM)}
+  seed_opt=$(tool_var SIM_SEED_OPT)
+  top_opt=$(tool_var SIM_TOP_OPT)
+  random_opt=""
+  [ "$test_name" = random_init ] && random_opt=$(tool_var SIM_RANDOM_INIT_OPT "$seed")
+  $sim -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources --c-include dv/model \
+    $top_opt tb_top $seed_opt "$seed" $random_opt +TEST="$test_name" +SEED="$seed" \
+    > "$out/run.log" 2>&1 || status=$?
+fi
+
+tail -n 25 "$out/run.log"
+if [ $status -eq 0 ] && grep -q "^PASS: $test_name" "$out/run.log"; then
+  exit 0
+fi
+echo "FAIL: $test_name seed $seed (exit $status, log $out/run.log)"
+exit 1

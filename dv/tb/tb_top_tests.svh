@@ -1,0 +1,700 @@
+// Top-level tests, included in tb_top
+
+bit traffic_pause[INSTANCES];
+bit traffic_stop[INSTANCES];
+int traffic_lines[INSTANCES][$];
+
+function automatic int random_id();
+  return $urandom % IDS;
+endfunction
+
+// Random reads and writes over the instance's line set, with random W
+// timing; stops after ops requests or when traffic_stop is set
+task automatic traffic(input int inst, input int ops, input int max_open = 16);
+  lzf_axi_txn txn;
+  int la;
+  for (int op = 0; op < ops && !traffic_stop[inst]; op++) begin
+    while ((axi[inst].outstanding >= max_open || traffic_pause[inst]) && !traffic_stop[inst]) begin
+      @(posedge clk);
+    end
+    if (traffic_stop[inst]) break;
+    la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
+    if ($urandom % 100 < 55) begin
+      txn = random_read(inst, random_id(), la, $urandom % 3 == 0);
+      txn.lock = $urandom % 16 == 0;
+    end else begin
+      txn = random_write(inst, random_id(), la, $urandom % 4 == 0);
+      txn.lock = $urandom % 16 == 0;
+      if ($urandom % 3 == 0) txn.w_delay = $urandom % 12;
+      if ($urandom % 3 == 0) txn.w_early = 1'b1;
+      if ($urandom % 4 == 0) txn.w_gap = 1 + $urandom % 3;
+    end
+    if ($urandom % 4 == 0) wait_cycles($urandom % 6);
+  end
+endtask
+
+// Lines of a traffic set: a few neighbours, one in another region and the
+// last logical line, preloaded so that partial writes and reads have data
+task automatic make_line_set(input int inst, input int count);
+  int la;
+  traffic_lines[inst].delete();
+  for (int k = 0; k < count; k++) begin
+    case (k % 4)
+      0: la = 'h10 + k;
+      1: la = 'h400 + k;
+      2: la = 'h7fff - k;
+      default: la = $urandom % LINES;
+    endcase
+    traffic_lines[inst].push_back(la);
+    preload_line(inst, la, random_line());
+  end
+endtask
+
+// smoke and random_init
+task automatic smoke_instance(input int inst);
+  lzf_axi_txn txns[$];
+  int lines[$] = '{5, 6, 'h401, 'h7ffe};
+  foreach (lines[k]) txns.push_back(write_line(inst, k, lines[k], random_line()));
+  foreach (txns[k]) axi[inst].wait_txn(txns[k]);
+  txns.delete();
+  foreach (lines[k]) txns.push_back(read_line(inst, 4 + k, lines[k]));
+  foreach (lines[k]) txns.push_back(random_write(inst, 8 + k, lines[k], 1'b0));
+  foreach (lines[k]) txns.push_back(random_read(inst, 12 + k, lines[k], 1'b0));
+  foreach (txns[k]) axi[inst].wait_txn(txns[k]);
+  foreach (lines[k]) txns.push_back(read_line(inst, k, lines[k]));
+  axi[inst].wait_idle();
+endtask
+
+task automatic test_smoke();
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  fork
+    smoke_instance(0);
+    smoke_instance(1);
+  join
+endtask
+
+// rand_traffic
+task automatic test_rand_traffic();
+  int ops = 400;
+  void'($value$plusargs("OPS=%d", ops));
+  for (int i = 0; i < INSTANCES; i++) begin
+    bring_up(i);
+    make_line_set(i, 6);
+    axi[i].r_ready_percent = 60;
+    axi[i].b_ready_percent = 60;
+    axi[i].ar_gap = 2;
+    axi[i].aw_gap = 2;
+  end
+  fork
+    traffic(0, ops);
+    traffic(1, ops);
+  join
+endtask
+
+// bad_burst
+task automatic test_bad_burst();
+  int base = 'h20 * 64;
+  int bursts[$][4];
+  int commands_before;
+  lzf_axi_txn txn;
+  lzf_axi_txn txns[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  preload_line(0, 'h20, random_line());
+  preload_line(0, 'h21, random_line());
+
+  // addr, len, size, burst
+  bursts.push_back('{base, 3, 3, BURST_FIXED});
+  bursts.push_back('{base, 3, 3, 3});
+  bursts.push_back('{base, 8, 3, BURST_INCR});
+  bursts.push_back('{base + 'h38, 1, 3, BURST_INCR});
+  bursts.push_back('{base + 'h3e, 1, 2, BURST_INCR});
+  bursts.push_back('{base, 255, 0, BURST_INCR});
+  bursts.push_back('{base + 1, 63, 0, BURST_INCR});
+  bursts.push_back('{base, 0, 4, BURST_INCR});
+  bursts.push_back('{base, 1, 7, BURST_INCR});
+  bursts.push_back('{base, 2, 3, BURST_WRAP});
+  bursts.push_back('{base + 4, 1, 3, BURST_WRAP});
+  bursts.push_back('{base, 15, 3, BURST_WRAP});
+  bursts.push_back('{base, 0, 3, BURST_WRAP});
+
+  wait_cycles(20);
+  commands_before = all_commands[0];
+  foreach (bursts[k]) begin
+    txns.push_back(axi[0].read(random_id(), bursts[k][0], bursts[k][1], bursts[k][2], bursts[k][3]));
+    txns.push_back(axi[0].write(random_id(), bursts[k][0], bursts[k][1], bursts[k][2], bursts[k][3],
+                                no_beats, no_strobes));
+  end
+  axi[0].wait_idle();
+  foreach (txns[k]) begin
+    if (!txns[k].write && txns[k].data.size() != txns[k].beats()) begin
+      report_error($sformatf("%s returned %0d beats", txns[k].describe(), txns[k].data.size()));
+    end
+  end
+  if (all_commands[0] != commands_before) begin
+    report_error($sformatf("error bursts issued %0d macro commands", all_commands[0] - commands_before));
+  end
+
+  // Legal bursts at the edges of the rules
+  txns.delete();
+  txns.push_back(axi[0].read(1, base, 63, 0, BURST_INCR));
+  txns.push_back(axi[0].read(2, base + 'h3c, 15, 2, BURST_WRAP));
+  txns.push_back(axi[0].read(3, base + 'h3f, 0, 3, BURST_INCR));
+  txns.push_back(axi[0].write(4, base + 'h45, 58, 0, BURST_INCR, no_beats, no_strobes));
+  txns.push_back(axi[0].read(5, base + 'h40, 7, 3, BURST_WRAP));
+
+  // Exclusive access is served as a normal one and answered OKAY
+  txn = write_line(0, 6, 'h20, random_line());
+  txn.lock = 1'b1;
+  txn = read_line(0, 6, 'h20);
+  txn.lock = 1'b1;
+  axi[0].wait_idle();
+  if (txn.resp.size() == 0 || txn.resp[0] != RESP_OKAY) begin
+    report_error("exclusive read not answered OKAY");
+  end
+endtask
+
+// host_en
+task automatic host_en_requests(input int inst, input int la);
+  int commands_before = all_commands[inst];
+  lzf_axi_txn txns[$];
+  txns.push_back(read_line(inst, 1, la));
+  txns.push_back(write_line(inst, 2, la, random_line()));
+  txns.push_back(random_read(inst, 3, la, 1'b0));
+  txns.push_back(random_write(inst, 3, la, 1'b0));
+  axi[inst].wait_idle();
+  foreach (txns[k]) begin
+    if (txns[k].write ? txns[k].bresp != RESP_SLVERR : txns[k].resp[0] != RESP_SLVERR) begin
+      report_error($sformatf("instance %0d: %s with HOST_EN clear not answered SLVERR", inst,
+                             txns[k].describe()));
+    end
+  end
+  if (all_commands[inst] != commands_before) begin
+    report_error($sformatf("instance %0d: %0d macro commands with HOST_EN clear", inst,
+                           all_commands[inst] - commands_before));
+  end
+endtask
+
+task automatic test_host_en();
+  lzf_axi_txn txn;
+  for (int i = 0; i < INSTANCES; i++) begin
+    write_reg(i, REG_WEAR, 'hffff);
+    preload_line(i, 'h30, random_line());
+  end
+  wait_cycles(30);
+  host_en_requests(0, 'h30);
+  host_en_requests(1, 'h30);
+  bring_up(0);
+  bring_up(1);
+  txn = write_line(0, 0, 'h30, random_line());
+  txn = read_line(0, 0, 'h30);
+  txn = read_line(1, 0, 'h30);
+  axi[0].wait_idle();
+  axi[1].wait_idle();
+  wait_quiet(0);
+  host_enable(0, 1'b0);
+  wait_cycles(20);
+  host_en_requests(0, 'h30);
+  host_enable(0, 1'b1);
+  txn = read_line(0, 0, 'h30);
+endtask
+
+// reset_mid_traffic and reset_mid_pulse
+task automatic set_test_map(input int inst);
+  write_reg(inst, REG_START, 'h123);
+  write_reg(inst, REG_GAP, 20000);
+  write_reg(inst, REG_REGION0 + 4 * 2, 1);
+  write_reg(inst, REG_RETIRE0 + 4 * 5, 32'h8000_0000 | (3 << 16) | 'h40);
+endtask
+
+task automatic reset_assert(input int inst);
+  rst_n[inst] = 1'b0;
+  lzf_txn_reset(inst, now_ps());
+  load_weights(inst);
+endtask
+
+task automatic reset_release(input int inst);
+  rst_n[inst] <= 1'b1;
+endtask
+
+// After a reset: an access in the first cycle gets SLVERR, then software
+// restores the map and reads back every line of the set
+task automatic recover_after_reset(input int inst, input int reset_cycles);
+  lzf_axi_txn early[$];
+  @(posedge clk);
+  early.push_back(read_line(inst, 1, traffic_lines[inst][0]));
+  early.push_back(write_line(inst, 2, traffic_lines[inst][1], random_line()));
+  wait_cycles(reset_cycles);
+  reset_release(inst);
+  foreach (early[k]) axi[inst].wait_txn(early[k], 2000);
+  foreach (early[k]) begin
+    if (early[k].write ? early[k].bresp != RESP_SLVERR : early[k].resp[0] != RESP_SLVERR) begin
+      report_error($sformatf("instance %0d: %s in the first cycle after reset not SLVERR", inst,
+                             early[k].describe()));
+    end
+  end
+  restore_map(inst);
+  bring_up(inst);
+  for (int k = 0; k < traffic_lines[inst].size(); k++) begin
+    early.push_back(read_line(inst, k % IDS, traffic_lines[inst][k]));
+  end
+  axi[inst].wait_idle();
+endtask
+
+task automatic reset_during_traffic(input int inst);
+  wait_cycles(1500 + $urandom % 1000);
+  traffic_pause[inst] = 1'b1;
+  @(posedge clk);
+  reset_assert(inst);
+  recover_after_reset(inst, 6);
+  traffic_pause[inst] = 1'b0;
+endtask
+
+task automatic test_reset_mid_traffic();
+  for (int i = 0; i < INSTANCES; i++) begin
+    write_reg(i, REG_WEAR, 'hffff);
+    set_test_map(i);
+    bring_up(i);
+    save_map(i);
+    make_line_set(i, 8);
+    axi[i].r_ready_percent = 80;
+    axi[i].b_ready_percent = 80;
+  end
+  fork
+    traffic(0, 600);
+    traffic(1, 600);
+    begin
+      reset_during_traffic(0);
+      reset_during_traffic(1);
+      wait_cycles(1000);
+      reset_during_traffic(0);
+    end
+  join
+endtask
+
+task automatic writer(input int inst, input int count);
+  lzf_axi_txn txn;
+  for (int k = 0; k < count && !traffic_stop[inst]; k++) begin
+    while ((axi[inst].outstanding >= 4 || traffic_pause[inst]) && !traffic_stop[inst]) @(posedge clk);
+    txn = write_line(inst, k % IDS, traffic_lines[inst][k%traffic_lines[inst].size()], random_line());
+  end
+endtask
+
+task automatic reset_in_pulse(input int inst);
+  int waited = 0;
+  while (!(mac_pulse_en[inst] === 1'b1 && last_pulse_kind[inst] == PK_RESET) && waited < 50000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited == 50000) begin
+    report_error($sformatf("instance %0d: no RESET pulse to cut", inst));
+    return;
+  end
+  traffic_pause[inst] = 1'b1;
+  #(CLK_PERIOD / 4);
+  $display("instance %0d: reset in a RESET pulse of %0d units at cycle %0d", inst, pulse_units[inst],
+           cycle);
+  reset_assert(inst);
+  recover_after_reset(inst, 5);
+  traffic_pause[inst] = 1'b0;
+endtask
+
+task automatic test_reset_mid_pulse();
+  g_inst[0].u_macro.set_abort_allowed(1'b1);
+  g_inst[1].u_macro.set_abort_allowed(1'b1);
+  for (int i = 0; i < INSTANCES; i++) begin
+    write_reg(i, REG_WEAR, 'hffff);
+    bring_up(i);
+    save_map(i);
+    make_line_set(i, 8);
+  end
+  fork
+    writer(0, 40);
+    writer(1, 40);
+    begin
+      reset_in_pulse(0);
+      reset_in_pulse(1);
+    end
+  join
+endtask
+
+// r1_combining
+task automatic test_r1_combining();
+  lzf_axi_txn first;
+  lzf_axi_txn second;
+  lzf_axi_txn txns[$];
+  int la;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int round = 0; round < 6; round++) begin
+    la = 'h50 + round;
+    preload_line(0, la, random_line());
+    first = axi[0].write(0, la * 64, 3, 3, BURST_INCR, no_beats, no_strobes);
+    second = axi[0].write(1, la * 64 + 32, 3, 3, BURST_INCR, no_beats, no_strobes);
+    second.w_delay = 40 + 20 * round;
+    second.w_early = round % 2 == 1;
+    axi[0].wait_idle();
+    if (first.bresp != RESP_OKAY || second.bresp != RESP_OKAY) report_error("R1 writes not OKAY");
+    first = read_line(0, 2, la);
+    axi[0].wait_idle();
+  end
+
+  // Runs of 8-byte and 1-byte stores to one line
+  for (int round = 0; round < 4; round++) begin
+    la = 'h60 + round;
+    preload_line(0, la, random_line());
+    txns.delete();
+    for (int k = 0; k < 8; k++) begin
+      if (round < 2) begin
+        txns.push_back(axi[0].write(k, la * 64 + 8 * k, 0, 3, BURST_INCR, no_beats, no_strobes));
+      end else begin
+        txns.push_back(axi[0].write(k, la * 64 + 9 * k, 0, 0, BURST_INCR, no_beats, no_strobes));
+      end
+      txns[k].w_early = round % 2 == 1;
+      txns[k].w_delay = $urandom % 4;
+    end
+    txns.push_back(read_line(0, 9, la));
+    axi[0].wait_idle();
+    first = read_line(0, 9, la);
+    axi[0].wait_idle();
+  end
+endtask
+
+// r2_w_waits_r
+task automatic test_r2_w_waits_r();
+  lzf_axi_txn writes[$];
+  lzf_axi_txn reads[$];
+  int waited;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 8; k++) preload_line(0, 'h80 + k, random_line());
+  for (int round = 0; round < 4; round++) begin
+    writes.delete();
+    reads.delete();
+    for (int k = 0; k < 4; k++) begin
+      if (round % 2 == 0) writes.push_back(write_line(0, k, 'h80 + k, random_line()));
+      else writes.push_back(random_write(0, k, 'h80 + k, 1'b0));
+      writes[k].w_hold = 1'b1;
+    end
+    waited = 0;
+    while (!(writes[0].aw_done && writes[1].aw_done && writes[2].aw_done && writes[3].aw_done) &&
+           waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 2000) report_error("R2: the four AWs were not accepted");
+    for (int k = 0; k < 4; k++) reads.push_back(read_line(0, 4 + k, 'h84 + k));
+    for (int k = 0; k < 4; k++) begin
+      axi[0].wait_txn(reads[k], 5000);
+      for (int beat = 0; beat < writes[k].beats() && beat < reads[k].data.size(); beat++) begin
+        writes[k].data[beat] = reads[k].data[beat] ^ 64'h5a5a_0000_0000_a5a5;
+      end
+      axi[0].release_w(writes[k]);
+    end
+    foreach (writes[k]) axi[0].wait_txn(writes[k], 20000);
+  end
+endtask
+
+// r3_read_during_program
+task automatic test_r3_read_during_program();
+  lzf_axi_txn write;
+  lzf_axi_txn read;
+  line_t data;
+  int row;
+  int pulses;
+  int waited;
+  int served = 0;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int round = 0; round < 6; round++) begin
+    int la = 'h90 + round;
+    preload_line(0, la, random_line());
+    row = line_row(0, la);
+    data = random_line();
+    pulses = pulse_commands[0];
+    write = write_line(0, round, la, data);
+    waited = 0;
+    while (!(pulse_commands[0] != pulses && last_pulse_row[0] == row) && !write.done &&
+           waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (write.done || waited == 20000) begin
+      report_error($sformatf("R3: no pulse seen on row %0d commands_before B", row));
+      continue;
+    end
+    watch_row[0] = row;
+    watch_row_senses[0] = 0;
+    read = read_line(0, 8 + round, la);
+    axi[0].wait_txn(read);
+    if (!write.done && read.done) served++;
+    else report_error($sformatf("R3: read of line 0x%04x completed after the write's B", la));
+    if (watch_row_senses[0] != 0) begin
+      report_error($sformatf("R3: read of line 0x%04x sensed the array %0d times", la,
+                             watch_row_senses[0]));
+    end
+    foreach (read.data[beat]) begin
+      if (read.data[beat] != data[64*beat+:64]) begin
+        report_error($sformatf("R3: read of line 0x%04x beat %0d returned old data", la, beat));
+      end
+    end
+    watch_row[0] = -1;
+    axi[0].wait_idle();
+  end
+  $display("R3: %0d reads served from lines in mid-program", served);
+endtask
+
+// per_id_order
+task automatic test_per_id_order();
+  lzf_axi_txn reads[$];
+  int lines[$];
+  int overtakes = 0;
+  lzf_axi_txn txn;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 24; k++) begin
+    lines.push_back('h100 + 3 * k);
+    preload_line(0, lines[k], random_line());
+    if (k % 3 == 0) damage_line(0, lines[k], 0, 2);
+  end
+  axi[0].r_ready_percent = 70;
+  axi[0].b_ready_percent = 70;
+  for (int k = 0; k < 240; k++) begin
+    int id = $urandom % 3;
+    int la = lines[$urandom%lines.size()];
+    while (axi[0].outstanding >= 14) @(posedge clk);
+    case ($urandom % 10)
+      0: txn = axi[0].read(id, la * 64, 8, 3, BURST_INCR);
+      1: txn = axi[0].write(id, la * 64, 0, 3, BURST_FIXED, no_beats, no_strobes);
+      2, 3: txn = write_line(0, id, la, random_line());
+      default: begin
+        txn = random_read(0, id, la, $urandom % 2 == 0);
+        reads.push_back(txn);
+      end
+    endcase
+  end
+  axi[0].wait_idle();
+  foreach (reads[a]) begin
+    for (int b = a + 1; b < reads.size() && b < a + 16; b++) begin
+      if (reads[b].id != reads[a].id && reads[b].done_ps < reads[a].done_ps) overtakes++;
+    end
+  end
+  $display("per_id_order: %0d reads overtaken by younger reads of other IDs", overtakes);
+endtask
+
+// uncorrectable
+function automatic void make_even_uncorrectable(input int inst, input int la);
+  levels_t levels;
+  levels_t damaged;
+  line_t data;
+  int odd_status;
+  int even_status;
+  int even_bits;
+  bit fmt;
+  bit [7:0] flags;
+  int row = line_row(inst, la);
+  int cell_index;
+  levels = mac_peek(inst, row);
+  do begin
+    damaged = levels;
+    for (int k = 0; k < 3 + 2 * line_fmt(inst, la); k++) begin
+      cell_index = $urandom % DATA_CELLS;
+      damaged[2*cell_index] = ~damaged[2*cell_index];
+    end
+    lzf_ref_decode(damaged, 1'(line_fmt(inst, la)), data, odd_status, even_status, even_bits, fmt,
+                   flags);
+  end while (even_status != REF_UNCORR || odd_status != REF_CLEAN);
+  mac_poke(inst, row, damaged);
+endfunction
+
+task automatic check_all_slverr(input lzf_axi_txn txn);
+  foreach (txn.resp[k]) begin
+    if (txn.resp[k] != RESP_SLVERR || txn.data[k] != 0) begin
+      report_error($sformatf("%s beat %0d: RRESP %0d data 0x%016x on an uncorrectable line",
+                             txn.describe(), k, txn.resp[k], txn.data[k]));
+    end
+  end
+endtask
+
+task automatic test_uncorrectable();
+  lzf_axi_txn txns[$];
+  lzf_axi_txn txn;
+  int la_odd = 'h200;
+  int la_even = 'h201;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  txns.push_back(write_line(0, 0, la_odd, random_line()));
+  txns.push_back(write_line(0, 1, la_even, random_line()));
+  txns.push_back(write_line(0, 2, 'h202, random_line()));
+  axi[0].wait_idle();
+  wait_quiet(0);
+  damage_line(0, la_odd, 2, 0);
+  lzf_txn_mark_bad(0, la_odd, now_ps());
+  make_even_uncorrectable(0, la_even);
+  lzf_txn_mark_bad(0, la_even, now_ps());
+
+  txns.delete();
+  for (int n = 0; n < 2; n++) begin
+    int la = n == 0 ? la_odd : la_even;
+    txns.push_back(read_line(0, 3, la));
+    txns.push_back(axi[0].read(4, la * 64 + 24, 3, 3, BURST_WRAP));
+    txns.push_back(axi[0].read(5, la * 64 + 3, 0, 0, BURST_INCR));
+    txns.push_back(read_line(0, 6, 'h202));
+  end
+  axi[0].wait_idle();
+  foreach (txns[k]) begin
+    if (txns[k].addr / 64 != 'h202) check_all_slverr(txns[k]);
+  end
+
+  // A partial write to a bad line fails its fill and leaves the line alone
+  txn = axi[0].write(7, la_odd * 64 + 8, 0, 3, BURST_INCR, no_beats, no_strobes);
+  axi[0].wait_idle();
+  if (txn.bresp != RESP_SLVERR) report_error("partial write to an uncorrectable line not SLVERR");
+  txn = read_line(0, 8, la_odd);
+  axi[0].wait_idle();
+  check_all_slverr(txn);
+
+  // A full write makes it good again
+  txn = write_line(0, 9, la_odd, random_line());
+  txn = write_line(0, 9, la_even, random_line());
+  axi[0].wait_idle();
+  txn = read_line(0, 10, la_odd);
+  txn = read_line(0, 10, la_even);
+endtask
+
+// perf_clean and perf_corrected
+task automatic measure_reads(input int inst, input lzf_axi_txn reads[$], input string label,
+                             input int limit, input bit utilization);
+  longint worst = 0;
+  longint total = 0;
+  longint cycles;
+  real mean;
+  real busy;
+  foreach (reads[k]) begin
+    cycles = (reads[k].first_beat_ps - reads[k].start_ps) / longint'(CLK_PERIOD * 1000.0);
+    total += cycles;
+    if (cycles > worst) worst = cycles;
+  end
+  mean = real'(total) / real'(reads.size());
+  $display("%s: %0d reads, first-beat latency max %0d mean %0.2f cycles (limit %0d)", label,
+           reads.size(), worst, mean, limit);
+  if (worst > limit) begin
+    report_error($sformatf("%s: first-beat latency %0d cycles over the limit %0d", label, worst,
+                           limit));
+  end
+  if (utilization) begin
+    busy = real'(axi[inst].r_beats) /
+        real'((axi[inst].r_last_ps - axi[inst].r_first_ps) / longint'(CLK_PERIOD * 1000.0) + 1);
+    $display("%s: R-channel utilization %0.1f%% (limit 80%%)", label, 100.0 * busy);
+    if (busy < 0.80) report_error($sformatf("%s: R-channel utilization %0.3f below 0.80", label, busy));
+  end
+endtask
+
+task automatic test_perf_clean();
+  lzf_axi_txn reads[$];
+  int lines[$];
+  int count = 600;
+  void'($value$plusargs("OPS=%d", count));
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 64; k++) begin
+    lines.push_back($urandom % LINES);
+    preload_line(0, lines[k], random_line());
+  end
+  axi[0].r_ready_percent = 100;
+  wait_cycles(20);
+  axi[0].r_beats = 0;
+  for (int k = 0; k < count; k++) reads.push_back(read_line(0, random_id(), lines[$urandom%64]));
+  axi[0].wait_idle();
+  measure_reads(0, reads, "perf_clean", t_sense + 5, 1'b1);
+endtask
+
+task automatic test_perf_corrected();
+  lzf_axi_txn txns[$];
+  lzf_axi_txn reads[$];
+  int lines[2][$];
+  for (int i = 0; i < INSTANCES; i++) write_reg(i, REG_REGION0 + 4 * 1, 1);
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 16; k++) begin
+    lines[0].push_back('h040 + k);
+    lines[1].push_back('h440 + k);
+    txns.push_back(write_line(0, k, lines[0][k], random_line()));
+    txns.push_back(write_line(0, k, lines[1][k], random_line()));
+  end
+  axi[0].wait_idle();
+  wait_quiet(0);
+  for (int k = 0; k < 16; k++) begin
+    damage_line(0, lines[0][k], 0, 2);
+    damage_line(0, lines[1][k], 0, 4);
+  end
+  axi[0].r_ready_percent = 100;
+  for (int fmt = 0; fmt < 2; fmt++) begin
+    reads.delete();
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int k = 0; k < lines[fmt].size(); k++) begin
+        reads.push_back(read_line(0, random_id(), lines[fmt][k]));
+      end
+    end
+    axi[0].wait_idle();
+    measure_reads(0, reads, fmt == 0 ? "perf_corrected t=2" : "perf_corrected t=4",
+                  t_sense + (fmt == 0 ? 36 : 52), 1'b0);
+  end
+endtask
+
+// budget_stress
+task automatic progress_watch(input int limit);
+  longint last_done[INSTANCES];
+  int open_before[INSTANCES];
+  longint since[INSTANCES];
+  for (int i = 0; i < INSTANCES; i++) since[i] = 0;
+  while (!(traffic_stop[0] && traffic_stop[1])) begin
+    @(posedge clk);
+    for (int i = 0; i < INSTANCES; i++) begin
+      if (axi[i].outstanding == 0 || axi[i].outstanding != open_before[i]) since[i] = 0;
+      else since[i]++;
+      open_before[i] = axi[i].outstanding;
+      if (since[i] == limit) begin
+        report_error($sformatf("instance %0d: no progress for %0d cycles with %0d writes open", i,
+                               limit, axi[i].outstanding));
+        traffic_stop[0] = 1'b1;
+        traffic_stop[1] = 1'b1;
+      end
+    end
+  end
+endtask
+
+task automatic test_budget_stress();
+  set_budget(6);
+  for (int i = 0; i < INSTANCES; i++) begin
+    bring_up(i);
+    make_line_set(i, 8);
+  end
+  fork
+    begin
+      fork
+        writer(0, 24);
+        writer(1, 24);
+      join
+      axi[0].wait_idle();
+      axi[1].wait_idle();
+      traffic_stop[0] = 1'b1;
+      traffic_stop[1] = 1'b1;
+    end
+    progress_watch(40000);
+  join
+  $display("budget_stress: peak %0d units in flight against a budget of %0d", current_peak,
+           budget_units);
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke", "random_init": test_smoke();
+    "rand_traffic": test_rand_traffic();
+    "bad_burst": test_bad_burst();
+    "host_en": test_host_en();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_mid_pulse": test_reset_mid_pulse();
+    "r1_combining": test_r1_combining();
+    "r2_w_waits_r": test_r2_w_waits_r();
+    "r3_read_during_program": test_r3_read_during_program();
+    "per_id_order": test_per_id_order();
+    "uncorrectable": test_uncorrectable();
+    "perf_clean": test_perf_clean();
+    "perf_corrected": test_perf_corrected();
+    "budget_stress": test_budget_stress();
+    default: report_error($sformatf("unknown test %s", name));
+  endcase
+endtask
