@@ -1,0 +1,205 @@
+// Checker bound to lzf_regs: APB protocol, reset values, interrupt causes and unit side doors
+module lzf_regs_chk
+  import lzf_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             psel,
+    input logic                             penable,
+    input logic                             pwrite,
+    input logic      [APB_ADDR_W-1:0]       paddr,
+    input logic      [APB_DATA_W-1:0]       pwdata,
+    input logic      [           3:0]       pstrb,
+    input logic      [APB_DATA_W-1:0]       prdata,
+    input logic                             pready,
+    input logic                             pslverr,
+    input cfg_t                             cfg_o,
+    input map_wr_t                          reg_unit_wr_o,
+    input logic                             wl_reg_hit_i,
+    input logic                             ref_reg_hit_i,
+    input logic                             wl_map_change_i,
+    input rd_event_t                        rd_tel_event_i,
+    input logic                             pv_fill_fail_i,
+    input logic                             pv_write_fail_i,
+    input logic                             busy_i,
+    input logic                             irq_o,
+    input logic      [     IRQ_W-1:0]       irq_status_q,
+    input logic      [     IRQ_W-1:0]       irq_enable_q,
+    input logic      [           3:0][31:0] counter_q,
+    input logic                             log_drop_s0
+);
+
+  // Reset configuration, from the register table
+  function automatic cfg_t cfg_reset();
+    cfg_t cfg;
+    cfg = '0;
+    cfg.scrub_pause = 1'b1;
+    cfg.timing = '{t_sense: 4'd8, t_reset: 8'd4, t_set: 8'd24, t_pset: 8'd8, t_pwrup: 8'd16};
+    cfg.pv = '{
+        set_max: 4'd4,
+        reset_max: 4'd4,
+        pset_max: 4'd8,
+        retire_odd: 3'd0,
+        retire_even: 3'd1
+    };
+    cfg.current = '{
+        reset_weight: 8'd4,
+        set_weight: 8'd2,
+        pset_weight: 8'd1,
+        max_request: 8'd128
+    };
+    cfg.read_run_limit = 8'd8;
+    cfg.gap_interval = 16'd100;
+    cfg.scrub_idle = 16'd1024;
+    cfg.refresh_bits = 3'd2;
+    cfg.refresh_age = 2'd3;
+    cfg.migrate_wear = 2'd3;
+    cfg.sleep_idle = 16'd256;
+    cfg.epoch_shift = 5'd20;
+    cfg.age_thresh[0] = 16'h0010;
+    cfg.age_thresh[1] = 16'h0100;
+    cfg.age_thresh[2] = 16'h1000;
+    cfg.wear_thresh[0] = 24'h00_0400;
+    cfg.wear_thresh[1] = 24'h00_4000;
+    cfg.wear_thresh[2] = 24'h04_0000;
+    for (int i = 0; i < REF_TABLE_ENTRIES; i++) begin
+      cfg.ref_table[i] = '{r2: 6'd40, r1: 6'd22, r0: 6'd17};
+    end
+    cfg.verify_lo = '{r2: 6'd38, r1: 6'd21, r0: 6'd16};
+    cfg.verify_hi = '{r2: 6'd42, r1: 6'd23, r0: 6'd18};
+    return cfg;
+  endfunction
+
+  logic access;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [IRQ_W-1:0] irq_set;
+
+  assign access = psel && penable && pready;
+
+  always_comb begin
+    irq_clear = '0;
+    if (access && pwrite && (paddr[APB_ADDR_W-1:2] == RA_IRQ_STATUS)) begin
+      for (int i = 0; i < IRQ_W; i++) irq_clear[i] = pwdata[i] & pstrb[i/8];
+    end
+    irq_set = '0;
+    irq_set[IRQ_MAP_CHANGE] = wl_map_change_i;
+    irq_set[IRQ_UNCORR_READ] = rd_tel_event_i.valid &&
+        ((rd_tel_event_i.odd_status == HALF_UNCORR) || (rd_tel_event_i.even_status == HALF_UNCORR));
+    irq_set[IRQ_FILL_FAIL] = pv_fill_fail_i;
+    irq_set[IRQ_WRITE_FAIL] = pv_write_fail_i;
+    irq_set[IRQ_LOG_OVERFLOW] = log_drop_s0;
+  end
+
+  // APB sequencing, as seen from the master
+  a_penable_with_psel :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  else $error("PENABLE without PSEL");
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && !penable) |=> (psel && penable))
+  else $error("APB setup phase not followed by an access phase");
+
+  a_stable_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && penable) |-> $stable(
+      {paddr, pwrite, pwdata, pstrb}
+  ))
+  else $error("APB address, direction, data or strobes changed during the access phase");
+
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) access |=> !penable)
+  else $error("PENABLE held after a completed access");
+
+  // Slave response
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("PREADY high in reset");
+
+  a_pslverr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access)
+  else $error("PSLVERR outside an access phase");
+
+  a_prdata_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> (prdata == '0))
+  else $error("PRDATA driven outside a read access");
+
+  a_response_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pready, pslverr, irq_o}
+  ) && (!(access && !pwrite) || !$isunknown(
+      prdata
+  )))
+  else $error("APB response or irq unknown");
+
+  // Reset values
+  a_cfg_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> (cfg_o == cfg_reset()))
+  else $error("configuration differs from its reset values");
+
+  a_status_reset :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> (irq_status_q == '0) && (irq_enable_q == '0) && !irq_o && (counter_q == '0))
+  else $error("interrupt or counter state differs from its reset values");
+
+  // Interrupt causes are sticky and write-one-to-clear, and a new event wins over a clear
+  a_irq_status_w1c :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (irq_status_q == (($past(
+      irq_status_q
+  ) & ~$past(
+      irq_clear
+  )) | $past(
+      irq_set
+  ))))
+  else $error("IRQ_STATUS did not follow set and write-one-to-clear");
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_o == |(irq_status_q & irq_enable_q))
+  else $error("irq differs from IRQ_STATUS and IRQ_ENABLE");
+
+  // Counters only count up
+  for (genvar i = 0; i < 4; i++) begin : g_counter
+    a_counter_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> (counter_q[i] >= $past(
+        counter_q[i]
+    )))
+    else $error("error counter %0d went down", i);
+  end
+
+  // Side doors toward the units
+  logic [APB_ADDR_W-1:2] word_addr;
+  logic map_range;
+  logic ref_range;
+
+  assign word_addr = paddr[APB_ADDR_W-1:2];
+  assign map_range = (word_addr inside {[RA_START : RA_SPARE_PTR]}) ||
+      (word_addr inside {[RA_REGION0 : RA_REGION0 + 10'd31]}) ||
+      (word_addr inside {[RA_RETIRE0 : RA_RETIRE0 + 10'd63]});
+  assign ref_range = word_addr inside {[RA_PCOUNT0 : RA_AGE0 + 10'd31]};
+
+  a_unit_hits_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wl_reg_hit_i && ref_reg_hit_i))
+  else $error("two units claim one register address");
+
+  a_map_hit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wl_reg_hit_i |-> map_range)
+  else $error("map unit claims an address outside the map registers");
+
+  a_ref_hit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_reg_hit_i |-> ref_range)
+  else $error("reference unit claims an address outside the region counters");
+
+  a_unit_write_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_unit_wr_o.write |-> (access && pwrite && (reg_unit_wr_o.addr == word_addr)))
+  else $error("unit write outside a write access");
+
+  a_map_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reg_unit_wr_o.write && wl_reg_hit_i) |-> (!busy_i && !cfg_o.host_en) || pslverr)
+  else $error("map register write accepted while the block is busy or HOST_EN is set");
+
+endmodule
