@@ -355,6 +355,15 @@ module lzf_regs
   logic log_overflow_q;
   logic irq_q;
 
+  // Three-entry tables: index 3 is outside the hit and reads as zero
+  logic [AGE_W-1:0] age_thresh_word;
+  logic [PCOUNT_W-1:0] wear_thresh_word;
+
+  assign age_thresh_word = (age_thresh_index < 2'(AGE_THRESHOLDS)) ?
+      age_thresh_q[age_thresh_index] : '0;
+  assign wear_thresh_word = (wear_thresh_index < 2'(WEAR_THRESHOLDS)) ?
+      wear_thresh_q[wear_thresh_index] : '0;
+
   // Error-address log
   logic log_push_valid;
   logic log_push_ready;
@@ -388,8 +397,8 @@ module lzf_regs
       hit_scrub: local_rdata_s0 = scrub_to_word(scrub_q);
       hit_sleep: local_rdata_s0 = word_t'(sleep_q);
       hit_epoch: local_rdata_s0 = word_t'(epoch_q);
-      hit_age_thresh: local_rdata_s0 = word_t'(age_thresh_q[age_thresh_index]);
-      hit_wear_thresh: local_rdata_s0 = word_t'(wear_thresh_q[wear_thresh_index]);
+      hit_age_thresh: local_rdata_s0 = word_t'(age_thresh_word);
+      hit_wear_thresh: local_rdata_s0 = word_t'(wear_thresh_word);
       hit_verify_lo: local_rdata_s0 = ref_to_word(verify_lo_q);
       hit_verify_hi: local_rdata_s0 = ref_to_word(verify_hi_q);
       hit_ladder_steps: local_rdata_s0 = word_t'(ladder_steps_q);
