@@ -25,6 +25,7 @@ module lzf_bch_chien
   localparam int unsigned SOON_STEPS = 2;
   localparam int unsigned POS_W = 9;
   localparam int unsigned COUNT_W = 5;
+  localparam int unsigned FLIP_GROUPS = (DATA_CELLS + LANES - 1) / LANES;
 
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [LANES-1:0] lanes_t;
@@ -37,8 +38,7 @@ module lzf_bch_chien
   gf_t lambda0_q;
   gf_t [TERMS-1:0] term_q;
   len_t count_q;
-  lanes_t [CHIEN_GROUPS-1:0] mask_q;
-  logic [CHIEN_GROUPS*LANES-1:0] mask_bits;
+  logic [DATA_CELLS-1:0] flip_q;
   logic done_q;
   len_t result_len_q;
   logic result_t4_q;
@@ -148,15 +148,19 @@ module lzf_bch_chien
       .q    (count_q)
   );
 
-  for (genvar g = 0; g < CHIEN_GROUPS; g++) begin : g_mask
+  // Data positions to flip, one group of lanes per search step
+  for (genvar g = 0; g < FLIP_GROUPS; g++) begin : g_flip
+    localparam int unsigned FIRST = g * LANES;
+    localparam int unsigned WIDTH = (DATA_CELLS - FIRST < LANES) ? DATA_CELLS - FIRST : LANES;
+
     lzf_reg #(
-        .T(lanes_t)
-    ) u_mask (
+        .T(logic [WIDTH-1:0])
+    ) u_flip (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (busy_q && (step_q == step_t'(g))),
-        .d    (root),
-        .q    (mask_q[g])
+        .d    (root[WIDTH-1:0]),
+        .q    (flip_q[FIRST+:WIDTH])
     );
   end
 
@@ -181,7 +185,6 @@ module lzf_bch_chien
       .q    ({result_t4_q, result_len_q, result_seq_q})
   );
 
-  assign mask_bits = mask_q;
   assign limit = result_t4_q ? len_t'(BCH_T_MAX) : len_t'(BCH_T_MAX / 2);
 
   always_comb begin
@@ -189,7 +192,7 @@ module lzf_bch_chien
     fix_o.seq    = result_seq_q;
     fix_o.accept = (count_q == result_len_q) && (result_len_q <= limit);
     fix_o.len    = result_len_q;
-    fix_o.flip   = mask_bits[DATA_CELLS-1:0];
+    fix_o.flip   = flip_q;
   end
 
 endmodule

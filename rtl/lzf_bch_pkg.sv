@@ -1,13 +1,17 @@
 // GF(2^9) arithmetic and the types passed between the decoder stages
 package lzf_bch_pkg;
 
+  // Each stage of the decoder uses only part of the package
+  // verilator lint_off UNUSEDPARAM
+
   import lzf_pkg::*;
 
   localparam int unsigned LOC_TERMS = BCH_T_MAX + 1;
   localparam int unsigned LEN_W = 4;
   localparam int unsigned SEQ_W = 2;
   localparam int unsigned SOLVER_LINES = 4;
-  localparam int unsigned CHIEN_GROUPS = 16;
+
+  // verilator lint_on UNUSEDPARAM
 
   typedef logic [GF_M-1:0] gf_t;
   typedef logic [LEN_W-1:0] len_t;

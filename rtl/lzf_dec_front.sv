@@ -15,7 +15,7 @@ module lzf_dec_front
 );
 
   logic decode;
-  logic [CELLS-1:0] odd_cells;
+  logic [ODD_N-1:0] odd_cells;
   logic [CELLS-1:0] even_cells;
   logic [ODD_R-1:0] odd_syndrome;
   logic [ODD_N-1:0] odd_hit;
@@ -33,8 +33,10 @@ module lzf_dec_front
 
   // Inverse Gray map
   always_comb begin
+    for (int i = 0; i < ODD_N; i++) begin
+      odd_cells[i] = mp_sense_i.levels[LEVEL_W*i+1];
+    end
     for (int i = 0; i < CELLS; i++) begin
-      odd_cells[i]  = mp_sense_i.levels[LEVEL_W*i+1];
       even_cells[i] = mp_sense_i.levels[LEVEL_W*i+1] ^ mp_sense_i.levels[LEVEL_W*i];
     end
   end
@@ -42,14 +44,14 @@ module lzf_dec_front
   // SEC-DED syndrome and single-bit correction
   always_comb begin
     for (int k = 0; k < ODD_R; k++) begin
-      odd_syndrome[k] = ^(odd_cells[ODD_N-1:0] & SECDED_ROW[k]);
+      odd_syndrome[k] = ^(odd_cells & SECDED_ROW[k]);
     end
     for (int p = 0; p < ODD_N; p++) begin
       odd_hit[p] = (odd_syndrome == SECDED_COLUMN[p]);
     end
   end
 
-  assign odd_fixed = odd_cells[ODD_N-1:0] ^ odd_hit;
+  assign odd_fixed = odd_cells ^ odd_hit;
 
   always_comb begin
     if (odd_syndrome == '0) begin

@@ -25,6 +25,9 @@ module lzf_line_dec
   bch_syn_t front_syn;
   seq_t seq_q;
 
+  // The FIFO flags, counts and line numbers not used here are checked by the
+  // bound checker
+  // verilator lint_off UNUSEDSIGNAL
   dec_ctx_t ctx_push;
   logic ctx_push_ready;
   logic ctx_valid;
@@ -49,6 +52,7 @@ module lzf_line_dec
   logic [CHIEN_UNITS-1:0] chien_soon;
   bch_fix_t [CHIEN_UNITS-1:0] chien_fix;
   bch_fix_t fix;
+  // verilator lint_on UNUSEDSIGNAL
 
   dec_res_t solve_res;
   logic hold_valid_q;
@@ -222,7 +226,7 @@ module lzf_line_dec
       .clk  (clk),
       .rst_n(rst_n),
       .en   (out_load | out_q.valid),
-      .d    (out_load),
+      .d    (out_d.valid),
       .q    (out_q.valid)
   );
 

@@ -19,4 +19,7 @@ dv/chk/lzf_ram_chk.sv
 dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_prim_binds.sv
+dv/chk/lzf_codec_chk.sv
+dv/chk/lzf_line_enc_chk.sv
+dv/chk/lzf_codec_bind.sv
 dv/tb/tb_codec.sv

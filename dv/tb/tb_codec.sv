@@ -62,6 +62,7 @@ module tb_codec;
   longint min_solved_latency[2];
   longint max_loaded_latency[2];
   int solved_lines[2];
+  int status_count[2][3];
   bit loaded_phase;
   longint solver_starts;
   longint ready_stalls;
@@ -298,6 +299,8 @@ module tb_codec;
       end else begin
         item = pending[id];
         pending_valid[id] = 1'b0;
+        status_count[0][item.odd_status]++;
+        status_count[1][item.even_status]++;
         latency = cycle - item.sense_cycle;
         checked++;
         if (dec_res.data !== item.data || dec_res.odd_status !== half_status_e'(item.odd_status)
@@ -461,11 +464,15 @@ module tb_codec;
     end
     send_lines(stream, T_SENSE_NOMINAL, 0);
     drain();
-    $display(
-        "throughput t=%0s: %0d lines, one every %0d cycles, latency t=2 %0d..%0d, t=4 %0d..%0d, ready stalls %0d",
-        (strength == 0) ? "mixed" : $sformatf("%0d", strength), lines, T_SENSE_NOMINAL + 1,
-        min_solved_latency[0], max_solved_latency[0], min_solved_latency[1], max_solved_latency[1],
-        ready_stalls - stalls_before);
+    $display("throughput t=%0s: %0d lines, one every %0d cycles, ready stalls %0d",
+             (strength == 0) ? "mixed" : $sformatf("%0d", strength), lines, T_SENSE_NOMINAL + 1,
+             ready_stalls - stalls_before);
+    for (int f = 0; f < 2; f++) begin
+      if (max_solved_latency[f] != 0) begin
+        $display("  corrected latency t=%0d: %0d..%0d cycles", 2 * (f + 1), min_solved_latency[f],
+                 max_solved_latency[f]);
+      end
+    end
     if (ready_stalls != stalls_before) begin
       errors++;
       $error("decoder was not ready at one sense every %0d cycles", T_SENSE_NOMINAL + 1);
@@ -501,6 +508,7 @@ module tb_codec;
     out_of_order = 0;
     last_out_cycle = 0;
     foreach (pending_valid[i]) pending_valid[i] = 1'b0;
+    foreach (status_count[h, k]) status_count[h][k] = 0;
     enc_req = '0;
     sense   = '0;
     rst_n   = 1'b0;
@@ -532,6 +540,13 @@ module tb_codec;
       errors++;
       $error("corrected latency over budget");
     end
+    if (u_dec.u_lzf_codec_chk.failures != 0) begin
+      $display("decoder checker: %0d assertion failures", u_dec.u_lzf_codec_chk.failures);
+      errors += u_dec.u_lzf_codec_chk.failures;
+    end
+    $display("statuses (clean, corrected, uncorrectable): odd %0d %0d %0d, even %0d %0d %0d",
+             status_count[0][0], status_count[0][1], status_count[0][2], status_count[1][0],
+             status_count[1][1], status_count[1][2]);
     if (errors == 0) begin
       $display("PASS tb_codec: %0d lines decoded, %0d solver starts", checked, solver_starts);
       $finish;
