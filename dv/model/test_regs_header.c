@@ -1,0 +1,52 @@
+/* Spot checks of the register header against the register table */
+#include <stdio.h>
+
+#include "lzf_pcmc_regs.h"
+
+static int failures;
+
+static void expect(const char *what, unsigned actual, unsigned expected)
+{
+    if (actual != expected) {
+        printf("mismatch %s: 0x%08x, expected 0x%08x\n", what, actual, expected);
+        failures++;
+    }
+}
+
+int main(void)
+{
+    expect("CTRL offset", LZF_PCMC_CTRL_OFFSET, 0x004u);
+    expect("CTRL reset", LZF_PCMC_CTRL_RESET, 0x4u);
+    expect("SCRUB_PAUSE mask", LZF_PCMC_CTRL_SCRUB_PAUSE_MASK, 1u << 2);
+    expect("MAP_ACK offset", LZF_PCMC_MAP_ACK_OFFSET, 0x018u);
+    expect("TIMING0 offset", LZF_PCMC_TIMING0_OFFSET, 0x020u);
+    expect("T_SET field", LZF_PCMC_FIELD_GET(LZF_PCMC_TIMING1_RESET, LZF_PCMC_TIMING1_T_SET_MASK,
+                                             LZF_PCMC_TIMING1_T_SET_SHIFT), 24u);
+    expect("RETIRE_EVEN reset", LZF_PCMC_FIELD_GET(LZF_PCMC_PV_LIMITS_RESET,
+                                                   LZF_PCMC_PV_LIMITS_RETIRE_EVEN_MASK,
+                                                   LZF_PCMC_PV_LIMITS_RETIRE_EVEN_SHIFT), 1u);
+    expect("MAX_REQUEST reset", LZF_PCMC_FIELD_GET(LZF_PCMC_CUR_WEIGHT_RESET,
+                                                   LZF_PCMC_CUR_WEIGHT_MAX_REQUEST_MASK,
+                                                   LZF_PCMC_CUR_WEIGHT_MAX_REQUEST_SHIFT), 128u);
+    expect("VERIFY_HI offset", LZF_PCMC_VERIFY_HI_OFFSET, 0x060u);
+    expect("REF_TABLE15 offset", LZF_PCMC_REF_TABLE_OFFSET(15), 0x0BCu);
+    expect("REF_TABLE R1 reset", LZF_PCMC_FIELD_GET(LZF_PCMC_REF_TABLE_RESET, LZF_PCMC_REFS_R1_MASK,
+                                                    LZF_PCMC_REFS_R1_SHIFT), 22u);
+    expect("LADDER7 offset", LZF_PCMC_LADDER_OFFSET(7), 0x0DCu);
+    expect("GAP reset", LZF_PCMC_GAP_RESET, 32768u);
+    expect("REGION31 offset", LZF_PCMC_REGION_OFFSET(31), 0x1FCu);
+    expect("RETIRE63 offset", LZF_PCMC_RETIRE_OFFSET(63), 0x2FCu);
+    expect("RETIRE VALID mask", LZF_PCMC_RETIRE_VALID_MASK, 1u << 31);
+    expect("AGE0 offset", LZF_PCMC_AGE_OFFSET(0), 0x380u);
+    expect("CNT_UNCORR_EVEN offset", LZF_PCMC_CNT_UNCORR_EVEN_OFFSET, 0x40Cu);
+    expect("LOG_POP offset", LZF_PCMC_LOG_POP_OFFSET, 0x414u);
+    expect("LOG_OVERFLOW irq", LZF_PCMC_IRQ_LOG_OVERFLOW_MASK, 1u << 5);
+    expect("ID reset", LZF_PCMC_ID_RESET, 0x4C5A4601u);
+
+    if (failures != 0) {
+        printf("FAIL test_regs_header: %d mismatches\n", failures);
+        return 1;
+    }
+    printf("PASS test_regs_header\n");
+    return 0;
+}

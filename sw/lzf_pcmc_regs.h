@@ -1,0 +1,271 @@
+/* Register map of the Lizardfish PCM controller (APB4, byte offsets from the block base) */
+#ifndef LZF_PCMC_REGS_H
+#define LZF_PCMC_REGS_H
+
+/* ID */
+#define LZF_PCMC_ID_OFFSET                      0x000u
+#define LZF_PCMC_ID_RESET                       0x4C5A4601u
+
+/* CTRL */
+#define LZF_PCMC_CTRL_OFFSET                    0x004u
+#define LZF_PCMC_CTRL_RESET                     0x00000004u
+#define LZF_PCMC_CTRL_HOST_EN_SHIFT             0u
+#define LZF_PCMC_CTRL_HOST_EN_MASK              0x00000001u
+#define LZF_PCMC_CTRL_MAP_SYNC_SHIFT            1u
+#define LZF_PCMC_CTRL_MAP_SYNC_MASK             0x00000002u
+#define LZF_PCMC_CTRL_SCRUB_PAUSE_SHIFT         2u
+#define LZF_PCMC_CTRL_SCRUB_PAUSE_MASK          0x00000004u
+#define LZF_PCMC_CTRL_SLEEP_EN_SHIFT            3u
+#define LZF_PCMC_CTRL_SLEEP_EN_MASK             0x00000008u
+#define LZF_PCMC_CTRL_PD_EN_SHIFT               4u
+#define LZF_PCMC_CTRL_PD_EN_MASK                0x00000010u
+
+/* STATUS */
+#define LZF_PCMC_STATUS_OFFSET                  0x008u
+#define LZF_PCMC_STATUS_RESET                   0x00000000u
+#define LZF_PCMC_STATUS_BUSY_SHIFT              0u
+#define LZF_PCMC_STATUS_BUSY_MASK               0x00000001u
+#define LZF_PCMC_STATUS_MAP_HOLD_SHIFT          1u
+#define LZF_PCMC_STATUS_MAP_HOLD_MASK           0x00000002u
+
+/* IRQ_STATUS (write one to clear) and IRQ_ENABLE share the cause bits */
+#define LZF_PCMC_IRQ_STATUS_OFFSET              0x00Cu
+#define LZF_PCMC_IRQ_STATUS_RESET               0x00000000u
+#define LZF_PCMC_IRQ_ENABLE_OFFSET              0x010u
+#define LZF_PCMC_IRQ_ENABLE_RESET               0x00000000u
+#define LZF_PCMC_IRQ_MAP_CHANGE_SHIFT           0u
+#define LZF_PCMC_IRQ_MAP_CHANGE_MASK            0x00000001u
+#define LZF_PCMC_IRQ_UNCORR_READ_SHIFT          1u
+#define LZF_PCMC_IRQ_UNCORR_READ_MASK           0x00000002u
+#define LZF_PCMC_IRQ_FILL_FAIL_SHIFT            2u
+#define LZF_PCMC_IRQ_FILL_FAIL_MASK             0x00000004u
+#define LZF_PCMC_IRQ_RETIRE_SHIFT               3u
+#define LZF_PCMC_IRQ_RETIRE_MASK                0x00000008u
+#define LZF_PCMC_IRQ_WRITE_FAIL_SHIFT           4u
+#define LZF_PCMC_IRQ_WRITE_FAIL_MASK            0x00000010u
+#define LZF_PCMC_IRQ_LOG_OVERFLOW_SHIFT         5u
+#define LZF_PCMC_IRQ_LOG_OVERFLOW_MASK          0x00000020u
+#define LZF_PCMC_IRQ_SCRUB_UNCORR_SHIFT         6u
+#define LZF_PCMC_IRQ_SCRUB_UNCORR_MASK          0x00000040u
+#define LZF_PCMC_IRQ_MIGRATE_DONE_SHIFT         7u
+#define LZF_PCMC_IRQ_MIGRATE_DONE_MASK          0x00000080u
+#define LZF_PCMC_IRQ_ALL_MASK                   0x000000FFu
+
+/* MAP_SEQ and MAP_ACK */
+#define LZF_PCMC_MAP_SEQ_OFFSET                 0x014u
+#define LZF_PCMC_MAP_SEQ_RESET                  0x00000000u
+#define LZF_PCMC_MAP_SEQ_SEQ_SHIFT              0u
+#define LZF_PCMC_MAP_SEQ_SEQ_MASK               0x0000FFFFu
+#define LZF_PCMC_MAP_ACK_OFFSET                 0x018u
+#define LZF_PCMC_MAP_ACK_RESET                  0x00000000u
+#define LZF_PCMC_MAP_ACK_ACK_SHIFT              0u
+#define LZF_PCMC_MAP_ACK_ACK_MASK               0x0000FFFFu
+
+/* TIMING0 */
+#define LZF_PCMC_TIMING0_OFFSET                 0x020u
+#define LZF_PCMC_TIMING0_RESET                  0x00001008u
+#define LZF_PCMC_TIMING0_T_SENSE_SHIFT          0u
+#define LZF_PCMC_TIMING0_T_SENSE_MASK           0x0000000Fu
+#define LZF_PCMC_TIMING0_T_PWRUP_SHIFT          8u
+#define LZF_PCMC_TIMING0_T_PWRUP_MASK           0x0000FF00u
+
+/* TIMING1 */
+#define LZF_PCMC_TIMING1_OFFSET                 0x024u
+#define LZF_PCMC_TIMING1_RESET                  0x00081804u
+#define LZF_PCMC_TIMING1_T_RESET_SHIFT          0u
+#define LZF_PCMC_TIMING1_T_RESET_MASK           0x000000FFu
+#define LZF_PCMC_TIMING1_T_SET_SHIFT            8u
+#define LZF_PCMC_TIMING1_T_SET_MASK             0x0000FF00u
+#define LZF_PCMC_TIMING1_T_PSET_SHIFT           16u
+#define LZF_PCMC_TIMING1_T_PSET_MASK            0x00FF0000u
+
+/* PV_LIMITS */
+#define LZF_PCMC_PV_LIMITS_OFFSET               0x028u
+#define LZF_PCMC_PV_LIMITS_RESET                0x00010844u
+#define LZF_PCMC_PV_LIMITS_SET_MAX_SHIFT        0u
+#define LZF_PCMC_PV_LIMITS_SET_MAX_MASK         0x0000000Fu
+#define LZF_PCMC_PV_LIMITS_RESET_MAX_SHIFT      4u
+#define LZF_PCMC_PV_LIMITS_RESET_MAX_MASK       0x000000F0u
+#define LZF_PCMC_PV_LIMITS_PSET_MAX_SHIFT       8u
+#define LZF_PCMC_PV_LIMITS_PSET_MAX_MASK        0x00000F00u
+#define LZF_PCMC_PV_LIMITS_RETIRE_ODD_SHIFT     12u
+#define LZF_PCMC_PV_LIMITS_RETIRE_ODD_MASK      0x00007000u
+#define LZF_PCMC_PV_LIMITS_RETIRE_EVEN_SHIFT    16u
+#define LZF_PCMC_PV_LIMITS_RETIRE_EVEN_MASK     0x00070000u
+
+/* CUR_WEIGHT */
+#define LZF_PCMC_CUR_WEIGHT_OFFSET              0x02Cu
+#define LZF_PCMC_CUR_WEIGHT_RESET               0x80010204u
+#define LZF_PCMC_CUR_WEIGHT_RESET_WEIGHT_SHIFT  0u
+#define LZF_PCMC_CUR_WEIGHT_RESET_WEIGHT_MASK   0x000000FFu
+#define LZF_PCMC_CUR_WEIGHT_SET_WEIGHT_SHIFT    8u
+#define LZF_PCMC_CUR_WEIGHT_SET_WEIGHT_MASK     0x0000FF00u
+#define LZF_PCMC_CUR_WEIGHT_PSET_WEIGHT_SHIFT   16u
+#define LZF_PCMC_CUR_WEIGHT_PSET_WEIGHT_MASK    0x00FF0000u
+#define LZF_PCMC_CUR_WEIGHT_MAX_REQUEST_SHIFT   24u
+#define LZF_PCMC_CUR_WEIGHT_MAX_REQUEST_MASK    0xFF000000u
+
+/* ARB */
+#define LZF_PCMC_ARB_OFFSET                     0x030u
+#define LZF_PCMC_ARB_RESET                      0x00000008u
+#define LZF_PCMC_ARB_READ_RUN_LIMIT_SHIFT       0u
+#define LZF_PCMC_ARB_READ_RUN_LIMIT_MASK        0x000000FFu
+
+/* WEAR */
+#define LZF_PCMC_WEAR_OFFSET                    0x034u
+#define LZF_PCMC_WEAR_RESET                     0x00000064u
+#define LZF_PCMC_WEAR_GAP_INTERVAL_SHIFT        0u
+#define LZF_PCMC_WEAR_GAP_INTERVAL_MASK         0x0000FFFFu
+
+/* SCRUB */
+#define LZF_PCMC_SCRUB_OFFSET                   0x038u
+#define LZF_PCMC_SCRUB_RESET                    0x03320400u
+#define LZF_PCMC_SCRUB_SCRUB_IDLE_SHIFT         0u
+#define LZF_PCMC_SCRUB_SCRUB_IDLE_MASK          0x0000FFFFu
+#define LZF_PCMC_SCRUB_REFRESH_BITS_SHIFT       16u
+#define LZF_PCMC_SCRUB_REFRESH_BITS_MASK        0x00070000u
+#define LZF_PCMC_SCRUB_REFRESH_AGE_SHIFT        20u
+#define LZF_PCMC_SCRUB_REFRESH_AGE_MASK         0x00300000u
+#define LZF_PCMC_SCRUB_MIGRATE_WEAR_SHIFT       24u
+#define LZF_PCMC_SCRUB_MIGRATE_WEAR_MASK        0x03000000u
+
+/* SLEEP */
+#define LZF_PCMC_SLEEP_OFFSET                   0x03Cu
+#define LZF_PCMC_SLEEP_RESET                    0x00000100u
+#define LZF_PCMC_SLEEP_SLEEP_IDLE_SHIFT         0u
+#define LZF_PCMC_SLEEP_SLEEP_IDLE_MASK          0x0000FFFFu
+
+/* EPOCH */
+#define LZF_PCMC_EPOCH_OFFSET                   0x040u
+#define LZF_PCMC_EPOCH_RESET                    0x00000014u
+#define LZF_PCMC_EPOCH_EPOCH_SHIFT_SHIFT        0u
+#define LZF_PCMC_EPOCH_EPOCH_SHIFT_MASK         0x0000001Fu
+
+/* AGE_THRESH0..2 */
+#define LZF_PCMC_AGE_THRESH_COUNT               3u
+#define LZF_PCMC_AGE_THRESH_OFFSET(n)           (0x044u + 4u * (unsigned)(n))
+#define LZF_PCMC_AGE_THRESH0_RESET              0x00000010u
+#define LZF_PCMC_AGE_THRESH1_RESET              0x00000100u
+#define LZF_PCMC_AGE_THRESH2_RESET              0x00001000u
+#define LZF_PCMC_AGE_THRESH_THRESH_SHIFT        0u
+#define LZF_PCMC_AGE_THRESH_THRESH_MASK         0x0000FFFFu
+
+/* WEAR_THRESH0..2 */
+#define LZF_PCMC_WEAR_THRESH_COUNT              3u
+#define LZF_PCMC_WEAR_THRESH_OFFSET(n)          (0x050u + 4u * (unsigned)(n))
+#define LZF_PCMC_WEAR_THRESH0_RESET             0x00000400u
+#define LZF_PCMC_WEAR_THRESH1_RESET             0x00004000u
+#define LZF_PCMC_WEAR_THRESH2_RESET             0x00040000u
+#define LZF_PCMC_WEAR_THRESH_THRESH_SHIFT       0u
+#define LZF_PCMC_WEAR_THRESH_THRESH_MASK        0x00FFFFFFu
+
+/* Reference set layout of VERIFY_LO, VERIFY_HI, REF_TABLEn and LADDERn */
+#define LZF_PCMC_REFS_R0_SHIFT                  0u
+#define LZF_PCMC_REFS_R0_MASK                   0x0000003Fu
+#define LZF_PCMC_REFS_R1_SHIFT                  8u
+#define LZF_PCMC_REFS_R1_MASK                   0x00003F00u
+#define LZF_PCMC_REFS_R2_SHIFT                  16u
+#define LZF_PCMC_REFS_R2_MASK                   0x003F0000u
+
+/* VERIFY_LO and VERIFY_HI */
+#define LZF_PCMC_VERIFY_LO_OFFSET               0x05Cu
+#define LZF_PCMC_VERIFY_LO_RESET                0x00261510u
+#define LZF_PCMC_VERIFY_HI_OFFSET               0x060u
+#define LZF_PCMC_VERIFY_HI_RESET                0x002A1712u
+
+/* LADDER_STEPS */
+#define LZF_PCMC_LADDER_STEPS_OFFSET            0x064u
+#define LZF_PCMC_LADDER_STEPS_RESET             0x00000000u
+#define LZF_PCMC_LADDER_STEPS_STEPS_SHIFT       0u
+#define LZF_PCMC_LADDER_STEPS_STEPS_MASK        0x0000000Fu
+#define LZF_PCMC_LADDER_STEPS_MAX               8u
+
+/* REF_TABLE0..15, entry = age bucket * 4 + wear bucket */
+#define LZF_PCMC_REF_TABLE_COUNT                16u
+#define LZF_PCMC_REF_TABLE_OFFSET(n)            (0x080u + 4u * (unsigned)(n))
+#define LZF_PCMC_REF_TABLE_RESET                0x00281611u
+#define LZF_PCMC_REF_TABLE_INDEX(age, wear)     (4u * (unsigned)(age) + (unsigned)(wear))
+
+/* LADDER0..7, signed six-bit offsets of step n+1 in the reference set layout */
+#define LZF_PCMC_LADDER_COUNT                   8u
+#define LZF_PCMC_LADDER_OFFSET(n)               (0x0C0u + 4u * (unsigned)(n))
+#define LZF_PCMC_LADDER_RESET                   0x00000000u
+
+/* START (map) */
+#define LZF_PCMC_START_OFFSET                   0x100u
+#define LZF_PCMC_START_RESET                    0x00000000u
+#define LZF_PCMC_START_START_SHIFT              0u
+#define LZF_PCMC_START_START_MASK               0x00007FFFu
+
+/* GAP (map) */
+#define LZF_PCMC_GAP_OFFSET                     0x104u
+#define LZF_PCMC_GAP_RESET                      0x00008000u
+#define LZF_PCMC_GAP_GAP_SHIFT                  0u
+#define LZF_PCMC_GAP_GAP_MASK                   0x0000FFFFu
+
+/* SPARE_PTR (map) */
+#define LZF_PCMC_SPARE_PTR_OFFSET               0x108u
+#define LZF_PCMC_SPARE_PTR_RESET                0x00000000u
+#define LZF_PCMC_SPARE_PTR_PTR_SHIFT            0u
+#define LZF_PCMC_SPARE_PTR_PTR_MASK             0x0000007Fu
+#define LZF_PCMC_SPARE_PTR_NONE                 64u
+
+/* REGION0..31 (map) */
+#define LZF_PCMC_REGION_COUNT                   32u
+#define LZF_PCMC_REGION_OFFSET(n)               (0x180u + 4u * (unsigned)(n))
+#define LZF_PCMC_REGION_RESET                   0x00000000u
+#define LZF_PCMC_REGION_FORMAT_SHIFT            0u
+#define LZF_PCMC_REGION_FORMAT_MASK             0x00000001u
+#define LZF_PCMC_REGION_MIGRATE_SHIFT           1u
+#define LZF_PCMC_REGION_MIGRATE_MASK            0x00000002u
+
+/* RETIRE0..63 (map) */
+#define LZF_PCMC_RETIRE_COUNT                   64u
+#define LZF_PCMC_RETIRE_OFFSET(n)               (0x200u + 4u * (unsigned)(n))
+#define LZF_PCMC_RETIRE_RESET                   0x00000000u
+#define LZF_PCMC_RETIRE_SLOT_SHIFT              0u
+#define LZF_PCMC_RETIRE_SLOT_MASK               0x0000FFFFu
+#define LZF_PCMC_RETIRE_SPARE_SHIFT             16u
+#define LZF_PCMC_RETIRE_SPARE_MASK              0x003F0000u
+#define LZF_PCMC_RETIRE_VALID_SHIFT             31u
+#define LZF_PCMC_RETIRE_VALID_MASK              0x80000000u
+
+/* PCOUNT0..31 */
+#define LZF_PCMC_PCOUNT_COUNT                   32u
+#define LZF_PCMC_PCOUNT_OFFSET(n)               (0x300u + 4u * (unsigned)(n))
+#define LZF_PCMC_PCOUNT_RESET                   0x00000000u
+#define LZF_PCMC_PCOUNT_COUNT_SHIFT             0u
+#define LZF_PCMC_PCOUNT_COUNT_MASK              0x00FFFFFFu
+
+/* AGE0..31 */
+#define LZF_PCMC_AGE_COUNT                      32u
+#define LZF_PCMC_AGE_OFFSET(n)                  (0x380u + 4u * (unsigned)(n))
+#define LZF_PCMC_AGE_RESET                      0x00000000u
+#define LZF_PCMC_AGE_AGE_SHIFT                  0u
+#define LZF_PCMC_AGE_AGE_MASK                   0x0000FFFFu
+
+/* Error counters */
+#define LZF_PCMC_CNT_CORR_ODD_OFFSET            0x400u
+#define LZF_PCMC_CNT_CORR_EVEN_OFFSET           0x404u
+#define LZF_PCMC_CNT_UNCORR_ODD_OFFSET          0x408u
+#define LZF_PCMC_CNT_UNCORR_EVEN_OFFSET         0x40Cu
+#define LZF_PCMC_CNT_RESET                      0x00000000u
+
+/* LOG_STATUS and LOG_POP */
+#define LZF_PCMC_LOG_STATUS_OFFSET              0x410u
+#define LZF_PCMC_LOG_STATUS_RESET               0x00000000u
+#define LZF_PCMC_LOG_STATUS_COUNT_SHIFT         0u
+#define LZF_PCMC_LOG_STATUS_COUNT_MASK          0x0000000Fu
+#define LZF_PCMC_LOG_STATUS_OVERFLOW_SHIFT      8u
+#define LZF_PCMC_LOG_STATUS_OVERFLOW_MASK       0x00000100u
+#define LZF_PCMC_LOG_POP_OFFSET                 0x414u
+#define LZF_PCMC_LOG_POP_RESET                  0x00000000u
+#define LZF_PCMC_LOG_POP_ADDR_SHIFT             0u
+#define LZF_PCMC_LOG_POP_ADDR_MASK              0x001FFFFFu
+#define LZF_PCMC_LOG_DEPTH                      8u
+
+/* Field helpers */
+#define LZF_PCMC_FIELD_GET(value, mask, shift)  (((value) & (mask)) >> (shift))
+#define LZF_PCMC_FIELD_PREP(field, mask, shift) (((unsigned)(field) << (shift)) & (mask))
+
+#endif /* LZF_PCMC_REGS_H */
