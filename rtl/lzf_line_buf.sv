@@ -72,7 +72,6 @@ module lzf_line_buf
   logic entry_data_en[LB_ENTRIES][BEATS];
 
   entry_vec_t valid;
-  entry_vec_t started_now;
   entry_vec_t open_match;
   entry_vec_t open_free;
   entry_vec_t open_new;
@@ -89,17 +88,28 @@ module lzf_line_buf
   entry_vec_t grant_hit;
   entry_vec_t grant_pick;
   logic open_fire;
+  logic alive_q;
   logic open_has_match;
   lb_idx_t open_match_idx;
   lb_idx_t open_free_idx;
   lb_idx_t job_idx;
+
+  // Out of reset
+  lzf_reg #(
+      .T(logic)
+  ) u_alive (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (!alive_q),
+      .d    (1'b1),
+      .q    (alive_q)
+  );
 
   // Per-entry events
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
       valid[i] = entry_ctl_q[i].valid;
       start_hit[i] = arb_lb_start_valid_i && (arb_lb_start_entry_i == lb_idx_t'(i));
-      started_now[i] = entry_ctl_q[i].started || start_hit[i];
       beat_hit[i] = wr_lb_beat_valid_i && (wr_lb_beat_entry_i == lb_idx_t'(i));
       beat_last[i] = beat_hit[i] && wr_lb_beat_last_i;
       fill_hit[i] = pv_lb_fill_i.valid && (pv_lb_fill_i.entry == lb_idx_t'(i));
@@ -108,11 +118,9 @@ module lzf_line_buf
   end
 
   // Open or merge
-  // An entry being started this cycle no longer takes merges, so a same-line
-  // AW in the start cycle opens a fresh entry instead.
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      open_match[i] = valid[i] && !started_now[i] && (entry_ctl_q[i].la == wr_lb_open_la_i);
+      open_match[i] = valid[i] && !entry_ctl_q[i].started && (entry_ctl_q[i].la == wr_lb_open_la_i);
       open_free[i] = !valid[i];
     end
   end
@@ -131,7 +139,7 @@ module lzf_line_buf
   end
 
   assign open_has_match = |open_match;
-  assign lb_wr_open_ready_o = open_has_match || (|open_free);
+  assign lb_wr_open_ready_o = alive_q && (open_has_match || (|open_free));
   assign lb_wr_open_entry_o = open_has_match ? open_match_idx : open_free_idx;
   assign open_fire = wr_lb_open_valid_i && lb_wr_open_ready_o;
 
@@ -252,8 +260,9 @@ module lzf_line_buf
   end
 
   // Oldest ready job
-  // An entry taking a merge in this cycle is not offered, so an arbiter deciding
-  // on this cycle's offer never starts a job that still owes a WLAST.
+  // An entry taking a merge in this cycle is not offered. The arbiter starts a job
+  // only while its entry is still the offer, so a write that merges between the
+  // decision and the start cancels the start instead of losing its beats.
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
       ready[i] = valid[i] && !entry_ctl_q[i].started && (entry_ctl_q[i].pending == '0)

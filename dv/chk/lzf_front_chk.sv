@@ -1,0 +1,371 @@
+// Checkers bound to the host front end: lzf_axi_rd, lzf_axi_wr and lzf_line_buf
+
+// Failure count the testbench reads for its verdict
+package lzf_front_chk_pkg;
+
+  int unsigned failures = 0;
+
+  function automatic void fail(input string msg);
+    failures++;
+    $error("%s", msg);
+  endfunction
+
+endpackage
+
+// Read channels
+module lzf_axi_rd_chk
+  import lzf_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [  AXI_ID_W-1:0] s_axi_arid,
+    input logic [           7:0] s_axi_arlen,
+    input logic                  s_axi_arvalid,
+    input logic                  s_axi_arready,
+    input logic [  AXI_ID_W-1:0] s_axi_rid,
+    input logic [AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [           1:0] s_axi_rresp,
+    input logic                  s_axi_rlast,
+    input logic                  s_axi_rvalid,
+    input logic                  s_axi_rready,
+    input rd_sense_req_t         rd_arb_sense_o,
+    input logic                  arb_rd_sense_ok_i,
+    input rd_sense_req_t         rd_arb_retry_o,
+    input logic                  arb_rd_retry_ack_i,
+    input dec_res_t              dec_rd_res_i,
+    input logic [  RD_SLOTS-1:0] slot_valid,
+    input logic [  RD_SLOTS-1:0] slot_free,
+    input logic [  RD_SLOTS-1:0] slot_retry,
+    input logic [  RD_SLOTS-1:0] slot_sense,
+    input logic                  sense_fire,
+    input logic                  retry_fire,
+    input logic                  hit_fire,
+    input logic                  dec_good,
+    input logic                  stage_valid,
+    input logic                  grant_valid,
+    input logic                  grant_hit
+);
+
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  // Burst lengths per ID in AR order
+  logic [7:0] len_fifo[IDS][RD_SLOTS];
+  logic [RD_SLOTS-1:0] head_q[IDS];
+  logic [RD_SLOTS-1:0] tail_q[IDS];
+  int unsigned outstanding_q;
+  logic in_burst_q;
+  logic [AXI_ID_W-1:0] burst_id_q;
+  logic [7:0] burst_len_q;
+  logic [7:0] beat_q;
+  logic [7:0] expect_len;
+  logic expect_last;
+  logic ar_fire;
+  logic r_fire;
+
+  assign ar_fire = s_axi_arvalid && s_axi_arready;
+  assign r_fire = s_axi_rvalid && s_axi_rready;
+  assign expect_len = in_burst_q ? burst_len_q
+      : len_fifo[s_axi_rid][head_q[s_axi_rid][$clog2(RD_SLOTS)-1:0]];
+  assign expect_last = (beat_q == expect_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        head_q[id] <= '0;
+        tail_q[id] <= '0;
+      end
+      outstanding_q <= 0;
+      in_burst_q <= 1'b0;
+      burst_id_q <= '0;
+      burst_len_q <= '0;
+      beat_q <= '0;
+    end else begin
+      if (ar_fire) begin
+        len_fifo[s_axi_arid][tail_q[s_axi_arid][$clog2(RD_SLOTS)-1:0]] <= s_axi_arlen;
+        tail_q[s_axi_arid] <= tail_q[s_axi_arid] + 1'b1;
+      end
+      if (r_fire) begin
+        if (!in_burst_q) begin
+          head_q[s_axi_rid] <= head_q[s_axi_rid] + 1'b1;
+          burst_len_q <= expect_len;
+          burst_id_q <= s_axi_rid;
+        end
+        in_burst_q <= !s_axi_rlast;
+        beat_q <= s_axi_rlast ? '0 : beat_q + 1'b1;
+      end
+      outstanding_q <= outstanding_q + (ar_fire ? 1 : 0) - ((r_fire && s_axi_rlast) ? 1 : 0);
+    end
+  end
+
+  // Handshakes
+  a_arready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_arready)
+  else lzf_front_chk_pkg::fail("ARREADY high in reset");
+
+  a_rvalid_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_rvalid)
+  else lzf_front_chk_pkg::fail("RVALID high in reset");
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_rvalid && !s_axi_rready) |=> s_axi_rvalid)
+  else lzf_front_chk_pkg::fail("RVALID dropped before RREADY");
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_rvalid && !s_axi_rready) |=> $stable({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}))
+  else lzf_front_chk_pkg::fail("R payload changed while stalled");
+
+  a_r_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> !$isunknown({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}))
+  else lzf_front_chk_pkg::fail("R payload unknown");
+
+  // Bursts, order and counts
+  a_r_has_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_rvalid && !in_burst_q) |-> (head_q[s_axi_rid] != tail_q[s_axi_rid]))
+  else lzf_front_chk_pkg::fail("R burst with no outstanding AR of its ID");
+
+  a_rlast_on_len :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> (s_axi_rlast == expect_last))
+  else lzf_front_chk_pkg::fail("RLAST not on beat len of the oldest AR of this ID");
+
+  a_rid_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_rvalid && in_burst_q) |-> (s_axi_rid == burst_id_q))
+  else lzf_front_chk_pkg::fail("R bursts interleaved");
+
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($countones(slot_valid) == outstanding_q) && (outstanding_q <= RD_SLOTS))
+  else lzf_front_chk_pkg::fail("read slots do not match outstanding reads");
+
+  a_arready_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> (|slot_free))
+  else lzf_front_chk_pkg::fail("ARREADY with no free read slot");
+
+  // Arbiter and decoder side
+  a_sense_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_arb_sense_o.valid |-> slot_free[rd_arb_sense_o.slot])
+  else lzf_front_chk_pkg::fail("sense request names a busy slot");
+
+  a_retry_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_arb_retry_o.valid |-> slot_retry[rd_arb_retry_o.slot])
+  else lzf_front_chk_pkg::fail("retry offer names a slot not waiting for retry");
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sense_fire && retry_fire))
+  else lzf_front_chk_pkg::fail("sense and retry granted in one cycle");
+
+  a_dec_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)) |-> slot_sense[dec_rd_res_i.tag.slot])
+  else lzf_front_chk_pkg::fail("host decode result for a slot that is not sensing");
+
+  a_stage_single :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_valid && grant_hit) |-> !stage_valid)
+  else lzf_front_chk_pkg::fail("grant copy while another copy waits");
+
+  a_store_port :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_fire |-> (!dec_good && !stage_valid))
+  else lzf_front_chk_pkg::fail("line buffer hit copied while the store port is taken");
+
+endmodule
+
+// Write channels
+module lzf_axi_wr_chk
+  import lzf_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [  AXI_ID_W-1:0] s_axi_awid,
+    input logic [           7:0] s_axi_awlen,
+    input logic                  s_axi_awvalid,
+    input logic                  s_axi_awready,
+    input logic                  s_axi_wlast,
+    input logic                  s_axi_wvalid,
+    input logic                  s_axi_wready,
+    input logic [  AXI_ID_W-1:0] s_axi_bid,
+    input logic [           1:0] s_axi_bresp,
+    input logic                  s_axi_bvalid,
+    input logic                  s_axi_bready,
+    input logic                  wr_lb_open_valid_o,
+    input logic                  lb_wr_open_ready_i,
+    input logic [  WR_SLOTS-1:0] slot_valid,
+    input logic [WR_SLOT_W-1:0]  free_idx,
+    input logic [WR_SLOT_W-1:0]  b_idx,
+    input logic                  aw_ok
+);
+
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  // Slots per ID in AW order, and burst lengths in AW order for W
+  logic [WR_SLOT_W-1:0] slot_fifo[IDS][WR_SLOTS];
+  logic [WR_SLOT_W:0] head_q[IDS];
+  logic [WR_SLOT_W:0] tail_q[IDS];
+  logic [7:0] len_fifo[WR_SLOTS];
+  logic [WR_SLOT_W:0] len_head_q;
+  logic [WR_SLOT_W:0] len_tail_q;
+  logic [7:0] w_beat_q;
+  int unsigned outstanding_q;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+
+  assign aw_fire = s_axi_awvalid && s_axi_awready;
+  assign w_fire = s_axi_wvalid && s_axi_wready;
+  assign b_fire = s_axi_bvalid && s_axi_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        head_q[id] <= '0;
+        tail_q[id] <= '0;
+      end
+      len_head_q <= '0;
+      len_tail_q <= '0;
+      w_beat_q <= '0;
+      outstanding_q <= 0;
+    end else begin
+      if (aw_fire) begin
+        slot_fifo[s_axi_awid][tail_q[s_axi_awid][WR_SLOT_W-1:0]] <= free_idx;
+        tail_q[s_axi_awid] <= tail_q[s_axi_awid] + 1'b1;
+        len_fifo[len_tail_q[WR_SLOT_W-1:0]] <= s_axi_awlen;
+        len_tail_q <= len_tail_q + 1'b1;
+      end
+      if (w_fire) begin
+        w_beat_q <= s_axi_wlast ? '0 : w_beat_q + 1'b1;
+        if (s_axi_wlast) begin
+          len_head_q <= len_head_q + 1'b1;
+        end
+      end
+      if (b_fire) begin
+        head_q[s_axi_bid] <= head_q[s_axi_bid] + 1'b1;
+      end
+      outstanding_q <= outstanding_q + (aw_fire ? 1 : 0) - (b_fire ? 1 : 0);
+    end
+  end
+
+  // Handshakes
+  a_awready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_awready)
+  else lzf_front_chk_pkg::fail("AWREADY high in reset");
+
+  a_wready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_wready)
+  else lzf_front_chk_pkg::fail("WREADY high in reset");
+
+  a_bvalid_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_bvalid)
+  else lzf_front_chk_pkg::fail("BVALID high in reset");
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_bvalid && !s_axi_bready) |=> (s_axi_bvalid && $stable({s_axi_bid, s_axi_bresp})))
+  else lzf_front_chk_pkg::fail("B changed or dropped while stalled");
+
+  // W beats only for accepted AWs, WLAST on beat len
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (len_head_q != len_tail_q))
+  else lzf_front_chk_pkg::fail("W beat taken with no accepted AW waiting for data");
+
+  a_wlast_on_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> (s_axi_wlast == (w_beat_q == len_fifo[len_head_q[WR_SLOT_W-1:0]])))
+  else lzf_front_chk_pkg::fail("WLAST not on beat len of its AW");
+
+  // B in AW order per ID
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> ((head_q[s_axi_bid] != tail_q[s_axi_bid])
+      && (b_idx == slot_fifo[s_axi_bid][head_q[s_axi_bid][WR_SLOT_W-1:0]])))
+  else lzf_front_chk_pkg::fail("B out of AW order for its ID");
+
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($countones(slot_valid) == outstanding_q) && (outstanding_q <= WR_SLOTS))
+  else lzf_front_chk_pkg::fail("write slots do not match outstanding writes");
+
+  // Line buffer open goes with the AW handshake
+  a_open_with_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_lb_open_valid_o && lb_wr_open_ready_i) == (aw_fire && aw_ok))
+  else lzf_front_chk_pkg::fail("line buffer open without its AW handshake");
+
+endmodule
+
+// Line buffer
+module lzf_line_buf_chk
+  import lzf_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [LB_ENTRIES-1:0]   valid,
+    input logic [LB_ENTRIES-1:0]   started,
+    input logic [LB_ENTRIES-1:0]   idle,
+    input logic [LB_ENTRIES-1:0]   ready,
+    input logic [LB_ENTRIES-1:0]   open_merge,
+    input la_t                     entry_la  [LB_ENTRIES],
+    input logic                    lb_wr_open_ready_o,
+    input logic                    wr_lb_beat_valid_i,
+    input lb_idx_t                 wr_lb_beat_entry_i,
+    input lb_job_t                 lb_arb_job_o,
+    input logic                    arb_lb_start_valid_i,
+    input lb_idx_t                 arb_lb_start_entry_i,
+    input lb_fill_t                pv_lb_fill_i,
+    input job_done_t               job_done_i
+);
+
+  function automatic logic two_open_for_one_line(logic [LB_ENTRIES-1:0] valid_v,
+                                                 logic [LB_ENTRIES-1:0] started_v);
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      for (int j = i + 1; j < LB_ENTRIES; j++) begin
+        if (valid_v[i] && valid_v[j] && !started_v[i] && !started_v[j]
+            && (entry_la[i] == entry_la[j])) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  a_open_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !lb_wr_open_ready_o)
+  else lzf_front_chk_pkg::fail("line buffer open ready high in reset");
+
+  a_beat_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_lb_beat_valid_i |-> (valid[wr_lb_beat_entry_i] && !started[wr_lb_beat_entry_i]
+      && !idle[wr_lb_beat_entry_i]))
+  else lzf_front_chk_pkg::fail("beat merged into a started, free or complete entry");
+
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_lb_start_valid_i |-> (valid[arb_lb_start_entry_i] && !started[arb_lb_start_entry_i]
+      && idle[arb_lb_start_entry_i] && !open_merge[arb_lb_start_entry_i]))
+  else lzf_front_chk_pkg::fail("job started on an entry still owed WLAST");
+
+  a_fill_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_lb_fill_i.valid |-> (valid[pv_lb_fill_i.entry] && started[pv_lb_fill_i.entry]))
+  else lzf_front_chk_pkg::fail("fill written into an entry without a running job");
+
+  a_done_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_done_i.valid |-> (valid[job_done_i.entry] && started[job_done_i.entry]
+      && idle[job_done_i.entry]))
+  else lzf_front_chk_pkg::fail("entry freed while not started or still owed WLAST");
+
+  a_job_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_arb_job_o.valid |-> ready[lb_arb_job_o.entry])
+  else lzf_front_chk_pkg::fail("job offered for an entry that is not ready");
+
+  a_one_open_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_open_for_one_line(valid, started))
+  else lzf_front_chk_pkg::fail("two unstarted entries for one line");
+
+endmodule

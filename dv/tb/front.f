@@ -1,0 +1,15 @@
+rtl/lzf_pkg.sv
+rtl/lzf_reg.sv
+rtl/lzf_ram.sv
+rtl/lzf_axi_burst.sv
+rtl/lzf_axi_beat.sv
+rtl/lzf_line_buf.sv
+rtl/lzf_axi_rd.sv
+rtl/lzf_axi_wr.sv
+dv/chk/lzf_act_pkg.sv
+dv/chk/lzf_reg_chk.sv
+dv/chk/lzf_ram_chk.sv
+dv/chk/lzf_prim_binds.sv
+dv/chk/lzf_front_chk.sv
+dv/chk/lzf_front_bind.sv
+dv/tb/tb_front.sv

@@ -1,0 +1,1114 @@
+// Unit testbench of the host front end with behavioural arbiter, sequencer and decoder
+`timescale 1ns / 1ps
+
+module tb_front;
+  import lzf_pkg::*;
+
+  localparam int T_SENSE = 8;
+  localparam int LADDER = 2;
+  localparam int RUN_LIMIT = 8;
+  localparam int MAX_CYCLES = 400000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int INCR = 1;
+  localparam int WRAP = 2;
+
+  // Clock, reset, configuration
+  logic clk = 1'b0;
+  logic rst_n;
+  cfg_t cfg;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // AXI
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  // Between the units and the stand-ins
+  rd_sense_req_t rd_arb_sense;
+  logic arb_rd_sense_ok;
+  rd_sense_req_t rd_arb_retry;
+  logic arb_rd_retry_ack;
+  la_t rd_lb_acc_la;
+  logic lb_rd_acc_hit;
+  lb_line_t lb_rd_acc_line;
+  la_t rd_lb_grant_la;
+  logic lb_rd_grant_hit;
+  lb_line_t lb_rd_grant_line;
+  rd_event_t rd_tel_event;
+  logic rd_idle;
+  logic wr_lb_open_valid;
+  la_t wr_lb_open_la;
+  logic lb_wr_open_ready;
+  lb_idx_t lb_wr_open_entry;
+  logic wr_lb_beat_valid;
+  lb_idx_t wr_lb_beat_entry;
+  logic [BEAT_W-1:0] wr_lb_beat_index;
+  logic [AXI_DATA_W-1:0] wr_lb_beat_data;
+  logic [AXI_STRB_W-1:0] wr_lb_beat_strb;
+  logic wr_lb_beat_last;
+  logic wr_idle;
+  lb_job_t lb_arb_job;
+  logic lb_arb_full;
+  logic arb_lb_start_valid;
+  lb_idx_t arb_lb_start_entry;
+  lb_idx_t pv_lb_rd_entry;
+  lb_line_t lb_pv_line;
+  lb_fill_t pv_lb_fill;
+  job_done_t pv_job_done;
+  logic lb_empty;
+  dec_res_t dec_res;
+
+  // Units under test
+  lzf_axi_rd u_axi_rd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg),
+      .s_axi_arid        (arid),
+      .s_axi_araddr      (araddr),
+      .s_axi_arlen       (arlen),
+      .s_axi_arsize      (arsize),
+      .s_axi_arburst     (arburst),
+      .s_axi_arlock      (1'b0),
+      .s_axi_arvalid     (arvalid),
+      .s_axi_arready     (arready),
+      .s_axi_rid         (rid),
+      .s_axi_rdata       (rdata),
+      .s_axi_rresp       (rresp),
+      .s_axi_rlast       (rlast),
+      .s_axi_rvalid      (rvalid),
+      .s_axi_rready      (rready),
+      .rd_arb_sense_o    (rd_arb_sense),
+      .arb_rd_sense_ok_i (arb_rd_sense_ok),
+      .rd_arb_retry_o    (rd_arb_retry),
+      .arb_rd_retry_ack_i(arb_rd_retry_ack),
+      .rd_lb_acc_la_o    (rd_lb_acc_la),
+      .lb_rd_acc_hit_i   (lb_rd_acc_hit),
+      .lb_rd_acc_line_i  (lb_rd_acc_line),
+      .rd_lb_grant_la_o  (rd_lb_grant_la),
+      .lb_rd_grant_hit_i (lb_rd_grant_hit),
+      .lb_rd_grant_line_i(lb_rd_grant_line),
+      .dec_rd_res_i      (dec_res),
+      .rd_tel_event_o    (rd_tel_event),
+      .rd_idle_o         (rd_idle)
+  );
+
+  lzf_axi_wr u_axi_wr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg),
+      .s_axi_awid        (awid),
+      .s_axi_awaddr      (awaddr),
+      .s_axi_awlen       (awlen),
+      .s_axi_awsize      (awsize),
+      .s_axi_awburst     (awburst),
+      .s_axi_awlock      (1'b0),
+      .s_axi_awvalid     (awvalid),
+      .s_axi_awready     (awready),
+      .s_axi_wdata       (wdata),
+      .s_axi_wstrb       (wstrb),
+      .s_axi_wlast       (wlast),
+      .s_axi_wvalid      (wvalid),
+      .s_axi_wready      (wready),
+      .s_axi_bid         (bid),
+      .s_axi_bresp       (bresp),
+      .s_axi_bvalid      (bvalid),
+      .s_axi_bready      (bready),
+      .wr_lb_open_valid_o(wr_lb_open_valid),
+      .wr_lb_open_la_o   (wr_lb_open_la),
+      .lb_wr_open_ready_i(lb_wr_open_ready),
+      .lb_wr_open_entry_i(lb_wr_open_entry),
+      .wr_lb_beat_valid_o(wr_lb_beat_valid),
+      .wr_lb_beat_entry_o(wr_lb_beat_entry),
+      .wr_lb_beat_index_o(wr_lb_beat_index),
+      .wr_lb_beat_data_o (wr_lb_beat_data),
+      .wr_lb_beat_strb_o (wr_lb_beat_strb),
+      .wr_lb_beat_last_o (wr_lb_beat_last),
+      .job_done_i        (pv_job_done),
+      .wr_idle_o         (wr_idle)
+  );
+
+  lzf_line_buf u_line_buf (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rd_lb_acc_la_i      (rd_lb_acc_la),
+      .lb_rd_acc_hit_o     (lb_rd_acc_hit),
+      .lb_rd_acc_line_o    (lb_rd_acc_line),
+      .rd_lb_grant_la_i    (rd_lb_grant_la),
+      .lb_rd_grant_hit_o   (lb_rd_grant_hit),
+      .lb_rd_grant_line_o  (lb_rd_grant_line),
+      .wr_lb_open_valid_i  (wr_lb_open_valid),
+      .wr_lb_open_la_i     (wr_lb_open_la),
+      .lb_wr_open_ready_o  (lb_wr_open_ready),
+      .lb_wr_open_entry_o  (lb_wr_open_entry),
+      .wr_lb_beat_valid_i  (wr_lb_beat_valid),
+      .wr_lb_beat_entry_i  (wr_lb_beat_entry),
+      .wr_lb_beat_index_i  (wr_lb_beat_index),
+      .wr_lb_beat_data_i   (wr_lb_beat_data),
+      .wr_lb_beat_strb_i   (wr_lb_beat_strb),
+      .wr_lb_beat_last_i   (wr_lb_beat_last),
+      .lb_arb_job_o        (lb_arb_job),
+      .lb_arb_full_o       (lb_arb_full),
+      .arb_lb_start_valid_i(arb_lb_start_valid),
+      .arb_lb_start_entry_i(arb_lb_start_entry),
+      .pv_lb_rd_entry_i    (pv_lb_rd_entry),
+      .lb_pv_line_o        (lb_pv_line),
+      .pv_lb_fill_i        (pv_lb_fill),
+      .job_done_i          (pv_job_done),
+      .lb_empty_o          (lb_empty)
+  );
+
+  // Helpers
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endtask
+
+  function automatic int unsigned xorshift(input int unsigned s);
+    int unsigned x;
+    x = s;
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    return x;
+  endfunction
+
+  function automatic byte unsigned init_byte(input int key);
+    return byte'((key * 37) ^ (key >> 6) * 11 ^ 8'h5a);
+  endfunction
+
+  function automatic bit burst_legal(input int addr, input int len, input int size, input int burst);
+    int nbytes;
+    int offset;
+    if (size > 3) return 1'b0;
+    nbytes = 1 << size;
+    offset = addr % 64;
+    if (burst == INCR) return ((offset / nbytes) * nbytes + (len + 1) * nbytes) <= 64;
+    if (burst == WRAP) begin
+      return (len == 1 || len == 3 || len == 7 || len == 15) && (offset % nbytes == 0)
+          && ((len + 1) * nbytes <= 64);
+    end
+    return 1'b0;
+  endfunction
+
+  // Byte address of beat n, from the AXI formulas
+  function automatic int beat_addr(input int addr, input int len, input int size, input int burst,
+                                   input int n);
+    int nbytes;
+    int aligned;
+    int total;
+    int lower;
+    int a;
+    nbytes = 1 << size;
+    aligned = (addr / nbytes) * nbytes;
+    if (burst == INCR) return (n == 0) ? addr : aligned + n * nbytes;
+    total = nbytes * (len + 1);
+    lower = (addr / total) * total;
+    a = addr + n * nbytes;
+    if (a >= lower + total) a -= total;
+    return a;
+  endfunction
+
+  function automatic logic [7:0] beat_lanes(input int a, input int size);
+    logic [7:0] lanes;
+    int nbytes;
+    int low;
+    int high;
+    nbytes = 1 << size;
+    low = a % 8;
+    high = ((a / nbytes) * nbytes) % 8 + nbytes - 1;
+    for (int b = 0; b < 8; b++) lanes[b] = (b >= low) && (b <= high);
+    return lanes;
+  endfunction
+
+  // Versions of every byte the test touches, and the array as the stand-ins see it
+  int ver_key[$];
+  byte unsigned ver_val[$];
+  longint ver_wtime[$];
+  longint ver_btime[$];
+  int ver_list[int][$];
+  int write_vers[int][$];
+  byte unsigned array_byte[int];
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+
+  function automatic void ver_init(input int key);
+    if (!ver_list.exists(key)) begin
+      ver_key.push_back(key);
+      ver_val.push_back(init_byte(key));
+      ver_wtime.push_back(-1);
+      ver_btime.push_back(-1);
+      ver_list[key].push_back(ver_key.size() - 1);
+    end
+  endfunction
+
+  function automatic byte unsigned array_get(input int key);
+    if (array_byte.exists(key)) return array_byte[key];
+    return init_byte(key);
+  endfunction
+
+  // A byte read may show any version written before the beat and not older than
+  // the newest version acknowledged before the AR was accepted.
+  function automatic bit byte_ok(input int key, input byte unsigned value, input longint ta,
+                                 input longint tr);
+    int low;
+    ver_init(key);
+    low = 0;
+    for (int i = 0; i < ver_list[key].size(); i++) begin
+      if (ver_btime[ver_list[key][i]] < ta) low = i;
+    end
+    for (int i = low; i < ver_list[key].size(); i++) begin
+      if (ver_wtime[ver_list[key][i]] < tr && ver_val[ver_list[key][i]] == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Newest acknowledged value of a byte
+  function automatic byte unsigned byte_acked(input int key);
+    byte unsigned value;
+    ver_init(key);
+    value = 0;
+    for (int i = 0; i < ver_list[key].size(); i++) begin
+      if (ver_btime[ver_list[key][i]] != NEVER) value = ver_val[ver_list[key][i]];
+    end
+    return value;
+  endfunction
+
+  // Lines that decode uncorrectable below a given ladder step, and lines that need the solver
+  int bad_steps[int];
+  bit corrected_line[int];
+
+  // Master
+  typedef struct packed {
+    int id;
+    int addr;
+    int len;
+    int size;
+    int burst;
+    int gap;
+    bit err;
+    bit bad;
+    longint ta;
+    int serial;
+  } rd_txn_t;
+
+  typedef struct packed {
+    int id;
+    int addr;
+    int len;
+    int size;
+    int burst;
+    int gap;
+    bit err;
+    int serial;
+  } wr_txn_t;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0] strb;
+    logic [7:0] lanes;
+    bit last;
+    bit drop;
+    int key_base;
+    int serial;
+    int gap;
+    int hold;
+  } w_beat_t;
+
+  rd_txn_t ar_queue[$];
+  wr_txn_t aw_queue[$];
+  w_beat_t w_queue[$];
+  rd_txn_t rd_out[16][$];
+  wr_txn_t wr_out[16][$];
+  bit hold_release[int];
+  int rd_serial = 0;
+  int wr_serial = 0;
+  int rd_done = 0;
+  int wr_done = 0;
+  int rd_issued = 0;
+  int wr_issued = 0;
+  int rready_pct = 100;
+  int bready_pct = 100;
+  longint wr_btime[int];
+  longint rd_finish[int];
+  longint rd_latency[int];
+  int r_beats = 0;
+  longint r_first = -1;
+  longint r_last_cycle = -1;
+  int max_clean_latency = 0;
+  int slverr_reads = 0;
+  int slverr_writes = 0;
+  int unsigned rng_master = 32'h1234_5678;
+
+  function automatic int master_rand(input int n);
+    rng_master = xorshift(rng_master);
+    return int'(rng_master % n);
+  endfunction
+
+  function automatic void queue_read(input int id, input int addr, input int len, input int size,
+                                     input int burst, input int gap);
+    rd_txn_t t;
+    t.id = id;
+    t.addr = addr;
+    t.len = len;
+    t.size = size;
+    t.burst = burst;
+    t.gap = gap;
+    t.err = !burst_legal(addr, len, size, burst) || !cfg.host_en;
+    t.bad = bad_steps.exists(addr / 64) && (bad_steps[addr/64] > LADDER);
+    t.ta = 0;
+    t.serial = rd_serial++;
+    rd_issued++;
+    ar_queue.push_back(t);
+  endfunction
+
+  function automatic void queue_write(input int id, input int addr, input int len, input int size,
+                                      input int burst, input int gap, input int wgap,
+                                      input int hold, input bit random_strb);
+    wr_txn_t t;
+    w_beat_t beat;
+    int a;
+    t.id = id;
+    t.addr = addr;
+    t.len = len;
+    t.size = size;
+    t.burst = burst;
+    t.gap = gap;
+    t.err = !burst_legal(addr, len, size, burst) || !cfg.host_en;
+    t.serial = wr_serial++;
+    wr_issued++;
+    aw_queue.push_back(t);
+    for (int n = 0; n <= len; n++) begin
+      for (int b = 0; b < 8; b++) beat.data[8*b+:8] = 8'(master_rand(256));
+      beat.drop = t.err;
+      if (!t.err) begin
+        a = beat_addr(addr, len, size, burst, n);
+        beat.lanes = beat_lanes(a, size);
+        beat.key_base = (addr / 64) * 64 + ((a % 64) / 8) * 8;
+      end else begin
+        beat.lanes = '0;
+        beat.key_base = 0;
+      end
+      beat.strb = random_strb ? 8'(master_rand(256)) : 8'hff;
+      beat.last = (n == len);
+      beat.serial = t.serial;
+      beat.gap = (n == 0) ? wgap : ((master_rand(4) == 0) ? master_rand(3) : 0);
+      beat.hold = hold;
+      w_queue.push_back(beat);
+    end
+  endfunction
+
+  // AR driver
+  rd_txn_t ar_cur;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        ar_cur.ta = cycle;
+        rd_out[ar_cur.id].push_back(ar_cur);
+      end
+      if (!arvalid || arready) begin
+        if (ar_queue.size() > 0 && ar_queue[0].gap > 0) begin
+          ar_queue[0].gap = ar_queue[0].gap - 1;
+          arvalid <= 1'b0;
+        end else if (ar_queue.size() > 0) begin
+          ar_cur = ar_queue.pop_front();
+          arid <= 4'(ar_cur.id);
+          araddr <= 21'(ar_cur.addr);
+          arlen <= 8'(ar_cur.len);
+          arsize <= 3'(ar_cur.size);
+          arburst <= 2'(ar_cur.burst);
+          arvalid <= 1'b1;
+        end else begin
+          arvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // AW driver
+  wr_txn_t aw_cur;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        wr_out[aw_cur.id].push_back(aw_cur);
+      end
+      if (!awvalid || awready) begin
+        if (aw_queue.size() > 0 && aw_queue[0].gap > 0) begin
+          aw_queue[0].gap = aw_queue[0].gap - 1;
+          awvalid <= 1'b0;
+        end else if (aw_queue.size() > 0) begin
+          aw_cur = aw_queue.pop_front();
+          awid <= 4'(aw_cur.id);
+          awaddr <= 21'(aw_cur.addr);
+          awlen <= 8'(aw_cur.len);
+          awsize <= 3'(aw_cur.size);
+          awburst <= 2'(aw_cur.burst);
+          awvalid <= 1'b1;
+        end else begin
+          awvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // W driver; beats may go out ahead of their AW
+  w_beat_t w_cur;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wvalid <= 1'b0;
+    end else begin
+      if (wvalid && wready) begin
+        if (!w_cur.drop) begin
+          for (int b = 0; b < 8; b++) begin
+            if (w_cur.lanes[b] && w_cur.strb[b]) begin
+              ver_init(w_cur.key_base + b);
+              ver_key.push_back(w_cur.key_base + b);
+              ver_val.push_back(w_cur.data[8*b+:8]);
+              ver_wtime.push_back(cycle);
+              ver_btime.push_back(NEVER);
+              ver_list[w_cur.key_base+b].push_back(ver_key.size() - 1);
+              write_vers[w_cur.serial].push_back(ver_key.size() - 1);
+            end
+          end
+        end
+      end
+      if (!wvalid || wready) begin
+        if (w_queue.size() > 0 && w_queue[0].hold != 0 && !hold_release.exists(w_queue[0].hold)) begin
+          wvalid <= 1'b0;
+        end else if (w_queue.size() > 0 && w_queue[0].gap > 0) begin
+          w_queue[0].gap = w_queue[0].gap - 1;
+          wvalid <= 1'b0;
+        end else if (w_queue.size() > 0) begin
+          w_cur = w_queue.pop_front();
+          wdata <= w_cur.data;
+          wstrb <= w_cur.strb;
+          wlast <= w_cur.last;
+          wvalid <= 1'b1;
+        end else begin
+          wvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // R monitor
+  int unsigned rng_ready = 32'h0bad_cafe;
+  rd_txn_t r_txn;
+  bit r_in_burst = 1'b0;
+  int r_beat = 0;
+  always @(posedge clk) begin
+    rng_ready = xorshift(rng_ready);
+    rready <= rst_n && ((rng_ready % 100) < rready_pct);
+    rng_ready = xorshift(rng_ready);
+    bready <= rst_n && ((rng_ready % 100) < bready_pct);
+    if (!rst_n) begin
+      r_in_burst = 1'b0;
+    end else if (rvalid && rready) begin
+      if (!r_in_burst) begin
+        if (rd_out[rid].size() == 0) begin
+          fail($sformatf("R burst for ID %0d with nothing outstanding", rid));
+        end else begin
+          r_txn = rd_out[rid].pop_front();
+          r_beat = 0;
+          r_in_burst = 1'b1;
+          rd_latency[r_txn.serial] = cycle - r_txn.ta;
+        end
+      end else if (rid != 4'(r_txn.id)) begin
+        fail("R bursts interleaved");
+      end
+      if (r_in_burst) begin
+        r_beats++;
+        if (r_first < 0) r_first = cycle;
+        r_last_cycle = cycle;
+        if (r_txn.err || r_txn.bad) begin
+          if (rresp != SLVERR || rdata != '0) begin
+            fail($sformatf("read %0d beat %0d: expected SLVERR with zero data, got %0d %h",
+                           r_txn.serial, r_beat, rresp, rdata));
+          end
+        end else if (rresp != OKAY) begin
+          fail($sformatf("read %0d beat %0d: unexpected RRESP %0d", r_txn.serial, r_beat, rresp));
+        end else begin
+          int a;
+          int base;
+          a = beat_addr(r_txn.addr, r_txn.len, r_txn.size, r_txn.burst, r_beat);
+          base = (r_txn.addr / 64) * 64 + ((a % 64) / 8) * 8;
+          for (int b = 0; b < 8; b++) begin
+            if (!byte_ok(base + b, rdata[8*b+:8], r_txn.ta, cycle)) begin
+              fail($sformatf("read %0d beat %0d byte %0d (line %h offset %0d): got %h, expected %h",
+                             r_txn.serial, r_beat, b, base / 64, base % 64 + b, rdata[8*b+:8],
+                             byte_acked(base + b)));
+            end
+          end
+        end
+        if (rlast != (r_beat == r_txn.len)) begin
+          fail($sformatf("read %0d: RLAST %0d on beat %0d of len %0d", r_txn.serial, rlast, r_beat,
+                         r_txn.len));
+        end
+        if (rlast) begin
+          r_in_burst = 1'b0;
+          rd_done++;
+          rd_finish[r_txn.serial] = cycle;
+          if (r_txn.err || r_txn.bad) slverr_reads++;
+        end
+        r_beat++;
+      end
+    end
+  end
+
+  // B monitor
+  wr_txn_t b_txn;
+  always @(posedge clk) begin
+    if (rst_n && bvalid && bready) begin
+      if (wr_out[bid].size() == 0) begin
+        fail($sformatf("B for ID %0d with nothing outstanding", bid));
+      end else begin
+        b_txn = wr_out[bid].pop_front();
+        if (bresp != (b_txn.err ? SLVERR : OKAY)) begin
+          fail($sformatf("write %0d: BRESP %0d, expected %0d", b_txn.serial, bresp,
+                         b_txn.err ? SLVERR : OKAY));
+        end
+        if (bresp == OKAY && write_vers.exists(b_txn.serial)) begin
+          for (int i = 0; i < write_vers[b_txn.serial].size(); i++) begin
+            ver_btime[write_vers[b_txn.serial][i]] = cycle;
+          end
+        end
+        if (bresp == SLVERR) slverr_writes++;
+        wr_btime[b_txn.serial] = cycle;
+        wr_done++;
+      end
+    end
+  end
+
+  // Stand-in arbiter: one sense every T_SENSE+1 cycles, jobs as in the plan's grant order
+  typedef enum int {
+    G_NONE,
+    G_READ,
+    G_JOB
+  } grant_e;
+
+  typedef struct packed {
+    longint due;
+    dec_res_t res;
+  } pending_res_t;
+
+  grant_e grant_kind = G_NONE;
+  int grant_slot;
+  int grant_step;
+  int grant_la;
+  int grant_entry;
+  longint macro_free_at = 0;
+  bit job_busy = 1'b0;
+  int pass_count = 0;
+  bit arb_hold = 1'b0;
+  int sense_count[int];
+  pending_res_t dec_queue[$];
+  int unsigned rng_arb = 32'h5eed_0001;
+  int senses = 0;
+  int jobs = 0;
+
+  logic macro_free;
+  logic job_ready;
+  logic job_due;
+  logic read_allowed;
+  logic read_take;
+  logic job_decide;
+  logic seq_idle;
+
+  assign macro_free = (cycle >= macro_free_at) && !job_busy && (grant_kind == G_NONE) && !arb_hold;
+  assign job_ready = lb_arb_job.valid;
+  assign job_due = job_ready && ((pass_count >= RUN_LIMIT) || lb_arb_full);
+  assign read_allowed = macro_free && !job_due;
+  assign arb_rd_retry_ack = read_allowed && rd_arb_retry.valid;
+  assign arb_rd_sense_ok = read_allowed && !rd_arb_retry.valid;
+  assign read_take = arb_rd_sense_ok && rd_arb_sense.valid;
+  assign job_decide = macro_free && job_ready && seq_idle
+      && (job_due || (!rd_arb_retry.valid && !rd_arb_sense.valid));
+  assign arb_lb_start_valid = (grant_kind == G_JOB) && lb_arb_job.valid
+      && (lb_arb_job.entry == lb_idx_t'(grant_entry));
+  assign arb_lb_start_entry = lb_idx_t'(grant_entry);
+
+  function automatic line_t array_line(input int la);
+    line_t line;
+    for (int b = 0; b < 64; b++) line[8*b+:8] = array_get(la * 64 + b);
+    return line;
+  endfunction
+
+  // Stand-in sequencer
+  typedef enum int {
+    S_IDLE,
+    S_FILL,
+    S_PROG,
+    S_DONE
+  } seq_e;
+
+  seq_e seq_state = S_IDLE;
+  longint seq_time;
+  int seq_entry;
+  int seq_la;
+  int prog_delay_force = 0;
+  int unsigned rng_seq = 32'h7777_0003;
+  int started_la[$];
+
+  assign seq_idle = (seq_state == S_IDLE);
+  assign pv_lb_rd_entry = lb_idx_t'(seq_entry);
+
+  function automatic void push_result(input longint due, input dec_res_t res);
+    pending_res_t p;
+    p.due = due;
+    p.res = res;
+    dec_queue.push_back(p);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_kind <= G_NONE;
+      macro_free_at <= 0;
+      job_busy <= 1'b0;
+      pass_count <= 0;
+      dec_queue.delete();
+      dec_res <= '0;
+      pv_lb_fill <= '0;
+      pv_job_done <= '0;
+      seq_state <= S_IDLE;
+      seq_entry <= 0;
+    end else begin
+      dec_res_t res;
+      int pick;
+
+      // Decision
+      if (arb_rd_retry_ack || read_take) begin
+        grant_kind <= G_READ;
+        if (rd_arb_retry.valid) begin
+          grant_slot <= int'(rd_arb_retry.slot);
+          grant_step <= int'(rd_arb_retry.step);
+          grant_la <= int'(rd_arb_retry.la);
+        end else begin
+          grant_slot <= int'(rd_arb_sense.slot);
+          grant_step <= 0;
+          grant_la <= int'(rd_arb_sense.la);
+        end
+        macro_free_at <= cycle + T_SENSE + 1;
+        if (job_ready && pass_count < 255) pass_count <= pass_count + 1;
+      end else if (job_decide) begin
+        grant_kind <= G_JOB;
+        grant_entry <= int'(lb_arb_job.entry);
+        grant_la <= int'(lb_arb_job.la);
+      end else begin
+        grant_kind <= G_NONE;
+      end
+
+      // Grant of a read: the command goes out next cycle
+      if (grant_kind == G_READ) begin
+        int extra;
+        senses++;
+        if (sense_count.exists(grant_la)) sense_count[grant_la]++;
+        else sense_count[grant_la] = 1;
+        res = '0;
+        res.valid = 1'b1;
+        res.tag.src = SRC_HOST;
+        res.tag.slot = rd_slot_t'(grant_slot);
+        res.tag.step = ladder_step_t'(grant_step);
+        res.data = array_line(grant_la);
+        extra = 0;
+        if (bad_steps.exists(grant_la) && grant_step < bad_steps[grant_la]) begin
+          res.odd_status = HALF_UNCORR;
+          res.even_status = HALF_CORR;
+          res.data = {8{64'hdead_beef_dead_beef}};
+        end else if (corrected_line.exists(grant_la)) begin
+          rng_arb = xorshift(rng_arb);
+          extra = 10 + int'(rng_arb % 30);
+          res.even_status = HALF_CORR;
+          res.even_bits = 3'd2;
+        end
+        push_result(cycle + T_SENSE + 3 + extra, res);
+      end
+
+      // Job start
+      if (arb_lb_start_valid) begin
+        job_busy <= 1'b1;
+        pass_count <= 0;
+        jobs++;
+        seq_entry <= grant_entry;
+        seq_la <= grant_la;
+        started_la.push_back(grant_la);
+        rng_seq = xorshift(rng_seq);
+        if (lb_arb_job.partial) begin
+          seq_state <= S_FILL;
+          seq_time <= cycle + T_SENSE + 4;
+          res = '0;
+          res.valid = 1'b1;
+          res.tag.src = SRC_JOB;
+          res.data = array_line(grant_la);
+          push_result(cycle + T_SENSE + 4, res);
+        end else begin
+          seq_state <= S_PROG;
+          seq_time <= cycle + ((prog_delay_force != 0) ? prog_delay_force : 20 + int'(rng_seq % 60));
+        end
+      end
+
+      // Sequencer
+      pv_lb_fill <= '0;
+      pv_job_done <= '0;
+      case (seq_state)
+        S_FILL: begin
+          if (cycle == seq_time) begin
+            line_t merged;
+            merged = array_line(seq_la);
+            for (int b = 0; b < 64; b++) begin
+              if (lb_pv_line.mask[b]) merged[8*b+:8] = lb_pv_line.data[8*b+:8];
+            end
+            pv_lb_fill.valid <= 1'b1;
+            pv_lb_fill.entry <= lb_idx_t'(seq_entry);
+            pv_lb_fill.data <= merged;
+            rng_seq = xorshift(rng_seq);
+            seq_state <= S_PROG;
+            seq_time <= cycle + 1 + ((prog_delay_force != 0) ? prog_delay_force : 20 + int'(rng_seq % 60));
+          end
+        end
+        S_PROG: begin
+          if (cycle == seq_time) begin
+            if (lb_pv_line.mask != '1) fail("programmed entry is not full");
+            for (int b = 0; b < 64; b++) array_byte[seq_la*64+b] = lb_pv_line.data[8*b+:8];
+            job_busy <= 1'b0;
+            rng_seq = xorshift(rng_seq);
+            if (rng_seq % 3 == 0) begin
+              seq_state <= S_DONE;
+              seq_time <= cycle + 1 + int'((rng_seq >> 4) % 4);
+            end else begin
+              pv_job_done.valid <= 1'b1;
+              pv_job_done.entry <= lb_idx_t'(seq_entry);
+              seq_state <= S_IDLE;
+            end
+          end
+        end
+        S_DONE: begin
+          if (cycle == seq_time) begin
+            pv_job_done.valid <= 1'b1;
+            pv_job_done.entry <= lb_idx_t'(seq_entry);
+            seq_state <= S_IDLE;
+          end
+        end
+        default: ;
+      endcase
+
+      // Decoder output, one line a cycle
+      pick = -1;
+      for (int i = 0; i < dec_queue.size(); i++) begin
+        if (dec_queue[i].due <= cycle + 1 && (pick < 0 || dec_queue[i].due < dec_queue[pick].due)) begin
+          pick = i;
+        end
+      end
+      if (pick >= 0) begin
+        dec_res <= dec_queue[pick].res;
+        dec_queue.delete(pick);
+      end else begin
+        dec_res <= '0;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > MAX_CYCLES) begin
+      $display("FAIL tb_front: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Test sequence
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_all(input string what, input int limit);
+    longint start;
+    start = cycle;
+    while (rd_done < rd_issued || wr_done < wr_issued) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: %0d of %0d reads and %0d of %0d writes done after %0d cycles", what,
+                       rd_done, rd_issued, wr_done, wr_issued, limit));
+        return;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    wait_cycles(4);
+    if (arready || awready || wready || rvalid || bvalid || lb_wr_open_ready) begin
+      fail("ready or valid high in reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  int seed = 1;
+  int line_set[8] = '{15'h0010, 15'h0011, 15'h0400, 15'h7fff, 15'h1234, 15'h0001, 15'h2222,
+                      15'h0abc};
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+      rng_master = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
+      rng_arb = 32'h5eed_0001 ^ seed;
+      rng_seq = 32'h7777_0003 ^ (seed << 3);
+      rng_ready = 32'h0bad_cafe ^ (seed << 7);
+    end
+    rst_n = 1'b0;
+    $display("tb_front: seed %0d", seed);
+    cfg = '0;
+    cfg.ladder_steps = LADDER;
+    cfg.timing.t_sense = 4'(T_SENSE);
+    arvalid = 1'b0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bad_steps[15'h3000] = 1;
+    bad_steps[15'h3001] = 2;
+    bad_steps[15'h3002] = 3;
+    corrected_line[15'h0400] = 1'b1;
+    corrected_line[15'h3001] = 1'b1;
+
+    // Host access off: first-cycle accesses after reset get SLVERR
+    do_reset();
+    queue_read(1, 15'h0100 * 64, 7, 3, INCR, 0);
+    queue_write(2, 15'h0100 * 64, 3, 3, INCR, 0, 0, 0, 1'b0);
+    wait_all("host off", 200);
+    if (!lb_empty) fail("host-off write left a line buffer entry");
+    if (senses != 0) fail("host-off read reached the macro");
+    $display("host off: %0d SLVERR reads, %0d SLVERR writes", slverr_reads, slverr_writes);
+    cfg.host_en = 1'b1;
+
+    // Latency of one clean read
+    begin
+      int s;
+      s = rd_serial;
+      queue_read(3, 15'h0120 * 64, 7, 3, INCR, 0);
+      wait_all("latency", 200);
+      $display("clean read first beat %0d cycles after AR (target %0d)", rd_latency[s],
+               T_SENSE + 5);
+      if (rd_latency[s] > T_SENSE + 5) fail("clean read latency over target");
+    end
+
+    // Saturating stream of clean 64-byte reads
+    begin
+      int s0;
+      int beats0;
+      int worst;
+      real util;
+      s0 = rd_serial;
+      beats0 = r_beats;
+      r_first = -1;
+      for (int i = 0; i < 48; i++) queue_read(master_rand(16), (15'h0200 + i) * 64, 7, 3, INCR, 0);
+      wait_all("stream", 2000);
+      util = real'(r_beats - beats0) / real'(r_last_cycle - r_first + 1);
+      worst = 0;
+      for (int i = s0; i < rd_serial; i++) if (rd_latency[i] > worst) worst = int'(rd_latency[i]);
+      $display("stream: %0d beats in %0d cycles, R utilization %.3f, worst first-beat latency %0d",
+               r_beats - beats0, r_last_cycle - r_first + 1, util, worst);
+      if (util < 0.88) fail("R utilization under 8 of 9 cycles");
+      if (worst > T_SENSE + 5) fail("stream latency over target");
+    end
+
+    // R1: second write to the line has its W delayed
+    begin
+      int s;
+      s = wr_serial;
+      queue_write(0, 15'h0500 * 64, 3, 3, INCR, 0, 0, 0, 1'b0);
+      queue_write(1, 15'h0500 * 64 + 32, 3, 3, INCR, 0, 0, 1, 1'b0);
+      wait_cycles(60);
+      if (wr_done != wr_issued - 2) fail("R1: a write completed before the delayed W data");
+      hold_release[1] = 1'b1;
+      wait_all("R1 delayed W", 2000);
+      queue_read(5, 15'h0500 * 64, 7, 3, INCR, 0);
+      wait_all("R1 read back", 500);
+    end
+
+    // R1: a run of 8-byte stores to one line
+    for (int i = 0; i < 8; i++) queue_write(master_rand(16), 15'h0501 * 64 + 8 * i, 0, 3, INCR, 0, 0, 0, 1'b0);
+    wait_all("R1 store run", 3000);
+    queue_read(6, 15'h0501 * 64, 7, 3, INCR, 0);
+    wait_all("R1 store run read back", 500);
+
+    // R2: four writes whose W waits for the master's own reads
+    begin
+      int r0;
+      longint t0;
+      r0 = rd_done;
+      for (int i = 0; i < 4; i++) queue_write(i, (15'h0600 + i) * 64 + 8, 0, 3, INCR, 0, 0, 10, 1'b0);
+      wait_cycles(10);
+      for (int i = 0; i < 4; i++) queue_read(8 + i, (15'h0610 + i) * 64, 7, 3, INCR, 0);
+      t0 = cycle;
+      while (rd_done < r0 + 4 && cycle - t0 < 2000) @(posedge clk);
+      if (rd_done < r0 + 4) fail("R2: reads blocked behind a full line buffer");
+      hold_release[10] = 1'b1;
+      wait_all("R2", 3000);
+    end
+
+    // R3: a read to a line whose job is running is served from the entry
+    begin
+      int sr;
+      int sw;
+      int senses_before;
+      prog_delay_force = 400;
+      sw = wr_serial;
+      queue_write(7, 15'h0700 * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      while (!(arb_lb_start_valid && grant_la == 15'h0700)) @(posedge clk);
+      wait_cycles(5);
+      senses_before = sense_count.exists(15'h0700) ? sense_count[15'h0700] : 0;
+      sr = rd_serial;
+      @(negedge clk);
+      queue_read(9, 15'h0700 * 64, 7, 3, INCR, 0);
+      while (rd_done < rd_issued) @(posedge clk);
+      if (wr_btime.exists(sw)) fail("R3: write acknowledged before the read finished");
+      if ((sense_count.exists(15'h0700) ? sense_count[15'h0700] : 0) != senses_before) begin
+        fail("R3: read of a programming line sensed the macro");
+      end
+      $display("R3: read served in %0d cycles while the job ran", rd_latency[sr]);
+      wait_all("R3", 2000);
+      prog_delay_force = 0;
+      // The version check accepted old or new bytes above, so compare with the write here
+      for (int b = 0; b < 64; b++) begin
+        if (array_get(15'h0700 * 64 + b) != byte_acked(15'h0700 * 64 + b)) begin
+          fail("R3: programmed line differs from the write");
+        end
+      end
+    end
+
+    // Retry ladder: lines bad below step 1 and 2 recover, step 3 fails with SLVERR
+    queue_read(1, 15'h3000 * 64, 7, 3, INCR, 0);
+    queue_read(1, 15'h3001 * 64 + 8, 3, 2, WRAP, 0);
+    queue_read(2, 15'h3002 * 64, 0, 3, INCR, 0);
+    queue_read(1, 15'h0120 * 64, 7, 3, INCR, 0);
+    wait_all("ladder", 2000);
+
+    // Random traffic with backpressure
+    rready_pct = 70;
+    bready_pct = 60;
+    for (int n = 0; n < 1500; n++) begin
+      int la;
+      int size;
+      int len;
+      int burst;
+      int offset;
+      int kind;
+      int id;
+      kind = master_rand(100);
+      id = master_rand(16);
+      la = line_set[master_rand(8)];
+      if (kind >= 95) la = 15'h3000 + master_rand(3);
+      burst = (master_rand(3) == 0) ? WRAP : INCR;
+      size = master_rand(4);
+      if (burst == WRAP) begin
+        len = (1 << (1 + master_rand(4))) - 1;
+        while ((len + 1) << size > 64) len = len >> 1;
+        if (len == 0) len = 1;
+        while ((len + 1) << size > 64) size--;
+        offset = (master_rand(64) >> size) << size;
+      end else begin
+        offset = master_rand(64);
+        len = master_rand((64 - ((offset >> size) << size)) >> size);
+      end
+      if (master_rand(40) == 0) begin
+        // Error burst: FIXED, too long, or an illegal wrap length
+        case (master_rand(3))
+          0: burst = 0;
+          1: len = 64 >> size;
+          default: begin
+            burst = WRAP;
+            len = 2;
+          end
+        endcase
+      end
+      if (kind < 45 || kind >= 95) begin
+        queue_read(id, la * 64 + offset, len, size, burst, master_rand(3));
+      end else begin
+        queue_write(id, la * 64 + offset, len, size, burst, master_rand(3), master_rand(4), 0,
+                    master_rand(2) == 1);
+      end
+      if (n % 50 == 49) begin
+        while (ar_queue.size() > 8 || aw_queue.size() > 8) @(posedge clk);
+        @(negedge clk);
+      end
+    end
+    wait_all("random", 50000);
+    $display("random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d",
+             rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs);
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    rready_pct = 100;
+    bready_pct = 100;
+    for (int i = 0; i < 6; i++) begin
+      queue_write(i, line_set[i] * 64, 7, 3, INCR, 0, 0, 0, 1'b1);
+      queue_read(i, line_set[i+1] * 64, 7, 3, INCR, 0);
+    end
+    wait_cycles(25);
+    rst_n = 1'b0;
+    ar_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    for (int id = 0; id < 16; id++) begin
+      rd_out[id].delete();
+      wr_out[id].delete();
+    end
+    wait_cycles(3);
+    if (arready || awready || wready || rvalid || bvalid) fail("ready or valid high in reset");
+    rd_done = 0;
+    rd_issued = 0;
+    wr_done = 0;
+    wr_issued = 0;
+    r_in_burst = 1'b0;
+    queue_read(3, line_set[0] * 64, 7, 3, INCR, 0);
+    queue_write(4, line_set[2] * 64 + 16, 1, 3, INCR, 0, 0, 0, 1'b0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_all("after reset", 2000);
+    queue_read(5, line_set[2] * 64, 7, 3, INCR, 0);
+    wait_all("after reset read back", 500);
+    if (!lb_empty || !rd_idle || !wr_idle) fail("front end not idle at the end");
+
+    errors += int'(lzf_front_chk_pkg::failures);
+    if (errors == 0) begin
+      $display("PASS tb_front: seed %0d, %0d cycles", seed, cycle);
+      $finish;
+    end else begin
+      $display("FAIL tb_front: %0d errors", errors);
+      $fatal(1, "tb_front failed");
+    end
+  end
+
+endmodule
