@@ -26,7 +26,7 @@ module lzf_fifo_chk #(
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count == $past(count) + ($past(push_valid && push_ready) ? 1 : 0)
+      $past(rst_n) |-> count == $past(count) + ($past(push_valid && push_ready) ? 1 : 0)
                             - ($past(pop_valid && pop_ready) ? 1 : 0))
   else $error("fifo count lost a push or pop");
 
