@@ -1,0 +1,65 @@
+# Lizardfish-PCMC build: lint, tests, synthesis lint and the ordering models
+
+BUILD ?= build
+SEED ?= 1
+
+include tools/tools.mk
+
+RTL_F := rtl/lzf_files.f
+CHK_F := dv/chk/checkers.f
+PYTHON ?= python3
+VENV := $(BUILD)/venv
+
+# Unit testbenches: name, top module, file list
+UNIT_TESTS := regs codec front arb pv models
+
+.PHONY: all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
+	$(addprefix test-,$(UNIT_TESTS))
+
+all: lint test elab
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_F) --top-module lzf_pcmc
+
+lint-slang:
+	slang --top lzf_pcmc -F $(RTL_F) --error-limit=50 -Werror
+
+# Synthesis lint: latches, loops, undriven and multiply driven nets
+elab:
+	$(ELAB) -F $(RTL_F)
+
+# Tests
+test: test-py test-units test-top
+
+$(VENV)/done: dv/py/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet -r dv/py/requirements.txt
+	touch $@
+
+test-py: $(VENV)/done
+	mkdir -p $(BUILD)/py
+	$(VENV)/bin/python dv/py/check_codec_galois.py --build $(BUILD)/py
+
+define unit_test
+test-$(1):
+	mkdir -p $(BUILD)/unit/$(1)
+	cd $(BUILD)/unit/$(1) && $(SIM) -F $(CURDIR)/dv/tb/$(1).f $(SIM_TOP_OPT) tb_$(1) $(SIM_SEED_OPT) $(SEED) > run.log 2>&1; \
+	  status=$$$$?; tail -n 20 run.log; \
+	  grep -q "^PASS" run.log && [ $$$$status -eq 0 ] || { echo "FAIL test-$(1)"; exit 1; }
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call unit_test,$(t))))
+
+test-units: $(addprefix test-,$(UNIT_TESTS))
+
+test-top:
+	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/top_tests.txt
+
+# Ordering models, outside CI
+model:
+	bash dv/murphi/run.sh $(BUILD)/murphi
+
+clean:
+	rm -rf $(BUILD)
