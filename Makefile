@@ -5,7 +5,7 @@ SEED ?= 1
 
 include tools/tools.mk
 
-RTL_F := rtl/lzf_files.f
+RTL_F := rtl/lzf_pcmc.f
 CHK_F := dv/chk/checkers.f
 PYTHON ?= python3
 VENV := $(BUILD)/venv
@@ -22,14 +22,14 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_F) --top-module lzf_pcmc
+	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module lzf_pcmc
 
 lint-slang:
-	slang --top lzf_pcmc -F $(RTL_F) --error-limit=50 -Werror
+	slang --top lzf_pcmc -f $(RTL_F) --error-limit=50 -Werror
 
 # Synthesis lint: latches, loops, undriven and multiply driven nets
 elab:
-	$(ELAB) -F $(RTL_F)
+	$(ELAB) -f $(RTL_F)
 
 # Tests
 test: test-py test-units test-top

@@ -1,0 +1,27 @@
+rtl/lzf_pkg.sv
+rtl/lzf_codec_tables_pkg.sv
+rtl/lzf_bch_pkg.sv
+rtl/lzf_reg.sv
+rtl/lzf_ram.sv
+rtl/lzf_fifo.sv
+rtl/lzf_rst_sync.sv
+rtl/lzf_clk_gate.sv
+rtl/lzf_regs.sv
+rtl/lzf_axi_burst.sv
+rtl/lzf_axi_beat.sv
+rtl/lzf_axi_rd.sv
+rtl/lzf_axi_wr.sv
+rtl/lzf_line_buf.sv
+rtl/lzf_op_arb.sv
+rtl/lzf_wear_lvl.sv
+rtl/lzf_read_ref.sv
+rtl/lzf_macro_port.sv
+rtl/lzf_line_enc.sv
+rtl/lzf_dec_front.sv
+rtl/lzf_bch_bm.sv
+rtl/lzf_bch_chien.sv
+rtl/lzf_line_dec.sv
+rtl/lzf_pv_popcount.sv
+rtl/lzf_pv_seq.sv
+rtl/lzf_cur_sched.sv
+rtl/lzf_pcmc.sv
