@@ -729,8 +729,12 @@ module lzf_regs
   end
 
   // Error-address log
+  // The log keeps the line's base address, whatever the offset of the burst
+  log_addr_t log_line_addr_s0;
+
+  assign log_line_addr_s0 = {rd_tel_event_i.addr[AXI_ADDR_W-1:LINE_OFFSET_W], LINE_OFFSET_W'(0)};
   assign log_push_valid = event_uncorr_s0;
-  assign log_pop_ready  = access_read_s0 & hit_log_pop;
+  assign log_pop_ready = access_read_s0 & hit_log_pop;
 
   lzf_fifo #(
       .T    (log_addr_t),
@@ -740,7 +744,7 @@ module lzf_regs
       .rst_n     (rst_n),
       .push_valid(log_push_valid),
       .push_ready(log_push_ready),
-      .push_data (rd_tel_event_i.addr),
+      .push_data (log_line_addr_s0),
       .pop_valid (log_pop_valid),
       .pop_ready (log_pop_ready),
       .pop_data  (log_pop_addr),
@@ -823,8 +827,10 @@ module lzf_regs
 
   assign irq_o = irq_q;
 
-  // Protection, byte offset within the word and the bit count of a correction carry no meaning here
+  // Protection, byte offsets and the bit count of a correction carry no meaning here
   logic unused_inputs;
-  assign unused_inputs = ^{pprot, paddr[1:0], rd_tel_event_i.even_bits};
+  assign unused_inputs = ^{
+      pprot, paddr[1:0], rd_tel_event_i.addr[LINE_OFFSET_W-1:0], rd_tel_event_i.even_bits
+  };
 
 endmodule

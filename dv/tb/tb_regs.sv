@@ -580,7 +580,7 @@ module tb_regs;
     end
     read_check(12'h410, 32'h0000_0003, "LOG_STATUS three entries");
     read_check(12'h00c, 32'h0000_0002, "IRQ UNCORR_READ");
-    foreach (addresses[i]) read_check(12'h414, 32'(addresses[i]), "LOG_POP order");
+    foreach (addresses[i]) read_check(12'h414, 32'(addresses[i] & 21'h1fffc0), "LOG_POP order");
     read_check(12'h410, 32'h0, "LOG_STATUS empty");
     read_check(12'h414, 32'h0, "LOG_POP empty");
     // Nine failures overflow the log of eight
@@ -591,9 +591,10 @@ module tb_regs;
     end
     read_check(12'h410, 32'h0000_0108, "LOG_STATUS full with overflow");
     read_check(12'h00c, 32'h0000_0022, "IRQ LOG_OVERFLOW");
-    for (int i = 0; i < 7; i++) read_check(12'h414, 32'(addresses[i]), "LOG_POP after overflow");
+    for (int i = 0; i < 7; i++)
+      read_check(12'h414, 32'(addresses[i] & 21'h1fffc0), "LOG_POP after overflow");
     read_check(12'h410, 32'h0000_0101, "LOG_STATUS overflow kept");
-    read_check(12'h414, 32'(addresses[7]), "LOG_POP last");
+    read_check(12'h414, 32'(addresses[7] & 21'h1fffc0), "LOG_POP last");
     read_check(12'h410, 32'h0, "LOG_STATUS overflow cleared by drain");
     read_check(12'h40c, 32'(expected[3] + 9), "CNT_UNCORR_EVEN counts dropped entries");
     apb_write(12'h00c, 32'h0000_00ff);
