@@ -295,17 +295,6 @@ module tb_top;
     weights[inst][PK_PSET] = (value >> 16) & 'hff;
   endfunction
 
-  // Reset one controller; the model and the bus model drop its open work.
-  // The release falls on a clock edge, so a request offered at that edge is
-  // valid in the first cycle after reset.
-  task automatic reset_instance(input int inst, input int cycles);
-    rst_n[inst] = 1'b0;
-    lzf_txn_reset(inst, now_ps());
-    load_weights(inst);
-    repeat (cycles) @(posedge clk);
-    rst_n[inst] <= 1'b1;
-  endtask
-
   task automatic write_reg(input int inst, input int addr, input int value);
     apb[inst].write(addr, value);
     if (addr == REG_CUR_WEIGHT) load_weights(inst);
@@ -558,6 +547,10 @@ module tb_top;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     void'($urandom(seed));
+    // Reset falls just after time zero, so that it acts on a random start too
+    rst_n = '1;
+    mac_rst_n = 1'b1;
+    #1ps;
     rst_n = '0;
     mac_rst_n = 1'b0;
     lzf_txn_init();

@@ -206,7 +206,11 @@ task automatic set_test_map(input int inst);
   write_reg(inst, REG_RETIRE0 + 4 * 5, 32'h8000_0000 | (3 << 16) | 'h40);
 endtask
 
+// Reset one controller away from the clock edge; the model and the bus
+// model drop its open work. The release falls on an edge, so a request
+// offered at that edge is valid in the first cycle after reset.
 task automatic reset_assert(input int inst);
+  #1ns;
   rst_n[inst] = 1'b0;
   lzf_txn_reset(inst, now_ps());
   load_weights(inst);
@@ -290,7 +294,6 @@ task automatic reset_in_pulse(input int inst);
     return;
   end
   traffic_pause[inst] = 1'b1;
-  #(CLK_PERIOD / 4);
   $display("instance %0d: reset in a RESET pulse of %0d units at cycle %0d", inst, pulse_units[inst],
            cycle);
   reset_assert(inst);
@@ -425,6 +428,9 @@ task automatic test_r3_read_during_program();
     axi[0].wait_txn(read);
     if (!write.done && read.done) served++;
     else report_error($sformatf("R3: read of line 0x%04x completed after the write's B", la));
+
+    // No sense with the read references on that row until the job ends
+    axi[0].wait_txn(write);
     if (watch_row_senses[0] != 0) begin
       report_error($sformatf("R3: read of line 0x%04x sensed the array %0d times", la,
                              watch_row_senses[0]));
