@@ -60,95 +60,95 @@ module lzf_cur_chk
 
   a_units_within_grant :
   assert property (@(posedge clk) disable iff (!rst_n) flight_units <= int'(cur_grant_units))
-  else $error("cur: %0d units in flight over grant %0d", flight_units, cur_grant_units);
+  else report($sformatf("cur: %0d units in flight over grant %0d", flight_units, cur_grant_units));
 
   a_pulse_needs_grant :
   assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> cur_grant_units != '0)
-  else $error("cur: pulse offered without a grant");
+  else report("cur: pulse offered without a grant");
 
   a_pulse_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       cs_mp_pulse_o.valid && !mp_cs_pulse_ready_i |=> cs_mp_pulse_o.valid && $stable(cs_mp_pulse_o))
-  else $error("cur: pulse command dropped or changed before ready");
+  else report("cur: pulse command dropped or changed before ready");
 
   a_one_pulse_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight |-> !cs_mp_pulse_o.valid)
-  else $error("cur: next pulse offered before the previous one ended");
+  else report("cur: next pulse offered before the previous one ended");
 
   a_pulse_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> phase_active
       && cs_mp_pulse_o.row == phase.row && cs_mp_pulse_o.kind == phase.kind)
-  else $error("cur: pulse outside its phase or with the wrong row or kind");
+  else report("cur: pulse outside its phase or with the wrong row or kind");
 
   a_pulse_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> cs_mp_pulse_o.mask != '0)
-  else $error("cur: empty pulse");
+  else report("cur: empty pulse");
 
   a_pulse_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept |-> (cs_mp_pulse_o.mask & pulsed) == '0 && (cs_mp_pulse_o.mask & ~phase.mask) == '0)
-  else $error("cur: cell pulsed twice or outside the phase mask");
+  else report("cur: cell pulsed twice or outside the phase mask");
 
   a_phase_covered :
   assert property (@(posedge clk) disable iff (!rst_n) cs_pv_phase_done_o |-> pulsed == phase.mask)
-  else $error("cur: phase done with cells not pulsed");
+  else report("cur: phase done with cells not pulsed");
 
   a_phase_done_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) cs_pv_phase_done_o |-> cur_req_units == '0
       && cur_grant_units == '0 && !cs_mp_pulse_o.valid && !in_flight && phase_active)
-  else $error("cur: phase done while units are held or current flows");
+  else report("cur: phase done while units are held or current flows");
 
   a_phase_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pv_cs_phase_i.valid |-> cs_idle_o && !phase_active)
-  else $error("cur: phase offered while the scheduler is busy");
+  else report("cur: phase offered while the scheduler is busy");
 
   // Current port
   a_request_drop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(cur_req_units) != '0 && cur_req_units == '0 |-> !in_flight && !cs_mp_pulse_o.valid
       && pulsed == phase.mask)
-  else $error("cur: request lowered before the last pulse ended");
+  else report("cur: request lowered before the last pulse ended");
 
   a_request_change_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       cur_req_units != $past(cur_req_units) |-> cur_req_units == '0 || $past(cur_grant_units) == '0)
-  else $error("cur: request changed while units are granted");
+  else report("cur: request changed while units are granted");
 
   a_request_min :
   assert property (@(posedge clk) disable iff (!rst_n) cur_req_units != '0 |-> cur_req_min != '0
       && cur_req_min <= cur_req_units && cur_req_min == weight_of(phase.kind))
-  else $error("cur: request minimum is not the weight of the phase kind");
+  else report("cur: request minimum is not the weight of the phase kind");
 
   a_request_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       cur_req_units <= cfg_i.current.max_request || cur_req_units == cur_req_min)
-  else $error("cur: request over MAX_REQUEST");
+  else report("cur: request over MAX_REQUEST");
 
   a_request_only_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n) cur_req_units != '0 |-> phase_active)
-  else $error("cur: request outside a phase");
+  else report("cur: request outside a phase");
 
   // The budget arbiter side, so a broken environment is not mistaken for a scheduler fault
   a_grant_range :
   assert property (@(posedge clk) disable iff (!rst_n) cur_grant_units == '0
       || (cur_grant_units >= cur_req_min && cur_grant_units <= $past(cur_req_units)))
-  else $error("cur: grant %0d outside [min, previous request]", cur_grant_units);
+  else report($sformatf("cur: grant %0d outside [min, previous request]", cur_grant_units));
 
   a_grant_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(cur_grant_units) != '0 && $past(cur_req_units) != '0 |-> cur_grant_units == $past(cur_grant_units))
-  else $error("cur: grant changed while the request stands");
+  else report("cur: grant changed while the request stands");
 
   // Reset clears the request and the pulse command at once
   a_reset_clear :
   assert property (@(posedge clk) !rst_n |-> cur_req_units == '0 && cur_req_min == '0
       && !cs_mp_pulse_o.valid && !cs_pv_phase_done_o)
-  else $error("cur: request or pulse held in reset");
+  else report("cur: request or pulse held in reset");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({cur_req_units, cur_req_min, cs_mp_pulse_o.valid, cs_pv_phase_done_o, cs_idle_o}))
-  else $error("cur: unknown output");
+  else report("cur: unknown output");
 
   function automatic units_t weight_of(pulse_kind_e kind);
     units_t weight;
@@ -163,5 +163,13 @@ module lzf_cur_chk
   c_split_phase :
   cover property (@(posedge clk) disable iff (!rst_n)
       accept && ((cs_mp_pulse_o.mask & ~pulsed) != phase.mask));
+
+  // Failures, counted so a testbench can print its verdict
+  int unsigned failures = 0;
+
+  function automatic void report(string text);
+    failures++;
+    $error("%s", text);
+  endfunction
 
 endmodule

@@ -110,135 +110,137 @@ module lzf_pv_chk
   a_no_pulse_at_target :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_cs_phase_o.valid |-> (pv_cs_phase_o.mask & at_target) == '0)
-  else $error("pv: phase pulses a cell that reads at its target");
+  else report("pv: phase pulses a cell that reads at its target");
 
   a_reset_not_at_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_cs_phase_o.valid && pv_cs_phase_o.kind == PK_RESET |-> (pv_cs_phase_o.mask & at_reset) == '0)
-  else $error("pv: RESET phase on a cell already at RESET");
+  else report("pv: RESET phase on a cell already at RESET");
 
   a_pset_mid_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_cs_phase_o.valid && pv_cs_phase_o.kind == PK_PSET |-> (pv_cs_phase_o.mask & ~target_mid) == '0)
-  else $error("pv: partial-SET step on a cell without an intermediate target");
+  else report("pv: partial-SET step on a cell without an intermediate target");
 
   a_phase_after_verify :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_cs_phase_o.valid |-> verify_fresh == 2'b11 && target_valid && !phase_active && job_active)
-  else $error("pv: phase without a complete verify before it");
+  else report("pv: phase without a complete verify before it");
 
   a_phase_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_cs_phase_o.valid |-> pv_cs_phase_o.mask != '0 && pv_cs_phase_o.row == job.xl.row
       && pv_cs_phase_o.kind inside {PK_RESET, PK_SET, PK_PSET})
-  else $error("pv: empty phase, wrong row or unknown kind");
+  else report("pv: empty phase, wrong row or unknown kind");
 
   a_phase_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pv_cs_phase_o.valid |=> !pv_cs_phase_o.valid)
-  else $error("pv: phase valid for more than one cycle");
+  else report("pv: phase valid for more than one cycle");
 
   a_set_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) set_phases <= int'(cfg_i.pv.set_max))
-  else $error("pv: more SET phases than SET_MAX");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_cs_phase_o.valid && pv_cs_phase_o.kind == PK_SET |-> set_phases < int'(cfg_i.pv.set_max))
+  else report("pv: more SET phases than SET_MAX");
 
   a_pset_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) pset_phases <= int'(cfg_i.pv.pset_max))
-  else $error("pv: more partial-SET steps than PSET_MAX");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_cs_phase_o.valid && pv_cs_phase_o.kind == PK_PSET |-> pset_phases < int'(cfg_i.pv.pset_max))
+  else report("pv: more partial-SET steps than PSET_MAX");
 
   // Senses
   a_sense_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_mp_sense_o.valid && !mp_pv_sense_ready_i |=> pv_mp_sense_o.valid && $stable(pv_mp_sense_o))
-  else $error("pv: sense command dropped or changed before ready");
+  else report("pv: sense command dropped or changed before ready");
 
   a_sense_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_mp_sense_o.valid |-> job_active && !phase_active && pv_mp_sense_o.row == job.xl.row)
-  else $error("pv: sense outside a job, during a phase or on the wrong row");
+  else report("pv: sense outside a job, during a phase or on the wrong row");
 
   a_verify_refs :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_mp_sense_o.valid && pv_mp_sense_o.tag.src == SRC_VERIFY
       |-> pv_mp_sense_o.refs == ((pv_mp_sense_o.tag.slot == '0) ? cfg_i.verify_lo : cfg_i.verify_hi))
-  else $error("pv: verify sense with references other than VERIFY_LO or VERIFY_HI");
+  else report("pv: verify sense with references other than VERIFY_LO or VERIFY_HI");
 
   a_fill_sense_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_mp_sense_o.valid && pv_mp_sense_o.tag.src == SRC_JOB |-> job_partial && !target_valid
       && pv_mp_sense_o.tag.fmt == job.xl.fmt && pv_mp_sense_o.tag.step == '0)
-  else $error("pv: fill read for a full entry or with the wrong tag");
+  else report("pv: fill read for a full entry or with the wrong tag");
 
   a_sense_src :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_mp_sense_o.valid |-> pv_mp_sense_o.tag.src inside {SRC_JOB, SRC_VERIFY})
-  else $error("pv: sense with a host tag");
+  else report("pv: sense with a host tag");
 
   // Line buffer and encoder
   a_fill_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_lb_fill_o.valid |-> job_active && job_partial && pv_lb_fill_o.entry == job.entry)
-  else $error("pv: fill write for a full entry or another entry");
+  else report("pv: fill write for a full entry or another entry");
 
   a_fill_keeps_entry_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_lb_fill_o.valid |-> merge_keeps(lb_pv_line_i, pv_lb_fill_o.data))
-  else $error("pv: fill write changed bytes that the entry holds");
+  else report("pv: fill write changed bytes that the entry holds");
 
   a_enc_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_enc_req_o.valid |-> job_active && pv_enc_req_o.flags == '0 && pv_enc_req_o.fmt == job.xl.fmt)
-  else $error("pv: encode request outside a job or with flags or the wrong format");
+  else report("pv: encode request outside a job or with flags or the wrong format");
 
   a_enc_result_next :
   assert property (@(posedge clk) disable iff (!rst_n) pv_enc_req_o.valid |=> enc_pv_res_i.valid)
-  else $error("pv: encoder result not one cycle after the request");
+  else report("pv: encoder result not one cycle after the request");
 
   // Jobs
   a_job_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) arb_pv_job_i.valid |-> pv_idle_o && !job_active)
-  else $error("pv: job granted while the sequencer is busy");
+  else report("pv: job granted while the sequencer is busy");
 
   a_done_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_job_done_o.valid |-> job_active && pv_job_done_o.entry == job.entry && !phase_active
       && !pv_mp_sense_o.valid)
-  else $error("pv: job done outside a job or with work in flight");
+  else report("pv: job done outside a job or with work in flight");
 
   a_arb_done_with_job :
   assert property (@(posedge clk) disable iff (!rst_n) pv_arb_done_o == pv_job_done_o.valid)
-  else $error("pv: macro release and job completion apart");
+  else report("pv: macro release and job completion apart");
 
   a_fill_fail_slverr :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_fill_fail_o |-> pv_job_done_o.valid && pv_job_done_o.slverr && !pv_ref_prog_o.valid
       && job_partial && !target_valid)
-  else $error("pv: fill failure without an SLVERR completion, or after programming");
+  else report("pv: fill failure without an SLVERR completion, or after programming");
 
   a_write_fail_slverr :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_write_fail_o |-> pv_job_done_o.valid && pv_job_done_o.slverr && pv_ref_prog_o.valid)
-  else $error("pv: write failure without an SLVERR completion");
+  else report("pv: write failure without an SLVERR completion");
 
   a_slverr_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_job_done_o.valid && pv_job_done_o.slverr |-> pv_fill_fail_o || pv_write_fail_o)
-  else $error("pv: SLVERR completion without a cause");
+  else report("pv: SLVERR completion without a cause");
 
   a_prog_with_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_ref_prog_o.valid |-> pv_job_done_o.valid && target_valid && pv_ref_prog_o.region == job.xl.region)
-  else $error("pv: program count without a programmed line");
+  else report("pv: program count without a programmed line");
 
   a_reset_clear :
   assert property (@(posedge clk) !rst_n |-> !pv_mp_sense_o.valid && !pv_cs_phase_o.valid
       && !pv_job_done_o.valid && !pv_arb_done_o && !pv_lb_fill_o.valid && !pv_enc_req_o.valid)
-  else $error("pv: command or completion held in reset");
+  else report("pv: command or completion held in reset");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pv_mp_sense_o.valid,
       pv_cs_phase_o.valid, pv_job_done_o.valid, pv_arb_done_o, pv_lb_fill_o.valid,
       pv_enc_req_o.valid, pv_ref_prog_o.valid, pv_fill_fail_o, pv_write_fail_o, pv_idle_o}))
-  else $error("pv: unknown output");
+  else report("pv: unknown output");
 
   function automatic logic merge_keeps(lb_line_t entry, line_t data);
     for (int k = 0; k < LINE_BYTES; k++) begin
@@ -258,5 +260,13 @@ module lzf_pv_chk
 
   c_fill_fail :
   cover property (@(posedge clk) disable iff (!rst_n) pv_fill_fail_o);
+
+  // Failures, counted so a testbench can print its verdict
+  int unsigned failures = 0;
+
+  function automatic void report(string text);
+    failures++;
+    $error("%s", text);
+  endfunction
 
 endmodule

@@ -1,0 +1,28 @@
+rtl/lzf_pkg.sv
+rtl/lzf_reg.sv
+rtl/lzf_fifo.sv
+rtl/lzf_ram.sv
+rtl/lzf_rst_sync.sv
+rtl/lzf_clk_gate.sv
+rtl/lzf_codec_tables_pkg.sv
+rtl/lzf_line_enc.sv
+rtl/lzf_pv_popcount.sv
+rtl/lzf_pv_seq.sv
+rtl/lzf_cur_sched.sv
+dv/model/lzf_ref_codec_pkg.sv
+dv/model/lzf_codec.c
+dv/model/lzf_codec_dpi.c
+dv/chk/lzf_act_pkg.sv
+dv/chk/lzf_reg_chk.sv
+dv/chk/lzf_fifo_chk.sv
+dv/chk/lzf_ram_chk.sv
+dv/chk/lzf_rst_sync_chk.sv
+dv/chk/lzf_clk_gate_chk.sv
+dv/chk/lzf_prim_binds.sv
+dv/chk/lzf_pv_chk.sv
+dv/chk/lzf_pv_bind.sv
+dv/chk/lzf_cur_chk.sv
+dv/chk/lzf_cur_bind.sv
+dv/tb/tb_pv_port.sv
+dv/tb/tb_pv_budget.sv
+dv/tb/tb_pv.sv
