@@ -483,8 +483,8 @@ module tb_arb;
         end
         if ((mp_sense.tag.slot != e.slot) || (mp_sense.tag.step != e.step)
             || (mp_sense.tag.fmt != e.fmt)) begin
-          fail($sformatf("sense tag %p, expected slot %0d step %0d fmt %0d", mp_sense.tag,
-                         e.slot, e.step, e.fmt));
+          fail($sformatf("line %0d region %0d: sense tag %p, expected slot %0d step %0d fmt %0d",
+                         e.la, e.region, mp_sense.tag, e.slot, e.step, e.fmt));
         end
         if (mp_sense.levels != level_pattern(e.row, model_refs(e.region, e.step))) begin
           fail("sense levels differ from the macro's");
@@ -569,19 +569,22 @@ module tb_arb;
   end
 
   // Register access through the side door
+  // Stimulus changes at the falling edge, so the access phase spans one rising edge
   task automatic reg_write(logic [APB_ADDR_W-1:2] addr, logic [31:0] data, output logic err);
-    reg_wr <= '{write: 1'b1, addr: addr, wdata: data};
-    reg_addr <= addr;
+    @(negedge clk);
+    reg_wr = '{write: 1'b1, addr: addr, wdata: data};
+    reg_addr = addr;
     @(posedge clk);
     err = wl_wr_err;
-    reg_wr <= '0;
+    @(negedge clk);
+    reg_wr = '0;
   endtask
 
   task automatic reg_read(logic [APB_ADDR_W-1:2] addr, output logic [31:0] data,
                           output logic hit);
-    reg_addr <= addr;
-    @(posedge clk);
     @(negedge clk);
+    reg_addr = addr;
+    #1;
     data = wl_hit ? wl_rdata : ref_rdata;
     hit = wl_hit | ref_hit;
   endtask
@@ -597,10 +600,10 @@ module tb_arb;
     dec_ready <= 1'b1;
     pv_sense <= '0;
     cs_pulse <= '0;
-    pv_prog <= '0;
+    pv_prog = '0;
     pv_region <= '0;
-    reg_wr <= '0;
-    reg_addr <= '0;
+    reg_wr = '0;
+    reg_addr = '0;
     read_la_use_fixed <= 1'b0;
     pace_check <= 1'b0;
     repeat (3) @(posedge clk);
@@ -863,6 +866,7 @@ module tb_arb;
       for (int r = 0; r < REGIONS; r++) begin
         model_fmt[r] = fmt_e'($urandom_range(1, 0));
         reg_write(RA_REGION0 + 10'(r), 32'(model_fmt[r]), err);
+        if (err) fail("REGION write refused");
       end
       // retirement table: clear, then fill some entries with distinct slots and spares
       for (int i = 0; i < SPARES; i++) begin
@@ -902,6 +906,12 @@ module tb_arb;
       if (!hit || data != 32'(model_start)) fail("START readback");
       reg_read(RA_GAP, data, hit);
       if (!hit || data != 32'(model_gap)) fail("GAP readback");
+      for (int r = 0; r < REGIONS; r++) begin
+        reg_read(RA_REGION0 + 10'(r), data, hit);
+        if (!hit || data != 32'(model_fmt[r])) begin
+          fail($sformatf("REGION%0d readback %h, expected %0d", r, data, model_fmt[r]));
+        end
+      end
       if (entries != 0) begin
         reg_read(RA_RETIRE0, data, hit);
         if (!hit || data != {1'b1, 9'b0, model_retire_spare[0], model_retire_slot[0]}) begin
@@ -915,7 +925,10 @@ module tb_arb;
       read_la_use_fixed <= 1'b1;
       for (int n = 0; n < reads_per_map; n++) begin
         la_t la;
-        if ((n % 2 == 1) && (entries != 0)) begin
+        if (n < 2) begin
+          // the lines whose rotated slot sits just below and exactly at GAP
+          la = la_t'((int'(model_gap) - n - int'(model_start) + 2 * LINES) % LINES);
+        end else if ((n % 2 == 1) && (entries != 0)) begin
           int unsigned k;
           slot_t slot;
           k = $urandom_range(entries - 1, 0);
@@ -980,12 +993,13 @@ module tb_arb;
     // program counts: region r gets r % 8 programs
     for (int r = 0; r < REGIONS; r++) begin
       for (int k = 0; k < r % 8; k++) begin
-        pv_prog <= '{valid: 1'b1, region: region_t'(r)};
-        @(posedge clk);
+        @(negedge clk);
+        pv_prog = '{valid: 1'b1, region: region_t'(r)};
         model_pcount[r]++;
       end
     end
-    pv_prog <= '0;
+    @(negedge clk);
+    pv_prog = '0;
     // ages: run the epoch fast for a while, then freeze it
     run = 100 + $urandom_range(200, 0);
     cfg.epoch_shift = 5'd3;
@@ -1004,6 +1018,10 @@ module tb_arb;
         fail($sformatf("region %0d program count %0d, expected %0d", r, data, model_pcount[r]));
       end
     end
+    // put one age threshold exactly on the age, so the compare at equality is seen
+    cfg.age_thresh[0] = 16'(model_age[0] - 5);
+    cfg.age_thresh[1] = 16'(model_age[0]);
+    cfg.age_thresh[2] = 16'(model_age[0] + 1);
     repeat (2 * REGIONS + 4) @(posedge clk);
     // step 0 reads of every region, then ladder steps through retries
     read_la_use_fixed <= 1'b1;
@@ -1058,9 +1076,10 @@ module tb_arb;
     if (errors == 0) begin
       $display("PASS tb_arb");
       $finish;
+    end else begin
+      $display("FAIL tb_arb: %0d errors", errors);
+      $fatal(1, "tb_arb failed");
     end
-    $display("FAIL tb_arb: %0d errors", errors);
-    $fatal(1, "tb_arb failed");
   end
 
 endmodule
