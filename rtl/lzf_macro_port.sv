@@ -128,7 +128,7 @@ module lzf_macro_port
 
   always_comb begin
     unique case (cs_mp_pulse_i.kind)
-      PK_SET: pulse_width = cfg_i.timing.t_set;
+      PK_SET:  pulse_width = cfg_i.timing.t_set;
       PK_PSET: pulse_width = cfg_i.timing.t_pset;
       default: pulse_width = cfg_i.timing.t_reset;
     endcase

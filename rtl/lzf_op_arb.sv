@@ -9,30 +9,30 @@
 module lzf_op_arb
   import lzf_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  cfg_t                 cfg_i,
-    input  rd_sense_req_t        rd_arb_sense_i,
-    output logic                 arb_rd_sense_ok_o,
-    input  rd_sense_req_t        rd_arb_retry_i,
-    output logic                 arb_rd_retry_ack_o,
-    input  lb_job_t              lb_arb_job_i,
-    input  logic                 lb_arb_full_i,
-    output logic                 arb_lb_start_valid_o,
-    output lb_idx_t              arb_lb_start_entry_o,
-    input  logic [MAP_SEQ_W-1:0] wl_map_seq_i,
-    output logic                 arb_wl_pre_valid_o,
-    output la_t                  arb_wl_pre_la_o,
-    input  xlate_t               wl_xlate_i,
-    output region_t              arb_ref_region_o,
-    output ladder_step_t         arb_ref_step_o,
-    input  ref_set_t             ref_arb_codes_i,
-    input  logic                 dec_arb_ready_i,
-    output sense_cmd_t           arb_mp_sense_o,
-    input  logic                 mp_arb_issue_ok_i,
-    output job_grant_t           arb_pv_job_o,
-    input  logic                 pv_arb_done_i,
-    output logic                 arb_idle_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  cfg_t                          cfg_i,
+    input  rd_sense_req_t                 rd_arb_sense_i,
+    output logic                          arb_rd_sense_ok_o,
+    input  rd_sense_req_t                 rd_arb_retry_i,
+    output logic                          arb_rd_retry_ack_o,
+    input  lb_job_t                       lb_arb_job_i,
+    input  logic                          lb_arb_full_i,
+    output logic                          arb_lb_start_valid_o,
+    output lb_idx_t                       arb_lb_start_entry_o,
+    input  logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
+    output logic                          arb_wl_pre_valid_o,
+    output la_t                           arb_wl_pre_la_o,
+    input  xlate_t                        wl_xlate_i,
+    output region_t                       arb_ref_region_o,
+    output ladder_step_t                  arb_ref_step_o,
+    input  ref_set_t                      ref_arb_codes_i,
+    input  logic                          dec_arb_ready_i,
+    output sense_cmd_t                    arb_mp_sense_o,
+    input  logic                          mp_arb_issue_ok_i,
+    output job_grant_t                    arb_pv_job_o,
+    input  logic                          pv_arb_done_i,
+    output logic                          arb_idle_o
 );
 
   localparam int unsigned PASS_W = 8;
@@ -80,8 +80,7 @@ module lzf_op_arb
   assign job_ready = lb_arb_job_i.valid && !map_hold;
   assign run_limit_hit = (cfg_i.read_run_limit != '0) && (pass_count_q >= cfg_i.read_run_limit);
   assign job_due = job_ready && (run_limit_hit || lb_arb_full_i);
-  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE)
-      && !move_due;
+  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE) && !move_due;
 
   // Retries first, then new reads, each with room in the decoder
   assign read_allowed = macro_free && dec_arb_ready_i && !job_due;
@@ -116,11 +115,19 @@ module lzf_op_arb
     if (read_decide) begin
       grant_kind_next = GRANT_READ;
       if (rd_arb_retry_i.valid) begin
-        grant_next = '{slot: rd_arb_retry_i.slot, step: rd_arb_retry_i.step, entry: '0,
-                       la: rd_arb_retry_i.la};
+        grant_next = '{
+            slot: rd_arb_retry_i.slot,
+            step: rd_arb_retry_i.step,
+            entry: '0,
+            la: rd_arb_retry_i.la
+        };
       end else begin
-        grant_next = '{slot: rd_arb_sense_i.slot, step: rd_arb_sense_i.step, entry: '0,
-                       la: rd_arb_sense_i.la};
+        grant_next = '{
+            slot: rd_arb_sense_i.slot,
+            step: rd_arb_sense_i.step,
+            entry: '0,
+            la: rd_arb_sense_i.la
+        };
       end
     end else if (job_decide) begin
       grant_kind_next = GRANT_JOB;

@@ -7,18 +7,18 @@
 module lzf_read_ref
   import lzf_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  cfg_t                  cfg_i,
-    input  region_t               arb_ref_region_i,
-    input  ladder_step_t          arb_ref_step_i,
-    output ref_set_t              ref_arb_codes_o,
-    input  region_t               pv_ref_region_i,
-    output ref_set_t              ref_pv_codes_o,
-    input  region_event_t         pv_ref_prog_i,
-    input  logic [APB_ADDR_W-1:2] reg_unit_addr_i,
-    output logic [APB_DATA_W-1:0] ref_reg_rdata_o,
-    output logic                  ref_reg_hit_o
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  cfg_t                           cfg_i,
+    input  region_t                        arb_ref_region_i,
+    input  ladder_step_t                   arb_ref_step_i,
+    output ref_set_t                       ref_arb_codes_o,
+    input  region_t                        pv_ref_region_i,
+    output ref_set_t                       ref_pv_codes_o,
+    input  region_event_t                  pv_ref_prog_i,
+    input  logic          [APB_ADDR_W-1:2] reg_unit_addr_i,
+    output logic          [APB_DATA_W-1:0] ref_reg_rdata_o,
+    output logic                           ref_reg_hit_o
 );
 
   localparam int unsigned EPOCH_W = 32;
@@ -83,12 +83,12 @@ module lzf_read_ref
     lzf_reg #(
         .T(pcount_t)
     ) u_pcount (
-        .clk  (clk),
+        .clk(clk),
         .rst_n(rst_n),
         .en   (pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r))
                && (pcount_q[r] != PCOUNT_MAX)),
-        .d    (pcount_q[r] + 1'b1),
-        .q    (pcount_q[r])
+        .d(pcount_q[r] + 1'b1),
+        .q(pcount_q[r])
     );
   end
 
@@ -125,15 +125,17 @@ module lzf_read_ref
   lzf_reg #(
       .T(sweep_t)
   ) u_sweep (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .en   (1'b1),
-      .d    ('{
-                 region: sweep_region_q,
-                 age_bucket: age_bucket(age_q[sweep_region_q], cfg_i.age_thresh),
-                 wear_bucket: wear_bucket(pcount_q[sweep_region_q], cfg_i.wear_thresh)
-             }),
-      .q    (sweep_q)
+      .en(1'b1),
+      .d(
+      '{
+          region: sweep_region_q,
+          age_bucket: age_bucket(age_q[sweep_region_q], cfg_i.age_thresh),
+          wear_bucket: wear_bucket(pcount_q[sweep_region_q], cfg_i.wear_thresh)
+      }
+      ),
+      .q(sweep_q)
   );
 
   // Sweep, second stage: table entry into the region's codes

@@ -7,19 +7,19 @@
 module lzf_wear_lvl
   import lzf_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  cfg_t                  cfg_i,
-    input  logic                  arb_wl_pre_valid_i,
-    input  la_t                   arb_wl_pre_la_i,
-    output xlate_t                wl_xlate_o,
-    input  map_wr_t               reg_unit_wr_i,
-    input  logic [APB_ADDR_W-1:2] reg_unit_addr_i,
-    output logic [APB_DATA_W-1:0] wl_reg_rdata_o,
-    output logic                  wl_reg_hit_o,
-    output logic                  wl_reg_wr_err_o,
-    output logic [ MAP_SEQ_W-1:0] wl_map_seq_o,
-    output logic                  wl_map_change_o
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  cfg_t                     cfg_i,
+    input  logic                     arb_wl_pre_valid_i,
+    input  la_t                      arb_wl_pre_la_i,
+    output xlate_t                   wl_xlate_o,
+    input  map_wr_t                  reg_unit_wr_i,
+    input  logic    [APB_ADDR_W-1:2] reg_unit_addr_i,
+    output logic    [APB_DATA_W-1:0] wl_reg_rdata_o,
+    output logic                     wl_reg_hit_o,
+    output logic                     wl_reg_wr_err_o,
+    output logic    [ MAP_SEQ_W-1:0] wl_map_seq_o,
+    output logic                     wl_map_change_o
 );
 
   localparam int unsigned SPARE_PTR_W = SPARE_W + 1;
@@ -72,9 +72,8 @@ module lzf_wear_lvl
   endfunction
 
   function automatic logic is_map(word_addr_t addr);
-    return (addr == RA_START) || (addr == RA_GAP) || (addr == RA_SPARE_PTR)
-        || is_region(addr[APB_ADDR_W-1:REGION_BLOCK_LSB])
-        || is_retire(addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]);
+    return (addr == RA_START) || (addr == RA_GAP) || (addr == RA_SPARE_PTR) || is_region(
+        addr[APB_ADDR_W-1:REGION_BLOCK_LSB]) || is_retire(addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]);
   endfunction
 
   word_addr_t wr_addr;
@@ -111,8 +110,9 @@ module lzf_wear_lvl
     end
   end
 
-  assign wl_reg_wr_err_o = wr_hit
-      && (cfg_i.host_en || (is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]) && wr_retire_entry.valid && retire_conflict));
+  assign wl_reg_wr_err_o = wr_hit && (cfg_i.host_en || (is_retire(
+      wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
+  ) && wr_retire_entry.valid && retire_conflict));
   assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
 
   // Start and gap
@@ -152,11 +152,13 @@ module lzf_wear_lvl
     lzf_reg #(
         .T(region_entry_t)
     ) u_region (
-        .clk  (clk),
+        .clk(clk),
         .rst_n(rst_n),
-        .en   (wr_allowed && is_region(wr_addr[APB_ADDR_W-1:REGION_BLOCK_LSB]) && (wr_region == REGION_INDEX_W'(r))),
-        .d    ('{migrate: wr_data[REGION_MIGRATE_BIT], fmt: fmt_e'(wr_data[REGION_FORMAT_BIT])}),
-        .q    (region_q[r])
+        .en(wr_allowed && is_region(
+            wr_addr[APB_ADDR_W-1:REGION_BLOCK_LSB]
+        ) && (wr_region == REGION_INDEX_W'(r))),
+        .d('{migrate: wr_data[REGION_MIGRATE_BIT], fmt: fmt_e'(wr_data[REGION_FORMAT_BIT])}),
+        .q(region_q[r])
     );
   end
 
@@ -165,11 +167,13 @@ module lzf_wear_lvl
     lzf_reg #(
         .T(retire_entry_t)
     ) u_retire (
-        .clk  (clk),
+        .clk(clk),
         .rst_n(rst_n),
-        .en   (wr_allowed && is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]) && (wr_retire == RETIRE_INDEX_W'(e))),
-        .d    (wr_retire_entry),
-        .q    (retire_q[e])
+        .en(wr_allowed && is_retire(
+            wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
+        ) && (wr_retire == RETIRE_INDEX_W'(e))),
+        .d(wr_retire_entry),
+        .q(retire_q[e])
     );
   end
 
@@ -220,9 +224,8 @@ module lzf_wear_lvl
   spare_t spare_grant;
   logic retired_grant;
 
-  assign slot_grant = {1'b0, sum_q} + slot_t'(({1'b0, sum_q} >= gap_q));
-  assign region_grant = slot_grant[SLOT_W-1] ? LAST_REGION
-      : slot_grant[REGION_SHIFT+:REGION_W];
+  assign slot_grant   = {1'b0, sum_q} + slot_t'(({1'b0, sum_q} >= gap_q));
+  assign region_grant = slot_grant[SLOT_W-1] ? LAST_REGION : slot_grant[REGION_SHIFT+:REGION_W];
 
   // Retirement CAM
   always_comb begin
@@ -262,7 +265,7 @@ module lzf_wear_lvl
     end else if (rd_addr == RA_SPARE_PTR) begin
       wl_reg_rdata_o[SPARE_PTR_W-1:0] = spare_ptr_q;
     end else if (is_region(rd_addr[APB_ADDR_W-1:REGION_BLOCK_LSB])) begin
-      wl_reg_rdata_o[REGION_FORMAT_BIT] = rd_region.fmt;
+      wl_reg_rdata_o[REGION_FORMAT_BIT]  = rd_region.fmt;
       wl_reg_rdata_o[REGION_MIGRATE_BIT] = rd_region.migrate;
     end else if (is_retire(rd_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB])) begin
       wl_reg_rdata_o[RETIRE_VALID_BIT] = rd_retire.valid;

@@ -2,28 +2,28 @@
 module lzf_arb_chk
   import lzf_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input cfg_t                 cfg_i,
-    input rd_sense_req_t        rd_arb_sense_i,
-    input logic                 arb_rd_sense_ok_o,
-    input rd_sense_req_t        rd_arb_retry_i,
-    input logic                 arb_rd_retry_ack_o,
-    input lb_job_t              lb_arb_job_i,
-    input logic                 lb_arb_full_i,
-    input logic                 arb_lb_start_valid_o,
-    input lb_idx_t              arb_lb_start_entry_o,
-    input logic [MAP_SEQ_W-1:0] wl_map_seq_i,
-    input logic                 arb_wl_pre_valid_o,
-    input la_t                  arb_wl_pre_la_o,
-    input xlate_t               wl_xlate_i,
-    input region_t              arb_ref_region_o,
-    input logic                 dec_arb_ready_i,
-    input sense_cmd_t           arb_mp_sense_o,
-    input logic                 mp_arb_issue_ok_i,
-    input job_grant_t           arb_pv_job_o,
-    input logic                 pv_arb_done_i,
-    input logic                 arb_idle_o
+    input logic                          clk,
+    input logic                          rst_n,
+    input cfg_t                          cfg_i,
+    input rd_sense_req_t                 rd_arb_sense_i,
+    input logic                          arb_rd_sense_ok_o,
+    input rd_sense_req_t                 rd_arb_retry_i,
+    input logic                          arb_rd_retry_ack_o,
+    input lb_job_t                       lb_arb_job_i,
+    input logic                          lb_arb_full_i,
+    input logic                          arb_lb_start_valid_o,
+    input lb_idx_t                       arb_lb_start_entry_o,
+    input logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
+    input logic                          arb_wl_pre_valid_o,
+    input la_t                           arb_wl_pre_la_o,
+    input xlate_t                        wl_xlate_i,
+    input region_t                       arb_ref_region_o,
+    input logic                          dec_arb_ready_i,
+    input sense_cmd_t                    arb_mp_sense_o,
+    input logic                          mp_arb_issue_ok_i,
+    input job_grant_t                    arb_pv_job_o,
+    input logic                          pv_arb_done_i,
+    input logic                          arb_idle_o
 );
 
   localparam int unsigned PASS_W = 8;
@@ -49,7 +49,7 @@ module lzf_arb_chk
   // Macro ownership and the pass-over count, kept independently of the design
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= 1'b0;
+      held_q   <= 1'b0;
       passed_q <= '0;
     end else begin
       if (arb_pv_job_o.valid) begin
@@ -85,7 +85,9 @@ module lzf_arb_chk
 
   a_grant_follows_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (arb_mp_sense_o.valid || arb_pv_job_o.valid) |-> $past(arb_wl_pre_valid_o))
+      (arb_mp_sense_o.valid || arb_pv_job_o.valid) |-> $past(
+      arb_wl_pre_valid_o
+  ))
   else $error("grant without a decision the cycle before");
 
   a_no_back_to_back_decision :
@@ -105,8 +107,7 @@ module lzf_arb_chk
 
   // Grant order
   a_retry_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_arb_retry_i.valid |-> !arb_rd_sense_ok_o)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_arb_retry_i.valid |-> !arb_rd_sense_ok_o)
   else $error("new read accepted while a retry waits");
 
   a_retry_ack_valid :
@@ -173,9 +174,17 @@ module lzf_arb_chk
   end
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({arb_rd_sense_ok_o, arb_rd_retry_ack_o, arb_wl_pre_valid_o,
-                   arb_mp_sense_o.valid, arb_pv_job_o.valid, arb_lb_start_valid_o, arb_idle_o}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        arb_rd_sense_ok_o,
+        arb_rd_retry_ack_o,
+        arb_wl_pre_valid_o,
+        arb_mp_sense_o.valid,
+        arb_pv_job_o.valid,
+        arb_lb_start_valid_o,
+        arb_idle_o
+      }
+  ))
   else $error("arbiter control output unknown");
 
 endmodule

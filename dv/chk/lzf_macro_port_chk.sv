@@ -28,7 +28,7 @@ module lzf_macro_port_chk
 
   function automatic count_t kind_width(pulse_kind_e kind);
     case (kind)
-      PK_SET: return count_t'(cfg_i.timing.t_set);
+      PK_SET:  return count_t'(cfg_i.timing.t_set);
       PK_PSET: return count_t'(cfg_i.timing.t_pset);
       default: return count_t'(cfg_i.timing.t_reset);
     endcase
@@ -88,7 +88,9 @@ module lzf_macro_port_chk
 
   a_pulse_after_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mac_pulse_en && (pulse_run_q == '0)) |-> $past(mac_cmd_valid && (mac_cmd_op == MOP_PULSE)))
+      (mac_pulse_en && (pulse_run_q == '0)) |-> $past(
+      mac_cmd_valid && (mac_cmd_op == MOP_PULSE)
+  ))
   else $error("pulse enable without a pulse command before it");
 
   a_pulse_width :
@@ -114,7 +116,9 @@ module lzf_macro_port_chk
   a_arb_sense_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       arb_mp_sense_i.valid |=> mac_cmd_valid && (mac_cmd_op == MOP_SENSE)
-                             && (mac_cmd_row == $past(arb_mp_sense_i.row)))
+                             && (mac_cmd_row == $past(
+      arb_mp_sense_i.row
+  )))
   else $error("arbiter sense not on the pins in the next cycle");
 
   a_issue_ok_kept :
@@ -133,9 +137,13 @@ module lzf_macro_port_chk
   else $error("pulse request dropped before it was taken");
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({arb_mp_sense_i.valid, pv_mp_sense_i.valid && mp_pv_sense_ready_o,
-                cs_mp_pulse_i.valid && mp_cs_pulse_ready_o}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        arb_mp_sense_i.valid,
+        pv_mp_sense_i.valid && mp_pv_sense_ready_o,
+        cs_mp_pulse_i.valid && mp_cs_pulse_ready_o
+      }
+  ))
   else $error("two command sources taken in one cycle");
 
   // Readies are low in reset
@@ -149,9 +157,18 @@ module lzf_macro_port_chk
   end
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({mac_cmd_valid, mac_pulse_en, mac_power_down, mp_arb_issue_ok_o,
-                   mp_pv_sense_ready_o, mp_cs_pulse_ready_o, mp_cs_pulse_done_o, mp_sense_o.valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        mac_cmd_valid,
+        mac_pulse_en,
+        mac_power_down,
+        mp_arb_issue_ok_o,
+        mp_pv_sense_ready_o,
+        mp_cs_pulse_ready_o,
+        mp_cs_pulse_done_o,
+        mp_sense_o.valid
+      }
+  ))
   else $error("macro port control output unknown");
 
 endmodule

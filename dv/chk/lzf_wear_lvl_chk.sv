@@ -2,14 +2,14 @@
 module lzf_wear_lvl_chk
   import lzf_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input cfg_t                  cfg_i,
-    input logic                  arb_wl_pre_valid_i,
-    input la_t                   arb_wl_pre_la_i,
-    input xlate_t                wl_xlate_o,
-    input map_wr_t               reg_unit_wr_i,
-    input logic                  wl_reg_wr_err_o
+    input logic    clk,
+    input logic    rst_n,
+    input cfg_t    cfg_i,
+    input logic    arb_wl_pre_valid_i,
+    input la_t     arb_wl_pre_la_i,
+    input xlate_t  wl_xlate_o,
+    input map_wr_t reg_unit_wr_i,
+    input logic    wl_reg_wr_err_o
 );
 
   localparam int unsigned VERSION_W = 32;
@@ -60,7 +60,7 @@ module lzf_wear_lvl_chk
       retire_valid_q <= '0;
       version_q <= '0;
       for (int i = 0; i < SPARES; i++) begin
-        retire_slot_q[i] <= '0;
+        retire_slot_q[i]  <= '0;
         retire_spare_q[i] <= '0;
       end
     end else if (map_write) begin
@@ -71,7 +71,7 @@ module lzf_wear_lvl_chk
         gap_q <= reg_unit_wr_i.wdata[SLOT_W-1:0];
       end else if (retire_write) begin
         retire_valid_q[retire_index] <= new_valid;
-        retire_slot_q[retire_index] <= new_slot;
+        retire_slot_q[retire_index]  <= new_slot;
         retire_spare_q[retire_index] <= new_spare;
       end else begin
         format_q[int'(reg_unit_wr_i.addr-RA_REGION0)] <= reg_unit_wr_i.wdata[0];
@@ -86,8 +86,7 @@ module lzf_wear_lvl_chk
   else $error("map register written while host access is on");
 
   a_cam_unique :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (retire_write && new_valid) |-> !duplicate)
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_write && new_valid) |-> !duplicate)
   else $error("retirement table would hold a slot or a spare twice");
 
   a_duplicate_refused :

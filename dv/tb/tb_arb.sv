@@ -206,12 +206,13 @@ module tb_arb;
   endfunction
 
   assign mac_ready = mac_powered && !mac_sensing && !mac_pulsing && !mac_power_down;
-  assign mac_levels = (mac_sensing && (mac_sense_left == 0))
-      ? level_pattern(mac_sense_row, mac_sense_refs) : {LEVELS_W / 2{2'b01}};
+  assign mac_levels = (mac_sensing && (mac_sense_left == 0)) ? level_pattern(
+      mac_sense_row, mac_sense_refs
+  ) : {LEVELS_W / 2{2'b01}};
 
   function automatic int unsigned width_of(pulse_kind_e kind);
     case (kind)
-      PK_SET: return cfg.timing.t_set;
+      PK_SET:  return cfg.timing.t_set;
       PK_PSET: return cfg.timing.t_pset;
       default: return cfg.timing.t_reset;
     endcase
@@ -273,8 +274,8 @@ module tb_arb;
           end
         end else if (mac_pulse_count != 0) begin
           if (mac_pulse_count != mac_pulse_width) begin
-            fail($sformatf("macro: pulse width %0d, expected %0d", mac_pulse_count,
-                           mac_pulse_width));
+            fail($sformatf("macro: pulse width %0d, expected %0d", mac_pulse_count, mac_pulse_width
+                 ));
           end
           mac_pulsing <= 1'b0;
           pulses_seen <= pulses_seen + 1;
@@ -297,10 +298,10 @@ module tb_arb;
 
   function automatic void model_reset();
     model_start = '0;
-    model_gap = slot_t'(GAP_RESET);
+    model_gap   = slot_t'(GAP_RESET);
     for (int i = 0; i < SPARES; i++) begin
       model_retire_valid[i] = 1'b0;
-      model_retire_slot[i] = '0;
+      model_retire_slot[i]  = '0;
       model_retire_spare[i] = '0;
     end
     for (int r = 0; r < REGIONS; r++) begin
@@ -348,15 +349,17 @@ module tb_arb;
     ref_set_t base;
     ref_offset_t offset;
     age_b = bucket_of(model_age[region], cfg.age_thresh[0], cfg.age_thresh[1], cfg.age_thresh[2]);
-    wear_b = bucket_of(model_pcount[region], cfg.wear_thresh[0], cfg.wear_thresh[1],
-                       cfg.wear_thresh[2]);
+    wear_b =
+        bucket_of(model_pcount[region], cfg.wear_thresh[0], cfg.wear_thresh[1], cfg.wear_thresh[2]);
     base = cfg.ref_table[age_b*4+wear_b];
     offset = (step == 0) ? '0 : cfg.ladder[step-1];
-    return '{
+    return
+    '{
         r2: 6'(clamp_code(int'(base.r2) + int'(offset.d2))),
         r1: 6'(clamp_code(int'(base.r1) + int'(offset.d1))),
         r0: 6'(clamp_code(int'(base.r0) + int'(offset.d0)))
-    };
+    }
+    ;
   endfunction
 
   // Read and retry drivers
@@ -441,7 +444,7 @@ module tb_arb;
   always @(posedge clk) begin
     if (rst_n && mac_cmd_valid && (mac_cmd_op == MOP_SENSE) && (expect_cmd.size() != 0)
         && (expect_cmd[0].cycle + 2 == cycle)) begin
-      expect_t e;
+      expect_t  e;
       ref_set_t refs;
       e = expect_cmd.pop_front();
       refs = model_refs(e.region, e.step);
@@ -449,15 +452,17 @@ module tb_arb;
         fail($sformatf("line %0d sensed row %0d, expected %0d", e.la, mac_cmd_row, e.row));
       end
       if (mac_cmd_refs != refs) begin
-        fail($sformatf("line %0d step %0d refs %h, expected %h", e.la, e.step, mac_cmd_refs,
-                       refs));
+        fail($sformatf("line %0d step %0d refs %h, expected %h", e.la, e.step, mac_cmd_refs, refs));
       end
       e.cycle = cycle;
       expect_res.push_back(e);
       senses_checked <= senses_checked + 1;
     end else if (rst_n && (expect_cmd.size() != 0) && (expect_cmd[0].cycle + 2 <= cycle)) begin
-      fail($sformatf("read of line %0d accepted in %0d not on the pins two cycles later",
-                     expect_cmd[0].la, expect_cmd[0].cycle));
+      fail($sformatf(
+           "read of line %0d accepted in %0d not on the pins two cycles later",
+           expect_cmd[0].la,
+           expect_cmd[0].cycle
+           ));
       void'(expect_cmd.pop_front());
     end
     if (rst_n && mac_cmd_valid && (mac_cmd_op == MOP_SENSE)) begin
@@ -483,8 +488,15 @@ module tb_arb;
         end
         if ((mp_sense.tag.slot != e.slot) || (mp_sense.tag.step != e.step)
             || (mp_sense.tag.fmt != e.fmt)) begin
-          fail($sformatf("line %0d region %0d: sense tag %p, expected slot %0d step %0d fmt %0d",
-                         e.la, e.region, mp_sense.tag, e.slot, e.step, e.fmt));
+          fail($sformatf(
+               "line %0d region %0d: sense tag %p, expected slot %0d step %0d fmt %0d",
+               e.la,
+               e.region,
+               mp_sense.tag,
+               e.slot,
+               e.step,
+               e.fmt
+               ));
         end
         if (mp_sense.levels != level_pattern(e.row, model_refs(e.region, e.step))) begin
           fail("sense levels differ from the macro's");
@@ -572,7 +584,7 @@ module tb_arb;
   // Stimulus changes at the falling edge, so the access phase spans one rising edge
   task automatic reg_write(logic [APB_ADDR_W-1:2] addr, logic [31:0] data, output logic err);
     @(negedge clk);
-    reg_wr = '{write: 1'b1, addr: addr, wdata: data};
+    reg_wr   = '{write: 1'b1, addr: addr, wdata: data};
     reg_addr = addr;
     @(posedge clk);
     err = wl_wr_err;
@@ -580,13 +592,12 @@ module tb_arb;
     reg_wr = '0;
   endtask
 
-  task automatic reg_read(logic [APB_ADDR_W-1:2] addr, output logic [31:0] data,
-                          output logic hit);
+  task automatic reg_read(logic [APB_ADDR_W-1:2] addr, output logic [31:0] data, output logic hit);
     @(negedge clk);
     reg_addr = addr;
     #1;
     data = wl_hit ? wl_rdata : ref_rdata;
-    hit = wl_hit | ref_hit;
+    hit  = wl_hit | ref_hit;
   endtask
 
   task automatic apply_reset();
@@ -602,7 +613,7 @@ module tb_arb;
     cs_pulse <= '0;
     pv_prog = '0;
     pv_region <= '0;
-    reg_wr = '0;
+    reg_wr   = '0;
     reg_addr = '0;
     read_la_use_fixed <= 1'b0;
     pace_check <= 1'b0;
@@ -626,9 +637,10 @@ module tb_arb;
   task automatic wait_idle();
     int unsigned limit;
     limit = cycle + TIMEOUT;
-    do @(posedge clk);
-    while (((reads_left != 0) || rd_sense.valid || rd_retry.valid || (expect_cmd.size() != 0)
-            || (expect_res.size() != 0) || !arb_idle || !mp_idle) && (cycle < limit));
+    do
+      @(posedge clk);
+    while (((reads_left != 0) || rd_sense.valid || rd_retry.valid || (expect_cmd.size() != 0) ||
+            (expect_res.size() != 0) || !arb_idle || !mp_idle) && (cycle < limit));
     if (cycle >= limit) begin
       fail("timeout waiting for idle");
     end
@@ -649,8 +661,11 @@ module tb_arb;
     reads_left <= 1;
     wait_idle();
     if (mac_first_cmd <= release_cycle + t_pwrup) begin
-      fail($sformatf("first command %0d cycles after reset, power-up wait %0d",
-                     mac_first_cmd - release_cycle, t_pwrup));
+      fail($sformatf(
+           "first command %0d cycles after reset, power-up wait %0d",
+           mac_first_cmd - release_cycle,
+           t_pwrup
+           ));
     end
     if (mac_first_cmd <= release_cycle + macro_cycles) begin
       fail("first command before the macro was ready");
@@ -674,12 +689,17 @@ module tb_arb;
     wait_idle();
     pace_check <= 1'b0;
     if ((min_sense_gap != t_sense + 1) || (max_sense_gap != t_sense + 1)) begin
-      fail($sformatf("tSENSE %0d: sense spacing %0d..%0d, expected %0d", t_sense, min_sense_gap,
-                     max_sense_gap, t_sense + 1));
+      fail($sformatf(
+           "tSENSE %0d: sense spacing %0d..%0d, expected %0d",
+           t_sense,
+           min_sense_gap,
+           max_sense_gap,
+           t_sense + 1
+           ));
     end
     if (senses_checked != count || results_checked != count) begin
-      fail($sformatf("pacing: %0d senses and %0d results of %0d", senses_checked,
-                     results_checked, count));
+      fail($sformatf(
+           "pacing: %0d senses and %0d results of %0d", senses_checked, results_checked, count));
     end
     $display("pacing tSENSE=%0d: %0d reads, spacing %0d..%0d cycles", t_sense, count,
              min_sense_gap, max_sense_gap);
@@ -697,7 +717,7 @@ module tb_arb;
     repeat (20) @(posedge clk);
     for (int s = 1; s <= 3; s++) begin
       retry_pending.push_back('{valid: 1'b1, slot: rd_slot_t'(s), la: la_t'(1000 * s),
-                                step: ladder_step_t'(s)});
+                              step: ladder_step_t'(s)});
     end
     wait_idle();
     if (retries_acked != 3) begin
@@ -732,8 +752,8 @@ module tb_arb;
       if (jobs_started != 1) begin
         fail("job did not start after READ_RUN_LIMIT reads");
       end else if (reads_at_job_start - reads_before != limit) begin
-        fail($sformatf("job passed over by %0d reads, limit %0d",
-                       reads_at_job_start - reads_before, limit));
+        fail($sformatf(
+             "job passed over by %0d reads, limit %0d", reads_at_job_start - reads_before, limit));
       end
       if (last_job_la != 77 || last_job_xl.row != model_row(77)) begin
         fail("job carries the wrong line or translation");
@@ -767,8 +787,8 @@ module tb_arb;
     if (jobs_started != 1) begin
       fail("full line buffer with a ready job did not start it");
     end else if (reads_at_job_start - reads_before > 1) begin
-      fail($sformatf("%0d reads passed a job with the buffer full",
-                     reads_at_job_start - reads_before));
+      fail($sformatf(
+           "%0d reads passed a job with the buffer full", reads_at_job_start - reads_before));
     end
     lb_full <= 1'b0;
     reads_left <= 0;
@@ -796,7 +816,7 @@ module tb_arb;
       fail($sformatf("reads stalled behind a held job (%0d)", reads_accepted));
     end
     reads_before = reads_accepted;
-    cfg.map_ack = 16'd0;
+    cfg.map_ack  = 16'd0;
     repeat (20) @(posedge clk);
     if (jobs_started != 1) begin
       fail("job did not start after MAP_ACK");
@@ -858,7 +878,7 @@ module tb_arb;
         default: gap = $urandom_range(LINES, 0);
       endcase
       model_start = la_t'($urandom);
-      model_gap = slot_t'(gap);
+      model_gap   = slot_t'(gap);
       reg_write(RA_START, 32'(model_start), err);
       if (err) fail("START write refused");
       reg_write(RA_GAP, 32'(gap), err);
@@ -879,7 +899,7 @@ module tb_arb;
         logic [SPARE_W-1:0] spare;
         logic clash;
         do begin
-          slot = slot_t'($urandom_range(LINES, 0));
+          slot  = slot_t'($urandom_range(LINES, 0));
           clash = (slot == model_gap);
           for (int k = 0; k < i; k++) begin
             clash |= (model_retire_slot[k] == slot);
@@ -894,11 +914,11 @@ module tb_arb;
       end
       // duplicate slot and duplicate spare are refused
       if (entries >= 2) begin
-        reg_write(RA_RETIRE0 + 10'(entries - 1),
-                  {1'b1, 9'b0, model_retire_spare[entries-1], model_retire_slot[0]}, err);
+        reg_write(RA_RETIRE0 + 10'(entries - 1), {
+                  1'b1, 9'b0, model_retire_spare[entries-1], model_retire_slot[0]}, err);
         if (!err) fail("duplicate retirement slot accepted");
-        reg_write(RA_RETIRE0 + 10'(entries - 1),
-                  {1'b1, 9'b0, model_retire_spare[0], model_retire_slot[entries-1]}, err);
+        reg_write(RA_RETIRE0 + 10'(entries - 1), {
+                  1'b1, 9'b0, model_retire_spare[0], model_retire_slot[entries-1]}, err);
         if (!err) fail("duplicate spare accepted");
       end
       // readback
@@ -1040,7 +1060,7 @@ module tb_arb;
     for (int r = 0; r < REGIONS; r++) begin
       for (int s = 1; s <= 8; s++) begin
         retry_pending.push_back('{valid: 1'b1, slot: rd_slot_t'(s - 1), la: la_t'(r * 1024 + 9),
-                                  step: ladder_step_t'(s)});
+                                step: ladder_step_t'(s)});
       end
       wait_idle();
     end
