@@ -31,13 +31,18 @@ module lzf_wear_lvl_chk
   logic [SPARE_W-1:0] new_spare;
   logic duplicate;
 
+  int unsigned word;
+  logic region_addr;
+  logic retire_addr;
+
+  assign word = int'(reg_unit_wr_i.addr);
+  assign region_addr = (word >= int'(RA_REGION0)) && (word < int'(RA_REGION0) + REGIONS);
+  assign retire_addr = (word >= int'(RA_RETIRE0)) && (word < int'(RA_RETIRE0) + SPARES);
   assign map_write = reg_unit_wr_i.write && !wl_reg_wr_err_o
-      && ((reg_unit_wr_i.addr == RA_START) || (reg_unit_wr_i.addr == RA_GAP)
-          || ((reg_unit_wr_i.addr >= RA_REGION0) && (reg_unit_wr_i.addr < RA_REGION0 + REGIONS))
-          || ((reg_unit_wr_i.addr >= RA_RETIRE0) && (reg_unit_wr_i.addr < RA_RETIRE0 + SPARES)));
-  assign retire_write = map_write && (reg_unit_wr_i.addr >= RA_RETIRE0)
-      && (reg_unit_wr_i.addr < RA_RETIRE0 + SPARES);
-  assign retire_index = int'(reg_unit_wr_i.addr - RA_RETIRE0);
+      && ((reg_unit_wr_i.addr == RA_START) || (reg_unit_wr_i.addr == RA_GAP) || region_addr
+          || retire_addr);
+  assign retire_write = map_write && retire_addr;
+  assign retire_index = word - int'(RA_RETIRE0);
   assign new_valid = reg_unit_wr_i.wdata[31];
   assign new_slot = reg_unit_wr_i.wdata[SLOT_W-1:0];
   assign new_spare = reg_unit_wr_i.wdata[16+:SPARE_W];
@@ -74,7 +79,7 @@ module lzf_wear_lvl_chk
         retire_slot_q[retire_index]  <= new_slot;
         retire_spare_q[retire_index] <= new_spare;
       end else begin
-        format_q[int'(reg_unit_wr_i.addr-RA_REGION0)] <= reg_unit_wr_i.wdata[0];
+        format_q[word-int'(RA_REGION0)] <= reg_unit_wr_i.wdata[0];
       end
     end
   end
@@ -91,8 +96,8 @@ module lzf_wear_lvl_chk
 
   a_duplicate_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_unit_wr_i.write && !cfg_i.host_en && (reg_unit_wr_i.addr >= RA_RETIRE0)
-       && (reg_unit_wr_i.addr < RA_RETIRE0 + SPARES) && new_valid && duplicate) |-> wl_reg_wr_err_o)
+      (reg_unit_wr_i.write && !cfg_i.host_en && retire_addr && new_valid && duplicate)
+      |-> wl_reg_wr_err_o)
   else $error("duplicate retirement entry not refused");
 
   // Sampled translations
@@ -145,7 +150,7 @@ module lzf_wear_lvl_chk
     for (int i = 0; i < SPARES; i++) begin
       if (retire_valid_q[i] && (retire_slot_q[i] == model_slot)) begin
         model_retired = 1'b1;
-        model_row = row_t'(SPARE_BASE + retire_spare_q[i]);
+        model_row = row_t'(SPARE_BASE + int'(retire_spare_q[i]));
       end
     end
     inverse_la = la_t'(wl_xlate_o.slot - slot_t'(wl_xlate_o.slot > gap_q) - slot_t'(start_q));
