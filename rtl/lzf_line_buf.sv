@@ -85,6 +85,7 @@ module lzf_line_buf
   entry_vec_t job_pick;
   entry_vec_t acc_hit;
   entry_vec_t acc_pick;
+  entry_vec_t entry_full;
   entry_vec_t grant_hit;
   entry_vec_t grant_pick;
   logic open_fire;
@@ -290,10 +291,13 @@ module lzf_line_buf
   assign lb_empty_o = !(|valid);
 
   // Read lookups, youngest matching entry wins
+  // At acceptance only a full youngest entry counts. A full older entry behind a
+  // partial younger one would hand out data older than W beats already taken.
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      acc_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_acc_la_i) && (&entry_mask_q[i]);
+      acc_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_acc_la_i);
       grant_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_grant_la_i);
+      entry_full[i] = &entry_mask_q[i];
     end
     for (int i = 0; i < LB_ENTRIES; i++) begin
       acc_pick[i] = acc_hit[i];
@@ -324,7 +328,7 @@ module lzf_line_buf
     end
   end
 
-  assign lb_rd_acc_hit_o = |acc_hit;
+  assign lb_rd_acc_hit_o = |(acc_pick & entry_full);
   assign lb_rd_grant_hit_o = |grant_hit;
 
   // Sequencer read port

@@ -1,6 +1,4 @@
 // Unit testbench of the host front end with behavioural arbiter, sequencer and decoder
-`timescale 1ns / 1ps
-
 module tb_front;
   import lzf_pkg::*;
 
@@ -205,7 +203,7 @@ module tb_front;
   endfunction
 
   function automatic byte unsigned init_byte(input int key);
-    return byte'((key * 37) ^ (key >> 6) * 11 ^ 8'h5a);
+    return byte'((key * 37) ^ ((key >> 6) * 11) ^ 32'h5a);
   endfunction
 
   function automatic bit burst_legal(input int addr, input int len, input int size, input int burst);
@@ -277,20 +275,31 @@ module tb_front;
     return init_byte(key);
   endfunction
 
-  // A byte read may show any version written before the beat and not older than
-  // the newest version acknowledged before the AR was accepted.
+  // A byte read may show any version written before the beat, but nothing older
+  // than the newest W beat taken before the AR was accepted.
   function automatic bit byte_ok(input int key, input byte unsigned value, input longint ta,
                                  input longint tr);
     int low;
     ver_init(key);
     low = 0;
     for (int i = 0; i < ver_list[key].size(); i++) begin
-      if (ver_btime[ver_list[key][i]] < ta) low = i;
+      if (ver_wtime[ver_list[key][i]] < ta) low = i;
     end
     for (int i = low; i < ver_list[key].size(); i++) begin
       if (ver_wtime[ver_list[key][i]] < tr && ver_val[ver_list[key][i]] == value) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Oldest value a read accepted at ta may return
+  function automatic byte unsigned byte_floor(input int key, input longint ta);
+    byte unsigned value;
+    ver_init(key);
+    value = 0;
+    for (int i = 0; i < ver_list[key].size(); i++) begin
+      if (ver_wtime[ver_list[key][i]] < ta) value = ver_val[ver_list[key][i]];
+    end
+    return value;
   endfunction
 
   // Newest acknowledged value of a byte
@@ -302,6 +311,18 @@ module tb_front;
       if (ver_btime[ver_list[key][i]] != NEVER) value = ver_val[ver_list[key][i]];
     end
     return value;
+  endfunction
+
+  // After a reset the array is the only truth: every byte gets its array value as
+  // a new version, and writes cut short drop out of the window.
+  function automatic void versions_from_array(input longint now);
+    foreach (ver_list[key]) begin
+      ver_key.push_back(key);
+      ver_val.push_back(array_get(key));
+      ver_wtime.push_back(now);
+      ver_btime.push_back(now);
+      ver_list[key].push_back(ver_key.size() - 1);
+    end
   endfunction
 
   // Lines that decode uncorrectable below a given ladder step, and lines that need the solver
@@ -568,9 +589,9 @@ module tb_front;
           base = (r_txn.addr / 64) * 64 + ((a % 64) / 8) * 8;
           for (int b = 0; b < 8; b++) begin
             if (!byte_ok(base + b, rdata[8*b+:8], r_txn.ta, cycle)) begin
-              fail($sformatf("read %0d beat %0d byte %0d (line %h offset %0d): got %h, expected %h",
+              fail($sformatf("read %0d beat %0d byte %0d (line %h offset %0d): got %h, floor %h",
                              r_txn.serial, r_beat, b, base / 64, base % 64 + b, rdata[8*b+:8],
-                             byte_acked(base + b)));
+                             byte_floor(base + b, r_txn.ta)));
             end
           end
         end
@@ -680,6 +701,7 @@ module tb_front;
   int seq_entry;
   int seq_la;
   int prog_delay_force = 0;
+  int done_delay_force = 0;
   int unsigned rng_seq = 32'h7777_0003;
   int started_la[$];
 
@@ -805,7 +827,10 @@ module tb_front;
             for (int b = 0; b < 64; b++) array_byte[seq_la*64+b] = lb_pv_line.data[8*b+:8];
             job_busy <= 1'b0;
             rng_seq = xorshift(rng_seq);
-            if (rng_seq % 3 == 0) begin
+            if (done_delay_force != 0) begin
+              seq_state <= S_DONE;
+              seq_time <= cycle + done_delay_force;
+            end else if (rng_seq % 3 == 0) begin
               seq_state <= S_DONE;
               seq_time <= cycle + 1 + int'((rng_seq >> 4) % 4);
             end else begin
@@ -1009,6 +1034,41 @@ module tb_front;
       end
     end
 
+    // A read right behind a partial write sees its bytes through the grant copy
+    for (int i = 0; i < 6; i++) begin
+      queue_write(i, (15'h0800 + i) * 64 + 8 * i, 0, 3, INCR, 0, 0, 0, 1'b1);
+      queue_read(i, (15'h0800 + i) * 64, 7, 3, INCR, 2 + i);
+    end
+    wait_all("partial write then read", 3000);
+
+    // A merging AW at every distance from the entry becoming ready
+    for (int gap = 0; gap < 10; gap++) begin
+      queue_write(1, (15'h0900 + gap) * 64, 0, 3, INCR, 0, 0, 0, 1'b0);
+      queue_write(2, (15'h0900 + gap) * 64 + 8, 0, 3, INCR, gap, 0, 0, 1'b0);
+      wait_all("merge window", 2000);
+      queue_read(3, (15'h0900 + gap) * 64, 1, 3, INCR, 0);
+      wait_all("merge window read back", 500);
+    end
+
+    // Two entries for one line: the grant copy comes from the younger one while the
+    // older job has left the macro but not yet completed
+    begin
+      prog_delay_force = 100;
+      done_delay_force = 40;
+      queue_write(4, 15'h0a00 * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      while (!(arb_lb_start_valid && grant_la == 15'h0a00)) @(posedge clk);
+      @(negedge clk);
+      queue_write(5, 15'h0a00 * 64, 0, 3, INCR, 0, 0, 0, 1'b1);
+      @(posedge clk);
+      while (job_busy) @(posedge clk);
+      @(negedge clk);
+      if (seq_state != S_DONE) fail("older job completed before the read could be tried");
+      queue_read(6, 15'h0a00 * 64, 7, 3, INCR, 0);
+      prog_delay_force = 0;
+      done_delay_force = 0;
+      wait_all("two entries for one line", 3000);
+    end
+
     // Retry ladder: lines bad below step 1 and 2 recover, step 3 fails with SLVERR
     queue_read(1, 15'h3000 * 64, 7, 3, INCR, 0);
     queue_read(1, 15'h3001 * 64 + 8, 3, 2, WRAP, 0);
@@ -1087,6 +1147,7 @@ module tb_front;
     end
     wait_cycles(3);
     if (arready || awready || wready || rvalid || bvalid) fail("ready or valid high in reset");
+    versions_from_array(cycle);
     rd_done = 0;
     rd_issued = 0;
     wr_done = 0;
