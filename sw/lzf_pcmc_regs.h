@@ -210,6 +210,14 @@
 #define LZF_PCMC_SPARE_PTR_PTR_MASK             0x0000007Fu
 #define LZF_PCMC_SPARE_PTR_NONE                 64u
 
+/* REWRITE (map), slot whose line is saved in the gap row during an in-place rewrite */
+#define LZF_PCMC_REWRITE_OFFSET                 0x10Cu
+#define LZF_PCMC_REWRITE_RESET                  0x00000000u
+#define LZF_PCMC_REWRITE_SLOT_SHIFT             0u
+#define LZF_PCMC_REWRITE_SLOT_MASK              0x0000FFFFu
+#define LZF_PCMC_REWRITE_VALID_SHIFT            31u
+#define LZF_PCMC_REWRITE_VALID_MASK             0x80000000u
+
 /* REGION0..31 (map) */
 #define LZF_PCMC_REGION_COUNT                   32u
 #define LZF_PCMC_REGION_OFFSET(n)               (0x180u + 4u * (unsigned)(n))

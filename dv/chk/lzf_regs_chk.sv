@@ -175,7 +175,8 @@ module lzf_regs_chk
   logic ref_range;
 
   assign word_addr = paddr[APB_ADDR_W-1:2];
-  assign map_range = (word_addr inside {[RA_START : RA_SPARE_PTR]}) ||
+  // The word after SPARE_PTR is REWRITE
+  assign map_range = (word_addr inside {[RA_START : RA_SPARE_PTR + 10'd1]}) ||
       (word_addr inside {[RA_REGION0 : RA_REGION0 + 10'd31]}) ||
       (word_addr inside {[RA_RETIRE0 : RA_RETIRE0 + 10'd63]});
   assign ref_range = word_addr inside {[RA_PCOUNT0 : RA_AGE0 + 10'd31]};

@@ -90,6 +90,7 @@ module tb_regs;
   logic [14:0] map_start;
   logic [15:0] map_gap;
   logic [6:0] map_spare_ptr;
+  logic [31:0] map_rewrite;
   logic [1:0] map_region[32];
   logic [31:0] map_retire[64];
   int unsigned map_index;
@@ -107,6 +108,9 @@ module tb_regs;
     end else if (reg_unit_addr == 10'h042) begin
       wl_reg_hit   = 1'b1;
       wl_reg_rdata = 32'(map_spare_ptr);
+    end else if (reg_unit_addr == 10'h043) begin
+      wl_reg_hit   = 1'b1;
+      wl_reg_rdata = map_rewrite;
     end else if (reg_unit_addr >= 10'h060 && reg_unit_addr < 10'h080) begin
       wl_reg_hit = 1'b1;
       map_index = int'(reg_unit_addr - 10'h060);
@@ -125,12 +129,14 @@ module tb_regs;
       map_start <= '0;
       map_gap <= 16'd32768;
       map_spare_ptr <= '0;
+      map_rewrite <= '0;
       for (int i = 0; i < 32; i++) map_region[i] <= '0;
       for (int i = 0; i < 64; i++) map_retire[i] <= '0;
     end else if (reg_unit_wr.write && wl_reg_hit && !cfg.host_en) begin
       if (reg_unit_wr.addr == 10'h040) map_start <= reg_unit_wr.wdata[14:0];
       else if (reg_unit_wr.addr == 10'h041) map_gap <= reg_unit_wr.wdata[15:0];
       else if (reg_unit_wr.addr == 10'h042) map_spare_ptr <= reg_unit_wr.wdata[6:0];
+      else if (reg_unit_wr.addr == 10'h043) map_rewrite <= reg_unit_wr.wdata & 32'h8000_ffff;
       else if (reg_unit_wr.addr < 10'h080) map_region[map_index] <= reg_unit_wr.wdata[1:0];
       else map_retire[map_index] <= reg_unit_wr.wdata & 32'h803f_ffff;
     end
@@ -334,6 +340,7 @@ module tb_regs;
     read_check(12'h100, 32'h0, "START");
     read_check(12'h104, 32'h0000_8000, "GAP");
     read_check(12'h108, 32'h0, "SPARE_PTR");
+    read_check(12'h10c, 32'h0, "REWRITE");
     if (irq !== 1'b0) fail({when, ": irq set after reset"});
   endtask
 
@@ -391,7 +398,7 @@ module tb_regs;
         12'h07c,
         12'h0e0,
         12'h0fc,
-        12'h10c,
+        12'h110,
         12'h17c,
         12'h418,
         12'h500,
@@ -488,6 +495,9 @@ module tb_regs;
     busy = 1'b0;
     apb_write(12'h100, 32'hffff_9234);
     read_check(12'h100, 32'h0000_1234, "START written while HOST_EN clear");
+    apb_write(12'h10c, 32'hffff_ffff);
+    read_check(12'h10c, 32'h8000_ffff, "REWRITE");
+    apb_write(12'h10c, 32'h0);
     apb_write(12'h1fc, 32'h0000_0003);
     read_check(12'h1fc, 32'h0000_0003, "REGION31");
     apb_write(12'h2fc, 32'hffff_ffff);

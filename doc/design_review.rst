@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan was reviewed twice by engineers who had not written it. They worked concrete cases
+through it (requests meeting on one line, full queues, errors and resets in mid-operation) and
+recomputed its budgets. Every fault they could show is listed here with the fix that went into the
+plan and the specification, and with the test or run that covers it. R1 to R13 come from the first
+review, S1 to S6 from the second, which looked at map persistence, maintenance and verify margins.
+
+A row whose test is "not yet covered" names a feature or a run that has not landed. Such rows are
+also on the known-issues list.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two writes to one line with different IDs share a line-buffer entry. The first write's WLAST
+       makes the entry ready and its job starts, so the second write's beats arrive after merging
+       has stopped. Both get B OKAY and the array keeps the old bytes of the second write.
+     - high
+     - An entry is ready only when every write merged into it has delivered WLAST. A merge into a
+       ready entry makes it wait again.
+     - r1_combining
+   * - R2
+     - Four writes open all line-buffer entries, but their W data depend on R data of four reads.
+       The arbiter holds reads back because the buffer is full, no job is ready, and the master
+       deadlocks.
+     - high
+     - Reads yield to a full buffer only when a program job is ready.
+     - r2_w_waits_r
+   * - R3
+     - A read of a line whose program is running waits for the program and then senses the array,
+       so the line buffer never serves such a read.
+     - medium
+     - Look up the line buffer at acceptance and at grant, keep an entry readable until its job
+       completes, and complete reads that hit a full entry without the macro.
+     - r3_read_during_program
+   * - R4
+     - ARs accepted into any free slot queue behind the macro, so the second of two back-to-back
+       reads gets its first beat about tSENSE+12 cycles after acceptance, and with 8 outstanding
+       about tSENSE+56.
+     - medium
+     - Accept an AR that needs a sense only when it will be granted in the next cycle.
+     - perf_clean
+   * - R5
+     - The cell map gave cell 274 an even check bit at t=2, where the code has 18 check bits, so
+       the content of that bit was undefined.
+     - low
+     - Cell 274's even bit is a BCH check bit at t=4 and pad at t=2.
+     - tb_codec (vectors at both strengths and the zero-syndrome path), smoke
+   * - R6
+     - After a gap move and a write through the new map, a reset restores the fresh map, and a read
+       decodes the old copy of the line cleanly and returns stale data with OKAY.
+     - high
+     - HOST_EN resets to clear and requests get SLVERR until software restores the map. MAP_SEQ,
+       the map-change interrupt, and MAP_SYNC with MAP_ACK let software keep its copy current.
+     - reset_mid_traffic (SLVERR in the first cycle after reset); reset after a gap move not yet
+       covered
+   * - R7
+     - One controller is reset in the middle of a RESET pulse. The arbiter gives its units to the
+       sibling while the first macro still draws current, so the budget is exceeded.
+     - high
+     - The pulse enable is a level held by the controller and cleared by reset together with the
+       request, the request falls only after the last pulse, and every command waits for the
+       macro's ready.
+     - reset_mid_pulse
+   * - R8
+     - With a budget of 6 and a RESET weight of 4, both controllers get 3 units, neither can pulse,
+       and both hold the macro in a line job forever.
+     - high
+     - The request carries a minimum, and the arbiter grants zero or at least that minimum.
+     - budget_stress
+   * - R9
+     - A rerun on a spare that also fails picks the same spare again, because the retirement entry
+       is written only at completion. Retiring a slot that is already on a spare adds a second
+       entry for the same slot.
+     - medium
+     - SPARE_PTR claims each spare once, a job reruns at most twice, and a slot's entry is replaced
+       in place.
+     - not yet covered
+   * - R10
+     - One uncorrectable line keeps its region from being marked refreshed, so the region is
+       refreshed forever, and the age computed from an epoch stamp wraps to zero.
+     - medium
+     - Uncorrectable lines count as visited, region ages saturate, and a migration completes with
+       the bad line left at t=2.
+     - not yet covered (scrub tests)
+   * - R11
+     - At a raw bit error rate of 1.55e-3 about 35% of lines need the solver. A corrected read
+       nine cycles behind another waits for its Chien search and misses tSENSE+36 at t=2, and
+       three in a row miss tSENSE+52 at t=4.
+     - high
+     - Berlekamp-Massey folded to two cycles per iteration, and two 16-way Chien units that take
+       lines in turn.
+     - perf_corrected
+   * - R12
+     - The error-rate run would fail about half the time with a correct design: SEC-DED silently
+       miscorrects many three-error halves, lines with a failed odd half hide their even half, and
+       a ladder with fresh random errors hides failures.
+     - high
+     - A half counts as failed when flagged or when its bits are wrong, status is reported per
+       half, errors are persistent, and the run uses no ladder steps.
+     - not yet covered (error_rate)
+   * - R13
+     - Slot pick, LA + START, the GAP compare, the retirement CAM and the region's reference
+       lookup in one grant cycle take 12.2 to 17 ns at the slow corner, against 12.5 ns.
+     - medium
+     - LA + START is registered at acceptance, reference codes are kept per region from
+       registered buckets, and a translation stage may be added if synthesis needs it.
+     - not yet covered (synthesis timing of the grant path)
+   * - S1
+     - The patrol clears a region's age after one pass without rewriting its lines, so old data
+       look fresh from then on and never reach the refresh threshold again.
+     - high
+     - A region's age describes its oldest data. When its age bucket reaches REFRESH_AGE the next
+       pass rewrites every line of the region, and at the end of that pass the age is set to the
+       time since the pass began. Other passes leave the age alone.
+     - not yet covered (scrub tests)
+   * - S2
+     - A program held for MAP_ACK still counts as ready, so READ_RUN_LIMIT or the full-buffer rule
+       stops reads, and the interrupt handler that would write MAP_ACK cannot be fetched from
+       this macro.
+     - high
+     - A held program is not ready in any grant rule, so reads go on.
+     - not yet covered
+   * - S3
+     - After a reset the patrol runs on the fresh map before software has restored the saved one,
+       and a refresh or move overwrites spares that hold live lines.
+     - high
+     - No scrub, refresh, migration or move job starts while HOST_EN is clear, and map registers
+       can be written only when no job is running (BUSY clear).
+     - tb_regs (map writes refused while BUSY or HOST_EN is set); job gating not yet covered
+   * - S4
+     - A write whose program retires its row is acknowledged before software has saved the new
+       retirement entry. A reset then brings back the old map and the acknowledged write is lost.
+     - high
+     - With MAP_SYNC set, the B responses of a host job that changed the map wait until MAP_ACK
+       covers the change, and the line-buffer entry stays readable until then.
+     - not yet covered
+   * - S5
+     - Verify with a single set of references accepts a cell just inside its level, where a
+       normal read with slightly different thresholds returns the neighbouring level.
+     - medium
+     - Verify senses twice, with VERIFY_LO and VERIFY_HI, and a cell is on target only when both
+       senses return the target level. The verify band lies inside the read band with a guard on
+       each side.
+     - not yet covered
+   * - S6
+     - A reset in the middle of an in-place refresh or migration pulses leaves the line
+       uncorrectable, although it was acknowledged long before.
+     - high
+     - The line is first copied to the gap row and the slot is recorded in REWRITE (a map change
+       that software saves). Only then is the slot rewritten in place, and after a reset the
+       restored record makes the block copy the line back before anything else.
+     - not yet covered

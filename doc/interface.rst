@@ -1,0 +1,885 @@
+Lizardfish-PCMC interface specification
+=======================================
+
+Lizardfish-PCMC is the controller of one 2 MiB embedded phase-change memory macro with two bits
+per cell. The host sees 32,768 lines of 64 bytes behind an AXI4 slave. Each line is stored in 292
+cells of one macro row, protected by a SEC-DED code on the odd bits and a BCH code (t=2 or t=4) on
+the even bits. Writes are programmed with program-and-verify, using programming current that the
+controller borrows from a chip-level budget shared with its sibling controllers. The controller
+rotates lines through the array (start-gap wear leveling), retires rows that fail, picks its read
+references from the age and wear of each region, and patrols the array in idle time.
+
+Here we describe only what is seen at the ports and registers. The unit boundaries and the
+cycle-level pipeline are in the microarchitecture document.
+
+The macro is a single bank. Every sense and every pulse goes through one port, one operation at a
+time, so the macro port is the resource that orders everything in the block: a host read is one
+sense, and a *line job* (a host program, a gap move, a refresh or a migration step) is an atomic
+sequence of senses and pulses on one row that keeps the macro until it completes.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk``, 80 MHz target) and one active-low reset (``rst_n``). Reset is
+asserted asynchronously and released synchronously: the block leaves reset at the second rising
+edge of ``clk`` after ``rst_n`` rises. Every port reacts to the assertion of ``rst_n`` at once,
+without a clock edge.
+
+A reset of this block alone, while its AXI master, APB master, current arbiter and sibling
+controllers keep running, does the following:
+
+* Every register takes its reset value (see `Registers`_). In particular ``CTRL.HOST_EN`` is
+  clear, the map registers describe a fresh macro, and the interrupt causes, error counters, error
+  log, region program counts and region ages are zero.
+* Every AXI transaction in flight is dropped. No R beat or B response is sent for a transaction
+  whose address handshake happened before the reset. A write that was not yet acknowledged may or
+  may not have reached the array, and the line it was programming may read as uncorrectable.
+* No port accepts a transfer while the logic behind it is in reset: ``s_axi_awready``,
+  ``s_axi_wready`` and ``s_axi_arready`` are low, ``s_axi_rvalid`` and ``s_axi_bvalid`` are low,
+  ``pready`` is low, ``irq`` is low, ``cur_req_units`` and ``cur_req_min`` are zero,
+  ``mac_cmd_valid``, ``mac_pulse_en`` and ``mac_power_down`` are low. The request and the pulse
+  enable fall in the same instant, so the units are returned only when no current flows.
+* The ready signals rise no earlier than the first rising edge after the block has left reset.
+  An APB access whose setup phase falls in reset is extended with wait states and completes once
+  ``pready`` rises. The first AXI request after reset completes with SLVERR, because ``HOST_EN``
+  is clear.
+* The macro keeps its contents. If the reset cut a pulse or a sense short, the block waits for
+  ``mac_ready`` before its first command.
+
+Ports
+-----
+
+.. table:: Top-level ports of lzf_pcmc
+
+   =====================  =======  =======  ================================================================================================================================
+   Port                   Dir      Width    Meaning
+   =====================  =======  =======  ================================================================================================================================
+   clk                    in       1        clock, rising edge
+   rst_n                  in       1        asynchronous reset, active low
+   s_axi_aw*              in/out            AXI4 write address: awid (4), awaddr (21), awlen (8), awsize (3), awburst (2), awlock, awcache (4), awprot (3), awvalid, awready
+   s_axi_w*               in/out            AXI4 write data: wdata (64), wstrb (8), wlast, wvalid, wready
+   s_axi_b*               in/out            AXI4 write response: bid (4), bresp (2), bvalid, bready
+   s_axi_ar*              in/out            AXI4 read address: arid (4), araddr (21), arlen (8), arsize (3), arburst (2), arlock, arcache (4), arprot (3), arvalid, arready
+   s_axi_r*               in/out            AXI4 read data: rid (4), rdata (64), rresp (2), rlast, rvalid, rready
+   psel, penable, pwrite  in       1 each   APB4 control
+   paddr                  in       12       APB4 byte address
+   pwdata, prdata         in, out  32 each  APB4 data
+   pstrb                  in       4        APB4 write strobes
+   pprot                  in       3        APB4 protection, ignored
+   pready, pslverr        out      1 each   APB4 response
+   irq                    out      1        interrupt, active-high level
+   cur_req_units          out      8        programming-current units requested
+   cur_req_min            out      8        smallest grant the controller can use
+   cur_grant_units        in       8        units granted by the chip-level arbiter
+   mac_cmd_valid          out      1        macro command strobe
+   mac_cmd_op             out      1        0 sense, 1 pulse
+   mac_cmd_row            out      16       row, 0 to 32,832
+   mac_cmd_refs           out      18       read reference codes: [5:0] r0, [11:6] r1, [17:12] r2
+   mac_cmd_kind           out      2        pulse kind: 0 RESET, 1 SET ramp, 2 partial-SET step
+   mac_cmd_mask           out      292      cells to pulse, bit i is cell i
+   mac_pulse_en           out      1        pulse enable, the macro draws current only while it is high
+   mac_levels             in       584      sensed levels, cell i at [2i+1:2i]
+   mac_power_down         out      1        macro power-down request
+   mac_ready              in       1        macro powered and idle
+   =====================  =======  =======  ================================================================================================================================
+
+AXI4 slave
+----------
+
+The slave has 64-bit data, 4-bit IDs and a 21-bit byte address covering the 2 MiB of one macro.
+Address bits [20:6] are the logical line (LA) and bits [5:0] the byte within it. Byte k of a line
+is user bits 8k to 8k+7, and beat j of a 64-byte INCR burst starting at the line base carries
+bytes 8j to 8j+7 little-endian (byte 8j on ``rdata[7:0]``).
+
+Bursts
+~~~~~~
+
+A burst must stay inside one line. The legal bursts are:
+
+* INCR with ``size`` at most 3, where the bytes from the start address aligned down to the size,
+  over ``len+1`` beats of ``2^size`` bytes, stay inside the line (so ``len+1 <= 64 >> size``).
+  The first beat of an unaligned INCR uses only the lanes from the address upward.
+* WRAP with ``size`` at most 3, ``len+1`` of 2, 4, 8 or 16, the address aligned to the size and
+  ``(len+1) << size`` at most 64. The beats wrap at the boundary of ``(len+1) << size`` bytes.
+
+Everything else is an *error burst*: FIXED, ``size`` above 3, longer than the line, or crossing a
+line boundary. An error burst never touches the macro. A read error burst returns ``len+1`` beats,
+each with RRESP SLVERR and zero data, with RLAST on the last. A write error burst takes all its W
+beats (the master still ends them with WLAST) and returns B SLVERR, and its data are dropped.
+
+Narrow transfers follow the AXI rules: the bytes of a beat are on the lanes given by the address
+(lane = address[2:0]). A write beat changes only the bytes that are both inside the beat's address
+window and strobed, so a strobe outside the window is ignored. A read beat returns the line's bytes
+on every lane of the addressed 8-byte word, not only on the addressed lanes.
+
+Exclusive accesses (``AxLOCK`` = 1) are not supported. They are served as normal accesses and
+answered OKAY, never EXOKAY, which tells the master that the exclusive access failed.
+``AxCACHE`` and ``AxPROT`` are ignored.
+
+Responses
+~~~~~~~~~
+
+While ``CTRL.HOST_EN`` is clear every request completes as an error burst, with SLVERR and
+without touching the macro. The value of ``HOST_EN`` at the address handshake decides.
+
+A read that is uncorrectable after the retry ladder returns SLVERR and zero data on every beat.
+A write gets its B response only after the line job that programmed it has completed, so an
+acknowledged write is in the array. A write into a partial line whose fill read is uncorrectable
+gets B SLVERR, as does every other write merged into the same line-buffer entry, and the line is
+left unchanged. A program that ends with more stuck cells than the code can correct gets B SLVERR
+(see `Errors`_).
+
+Outstanding transactions and order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block holds up to 8 reads (read slots) and 4 writes (write slots). R bursts of one ID come back
+in AR order and B responses of one ID in AW order. Different IDs may complete in any order. The
+beats of one R burst are never interleaved with another burst, so RID changes only after RLAST.
+
+W beats may arrive before, with or after their AW. The block accepts W beats only for a write whose
+AW it has accepted, and in AW order, so ``s_axi_wready`` stays low for W beats that run ahead of
+their AW. Reads and writes are independent channels, and their relative order is given in
+`Ordering`_.
+
+Acceptance and timing
+~~~~~~~~~~~~~~~~~~~~~
+
+``s_axi_arready`` may depend on ``s_axi_arvalid`` and the AR fields in the same cycle. An AR whose
+line needs a sense is accepted only in a cycle in which the macro will be granted to it in the next
+cycle, so reads wait in front of the AR handshake while the macro is busy. An AR whose line has a
+full entry in the line buffer (see `Ordering`_) is accepted without waiting for the macro, also
+while a line job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
+when a write slot is free and the line buffer can take it, by merging into an entry for the same
+line whose job has not started or by opening a free entry.
+
+For a clean line, with no R backpressure, the first R beat of a read comes at most tSENSE+5 cycles
+after the AR handshake, and back-to-back clean reads of whole lines keep R busy at least 80% of the
+time (see `Targets`_). Reads that need the BCH solver take longer and can complete after later
+clean reads of other IDs.
+
+APB4 register port
+------------------
+
+The register port is an APB4 slave with a 12-bit byte address and 32-bit data. It has no wait
+states: out of reset ``pready`` is high in every cycle, so every access completes in its first
+access cycle. ``paddr[1:0]`` are ignored. ``pprot`` is ignored. Writes honour ``pstrb`` per byte,
+and a write with no strobe set changes nothing. ``prdata`` is zero except during a read access.
+
+``pslverr`` is raised, in the access phase, for:
+
+* an access to an address that holds no register (a read then returns zero),
+* a write to a read-only register,
+* a write to a map register (``START``, ``GAP``, ``SPARE_PTR``, ``REWRITE``, ``REGIONn``,
+  ``RETIREn``) while ``CTRL.HOST_EN`` is set or ``STATUS.BUSY`` is set.
+
+A write that gets ``pslverr`` has no effect. Writing a value outside a field's legal range stores
+the nearest legal value, as listed with the field. Reading ``LOG_POP`` removes the oldest entry
+from the error log.
+
+Interrupt
+---------
+
+``irq`` is a level, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. It comes from a flop, and
+it changes in the same cycle as the register bits that it follows (for example, one cycle after
+the APB access that clears the last enabled cause, ``irq`` is low). Each cause bit of
+``IRQ_STATUS`` is set by its event and stays set until software writes a one to it. When an event
+and a clear of the same bit meet in one cycle, the bit stays set.
+
+.. table:: Interrupt causes
+
+   ===  ============  ================================================================================================
+   Bit  Cause         Set when
+   ===  ============  ================================================================================================
+   0    MAP_CHANGE    the hardware changed the map (MAP_SEQ advanced)
+   1    UNCORR_READ   a host read completed as uncorrectable after the retry ladder
+   2    FILL_FAIL     the fill read of a partial-line write was uncorrectable
+   3    RETIRE        a slot was retired to a spare row
+   4    WRITE_FAIL    a program ended over the retirement limit and could not retire (no spare left or reruns used up)
+   5    LOG_OVERFLOW  an uncorrectable read address was dropped because the error log was full
+   6    SCRUB_UNCORR  a patrol read was uncorrectable after the retry ladder
+   7    MIGRATE_DONE  a region finished its migration to t=4
+   ===  ============  ================================================================================================
+
+Programming-current port
+------------------------
+
+Programming pulses draw current from a budget that the chip shares between its controllers. The
+port carries levels, not transfers:
+
+* ``cur_req_units`` is the number of units the controller wants, zero for none. It never exceeds
+  ``CUR_WEIGHT.MAX_REQUEST``.
+* ``cur_req_min`` is the smallest grant the controller can use, the weight of one cell of the
+  current phase's pulse kind (``RESET_WEIGHT``, ``SET_WEIGHT`` or ``PSET_WEIGHT``).
+* ``cur_grant_units`` is zero, or between ``cur_req_min`` and the ``cur_req_units`` of the
+  previous cycle. Once nonzero it stays constant until the controller drops its request to zero,
+  and it falls to zero in the cycle after the request falls.
+
+The controller changes its request only while its grant is zero, or by dropping it to zero. The
+units in flight, in every cycle where ``mac_pulse_en`` is high, are the number of cells set in the
+current pulse mask times the weight of its kind. They never exceed the grant, so the sum over all
+controllers never exceeds the budget. The controller proceeds with a smaller grant than it asked
+for, packing fewer cells into each pulse, and it never waits while holding units for more. It lowers
+its request only after the last pulse of a phase has ended, so units are returned between phases
+and never while current flows. A reset clears the request and the pulse enable at once.
+
+Macro port
+----------
+
+The macro port drives one command at a time. A command is issued by holding ``mac_cmd_valid`` high
+for one cycle, with ``mac_cmd_op``, ``mac_cmd_row``, ``mac_cmd_refs``, ``mac_cmd_kind`` and
+``mac_cmd_mask``, and only in a cycle where ``mac_ready`` is high. ``mac_cmd_refs`` matters for
+senses and ``mac_cmd_kind`` and ``mac_cmd_mask`` for pulses.
+
+Sense
+  A sense command in cycle c gives valid ``mac_levels`` in cycle c+tSENSE, where tSENSE is
+  ``TIMING0.T_SENSE`` (the macro is configured with the same value). ``mac_ready`` is low in
+  cycles c+1 to c+tSENSE and high again in c+tSENSE+1, when the next command may come. Back-to-back
+  senses therefore run every tSENSE+1 cycles.
+
+Pulse
+  A pulse command in cycle c sets up the mask and kind. The controller then raises
+  ``mac_pulse_en`` in cycles c+1 to c+W, where W is ``TIMING1.T_RESET``, ``T_SET`` or ``T_PSET``
+  for the kind. The macro draws current only while ``mac_pulse_en`` is high. ``mac_ready`` is low
+  from c+1 until the cycle after the first cycle with ``mac_pulse_en`` low again, so the next
+  command may come in c+W+2. ``mac_pulse_en`` is never high without a pulse command before it and
+  never longer than W.
+
+Power-down
+  While ``mac_power_down`` is high the macro is powered down, keeps its contents and holds
+  ``mac_ready`` low. After ``mac_power_down`` falls the controller waits at least
+  ``TIMING0.T_PWRUP`` cycles and for ``mac_ready`` before its first command. ``mac_ready`` is also
+  low during the macro's own reset or power-up.
+
+Levels and reference codes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cell i's level is ``mac_levels[2i+1:2i]``. Level 2'b00 is the RESET (amorphous, highest resistance)
+state, 2'b11 the SET (crystalline, lowest resistance) state, and 2'b10 and 2'b01 are the
+intermediate levels in order of rising resistance. A 6-bit reference code c selects the threshold
+resistance R(c) = 10^(3 + 4c/63) ohm, log-spaced from 1 kOhm at code 0 to 10 MOhm at code 63.
+With the three codes r0, r1, r2 of a sense, a cell of resistance R reads 11 when R < R(r0), 10 when
+R(r0) <= R < R(r1), 01 when R(r1) <= R < R(r2), and 00 otherwise.
+
+The reset read references put each threshold near the geometric midpoint between the level means
+of the reference paper (Multi-tiered reliability of MLC PRAM, Table 1: 10, 15, 46 and 2300 kOhm):
+r0 = 17 (12.0 kOhm), r1 = 22 (24.9 kOhm), r2 = 40 (346 kOhm).
+
+Line format
+-----------
+
+A line is 64 bytes, that is 512 user bits. User bit b is bit (b mod 8) of byte (b / 8). The line is
+stored in the 292 cells of one row, two bits per cell: the odd (most significant) bit and the even
+(least significant) bit.
+
+Cell map
+~~~~~~~~
+
+.. table:: Cell map of a line
+
+   ==========  ==================================  ===========================================
+   Cells       Odd bit                             Even bit
+   ==========  ==================================  ===========================================
+   0 to 255    user bit 2i+1                       user bit 2i, inverted when flag i/32 is set
+   256 to 263  flag j, in cell 256+j               BCH check bit j, in cell 256+j
+   264         format bit (0 t=2, 1 t=4)           BCH check bit 8
+   265 to 273  SEC-DED check bit k, in cell 265+k  BCH check bits 9 to 17
+   274         SEC-DED check bit 9                 BCH check bit 18 at t=4, pad at t=2
+   275 to 291  pad                                 BCH check bits 19 to 35 at t=4, pad at t=2
+   ==========  ==================================  ===========================================
+
+Even subblock j is cells 32j to 32j+31, which is also AXI beat j of the line. Flag j set means the
+even bits of subblock j are stored inverted. The BCH check bits are computed over the stored, that
+is already inverted, even bits. Pad bits are written with the SET level's bit values (odd 1, even
+0) and are ignored by the decoder, because they belong to no codeword.
+
+Gray map
+~~~~~~~~
+
+A cell's level is ``{odd, odd ^ even}``, and back, ``odd = level[1]`` and
+``even = level[1] ^ level[0]``. So (odd, even) 00 is level 00, 01 is 01, 11 is 10 and 10 is 11.
+Neighbouring levels differ in one bit: drift from 10 to 01 flips only the odd bit, and drift from
+01 to 00 or a RESET level that falls to 01 flips only the even bit.
+
+As an example, a line of all-zero data at t=2 with no flags is stored with cells 0 to 273 at level
+00 and cells 275 to 291 at level 11 (pad). Cell 274 holds SEC-DED check bit 9 (0) and an even pad
+bit (0), so it is at level 00.
+
+Odd half: SEC-DED (275,265)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The odd codeword is u[0..274], with u[i] the odd bit of cell i. So u[0..255] are the user odd bits,
+u[256..263] the flags, u[264] the format bit and u[265..274] the check bits c0 to c9.
+
+The parity-check matrix H has 10 rows and 275 columns. The column of data position i (i < 265) is
+the i-th value, in increasing numerical order, of the 10-bit values of Hamming weight 3 (120 values:
+0x007, 0x00B, 0x00D, 0x00E, 0x013, and so on up to 0x380), followed by the values of Hamming weight
+5 in increasing numerical order (0x01F, 0x02F, 0x037, and so on; 145 of the 252 are used, the last
+being 0x24E for the format bit). The column of check position 265+k is the unit vector 1 << k.
+Flag 0 (position 256) has column 0x235.
+
+Check bit k is the XOR of the data bits u[i] whose column has bit k set. For example, a line whose
+only set user bit is user bit 1 (byte 0 = 0x02) has u[0] = 1, and so check bits c0, c1 and c2.
+
+The syndrome s is the XOR of the columns of all positions holding a one (H times u). If s is zero
+the half is clean. If s equals the column of exactly one position p (weight 1, or a used weight-3
+or weight-5 value) the half is corrected by flipping u[p], with status CORR and a count of one bit.
+Otherwise (even weight, or an odd weight that matches no column) the half is uncorrectable.
+
+Even half: BCH over GF(2^9)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The field is GF(2^9) with primitive polynomial p(x) = x^9 + x^4 + 1 (0x211). alpha is a root of
+p and is 0x002 in the polynomial basis (bit k is the coefficient of alpha^k). The generator
+polynomials, with bit k the coefficient of x^k, are:
+
+* t=2: g2(x) = m1(x) m3(x) = 0x495C9, degree 18, with m1 = 0x211 and m3 = 0x259;
+* t=4: g4(x) = m1(x) m3(x) m5(x) m7(x) = 0x1CC2B989A1, degree 36, with m5 = 0x331 and
+  m7 = 0x299.
+
+The code length is n = 274 at t=2 and 292 at t=4, with r = 18 or 36 check bits and k = 256 data
+bits. The even codeword is v[0..n-1], with v[i] the stored (flipped) even bit of cell i, and its
+polynomial is c(x) = sum of v[i] x^i, so cell i holds the coefficient of x^i. Data are v[0..255]
+and check bits v[256..n-1]. The check bits are the unique values that make the generator divide
+c(x), which is the same as c(alpha^j) = 0 for j = 1 and 3 (t=2) or 1, 3, 5 and 7 (t=4). Check bit j
+is v[256+j]. For example, a line whose only set user bit is user bit 0 (byte 0 = 0x01, no flags)
+has v[0] = 1 and the check bits 0x17E1 at t=2 (bit j of the value is check bit j) and 0x147261047
+at t=4.
+
+The syndromes are S_j = sum over i of v[i] alpha^(j i), for j = 1 to 2t, with S_2j = S_j^2. At t=2
+the even bits of cells 274 to 291 are not part of the codeword and are ignored. If every syndrome
+is zero the half is clean. Otherwise the Berlekamp-Massey algorithm on S_1 to S_2t gives the
+shortest LFSR, with connection polynomial Lambda(x), Lambda(0) nonzero, of length L. If L > t the
+half is uncorrectable. Otherwise the error locations are the positions i in 0 to n-1 with
+Lambda(alpha^-i) = 0. The decode is accepted when the number of such positions equals L: the bits
+at those positions are flipped and the status is CORR with L bits. Otherwise (roots outside 0 to
+n-1, repeated or missing roots) the half is uncorrectable. Because L <= t and 2t syndromes are
+used, Lambda is unique, so every correct variant of the algorithm gives the same decision.
+
+Decoding and status
+~~~~~~~~~~~~~~~~~~~
+
+Both halves are decoded from the same sense. The format used for the even half is the decoded
+format bit when the odd half is clean or corrected, and otherwise the format of the line's region.
+Each half gets a status: CLEAN, CORR (with the number of corrected bits, 1 for the odd half, 1 to 4
+for the even half) or UNCORR. The line is uncorrectable when either half is UNCORR; an uncorrectable
+odd half leaves the flags unknown.
+
+After correction the even bits of subblock j are inverted back when the corrected flag j is set.
+The returned data are user bit 2i+1 = corrected odd bit of cell i and user bit 2i = corrected and
+uninverted even bit of cell i. When a half is UNCORR its bits are passed on as sensed and uninverted
+with the flags as decoded. The host never sees such data, because the read ends with SLVERR and
+zero data, but the error-rate measurement compares them (see `Targets`_).
+
+Address translation
+-------------------
+
+The macro has 32,833 rows. Rows 0 to 32,768 are the 32,769 *slots* of the start-gap array, one of
+which is the *gap* and holds no line, and rows 32,769 to 32,832 are the 64 spare rows (spare s is
+row 32,769 + s). A row address is 16 bits.
+
+A logical line LA (address bits [20:6]) is translated in three steps:
+
+1. The base slot is (LA + START) mod 32,768.
+2. The slot is the base slot, plus one if the base slot is greater than or equal to GAP.
+3. If a valid RETIREn entry holds this slot, the row is the entry's spare row. Otherwise the row
+   is the slot number.
+
+A region is 1,024 consecutive slots (64 KiB of lines), 32 in all: the region of a slot is slot
+[15:10], and slot 32,768 belongs to region 31. A region carries the format, migration state,
+program count and age of every row reached through its slots, spares included. For example, with
+START = 5 and GAP = 100, LA 94 has base slot 99 and is in slot 99, LA 95 has base slot 100 and is
+in slot 101, and slot 100 is the gap.
+
+The map registers (START, GAP, SPARE_PTR, REWRITE, REGIONn, RETIREn) hold the translation. They
+are registers, not rows of the macro, because every row holds user data, the gap or a spare. They
+reset to a fresh macro: START 0, GAP 32,768, no retirements and every region at t=2. Software saves
+them and restores them after a reset, as described in `Map persistence`_.
+
+Gap moves
+~~~~~~~~~
+
+A gap move becomes due after every GAP_INTERVAL completed host programs. It is a line job with the
+first priority for the macro once the host program that made it due has completed. A move with
+GAP greater than 0 copies slot GAP-1 to slot GAP and then decrements GAP. A move with GAP equal to
+0 copies slot 32,768 to slot 0, sets GAP to 32,768 and increments START (mod 32,768). The copy
+senses and decodes the source with the retry ladder and programs the destination, encoded in the
+destination region's format. A source that stays uncorrectable is copied as its sensed levels,
+not re-encoded, so it stays detectably bad. GAP and START change when the move completes, in one
+map change. No gap move starts while HOST_EN is clear or a REWRITE record is valid.
+
+Retirement
+~~~~~~~~~~
+
+A program whose residual stuck cells exceed the retirement limit (see `Line jobs`_) retires its
+slot if a spare is left. It claims the spare at SPARE_PTR, increments SPARE_PTR (64 means none
+left, so a spare is never used twice) and reruns the program on the spare row. A job reruns at
+most twice. When the job completes, the slot's RETIREn entry is written, with VALID set, the slot
+and the spare. A slot that already has an entry keeps that entry, whose spare is replaced, and a
+slot without one takes the lowest-numbered entry that is not valid, so the table never holds a
+slot twice. The retirement, with the SPARE_PTR change, is one map change and sets the RETIRE
+cause.
+
+Reads and references
+--------------------
+
+A host read senses the line's row with the read references of its region and decodes the result.
+Each region keeps a program count (PCOUNTn, 24 bits, incremented by each completed program of one
+of its rows, saturating) and an age (AGEn, 16 bits). Every region's age advances by one every
+2^EPOCH_SHIFT cycles and saturates at 0xFFFF. The age bucket of a region is the number of
+AGE_THRESH registers whose value is at most the age (0 to 3), and the wear bucket is the number of
+WEAR_THRESH registers whose value is at most the program count. The read references are entry
+REF_TABLE[4 x age bucket + wear bucket].
+
+Retry ladder
+~~~~~~~~~~~~
+
+When a host read decodes as uncorrectable and LADDER_STEPS is greater than the current step, the
+read is sensed again with the next step's references: step k (1 to LADDER_STEPS) adds the signed
+offsets of LADDERk-1 to the region's three codes, saturating at 0 and 63. Each retry is a new grant
+of the macro, with a new translation. When the last step is also uncorrectable, the read completes
+with SLVERR and zero data, sets the UNCORR_READ cause and logs its line address. With LADDER_STEPS
+at 0 (reset) there are no retries. Retries take the macro before new reads.
+
+Line jobs
+---------
+
+A line job owns the macro from its first command to its last. Every line job translates its line
+when it is granted, and a map change that it makes (gap move, retirement, format change) takes
+effect only when it completes. The mapping therefore cannot change between a translation and the
+access that uses it.
+
+Host programs
+~~~~~~~~~~~~~
+
+Writes are combined in a line buffer of 4 entries, one line each, and each entry is programmed by
+one host program job. The job runs these steps:
+
+1. Source. A full entry (every byte written) goes straight to encoding. A partial entry first
+   needs a *fill read*: the row is sensed and decoded with the retry ladder, the entry's bytes
+   replace the decoded bytes, and the full line goes back into the entry. If the fill read is
+   uncorrectable, the job ends at once: every write merged into the entry gets B SLVERR, the line
+   is unchanged, and the FILL_FAIL cause is set.
+2. Encode with the destination region's format (REGIONn.FORMAT) and all flags clear.
+3. Pre-read the row with the verify references (two senses, see below).
+4. SET phase. Cells not at their target get SET ramp pulses, except cells at RESET whose target is
+   an intermediate level. This takes cells whose target is SET there directly, and it takes cells
+   that must leave an intermediate level to SET first. A verify follows each round of pulses, for
+   up to SET_MAX rounds.
+5. RESET phase. Cells whose target is RESET or an intermediate level, and which are not at RESET,
+   get RESET pulses, each round followed by a verify, for up to RESET_MAX rounds.
+6. Partial-SET steps. Cells whose target is an intermediate level and which still read at a higher
+   resistance get a partial-SET step and a verify, for up to PSET_MAX steps. A cell that overshoots
+   to a lower resistance than its target goes back through one RESET pulse.
+7. Subblock flip. Cells still off target are stuck. Subblock j is flipped when, among its stuck
+   cells, more have a wrong even bit than would have a wrong even bit after inverting the
+   subblock. If any flag is set the line is encoded again with those flags and a second
+   differential write (steps 4 to 6) runs from the levels of the last verify. There is no third
+   write.
+8. Residual check. The residual stuck cells are counted per half: a stuck cell counts for the odd
+   half when its odd bit is wrong and for the even half when its even bit is wrong, and pad bits
+   do not count. The count is over the retirement limit when the odd count exceeds
+   PV_LIMITS.RETIRE_ODD or the even count exceeds PV_LIMITS.RETIRE_EVEN. Then, if a spare is left
+   and fewer than two reruns were used, the job retires the slot and reruns on the spare (see
+   `Retirement`_). Otherwise the job completes. It sets the WRITE_FAIL cause when it was over the
+   limit, and its writes get B SLVERR when the residual exceeds what the code corrects (more than
+   one odd bit, or more than t even bits), else OKAY.
+9. Completion. The region's program count is incremented, the gap-move count advances, the line
+   buffer entry is freed and the B responses of every write merged into the entry are released
+   (subject to MAP_SYNC, see `Map persistence`_).
+
+A cell is never pulsed when it already reads at its target, and every pulse command stays within
+the current grant. Each pulse command carries one kind and a mask of cells, and pad cells are
+programmed to SET like any other cell.
+
+Verify references
+~~~~~~~~~~~~~~~~~
+
+Every verify, the pre-read included, is two senses of the row: one with VERIFY_LO and one with
+VERIFY_HI, in that order. A cell is at level L only when both senses return L. VERIFY_LO has each
+code one or two below the read reference and VERIFY_HI one or two above, so a cell accepted at level
+L lies inside the read band of L with a guard band on each side, and reads as L with the reset read
+references. With the reset values, a cell verified at level 10 has a resistance between R(18) and
+R(21), inside the read band from R(17) to R(22).
+
+.. table:: Reset reference codes
+
+   =================  ==  ==  ==
+   Register           r0  r1  r2
+   =================  ==  ==  ==
+   REF_TABLEn (read)  17  22  40
+   VERIFY_LO          16  21  38
+   VERIFY_HI          18  23  42
+   =================  ==  ==  ==
+
+Moves, refreshes and migrations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gap move reads its source slot and programs the gap slot, which holds no line, so a reset in the
+middle of it loses nothing: the map changes only when the move completes.
+
+A refresh or a migration rewrites a line in its own slot, which would destroy acknowledged data if
+a reset came in the middle of the pulses. Such an in-place rewrite of slot S is therefore done in
+two line jobs:
+
+1. The save job senses and decodes slot S (with the ladder). If it is uncorrectable the rewrite is
+   abandoned and the line is left as it is. Otherwise the job programs the line into the gap row
+   (the row that slot GAP translates to), in the format that S will get, and completes by writing
+   REWRITE = {VALID, SLOT = S}, which is a map change.
+2. The restore job senses and decodes the gap row, programs the line into slot S in place, and
+   completes by clearing REWRITE.VALID, which is another map change.
+
+The restore job becomes ready when the save job completes, and with MAP_SYNC set only once
+MAP_ACK covers the save job's map change, so that software has saved the REWRITE record before any
+pulse reaches slot S. It then has the first priority for the macro, ahead of host programs and gap
+moves. A host write to the line of slot S that arrives in between waits in the line buffer and is
+programmed after the restore job.
+
+After a reset, software restores the map including REWRITE. When HOST_EN is set while
+REWRITE.VALID is set, the block runs the restore job before any other use of the macro, which
+copies the saved line from the gap row back to slot S. A host program job never rewrites a line
+through the gap row. A reset during a host program can leave that line uncorrectable, including
+the bytes that a partial write did not cover, but that write was never acknowledged.
+
+The same two jobs serve every rewrite of a line in its own slot outside a host program, including
+one that changes only the line's flags.
+
+Map persistence
+---------------
+
+The map registers live in flops and reset to a fresh macro, so a used macro must never be read
+through the reset map. ``CTRL.HOST_EN`` therefore resets to clear, and while it is clear every AXI
+request completes with SLVERR and no scrub, refresh, migration or gap-move job starts. Map
+registers can be written only while HOST_EN is clear and STATUS.BUSY is clear. A line job that was
+running when software cleared HOST_EN keeps BUSY set until it completes, so it finishes on the map
+it started with, before software can change that map.
+
+MAP_SEQ counts the map changes made by the hardware: a gap move, a retirement, a region format or
+migration change, and each set or clear of the REWRITE record advance it by one (mod 65,536). APB
+writes to map registers do not advance it. Each change sets the MAP_CHANGE cause. A change numbered
+N (the value of MAP_SEQ just after it) is *covered* when (MAP_ACK - N) mod 65,536 is below 32,768.
+
+With ``CTRL.MAP_SYNC`` set, three rules keep the saved map at least as new as every acknowledged
+write:
+
+* No host program starts while MAP_ACK differs from MAP_SEQ. Such a held program counts as not
+  ready in every grant rule, so reads go on while software has not yet acknowledged, including the
+  reads that fetch the interrupt handler from this macro.
+* A host program job that changed the map (by retiring its slot) holds the B responses of its
+  writes until MAP_ACK covers its change. Its line buffer entry stays valid and readable until
+  then.
+* The restore job of an in-place rewrite waits until MAP_ACK covers its save job's change.
+
+STATUS.MAP_HOLD reads 1 while MAP_SYNC is set and MAP_ACK differs from MAP_SEQ.
+
+Software saves the map on each MAP_CHANGE interrupt: it reads MAP_SEQ (N), reads START, GAP,
+SPARE_PTR, REWRITE, REGION0 to REGION31 and the valid RETIREn entries, stores them in non-volatile
+memory, reads MAP_SEQ again and, if it is still N, writes N to MAP_ACK and clears the cause. If
+MAP_SEQ moved, it reads the map again. After a reset, software writes the saved map while HOST_EN is
+clear, then sets HOST_EN and MAP_SYNC together.
+
+Scrub, refresh and migration
+----------------------------
+
+The patrol visits every slot except the gap slot, in increasing slot order, and starts again at
+slot 0 after the last. Each visit reaches the slot's row through the translation, so a retired slot
+is visited at its spare. The patrol runs only while HOST_EN is set and SCRUB_PAUSE is clear, and
+only when the block has been idle for SCRUB_IDLE cycles. The idle count is the number of
+consecutive cycles with STATUS.BUSY clear and no AR or AW valid, and each patrol job restarts it,
+so the patrol takes one line every SCRUB_IDLE idle cycles.
+
+A visit senses the row with the region's references and the ladder, then:
+
+* If the read is uncorrectable, the line is left as it is, its line address goes into the error
+  log and the SCRUB_UNCORR cause is set. The line counts as visited.
+* Otherwise the line is refreshed (rewritten in place, as described in `Moves, refreshes and
+  migrations`_) when the corrected bit count of the line (odd plus even) is at least
+  REFRESH_BITS, with REFRESH_BITS of 0 turning this rule off, when the visit belongs to a
+  rewrite-all pass of its region, or when the region is migrating and the line is at t=2.
+
+A region's age describes its oldest data, and host writes do not lower it. When the patrol reaches
+the first slot of a region whose age bucket is at least REFRESH_AGE, that pass over the region is a
+rewrite-all pass, and every line of the region is rewritten. When the pass ends, at the region's
+last slot, the region's age is set to the number of epochs elapsed since the pass began. Other
+passes leave the age unchanged.
+
+A region is migrated to t=4 when its wear bucket reaches MIGRATE_WEAR while its format is t=2, or
+when software names it by writing REGIONn.FORMAT = 1 and REGIONn.MIGRATE = 1 (with HOST_EN clear).
+The hardware sets both bits in one map change. New programs in the region use t=4 at once, and the
+patrol rewrites each line that it finds at t=2. At the end of the first complete pass over the
+region that began with MIGRATE set, the block clears MIGRATE (a map change) and sets the
+MIGRATE_DONE cause. An uncorrectable line stays at t=2 and does not hold the migration back.
+Because the format is read back from every line, a region may hold lines of both formats.
+
+Power states
+------------
+
+.. table:: Power states
+
+   ===========  =========================================================================================  ===================  =================================================  ====================================================
+   State        Clocks                                                                                     Macro                Entered                                            Left
+   ===========  =========================================================================================  ===================  =================================================  ====================================================
+   Run          idle units gated                                                                           powered              reset, wake-up                                     sleep entry
+   Light sleep  every unit gated but the register file, request detection and the epoch and idle counters  powered              SLEEP_EN set, quiet block, SLEEP_IDLE idle cycles  wake-up condition
+   Power-down   as light sleep                                                                             mac_power_down high  as light sleep, with PD_EN set                     wake-up condition, then T_PWRUP cycles and mac_ready
+   ===========  =========================================================================================  ===================  =================================================  ====================================================
+
+Entry to light sleep or power-down waits for a quiet block: no AXI transaction outstanding, an
+empty line buffer, no line job, no current units held, and the patrol between lines. A sleep that
+becomes due while a program-and-verify job runs therefore waits for the job to complete and for
+SLEEP_IDLE further idle cycles.
+
+The block wakes up when AR or AW is valid, when the patrol is due (the idle count reaches
+SCRUB_IDLE with the patrol enabled), or when software clears SLEEP_EN. No AXI handshake happens
+while the block sleeps, so a request waits with its ready low until the block is awake. From
+power-down the first macro command comes no earlier than T_PWRUP cycles after ``mac_power_down``
+falls, and only with ``mac_ready`` high. The APB port works in every state, and the region ages
+keep advancing.
+
+Telemetry
+---------
+
+Four saturating 32-bit counters count host line reads that needed the array, once per read with
+the status of its last decode (after the ladder): CNT_CORR_ODD and CNT_CORR_EVEN count reads whose
+odd or even half was corrected, CNT_UNCORR_ODD and CNT_UNCORR_EVEN reads whose odd or even half was
+uncorrectable. A read can count in two counters. Reads served from the line buffer, fill reads and
+patrol reads are not counted. The counters clear only at reset.
+
+The error log is a FIFO of 8 line addresses (bits 5:0 zero) of uncorrectable host and patrol reads,
+oldest first. LOG_STATUS.COUNT gives the number of entries. Reading LOG_POP returns the oldest
+address and removes it, and reads 0 with no effect when the log is empty. An address that arrives
+while the log holds 8 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW cause.
+OVERFLOW clears when the read of LOG_POP that empties the log removes its last entry.
+
+Ordering
+--------
+
+This section gives the outcome wherever requests can meet on one line or one resource, or says
+that the order is free.
+
+.. table:: Ordering of requests on shared state
+
+   ======================================================  =====================================================================================================================================================================================================================================================================================================================
+   Case                                                    Outcome
+   ======================================================  =====================================================================================================================================================================================================================================================================================================================
+   Reads of one ID                                         R bursts in AR order.
+   Reads of different IDs                                  Free. A line-buffer hit or a clean read can pass a corrected or retried read.
+   Writes of one ID                                        B responses in AW order, whether OKAY or SLVERR.
+   Writes of different IDs                                 B order is free. Data take effect in AW order: for two writes to one byte, the one whose AW was accepted later leaves its value.
+   Write after write to one line                           An AW that finds an entry for its line whose job has not started merges into it, even when that entry is already ready. The entry is ready only when every write merged into it has delivered WLAST. Once the entry's job has started, a later AW to the line opens a new entry, which is programmed after the first.
+   Ready entries                                           Programmed oldest first, interleaved with reads by the grant order below.
+   Read and write to one line                              Each byte of the read data is the value of some write to that byte, or the earlier array content, that is not older than the last write to that byte acknowledged before the AR handshake, and whose AW came before the R beat carrying the byte. Bytes of one read may come from different writes.
+   Read after B                                            A read whose AR handshake comes after the B of a write returns that write's bytes or newer ones, or reports uncorrectable.
+   Read of a line in the line buffer, at acceptance        If the line has a full entry (every byte written, youngest entry if several), the read is accepted without the macro and returns that entry's data as it is at acceptance, also while the entry's job runs.
+   Read of a line in the line buffer, at grant             If the line has any entry (youngest), its data and byte mask are copied at grant. The decoded line fills the bytes not in the copy.
+   Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
+   Read during a line job                                  Reads that need the macro wait until the job completes, with ARREADY low. Reads that hit a full entry complete during the job.
+   Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot.
+   Retry across a program                                  A retry is a new grant and translates again. It may see a program that completed between two attempts, whose data it may then return.
+   Gap move against reads                                  A read is translated at its grant, and the map changes only when the move completes, so every read uses the map of its own grant.
+   Job completion and B                                    B is sent after the job that programmed the write completes. With MAP_SYNC and a map change made by that job, B waits for MAP_ACK.
+   APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set.
+   ======================================================  =====================================================================================================================================================================================================================================================================================================================
+
+Grant order
+~~~~~~~~~~~
+
+When the macro is free it is granted in this order:
+
+1. The restore job of an in-place rewrite, then a pending gap move.
+2. A pending read retry, then a new read. Reads yield to a ready program job after READ_RUN_LIMIT
+   consecutive reads have passed it over (0 means never by count), and whenever a program job is
+   ready and the line buffer is full.
+3. The oldest ready host program job.
+4. A patrol job (scrub, refresh save or migration save).
+
+A held program (MAP_SYNC, MAP_ACK behind MAP_SEQ) is not ready in any of these rules. A read is
+granted only when the decoder has room for its result, so a sensed line is never lost.
+
+Errors
+------
+
+.. table:: Errors
+
+   ==============================================================  ========================================================  ============================================================
+   Event                                                           Response                                                  Side effects
+   ==============================================================  ========================================================  ============================================================
+   AXI request while HOST_EN is clear                              SLVERR (every R beat, or B)                               no macro access
+   FIXED burst, size above 3, longer than the line or crossing it  SLVERR, zero read data                                    no macro access, W data dropped
+   Read uncorrectable after the ladder                             SLVERR and zero data on every beat                        UNCORR_READ cause, line address logged, counters
+   Fill read uncorrectable for a partial write                     B SLVERR for every write in the entry                     line unchanged, FILL_FAIL cause
+   Residual stuck cells over the limit, spare left                 none visible, job reruns on the spare (at most twice)     retirement, RETIRE and MAP_CHANGE causes
+   Over the limit, no spare left or reruns used up                 B OKAY if the residual is within the code, else B SLVERR  WRITE_FAIL cause
+   Gap-move source uncorrectable                                   none                                                      copied as sensed levels, stays uncorrectable
+   Patrol read uncorrectable                                       none                                                      line left unchanged, SCRUB_UNCORR cause, line address logged
+   Error log full                                                  none                                                      address dropped, LOG_STATUS.OVERFLOW, LOG_OVERFLOW cause
+   APB access to an unmapped address                               PSLVERR, read data 0                                      none
+   APB write to a read-only register                               PSLVERR                                                   none
+   APB write to a map register with HOST_EN or BUSY set            PSLVERR                                                   none
+   ==============================================================  ========================================================  ============================================================
+
+Registers
+---------
+
+Addresses are byte offsets on the APB port. Access is RW (read and write), RO (read-only, a write
+gets PSLVERR) or W1C (write one to clear). Bits not listed read as zero and ignore writes. The map
+registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
+
+.. table:: Register map
+
+   ==============  =================  ======  ======================  ================================================================
+   Offset          Name               Access  Reset                   Content
+   ==============  =================  ======  ======================  ================================================================
+   0x000           ID                 RO      0x4C5A4601              block identifier
+   0x004           CTRL               RW      0x00000004              host enable, map sync, scrub pause, sleep and power-down enables
+   0x008           STATUS             RO      0x00000000              busy, map hold
+   0x00C           IRQ_STATUS         W1C     0x00000000              interrupt causes
+   0x010           IRQ_ENABLE         RW      0x00000000              interrupt enables
+   0x014           MAP_SEQ            RO      0x00000000              map change count
+   0x018           MAP_ACK            RW      0x00000000              map change acknowledge
+   0x020           TIMING0            RW      0x00001008              sense and power-up times
+   0x024           TIMING1            RW      0x00081804              pulse widths
+   0x028           PV_LIMITS          RW      0x00010844              verify rounds and retirement limits
+   0x02C           CUR_WEIGHT         RW      0x80010204              current weights and request limit
+   0x030           ARB                RW      0x00000008              read run limit
+   0x034           WEAR               RW      0x00000064              gap interval
+   0x038           SCRUB              RW      0x03320400              patrol and refresh settings
+   0x03C           SLEEP              RW      0x00000100              sleep idle time
+   0x040           EPOCH              RW      0x00000014              age epoch
+   0x044 to 0x04C  AGE_THRESH0 to 2   RW      0x10, 0x100, 0x1000     age bucket thresholds
+   0x050 to 0x058  WEAR_THRESH0 to 2  RW      0x400, 0x4000, 0x40000  wear bucket thresholds
+   0x05C           VERIFY_LO          RW      0x00261510              lower verify references
+   0x060           VERIFY_HI          RW      0x002A1712              upper verify references
+   0x064           LADDER_STEPS       RW      0x00000000              number of retry steps
+   0x080 to 0x0BC  REF_TABLE0 to 15   RW      0x00281611              read references per age and wear bucket
+   0x0C0 to 0x0DC  LADDER0 to 7       RW      0x00000000              retry step offsets
+   0x100           START              RW map  0x00000000              start-gap START
+   0x104           GAP                RW map  0x00008000              start-gap GAP
+   0x108           SPARE_PTR          RW map  0x00000000              next spare to claim
+   0x10C           REWRITE            RW map  0x00000000              slot being rewritten in place
+   0x180 to 0x1FC  REGION0 to 31      RW map  0x00000000              region format and migration
+   0x200 to 0x2FC  RETIRE0 to 63      RW map  0x00000000              retirement table
+   0x300 to 0x37C  PCOUNT0 to 31      RO      0x00000000              region program counts
+   0x380 to 0x3FC  AGE0 to 31         RO      0x00000000              region ages
+   0x400           CNT_CORR_ODD       RO      0x00000000              reads with a corrected odd half
+   0x404           CNT_CORR_EVEN      RO      0x00000000              reads with a corrected even half
+   0x408           CNT_UNCORR_ODD     RO      0x00000000              reads with an uncorrectable odd half
+   0x40C           CNT_UNCORR_EVEN    RO      0x00000000              reads with an uncorrectable even half
+   0x410           LOG_STATUS         RO      0x00000000              error log fill and overflow
+   0x414           LOG_POP            RO      0x00000000              oldest logged address, read to remove
+   ==============  =================  ======  ======================  ================================================================
+
+Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
+
+.. table:: Register fields
+
+   ================================  =====  ==============  ======  ======================  ================================================================================================================================
+   Register                          Bits   Field           Access  Reset                   Meaning
+   ================================  =====  ==============  ======  ======================  ================================================================================================================================
+   ID                                31:0   ID              RO      0x4C5A4601              identifies the block and its version
+   CTRL                              0      HOST_EN         RW      0                       AXI requests are served (clear: every request gets SLVERR and no maintenance job starts)
+   CTRL                              1      MAP_SYNC        RW      0                       hold host programs and B responses for MAP_ACK
+   CTRL                              2      SCRUB_PAUSE     RW      1                       patrol stopped
+   CTRL                              3      SLEEP_EN        RW      0                       light sleep after SLEEP_IDLE idle cycles
+   CTRL                              4      PD_EN           RW      0                       power the macro down in sleep
+   STATUS                            0      BUSY            RO      0                       an AXI transaction, line-buffer entry, line job or macro command is in flight (a job that is due but not started does not count)
+   STATUS                            1      MAP_HOLD        RO      0                       MAP_SYNC set and MAP_ACK differs from MAP_SEQ
+   IRQ_STATUS                        7:0    causes          W1C     0                       see the interrupt cause table
+   IRQ_ENABLE                        7:0    enables         RW      0                       one bit per cause
+   MAP_SEQ                           15:0   SEQ             RO      0                       incremented by each hardware map change, wraps
+   MAP_ACK                           15:0   ACK             RW      0                       last MAP_SEQ value saved by software
+   TIMING0                           3:0    T_SENSE         RW      8                       sense latency in cycles, 2 to 15 (0 and 1 are stored as 2)
+   TIMING0                           15:8   T_PWRUP         RW      16                      cycles from power-down release to the first command
+   TIMING1                           7:0    T_RESET         RW      4                       RESET pulse width in cycles, 1 to 255 (0 is stored as 1)
+   TIMING1                           15:8   T_SET           RW      24                      SET ramp width, 1 to 255
+   TIMING1                           23:16  T_PSET          RW      8                       partial-SET step width, 1 to 255
+   PV_LIMITS                         3:0    SET_MAX         RW      4                       SET rounds per phase
+   PV_LIMITS                         7:4    RESET_MAX       RW      4                       RESET rounds per phase
+   PV_LIMITS                         11:8   PSET_MAX        RW      8                       partial-SET steps per phase
+   PV_LIMITS                         14:12  RETIRE_ODD      RW      0                       odd residual stuck bits allowed without retirement
+   PV_LIMITS                         18:16  RETIRE_EVEN     RW      1                       even residual stuck bits allowed without retirement
+   CUR_WEIGHT                        7:0    RESET_WEIGHT    RW      4                       units per cell in a RESET pulse
+   CUR_WEIGHT                        15:8   SET_WEIGHT      RW      2                       units per cell in a SET ramp
+   CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step
+   CUR_WEIGHT                        31:24  MAX_REQUEST     RW      128                     largest request; must be at least the largest weight
+   ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job, 0 for no limit
+   WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves
+   SCRUB                             15:0   SCRUB_IDLE      RW      1024                    idle cycles before each patrol job
+   SCRUB                             18:16  REFRESH_BITS    RW      2                       corrected bits that make a patrol refresh a line, 0 for never
+   SCRUB                             21:20  REFRESH_AGE     RW      3                       age bucket that starts a rewrite-all pass
+   SCRUB                             25:24  MIGRATE_WEAR    RW      3                       wear bucket that starts a migration to t=4
+   SLEEP                             15:0   SLEEP_IDLE      RW      256                     idle cycles before light sleep
+   EPOCH                             4:0    EPOCH_SHIFT     RW      20                      ages advance every 2^EPOCH_SHIFT cycles
+   AGE_THRESHn                       15:0   THRESH          RW      0x10, 0x100, 0x1000     age bucket = number of thresholds at most the age
+   WEAR_THRESHn                      23:0   THRESH          RW      0x400, 0x4000, 0x40000  wear bucket = number of thresholds at most the program count
+   VERIFY_LO, VERIFY_HI, REF_TABLEn  5:0    R0              RW      see reset table         threshold between levels 11 and 10
+   VERIFY_LO, VERIFY_HI, REF_TABLEn  13:8   R1              RW      see reset table         threshold between levels 10 and 01
+   VERIFY_LO, VERIFY_HI, REF_TABLEn  21:16  R2              RW      see reset table         threshold between levels 01 and 00
+   LADDER_STEPS                      3:0    STEPS           RW      0                       retry steps, 0 to 8 (larger values are stored as 8)
+   LADDERn                           5:0    D0              RW      0                       signed offset added to R0 at step n+1
+   LADDERn                           13:8   D1              RW      0                       signed offset added to R1 at step n+1
+   LADDERn                           21:16  D2              RW      0                       signed offset added to R2 at step n+1
+   START                             14:0   START           RW map  0                       start-gap rotation
+   GAP                               15:0   GAP             RW map  32768                   slot of the gap, 0 to 32,768
+   SPARE_PTR                         6:0    PTR             RW map  0                       next spare to claim, 64 when none is left
+   REWRITE                           15:0   SLOT            RW map  0                       slot whose line is saved in the gap row
+   REWRITE                           31     VALID           RW map  0                       an in-place rewrite of SLOT is in progress
+   REGIONn                           0      FORMAT          RW map  0                       format of new programs, 0 t=2, 1 t=4
+   REGIONn                           1      MIGRATE         RW map  0                       migration to t=4 in progress
+   RETIREn                           15:0   SLOT            RW map  0                       retired slot
+   RETIREn                           21:16  SPARE           RW map  0                       spare that replaces it (row 32,769 + SPARE)
+   RETIREn                           31     VALID           RW map  0                       entry in use
+   PCOUNTn                           23:0   COUNT           RO      0                       completed programs of the region's rows, saturating
+   AGEn                              15:0   AGE             RO      0                       region age in epochs, saturating
+   CNT_*                             31:0   COUNT           RO      0                       saturating count, see Telemetry
+   LOG_STATUS                        3:0    COUNT           RO      0                       entries in the error log, 0 to 8
+   LOG_STATUS                        8      OVERFLOW        RO      0                       an address was dropped since the log was last emptied
+   LOG_POP                           20:0   ADDR            RO      0                       oldest logged line address; the read removes it
+   ================================  =====  ==============  ======  ======================  ================================================================================================================================
+
+Note that PCOUNTn and AGEn restart from zero at reset and cannot be restored by software, so after
+a reset the ages understate how old the data are until the next rewrite-all pass.
+
+Targets
+-------
+
+The targets of the requirements are measured as follows. Cycle counts are rising edges of ``clk``,
+and the AR handshake cycle counts as cycle 0.
+
+.. table:: Targets
+
+   ===========================  ====================================  =======================================================================================================================================================================================================================================================================================
+   Target                       Limit                                 Measurement
+   ===========================  ====================================  =======================================================================================================================================================================================================================================================================================
+   Clean-read latency           first R beat within tSENSE+5 cycles   cycles from the AR handshake to the first cycle with RVALID high for that read; every read of a saturating stream of 64-byte INCR reads of random clean lines, one ID, RREADY always high, tSENSE 8, at least 1,000 reads
+   R utilization                at least 80%                          in the same stream, cycles with RVALID and RREADY high divided by the cycles from the first R beat to the last
+   Corrected-read latency, t=2  first R beat within tSENSE+36 cycles  as the clean-read latency, on a stream where every line has one odd error and two even errors, back to back, at least 200 reads, maximum over the reads
+   Corrected-read latency, t=4  first R beat within tSENSE+52 cycles  the same with four even errors per line in t=4 regions
+   Error rate                   within three sigma per half           see below
+   Idle activity                at most 2% of flop enables per cycle  enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
+   ===========================  ====================================  =======================================================================================================================================================================================================================================================================================
+
+The error-rate run preloads 20,000 lines through the macro model with the reference encoder, in
+t=2 regions with all flags clear, applies persistent and independent bit errors with a raw bit
+error rate of 1.55e-3 to every stored bit, and reads each line once with LADDER_STEPS at 0. Each
+half is judged at the decoder output. The odd half fails when its status is UNCORR or any returned
+odd user bit, flag or format bit differs from what was written. The even half fails when its
+status is UNCORR or any even bit, compared before the flag inversion (returned even bit XOR decoded
+flag against written even bit XOR written flag), differs. So a miscorrected half counts as failed.
+The expected count per half is 20,000 times the block failure rate of the reference paper
+(Multi-tiered reliability of MLC PRAM, section 6.1),
+
+  BFR = sum over i from t+1 to N of C(N, i) BER^i (1 - BER)^(N - i),
+
+with N = 275 and t = 1 for the odd half and N = 274 and t = 2 for the even half. The run passes
+when each measured count lies within three standard deviations, sqrt(20,000 BFR (1 - BFR)), of
+its expected count.
+
+.. table:: Expected failures at a raw bit error rate of 1.55e-3
+
+   ===========  ===  =  ========  ==================  =================
+   Half         N    t  BFR       Expected of 20,000  Three-sigma range
+   ===========  ===  =  ========  ==================  =================
+   odd          275  1  6.860e-2  1372.0              1265 to 1479
+   even at t=2  274  2  9.245e-3  184.9               145 to 225
+   even at t=4  292  4  1.057e-4  2.1                 0 to 6
+   ===========  ===  =  ========  ==================  =================
