@@ -146,9 +146,9 @@ Acceptance and timing
 
 ``s_axi_arready`` may depend on ``s_axi_arvalid`` and the AR fields in the same cycle. An AR whose
 line needs a sense is accepted only in a cycle in which the macro will be granted to it in the next
-cycle, so reads wait in front of the AR handshake while the macro is busy. An AR whose line has a
-full entry in the line buffer (see `Ordering`_) is accepted without waiting for the macro, also
-while a line job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
+cycle, so reads wait in front of the AR handshake while the macro is busy. An AR whose line's
+youngest line-buffer entry is full (see `Ordering`_) is accepted without waiting for the macro,
+also while a line job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
 when a write slot is free and the line buffer can take it, by merging into an entry for the same
 line whose job has not started or by opening a free entry.
 
@@ -669,7 +669,7 @@ that the order is free.
    Ready entries                                           Programmed oldest first, interleaved with reads by the grant order below.
    Read and write to one line                              Each byte of the read data is the value of some write to that byte, or the earlier array content, that is not older than the last write to that byte acknowledged before the AR handshake, and whose AW came before the R beat carrying the byte. Bytes of one read may come from different writes.
    Read after B                                            A read whose AR handshake comes after the B of a write returns that write's bytes or newer ones, or reports uncorrectable.
-   Read of a line in the line buffer, at acceptance        If the line has a full entry (every byte written, youngest entry if several), the read is accepted without the macro and returns that entry's data as it is at acceptance, also while the entry's job runs.
+   Read of a line in the line buffer, at acceptance        If the youngest entry for the line is full (every byte written), the read is accepted without the macro and returns that entry's data as it is at acceptance, also while the entry's job runs. An older full entry behind a younger partial one does not count.
    Read of a line in the line buffer, at grant             If the line has any entry (youngest), its data and byte mask are copied at grant. The decoded line fills the bytes not in the copy.
    Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
    Read during a line job                                  Reads that need the macro wait until the job completes, with ARREADY low. Reads that hit a full entry complete during the job.
