@@ -191,7 +191,7 @@ and a clear of the same bit meet in one cycle, the bit stays set.
    Bit  Cause         Set when
    ===  ============  ================================================================================================
    0    MAP_CHANGE    the hardware changed the map (MAP_SEQ advanced)
-   1    UNCORR_READ   a host read completed as uncorrectable after the retry ladder
+   1    UNCORR_READ   the last decode of a host read (after the retry ladder) was uncorrectable
    2    FILL_FAIL     the fill read of a partial-line write was uncorrectable
    3    RETIRE        a slot was retired to a spare row
    4    WRITE_FAIL    a program ended over the retirement limit and could not retire (no spare left or reruns used up)
@@ -641,8 +641,10 @@ Telemetry
 Four saturating 32-bit counters count host line reads that needed the array, once per read with
 the status of its last decode (after the ladder): CNT_CORR_ODD and CNT_CORR_EVEN count reads whose
 odd or even half was corrected, CNT_UNCORR_ODD and CNT_UNCORR_EVEN reads whose odd or even half was
-uncorrectable. A read can count in two counters. Reads served from the line buffer, fill reads and
-patrol reads are not counted. The counters clear only at reset.
+uncorrectable. A read can count in two counters. Reads served from the line buffer at acceptance,
+fill reads and patrol reads are not counted. The counters clear only at reset. A read whose bytes
+all come from its line-buffer copy completes with OKAY even when its sense is uncorrectable, but it
+still counts, logs its line address and sets UNCORR_READ, because the array line is bad.
 
 The error log is a FIFO of 8 line addresses (bits 5:0 zero) of uncorrectable host and patrol reads,
 oldest first. LOG_STATUS.COUNT gives the number of entries. Reading LOG_POP returns the oldest
