@@ -179,10 +179,10 @@ module lzf_axi_rd
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
       slot_valid[i] = slot_q[i].state != RS_FREE;
-      slot_free[i] = slot_q[i].state == RS_FREE;
+      slot_free[i]  = slot_q[i].state == RS_FREE;
       slot_retry[i] = slot_q[i].state == RS_RETRY;
     end
-    free_idx = '0;
+    free_idx  = '0;
     retry_idx = '0;
     for (int i = RD_SLOTS - 1; i >= 0; i--) begin
       if (slot_free[i]) begin
@@ -262,7 +262,7 @@ module lzf_axi_rd
       grant_d.la = slot_q[retry_idx].la;
     end else begin
       grant_d.slot = grant_q.slot;
-      grant_d.la = grant_q.la;
+      grant_d.la   = grant_q.la;
     end
   end
 
@@ -285,7 +285,7 @@ module lzf_axi_rd
     stage_d = stage_q;
     if (grant_q.valid && lb_rd_grant_hit_i) begin
       stage_d.valid = 1'b1;
-      stage_d.slot = grant_q.slot;
+      stage_d.slot  = grant_q.slot;
     end else if (!dec_good || dec_stage_hit) begin
       stage_d.valid = 1'b0;
     end
@@ -313,18 +313,18 @@ module lzf_axi_rd
 
   // Read data store, one line per slot
   always_comb begin
-    store_wr_any = 1'b1;
-    store_wr_en = '1;
+    store_wr_any  = 1'b1;
+    store_wr_en   = '1;
     store_wr_addr = free_idx;
     store_wr_data = lb_rd_acc_line_i.data;
     if (dec_good) begin
       store_wr_addr = dec_slot;
       store_wr_data = dec_merged;
-      store_wr_en = dec_stage_hit ? '1 : ~dec_mask;
+      store_wr_en   = dec_stage_hit ? '1 : ~dec_mask;
     end else if (stage_q.valid) begin
       store_wr_addr = stage_q.slot;
       store_wr_data = stage_line_q.data;
-      store_wr_en = stage_line_q.mask;
+      store_wr_en   = stage_line_q.mask;
     end else if (!hit_fire) begin
       store_wr_any = 1'b0;
     end
@@ -346,7 +346,7 @@ module lzf_axi_rd
   // R slot choice
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_finish[i] = (dec_good || dec_fail) && (dec_slot == rd_slot_t'(i));
+      slot_finish[i]  = (dec_good || dec_fail) && (dec_slot == rd_slot_t'(i));
       slot_blocked[i] = 1'b0;
       for (int j = 0; j < RD_SLOTS; j++) begin
         if (slot_valid[j] && slot_older_q[i][j] && (slot_q[j].id == slot_q[i].id)) begin
@@ -409,7 +409,7 @@ module lzf_axi_rd
       r_lock_d.active = 1'b0;
     end else if (s_axi_rvalid) begin
       r_lock_d.active = 1'b1;
-      r_lock_d.slot = r_idx;
+      r_lock_d.slot   = r_idx;
     end
   end
 
@@ -436,7 +436,7 @@ module lzf_axi_rd
   // Slot updates
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_d[i] = slot_q[i];
+      slot_d[i]  = slot_q[i];
       slot_en[i] = 1'b0;
       if (ar_fire && (free_idx == rd_slot_t'(i))) begin
         slot_d[i].state = sense_fire ? RS_SENSE : RS_DONE;
@@ -457,10 +457,10 @@ module lzf_axi_rd
       if (dec_host && (dec_slot == rd_slot_t'(i))) begin
         if (dec_retry) begin
           slot_d[i].state = RS_RETRY;
-          slot_d[i].step = dec_rd_res_i.tag.step + 1'b1;
+          slot_d[i].step  = dec_rd_res_i.tag.step + 1'b1;
         end else begin
           slot_d[i].state = RS_DONE;
-          slot_d[i].err = dec_fail;
+          slot_d[i].err   = dec_fail;
         end
         slot_en[i] = 1'b1;
       end

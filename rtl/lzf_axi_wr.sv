@@ -35,16 +35,16 @@ module lzf_axi_wr
     input  logic                s_axi_bready,
 
     // Line buffer
-    output logic                  wr_lb_open_valid_o,
-    output la_t                   wr_lb_open_la_o,
-    input  logic                  lb_wr_open_ready_i,
-    input  lb_idx_t               lb_wr_open_entry_i,
-    output logic                  wr_lb_beat_valid_o,
-    output lb_idx_t               wr_lb_beat_entry_o,
-    output logic [    BEAT_W-1:0] wr_lb_beat_index_o,
-    output logic [AXI_DATA_W-1:0] wr_lb_beat_data_o,
-    output logic [AXI_STRB_W-1:0] wr_lb_beat_strb_o,
-    output logic                  wr_lb_beat_last_o,
+    output logic                     wr_lb_open_valid_o,
+    output la_t                      wr_lb_open_la_o,
+    input  logic                     lb_wr_open_ready_i,
+    input  lb_idx_t                  lb_wr_open_entry_i,
+    output logic                     wr_lb_beat_valid_o,
+    output lb_idx_t                  wr_lb_beat_entry_o,
+    output logic    [    BEAT_W-1:0] wr_lb_beat_index_o,
+    output logic    [AXI_DATA_W-1:0] wr_lb_beat_data_o,
+    output logic    [AXI_STRB_W-1:0] wr_lb_beat_strb_o,
+    output logic                     wr_lb_beat_last_o,
 
     input job_done_t job_done_i,
 
@@ -197,9 +197,9 @@ module lzf_axi_wr
   assign wr_lb_beat_valid_o = w_fire && !slot_q[w_idx].err;
   assign wr_lb_beat_entry_o = slot_q[w_idx].entry;
   assign wr_lb_beat_index_o = w_offset[LINE_OFFSET_W-1:BEAT_W];
-  assign wr_lb_beat_data_o = s_axi_wdata;
-  assign wr_lb_beat_strb_o = s_axi_wstrb & w_lanes;
-  assign wr_lb_beat_last_o = w_last;
+  assign wr_lb_beat_data_o  = s_axi_wdata;
+  assign wr_lb_beat_strb_o  = s_axi_wstrb & w_lanes;
+  assign wr_lb_beat_last_o  = w_last;
 
   // The beat count, not WLAST, closes a burst
   lzf_reg #(
@@ -247,7 +247,7 @@ module lzf_axi_wr
       b_lock_d.active = 1'b0;
     end else if (s_axi_bvalid) begin
       b_lock_d.active = 1'b1;
-      b_lock_d.slot = b_idx;
+      b_lock_d.slot   = b_idx;
     end
   end
 
@@ -280,7 +280,7 @@ module lzf_axi_wr
         slot_d[i].state = slot_q[i].err ? WS_RESP : WS_JOB;
       end
       if (job_hit[i]) begin
-        slot_d[i].state = WS_RESP;
+        slot_d[i].state  = WS_RESP;
         slot_d[i].slverr = job_done_i.slverr;
       end
       if (b_fire && (b_idx == wr_slot_t'(i))) begin

@@ -19,16 +19,16 @@ module lzf_line_buf
     output lb_line_t lb_rd_grant_line_o,
 
     // Write side
-    input  logic                  wr_lb_open_valid_i,
-    input  la_t                   wr_lb_open_la_i,
-    output logic                  lb_wr_open_ready_o,
-    output lb_idx_t               lb_wr_open_entry_o,
-    input  logic                  wr_lb_beat_valid_i,
-    input  lb_idx_t               wr_lb_beat_entry_i,
-    input  logic [    BEAT_W-1:0] wr_lb_beat_index_i,
-    input  logic [AXI_DATA_W-1:0] wr_lb_beat_data_i,
-    input  logic [AXI_STRB_W-1:0] wr_lb_beat_strb_i,
-    input  logic                  wr_lb_beat_last_i,
+    input  logic                     wr_lb_open_valid_i,
+    input  la_t                      wr_lb_open_la_i,
+    output logic                     lb_wr_open_ready_o,
+    output lb_idx_t                  lb_wr_open_entry_o,
+    input  logic                     wr_lb_beat_valid_i,
+    input  lb_idx_t                  wr_lb_beat_entry_i,
+    input  logic    [    BEAT_W-1:0] wr_lb_beat_index_i,
+    input  logic    [AXI_DATA_W-1:0] wr_lb_beat_data_i,
+    input  logic    [AXI_STRB_W-1:0] wr_lb_beat_strb_i,
+    input  logic                     wr_lb_beat_last_i,
 
     // Program jobs
     output lb_job_t lb_arb_job_o,
@@ -128,7 +128,7 @@ module lzf_line_buf
 
   always_comb begin
     open_match_idx = '0;
-    open_free_idx = '0;
+    open_free_idx  = '0;
     for (int i = LB_ENTRIES - 1; i >= 0; i--) begin
       if (open_match[i]) begin
         open_match_idx = lb_idx_t'(i);
@@ -147,7 +147,7 @@ module lzf_line_buf
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
       open_merge[i] = open_fire && open_match[i];
-      open_new[i] = open_fire && !open_has_match && (open_free_idx == lb_idx_t'(i));
+      open_new[i]   = open_fire && !open_has_match && (open_free_idx == lb_idx_t'(i));
     end
   end
 
@@ -168,18 +168,17 @@ module lzf_line_buf
         entry_ctl_d[i].started = 1'b1;
       end
       if (done_hit[i]) begin
-        entry_ctl_d[i].valid = 1'b0;
+        entry_ctl_d[i].valid   = 1'b0;
         entry_ctl_d[i].started = 1'b0;
       end
-      entry_ctl_en[i] = open_new[i] || open_merge[i] || beat_last[i] || start_hit[i]
-          || done_hit[i];
+      entry_ctl_en[i] = open_new[i] || open_merge[i] || beat_last[i] || start_hit[i] || done_hit[i];
     end
   end
 
   // Age order: bit j of entry_older_q[i] means entry j was opened before entry i
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      entry_older_d[i] = entry_older_q[i];
+      entry_older_d[i]  = entry_older_q[i];
       entry_older_en[i] = |open_new;
       if (open_new[i]) begin
         entry_older_d[i] = valid & ~entry_vec_t'(1 << i);
@@ -300,7 +299,7 @@ module lzf_line_buf
       entry_full[i] = &entry_mask_q[i];
     end
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      acc_pick[i] = acc_hit[i];
+      acc_pick[i]   = acc_hit[i];
       grant_pick[i] = grant_hit[i];
       for (int j = 0; j < LB_ENTRIES; j++) begin
         if (acc_hit[j] && entry_older_q[j][i]) begin
@@ -314,7 +313,7 @@ module lzf_line_buf
   end
 
   always_comb begin
-    lb_rd_acc_line_o = '0;
+    lb_rd_acc_line_o   = '0;
     lb_rd_grant_line_o = '0;
     for (int i = 0; i < LB_ENTRIES; i++) begin
       for (int w = 0; w < BEATS; w++) begin
@@ -328,7 +327,7 @@ module lzf_line_buf
     end
   end
 
-  assign lb_rd_acc_hit_o = |(acc_pick & entry_full);
+  assign lb_rd_acc_hit_o   = |(acc_pick & entry_full);
   assign lb_rd_grant_hit_o = |grant_hit;
 
   // Sequencer read port

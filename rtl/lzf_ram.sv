@@ -1,12 +1,12 @@
 // Flop-array RAM: one write port with lane enables, one asynchronous read port
 module lzf_ram #(
-    parameter int unsigned DEPTH = 8,
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned LANES = 1,
+    parameter int unsigned DEPTH  = 8,
+    parameter int unsigned WIDTH  = 64,
+    parameter int unsigned LANES  = 1,
     parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
-    input  logic [LANES-1:0]  wr_en,
+    input  logic [ LANES-1:0] wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
     input  logic [ADDR_W-1:0] rd_addr,

@@ -1,26 +1,26 @@
 // Binds of the host front end checkers
 bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_axi_arid        (s_axi_arid),
-    .s_axi_arlen       (s_axi_arlen),
-    .s_axi_arvalid     (s_axi_arvalid),
-    .s_axi_arready     (s_axi_arready),
-    .s_axi_rid         (s_axi_rid),
-    .s_axi_rdata       (s_axi_rdata),
-    .s_axi_rresp       (s_axi_rresp),
-    .s_axi_rlast       (s_axi_rlast),
-    .s_axi_rvalid      (s_axi_rvalid),
-    .s_axi_rready      (s_axi_rready),
-    .rd_arb_sense_o    (rd_arb_sense_o),
-    .arb_rd_sense_ok_i (arb_rd_sense_ok_i),
-    .rd_arb_retry_o    (rd_arb_retry_o),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axi_arid(s_axi_arid),
+    .s_axi_arlen(s_axi_arlen),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_rid(s_axi_rid),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .rd_arb_sense_o(rd_arb_sense_o),
+    .arb_rd_sense_ok_i(arb_rd_sense_ok_i),
+    .rd_arb_retry_o(rd_arb_retry_o),
     .arb_rd_retry_ack_i(arb_rd_retry_ack_i),
-    .dec_rd_res_i      (dec_rd_res_i),
-    .slot_valid        (slot_valid),
-    .slot_free         (slot_free),
-    .slot_retry        (slot_retry),
-    .slot_sense        ({
+    .dec_rd_res_i(dec_rd_res_i),
+    .slot_valid(slot_valid),
+    .slot_free(slot_free),
+    .slot_retry(slot_retry),
+    .slot_sense({
       slot_q[7].state == RS_SENSE,
       slot_q[6].state == RS_SENSE,
       slot_q[5].state == RS_SENSE,
@@ -30,13 +30,13 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
       slot_q[1].state == RS_SENSE,
       slot_q[0].state == RS_SENSE
     }),
-    .sense_fire        (sense_fire),
-    .retry_fire        (retry_fire),
-    .hit_fire          (hit_fire),
-    .dec_good          (dec_good),
-    .stage_valid       (stage_q.valid),
-    .grant_valid       (grant_q.valid),
-    .grant_hit         (lb_rd_grant_hit_i)
+    .sense_fire(sense_fire),
+    .retry_fire(retry_fire),
+    .hit_fire(hit_fire),
+    .dec_good(dec_good),
+    .stage_valid(stage_q.valid),
+    .grant_valid(grant_q.valid),
+    .grant_hit(lb_rd_grant_hit_i)
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
@@ -62,27 +62,27 @@ bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
 );
 
 bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .valid               (valid),
-    .started             ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(valid),
+    .started({
       entry_ctl_q[3].started, entry_ctl_q[2].started, entry_ctl_q[1].started, entry_ctl_q[0].started
     }),
-    .idle                ({
+    .idle({
       entry_ctl_q[3].pending == '0,
       entry_ctl_q[2].pending == '0,
       entry_ctl_q[1].pending == '0,
       entry_ctl_q[0].pending == '0
     }),
-    .ready               (ready),
-    .open_merge          (open_merge),
-    .entry_la            ('{entry_ctl_q[0].la, entry_ctl_q[1].la, entry_ctl_q[2].la, entry_ctl_q[3].la}),
-    .lb_wr_open_ready_o  (lb_wr_open_ready_o),
-    .wr_lb_beat_valid_i  (wr_lb_beat_valid_i),
-    .wr_lb_beat_entry_i  (wr_lb_beat_entry_i),
-    .lb_arb_job_o        (lb_arb_job_o),
+    .ready(ready),
+    .open_merge(open_merge),
+    .entry_la('{entry_ctl_q[0].la, entry_ctl_q[1].la, entry_ctl_q[2].la, entry_ctl_q[3].la}),
+    .lb_wr_open_ready_o(lb_wr_open_ready_o),
+    .wr_lb_beat_valid_i(wr_lb_beat_valid_i),
+    .wr_lb_beat_entry_i(wr_lb_beat_entry_i),
+    .lb_arb_job_o(lb_arb_job_o),
     .arb_lb_start_valid_i(arb_lb_start_valid_i),
     .arb_lb_start_entry_i(arb_lb_start_entry_i),
-    .pv_lb_fill_i        (pv_lb_fill_i),
-    .job_done_i          (job_done_i)
+    .pv_lb_fill_i(pv_lb_fill_i),
+    .job_done_i(job_done_i)
 );

@@ -16,34 +16,34 @@ endpackage
 module lzf_axi_rd_chk
   import lzf_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [  AXI_ID_W-1:0] s_axi_arid,
-    input logic [           7:0] s_axi_arlen,
-    input logic                  s_axi_arvalid,
-    input logic                  s_axi_arready,
-    input logic [  AXI_ID_W-1:0] s_axi_rid,
-    input logic [AXI_DATA_W-1:0] s_axi_rdata,
-    input logic [           1:0] s_axi_rresp,
-    input logic                  s_axi_rlast,
-    input logic                  s_axi_rvalid,
-    input logic                  s_axi_rready,
-    input rd_sense_req_t         rd_arb_sense_o,
-    input logic                  arb_rd_sense_ok_i,
-    input rd_sense_req_t         rd_arb_retry_o,
-    input logic                  arb_rd_retry_ack_i,
-    input dec_res_t              dec_rd_res_i,
-    input logic [  RD_SLOTS-1:0] slot_valid,
-    input logic [  RD_SLOTS-1:0] slot_free,
-    input logic [  RD_SLOTS-1:0] slot_retry,
-    input logic [  RD_SLOTS-1:0] slot_sense,
-    input logic                  sense_fire,
-    input logic                  retry_fire,
-    input logic                  hit_fire,
-    input logic                  dec_good,
-    input logic                  stage_valid,
-    input logic                  grant_valid,
-    input logic                  grant_hit
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic          [  AXI_ID_W-1:0] s_axi_arid,
+    input logic          [           7:0] s_axi_arlen,
+    input logic                           s_axi_arvalid,
+    input logic                           s_axi_arready,
+    input logic          [  AXI_ID_W-1:0] s_axi_rid,
+    input logic          [AXI_DATA_W-1:0] s_axi_rdata,
+    input logic          [           1:0] s_axi_rresp,
+    input logic                           s_axi_rlast,
+    input logic                           s_axi_rvalid,
+    input logic                           s_axi_rready,
+    input rd_sense_req_t                  rd_arb_sense_o,
+    input logic                           arb_rd_sense_ok_i,
+    input rd_sense_req_t                  rd_arb_retry_o,
+    input logic                           arb_rd_retry_ack_i,
+    input dec_res_t                       dec_rd_res_i,
+    input logic          [  RD_SLOTS-1:0] slot_valid,
+    input logic          [  RD_SLOTS-1:0] slot_free,
+    input logic          [  RD_SLOTS-1:0] slot_retry,
+    input logic          [  RD_SLOTS-1:0] slot_sense,
+    input logic                           sense_fire,
+    input logic                           retry_fire,
+    input logic                           hit_fire,
+    input logic                           dec_good,
+    input logic                           stage_valid,
+    input logic                           grant_valid,
+    input logic                           grant_hit
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -64,8 +64,9 @@ module lzf_axi_rd_chk
 
   assign ar_fire = s_axi_arvalid && s_axi_arready;
   assign r_fire = s_axi_rvalid && s_axi_rready;
-  assign expect_len = in_burst_q ? burst_len_q
-      : len_fifo[s_axi_rid][head_q[s_axi_rid][$clog2(RD_SLOTS)-1:0]];
+  assign expect_len = in_burst_q ? burst_len_q : len_fifo[s_axi_rid][head_q[s_axi_rid][$clog2(
+      RD_SLOTS
+  )-1:0]];
   assign expect_last = (beat_q == expect_len);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,13 +113,15 @@ module lzf_axi_rd_chk
   else lzf_front_chk_pkg::fail("RVALID dropped before RREADY");
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s_axi_rvalid && !s_axi_rready) |=> $stable({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) (s_axi_rvalid && !s_axi_rready) |=> $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ))
   else lzf_front_chk_pkg::fail("R payload changed while stalled");
 
   a_r_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid |-> !$isunknown({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> !$isunknown(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ))
   else lzf_front_chk_pkg::fail("R payload unknown");
 
   // Bursts, order and counts
@@ -137,8 +140,9 @@ module lzf_axi_rd_chk
   else lzf_front_chk_pkg::fail("R bursts interleaved");
 
   a_slot_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ($countones(slot_valid) == outstanding_q) && (outstanding_q <= RD_SLOTS))
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+      slot_valid
+  ) == outstanding_q) && (outstanding_q <= RD_SLOTS))
   else lzf_front_chk_pkg::fail("read slots do not match outstanding reads");
 
   a_arready_slot :
@@ -179,25 +183,25 @@ endmodule
 module lzf_axi_wr_chk
   import lzf_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [  AXI_ID_W-1:0] s_axi_awid,
-    input logic [           7:0] s_axi_awlen,
-    input logic                  s_axi_awvalid,
-    input logic                  s_axi_awready,
-    input logic                  s_axi_wlast,
-    input logic                  s_axi_wvalid,
-    input logic                  s_axi_wready,
-    input logic [  AXI_ID_W-1:0] s_axi_bid,
-    input logic [           1:0] s_axi_bresp,
-    input logic                  s_axi_bvalid,
-    input logic                  s_axi_bready,
-    input logic                  wr_lb_open_valid_o,
-    input logic                  lb_wr_open_ready_i,
-    input logic [  WR_SLOTS-1:0] slot_valid,
-    input logic [WR_SLOT_W-1:0]  free_idx,
-    input logic [WR_SLOT_W-1:0]  b_idx,
-    input logic                  aw_ok
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [ AXI_ID_W-1:0] s_axi_awid,
+    input logic [          7:0] s_axi_awlen,
+    input logic                 s_axi_awvalid,
+    input logic                 s_axi_awready,
+    input logic                 s_axi_wlast,
+    input logic                 s_axi_wvalid,
+    input logic                 s_axi_wready,
+    input logic [ AXI_ID_W-1:0] s_axi_bid,
+    input logic [          1:0] s_axi_bresp,
+    input logic                 s_axi_bvalid,
+    input logic                 s_axi_bready,
+    input logic                 wr_lb_open_valid_o,
+    input logic                 lb_wr_open_ready_i,
+    input logic [ WR_SLOTS-1:0] slot_valid,
+    input logic [WR_SLOT_W-1:0] free_idx,
+    input logic [WR_SLOT_W-1:0] b_idx,
+    input logic                 aw_ok
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -216,8 +220,8 @@ module lzf_axi_wr_chk
   logic b_fire;
 
   assign aw_fire = s_axi_awvalid && s_axi_awready;
-  assign w_fire = s_axi_wvalid && s_axi_wready;
-  assign b_fire = s_axi_bvalid && s_axi_bready;
+  assign w_fire  = s_axi_wvalid && s_axi_wready;
+  assign b_fire  = s_axi_bvalid && s_axi_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,7 +268,9 @@ module lzf_axi_wr_chk
 
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_axi_bvalid && !s_axi_bready) |=> (s_axi_bvalid && $stable({s_axi_bid, s_axi_bresp})))
+      (s_axi_bvalid && !s_axi_bready) |=> (s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  )))
   else lzf_front_chk_pkg::fail("B changed or dropped while stalled");
 
   // W beats only for accepted AWs, WLAST on beat len
@@ -285,8 +291,9 @@ module lzf_axi_wr_chk
   else lzf_front_chk_pkg::fail("B out of AW order for its ID");
 
   a_slot_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ($countones(slot_valid) == outstanding_q) && (outstanding_q <= WR_SLOTS))
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+      slot_valid
+  ) == outstanding_q) && (outstanding_q <= WR_SLOTS))
   else lzf_front_chk_pkg::fail("write slots do not match outstanding writes");
 
   // Line buffer open goes with the AW handshake
@@ -301,22 +308,22 @@ endmodule
 module lzf_line_buf_chk
   import lzf_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [LB_ENTRIES-1:0]   valid,
-    input logic [LB_ENTRIES-1:0]   started,
-    input logic [LB_ENTRIES-1:0]   idle,
-    input logic [LB_ENTRIES-1:0]   ready,
-    input logic [LB_ENTRIES-1:0]   open_merge,
-    input la_t                     entry_la  [LB_ENTRIES],
-    input logic                    lb_wr_open_ready_o,
-    input logic                    wr_lb_beat_valid_i,
-    input lb_idx_t                 wr_lb_beat_entry_i,
-    input lb_job_t                 lb_arb_job_o,
-    input logic                    arb_lb_start_valid_i,
-    input lb_idx_t                 arb_lb_start_entry_i,
-    input lb_fill_t                pv_lb_fill_i,
-    input job_done_t               job_done_i
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [LB_ENTRIES-1:0] valid,
+    input logic      [LB_ENTRIES-1:0] started,
+    input logic      [LB_ENTRIES-1:0] idle,
+    input logic      [LB_ENTRIES-1:0] ready,
+    input logic      [LB_ENTRIES-1:0] open_merge,
+    input la_t                        entry_la            [LB_ENTRIES],
+    input logic                       lb_wr_open_ready_o,
+    input logic                       wr_lb_beat_valid_i,
+    input lb_idx_t                    wr_lb_beat_entry_i,
+    input lb_job_t                    lb_arb_job_o,
+    input logic                       arb_lb_start_valid_i,
+    input lb_idx_t                    arb_lb_start_entry_i,
+    input lb_fill_t                   pv_lb_fill_i,
+    input job_done_t                  job_done_i
 );
 
   function automatic logic two_open_for_one_line(logic [LB_ENTRIES-1:0] valid_v,

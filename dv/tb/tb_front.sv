@@ -206,7 +206,8 @@ module tb_front;
     return byte'((key * 37) ^ ((key >> 6) * 11) ^ 32'h5a);
   endfunction
 
-  function automatic bit burst_legal(input int addr, input int len, input int size, input int burst);
+  function automatic bit burst_legal(input int addr, input int len, input int size,
+                                     input int burst);
     int nbytes;
     int offset;
     if (size > 3) return 1'b0;
@@ -228,7 +229,7 @@ module tb_front;
     int total;
     int lower;
     int a;
-    nbytes = 1 << size;
+    nbytes  = 1 << size;
     aligned = (addr / nbytes) * nbytes;
     if (burst == INCR) return (n == 0) ? addr : aligned + n * nbytes;
     total = nbytes * (len + 1);
@@ -528,16 +529,18 @@ module tb_front;
         end
       end
       if (!wvalid || wready) begin
-        if (w_queue.size() > 0 && w_queue[0].hold != 0 && !hold_release.exists(w_queue[0].hold)) begin
+        if (w_queue.size() > 0 && w_queue[0].hold != 0 && !hold_release.exists(
+                w_queue[0].hold
+            )) begin
           wvalid <= 1'b0;
         end else if (w_queue.size() > 0 && w_queue[0].gap > 0) begin
           w_queue[0].gap = w_queue[0].gap - 1;
           wvalid <= 1'b0;
         end else if (w_queue.size() > 0) begin
           w_cur = w_queue.pop_front();
-          wdata <= w_cur.data;
-          wstrb <= w_cur.strb;
-          wlast <= w_cur.last;
+          wdata  <= w_cur.data;
+          wstrb  <= w_cur.strb;
+          wlast  <= w_cur.last;
           wvalid <= 1'b1;
         end else begin
           wvalid <= 1'b0;
@@ -577,8 +580,13 @@ module tb_front;
         r_last_cycle = cycle;
         if (r_txn.err || r_txn.bad) begin
           if (rresp != SLVERR || rdata != '0) begin
-            fail($sformatf("read %0d beat %0d: expected SLVERR with zero data, got %0d %h",
-                           r_txn.serial, r_beat, rresp, rdata));
+            fail($sformatf(
+                 "read %0d beat %0d: expected SLVERR with zero data, got %0d %h",
+                 r_txn.serial,
+                 r_beat,
+                 rresp,
+                 rdata
+                 ));
           end
         end else if (rresp != OKAY) begin
           fail($sformatf("read %0d beat %0d: unexpected RRESP %0d", r_txn.serial, r_beat, rresp));
@@ -589,15 +597,25 @@ module tb_front;
           base = (r_txn.addr / 64) * 64 + ((a % 64) / 8) * 8;
           for (int b = 0; b < 8; b++) begin
             if (!byte_ok(base + b, rdata[8*b+:8], r_txn.ta, cycle)) begin
-              fail($sformatf("read %0d beat %0d byte %0d (line %h offset %0d): got %h, floor %h",
-                             r_txn.serial, r_beat, b, base / 64, base % 64 + b, rdata[8*b+:8],
-                             byte_floor(base + b, r_txn.ta)));
+              fail($sformatf(
+                   "read %0d beat %0d byte %0d (line %h offset %0d): got %h, floor %h",
+                   r_txn.serial,
+                   r_beat,
+                   b,
+                   base / 64,
+                   base % 64 + b,
+                   rdata[8*b+:8],
+                   byte_floor(
+                       base + b, r_txn.ta
+                   )
+                   ));
             end
           end
         end
         if (rlast != (r_beat == r_txn.len)) begin
-          fail($sformatf("read %0d: RLAST %0d on beat %0d of len %0d", r_txn.serial, rlast, r_beat,
-                         r_txn.len));
+          fail($sformatf(
+               "read %0d: RLAST %0d on beat %0d of len %0d", r_txn.serial, rlast, r_beat, r_txn.len
+               ));
         end
         if (rlast) begin
           r_in_burst = 1'b0;
@@ -619,8 +637,9 @@ module tb_front;
       end else begin
         b_txn = wr_out[bid].pop_front();
         if (bresp != (b_txn.err ? SLVERR : OKAY)) begin
-          fail($sformatf("write %0d: BRESP %0d, expected %0d", b_txn.serial, bresp,
-                         b_txn.err ? SLVERR : OKAY));
+          fail($sformatf(
+               "write %0d: BRESP %0d, expected %0d", b_txn.serial, bresp, b_txn.err ? SLVERR : OKAY
+               ));
         end
         if (bresp == OKAY && write_vers.exists(b_txn.serial)) begin
           for (int i = 0; i < write_vers[b_txn.serial].size(); i++) begin
@@ -642,7 +661,7 @@ module tb_front;
   } grant_e;
 
   typedef struct packed {
-    longint due;
+    longint   due;
     dec_res_t res;
   } pending_res_t;
 
@@ -737,11 +756,11 @@ module tb_front;
         if (rd_arb_retry.valid) begin
           grant_slot <= int'(rd_arb_retry.slot);
           grant_step <= int'(rd_arb_retry.step);
-          grant_la <= int'(rd_arb_retry.la);
+          grant_la   <= int'(rd_arb_retry.la);
         end else begin
           grant_slot <= int'(rd_arb_sense.slot);
           grant_step <= 0;
-          grant_la <= int'(rd_arb_sense.la);
+          grant_la   <= int'(rd_arb_sense.la);
         end
         macro_free_at <= cycle + T_SENSE + 1;
         if (job_ready && pass_count < 255) pass_count <= pass_count + 1;
@@ -781,7 +800,7 @@ module tb_front;
 
       // Job start
       if (arb_lb_start_valid) begin
-        job_busy <= 1'b1;
+        job_busy   <= 1'b1;
         pass_count <= 0;
         jobs++;
         seq_entry <= grant_entry;
@@ -790,7 +809,7 @@ module tb_front;
         rng_seq = xorshift(rng_seq);
         if (lb_arb_job.partial) begin
           seq_state <= S_FILL;
-          seq_time <= cycle + T_SENSE + 4;
+          seq_time  <= cycle + T_SENSE + 4;
           res = '0;
           res.valid = 1'b1;
           res.tag.src = SRC_JOB;
@@ -803,7 +822,7 @@ module tb_front;
       end
 
       // Sequencer
-      pv_lb_fill <= '0;
+      pv_lb_fill  <= '0;
       pv_job_done <= '0;
       case (seq_state)
         S_FILL: begin
@@ -815,7 +834,7 @@ module tb_front;
             end
             pv_lb_fill.valid <= 1'b1;
             pv_lb_fill.entry <= lb_idx_t'(seq_entry);
-            pv_lb_fill.data <= merged;
+            pv_lb_fill.data  <= merged;
             rng_seq = xorshift(rng_seq);
             seq_state <= S_PROG;
             seq_time <= cycle + 1 + ((prog_delay_force != 0) ? prog_delay_force : 20 + int'(rng_seq % 60));
@@ -829,10 +848,10 @@ module tb_front;
             rng_seq = xorshift(rng_seq);
             if (done_delay_force != 0) begin
               seq_state <= S_DONE;
-              seq_time <= cycle + done_delay_force;
+              seq_time  <= cycle + done_delay_force;
             end else if (rng_seq % 3 == 0) begin
               seq_state <= S_DONE;
-              seq_time <= cycle + 1 + int'((rng_seq >> 4) % 4);
+              seq_time  <= cycle + 1 + int'((rng_seq >> 4) % 4);
             end else begin
               pv_job_done.valid <= 1'b1;
               pv_job_done.entry <= lb_idx_t'(seq_entry);
@@ -885,8 +904,15 @@ module tb_front;
     while (rd_done < rd_issued || wr_done < wr_issued) begin
       @(posedge clk);
       if (cycle - start > limit) begin
-        fail($sformatf("%s: %0d of %0d reads and %0d of %0d writes done after %0d cycles", what,
-                       rd_done, rd_issued, wr_done, wr_issued, limit));
+        fail($sformatf(
+             "%s: %0d of %0d reads and %0d of %0d writes done after %0d cycles",
+             what,
+             rd_done,
+             rd_issued,
+             wr_done,
+             wr_issued,
+             limit
+             ));
         return;
       end
     end
@@ -904,8 +930,16 @@ module tb_front;
   endtask
 
   int seed = 1;
-  int line_set[8] = '{15'h0010, 15'h0011, 15'h0400, 15'h7fff, 15'h1234, 15'h0001, 15'h2222,
-                      15'h0abc};
+  int line_set[8] = '{
+      15'h0010,
+      15'h0011,
+      15'h0400,
+      15'h7fff,
+      15'h1234,
+      15'h0001,
+      15'h2222,
+      15'h0abc
+  };
 
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
@@ -951,16 +985,16 @@ module tb_front;
 
     // Saturating stream of clean 64-byte reads
     begin
-      int s0;
-      int beats0;
-      int worst;
+      int  s0;
+      int  beats0;
+      int  worst;
       real util;
       s0 = rd_serial;
       beats0 = r_beats;
       r_first = -1;
       for (int i = 0; i < 48; i++) queue_read(master_rand(16), (15'h0200 + i) * 64, 7, 3, INCR, 0);
       wait_all("stream", 2000);
-      util = real'(r_beats - beats0) / real'(r_last_cycle - r_first + 1);
+      util  = real'(r_beats - beats0) / real'(r_last_cycle - r_first + 1);
       worst = 0;
       for (int i = s0; i < rd_serial; i++) if (rd_latency[i] > worst) worst = int'(rd_latency[i]);
       $display("stream: %0d beats in %0d cycles, R utilization %.3f, worst first-beat latency %0d",
@@ -984,7 +1018,8 @@ module tb_front;
     end
 
     // R1: a run of 8-byte stores to one line
-    for (int i = 0; i < 8; i++) queue_write(master_rand(16), 15'h0501 * 64 + 8 * i, 0, 3, INCR, 0, 0, 0, 1'b0);
+    for (int i = 0; i < 8; i++)
+    queue_write(master_rand(16), 15'h0501 * 64 + 8 * i, 0, 3, INCR, 0, 0, 0, 1'b0);
     wait_all("R1 store run", 3000);
     queue_read(6, 15'h0501 * 64, 7, 3, INCR, 0);
     wait_all("R1 store run read back", 500);
@@ -994,8 +1029,10 @@ module tb_front;
       int r0;
       longint t0;
       r0 = rd_done;
-      for (int i = 0; i < 4; i++) queue_write(i, (15'h0600 + i) * 64 + 8, 0, 3, INCR, 0, 0, 10, 1'b0);
+      for (int i = 0; i < 4; i++)
+      queue_write(i, (15'h0600 + i) * 64 + 8, 0, 3, INCR, 0, 0, 10, 1'b0);
       wait_cycles(10);
+      if (!lb_arb_full || lb_arb_job.valid) fail("R2: line buffer not full of unready entries");
       for (int i = 0; i < 4; i++) queue_read(8 + i, (15'h0610 + i) * 64, 7, 3, INCR, 0);
       t0 = cycle;
       while (rd_done < r0 + 4 && cycle - t0 < 2000) @(posedge clk);
@@ -1088,11 +1125,11 @@ module tb_front;
       int kind;
       int id;
       kind = master_rand(100);
-      id = master_rand(16);
-      la = line_set[master_rand(8)];
+      id   = master_rand(16);
+      la   = line_set[master_rand(8)];
       if (kind >= 95) la = 15'h3000 + master_rand(3);
       burst = (master_rand(3) == 0) ? WRAP : INCR;
-      size = master_rand(4);
+      size  = master_rand(4);
       if (burst == WRAP) begin
         len = (1 << (1 + master_rand(4))) - 1;
         while ((len + 1) << size > 64) len = len >> 1;
@@ -1105,12 +1142,14 @@ module tb_front;
       end
       if (master_rand(40) == 0) begin
         // Error burst: FIXED, too long, or an illegal wrap length
-        case (master_rand(3))
+        case (master_rand(
+            3
+        ))
           0: burst = 0;
           1: len = 64 >> size;
           default: begin
             burst = WRAP;
-            len = 2;
+            len   = 2;
           end
         endcase
       end
@@ -1126,8 +1165,9 @@ module tb_front;
       end
     end
     wait_all("random", 50000);
-    $display("random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d",
-             rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs);
+    $display(
+        "random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d",
+        rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs);
 
     // Reset in mid-traffic, then an access in the first cycle after it
     rready_pct = 100;
@@ -1161,6 +1201,18 @@ module tb_front;
     queue_read(5, line_set[2] * 64, 7, 3, INCR, 0);
     wait_all("after reset read back", 500);
     if (!lb_empty || !rd_idle || !wr_idle) fail("front end not idle at the end");
+
+    // Flop enable activity while idle
+    begin
+      real active;
+      wait_cycles(20);
+      lzf_act_pkg::start();
+      wait_cycles(1000);
+      lzf_act_pkg::stop();
+      active = lzf_act_pkg::active_percent();
+      $display("idle: %.3f%% of flop enable bits active per cycle", active);
+      if (active < 0.0 || active > 2.0) fail("idle flop activity over 2%");
+    end
 
     errors += int'(lzf_front_chk_pkg::failures);
     if (errors == 0) begin
