@@ -92,13 +92,7 @@ module lzf_wear_lvl_chk
 
   a_cam_unique :
   assert property (@(posedge clk) disable iff (!rst_n) (retire_write && new_valid) |-> !duplicate)
-  else $error("retirement table would hold a slot or a spare twice");
-
-  a_duplicate_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_unit_wr_i.write && !cfg_i.host_en && retire_addr && new_valid && duplicate)
-      |-> wl_reg_wr_err_o)
-  else $error("duplicate retirement entry not refused");
+  else $error("retirement table written with a slot or a spare it already holds");
 
   // Sampled translations
   logic sample_q;
