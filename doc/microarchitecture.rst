@@ -1,0 +1,144 @@
+Microarchitecture
+=================
+
+The controller is a set of units around one resource, the macro port. The operation arbiter hands
+the port to one user at a time: a host read for one sense, or the program-and-verify sequencer for a
+whole line job. Every sensed line passes through the decoder and is pushed, tagged with its
+consumer, to the read slots or the sequencer. Everything runs on one clock, and every flop outside
+the RAM wrapper is an ``lzf_reg`` with an explicit enable, so that the idle activity can be counted.
+
+Units
+-----
+
+.. list-table:: Units of lzf_pcmc
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Unit
+     - Module
+     - Job
+   * - Read front end
+     - ``lzf_axi_rd``
+     - AR acceptance, 8 read slots, line-buffer lookups at acceptance and at grant, merge of the
+       copied bytes with the decoded line, retries, R per-ID order, telemetry events
+   * - Write front end
+     - ``lzf_axi_wr``
+     - AW and W acceptance, 4 write slots, beat strobes narrowed to the address window, B per-ID
+       order, B release on job completion
+   * - Line buffer
+     - ``lzf_line_buf``
+     - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
+       ready job, full flag and the two read lookups
+   * - Operation arbiter
+     - ``lzf_op_arb``
+     - grant of the macro one cycle ahead, pre-translation request, reference selection, sense
+       command for reads, job grant to the sequencer
+   * - Wear leveler
+     - ``lzf_wear_lvl``
+     - START, GAP, SPARE_PTR, region and retirement tables, MAP_SEQ, translation
+   * - Read references
+     - ``lzf_read_ref``
+     - region program counts and ages, buckets, per-region reference codes, ladder offsets
+   * - Macro port
+     - ``lzf_macro_port``
+     - command timing, pulse enable, sense capture and broadcast, power-down
+   * - Encoder
+     - ``lzf_line_enc``
+     - flip, Gray map, SEC-DED and BCH check bits, one cycle
+   * - Decoder
+     - ``lzf_line_dec`` with ``lzf_dec_front``, ``lzf_bch_bm``, ``lzf_bch_chien``
+     - syndromes, zero bypass, SEC-DED correction, BCH solver with two Chien units, unflip and
+       unmap
+   * - Sequencer
+     - ``lzf_pv_seq``
+     - line jobs: fill read, encode, pre-read, SET, RESET and partial-SET phases with verify,
+       flip, retirement
+   * - Current scheduler
+     - ``lzf_cur_sched``
+     - current request and grant, packing of pulse groups within the grant
+   * - Register file
+     - ``lzf_regs``
+     - APB slave, configuration flops, interrupt causes, error counters and log
+
+Register file
+-------------
+
+``lzf_regs`` keeps every configuration register in flops and drives them to the units as one
+packed ``cfg_t``. The map registers live in ``lzf_wear_lvl`` and the region counters in
+``lzf_read_ref``. The register file forwards the word address of every APB cycle
+(``reg_unit_addr_o``) and, in the access phase of a write, a write strobe with the address and the
+write data (``reg_unit_wr_o``). The write data are already merged under PSTRB with the unit's
+current read data, so a unit writes whole words. Because of that merge the unit's read data
+(``wl_reg_rdata_o``) must be a combinational function of ``reg_unit_addr``. A unit answers with a
+hit for its own addresses and, for the map, an error for writes while ``HOST_EN`` is set. The
+register file also refuses map writes while the block is busy, and then does not raise the write
+strobe.
+
+The interrupt line is a flop whose next value is computed from the next values of IRQ_STATUS and
+IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers. The error log is an
+``lzf_fifo`` of 8 line addresses.
+
+Read path
+---------
+
+A clean read runs through these cycles, counted from the AR handshake.
+
+.. list-table:: Clean read, cycle by cycle
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Action
+   * - 0
+     - Decision. ``lzf_axi_rd`` offers the read to the arbiter when ARVALID is high, the burst is
+       legal, HOST_EN is set, the line's youngest buffer entry is not full and a read slot is free.
+       The arbiter answers from registered state whether it grants that read in the next cycle, and
+       the handshake happens only then. The arbiter also presents the LA that it will grant next,
+       and the wear leveler registers LA + START.
+   * - 1
+     - Grant. The wear leveler finishes the translation (GAP compare, +1, region, retirement CAM).
+       The read reference unit returns the region's precomputed codes plus the ladder offset. The
+       arbiter sends the sense command to the macro port, and the read front end copies any
+       line-buffer entry for the line into the slot.
+   * - 2
+     - The sense command is on the macro pins.
+   * - 2+tSENSE
+     - The levels are valid and are captured at the end of the cycle.
+   * - 3+tSENSE
+     - The decoder front computes the syndromes, the zero check, the SEC-DED correction, the unflip
+       and the unmap into its output register.
+   * - 4+tSENSE
+     - The result is valid for one cycle. The read front end merges it with the slot's copied bytes
+       and drives the first R beat in the same cycle.
+
+The macro port accepts the next command in cycle 3+tSENSE, so the arbiter decides in cycle
+1+tSENSE for a command in cycle 3+tSENSE, and clean reads run every tSENSE+1 cycles.
+
+A line with a nonzero even syndrome goes through the solver and comes out later, tagged, possibly
+after later clean lines. The decoder tells the arbiter whether it has room for one more sensed line,
+and the arbiter grants no read, retry or job source read without it. Results are pushed without
+backpressure, so every consumer must take them.
+
+Grant order
+-----------
+
+When the macro is free the arbiter grants, in order: a pending restore job or gap move, a pending
+retry, a new read, the oldest ready program job, and a patrol job. A new read yields to a ready
+program job after READ_RUN_LIMIT reads have passed it, or when the line buffer is full. A program
+job held by MAP_SYNC is not ready in any of these rules. A job grant takes two cycles like a read:
+the job's LA is pre-translated in cycle 0, and in cycle 1 the job, with its translation, goes to the
+sequencer and the line-buffer entry stops merging. The macro then belongs to the sequencer until it
+reports the job done, after the last command has finished on the port.
+
+Line jobs
+---------
+
+The sequencer reads the entry from the line buffer. A partial entry first gets a fill read, whose
+decoded line is merged under the entry's byte mask and written back into the entry. The line is
+encoded (one cycle), the row is pre-read with both verify reference sets, and the SET, RESET and
+partial-SET phases follow, each a cell mask and a pulse kind handed to the current scheduler. The
+scheduler requests current, packs the cells of the phase into pulses that fit the grant, issues
+them to the macro port and reports the phase done once every cell has been pulsed once and the
+request is lowered. Verify senses are tagged so that their raw levels go only to the sequencer.
+On completion the sequencer frees the entry, which releases the B responses of every write merged
+into it, and counts the program for the region.
