@@ -380,6 +380,7 @@ package lzf_pkg;
   localparam logic [APB_ADDR_W-1:2] RA_START = 10'h040;
   localparam logic [APB_ADDR_W-1:2] RA_GAP = 10'h041;
   localparam logic [APB_ADDR_W-1:2] RA_SPARE_PTR = 10'h042;
+  localparam logic [APB_ADDR_W-1:2] RA_REWRITE = 10'h043;
   localparam logic [APB_ADDR_W-1:2] RA_REGION0 = 10'h060;
   localparam logic [APB_ADDR_W-1:2] RA_RETIRE0 = 10'h080;
   localparam logic [APB_ADDR_W-1:2] RA_PCOUNT0 = 10'h0c0;
