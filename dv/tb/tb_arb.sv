@@ -4,7 +4,7 @@ module tb_arb;
 
   localparam time CLK_PERIOD = 10ns;
 
-  localparam int unsigned SEED = 1;
+  int unsigned seed = 1;
   localparam int unsigned TIMEOUT = 20000;
 
   logic clk = 1'b0;
@@ -228,9 +228,6 @@ module tb_arb;
       mac_pulse_count <= 0;
       mac_pulse_width <= 0;
       mac_first_cmd <= 0;
-      if (mac_pulse_en) begin
-        fail("pulse enable not cleared by reset");
-      end
     end else begin
       if (!mac_powered) begin
         mac_pwrup_count <= mac_pwrup_count + 1;
@@ -541,6 +538,7 @@ module tb_arb;
     end
   end
 
+  // A reset ends the job where it stands, as it does in the sequencer
   task automatic run_job();
     for (int i = 0; i < job_senses; i++) begin
       pv_sense <= '{
@@ -549,9 +547,11 @@ module tb_arb;
           refs: cfg.verify_lo,
           tag: '{src: SRC_VERIFY, slot: '0, fmt: FMT_T2, step: '0}
       };
-      do @(posedge clk); while (!(pv_sense_ready && pv_sense.valid));
+      do @(posedge clk); while (rst_n && !(pv_sense_ready && pv_sense.valid));
       pv_sense.valid <= 1'b0;
-      do @(posedge clk); while (!(mp_sense.valid && (mp_sense.tag.src == SRC_VERIFY)));
+      if (!rst_n) return;
+      do @(posedge clk); while (rst_n && !(mp_sense.valid && (mp_sense.tag.src == SRC_VERIFY)));
+      if (!rst_n) return;
       if (mp_sense.levels != level_pattern(row_t'(100 + i), cfg.verify_lo)) begin
         fail("verify sense levels differ");
       end
@@ -563,11 +563,14 @@ module tb_arb;
           kind: pulse_kind_e'(i % 3),
           mask: {CELLS / 4{4'b1001}}
       };
-      do @(posedge clk); while (!(cs_pulse_ready && cs_pulse.valid));
+      do @(posedge clk); while (rst_n && !(cs_pulse_ready && cs_pulse.valid));
       cs_pulse.valid <= 1'b0;
-      do @(posedge clk); while (!cs_pulse_done);
+      if (!rst_n) return;
+      do @(posedge clk); while (rst_n && !cs_pulse_done);
+      if (!rst_n) return;
     end
     repeat (job_hold_cycles) @(posedge clk);
+    if (!rst_n) return;
     pv_done <= 1'b1;
     @(posedge clk);
     pv_done <= 1'b0;
@@ -734,6 +737,40 @@ module tb_arb;
     end
     $display("sense-ok path: acceptance equal with and without the read valid in %0d cycles",
              compared);
+  endtask
+
+  // Reset in the middle of a SET pulse with reads queued behind the job
+  task automatic test_reset_mid_pulse();
+    int unsigned release_cycle;
+    cfg = default_cfg();
+    cfg.timing.t_set = 8'd200;
+    apply_reset();
+    wait_up();
+    job_senses <= 0;
+    job_pulses <= 2;
+    lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(40), partial: 1'b0};
+    reads_left <= 50;
+    do @(posedge clk); while (!(mac_pulse_en && (mac_cmd_kind == PK_SET)));
+    repeat (17) @(posedge clk);
+    #3;
+    rst_n = 1'b0;
+    #1;
+    if (mac_pulse_en || mac_cmd_valid || issue_ok || sense_ok || pv_sense_ready || cs_pulse_ready)
+    begin
+      fail("pulse enable, command or a ready still high after reset asserted");
+    end
+    apply_reset();
+    release_cycle = cycle;
+    reads_left <= 20;
+    wait_idle();
+    if (mac_first_cmd <= release_cycle + cfg.timing.t_pwrup) begin
+      fail("command inside the power-up wait after a reset in mid-pulse");
+    end
+    if (senses_checked != 20) begin
+      fail($sformatf("%0d of 20 reads after the reset", senses_checked));
+    end
+    $display("reset in mid-pulse: enable cleared at once, %0d reads after the power-up wait",
+             senses_checked);
   endtask
 
   task automatic test_retry();
@@ -1098,7 +1135,9 @@ module tb_arb;
   endtask
 
   initial begin
-    void'($urandom(SEED));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_arb seed %0d", seed);
     cfg = default_cfg();
     test_pwrup(16, 5);
     test_pwrup(3, 30);
@@ -1114,6 +1153,7 @@ module tb_arb;
     test_map_sync();
     test_credit();
     test_pulses();
+    test_reset_mid_pulse();
     test_translation(24, 40);
     test_references();
     if (errors == 0) begin
