@@ -1,6 +1,9 @@
 rtl/lzf_pkg.sv
 rtl/lzf_reg.sv
 rtl/lzf_ram.sv
+rtl/lzf_fifo.sv
+rtl/lzf_rst_sync.sv
+rtl/lzf_clk_gate.sv
 rtl/lzf_axi_burst.sv
 rtl/lzf_axi_beat.sv
 rtl/lzf_line_buf.sv
@@ -9,6 +12,9 @@ rtl/lzf_axi_wr.sv
 dv/chk/lzf_act_pkg.sv
 dv/chk/lzf_reg_chk.sv
 dv/chk/lzf_ram_chk.sv
+dv/chk/lzf_fifo_chk.sv
+dv/chk/lzf_rst_sync_chk.sv
+dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_front_chk.sv
 dv/chk/lzf_front_bind.sv
