@@ -395,6 +395,10 @@ module tb_pv;
 
   localparam faults_t NO_FAULTS = '{0, 0, 0, 0, 0, 1'b0};
 
+  // Cells that stuck-cell injection may pick
+  int stuck_base = 0;
+  int stuck_span = CELLS;
+
   int jobs_run = 0;
   int jobs_write_fail = 0;
   int jobs_fill_fail = 0;
@@ -444,8 +448,8 @@ module tb_pv;
     row_t row;
     int start_slow[CELLS];
     bit start_over[CELLS];
-    int odd;
-    int even;
+    int odd = 0;
+    int even = 0;
     bit fill_fails;
     bit expect_write_fail;
     int guard;
@@ -472,7 +476,7 @@ module tb_pv;
     for (int n = 0; n < faults.stuck_cells; n++) begin
       int c;
       int level;
-      c = below(CELLS);
+      c = stuck_base + below(stuck_span);
       level = below(4);
       if (faults.stuck_mismatch && level == int'(target[2*c+:2])) level = (level + 1) % 4;
       u_port.stuck[pool][c] = level;
@@ -599,9 +603,9 @@ module tb_pv;
       row_data[pool] = merged;
     end
     jobs_run++;
-    $display("%s: %s row %0d fmt %0d phases %0d pulses %0d senses %0d slverr %0d peak units %0d%s",
+    $display("%s: %s row %0d fmt %0d phases %0d pulses %0d senses %0d residual %0d/%0d slverr %0d peak units %0d%s",
              (errors == before_errors) ? "ok  " : "FAIL", name, row, fmt, phase_count,
-             u_port.pulse_events, u_port.sense_events, done_seen.slverr, peak_units,
+             u_port.pulse_events, u_port.sense_events, odd, even, done_seen.slverr, peak_units,
              fill_fails ? " (fill failed)" : "");
   endtask
 
@@ -660,6 +664,21 @@ module tb_pv;
       .req_units  (solo_req_units),
       .req_min    (solo_req_min),
       .grant_units(solo_grant_units)
+  );
+
+  // The same units on the macro port and the C macro and budget models
+  logic real_start = 1'b0;
+  logic real_done;
+  int real_errors;
+
+  tb_pv_real #(
+      .SEED(3)
+  ) u_real (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start_i (real_start),
+      .done_o  (real_done),
+      .errors_o(real_errors)
   );
 
   cell_mask_t solo_pulsed;
@@ -841,6 +860,14 @@ module tb_pv;
         run_job("stuck many t4", 7, 1'b0, FILL_CLEAN, FMT_T4, '{12, 0, 0, 0, 0, 1'b1});
         run_job("stuck random", 1, 1'b0, FILL_CLEAN, FMT_T4, '{6, 0, 0, 0, 0, 1'b0});
 
+        // Stuck cells past the t=2 code length count only for their odd bits (pad cells not at all)
+        stuck_base = BCH_N_T2;
+        stuck_span = CELLS - BCH_N_T2;
+        run_job("stuck beyond t2", 2, 1'b0, FILL_CLEAN, FMT_T2, '{24, 0, 0, 0, 0, 1'b1});
+        run_job("stuck beyond t2 at t4", 3, 1'b0, FILL_CLEAN, FMT_T4, '{10, 0, 0, 0, 0, 1'b1});
+        stuck_base = 0;
+        stuck_span = CELLS;
+
         // Verify-limit exhaustion and slow cells that make it within the limit
         run_job("slow within limit", 2, 1'b0, FILL_CLEAN, FMT_T2, '{0, 20, 2, 0, 0, 1'b0});
         run_job("slow past limit", 3, 1'b0, FILL_CLEAN, FMT_T2, '{0, 20, 9, 0, 0, 1'b0});
@@ -889,6 +916,10 @@ module tb_pv;
     u_port.clear_faults(2);
     run_job("after reset", 2, 1'b0, FILL_CLEAN, FMT_T4, NO_FAULTS);
 
+    real_start = 1'b1;
+    wait (real_done);
+    errors += real_errors;
+
     $display("jobs %0d (partial %0d, fill failures %0d, write failures %0d), cells checked exactly %0d",
              jobs_run, jobs_partial, jobs_fill_fail, jobs_write_fail, cells_exact);
     $display("scheduler alone: phases %0d, groups %0d, overlaps %0d, peak units %0d",
@@ -896,7 +927,8 @@ module tb_pv;
     if (solo_phases_done != SOLO_PHASES) fail("scheduler alone: phases missing");
     if (solo_overlaps != 0) fail("scheduler alone: a cell pulsed twice in one phase");
     checker_failures = u_pv_seq.u_lzf_pv_chk.failures + u_cur_sched.u_lzf_cur_chk.failures
-        + u_solo.u_lzf_cur_chk.failures;
+        + u_solo.u_lzf_cur_chk.failures + u_real.u_pv_seq.u_lzf_pv_chk.failures
+        + u_real.u_cur_sched.u_lzf_cur_chk.failures;
     $display("checker failures %0d", checker_failures);
     if (errors == 0 && checker_failures == 0) begin
       $display("PASS tb_pv");
