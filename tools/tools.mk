@@ -2,6 +2,7 @@
 
 # Simulator: compiles and runs in one step, four-state, exits 1 on $error or a failed assertion
 SIM ?= poppy sim
+SIM_FLAGS ?= --timescale 1ns/1ps
 SIM_SEED_OPT = --seed
 SIM_TOP_OPT = --top
 SIM_RANDOM_INIT_OPT = --two-state=random:$(1) --two-state-module lzf_pcmc
