@@ -13,7 +13,10 @@ VENV := $(BUILD)/venv
 # Unit testbenches: name, top module, file list
 UNIT_TESTS := regs codec front arb pv models
 
-.PHONY: all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
+# Everything CI runs, the README's test command
+ci: lint elab test mutants
+
+.PHONY: ci mutants all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -43,12 +46,15 @@ test-py: $(VENV)/done
 	mkdir -p $(BUILD)/py
 	$(VENV)/bin/python dv/py/check_codec_galois.py --build $(BUILD)/py
 
+# C models that a unit testbench links beside its file list
+C_codec := dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c
+
 define unit_test
 test-$(1):
 	mkdir -p $(BUILD)/unit/$(1)
-	cd $(BUILD)/unit/$(1) && $(SIM) -F $(CURDIR)/dv/tb/$(1).f $(SIM_TOP_OPT) tb_$(1) $(SIM_SEED_OPT) $(SEED) > run.log 2>&1; \
-	  status=$$$$?; tail -n 20 run.log; \
-	  grep -q "^PASS" run.log && [ $$$$status -eq 0 ] || { echo "FAIL test-$(1)"; exit 1; }
+	$(SIM) $(SIM_FLAGS) -f dv/tb/$(1).f $(C_$(1)) $(SIM_TOP_OPT) tb_$(1) $(SIM_SEED_OPT) $(SEED) \
+	  > $(BUILD)/unit/$(1)/run.log 2>&1; status=$$$$?; tail -n 15 $(BUILD)/unit/$(1)/run.log; \
+	  grep -q "^PASS" $(BUILD)/unit/$(1)/run.log && [ $$$$status -eq 0 ] || { echo "FAIL test-$(1)"; exit 1; }
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_test,$(t))))
 
@@ -56,6 +62,10 @@ test-units: $(addprefix test-,$(UNIT_TESTS))
 
 test-top:
 	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/top_tests.txt
+
+# Deliberate test bugs of the units whose tests pass
+mutants:
+	bash dv/mutants/run.sh $(BUILD)/mutants 4
 
 # Ordering models, outside CI
 model:

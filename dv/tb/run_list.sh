@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Run every top-level test of a list (lines: test seed), a few at a time.
+# Tests named in dv/tb/known_failing.txt are run and reported but do not fail the list.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+list=${1:?usage: run_list.sh <list> [jobs]}
+jobs=${2:-4}
+known=$root/dv/tb/known_failing.txt
+build=${BUILD:-$root/build}
+case $build in /*) ;; *) build=$root/$build ;; esac
+mkdir -p "$build/top"
+results=$build/top/results.txt
+
+grep -v -E '^\s*(#|$)' "$list" \
+  | xargs -P "$jobs" -L 1 bash -c 'if bash "'"$root"'/dv/tb/run_top.sh" "$0" "$1" > /dev/null 2>&1; then echo "PASS $0 $1"; else echo "FAIL $0 $1"; fi' \
+  | sort > "$results"
+cat "$results"
+
+status=0
+while read -r verdict name seed; do
+  [ "$verdict" = FAIL ] || continue
+  if [ -f "$known" ] && grep -q -E "^$name( |$)" "$known"; then
+    echo "known issue, not counted: $name seed $seed"
+  else
+    status=1
+  fi
+done < "$results"
+[ $status -eq 0 ] && echo "top-level tests: no unexpected failure" || echo "top-level tests: FAILED"
+exit $status
