@@ -10,3 +10,11 @@ SIM_RANDOM_INIT_OPT = --two-state=random:$(1) --two-state-module lzf_pcmc
 # Synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven
 # or multiply driven net
 ELAB ?= gatesyn lint --top lzf_pcmc --rules chip --no-latches --blackbox lzf_clk_gate
+
+# Lines of a simulation log that report a failed assertion or $error at run time
+SIM_FAIL_PATTERN = ^(ERROR: |FATAL)
+
+.PHONY: tools-present
+tools-present:
+	@command -v poppy > /dev/null || { echo "missing tool: simulator (poppy)"; exit 1; }
+	@command -v gatesyn > /dev/null || { echo "missing tool: synthesis (gatesyn)"; exit 1; }
