@@ -65,7 +65,7 @@ test-top:
 
 # Deliberate test bugs of the units whose tests pass
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants 4
+	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants 4
 
 # Ordering models, outside CI
 model:

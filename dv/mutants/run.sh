@@ -39,7 +39,7 @@ run_one() {
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id $unit TIMEOUT (not a kill)"
-  elif grep -q -E '^(FAIL|ERROR: |FATAL)' "$copy/build"/unit/*/run.log 2>/dev/null; then
+  elif grep -q -E "^FAIL|${SIM_FAIL_PATTERN:-^FAIL}" "$copy/build"/unit/*/run.log 2>/dev/null; then
     echo "$id $unit KILLED"
   elif [ $rc -ne 0 ]; then
     echo "$id $unit BUILD-ERROR (not a kill)"
@@ -48,7 +48,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build root timeout_s
+export build root timeout_s SIM_FAIL_PATTERN
 
 grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit class file line old new target; do
   grep -qx "$unit" "$enabled" || continue
