@@ -773,6 +773,32 @@ module tb_arb;
              senses_checked);
   endtask
 
+  // A write merges into the chosen entry between decision and grant: the job
+  // must not start on it, and must start once the entry is ready again
+  task automatic test_job_cancel();
+    cfg = default_cfg();
+    apply_reset();
+    wait_up();
+    lb_job <= '{valid: 1'b1, entry: 2'd2, la: la_t'(321), partial: 1'b0};
+    do @(posedge clk); while (!pre_valid);
+    lb_job.valid <= 1'b0;
+    @(posedge clk);
+    if (pv_job.valid || lb_start_valid) begin
+      fail("job started on an entry that stopped being ready");
+    end
+    repeat (10) @(posedge clk);
+    if (jobs_started != 0) begin
+      fail("job started while its entry was not ready");
+    end
+    lb_job.valid <= 1'b1;
+    repeat (10) @(posedge clk);
+    if (jobs_started != 1) begin
+      fail("job did not start once its entry was ready again");
+    end
+    wait_idle();
+    $display("job cancel: grant dropped when the entry stopped being ready, started later");
+  endtask
+
   task automatic test_retry();
     cfg = default_cfg();
     cfg.ladder_steps = 4'd3;
@@ -1152,6 +1178,7 @@ module tb_arb;
     test_full_buffer();
     test_map_sync();
     test_credit();
+    test_job_cancel();
     test_pulses();
     test_reset_mid_pulse();
     test_translation(24, 40);
