@@ -112,6 +112,9 @@ module lzf_macro_port
   sense_tag_t sense_tag;
   width_t pulse_width;
 
+  // Once the macro is up we keep to its timing rules instead of looking at
+  // mac_ready, because the command flop is loaded a cycle before the pins show
+  // it. The macro lowers ready only for our own commands and for power-down.
   assign load_ok = up_q && (wait_q == '0);
   assign mp_arb_issue_ok_o = up_q && (wait_q <= wait_t'(1));
   assign mp_pv_sense_ready_o = load_ok && !arb_mp_sense_i.valid;

@@ -92,7 +92,8 @@ module lzf_read_ref
     );
   end
 
-  // Sweep, first stage: buckets of one region
+  // Sweep, first stage: buckets of one region. A region's codes follow a
+  // change of its counters or of the thresholds within REGIONS + 2 cycles.
   function automatic bucket_t age_bucket(age_t age, logic [THRESHOLDS-1:0][AGE_W-1:0] thresh);
     bucket_t count;
     count = '0;
