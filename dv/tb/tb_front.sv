@@ -630,20 +630,23 @@ module tb_front;
 
   // B monitor
   wr_txn_t b_txn;
+  logic [1:0] b_expect;
+  bit fill_fail_write[int];
   always @(posedge clk) begin
     if (rst_n && bvalid && bready) begin
       if (wr_out[bid].size() == 0) begin
         fail($sformatf("B for ID %0d with nothing outstanding", bid));
       end else begin
         b_txn = wr_out[bid].pop_front();
-        if (bresp != (b_txn.err ? SLVERR : OKAY)) begin
-          fail($sformatf(
-               "write %0d: BRESP %0d, expected %0d", b_txn.serial, bresp, b_txn.err ? SLVERR : OKAY
-               ));
+        b_expect = (b_txn.err || fill_fail_write.exists(b_txn.serial)) ? SLVERR : OKAY;
+        if (bresp != b_expect) begin
+          fail($sformatf("write %0d: BRESP %0d, expected %0d", b_txn.serial, bresp, b_expect));
         end
-        if (bresp == OKAY && write_vers.exists(b_txn.serial)) begin
+        if (write_vers.exists(b_txn.serial)) begin
+          // A failed write never reaches the array, so its bytes leave the window
           for (int i = 0; i < write_vers[b_txn.serial].size(); i++) begin
-            ver_btime[write_vers[b_txn.serial][i]] = cycle;
+            if (bresp == OKAY) ver_btime[write_vers[b_txn.serial][i]] = cycle;
+            else ver_wtime[write_vers[b_txn.serial][i]] = NEVER;
           end
         end
         if (bresp == SLVERR) slverr_writes++;
@@ -814,6 +817,7 @@ module tb_front;
           res.valid = 1'b1;
           res.tag.src = SRC_JOB;
           res.data = array_line(grant_la);
+          if (bad_steps.exists(grant_la)) res.odd_status = HALF_UNCORR;
           push_result(cycle + T_SENSE + 4, res);
         end else begin
           seq_state <= S_PROG;
@@ -826,7 +830,14 @@ module tb_front;
       pv_job_done <= '0;
       case (seq_state)
         S_FILL: begin
-          if (cycle == seq_time) begin
+          if (cycle == seq_time && bad_steps.exists(seq_la)) begin
+            // Uncorrectable fill: the job ends with SLVERR and the line is left alone
+            job_busy <= 1'b0;
+            pv_job_done.valid <= 1'b1;
+            pv_job_done.entry <= lb_idx_t'(seq_entry);
+            pv_job_done.slverr <= 1'b1;
+            seq_state <= S_IDLE;
+          end else if (cycle == seq_time) begin
             line_t merged;
             merged = array_line(seq_la);
             for (int b = 0; b < 64; b++) begin
@@ -1104,6 +1115,38 @@ module tb_front;
       prog_delay_force = 0;
       done_delay_force = 0;
       wait_all("two entries for one line", 3000);
+    end
+
+    // Fill read uncorrectable: every write merged into the entry gets SLVERR
+    begin
+      for (int i = 0; i < 3; i++) begin
+        fill_fail_write[wr_serial] = 1'b1;
+        queue_write(i, 15'h3001 * 64 + 8 * i, 0, 3, INCR, 0, 0, 0, 1'b1);
+      end
+      wait_all("fill failure", 2000);
+      if (slverr_writes < 4) fail("fill failure: writes not answered with SLVERR");
+    end
+
+    // A retry whose grant copy covers the whole line completes from the copy even
+    // though the line still decodes uncorrectable. A job left waiting for its done
+    // pulse keeps the sequencer busy, so the new entry is not programmed meanwhile.
+    begin
+      prog_delay_force = 20;
+      done_delay_force = 300;
+      queue_write(3, 15'h0b00 * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      while (!(arb_lb_start_valid && grant_la == 15'h0b00)) @(posedge clk);
+      @(posedge clk);
+      while (job_busy) @(posedge clk);
+      @(negedge clk);
+      prog_delay_force = 0;
+      done_delay_force = 0;
+      bad_steps[15'h3004] = 9;
+      queue_write(3, 15'h3004 * 64, 7, 3, INCR, 0, 0, 20, 1'b0);
+      queue_read(4, 15'h3004 * 64, 7, 3, INCR, 4);
+      ar_queue[ar_queue.size()-1].bad = 1'b0;
+      wait_cycles(8);
+      hold_release[20] = 1'b1;
+      wait_all("covering copy", 2000);
     end
 
     // Retry ladder: lines bad below step 1 and 2 recover, step 3 fails with SLVERR
