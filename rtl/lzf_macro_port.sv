@@ -323,4 +323,9 @@ module lzf_macro_port
   assign mp_idle_o = !cmd_valid_q && (wait_q == '0) && !sense_busy_q && !capture_valid_q
       && !pulse_en_q && !pulse_done_q;
 
+  // Configuration fields for other units
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg_i;
+
 endmodule

@@ -209,4 +209,9 @@ module lzf_op_arb
 
   assign arb_idle_o = (grant_kind_q == GRANT_NONE) && !job_busy_q;
 
+  // Configuration fields for other units
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg_i;
+
 endmodule

@@ -201,4 +201,9 @@ module lzf_read_ref
     end
   end
 
+  // Configuration fields for other units
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg_i;
+
 endmodule

@@ -260,4 +260,9 @@ module lzf_wear_lvl
     end
   end
 
+  // Configuration fields for other units
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg_i;
+
 endmodule
