@@ -321,7 +321,7 @@ static double draw_log_r(lzf_macro *m, int level) {
   return log10(nominal_ohm[level]) + m->sigma[level] * next_gauss(m);
 }
 
-void lzf_macro_pulse(lzf_macro *m, int row, int kind, const uint8_t *mask) {
+static void apply_pulse(lzf_macro *m, int row, int kind, const uint8_t *mask, int cut_short) {
   if (!row_ok(row) || kind < LZF_PULSE_RESET || kind > LZF_PULSE_PSET) return;
   lzf_row *r = get_row(m, row);
   double now = lzf_macro_now(m);
@@ -329,6 +329,7 @@ void lzf_macro_pulse(lzf_macro *m, int row, int kind, const uint8_t *mask) {
     if (!mask[i]) continue;
     r->pulses[i]++;
     if (r->stuck[i] >= 0) continue;
+    if (cut_short && (next_u64(m) >> 63)) continue;
 
     double log_r;
     if (kind == LZF_PULSE_RESET) {
@@ -354,6 +355,11 @@ void lzf_macro_pulse(lzf_macro *m, int row, int kind, const uint8_t *mask) {
     r->prog_time[i] = now;
   }
 }
+
+void lzf_macro_pulse(lzf_macro *m, int row, int kind, const uint8_t *mask) { apply_pulse(m, row, kind, mask, 0); }
+
+/* A pulse cut short by a reset takes full effect on a random half of its cells */
+void lzf_macro_pulse_cut(lzf_macro *m, int row, int kind, const uint8_t *mask) { apply_pulse(m, row, kind, mask, 1); }
 
 /* Counters */
 uint32_t lzf_macro_pulses(lzf_macro *m, int row, int cell) {

@@ -56,6 +56,7 @@ void lzf_macro_load_all(lzf_macro *m, const uint8_t *levels);
 void lzf_macro_load_row(lzf_macro *m, int row, const uint8_t *levels);
 void lzf_macro_sense(lzf_macro *m, int row, int r0, int r1, int r2, uint8_t *levels);
 void lzf_macro_pulse(lzf_macro *m, int row, int kind, const uint8_t *mask);
+void lzf_macro_pulse_cut(lzf_macro *m, int row, int kind, const uint8_t *mask);
 
 /* Backdoor reads */
 double lzf_macro_resistance(lzf_macro *m, int row, int cell);

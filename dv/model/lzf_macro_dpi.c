@@ -52,6 +52,12 @@ void lzf_macro_dpi_pulse(void *h, int row, int kind, const svBitVecVal *mask) {
   lzf_macro_pulse((lzf_macro *)h, row, kind, m);
 }
 
+void lzf_macro_dpi_pulse_cut(void *h, int row, int kind, const svBitVecVal *mask) {
+  uint8_t m[LZF_MACRO_CELLS];
+  unpack_mask(mask, m);
+  lzf_macro_pulse_cut((lzf_macro *)h, row, kind, m);
+}
+
 double lzf_macro_dpi_resistance(void *h, int row, int cell) { return lzf_macro_resistance((lzf_macro *)h, row, cell); }
 
 void lzf_macro_dpi_set_stuck(void *h, int row, int cell, int level) { lzf_macro_set_stuck((lzf_macro *)h, row, cell, level); }

@@ -61,6 +61,12 @@ module lzf_macro_model
     input int kind,
     input bit [CELLS-1:0] mask
   );
+  import "DPI-C" function void lzf_macro_dpi_pulse_cut(
+    input chandle h,
+    input int row,
+    input int kind,
+    input bit [CELLS-1:0] mask
+  );
   import "DPI-C" function real lzf_macro_dpi_resistance(
     input chandle h,
     input int row,
@@ -328,7 +334,10 @@ module lzf_macro_model
       protocol_error("pulse enable did not rise in the cycle after the pulse command");
       return;
     end
+    // A pulse below the minimum, such as one cut short by a controller reset, takes effect on a
+    // random half of its cells.
     if (pulse_width < t_min[pulse_kind]) begin
+      lzf_macro_dpi_pulse_cut(array(), int'(pulse_row), int'(pulse_kind), pulse_mask);
       if (abort_allowed) begin
         aborted_count++;
         return;
@@ -347,6 +356,8 @@ module lzf_macro_model
   // Command intake and port timing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      if (state == ST_PULSE && pulse_width != 0)
+        lzf_macro_dpi_pulse_cut(array(), int'(pulse_row), int'(pulse_kind), pulse_mask);
       state <= ST_IDLE;
       sense_left <= 0;
       pwrup_left <= t_pwrup;

@@ -322,9 +322,12 @@ module tb_models;
   endtask
 
   task automatic test_sense();
+    bit [LEVELS_W-1:0] encoded;
     levels_t line;
     levels_t loaded;
     check(peek(0, 100, REFS_READ) == zero_line(), "fresh row is not the encoded zero line");
+    lzf_ref_codec_pkg::lzf_ref_encode('0, '0, FMT_T2, encoded);
+    check(encoded == zero_line(), "the reference encoder disagrees on the zero line");
     sense(0, 32832, REFS_READ, line);
     check(line == zero_line(), "sense of the last row");
 
@@ -641,6 +644,7 @@ module tb_models;
 
   task automatic test_protocol();
     int unsigned count_before;
+    int cut_cells;
     int m;
     m = 1;
     g_macro[1].u_macro.set_expect_errors(1'b1);
@@ -778,11 +782,13 @@ module tb_models;
 
     // a pulse cut short by a controller reset is counted, not flagged, when allowed
     g_macro[1].u_macro.set_abort_allowed(1'b1);
+    g_macro[1].u_macro.load_row(500, uniform_line(LVL_SET));
     count_before = macro_errors(m);
     cmd_valid[m] = 1'b1;
     cmd_op[m] = MOP_PULSE;
+    cmd_row[m] = 500;
     cmd_kind[m] = PK_RESET;
-    cmd_mask[m] = range_mask(0, 3);
+    cmd_mask[m] = '1;
     cycle();
     idle_pins(m);
     pulse_en[m] = 1'b1;
@@ -791,7 +797,32 @@ module tb_models;
     wait_ready(m);
     check(macro_errors(m) == count_before, "allowed abort flagged");
     check(g_macro[1].u_macro.aborted_pulses() == 1, "aborted pulse not counted");
+    cut_cells = count_level(1, 500, 1, LVL_RESET);
+    $display("pulse cut by the controller: %0d of %0d cells reset", cut_cells, CELLS);
+    check(cut_cells > 100 && cut_cells < 192, "a cut pulse acts on about half its cells");
     g_macro[1].u_macro.set_abort_allowed(1'b0);
+
+    // the model's own reset in mid-pulse cuts it as well, without a violation
+    g_macro[1].u_macro.load_row(501, uniform_line(LVL_RESET));
+    count_before = macro_errors(m);
+    cmd_valid[m] = 1'b1;
+    cmd_op[m] = MOP_PULSE;
+    cmd_row[m] = 501;
+    cmd_kind[m] = PK_SET;
+    cmd_mask[m] = '1;
+    cycle();
+    idle_pins(m);
+    pulse_en[m] = 1'b1;
+    repeat (3) cycle();
+    mac_rst_n   = 1'b0;
+    pulse_en[m] = 1'b0;
+    cycle();
+    mac_rst_n = 1'b1;
+    wait_ready(m);
+    check(macro_errors(m) == count_before, "a reset in mid-pulse was flagged");
+    cut_cells = count_level(1, 501, 1, LVL_SET);
+    $display("pulse cut by the macro reset: %0d of %0d cells set", cut_cells, CELLS);
+    check(cut_cells > 100 && cut_cells < 192, "a pulse cut by reset acts on about half its cells");
 
     g_macro[1].u_macro.set_expect_errors(1'b0);
   endtask
