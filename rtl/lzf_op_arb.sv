@@ -57,12 +57,13 @@ module lzf_op_arb
   logic job_busy_q;
   pass_count_t pass_count_q;
 
-  // Maintenance sources. A due gap move will outrank every host read and job
-  // through move_due; scrub will take the macro only when nothing below has
-  // been chosen. Neither source exists yet.
-  logic move_due;
+  // Maintenance sources. The restore job of an in-place rewrite and a due gap
+  // move will outrank every host read and job through maintenance_due, and a
+  // patrol job will take the macro only when nothing here has been chosen.
+  // None of these sources exists yet.
+  logic maintenance_due;
 
-  assign move_due = 1'b0;
+  assign maintenance_due = 1'b0;
 
   // Decision cycle
   logic map_hold;
@@ -80,7 +81,8 @@ module lzf_op_arb
   assign job_ready = lb_arb_job_i.valid && !map_hold;
   assign run_limit_hit = (cfg_i.read_run_limit != '0) && (pass_count_q >= cfg_i.read_run_limit);
   assign job_due = job_ready && (run_limit_hit || lb_arb_full_i);
-  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE) && !move_due;
+  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE)
+      && !maintenance_due;
 
   // Retries first, then new reads, each with room in the decoder
   assign read_allowed = macro_free && dec_arb_ready_i && !job_due;

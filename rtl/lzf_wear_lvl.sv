@@ -29,6 +29,7 @@ module lzf_wear_lvl
   localparam int unsigned RETIRE_SPARE_LSB = 16;
   localparam int unsigned REGION_FORMAT_BIT = 0;
   localparam int unsigned REGION_MIGRATE_BIT = 1;
+  localparam int unsigned REWRITE_VALID_BIT = 31;
   localparam region_t LAST_REGION = region_t'(REGIONS - 1);
   localparam row_t SPARE_ROW_BASE = row_t'(SPARE_BASE);
 
@@ -47,9 +48,15 @@ module lzf_wear_lvl
     fmt_e fmt;
   } region_entry_t;
 
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } rewrite_t;
+
   la_t start_q;
   slot_t gap_q;
   spare_ptr_t spare_ptr_q;
+  rewrite_t rewrite_q;
   region_entry_t region_q[REGIONS];
   retire_entry_t retire_q[SPARES];
   logic [MAP_SEQ_W-1:0] map_seq_q;
@@ -72,8 +79,9 @@ module lzf_wear_lvl
   endfunction
 
   function automatic logic is_map(word_addr_t addr);
-    return (addr == RA_START) || (addr == RA_GAP) || (addr == RA_SPARE_PTR) || is_region(
-        addr[APB_ADDR_W-1:REGION_BLOCK_LSB]) || is_retire(addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]);
+    return (addr == RA_START) || (addr == RA_GAP) || (addr == RA_SPARE_PTR)
+        || (addr == RA_REWRITE) || is_region(addr[APB_ADDR_W-1:REGION_BLOCK_LSB]) ||
+        is_retire(addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]);
   endfunction
 
   word_addr_t wr_addr;
@@ -101,7 +109,14 @@ module lzf_wear_lvl
   assign wl_reg_wr_err_o = wr_hit && cfg_i.host_en;
   assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
 
-  // Start and gap
+  // Start and gap, out-of-range writes stored as the nearest legal value
+  slot_t gap_write;
+  spare_ptr_t spare_ptr_write;
+
+  assign gap_write = (wr_data[SLOT_W-1:0] > slot_t'(LINES)) ? slot_t'(LINES) : wr_data[SLOT_W-1:0];
+  assign spare_ptr_write = (wr_data[SPARE_PTR_W-1:0] > spare_ptr_t'(SPARES)) ? spare_ptr_t'(SPARES)
+      : wr_data[SPARE_PTR_W-1:0];
+
   lzf_reg #(
       .T(la_t)
   ) u_start (
@@ -119,7 +134,7 @@ module lzf_wear_lvl
       .clk  (clk),
       .rst_n(rst_n),
       .en   (wr_allowed && (wr_addr == RA_GAP)),
-      .d    (wr_data[SLOT_W-1:0]),
+      .d    (gap_write),
       .q    (gap_q)
   );
 
@@ -129,8 +144,18 @@ module lzf_wear_lvl
       .clk  (clk),
       .rst_n(rst_n),
       .en   (wr_allowed && (wr_addr == RA_SPARE_PTR)),
-      .d    (wr_data[SPARE_PTR_W-1:0]),
+      .d    (spare_ptr_write),
       .q    (spare_ptr_q)
+  );
+
+  lzf_reg #(
+      .T(rewrite_t)
+  ) u_rewrite (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_allowed && (wr_addr == RA_REWRITE)),
+      .d    ('{valid: wr_data[REWRITE_VALID_BIT], slot: wr_data[SLOT_W-1:0]}),
+      .q    (rewrite_q)
   );
 
   // Region table
@@ -250,6 +275,9 @@ module lzf_wear_lvl
       wl_reg_rdata_o[SLOT_W-1:0] = gap_q;
     end else if (rd_addr == RA_SPARE_PTR) begin
       wl_reg_rdata_o[SPARE_PTR_W-1:0] = spare_ptr_q;
+    end else if (rd_addr == RA_REWRITE) begin
+      wl_reg_rdata_o[REWRITE_VALID_BIT] = rewrite_q.valid;
+      wl_reg_rdata_o[SLOT_W-1:0] = rewrite_q.slot;
     end else if (is_region(rd_addr[APB_ADDR_W-1:REGION_BLOCK_LSB])) begin
       wl_reg_rdata_o[REGION_FORMAT_BIT]  = rd_region.fmt;
       wl_reg_rdata_o[REGION_MIGRATE_BIT] = rd_region.migrate;

@@ -73,7 +73,8 @@ module lzf_wear_lvl_chk
       if (reg_unit_wr_i.addr == RA_START) begin
         start_q <= reg_unit_wr_i.wdata[LA_W-1:0];
       end else if (reg_unit_wr_i.addr == RA_GAP) begin
-        gap_q <= reg_unit_wr_i.wdata[SLOT_W-1:0];
+        gap_q <= (reg_unit_wr_i.wdata[SLOT_W-1:0] > slot_t'(LINES)) ? slot_t'(LINES)
+            : reg_unit_wr_i.wdata[SLOT_W-1:0];
       end else if (retire_write) begin
         retire_valid_q[retire_index] <= new_valid;
         retire_slot_q[retire_index]  <= new_slot;

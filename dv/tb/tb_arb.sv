@@ -1006,6 +1006,22 @@ module tb_arb;
         reg_write(RA_RETIRE0 + 10'(i), {1'b1, 9'b0, spare, slot}, err);
         if (err) fail("retirement write refused");
       end
+      // out-of-range values are stored as the nearest legal one
+      if (m == 0) begin
+        reg_write(RA_GAP, 32'h0000_ffff, err);
+        reg_read(RA_GAP, data, hit);
+        if (!hit || data != 32'(LINES)) fail($sformatf("GAP 0xffff stored as %0d", data));
+        reg_write(RA_SPARE_PTR, 32'd100, err);
+        reg_read(RA_SPARE_PTR, data, hit);
+        if (!hit || data != 32'(SPARES)) fail($sformatf("SPARE_PTR 100 stored as %0d", data));
+        reg_write(RA_SPARE_PTR, 32'd17, err);
+        reg_read(RA_SPARE_PTR, data, hit);
+        if (!hit || data != 32'd17) fail("SPARE_PTR readback");
+        reg_write(RA_REWRITE, 32'h8000_1234, err);
+        reg_read(RA_REWRITE, data, hit);
+        if (err || !hit || data != 32'h8000_1234) fail("REWRITE readback");
+        reg_write(RA_GAP, 32'(model_gap), err);
+      end
       // readback
       reg_read(RA_START, data, hit);
       if (!hit || data != 32'(model_start)) fail("START readback");
