@@ -21,6 +21,10 @@
 #define REG_START 0x100
 #define REG_GAP 0x104
 #define REG_SPARE_PTR 0x108
+#define REG_REWRITE 0x10c
+#define REG_TIMING0 0x020
+#define REG_TIMING1 0x024
+#define REG_LADDER_STEPS 0x064
 #define REG_REGION0 0x180
 #define REG_RETIRE0 0x200
 #define REG_SPACE 0x1000
@@ -89,6 +93,8 @@ static int write_count, write_capacity;
 static read_t *reads;
 static int read_count, read_capacity;
 static char message[1024];
+static int cover_newer_bytes;
+static int cover_read_during_write;
 
 static int fail(const char *format, ...) {
   va_list args;
@@ -99,6 +105,8 @@ static int fail(const char *format, ...) {
 }
 
 const char *lzf_txn_message(void) { return message; }
+
+int lzf_txn_cover(int which) { return which == 0 ? cover_newer_bytes : cover_read_during_write; }
 
 // Register map
 
@@ -142,6 +150,7 @@ static void define_regs(void) {
   define_reg(REG_START, REG_MAP, 0x7fffu, 0);
   define_reg(REG_GAP, REG_MAP, 0xffffu, LZF_TXN_GAP_RESET);
   define_reg(REG_SPARE_PTR, REG_MAP, 0x7fu, 0);
+  define_reg(REG_REWRITE, REG_MAP, 0x8000ffffu, 0);
   for (int k = 0; k < LZF_TXN_REGIONS; k++) define_reg(REG_REGION0 + 4 * k, REG_MAP, 0x3u, 0);
   for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++)
     define_reg(REG_RETIRE0 + 4 * k, REG_MAP, 0x803fffffu, 0);
@@ -157,6 +166,35 @@ static void define_regs(void) {
 static void reset_regs(instance_t *instance) {
   for (int k = 0; k < REG_SPACE / 4; k++) instance->regs[k] = reg_defs[k].reset;
   instance->map_hw_changed = 0;
+}
+
+// Values outside a field's legal range are stored as the nearest legal one
+static uint32_t clamp_field(uint32_t value, int low_bit, int width, uint32_t low, uint32_t high) {
+  uint32_t mask = ((1u << width) - 1u) << low_bit;
+  uint32_t field = (value & mask) >> low_bit;
+  if (field < low) field = low;
+  if (field > high) field = high;
+  return (value & ~mask) | (field << low_bit);
+}
+
+static void clamp_fields(uint32_t *regs, int addr) {
+  uint32_t *reg = &regs[addr / 4];
+  switch (addr) {
+    case REG_TIMING0:
+      *reg = clamp_field(*reg, 0, 4, 2, 15);
+      break;
+    case REG_TIMING1:
+      for (int field = 0; field < 3; field++) *reg = clamp_field(*reg, 8 * field, 8, 1, 255);
+      break;
+    case REG_LADDER_STEPS:
+      *reg = clamp_field(*reg, 0, 4, 0, 8);
+      break;
+    case REG_GAP:
+      *reg = clamp_field(*reg, 0, 16, 0, LZF_TXN_GAP_RESET);
+      break;
+    default:
+      break;
+  }
 }
 
 static int valid_inst(int inst) { return inst >= 0 && inst < LZF_TXN_INSTANCES; }
@@ -187,6 +225,7 @@ int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
   }
   instance->regs[word] =
       ((instance->regs[word] & ~byte_mask) | ((uint32_t)wdata & byte_mask)) & def->mask;
+  clamp_fields(instance->regs, word * 4);
   return 0;
 }
 
@@ -288,7 +327,7 @@ static line_t *line_get(int inst, int la) {
   instance_t *instance = &instances[inst];
   line_t *line = instance->lines[la];
   if (!line) {
-    line = calloc(1, sizeof *line);
+    line = (line_t *)calloc(1, sizeof *line);
     line->event_state = LZF_LINE_UNKNOWN;
     line->event_time = -1;
     instance->lines[la] = line;
@@ -299,7 +338,7 @@ static line_t *line_get(int inst, int la) {
 static void line_add_write(line_t *line, int handle) {
   if (line->count == line->capacity) {
     line->capacity = line->capacity ? 2 * line->capacity : 16;
-    line->writes = realloc(line->writes, (size_t)line->capacity * sizeof *line->writes);
+    line->writes = (int *)realloc(line->writes, (size_t)line->capacity * sizeof *line->writes);
   }
   line->writes[line->count++] = handle;
 }
@@ -344,8 +383,10 @@ static int line_may_fail(const line_t *line, int64_t time) {
 }
 
 // Committed value of one byte for a read accepted at time; returns 0 when
-// any value is allowed, 1 with a value, -1 when there is none (bad line)
-static int byte_base(const line_t *line, int offset, int64_t time, uint8_t *value) {
+// any value is allowed, 1 with a value, -1 when there is none (bad line).
+// base_aw is the AW time of that value's write, or the time of the event.
+static int byte_base(const line_t *line, int offset, int64_t time, uint8_t *value,
+                     int64_t *base_aw) {
   const write_t *best = NULL;
   for (int k = 0; k < line->count; k++) {
     const write_t *write = &writes[line->writes[k]];
@@ -353,8 +394,10 @@ static int byte_base(const line_t *line, int offset, int64_t time, uint8_t *valu
     if (write->ack_time <= line->event_time || write->ack_time >= time) continue;
     if (!best || write->aw_time > best->aw_time) best = write;
   }
+  *base_aw = line->event_time;
   if (best) {
     *value = best->data[offset];
+    *base_aw = best->aw_time;
     return 1;
   }
   if (line->event_state == LZF_LINE_KNOWN && line->known[offset]) {
@@ -365,13 +408,15 @@ static int byte_base(const line_t *line, int offset, int64_t time, uint8_t *valu
   return 0;
 }
 
-// A write still open at the AR handshake whose AW came before the beat
-static int byte_concurrent(const line_t *line, int offset, int64_t ar_time, int64_t beat_time,
+// A write newer than the committed value whose AW came before the beat. It
+// cannot have been acknowledged before the AR handshake, or it would be the
+// committed value itself. Aborted writes never reach the array.
+static int byte_concurrent(const line_t *line, int offset, int64_t base_aw, int64_t beat_time,
                            uint8_t value) {
   for (int k = 0; k < line->count; k++) {
     const write_t *write = &writes[line->writes[k]];
-    if (!write->mask[offset] || write->aw_time >= beat_time) continue;
-    if (write->state != WR_OPEN && write->ack_time < ar_time) continue;
+    if (!write->mask[offset] || write->state == WR_ABORTED) continue;
+    if (write->aw_time <= base_aw || write->aw_time >= beat_time) continue;
     if (write->data[offset] == value) return 1;
   }
   return 0;
@@ -412,6 +457,8 @@ void lzf_txn_init(void) {
   define_regs();
   for (int inst = 0; inst < LZF_TXN_INSTANCES; inst++) reset_regs(&instances[inst]);
   message[0] = 0;
+  cover_newer_bytes = 0;
+  cover_read_during_write = 0;
 }
 
 // Writes
@@ -423,7 +470,7 @@ int lzf_txn_aw(int inst, int64_t time, int id, int addr, int len, int size, int 
   if (!valid_inst(inst)) return -1;
   if (write_count == write_capacity) {
     write_capacity = write_capacity ? 2 * write_capacity : 1024;
-    writes = realloc(writes, (size_t)write_capacity * sizeof *writes);
+    writes = (write_t *)realloc(writes, (size_t)write_capacity * sizeof *writes);
   }
   handle = write_count++;
   write = &writes[handle];
@@ -507,7 +554,7 @@ int lzf_txn_ar(int inst, int64_t time, int id, int addr, int len, int size, int 
   if (!valid_inst(inst)) return -1;
   if (read_count == read_capacity) {
     read_capacity = read_capacity ? 2 * read_capacity : 1024;
-    reads = realloc(reads, (size_t)read_capacity * sizeof *reads);
+    reads = (read_t *)realloc(reads, (size_t)read_capacity * sizeof *reads);
   }
   handle = read_count++;
   read = &reads[handle];
@@ -521,6 +568,15 @@ int lzf_txn_ar(int inst, int64_t time, int id, int addr, int len, int size, int 
   read->burst = burst;
   read->error_burst = !lzf_txn_burst_legal(addr, len, size, burst) || !lzf_txn_host_en(inst);
   read->ar_time = time;
+  if (!read->error_burst) {
+    const line_t *line = line_get(inst, read->la);
+    for (int k = 0; k < line->count; k++) {
+      if (writes[line->writes[k]].state == WR_OPEN) {
+        cover_read_during_write++;
+        break;
+      }
+    }
+  }
   return handle;
 }
 
@@ -566,10 +622,14 @@ int lzf_txn_r(int handle, int64_t time, uint64_t data, int resp, int last) {
   for (int offset = low; offset < low + 8; offset++) {
     uint8_t seen = (uint8_t)(data >> (8 * (offset & 7)));
     uint8_t expected = 0;
-    int base = byte_base(line, offset, read->ar_time, &expected);
+    int64_t base_aw;
+    int base = byte_base(line, offset, read->ar_time, &expected, &base_aw);
     if (base == 0) continue;
     if (base == 1 && seen == expected) continue;
-    if (byte_concurrent(line, offset, read->ar_time, time, seen)) continue;
+    if (byte_concurrent(line, offset, base_aw, time, seen)) {
+      cover_newer_bytes++;
+      continue;
+    }
     if (base == 1)
       return fail("read %d (id %d addr 0x%06x len %d size %d burst %d) beat %d: line 0x%04x "
                   "byte %d is 0x%02x, expected 0x%02x",
@@ -606,7 +666,8 @@ int lzf_txn_line_expect(int inst, int la, svBitVecVal *data, svBitVecVal *known,
   if (line_may_fail(line, NEVER)) return line->event_state;
   for (int offset = 0; offset < LZF_TXN_LINE_BYTES; offset++) {
     uint8_t value = 0;
-    if (byte_base(line, offset, NEVER, &value) != 1) continue;
+    int64_t base_aw;
+    if (byte_base(line, offset, NEVER, &value, &base_aw) != 1) continue;
     any_value = 1;
     data[offset / 4] |= (svBitVecVal)value << (8 * (offset % 4));
     known[offset / 32] |= (svBitVecVal)1u << (offset % 32);

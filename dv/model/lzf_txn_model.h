@@ -70,6 +70,10 @@ int lzf_txn_read_slverr(int handle);
 int lzf_txn_next_line(int inst, int after);
 int lzf_txn_line_expect(int inst, int la, svBitVecVal *data, svBitVecVal *known, int *fmt);
 
+// Cover counts: 0 bytes read from writes newer than the committed value,
+// 1 reads accepted while a write to their line was open
+int lzf_txn_cover(int which);
+
 // Text of the last mismatch
 const char *lzf_txn_message(void);
 

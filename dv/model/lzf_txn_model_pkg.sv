@@ -138,6 +138,8 @@ package lzf_txn_model_pkg;
     output int fmt
   );
 
+  import "DPI-C" function int lzf_txn_cover(input int which);
+
   import "DPI-C" function string lzf_txn_message();
 
 endpackage

@@ -59,7 +59,11 @@ static void test_registers(void) {
   CHECK(lzf_txn_apb_read(0, 0x004, &data, &mask) == 0 && data == 0x04);
   CHECK(lzf_txn_apb_write(0, 0x100, 5, 0xf) == 0);
   CHECK(lzf_txn_apb_write(0, 0x104, 100, 0x1) == 0);
-  CHECK(lzf_txn_apb_read(0, 0x104, &data, &mask) == 0 && data == 0x8064);
+  CHECK(lzf_txn_apb_read(0, 0x104, &data, &mask) == 0 && data == 0x8000);
+  CHECK(lzf_txn_apb_write(0, 0x020, 0x1001, 0xf) == 0);
+  CHECK(lzf_txn_apb_read(0, 0x020, &data, &mask) == 0 && data == 0x1002);
+  CHECK(lzf_txn_apb_write(0, 0x10c, -1, 0xf) == 0);
+  CHECK(lzf_txn_apb_read(0, 0x10c, &data, &mask) == 0 && data == (int)0x8000ffffu);
   CHECK(lzf_txn_apb_write(0, 0x104, 100, 0x3) == 0);
   CHECK(lzf_txn_translate(0, 0, &row, &region, &fmt) == 0 && row == 5);
   CHECK(lzf_txn_translate(0, 95, &row, &region, &fmt) == 0 && row == 101);
@@ -120,6 +124,25 @@ static void test_data(void) {
   // Good line never reads SLVERR
   read = lzf_txn_ar(0, 470, 1, 3 * 64, 0, 3, 1);
   CHECK(lzf_txn_r(read, 480, 0, 2, 1) == 1);
+
+  // A write older than the committed one is no longer a permitted value
+  {
+    int older = lzf_txn_aw(0, 420, 3, 3 * 64 + 8, 0, 3, 1);
+    int newer = lzf_txn_aw(0, 425, 4, 3 * 64 + 8, 0, 3, 1);
+    uint8_t third[64];
+    for (int k = 0; k < 64; k++) third[k] = (uint8_t)(0x33 + k);
+    CHECK(lzf_txn_w(older, 421, 0, word_of(third, 8), 0xff, 1) == 0);
+    CHECK(lzf_txn_w(newer, 426, 0, word_of(old_line, 8), 0xff, 1) == 0);
+    CHECK(lzf_txn_b(newer, 430, 0) == 0);
+    read = lzf_txn_ar(0, 440, 1, 3 * 64 + 8, 0, 3, 1);
+    CHECK(lzf_txn_r(read, 445, word_of(third, 8), 0, 1) == 1);
+    read = lzf_txn_ar(0, 440, 1, 3 * 64 + 8, 0, 3, 1);
+    CHECK(lzf_txn_r(read, 445, word_of(old_line, 8), 0, 1) == 0);
+    CHECK(lzf_txn_b(older, 446, 0) == 0);
+    write = lzf_txn_aw(0, 447, 4, 3 * 64 + 8, 0, 3, 1);
+    CHECK(lzf_txn_w(write, 448, 0, word_of(new_line, 8), 0xff, 1) == 0);
+    CHECK(lzf_txn_b(write, 449, 0) == 0);
+  }
 
   // Narrow write: one byte through lane 5
   write = lzf_txn_aw(0, 500, 2, 3 * 64 + 5, 0, 0, 1);

@@ -321,6 +321,8 @@ package lzf_axi_bfm_pkg;
         txn.aw_done = 1'b1;
         txn.handle = lzf_txn_aw(inst, now_ps(), txn.id, txn.addr, txn.len, txn.size, txn.burst);
         write_open[txn.id].push_back(txn);
+        cover_request(txn);
+        if (txn.w_time_ps.size() != 0 || txn.w_early && vif.wvalid === 1'b1) cover_hit("write.w_before_aw");
         for (int beat = 0; beat < txn.w_time_ps.size(); beat++) begin
           if (txn.w_time_ps[beat] < now_ps()) begin
             report_error($sformatf("instance %0d: W beat %0d of %s accepted before its AW", inst,
@@ -331,6 +333,24 @@ package lzf_axi_bfm_pkg;
         if (aw_gap > 0) repeat ($urandom % (aw_gap + 1)) @(posedge vif.clk);
       end
     endtask
+
+    // Cover points of one request at its address handshake
+    function automatic void cover_request(input lzf_axi_txn txn);
+      string kind = txn.write ? "write" : "read";
+      if (lzf_txn_burst_legal(txn.addr, txn.len, txn.size, txn.burst) == 0) begin
+        if (txn.burst == BURST_FIXED) cover_hit({kind, ".error.fixed"});
+        else if (txn.burst == 3) cover_hit({kind, ".error.reserved"});
+        else if (txn.size > 3) cover_hit({kind, ".error.size"});
+        else if (txn.burst == BURST_WRAP) cover_hit({kind, ".error.wrap"});
+        else cover_hit({kind, ".error.incr_past_line"});
+        return;
+      end
+      cover_hit($sformatf("%s.%s.size%0d", kind, txn.burst == BURST_WRAP ? "wrap" : "incr", txn.size));
+      if (txn.len == 7 && txn.size == 3) cover_hit({kind, ".full_line"});
+      if ((txn.addr & ((1 << txn.size) - 1)) != 0) cover_hit({kind, ".unaligned"});
+      if (txn.lock) cover_hit({kind, ".exclusive"});
+      if (read_open[txn.id].size() + write_open[txn.id].size() > 1) cover_hit({kind, ".same_id_open"});
+    endfunction
 
     function automatic void w_to_model(input lzf_axi_txn txn, input int beat, input longint time_ps);
       if (lzf_txn_w(
@@ -397,6 +417,13 @@ package lzf_axi_bfm_pkg;
         txn.start_ps = now_ps();
         txn.handle = lzf_txn_ar(inst, now_ps(), txn.id, txn.addr, txn.len, txn.size, txn.burst);
         read_open[txn.id].push_back(txn);
+        cover_request(txn);
+        begin
+          int reads_open = 0;
+          for (int id = 0; id < IDS; id++) reads_open += read_open[id].size();
+          if (reads_open == 8) cover_hit("read.eight_open");
+          if (reads_open > 8) report_error($sformatf("instance %0d: %0d reads accepted, above 8", inst, reads_open));
+        end
         if (ar_gap > 0) repeat ($urandom % (ar_gap + 1)) @(posedge vif.clk);
       end
     endtask
@@ -410,6 +437,7 @@ package lzf_axi_bfm_pkg;
       forever begin
         vif.rready <= ($urandom % 100) < r_ready_percent;
         @(posedge vif.clk);
+        if (vif.rvalid === 1'b1 && vif.rready !== 1'b1) cover_hit("read.r_backpressure");
         if (vif.rst_n !== 1'b1) begin
           if (vif.rvalid !== 1'b0) report_error($sformatf("instance %0d: RVALID in reset", inst));
           continue;
@@ -440,6 +468,7 @@ package lzf_axi_bfm_pkg;
           if (vif.rlast !== 1'b1) r_in_burst = 1'b0;
           void'(read_open[id].pop_front());
           if (lzf_txn_read_slverr(txn.handle) != 0) slverr_reads++;
+          if (lzf_txn_read_slverr(txn.handle) != 0) cover_hit("read.slverr");
           txn.done_ps = now_ps();
           txn.done = 1'b1;
           outstanding--;
@@ -454,6 +483,7 @@ package lzf_axi_bfm_pkg;
       forever begin
         vif.bready <= ($urandom % 100) < b_ready_percent;
         @(posedge vif.clk);
+        if (vif.bvalid === 1'b1 && vif.bready !== 1'b1) cover_hit("write.b_backpressure");
         if (vif.rst_n !== 1'b1) begin
           if (vif.bvalid !== 1'b0) report_error($sformatf("instance %0d: BVALID in reset", inst));
           continue;
@@ -467,6 +497,7 @@ package lzf_axi_bfm_pkg;
         txn = write_open[id].pop_front();
         txn.bresp = int'(vif.bresp);
         if (txn.bresp == RESP_SLVERR) slverr_writes++;
+        if (txn.bresp == RESP_SLVERR) cover_hit("write.slverr");
         if (lzf_txn_b(txn.handle, now_ps(), txn.bresp) != 0) begin
           report_error($sformatf("instance %0d: %s: %s", inst, txn.describe(), lzf_txn_message()));
         end
@@ -482,6 +513,7 @@ package lzf_axi_bfm_pkg;
       forever begin
         @(negedge vif.rst_n);
         epoch++;
+        if (outstanding != 0) cover_hit("reset.with_open_transactions");
         for (int id = 0; id < IDS; id++) begin
           for (int k = 0; k < write_open[id].size(); k++) write_open[id][k].aborted = 1'b1;
           for (int k = 0; k < read_open[id].size(); k++) read_open[id][k].aborted = 1'b1;

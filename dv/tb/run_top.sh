@@ -40,19 +40,33 @@ MAKE
 
 status=0
 if [ "$engine" = verilator ]; then
-  random_flags=""
-  [ "$test_name" = random_init ] && random_flags="--x-initial unique"
-  run_flags="+verilator+seed+$seed"
-  [ "$test_name" = random_init ] && run_flags="$run_flags +verilator+rand+reset+2"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-    --top-module tb_top -Mdir "$out/obj" $random_flags \
-    -CFLAGS "-O2 -I$root/dv/model" \
-    -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources > "$out/build.log" 2>&1 || {
-    tail -n 30 "$out/build.log"
-    echo "FAIL: $test_name seed $seed (build)"
-    exit 1
-  }
-  "$out/obj/Vtb_top" +TEST="$test_name" +SEED="$seed" $run_flags > "$out/run.log" 2>&1 || status=$?
+  # One build serves every test; it is redone when a source is newer. Extra
+  # options (coverage) come from VERILATOR_FLAGS and get their own build.
+  flags=${VERILATOR_FLAGS:-}
+  obj=$build/top/verilator/obj$(echo "$flags" | cksum | cut -d' ' -f1)
+  sources=$(cat "$rtl_list" "$chk_list" | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f; echo dv/tb/tb_top_tests.svh $c_sources dv/model/*.h)
+  mkdir -p "$obj"
+  exec 9> "$obj.lock"
+  flock 9
+  stale=1
+  if [ -x "$obj/Vtb_top" ]; then
+    stale=0
+    for f in $sources; do [ "$f" -nt "$obj/Vtb_top" ] && stale=1 && break; done
+  fi
+  if [ $stale -eq 1 ]; then
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-initial unique \
+      --top-module tb_top -Mdir "$obj" -CFLAGS "-O2 -I$root/dv/model" $flags \
+      -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources > "$out/build.log" 2>&1 || {
+      tail -n 30 "$out/build.log"
+      echo "FAIL: $test_name seed $seed (build)"
+      exit 1
+    }
+  fi
+  flock -u 9
+  reset_mode=0
+  [ "$test_name" = random_init ] && reset_mode=2
+  (cd "$out" && "$obj/Vtb_top" +TEST="$test_name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+$reset_mode) > "$out/run.log" 2>&1 || status=$?
 else
   sim=${SIM:-$(tool_var SIM)}
   seed_opt=$(tool_var SIM_SEED_OPT)

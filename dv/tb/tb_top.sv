@@ -17,7 +17,9 @@ module tb_top;
   localparam int REG_CTRL = 'h004;
   localparam int REG_STATUS = 'h008;
   localparam int REG_IRQ_STATUS = 'h00c;
+  localparam int REG_IRQ_ENABLE = 'h010;
   localparam int REG_MAP_SEQ = 'h014;
+  localparam int REG_MAP_ACK = 'h018;
   localparam int REG_TIMING0 = 'h020;
   localparam int REG_TIMING1 = 'h024;
   localparam int REG_CUR_WEIGHT = 'h02c;
@@ -25,10 +27,12 @@ module tb_top;
   localparam int REG_START = 'h100;
   localparam int REG_GAP = 'h104;
   localparam int REG_SPARE_PTR = 'h108;
+  localparam int REG_REWRITE = 'h10c;
   localparam int REG_REGION0 = 'h180;
   localparam int REG_RETIRE0 = 'h200;
 
   localparam int CTRL_HOST_EN = 'h1;
+  localparam int CTRL_MAP_SYNC = 'h2;
   localparam int CTRL_SCRUB_PAUSE = 'h4;
 
   // Reset values of the read and verify references
@@ -236,9 +240,35 @@ module tb_top;
         if (g_inst[i].apb_bus.pready !== 1'b0) begin
           report_error($sformatf("instance %0d: PREADY high in reset", i));
         end
-        if (mac_pulse_en[i] !== 1'b0 || cur_req_units[i] !== '0 || mac_cmd_valid[i] !== 1'b0) begin
-          report_error($sformatf("instance %0d: pulse, request or command in reset", i));
+        if (mac_pulse_en[i] !== 1'b0 || cur_req_units[i] !== '0 || cur_req_min[i] !== '0 ||
+            mac_cmd_valid[i] !== 1'b0 || mac_power_down[i] !== 1'b0 || irq[i] !== 1'b0) begin
+          report_error($sformatf("instance %0d: pulse, request, command, power-down or irq in reset",
+                                 i));
         end
+      end
+    end
+
+    // The block leaves reset at the second edge after the release and its
+    // readies rise no earlier than the edge after that
+    int unsigned edges_since_release;
+    always @(posedge clk) begin
+      if (rst_n[i] !== 1'b1) edges_since_release = 0;
+      else if (edges_since_release < 8) edges_since_release++;
+      if (cycle > 0 && edges_since_release >= 1 && edges_since_release <= 3) begin
+        if (g_inst[i].axi_bus.awready !== 1'b0 || g_inst[i].axi_bus.wready !== 1'b0 ||
+            g_inst[i].axi_bus.arready !== 1'b0 || g_inst[i].apb_bus.pready !== 1'b0) begin
+          report_error($sformatf("instance %0d: a ready is high %0d edges after the reset release", i,
+                                 edges_since_release));
+        end
+      end
+    end
+
+    // PRDATA is zero outside read accesses
+    always @(posedge clk) begin
+      if (rst_n[i] === 1'b1 && g_inst[i].apb_bus.prdata !== '0 &&
+          !(g_inst[i].apb_bus.psel && g_inst[i].apb_bus.penable && !g_inst[i].apb_bus.pwrite)) begin
+        report_error($sformatf("instance %0d: PRDATA 0x%08x outside a read access", i,
+                               g_inst[i].apb_bus.prdata));
       end
     end
 
@@ -252,6 +282,7 @@ module tb_top;
 
     // A reset clears pulse enable and request at once
     always @(negedge rst_n[i]) begin
+      if (mac_pulse_en[i] === 1'b1) cover_hit("reset.in_pulse");
       #1ps;
       if (mac_pulse_en[i] !== 1'b0 || cur_req_units[i] !== '0) begin
         report_error($sformatf("instance %0d: pulse enable or request still high after reset", i));
@@ -262,6 +293,14 @@ module tb_top;
   // Total current in flight never above the budget
   always @(posedge clk) begin
     int unsigned total;
+    for (int i = 0; i < INSTANCES; i++) begin
+      if (cur_req_units[i] != 0 && cur_grant_units[i] == 0) cover_hit("current.request_waits");
+      if (cur_grant_units[i] != 0 && cur_grant_units[i] == cur_req_min[i] &&
+          cur_grant_units[i] < cur_req_units[i]) begin
+        cover_hit("current.grant_at_minimum");
+      end
+    end
+    if (mac_pulse_en[0] === 1'b1 && mac_pulse_en[1] === 1'b1) cover_hit("current.both_pulsing");
     total = 0;
     for (int i = 0; i < INSTANCES; i++) begin
       if (mac_pulse_en[i] === 1'b1) total += pulse_units[i];
@@ -305,15 +344,19 @@ module tb_top;
   endtask
 
   // Bring-up as software does it: no gap moves during a test unless asked
-  task automatic bring_up(input int inst, input int gap_interval = 'hffff);
+  int gap_interval[INSTANCES] = '{'hffff, 'hffff};
+  bit map_sync[INSTANCES];
+
+  task automatic bring_up(input int inst);
     int value;
     read_reg(inst, REG_ID, value);
-    write_reg(inst, REG_WEAR, gap_interval);
-    write_reg(inst, REG_CTRL, CTRL_HOST_EN | CTRL_SCRUB_PAUSE);
+    write_reg(inst, REG_WEAR, gap_interval[inst]);
+    host_enable(inst, 1'b1);
   endtask
 
   task automatic host_enable(input int inst, input bit on);
-    write_reg(inst, REG_CTRL, (on ? CTRL_HOST_EN : 0) | CTRL_SCRUB_PAUSE);
+    write_reg(inst, REG_CTRL, (on ? CTRL_HOST_EN : 0) | (map_sync[inst] ? CTRL_MAP_SYNC : 0) |
+              CTRL_SCRUB_PAUSE);
   endtask
 
   task automatic wait_quiet(input int inst, input int limit = 100000);
@@ -337,7 +380,7 @@ module tb_top;
     saved_map[inst].delete();
     read_reg(inst, REG_MAP_SEQ, value);
     if (value != 0) lzf_txn_map_hw_changed(inst);
-    for (addr = REG_START; addr <= REG_SPARE_PTR; addr += 4) begin
+    for (addr = REG_START; addr <= REG_REWRITE; addr += 4) begin
       read_reg(inst, addr, value);
       saved_map[inst][addr] = value;
     end
@@ -537,6 +580,9 @@ module tb_top;
   `include "tb_top_tests.svh"
 
   task automatic finish_test();
+    for (int k = 0; k < lzf_txn_cover(0); k++) cover_hit("read.byte_from_open_write");
+    for (int k = 0; k < lzf_txn_cover(1); k++) cover_hit("read.during_write_to_line");
+    cover_report();
     if (errors == 0) $display("PASS: %s seed %0d, %0d cycles", test_name, seed, cycle);
     else $display("FAIL: %s seed %0d, %0d error(s)", test_name, seed, errors);
     $finish;

@@ -12,6 +12,21 @@ package tb_top_pkg;
     end
   endfunction
 
+  // Cover points, counted by name and listed at the end of a test
+  int unsigned cover_counts[string];
+
+  function automatic void cover_hit(input string name);
+    if (cover_counts.exists(name)) cover_counts[name]++;
+    else cover_counts[name] = 1;
+  endfunction
+
+  function automatic void cover_report();
+    string name;
+    if (cover_counts.first(name)) begin
+      do $display("COVER %s %0d", name, cover_counts[name]); while (cover_counts.next(name));
+    end
+  endfunction
+
   // Model time in picoseconds
   function automatic longint now_ps();
     return longint'($realtime * 1000.0);

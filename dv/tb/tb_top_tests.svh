@@ -230,6 +230,7 @@ task automatic recover_after_reset(input int inst, input int reset_cycles);
   wait_cycles(reset_cycles);
   reset_release(inst);
   foreach (early[k]) axi[inst].wait_txn(early[k], 2000);
+  cover_hit("reset.access_in_first_cycle");
   foreach (early[k]) begin
     if (early[k].write ? early[k].bresp != RESP_SLVERR : early[k].resp[0] != RESP_SLVERR) begin
       report_error($sformatf("instance %0d: %s in the first cycle after reset not SLVERR", inst,
@@ -237,6 +238,7 @@ task automatic recover_after_reset(input int inst, input int reset_cycles);
     end
   end
   restore_map(inst);
+  write_reg(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
   bring_up(inst);
   for (int k = 0; k < traffic_lines[inst].size(); k++) begin
     early.push_back(read_line(inst, k % IDS, traffic_lines[inst][k]));
@@ -244,35 +246,91 @@ task automatic recover_after_reset(input int inst, input int reset_cycles);
   axi[inst].wait_idle();
 endtask
 
+// Software's copy of the map: on each map change it reads the map, saves
+// it and acknowledges it through MAP_ACK, so held programs may go on
+bit keeper_pause[INSTANCES];
+bit keeper_busy[INSTANCES];
+bit keeper_stop;
+int map_saves[INSTANCES];
+
+task automatic map_keeper(input int inst);
+  int seen;
+  int again;
+  int waited;
+  while (!keeper_stop) begin
+    waited = 0;
+    while ((irq[inst] !== 1'b1 && waited < 400 || keeper_pause[inst] || rst_n[inst] !== 1'b1) &&
+           !keeper_stop) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (keeper_stop) break;
+    keeper_busy[inst] = 1'b1;
+    read_reg(inst, REG_MAP_SEQ, seen);
+    if (seen != 0) begin
+      lzf_txn_map_hw_changed(inst);
+      do begin
+        read_reg(inst, REG_MAP_SEQ, seen);
+        save_map(inst);
+        read_reg(inst, REG_MAP_SEQ, again);
+      end while (again != seen);
+      write_reg(inst, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
+      write_reg(inst, REG_MAP_ACK, seen);
+      map_saves[inst]++;
+    end
+    keeper_busy[inst] = 1'b0;
+  end
+endtask
+
 task automatic reset_during_traffic(input int inst);
   wait_cycles(1500 + $urandom % 1000);
   traffic_pause[inst] = 1'b1;
+  keeper_pause[inst] = 1'b1;
+  while (keeper_busy[inst]) @(posedge clk);
   @(posedge clk);
   reset_assert(inst);
   recover_after_reset(inst, 6);
   traffic_pause[inst] = 1'b0;
+  keeper_pause[inst] = 1'b0;
 endtask
 
-task automatic test_reset_mid_traffic();
+// With moves, a gap move is due every few programs and MAP_SYNC is set, so
+// that resets fall after moves and after writes through a moved map
+task automatic test_reset_mid_traffic(input bit moves);
   for (int i = 0; i < INSTANCES; i++) begin
-    write_reg(i, REG_WEAR, 'hffff);
+    gap_interval[i] = moves ? 6 : 'hffff;
+    map_sync[i] = moves;
     set_test_map(i);
-    bring_up(i);
     save_map(i);
     make_line_set(i, 8);
+    write_reg(i, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+    bring_up(i);
     axi[i].r_ready_percent = 80;
     axi[i].b_ready_percent = 80;
   end
   fork
-    traffic(0, 600);
-    traffic(1, 600);
+    map_keeper(0);
+    map_keeper(1);
     begin
-      reset_during_traffic(0);
-      reset_during_traffic(1);
-      wait_cycles(1000);
-      reset_during_traffic(0);
+      fork
+        traffic(0, 600);
+        traffic(1, 600);
+        begin
+          reset_during_traffic(0);
+          reset_during_traffic(1);
+          wait_cycles(1000);
+          reset_during_traffic(0);
+        end
+      join
+      keeper_stop = 1'b1;
     end
   join
+  $display("reset_mid_traffic: map saved %0d and %0d times", map_saves[0], map_saves[1]);
+  for (int i = 0; i < INSTANCES; i++) begin
+    if (moves && map_saves[i] == 0) begin
+      report_error($sformatf("instance %0d: no map change happened, so no reset followed a move", i));
+    end
+  end
 endtask
 
 task automatic writer(input int inst, input int count);
@@ -426,7 +484,10 @@ task automatic test_r3_read_during_program();
     watch_row_senses[0] = 0;
     read = read_line(0, 8 + round, la);
     axi[0].wait_txn(read);
-    if (!write.done && read.done) served++;
+    if (!write.done && read.done) begin
+      served++;
+      cover_hit("read.served_during_program");
+    end
     else report_error($sformatf("R3: read of line 0x%04x completed after the write's B", la));
 
     // No sense with the read references on that row until the job ends
@@ -477,7 +538,10 @@ task automatic test_per_id_order();
   axi[0].wait_idle();
   foreach (reads[a]) begin
     for (int b = a + 1; b < reads.size() && b < a + 16; b++) begin
-      if (reads[b].id != reads[a].id && reads[b].done_ps < reads[a].done_ps) overtakes++;
+      if (reads[b].id != reads[a].id && reads[b].done_ps < reads[a].done_ps) begin
+        overtakes++;
+        cover_hit("read.overtaken_by_other_id");
+      end
     end
   end
   $display("per_id_order: %0d reads overtaken by younger reads of other IDs", overtakes);
@@ -593,7 +657,7 @@ endtask
 task automatic test_perf_clean();
   lzf_axi_txn reads[$];
   int lines[$];
-  int count = 600;
+  int count = 1000;
   void'($value$plusargs("OPS=%d", count));
   for (int i = 0; i < INSTANCES; i++) bring_up(i);
   for (int k = 0; k < 64; k++) begin
@@ -603,7 +667,7 @@ task automatic test_perf_clean();
   axi[0].r_ready_percent = 100;
   wait_cycles(20);
   axi[0].r_beats = 0;
-  for (int k = 0; k < count; k++) reads.push_back(read_line(0, random_id(), lines[$urandom%64]));
+  for (int k = 0; k < count; k++) reads.push_back(read_line(0, 0, lines[$urandom%64]));
   axi[0].wait_idle();
   measure_reads(0, reads, "perf_clean", t_sense + 5, 1'b1);
 endtask
@@ -623,15 +687,15 @@ task automatic test_perf_corrected();
   axi[0].wait_idle();
   wait_quiet(0);
   for (int k = 0; k < 16; k++) begin
-    damage_line(0, lines[0][k], 0, 2);
-    damage_line(0, lines[1][k], 0, 4);
+    damage_line(0, lines[0][k], 1, 2);
+    damage_line(0, lines[1][k], 1, 4);
   end
   axi[0].r_ready_percent = 100;
   for (int fmt = 0; fmt < 2; fmt++) begin
     reads.delete();
-    for (int pass = 0; pass < 3; pass++) begin
+    for (int pass = 0; pass < 13; pass++) begin
       for (int k = 0; k < lines[fmt].size(); k++) begin
-        reads.push_back(read_line(0, random_id(), lines[fmt][k]));
+        reads.push_back(read_line(0, 0, lines[fmt][k]));
       end
     end
     axi[0].wait_idle();
@@ -691,7 +755,8 @@ task automatic run_test(input string name);
     "rand_traffic": test_rand_traffic();
     "bad_burst": test_bad_burst();
     "host_en": test_host_en();
-    "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_mid_traffic": test_reset_mid_traffic(1'b0);
+    "reset_after_move": test_reset_mid_traffic(1'b1);
     "reset_mid_pulse": test_reset_mid_pulse();
     "r1_combining": test_r1_combining();
     "r2_w_waits_r": test_r2_w_waits_r();
