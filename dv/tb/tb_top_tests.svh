@@ -519,6 +519,11 @@ task automatic test_per_id_order();
     preload_line(0, lines[k], random_line());
     if (k % 3 == 0) damage_line(0, lines[k], 0, 2);
   end
+  // Slow R fills all read slots
+  axi[0].r_ready_percent = 3;
+  for (int k = 0; k < 12; k++) txn = random_read(0, k % 4, lines[k], 1'b1);
+  axi[0].wait_idle();
+
   axi[0].r_ready_percent = 70;
   axi[0].b_ready_percent = 70;
   for (int k = 0; k < 240; k++) begin

@@ -1,0 +1,255 @@
+Top-level test plan
+===================
+
+The top-level testbench (``dv/tb/tb_top.sv``) runs two controllers side by side. Each has its own
+reset and its own macro model, and both share one current-budget model, as two of the four
+instances on the chip would. Each controller is driven by an AXI4 master and an APB4 master
+(``dv/tb/lzf_axi_bfm.sv``, ``dv/tb/lzf_apb_bfm.sv``). Every response that comes back is checked
+against the transaction-level reference model (``dv/model/lzf_txn_model.c``), which was written
+from the interface specification and knows nothing of the RTL. Cell-level work (preloading lines,
+injecting errors and decoding rows at the end of a test) goes through the reference codec.
+
+Each test is one simulator run, chosen with ``+TEST=name`` and seeded with ``+SEED=n``. All
+assertions of the bound checkers are on.
+
+Checking
+--------
+
+The scoreboard checks every R beat, every B response and every APB access as it happens.
+
+Reads and writes
+~~~~~~~~~~~~~~~~
+
+The model keeps the history of every write to every line. A byte returned by a read must be one
+of these values:
+
+* the value of the write with the latest AW among those acknowledged before the AR handshake, or
+  the array content set by the test (preload) if there is none,
+* the value of a newer write to that byte whose AW handshake came before the R beat.
+
+So a read that overlaps writes to its line may return old or new bytes, and bytes of one read may
+come from different writes, but a read never goes back behind an acknowledged write. Every lane of
+the addressed 8-byte word is checked, as the specification returns the line on all of them.
+
+A read or write that is an error burst (FIXED, reserved burst type, size above 3, past the end of
+the line, a WRAP with the wrong length or alignment) or that arrives while ``HOST_EN`` is clear
+must get SLVERR, with zero data and exactly ``len+1`` beats for reads. A read gets SLVERR with zero
+data on every beat only when the test made its line bad (or a reset cut a program of that line
+short). A write gets B SLVERR only when it is partial and its line is bad. Exclusive accesses must
+be answered OKAY, never EXOKAY.
+
+The bus models also check that R bursts of one ID come back in AR order and B responses in AW
+order (each response is matched to the oldest open request of its ID, so a response out of order
+shows up as a wrong data or beat count), that RID changes only after RLAST, that no W beat is
+accepted before its AW, and that no more than 8 reads are open at once.
+
+Registers
+~~~~~~~~~
+
+The model holds the register map of the specification. APB reads of configuration and map
+registers are compared with the last value written (with out-of-range values clamped as the
+field table says), PSLVERR is expected for unmapped addresses, read-only registers and map writes
+while ``HOST_EN`` is set, and ``PRDATA`` must be zero outside read accesses. Status, counters and
+other registers the hardware changes are read but not compared.
+
+Resets
+~~~~~~
+
+While a controller's ``rst_n`` is low, its AXI readies, ``pready``, ``irq``, the current request
+and minimum, the macro command, pulse enable and power-down must all be low, and ``mac_pulse_en``
+and ``cur_req_units`` must fall within the instant of the reset's falling edge. The readies must
+stay low for three rising edges after the release. A reset drops every open transaction, and any
+R or B for one of them is an error. Lines with a write open at the reset may hold anything
+afterwards.
+
+Current
+~~~~~~~
+
+From the pulse commands on the macro pins the testbench works out the units in flight of each
+controller (cells in the pulse times the weight of its kind from ``CUR_WEIGHT``). In every cycle
+with ``mac_pulse_en`` high they must not exceed that controller's grant, and their sum must not
+exceed the budget. The budget model makes its own checks of the grant protocol.
+
+End of test
+~~~~~~~~~~~
+
+After the traffic the testbench waits until ``STATUS.BUSY`` clears on both controllers, then reads
+every line the test touched straight out of the macro model at its translated row, decodes it with
+the reference decoder and compares it with the model's expected content. The line must not be
+uncorrectable, its format bit must match its region, its flags must be clear (no stuck cells are
+injected in these tests), and no two lines may share a row. If the hardware changed the map
+(``MAP_SEQ`` nonzero), the live map registers are used.
+
+Tests
+-----
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 18 42 30 10
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+     - Review
+   * - smoke
+     - ID read, ``HOST_EN`` set, full writes of four lines per controller (including the last
+       logical line and a line in region 1), full reads, random partial writes and narrow reads
+     -
+     -
+   * - random_init
+     - smoke, with every flop of both controllers starting from a random value
+     - leaves reset with every check passing
+     -
+   * - rand_traffic
+     - 400 random requests per controller over six preloaded lines, 55% reads, random IDs,
+       INCR and WRAP of every size, unaligned starts, sparse strobes, exclusive accesses,
+       W delays, W before AW, 60% RREADY and BREADY
+     -
+     -
+   * - bad_burst
+     - thirteen kinds of error burst as reads and writes, bursts at the edges of the legal rules,
+       exclusive read and write
+     - no macro command during the error bursts, beat counts, OKAY for the exclusive pair
+     -
+   * - host_en
+     - reads and writes with ``HOST_EN`` clear after reset, then set, then cleared again
+     - SLVERR for each, no macro command while clear
+     -
+   * - reset_mid_traffic
+     - random traffic on both controllers with a non-default map (START, GAP, a t=4 region, a
+       retirement entry); each controller is reset alone three times while the other runs
+     - an AR and an AW valid in the first cycle after reset get SLVERR, then the saved map is
+       restored and every line of the set reads back
+     - R6
+   * - reset_after_move
+     - as reset_mid_traffic with a gap move due every 6 programs and ``MAP_SYNC`` set; a software
+       thread saves the map on each map-change interrupt and writes ``MAP_ACK``
+     - at least one map change per controller, so that resets follow moves and writes through a
+       moved map
+     - R6, S4
+   * - reset_mid_pulse
+     - both controllers program lines; each is reset in turn while a RESET pulse is on
+     - pulse enable and request fall with the reset, the budget holds in every cycle, lines read
+       back after restore
+     - R7
+   * - r1_combining
+     - two pipelined half-line writes of different IDs to one line, the second's W held back
+       40 to 140 cycles; runs of eight 8-byte and eight 1-byte stores to one line
+     - both B OKAY, merged data read back
+     - R1
+   * - r2_w_waits_r
+     - four writes whose W data are held until R data of four later reads have come back, with
+       full and partial writes
+     - no deadlock (each step within its cycle limit)
+     - R2
+   * - r3_read_during_program
+     - a full-line write, and a read of that line issued when the first pulse of its program
+       appears on the macro
+     - the read returns the new data before the write's B, and no sense with the read references
+       reaches that row until the program ends
+     - R3
+   * - per_id_order
+     - reads with slow R to fill all 8 read slots; then 240 mixed requests on IDs 0 to 2 over 24
+       lines, a third of them needing the BCH solver, with error bursts on the same IDs
+     - order per ID (an early error response shows as a wrong response), reads of other IDs
+       overtaking is counted
+     -
+   * - uncorrectable
+     - a line with two odd-bit errors and a line with an even half the reference decoder cannot
+       correct, read with INCR, WRAP and narrow bursts; a partial write and full writes to them
+     - SLVERR and zero data on every beat, B SLVERR for the partial write, the line stays bad,
+       OKAY and good data after a full write
+     -
+   * - perf_clean
+     - 1,000 back-to-back 64-byte reads of 64 preloaded clean lines, one ID, RREADY always high
+     - first-beat latency at most tSENSE+5 for every read, R utilization at least 80%
+     - R4
+   * - perf_corrected
+     - 16 lines in a t=2 region with one odd and two even errors and 16 lines in a t=4 region
+       with one odd and four even errors, each set read back to back 208 times, one ID
+     - first-beat latency at most tSENSE+36 (t=2) and tSENSE+52 (t=4)
+     - R11
+   * - budget_stress
+     - budget of 6 units (RESET weight 4), both controllers program 24 lines at once
+     - progress watchdog (some transaction completes every 40,000 cycles), peak units in flight
+     - R8
+
+Cover points
+------------
+
+Each run prints ``COVER name count`` lines. The points and the tests expected to hit them:
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Name
+     - Event
+     - Test
+   * - read/write.incr.size0 to size3, read/write.wrap.size0 to size3
+     - legal burst of that type and size accepted
+     - rand_traffic
+   * - read/write.unaligned, read/write.full_line, read/write.exclusive
+     - unaligned start, whole-line burst, AxLOCK set
+     - rand_traffic
+   * - read/write.error.fixed, .reserved, .size, .wrap, .incr_past_line
+     - error burst of that kind accepted
+     - bad_burst
+   * - read/write.same_id_open
+     - request accepted while another of its ID is open
+     - rand_traffic
+   * - read.eight_open
+     - eight reads open at once
+     - per_id_order
+   * - read.r_backpressure, write.b_backpressure
+     - RVALID or BVALID held against a low ready
+     - rand_traffic
+   * - write.w_before_aw
+     - W offered before its AW handshake
+     - rand_traffic
+   * - read.during_write_to_line
+     - read accepted while a write to its line is open
+     - rand_traffic
+   * - read.byte_from_open_write
+     - byte returned from a write newer than the committed value
+     - rand_traffic, r3_read_during_program
+   * - read.served_during_program
+     - read completed from the line buffer while its line's program runs
+     - r3_read_during_program
+   * - read.overtaken_by_other_id
+     - read completed after a younger read of another ID
+     - per_id_order
+   * - read.slverr, write.slverr
+     - SLVERR response
+     - bad_burst, host_en, uncorrectable
+   * - reset.with_open_transactions, reset.in_pulse, reset.access_in_first_cycle
+     - reset with requests open, reset while a pulse is on, request valid in the first cycle
+       after the release
+     - reset_mid_traffic, reset_mid_pulse
+   * - current.request_waits, current.grant_at_minimum, current.both_pulsing
+     - a request with no grant, a grant at the minimum below the request, both controllers
+       pulsing in one cycle
+     - budget_stress, rand_traffic
+
+Running
+-------
+
+``dv/tb/run_top.sh TEST SEED`` builds the testbench into ``build/top/`` with the simulator named
+in ``tools/`` and runs one test. It prints the tail of the log and ``PASS`` or ``FAIL`` and exits
+nonzero on failure. A third argument ``verilator`` builds with Verilator instead (one build
+serves all tests, and ``VERILATOR_FLAGS`` adds options such as coverage). ``dv/tb/top_tests.txt``
+lists the tests and seeds run in CI. ``+OPS=n`` changes the number of requests of rand_traffic and
+perf_clean, and ``+TIMEOUT=n`` the cycle limit of a run (3,000,000 by default).
+
+The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, built with any C
+compiler against the DPI header.
+
+Not covered
+-----------
+
+These parts of the specification have no top-level test yet: retirement and spares (R9), the
+patrol, refresh, migration and in-place rewrite (R10, S1, S6), a held program under ``MAP_SYNC``
+letting reads go on (S2), the retry ladder, power states, the telemetry counters, error log and
+interrupt causes other than MAP_CHANGE, the error-rate run (R12), and map writes refused while
+``STATUS.BUSY`` is set (the model expects PSLVERR only for ``HOST_EN``, so the tests write the map
+only when the block is idle).
