@@ -22,7 +22,8 @@ bind lzf_fifo lzf_fifo_chk #(
 
 bind lzf_ram lzf_ram_chk #(
     .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .LANES (LANES)
 ) u_lzf_ram_chk (
     .clk    (clk),
     .wr_en  (wr_en),
