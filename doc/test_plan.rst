@@ -49,7 +49,8 @@ Registers
 The model holds the register map of the specification. APB reads of configuration and map
 registers are compared with the last value written (with out-of-range values clamped as the
 field table says), PSLVERR is expected for unmapped addresses, read-only registers and map writes
-while ``HOST_EN`` is set, and ``PRDATA`` must be zero outside read accesses. Status, counters and
+while ``HOST_EN`` is set, and ``PRDATA`` must be zero outside read accesses. A map write while ``STATUS.BUSY`` is set is
+expected to fail where the test says the block is busy. Status, counters and
 other registers the hardware changes are read but not compared.
 
 Resets
@@ -169,6 +170,24 @@ Tests
        with one odd and four even errors, each set read back to back 208 times, one ID
      - first-beat latency at most tSENSE+36 (t=2) and tSENSE+52 (t=4)
      - R11
+   * - telemetry
+     - clean, corrected (one odd and two even errors), odd-uncorrectable and even-uncorrectable
+       reads one at a time, a failed fill, nine more uncorrectable reads
+     - the four error counters after each read, UNCORR_READ, FILL_FAIL and LOG_OVERFLOW causes,
+       ``irq`` with the causes enabled and after a W1C clear, log contents in order, overflow
+       flag cleared by the pop that empties the log, fill reads neither counted nor logged
+     -
+   * - retry_ladder
+     - two ladder steps (small offsets, then offsets that saturate at 0 and 63); a clean line and
+       an odd-uncorrectable line read twice each
+     - one sense for the clean read, three for the bad one with the codes of steps 0, 1 and 2,
+       SLVERR and zero data once the ladder is exhausted
+     -
+   * - map_busy
+     - with ``HOST_EN`` clear, an error read held in R by RREADY low
+     - ``STATUS.BUSY`` set, START and GAP writes refused with PSLVERR while busy and accepted
+       once idle
+     - S3
    * - budget_stress
      - budget of 6 units (RESET weight 4), both controllers program 24 lines at once
      - progress watchdog (some transaction completes every 40,000 cycles), peak units in flight
@@ -249,7 +268,6 @@ Not covered
 
 These parts of the specification have no top-level test yet: retirement and spares (R9), the
 patrol, refresh, migration and in-place rewrite (R10, S1, S6), a held program under ``MAP_SYNC``
-letting reads go on (S2), the retry ladder, power states, the telemetry counters, error log and
-interrupt causes other than MAP_CHANGE, the error-rate run (R12), and map writes refused while
-``STATUS.BUSY`` is set (the model expects PSLVERR only for ``HOST_EN``, so the tests write the map
-only when the block is idle).
+letting reads go on (S2), a retry that succeeds at a later ladder step, power states, and the
+error-rate run (R12). The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
+the other tests write the map only when the block is idle.

@@ -83,6 +83,7 @@ typedef struct {
 typedef struct {
   uint32_t regs[REG_SPACE / 4];
   int map_hw_changed;
+  int busy;
   line_t *lines[LZF_TXN_LINES];
 } instance_t;
 
@@ -166,6 +167,7 @@ static void define_regs(void) {
 static void reset_regs(instance_t *instance) {
   for (int k = 0; k < REG_SPACE / 4; k++) instance->regs[k] = reg_defs[k].reset;
   instance->map_hw_changed = 0;
+  instance->busy = 0;
 }
 
 // Values outside a field's legal range are stored as the nearest legal one
@@ -218,7 +220,7 @@ int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
     case REG_W1C:
       return 0;
     case REG_MAP:
-      if (lzf_txn_host_en(inst)) return 1;
+      if (lzf_txn_host_en(inst) || instance->busy) return 1;
       break;
     default:
       break;
@@ -262,6 +264,8 @@ void lzf_txn_map_adopt(int inst, int addr, int value) {
 }
 
 void lzf_txn_map_hw_changed(int inst) { instances[inst].map_hw_changed = 1; }
+
+void lzf_txn_set_busy(int inst, int busy) { instances[inst].busy = busy; }
 
 // Address map
 

@@ -41,6 +41,7 @@ int lzf_txn_apb_write(int inst, int addr, int wdata, int strb);
 int lzf_txn_apb_read(int inst, int addr, int *data, int *check_mask);
 void lzf_txn_map_adopt(int inst, int addr, int value);
 void lzf_txn_map_hw_changed(int inst);
+void lzf_txn_set_busy(int inst, int busy);
 int lzf_txn_host_en(int inst);
 
 // Address map

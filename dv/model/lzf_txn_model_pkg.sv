@@ -38,6 +38,10 @@ package lzf_txn_model_pkg;
     input int value
   );
   import "DPI-C" function void lzf_txn_map_hw_changed(input int inst);
+  import "DPI-C" function void lzf_txn_set_busy(
+    input int inst,
+    input int busy
+  );
   import "DPI-C" function int lzf_txn_host_en(input int inst);
 
   // Address map and burst rules

@@ -72,6 +72,10 @@ static void test_registers(void) {
   CHECK(lzf_txn_apb_write(0, 0x180 + 4 * 31, 1, 0xf) == 0);
   CHECK(lzf_txn_translate(0, 32767 - 5, &row, &region, &fmt) == 0 && row == 32768 && region == 31 &&
         fmt == 1);
+  lzf_txn_set_busy(0, 1);
+  CHECK(lzf_txn_apb_write(0, 0x100, 7, 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x028, 0, 0xf) == 0);
+  lzf_txn_set_busy(0, 0);
   CHECK(lzf_txn_apb_write(0, 0x004, 1, 0x1) == 0);
   CHECK(lzf_txn_apb_write(0, 0x100, 7, 0xf) == 1);
   CHECK(lzf_txn_translate(0, 0, &row, &region, &fmt) == 0 && row == 5);

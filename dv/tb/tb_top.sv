@@ -23,6 +23,11 @@ module tb_top;
   localparam int REG_TIMING0 = 'h020;
   localparam int REG_TIMING1 = 'h024;
   localparam int REG_CUR_WEIGHT = 'h02c;
+  localparam int REG_LADDER_STEPS = 'h064;
+  localparam int REG_LADDER0 = 'h0c0;
+  localparam int REG_CNT_CORR_ODD = 'h400;
+  localparam int REG_LOG_STATUS = 'h410;
+  localparam int REG_LOG_POP = 'h414;
   localparam int REG_WEAR = 'h034;
   localparam int REG_START = 'h100;
   localparam int REG_GAP = 'h104;
@@ -205,6 +210,7 @@ module tb_top;
   pulse_kind_e last_pulse_kind[INSTANCES];
   int watch_row[INSTANCES] = '{-1, -1};
   int unsigned watch_row_senses[INSTANCES];
+  ref_set_t watch_row_refs[INSTANCES][$];
   int unsigned pulse_units[INSTANCES];
   int unsigned weights[INSTANCES][3];
   longint unsigned current_peak;
@@ -220,6 +226,7 @@ module tb_top;
           if (mac_cmd_refs[i] == READ_REFS && int'(mac_cmd_row[i]) == watch_row[i]) begin
             watch_row_senses[i]++;
           end
+          if (int'(mac_cmd_row[i]) == watch_row[i]) watch_row_refs[i].push_back(mac_cmd_refs[i]);
         end else begin
           pulse_commands[i]++;
           last_pulse_row[i] <= int'(mac_cmd_row[i]);

@@ -754,6 +754,163 @@ task automatic test_budget_stress();
            budget_units);
 endtask
 
+// telemetry
+task automatic expect_reg(input int inst, input int addr, input int mask, input int value,
+                          input string what);
+  int seen;
+  read_reg(inst, addr, seen);
+  if ((seen & mask) != value) begin
+    report_error($sformatf("instance %0d: %s: register 0x%03x reads 0x%08x, expected 0x%08x under 0x%08x",
+                           inst, what, addr, seen, value, mask));
+  end
+endtask
+
+task automatic expect_counters(input int corr_odd, input int corr_even, input int uncorr_odd,
+                               input int uncorr_even, input string what);
+  expect_reg(0, REG_CNT_CORR_ODD, -1, corr_odd, {what, ", CNT_CORR_ODD"});
+  expect_reg(0, REG_CNT_CORR_ODD + 4, -1, corr_even, {what, ", CNT_CORR_EVEN"});
+  expect_reg(0, REG_CNT_CORR_ODD + 8, -1, uncorr_odd, {what, ", CNT_UNCORR_ODD"});
+  expect_reg(0, REG_CNT_CORR_ODD + 12, -1, uncorr_even, {what, ", CNT_UNCORR_EVEN"});
+endtask
+
+task automatic read_and_wait(input int la);
+  lzf_axi_txn txn = read_line(0, 0, la);
+  axi[0].wait_txn(txn);
+endtask
+
+task automatic test_telemetry();
+  int la_odd = 'h300;
+  int la_even = 'h301;
+  int la_corr = 'h302;
+  int la_clean = 'h303;
+  lzf_axi_txn txn;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_IRQ_ENABLE, 'hff);
+  for (int la = la_odd; la <= la_clean; la++) txn = write_line(0, la - la_odd, la, random_line());
+  axi[0].wait_idle();
+  wait_quiet(0);
+  damage_line(0, la_odd, 2, 0);
+  lzf_txn_mark_bad(0, la_odd, now_ps());
+  make_even_uncorrectable(0, la_even);
+  lzf_txn_mark_bad(0, la_even, now_ps());
+  damage_line(0, la_corr, 1, 2);
+  expect_counters(0, 0, 0, 0, "after reset");
+
+  read_and_wait(la_clean);
+  read_and_wait(la_corr);
+  expect_counters(1, 1, 0, 0, "after a corrected read");
+  expect_reg(0, REG_IRQ_STATUS, 'hff, 0, "no cause after clean and corrected reads");
+  if (irq[0] !== 1'b0) report_error("irq high with no cause");
+
+  read_and_wait(la_odd);
+  expect_counters(1, 1, 1, 0, "after an odd-uncorrectable read");
+  expect_reg(0, REG_IRQ_STATUS, 'hff, 1 << IRQ_UNCORR_READ, "UNCORR_READ after an uncorrectable read");
+  if (irq[0] !== 1'b1) report_error("irq low with UNCORR_READ set and enabled");
+  read_and_wait(la_even);
+  expect_counters(1, 1, 1, 1, "after an even-uncorrectable read");
+  expect_reg(0, REG_LOG_STATUS, 'h10f, 2, "two logged addresses");
+  expect_reg(0, REG_LOG_POP, -1, la_odd * 64, "oldest logged address");
+  expect_reg(0, REG_LOG_POP, -1, la_even * 64, "second logged address");
+  expect_reg(0, REG_LOG_POP, -1, 0, "empty log");
+  expect_reg(0, REG_LOG_STATUS, 'h10f, 0, "log emptied");
+
+  write_reg(0, REG_IRQ_STATUS, 1 << IRQ_UNCORR_READ);
+  expect_reg(0, REG_IRQ_STATUS, 'hff, 0, "UNCORR_READ cleared");
+  wait_cycles(2);
+  if (irq[0] !== 1'b0) report_error("irq still high after its cause was cleared");
+
+  // A fill failure sets its own cause and is neither counted nor logged
+  txn = axi[0].write(1, la_odd * 64 + 16, 0, 3, BURST_INCR, no_beats, no_strobes);
+  axi[0].wait_idle();
+  expect_reg(0, REG_IRQ_STATUS, 'hff, 1 << IRQ_FILL_FAIL, "FILL_FAIL after a failed fill read");
+  expect_counters(1, 1, 1, 1, "after a failed fill read");
+  expect_reg(0, REG_LOG_STATUS, 'h10f, 0, "fill read not logged");
+  write_reg(0, REG_IRQ_STATUS, 'hff);
+
+  // Nine uncorrectable reads overflow the log of eight
+  for (int k = 0; k < 9; k++) read_and_wait(la_odd);
+  expect_reg(0, REG_LOG_STATUS, 'h10f, 'h108, "full log with overflow");
+  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_LOG_OVERFLOW, 1 << IRQ_LOG_OVERFLOW, "LOG_OVERFLOW cause");
+  for (int k = 0; k < 8; k++) expect_reg(0, REG_LOG_POP, -1, la_odd * 64, "logged address");
+  expect_reg(0, REG_LOG_STATUS, 'h10f, 0, "overflow cleared with the last entry");
+  expect_counters(1, 1, 10, 1, "after ten odd-uncorrectable reads");
+endtask
+
+// retry_ladder
+task automatic test_retry_ladder();
+  int la_bad = 'h310;
+  int la_good = 'h311;
+  lzf_axi_txn txn;
+  ref_set_t expected[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_LADDER_STEPS, 2);
+
+  // Step 1 moves the codes by small amounts, step 2 saturates them at 0 and 63
+  write_reg(0, REG_LADDER0, (2 << 16) | (1 << 8) | 6'h3f);
+  write_reg(0, REG_LADDER0 + 4, (31 << 16) | (31 << 8) | 6'h2c);
+  expected.push_back(READ_REFS);
+  expected.push_back('{r2: 6'd42, r1: 6'd23, r0: 6'd16});
+  expected.push_back('{r2: 6'd63, r1: 6'd53, r0: 6'd0});
+
+  txn = write_line(0, 0, la_bad, random_line());
+  txn = write_line(0, 1, la_good, random_line());
+  axi[0].wait_idle();
+  wait_quiet(0);
+  damage_line(0, la_bad, 2, 0);
+  lzf_txn_mark_bad(0, la_bad, now_ps());
+
+  for (int round = 0; round < 2; round++) begin
+    watch_row[0] = line_row(0, la_good);
+    watch_row_refs[0].delete();
+    read_and_wait(la_good);
+    if (watch_row_refs[0].size() != 1) begin
+      report_error($sformatf("clean read sensed %0d times", watch_row_refs[0].size()));
+    end
+    watch_row[0] = line_row(0, la_bad);
+    watch_row_refs[0].delete();
+    txn = read_line(0, 1, la_bad);
+    axi[0].wait_txn(txn);
+    check_all_slverr(txn);
+    if (watch_row_refs[0].size() != 3) begin
+      report_error($sformatf("uncorrectable read with 2 ladder steps sensed %0d times",
+                             watch_row_refs[0].size()));
+    end
+    foreach (watch_row_refs[0][k]) begin
+      if (k < 3 && watch_row_refs[0][k] != expected[k]) begin
+        report_error($sformatf("ladder step %0d sensed with codes %0d/%0d/%0d, expected %0d/%0d/%0d", k,
+                               watch_row_refs[0][k].r2, watch_row_refs[0][k].r1,
+                               watch_row_refs[0][k].r0, expected[k].r2, expected[k].r1,
+                               expected[k].r0));
+      end
+    end
+  end
+  watch_row[0] = -1;
+endtask
+
+// map_busy
+task automatic test_map_busy();
+  lzf_axi_txn txn;
+  int status;
+  write_reg(0, REG_WEAR, 'hffff);
+  write_reg(0, REG_START, 5);
+  axi[0].r_ready_percent = 0;
+  txn = read_line(0, 0, 1);
+  while (!txn.aw_done && txn.start_ps == 0) @(posedge clk);
+  wait_cycles(30);
+  read_reg(0, REG_STATUS, status);
+  if ((status & 1) == 0) report_error("STATUS.BUSY clear with a read waiting for R");
+  lzf_txn_set_busy(0, 1);
+  write_reg(0, REG_START, 7);
+  write_reg(0, REG_GAP, 100);
+  lzf_txn_set_busy(0, 0);
+  axi[0].r_ready_percent = 100;
+  axi[0].wait_idle();
+  wait_quiet(0);
+  write_reg(0, REG_START, 9);
+  read_reg(0, REG_START, status);
+  scan_enable = 1'b0;
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -771,6 +928,9 @@ task automatic run_test(input string name);
     "perf_clean": test_perf_clean();
     "perf_corrected": test_perf_corrected();
     "budget_stress": test_budget_stress();
+    "telemetry": test_telemetry();
+    "retry_ladder": test_retry_ladder();
+    "map_busy": test_map_busy();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
