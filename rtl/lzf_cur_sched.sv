@@ -218,10 +218,10 @@ module lzf_cur_sched
       divide_d.step = divide_q.step + 1'b1;
       if (divide_shifted >= {1'b0, weight_q}) begin
         divide_d.remainder = units_t'(divide_shifted - {1'b0, weight_q});
-        divide_d.quotient = {divide_q.quotient[UNITS_W-2:0], 1'b1};
+        divide_d.quotient  = {divide_q.quotient[UNITS_W-2:0], 1'b1};
       end else begin
         divide_d.remainder = units_t'(divide_shifted);
-        divide_d.quotient = {divide_q.quotient[UNITS_W-2:0], 1'b0};
+        divide_d.quotient  = {divide_q.quotient[UNITS_W-2:0], 1'b0};
       end
     end
   end
@@ -305,7 +305,7 @@ module lzf_cur_sched
   end
 
   assign build = (state_q == CS_PULSE) && !group_q.ready && (cells_left_q != '0);
-  assign move = group_q.ready && !pulse_q.valid && !in_flight_q;
+  assign move  = group_q.ready && !pulse_q.valid && !in_flight_q;
 
   lzf_reg #(
       .T(cell_mask_t)

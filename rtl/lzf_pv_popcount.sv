@@ -1,13 +1,13 @@
 // Population count in two pipeline stages: chunk counts, then their sum
 module lzf_pv_popcount #(
-    parameter int unsigned WIDTH = 292,
-    parameter int unsigned CHUNK = 16,
+    parameter int unsigned WIDTH   = 292,
+    parameter int unsigned CHUNK   = 16,
     parameter int unsigned COUNT_W = $clog2(WIDTH + 1)
 ) (
     input  logic               clk,
     input  logic               rst_n,
     input  logic               valid_i,
-    input  logic [WIDTH-1:0]   bits_i,
+    input  logic [  WIDTH-1:0] bits_i,
     output logic               valid_o,
     output logic [COUNT_W-1:0] count_o
 );

@@ -479,7 +479,7 @@ module lzf_pv_seq
 
   always_comb begin
     for (int i = 0; i < CELLS; i++) begin
-      odd_span[i] = (i < ODD_N);
+      odd_span[i]  = (i < ODD_N);
       even_span[i] = (i < BCH_N_T2) || (fmt_q == FMT_T4);
     end
   end

@@ -55,8 +55,9 @@ module lzf_cur_chk
 
   // Units of the pulse in flight, counted from the accepting cycle to the done cycle
   int unsigned flight_units;
-  assign flight_units = accept ? $countones(cs_mp_pulse_o.mask) * int'(cur_req_min)
-      : (in_flight ? flight_cells * int'(cur_req_min) : 0);
+  assign flight_units = accept ? $countones(
+      cs_mp_pulse_o.mask
+  ) * int'(cur_req_min) : (in_flight ? flight_cells * int'(cur_req_min) : 0);
 
   a_units_within_grant :
   assert property (@(posedge clk) disable iff (!rst_n) flight_units <= int'(cur_grant_units))
@@ -68,7 +69,9 @@ module lzf_cur_chk
 
   a_pulse_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cs_mp_pulse_o.valid && !mp_cs_pulse_ready_i |=> cs_mp_pulse_o.valid && $stable(cs_mp_pulse_o))
+      cs_mp_pulse_o.valid && !mp_cs_pulse_ready_i |=> cs_mp_pulse_o.valid && $stable(
+      cs_mp_pulse_o
+  ))
   else report("cur: pulse command dropped or changed before ready");
 
   a_one_pulse_in_flight :
@@ -104,19 +107,24 @@ module lzf_cur_chk
 
   // Current port
   a_request_drop_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(cur_req_units) != '0 && cur_req_units == '0 |-> !in_flight && !cs_mp_pulse_o.valid
-      && pulsed == phase.mask)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cur_req_units
+  ) != '0 && cur_req_units == '0 |-> !in_flight && !cs_mp_pulse_o.valid && pulsed == phase.mask)
   else report("cur: request lowered before the last pulse ended");
 
   a_request_change_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cur_req_units != $past(cur_req_units) |-> cur_req_units == '0 || $past(cur_grant_units) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) cur_req_units != $past(
+      cur_req_units
+  ) |-> cur_req_units == '0 || $past(
+      cur_grant_units
+  ) == '0)
   else report("cur: request changed while units are granted");
 
   a_request_min :
   assert property (@(posedge clk) disable iff (!rst_n) cur_req_units != '0 |-> cur_req_min != '0
-      && cur_req_min <= cur_req_units && cur_req_min == weight_of(phase.kind))
+      && cur_req_min <= cur_req_units && cur_req_min == weight_of(
+      phase.kind
+  ))
   else report("cur: request minimum is not the weight of the phase kind");
 
   a_request_cap :
@@ -131,12 +139,19 @@ module lzf_cur_chk
   // The budget arbiter side, so a broken environment is not mistaken for a scheduler fault
   a_grant_range :
   assert property (@(posedge clk) disable iff (!rst_n) cur_grant_units == '0
-      || (cur_grant_units >= cur_req_min && cur_grant_units <= $past(cur_req_units)))
+      || (cur_grant_units >= cur_req_min && cur_grant_units <= $past(
+      cur_req_units
+  )))
   else report($sformatf("cur: grant %0d outside [min, previous request]", cur_grant_units));
 
   a_grant_steady :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(cur_grant_units) != '0 && $past(cur_req_units) != '0 |-> cur_grant_units == $past(cur_grant_units))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cur_grant_units
+  ) != '0 && $past(
+      cur_req_units
+  ) != '0 |-> cur_grant_units == $past(
+      cur_grant_units
+  ))
   else report("cur: grant changed while the request stands");
 
   // Reset clears the request and the pulse command at once
@@ -146,8 +161,9 @@ module lzf_cur_chk
   else report("cur: request or pulse held in reset");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({cur_req_units, cur_req_min, cs_mp_pulse_o.valid, cs_pv_phase_done_o, cs_idle_o}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cur_req_units, cur_req_min, cs_mp_pulse_o.valid, cs_pv_phase_done_o, cs_idle_o}
+  ))
   else report("cur: unknown output");
 
   function automatic units_t weight_of(pulse_kind_e kind);

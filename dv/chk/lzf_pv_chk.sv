@@ -62,7 +62,7 @@ module lzf_pv_chk
         pset_phases <= 0;
       end
       if (job_active && !job_loaded) begin
-        job_loaded <= 1'b1;
+        job_loaded  <= 1'b1;
         job_partial <= (lb_pv_line_i.mask != '1);
       end
       if (pv_job_done_o.valid) begin
@@ -150,7 +150,9 @@ module lzf_pv_chk
   // Senses
   a_sense_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_mp_sense_o.valid && !mp_pv_sense_ready_i |=> pv_mp_sense_o.valid && $stable(pv_mp_sense_o))
+      pv_mp_sense_o.valid && !mp_pv_sense_ready_i |=> pv_mp_sense_o.valid && $stable(
+      pv_mp_sense_o
+  ))
   else report("pv: sense command dropped or changed before ready");
 
   a_sense_in_job :
@@ -182,8 +184,9 @@ module lzf_pv_chk
   else report("pv: fill write for a full entry or another entry");
 
   a_fill_keeps_entry_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pv_lb_fill_o.valid |-> merge_keeps(lb_pv_line_i, pv_lb_fill_o.data))
+  assert property (@(posedge clk) disable iff (!rst_n) pv_lb_fill_o.valid |-> merge_keeps(
+      lb_pv_line_i, pv_lb_fill_o.data
+  ))
   else report("pv: fill write changed bytes that the entry holds");
 
   a_enc_pulse :
@@ -237,9 +240,20 @@ module lzf_pv_chk
   else report("pv: command or completion held in reset");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pv_mp_sense_o.valid,
-      pv_cs_phase_o.valid, pv_job_done_o.valid, pv_arb_done_o, pv_lb_fill_o.valid,
-      pv_enc_req_o.valid, pv_ref_prog_o.valid, pv_fill_fail_o, pv_write_fail_o, pv_idle_o}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        pv_mp_sense_o.valid,
+        pv_cs_phase_o.valid,
+        pv_job_done_o.valid,
+        pv_arb_done_o,
+        pv_lb_fill_o.valid,
+        pv_enc_req_o.valid,
+        pv_ref_prog_o.valid,
+        pv_fill_fail_o,
+        pv_write_fail_o,
+        pv_idle_o
+      }
+  ))
   else report("pv: unknown output");
 
   function automatic logic merge_keeps(lb_line_t entry, line_t data);

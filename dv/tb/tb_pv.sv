@@ -284,16 +284,17 @@ module tb_pv;
       if (pv_cs_phase.valid) phase_count++;
       if (pv_mp_sense.valid && mp_pv_sense_ready && pv_mp_sense.tag.src == SRC_JOB) begin
         fill_sense_count++;
-        if (pv_mp_sense.refs != ref_pv_codes) fail("fill read without the region's read references");
+        if (pv_mp_sense.refs != ref_pv_codes)
+          fail("fill read without the region's read references");
       end
       if (pv_arb_done != pv_job_done.valid) fail("macro release apart from job completion");
       // Current drawn by the macro while pulse enable is high
       if (pulse_en) begin
-        int unsigned units;
-        units = $countones(pulse_active.mask) * weight_of(cfg, pulse_active.kind);
-        if (units > peak_units) peak_units = units;
-        if (units > cur_grant_units) begin
-          fail($sformatf("%0d units in flight over grant %0d", units, cur_grant_units));
+        int unsigned drawn_units;
+        drawn_units = $countones(pulse_active.mask) * weight_of(cfg, pulse_active.kind);
+        if (drawn_units > peak_units) peak_units = drawn_units;
+        if (drawn_units > cur_grant_units) begin
+          fail($sformatf("%0d units in flight over grant %0d", drawn_units, cur_grant_units));
         end
       end
     end
@@ -307,8 +308,8 @@ module tb_pv;
     int final_level;
   } cell_expect_t;
 
-  function automatic void cell_pulse(inout int level, inout int slow, inout bit over, input int stuck,
-                                     input pulse_kind_e kind);
+  function automatic void cell_pulse(inout int level, inout int slow, inout bit over,
+                                     input int stuck, input pulse_kind_e kind);
     if (stuck >= 0) begin
       level = stuck;
     end else if (slow > 0) begin
@@ -325,41 +326,66 @@ module tb_pv;
     end
   endfunction
 
-  function automatic cell_expect_t expect_cell(int level, int target, int stuck, int slow, bit over);
+  // A cell at the edge of its band reads one level off on one verify sense (margin -1: the low
+  // sense reads one level toward RESET, +1: the high sense one level toward SET)
+  function automatic void cell_read(int level, int margin, output int low, output int high);
+    low  = (margin < 0 && level > 0) ? level - 1 : level;
+    high = (margin > 0 && level < 3) ? level + 1 : level;
+  endfunction
+
+  function automatic cell_expect_t expect_cell(int level, int target, int stuck, int slow, bit over,
+                                               int margin);
     cell_expect_t result;
     int rounds;
+    int low;
+    int high;
     bit used;
     bit mid;
     result = '{0, 0, 0, 0};
     mid = (target == 1) || (target == 2);
-    if (level != target) begin
-      rounds = 0;
-      while (rounds < int'(cfg.pv.set_max) && level != target
-             && (target == 3 || level == 1 || level == 2)) begin
-        cell_pulse(level, slow, over, stuck, PK_SET);
-        result.set_pulses++;
-        rounds++;
-      end
-      rounds = 0;
-      while (rounds < int'(cfg.pv.reset_max) && level != target && target != 3 && level != 0) begin
+
+    // SET stage
+    rounds = 0;
+    forever begin
+      cell_read(level, margin, low, high);
+      if (rounds >= int'(cfg.pv.set_max) || (low == target && high == target)) break;
+      if (!(target == 3 || low == 1 || low == 2 || high == 1 || high == 2)) break;
+      cell_pulse(level, slow, over, stuck, PK_SET);
+      result.set_pulses++;
+      rounds++;
+    end
+
+    // RESET stage
+    rounds = 0;
+    forever begin
+      cell_read(level, margin, low, high);
+      if (rounds >= int'(cfg.pv.reset_max) || (low == target && high == target)) break;
+      if (target == 3 || (low == 0 && high == 0)) break;
+      cell_pulse(level, slow, over, stuck, PK_RESET);
+      result.reset_pulses++;
+      rounds++;
+    end
+
+    // Partial-SET steps, with one trip back through RESET after an overshoot
+    rounds = 0;
+    cell_read(level, margin, low, high);
+    used = mid && !(low == target && high == target) && (low > target || high > target);
+    forever begin
+      bit at;
+      bit above;
+      cell_read(level, margin, low, high);
+      at = (low == target && high == target);
+      above = mid && !at && (low > target || high > target);
+      if (above && !used && rounds < int'(cfg.pv.pset_max)) begin
         cell_pulse(level, slow, over, stuck, PK_RESET);
         result.reset_pulses++;
+        used = 1'b1;
+      end else if (mid && !at && !above && rounds < int'(cfg.pv.pset_max)) begin
+        cell_pulse(level, slow, over, stuck, PK_PSET);
+        result.pset_pulses++;
         rounds++;
-      end
-      rounds = 0;
-      used = mid && (level > target);
-      forever begin
-        if (mid && level > target && !used && rounds < int'(cfg.pv.pset_max)) begin
-          cell_pulse(level, slow, over, stuck, PK_RESET);
-          result.reset_pulses++;
-          used = 1'b1;
-        end else if (mid && level < target && rounds < int'(cfg.pv.pset_max)) begin
-          cell_pulse(level, slow, over, stuck, PK_PSET);
-          result.pset_pulses++;
-          rounds++;
-        end else begin
-          break;
-        end
+      end else begin
+        break;
       end
     end
     result.final_level = level;
@@ -369,7 +395,7 @@ module tb_pv;
   // Residual wrong bits from the two verify readings, judged by the reading off target
   function automatic void residual(levels_t target, levels_t lo, levels_t hi, fmt_e fmt,
                                    output int odd, output int even);
-    odd = 0;
+    odd  = 0;
     even = 0;
     for (int c = 0; c < CELLS; c++) begin
       logic [1:0] t, l, h, seen;
@@ -397,6 +423,7 @@ module tb_pv;
 
   // Cells that stuck-cell injection may pick
   int stuck_base = 0;
+  bit stuck_edge = 1'b0;
   int stuck_span = CELLS;
 
   int jobs_run = 0;
@@ -448,6 +475,7 @@ module tb_pv;
     row_t row;
     int start_slow[CELLS];
     bit start_over[CELLS];
+    int start_margin[CELLS];
     int odd = 0;
     int even = 0;
     bit fill_fails;
@@ -473,15 +501,19 @@ module tb_pv;
 
     // Faults on the row, placed against the coming targets
     u_port.clear_faults(pool);
+    if (faults.margin_pct == 0) begin
+      for (int c = 0; c < CELLS; c++) u_port.margin[pool][c] = 0;
+    end
     for (int n = 0; n < faults.stuck_cells; n++) begin
       int c;
       int level;
       c = stuck_base + below(stuck_span);
       level = below(4);
       if (faults.stuck_mismatch && level == int'(target[2*c+:2])) level = (level + 1) % 4;
-      u_port.stuck[pool][c] = level;
-      u_port.level[pool][c] = 2'(level);
-      u_port.margin[pool][c] = 0;
+      u_port.stuck[pool][c]  = level;
+      u_port.level[pool][c]  = 2'(level);
+      // In guard-band runs a stuck cell may also sit at the edge of its band
+      u_port.margin[pool][c] = (faults.margin_pct == 0 && !stuck_edge) ? 0 : int'(below(3)) - 1;
     end
     for (int n = 0; n < faults.slow_cells; n++) begin
       int c;
@@ -499,6 +531,7 @@ module tb_pv;
       start_levels[2*c+:2] = u_port.level[pool][c];
       start_slow[c] = u_port.slow[pool][c];
       start_over[c] = u_port.overshoot[pool][c];
+      start_margin[c] = u_port.margin[pool][c];
     end
     start_lo = u_port.read_row(pool, cfg.verify_lo);
     start_hi = u_port.read_row(pool, cfg.verify_hi);
@@ -524,14 +557,17 @@ module tb_pv;
 
     // Completion
     if (done_count != 1) fail($sformatf("%s: %0d completions", name, done_count));
-    if (done_seen.entry != entry) fail($sformatf("%s: completion for entry %0d", name, done_seen.entry));
-    if (fill_sense_count != (partial ? 1 : 0)) fail($sformatf("%s: %0d fill reads", name, fill_sense_count));
+    if (done_seen.entry != entry)
+      fail($sformatf("%s: completion for entry %0d", name, done_seen.entry));
+    if (fill_sense_count != (partial ? 1 : 0))
+      fail($sformatf("%s: %0d fill reads", name, fill_sense_count));
 
     if (fill_fails) begin
       jobs_fill_fail++;
       if (!done_seen.slverr) fail($sformatf("%s: fill failure completed without SLVERR", name));
       if (fill_fail_count != 1) fail($sformatf("%s: fill failure not reported", name));
-      if (fill_writes != 0 || enc_reqs != 0) fail($sformatf("%s: line written after a failed fill", name));
+      if (fill_writes != 0 || enc_reqs != 0)
+        fail($sformatf("%s: line written after a failed fill", name));
       if (u_port.pulse_events != 0) fail($sformatf("%s: array pulsed after a failed fill", name));
       if (prog_count != 0) fail($sformatf("%s: program count after a failed fill", name));
     end else begin
@@ -546,8 +582,10 @@ module tb_pv;
           || enc_req_seen.flags != '0) begin
         fail($sformatf("%s: encode request wrong", name));
       end
-      if (enc_levels_seen != target) fail($sformatf("%s: encoder levels differ from the reference", name));
-      if (prog_count != 1 || prog_region != region) fail($sformatf("%s: program count wrong", name));
+      if (enc_levels_seen != target)
+        fail($sformatf("%s: encoder levels differ from the reference", name));
+      if (prog_count != 1 || prog_region != region)
+        fail($sformatf("%s: program count wrong", name));
 
       // Array against the per-cell expectation
       for (int c = 0; c < CELLS; c++) begin
@@ -562,17 +600,36 @@ module tb_pv;
         end
         if (faults.margin_pct == 0) begin
           cell_expect_t expected;
-          expected = expect_cell(int'(start_levels[2*c+:2]), t, u_port.stuck[pool][c], start_slow[c],
-                                 start_over[c]);
+          expected = expect_cell(
+              int'(start_levels[2*c+:2]),
+              t,
+              u_port.stuck[pool][c],
+              start_slow[c],
+              start_over[c],
+              start_margin[c]
+          );
           if (expected.set_pulses != u_port.pulses[PK_SET][c]
               || expected.reset_pulses != u_port.pulses[PK_RESET][c]
               || expected.pset_pulses != u_port.pulses[PK_PSET][c]
               || expected.final_level != got_level) begin
-            fail($sformatf("%s: cell %0d (start %0d target %0d stuck %0d slow %0d over %0d) pulses S%0d R%0d P%0d level %0d, expected S%0d R%0d P%0d level %0d",
-                           name, c, start_levels[2*c+:2], t, u_port.stuck[pool][c], start_slow[c],
-                           start_over[c], u_port.pulses[PK_SET][c], u_port.pulses[PK_RESET][c],
-                           u_port.pulses[PK_PSET][c], got_level, expected.set_pulses,
-                           expected.reset_pulses, expected.pset_pulses, expected.final_level));
+            fail($sformatf(
+                 "%s: cell %0d (start %0d target %0d stuck %0d slow %0d over %0d) pulses S%0d R%0d P%0d level %0d, expected S%0d R%0d P%0d level %0d",
+                 name,
+                 c,
+                 start_levels[2*c+:2],
+                 t,
+                 u_port.stuck[pool][c],
+                 start_slow[c],
+                 start_over[c],
+                 u_port.pulses[PK_SET][c],
+                 u_port.pulses[PK_RESET][c],
+                 u_port.pulses[PK_PSET][c],
+                 got_level,
+                 expected.set_pulses,
+                 expected.reset_pulses,
+                 expected.pset_pulses,
+                 expected.final_level
+                 ));
           end else begin
             cells_exact++;
           end
@@ -583,8 +640,11 @@ module tb_pv;
             fail($sformatf("%s: cell %0d over a pulse limit", name, c));
           end
           if (u_port.stuck[pool][c] < 0 && start_slow[c] == 0 && !start_over[c] && !u_port.margin_hit[c]
-              && (u_port.read_level(pool, c, cfg.verify_lo) != 2'(t)
-                  || u_port.read_level(pool, c, cfg.verify_hi) != 2'(t))) begin
+              && (u_port.read_level(
+                  pool, c, cfg.verify_lo
+              ) != 2'(t) || u_port.read_level(
+                  pool, c, cfg.verify_hi
+              ) != 2'(t))) begin
             fail($sformatf("%s: healthy cell %0d off target", name, c));
           end
         end
@@ -596,17 +656,35 @@ module tb_pv;
       residual(target, end_lo, end_hi, fmt, odd, even);
       expect_write_fail = (odd > 1) || (even > ((fmt == FMT_T4) ? 4 : 2));
       if (done_seen.slverr != expect_write_fail || write_fail_count != int'(expect_write_fail)) begin
-        fail($sformatf("%s: residual odd %0d even %0d, write fail %0d slverr %0d", name, odd, even,
-                       write_fail_count, done_seen.slverr));
+        fail($sformatf(
+             "%s: residual odd %0d even %0d, write fail %0d slverr %0d",
+             name,
+             odd,
+             even,
+             write_fail_count,
+             done_seen.slverr
+             ));
+      end
+      // The residual counts themselves, which later feed retirement and logging
+      if (int'(u_pv_seq.odd_residual) != odd || int'(u_pv_seq.even_residual) != even) begin
+        fail($sformatf(
+             "%s: residual counts %0d/%0d, expected %0d/%0d",
+             name,
+             u_pv_seq.odd_residual,
+             u_pv_seq.even_residual,
+             odd,
+             even
+             ));
       end
       if (expect_write_fail) jobs_write_fail++;
       row_data[pool] = merged;
     end
     jobs_run++;
-    $display("%s: %s row %0d fmt %0d phases %0d pulses %0d senses %0d residual %0d/%0d slverr %0d peak units %0d%s",
-             (errors == before_errors) ? "ok  " : "FAIL", name, row, fmt, phase_count,
-             u_port.pulse_events, u_port.sense_events, odd, even, done_seen.slverr, peak_units,
-             fill_fails ? " (fill failed)" : "");
+    $display(
+        "%s: %s row %0d fmt %0d phases %0d pulses %0d senses %0d residual %0d/%0d slverr %0d peak units %0d%s",
+        (errors == before_errors) ? "ok  " : "FAIL", name, row, fmt, phase_count,
+        u_port.pulse_events, u_port.sense_events, odd, even, done_seen.slverr, peak_units,
+        fill_fails ? " (fill failed)" : "");
   endtask
 
   // Scheduler alone, on random phases and grants
@@ -666,10 +744,10 @@ module tb_pv;
       .grant_units(solo_grant_units)
   );
 
-  // The same units on the macro port and the C macro and budget models
+  // The same drawn_units on the macro port and the C macro and budget models
   logic real_start = 1'b0;
   logic real_done;
-  int real_errors;
+  int   real_errors;
 
   tb_pv_real #(
       .SEED(3)
@@ -696,11 +774,13 @@ module tb_pv;
         solo_groups++;
       end
       if (solo_pulse_en) begin
-        int unsigned units;
-        units = $countones(solo_pulse_active.mask) * weight_of(cfg_solo, solo_pulse_active.kind);
-        if (units > solo_peak_units) solo_peak_units = units;
-        if (units > solo_grant_units) begin
-          fail($sformatf("solo: %0d units in flight over grant %0d", units, solo_grant_units));
+        int unsigned drawn_units;
+        drawn_units = $countones(solo_pulse_active.mask) *
+            weight_of(cfg_solo, solo_pulse_active.kind);
+        if (drawn_units > solo_peak_units) solo_peak_units = drawn_units;
+        if (drawn_units > solo_grant_units) begin
+          fail($sformatf("solo: %0d units in flight over grant %0d", drawn_units, solo_grant_units
+               ));
         end
       end
     end
@@ -717,7 +797,8 @@ module tb_pv;
       cfg_solo.current.reset_weight = units_t'(1 + solo_below(12));
       cfg_solo.current.set_weight = units_t'(solo_below(6));
       cfg_solo.current.pset_weight = units_t'(1 + solo_below(3));
-      cfg_solo.current.max_request = units_t'((n % 7 == 0) ? 1 + solo_below(8) : 8 + solo_below(248));
+      cfg_solo.current.max_request =
+          units_t'((n % 7 == 0) ? 1 + solo_below(8) : 8 + solo_below(248));
       cfg_solo.timing.t_reset = 8'(1 + solo_below(4));
       cfg_solo.timing.t_set = 8'(1 + solo_below(6));
       cfg_solo.timing.t_pset = 8'(1 + solo_below(3));
@@ -761,9 +842,26 @@ module tb_pv;
   function automatic cfg_t default_cfg();
     cfg_t settings;
     settings = '0;
-    settings.timing = '{t_sense: 4'd8, t_reset: 8'd4, t_set: 8'd24, t_pset: 8'd8, t_pwrup: 8'd16};
-    settings.pv = '{set_max: 4'd4, reset_max: 4'd4, pset_max: 4'd8, retire_odd: 3'd0, retire_even: 3'd1};
-    settings.current = '{reset_weight: 8'd4, set_weight: 8'd2, pset_weight: 8'd1, max_request: 8'd128};
+    settings.timing = '{
+        t_sense: 4'd8,
+        t_reset: 8'd4,
+        t_set: 8'd24,
+        t_pset: 8'd8,
+        t_pwrup: 8'd16
+    };
+    settings.pv = '{
+        set_max: 4'd4,
+        reset_max: 4'd4,
+        pset_max: 4'd8,
+        retire_odd: 3'd0,
+        retire_even: 3'd1
+    };
+    settings.current = '{
+        reset_weight: 8'd4,
+        set_weight: 8'd2,
+        pset_weight: 8'd1,
+        max_request: 8'd128
+    };
     settings.verify_lo = '{r2: 6'd38, r1: 6'd21, r0: 6'd16};
     settings.verify_hi = '{r2: 6'd42, r1: 6'd23, r0: 6'd18};
     settings.host_en = 1'b1;
@@ -838,7 +936,8 @@ module tb_pv;
           run_job($sformatf("full %0d", n), n % POOL, 1'b0, FILL_CLEAN, fmt_e'(n % 2), NO_FAULTS);
         end
         for (int n = 0; n < 4; n++) begin
-          run_job($sformatf("rewrite %0d", n), n % POOL, 1'b0, FILL_CLEAN, fmt_e'(n % 2), NO_FAULTS);
+          run_job($sformatf("rewrite %0d", n), n % POOL, 1'b0, FILL_CLEAN, fmt_e'(n % 2),
+                  NO_FAULTS);
         end
 
         // Partial lines, fills that correct and fills that fail
@@ -868,6 +967,15 @@ module tb_pv;
         stuck_base = 0;
         stuck_span = CELLS;
 
+        // Stuck cells at the edge of a band, read differently by the two verify senses
+        stuck_edge = 1'b1;
+        for (int n = 0; n < 6; n++) begin
+          run_job($sformatf("stuck edge %0d", n), n, 1'b0, FILL_CLEAN, fmt_e'(n % 2),
+                  '{1 + n / 2, 0, 0, 0, 0, 1'b0});
+        end
+        run_job("stuck edge many", 6, 1'b0, FILL_CLEAN, FMT_T4, '{16, 0, 0, 0, 0, 1'b0});
+        stuck_edge = 1'b0;
+
         // Verify-limit exhaustion and slow cells that make it within the limit
         run_job("slow within limit", 2, 1'b0, FILL_CLEAN, FMT_T2, '{0, 20, 2, 0, 0, 1'b0});
         run_job("slow past limit", 3, 1'b0, FILL_CLEAN, FMT_T2, '{0, 20, 9, 0, 0, 1'b0});
@@ -877,29 +985,67 @@ module tb_pv;
         run_job("overshoot and stuck", 1, 1'b0, FILL_CLEAN, FMT_T2, '{3, 0, 0, 60, 0, 1'b0});
 
         // Small limits
-        cfg.pv = '{set_max: 4'd1, reset_max: 4'd1, pset_max: 4'd1, retire_odd: 3'd0, retire_even: 3'd1};
+        cfg.pv = '{
+            set_max: 4'd1,
+            reset_max: 4'd1,
+            pset_max: 4'd1,
+            retire_odd: 3'd0,
+            retire_even: 3'd1
+        };
         run_job("limits one", 4, 1'b0, FILL_CLEAN, FMT_T2, '{2, 10, 1, 30, 0, 1'b0});
-        cfg.pv = '{set_max: 4'd2, reset_max: 4'd3, pset_max: 4'd2, retire_odd: 3'd0, retire_even: 3'd1};
+        cfg.pv = '{
+            set_max: 4'd2,
+            reset_max: 4'd3,
+            pset_max: 4'd2,
+            retire_odd: 3'd0,
+            retire_even: 3'd1
+        };
         run_job("limits two", 5, 1'b0, FILL_CLEAN, FMT_T4, '{2, 10, 1, 30, 0, 1'b0});
-        cfg.pv = '{set_max: 4'd4, reset_max: 4'd4, pset_max: 4'd8, retire_odd: 3'd0, retire_even: 3'd1};
+        cfg.pv = '{
+            set_max: 4'd4,
+            reset_max: 4'd4,
+            pset_max: 4'd8,
+            retire_odd: 3'd0,
+            retire_even: 3'd1
+        };
 
         // Guard-band readings that disagree between the two verify senses
         for (int n = 0; n < 4; n++) begin
           run_job($sformatf("margin %0d", n), n + 4, n % 2 == 1, FILL_CLEAN, fmt_e'(n % 2),
-                  '{2, 0, 0, 10, 8, 1'b0});
+                  '{n + 1, 0, 0, 10, 8, 1'b0});
         end
 
         // Current settings: weights, a small request cap and grants at the minimum
-        cfg.current = '{reset_weight: 8'd7, set_weight: 8'd3, pset_weight: 8'd2, max_request: 8'd20};
+        cfg.current = '{
+            reset_weight: 8'd7,
+            set_weight: 8'd3,
+            pset_weight: 8'd2,
+            max_request: 8'd20
+        };
         u_budget.policy = 2;
         run_job("grant minimum", 6, 1'b0, FILL_CLEAN, FMT_T2, NO_FAULTS);
-        cfg.current = '{reset_weight: 8'd0, set_weight: 8'd255, pset_weight: 8'd1, max_request: 8'd3};
+        cfg.current = '{
+            reset_weight: 8'd0,
+            set_weight: 8'd255,
+            pset_weight: 8'd1,
+            max_request: 8'd3
+        };
         u_budget.policy = 1;
         run_job("cap below weight", 7, 1'b0, FILL_CLEAN, FMT_T4, NO_FAULTS);
-        cfg.current = '{reset_weight: 8'd4, set_weight: 8'd2, pset_weight: 8'd1, max_request: 8'd255};
+        cfg.current = '{
+            reset_weight: 8'd4,
+            set_weight: 8'd2,
+            pset_weight: 8'd1,
+            max_request: 8'd255
+        };
         u_budget.policy = 0;
         run_job("cap wide", 0, 1'b1, FILL_CLEAN, FMT_T2, NO_FAULTS);
-        cfg.current = '{reset_weight: 8'd4, set_weight: 8'd2, pset_weight: 8'd1, max_request: 8'd128};
+        cfg.current = '{
+            reset_weight: 8'd4,
+            set_weight: 8'd2,
+            pset_weight: 8'd1,
+            max_request: 8'd128
+        };
 
         // Random mix
         for (int n = 0; n < 10; n++) begin
@@ -920,8 +1066,9 @@ module tb_pv;
     wait (real_done);
     errors += real_errors;
 
-    $display("jobs %0d (partial %0d, fill failures %0d, write failures %0d), cells checked exactly %0d",
-             jobs_run, jobs_partial, jobs_fill_fail, jobs_write_fail, cells_exact);
+    $display(
+        "jobs %0d (partial %0d, fill failures %0d, write failures %0d), cells checked exactly %0d",
+        jobs_run, jobs_partial, jobs_fill_fail, jobs_write_fail, cells_exact);
     $display("scheduler alone: phases %0d, groups %0d, overlaps %0d, peak units %0d",
              solo_phases_done, solo_groups, solo_overlaps, solo_peak_units);
     if (solo_phases_done != SOLO_PHASES) fail("scheduler alone: phases missing");

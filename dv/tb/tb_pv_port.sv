@@ -19,7 +19,16 @@ module tb_pv_port
 );
 
   // Rows of the pool, the only rows jobs may use
-  row_t pool_row[POOL] = '{16'd0, 16'd5, 16'd1023, 16'd1024, 16'd32768, 16'd32769, 16'd32832, 16'd7};
+  row_t pool_row[POOL] = '{
+      16'd0,
+      16'd5,
+      16'd1023,
+      16'd1024,
+      16'd32768,
+      16'd32769,
+      16'd32832,
+      16'd7
+  };
 
   // Array state and faults per pool row and cell
   logic [1:0] level[POOL][CELLS];
@@ -124,7 +133,7 @@ module tb_pv_port
       endcase
       margin[p][c] = 0;
       if (int'(next_random() % 100) < margin_pct) begin
-        margin[p][c] = (next_random() % 2 == 0) ? -1 : 1;
+        margin[p][c]  = (next_random() % 2 == 0) ? -1 : 1;
         margin_hit[c] = 1'b1;
       end
     end
@@ -183,7 +192,7 @@ module tb_pv_port
             sense_levels <= read_row(row_index(pv_mp_sense_i.row), pv_mp_sense_i.refs);
             sense_events++;
             counter <= int'(cfg_i.timing.t_sense);
-            state <= PORT_SENSE;
+            state   <= PORT_SENSE;
           end else if (cs_mp_pulse_i.valid && mp_cs_pulse_ready_o) begin
             pulse_cmd <= cs_mp_pulse_i;
             counter <= width_of(cs_mp_pulse_i.kind);

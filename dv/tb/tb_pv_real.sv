@@ -239,9 +239,9 @@ module tb_pv_real
 
   function automatic void residual(levels_t target, levels_t lo, levels_t hi, fmt_e fmt,
                                    output int odd, output int even, output int off);
-    odd = 0;
+    odd  = 0;
     even = 0;
-    off = 0;
+    off  = 0;
     for (int c = 0; c < CELLS; c++) begin
       logic [1:0] t, l, h, seen;
       t = target[2*c+:2];
@@ -321,7 +321,13 @@ module tb_pv_real
         kind: JOB_HOST,
         entry: entry,
         la: la_t'(row),
-        xl: '{slot: slot_t'(row), row: row, region: region_t'(row >> REGION_SHIFT), fmt: fmt, retired: 1'b0}
+        xl: '{
+            slot: slot_t'(row),
+            row: row,
+            region: region_t'(row >> REGION_SHIFT),
+            fmt: fmt,
+            retired: 1'b0
+        }
     };
     @(negedge clk);
     arb_pv_job = '0;
@@ -336,7 +342,8 @@ module tb_pv_real
     end
     repeat (2) @(posedge clk);
 
-    if (partial && (fill_writes != 1 || fill_data != merged)) fail($sformatf("%s: fill write wrong", name));
+    if (partial && (fill_writes != 1 || fill_data != merged))
+      fail($sformatf("%s: fill write wrong", name));
     if (!partial && fill_writes != 0) fail($sformatf("%s: fill write for a full entry", name));
 
     // No pulse on a cell that read at its target errors_before the job
@@ -344,7 +351,8 @@ module tb_pv_real
       int pulses;
       pulses = u_macro.pulses(row, c) - pulses_before[c];
       if (start_lo[2*c+:2] == target[2*c+:2] && start_hi[2*c+:2] == target[2*c+:2] && pulses != 0) begin
-        fail($sformatf("%s: cell %0d pulsed %0d times although it read at its target", name, c, pulses));
+        fail($sformatf(
+             "%s: cell %0d pulsed %0d times although it read at its target", name, c, pulses));
       end
       if (pulses > int'(cfg.pv.set_max + cfg.pv.reset_max + cfg.pv.pset_max) + 1) begin
         fail($sformatf("%s: cell %0d pulsed %0d times", name, c, pulses));
@@ -357,8 +365,14 @@ module tb_pv_real
     residual(target, end_lo, end_hi, fmt, odd, even, off);
     expect_fail = (odd > 1) || (even > ((fmt == FMT_T4) ? 4 : 2));
     if (done_seen.slverr != expect_fail || write_fail_count != int'(expect_fail)) begin
-      fail($sformatf("%s: residual odd %0d even %0d, write fail %0d slverr %0d", name, odd, even,
-                     write_fail_count, done_seen.slverr));
+      fail($sformatf(
+           "%s: residual odd %0d even %0d, write fail %0d slverr %0d",
+           name,
+           odd,
+           even,
+           write_fail_count,
+           done_seen.slverr
+           ));
     end
 
     // Read back through the reference decoder with the read references
@@ -366,21 +380,33 @@ module tb_pv_real
     lzf_ref_decode(readback, fmt, decoded, odd_status, even_status, even_bits, decoded_fmt,
                    decoded_flags);
     if (!expect_fail && (odd_status == REF_UNCORR || even_status == REF_UNCORR || decoded != merged)) begin
-      fail($sformatf("%s: line does not read back (status %0d/%0d)", name, odd_status, even_status));
+      fail($sformatf("%s: line does not read back (status %0d/%0d)", name, odd_status, even_status
+           ));
     end
     row_data[index] = merged;
-    row_fmt[index] = fmt;
-    row_bad[index] = expect_fail;
+    row_fmt[index]  = fmt;
+    row_bad[index]  = expect_fail;
     $display("%s: real %s row %0d fmt %0d phases %0d off target %0d residual %0d/%0d slverr %0d",
-             (errors == errors_before) ? "ok  " : "FAIL", name, row, fmt, phase_count, off, odd, even,
-             done_seen.slverr);
+             (errors == errors_before) ? "ok  " : "FAIL", name, row, fmt, phase_count, off, odd,
+             even, done_seen.slverr);
   endtask
 
   initial begin
     cfg = '0;
     cfg.timing = '{t_sense: 4'd8, t_reset: 8'd4, t_set: 8'd24, t_pset: 8'd8, t_pwrup: 8'd16};
-    cfg.pv = '{set_max: 4'd4, reset_max: 4'd4, pset_max: 4'd8, retire_odd: 3'd0, retire_even: 3'd1};
-    cfg.current = '{reset_weight: 8'd4, set_weight: 8'd2, pset_weight: 8'd1, max_request: 8'd128};
+    cfg.pv = '{
+        set_max: 4'd4,
+        reset_max: 4'd4,
+        pset_max: 4'd8,
+        retire_odd: 3'd0,
+        retire_even: 3'd1
+    };
+    cfg.current = '{
+        reset_weight: 8'd4,
+        set_weight: 8'd2,
+        pset_weight: 8'd1,
+        max_request: 8'd128
+    };
     cfg.verify_lo = '{r2: 6'd38, r1: 6'd21, r0: 6'd16};
     cfg.verify_hi = '{r2: 6'd42, r1: 6'd23, r0: 6'd18};
     cfg.host_en = 1'b1;
@@ -417,7 +443,8 @@ module tb_pv_real
               (n % 4 == 3) ? 1 + below(4) : 0);
     end
     if (u_macro.errors() != 0) fail($sformatf("macro model reported %0d errors", u_macro.errors()));
-    if (u_budget.errors() != 0) fail($sformatf("budget model reported %0d errors", u_budget.errors()));
+    if (u_budget.errors() != 0)
+      fail($sformatf("budget model reported %0d errors", u_budget.errors()));
     $display("real: %0d jobs, peak units %0d of budget", JOBS, u_budget.peak_in_flight());
     done_o = 1'b1;
   end
