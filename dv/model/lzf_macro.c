@@ -173,18 +173,23 @@ static void load_cells(lzf_macro *m, lzf_row *r, int row, const uint8_t *levels,
 /* Rows untouched since load_all are built here on first access. Their random draws come from a
  * hash of the seed, the row and its load count, so the result does not depend on access order.
  */
-static lzf_row *get_row(lzf_macro *m, int row) {
-  lzf_row *r = m->rows[row];
-  if (r) return r;
-  r = (lzf_row *)calloc(1, sizeof(*r));
+static lzf_row *new_row(lzf_macro *m, int row) {
+  lzf_row *r = (lzf_row *)calloc(1, sizeof(*r));
   if (!r) abort();
-  load_cells(m, r, row, m->default_levels, m->default_prog_time, m->default_nu_ratio);
-  draw_flips(m, r, row, m->default_ber, m->default_ber_seed);
   for (int i = 0; i < LZF_MACRO_CELLS; i++) {
     r->stuck[i] = -1;
     r->prog_count[i] = m->default_wear;
   }
   m->rows[row] = r;
+  return r;
+}
+
+static lzf_row *get_row(lzf_macro *m, int row) {
+  lzf_row *r = m->rows[row];
+  if (r) return r;
+  r = new_row(m, row);
+  load_cells(m, r, row, m->default_levels, m->default_prog_time, m->default_nu_ratio);
+  draw_flips(m, r, row, m->default_ber, m->default_ber_seed);
   return r;
 }
 
@@ -205,7 +210,8 @@ void lzf_macro_load_all(lzf_macro *m, const uint8_t *levels) {
 
 void lzf_macro_load_row(lzf_macro *m, int row, const uint8_t *levels) {
   if (!row_ok(row)) return;
-  lzf_row *r = get_row(m, row);
+  /* the default contents would be overwritten at once, so a new row skips them */
+  lzf_row *r = m->rows[row] ? m->rows[row] : new_row(m, row);
   r->loads++;
   load_cells(m, r, row, levels, lzf_macro_now(m), m->nu_ratio);
   draw_flips(m, r, row, m->ber, m->ber_seed);

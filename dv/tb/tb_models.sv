@@ -753,8 +753,7 @@ module tb_models;
     expect_violation(m, count_before, "pulse kind 3");
 
 `ifdef VERILATOR
-    $display(
-        "NOTE: unknown-value checks on the command pins are not exercised under Verilator (two-state)");
+    $display("NOTE: X checks on the command pins are not exercised under Verilator (two-state)");
 `else
     count_before = macro_errors(m);
     cmd_valid[m] = 1'b1;
@@ -1081,10 +1080,9 @@ module tb_models;
       controller(0, 40, 60, 1'b0);
       controller(1, 40, 60, 1'b0);
     join
-    $display(
-        "budget stress (random policy): peak %0d units, grants %0d and %0d, longest waits %0d and %0d",
-        u_budget.peak_in_flight(), u_budget.grants(0), u_budget.grants(1), u_budget.longest_wait(0
-        ), u_budget.longest_wait(1));
+    $display("random policy: peak %0d units, grants %0d and %0d, longest waits %0d and %0d",
+             u_budget.peak_in_flight(), u_budget.grants(0), u_budget.grants(1),
+             u_budget.longest_wait(0), u_budget.longest_wait(1));
 
     // budget 6 with RESET weight 4 on both sides, the case of a grant below one cell
     u_budget.set_budget(6);
