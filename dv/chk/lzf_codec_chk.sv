@@ -252,7 +252,7 @@ module lzf_codec_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (dec_res_o.valid && (dec_res_o.even_status == HALF_CORR)) |->
       (dec_res_o.even_bits != 0)
-      && (dec_res_o.even_bits <= ((dec_res_o.fmt == FMT_T4) ? BCH_T_MAX : BCH_T_MAX / 2)))
+      && (32'(dec_res_o.even_bits) <= ((dec_res_o.fmt == FMT_T4) ? BCH_T_MAX : BCH_T_MAX / 2)))
   else begin
     failures++;
     $error("bit count over the code strength");

@@ -10,6 +10,7 @@ module tb_codec;
   localparam int unsigned T_SENSE_MIN = 2;
   localparam int unsigned LATENCY_LIMIT_T2 = 30;
   localparam int unsigned LATENCY_LIMIT_T4 = 46;
+  localparam int unsigned SOLVER_LINES_TB = 4;
 
   // Injection classes
   typedef enum int {
@@ -67,8 +68,6 @@ module tb_codec;
   longint solver_starts;
   longint ready_stalls;
   longint outputs;
-  int out_of_order;
-  longint last_out_cycle;
 
   lzf_line_enc u_enc (
       .clk      (clk),
@@ -96,6 +95,12 @@ module tb_codec;
     if (rst_n && u_dec.u_bm.load) begin
       solver_starts <= solver_starts + 1;
     end
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd10_000_000);
+    $fatal(1, "FAIL tb_codec: watchdog expired");
   end
 
   // Random helpers
@@ -143,7 +148,7 @@ module tb_codec;
       end
       ERR_SPECIAL: begin
         choice = $urandom_range(9, 0);
-        odd = $urandom_range(1, 0);
+        odd = 1'($urandom_range(1, 0));
         case (choice)
           0: cell_index = ODD_FLAG_CELL + $urandom_range(FLAGS - 1, 0);
           1: begin
@@ -165,7 +170,7 @@ module tb_codec;
       end
       default: begin
         cell_index = $urandom_range(CELLS - 1, 0);
-        odd = $urandom_range(1, 0);
+        odd = 1'($urandom_range(1, 0));
       end
     endcase
   endfunction
@@ -238,20 +243,27 @@ module tb_codec;
   task automatic send_lines(ref line_t_ref lines[$], input int tsense, input int gap_max);
     longint next_ok;
     int gap;
+    int wait_cycles;
     next_ok = cycle;
     foreach (lines[n]) begin
       line_t_ref item;
       item = lines[n];
       gap  = (gap_max > 0) ? $urandom_range(gap_max, 0) : 0;
-      next_ok += gap;
+      next_ok += longint'(gap);
       while (cycle < next_ok) @(negedge clk);
       while (!dec_ready) begin
         ready_stalls++;
         @(negedge clk);
       end
       if (!item.verify) begin
-        while (pending_valid[next_id]) begin
+        wait_cycles = 0;
+        while (pending_valid[next_id] && wait_cycles < 2000) begin
+          wait_cycles++;
           @(negedge clk);
+        end
+        if (pending_valid[next_id]) begin
+          errors++;
+          $error("line id %0d never came out of the decoder", next_id);
         end
         item.tag.src = sense_src_e'(next_id[ID_W-1]);
         item.tag.slot = next_id[LADDER_W+:RD_SLOT_W];
@@ -261,17 +273,19 @@ module tb_codec;
         next_id = (next_id + 1) % IDS;
       end
       item.grant_cycle = cycle;
-      item.sense_cycle = cycle + tsense + 2;
+      item.sense_cycle = cycle + longint'(tsense) + 2;
       pipe.push_back(item);
-      next_ok = cycle + tsense + 1;
+      next_ok = cycle + longint'(tsense) + 1;
       @(negedge clk);
     end
   endtask
 
-  // Capture register of the macro port
+  // Capture register of the macro port, updated just after the falling edge
+  // so that lines queued at the edge are seen in the same cycle
   always @(negedge clk) begin
+    #1;
     sense.valid <= 1'b0;
-    if (pipe.size() > 0 && pipe[0].sense_cycle == cycle) begin
+    if (pipe.size() > 0 && pipe[0].sense_cycle <= cycle) begin
       line_t_ref item;
       item = pipe.pop_front();
       sense.valid <= 1'b1;
@@ -279,7 +293,7 @@ module tb_codec;
       sense.tag <= item.tag;
       if (!item.verify) begin
         int id;
-        id = {item.tag.src[0], item.tag.slot, item.tag.step};
+        id = int'({item.tag.src[0], item.tag.slot, item.tag.step});
         pending[id].sense_cycle = cycle;
       end
     end
@@ -292,7 +306,7 @@ module tb_codec;
       line_t_ref item;
       longint latency;
       outputs++;
-      id = {dec_res.tag.src[0], dec_res.tag.slot, dec_res.tag.step};
+      id = int'({dec_res.tag.src[0], dec_res.tag.slot, dec_res.tag.step});
       if (dec_res.tag.src == SRC_VERIFY || !pending_valid[id]) begin
         $error("result for a line that was not sent: tag %0h", dec_res.tag);
         errors++;
@@ -402,7 +416,7 @@ module tb_codec;
     longint starts_before;
     starts_before = solver_starts;
     for (int n = 0; n < lines; n++) begin
-      stream.push_back(make_line(strength, 0, ERR_ANY, $urandom_range(1, 0)));
+      stream.push_back(make_line(strength, 0, ERR_ANY, 1'($urandom_range(1, 0))));
     end
     send_lines(stream, T_SENSE_MIN, 3);
     drain();
@@ -445,6 +459,49 @@ module tb_codec;
              checked - checked_before);
   endtask
 
+  // Register a line and schedule its sense delay cycles from now
+  task automatic queue_sense(input line_t_ref item, input int delay);
+    item.tag.src = sense_src_e'(next_id[ID_W-1]);
+    item.tag.slot = next_id[LADDER_W+:RD_SLOT_W];
+    item.tag.step = next_id[LADDER_W-1:0];
+    pending[next_id] = item;
+    pending_valid[next_id] = 1'b1;
+    next_id = (next_id + 1) % IDS;
+    item.sense_cycle = cycle + longint'(delay);
+    pipe.push_back(item);
+  endtask
+
+  // Reset with lines in the solver, then a sense in the first cycle after it
+  task automatic test_reset(input int strength);
+    int lost;
+    for (int n = 0; n < SOLVER_LINES_TB; n++) begin
+      queue_sense(make_line(strength, strength, ERR_EVEN_CODE, strength == 4), 1 + 3 * n);
+    end
+    repeat (24) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (dec_ready !== 1'b0 || dec_res.valid !== 1'b0 || enc_res.valid !== 1'b0) begin
+      errors++;
+      $error("decoder or encoder active in reset");
+    end
+    pipe.delete();
+    lost = outstanding();
+    foreach (pending_valid[i]) pending_valid[i] = 1'b0;
+    repeat (2) @(negedge clk);
+    if (!dec_idle) begin
+      errors++;
+      $error("decoder not idle in reset");
+    end
+    rst_n = 1'b1;
+    sense.valid = 1'b0;
+    queue_sense(make_line(strength, strength, ERR_EVEN_CODE, strength == 4), 0);
+    queue_sense(make_line(strength, 1, ERR_ODD_CODE, strength == 4), 3);
+    queue_sense(make_line(strength, 0, ERR_ANY, strength == 4), 6);
+    drain();
+    $display("reset t=%0d: %0d lines dropped by the reset, three lines after it checked", strength,
+             lost);
+  endtask
+
   // Back-to-back lines that all need the solver, one sense every tsense + 1
   // (strength 0 mixes both formats)
   task automatic test_throughput(input int strength, input int lines);
@@ -457,7 +514,7 @@ module tb_codec;
     stalls_before = ready_stalls;
     for (int n = 0; n < lines; n++) begin
       int line_strength;
-      line_strength = (strength == 0) ? 2 * $urandom_range(2, 1) : strength;
+      line_strength = (strength == 0) ? 2 * int'($urandom_range(2, 1)) : strength;
       stream.push_back(
           make_line(
           line_strength, $urandom_range(line_strength, 2), ERR_EVEN_CODE, line_strength == 4));
@@ -505,8 +562,6 @@ module tb_codec;
     solver_starts = 0;
     ready_stalls = 0;
     outputs = 0;
-    out_of_order = 0;
-    last_out_cycle = 0;
     foreach (pending_valid[i]) pending_valid[i] = 1'b0;
     foreach (status_count[h, k]) status_count[h][k] = 0;
     enc_req = '0;
@@ -523,20 +578,23 @@ module tb_codec;
     test_encoder(2000);
     test_clean(2, 500);
     test_clean(4, 500);
-    test_errors(2, 3000, T_SENSE_NOMINAL, 4);
-    test_errors(4, 3000, T_SENSE_NOMINAL, 4);
-    test_errors(2, 1500, T_SENSE_MIN, 0);
-    test_errors(4, 1500, T_SENSE_MIN, 0);
-    test_throughput(2, 400);
-    test_throughput(4, 400);
-    test_throughput(0, 400);
+    test_errors(2, 10000, T_SENSE_NOMINAL, 4);
+    test_errors(4, 10000, T_SENSE_NOMINAL, 4);
+    test_errors(2, 5000, T_SENSE_MIN, 0);
+    test_errors(4, 5000, T_SENSE_MIN, 0);
+    test_throughput(2, 1000);
+    test_throughput(4, 1000);
+    test_throughput(0, 1000);
+    test_reset(2);
+    test_reset(4);
 
     $display("decode latency: clean %0d, corrected t=2 %0d (%0d lines), t=4 %0d (%0d lines)",
              max_clean_latency, max_solved_latency[0], solved_lines[0], max_solved_latency[1],
              solved_lines[1]);
     $display("corrected latency at one sense every %0d cycles: t=2 %0d, t=4 %0d", T_SENSE_MIN + 1,
              max_loaded_latency[0], max_loaded_latency[1]);
-    if (max_solved_latency[0] > LATENCY_LIMIT_T2 || max_solved_latency[1] > LATENCY_LIMIT_T4) begin
+    if (max_solved_latency[0] > longint'(LATENCY_LIMIT_T2)
+        || max_solved_latency[1] > longint'(LATENCY_LIMIT_T4)) begin
       errors++;
       $error("corrected latency over budget");
     end
