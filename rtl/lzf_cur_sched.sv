@@ -68,7 +68,6 @@ module lzf_cur_sched
   pulse_kind_e kind_q;
   units_t weight_q;
   cell_mask_t left_q;
-  cell_count_t cells_left_q;
   units_t group_cells_q;
   divide_t divide_q;
   group_t group_q;
@@ -246,11 +245,17 @@ module lzf_cur_sched
       .q    (group_cells_q)
   );
 
-  // Chunk scan: the first chunk that still holds cells of the phase
+  // Chunk scan. The phase's busy chunks are noted once, and a pointer moves forward over them
+  // as they are used up, so the scan of a group does not wait on a 292-bit reduction.
   logic [PADDED_W-1:0] left_padded;
   logic [CHUNKS-1:0] chunk_busy;
-  chunk_idx_t chunk_idx;
+  logic [CHUNKS-1:0] busy_q;
+  chunk_idx_t first_chunk;
+  chunk_idx_t chunk_q;
+  chunk_idx_t chunk_next;
+  logic chunk_more;
   chunk_bits_t chunk_bits;
+  logic scan_done_q;
 
   assign left_padded = PADDED_W'(left_q);
 
@@ -261,23 +266,42 @@ module lzf_cur_sched
   end
 
   always_comb begin
-    chunk_idx = '0;
+    first_chunk = '0;
     for (int c = CHUNKS - 1; c >= 0; c--) begin
       if (chunk_busy[c]) begin
-        chunk_idx = chunk_idx_t'(c);
+        first_chunk = chunk_idx_t'(c);
       end
     end
   end
 
-  assign chunk_bits = left_padded[chunk_idx*CHUNK+:CHUNK];
+  always_comb begin
+    chunk_next = chunk_q;
+    chunk_more = 1'b0;
+    for (int c = CHUNKS - 1; c >= 0; c--) begin
+      if (busy_q[c] && (chunk_idx_t'(c) > chunk_q)) begin
+        chunk_next = chunk_idx_t'(c);
+        chunk_more = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    chunk_bits = '0;
+    for (int c = 0; c < CHUNKS; c++) begin
+      if (chunk_q == chunk_idx_t'(c)) begin
+        chunk_bits = left_padded[c*CHUNK+:CHUNK];
+      end
+    end
+  end
 
   // Take cells of the chunk in order while the group has room
   chunk_count_t [CHUNK-1:0] chunk_prefix;
   chunk_bits_t chunk_take;
   chunk_count_t chunk_cells;
   chunk_count_t taken;
+  logic chunk_done;
+  logic scan_end;
   units_t capacity_next;
-  cell_count_t cells_left_next;
   cell_mask_t take_mask;
   logic group_full;
 
@@ -292,19 +316,19 @@ module lzf_cur_sched
   end
 
   assign chunk_cells = chunk_prefix[CHUNK-1];
-  assign taken = (UNITS_W'(chunk_cells) <= group_q.capacity) ? chunk_cells
-      : chunk_count_t'(group_q.capacity);
+  assign chunk_done = (UNITS_W'(chunk_cells) <= group_q.capacity);
+  assign taken = chunk_done ? chunk_cells : chunk_count_t'(group_q.capacity);
   assign capacity_next = group_q.capacity - UNITS_W'(taken);
-  assign cells_left_next = cells_left_q - COUNT_W'(taken);
-  assign group_full = (capacity_next == '0) || (cells_left_next == '0);
+  assign scan_end = chunk_done && !chunk_more;
+  assign group_full = (capacity_next == '0) || scan_end;
 
   always_comb begin
     for (int i = 0; i < CELLS; i++) begin
-      take_mask[i] = chunk_take[i%CHUNK] && (chunk_idx == chunk_idx_t'(i / CHUNK));
+      take_mask[i] = chunk_take[i%CHUNK] && (chunk_q == chunk_idx_t'(i / CHUNK));
     end
   end
 
-  assign build = (state_q == CS_PULSE) && !group_q.ready && (cells_left_q != '0);
+  assign build = (state_q == CS_PULSE) && !group_q.ready && !scan_done_q;
   assign move  = group_q.ready && !pulse_q.valid && !in_flight_q;
 
   lzf_reg #(
@@ -318,13 +342,33 @@ module lzf_cur_sched
   );
 
   lzf_reg #(
-      .T(cell_count_t)
-  ) u_cells_left (
+      .T(logic [CHUNKS-1:0])
+  ) u_busy (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (count_valid | build),
-      .d    (count_valid ? phase_cells : cells_left_next),
-      .q    (cells_left_q)
+      .en   (count_valid),
+      .d    (chunk_busy),
+      .q    (busy_q)
+  );
+
+  lzf_reg #(
+      .T(chunk_idx_t)
+  ) u_chunk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (count_valid | (build & chunk_done)),
+      .d    (count_valid ? first_chunk : chunk_next),
+      .q    (chunk_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_scan_done (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (count_valid | (build & scan_end)),
+      .d    (!count_valid),
+      .q    (scan_done_q)
   );
 
   group_t group_d;
@@ -339,7 +383,7 @@ module lzf_cur_sched
       group_d.mask = group_q.mask | take_mask;
       group_d.capacity = capacity_next;
       group_d.ready = group_full;
-      group_d.last = (cells_left_next == '0);
+      group_d.last = scan_end;
     end
   end
 

@@ -353,10 +353,45 @@ module lzf_pv_seq
   logic step_go;
 
   assign overshoot_reset = overshoot & ~overshoot_used_q;
-  assign set_go = (|need_set) && (round_q < cfg_i.pv.set_max);
-  assign reset_go = (|need_reset) && (round_q < cfg_i.pv.reset_max);
-  assign overshoot_go = (|overshoot_reset) && (round_q < cfg_i.pv.pset_max);
-  assign step_go = (|need_step) && (round_q < cfg_i.pv.pset_max);
+  // Each decision takes two cycles: the first registers which classes hold any cell, the second
+  // acts on them. This keeps the 292-cell reductions off the paths into the phase and mask flops.
+  typedef struct packed {
+    logic set;
+    logic reset;
+    logic overshoot;
+    logic step;
+  } class_any_t;
+
+  logic decide_act_q;
+  logic decide_act;
+  class_any_t any_q;
+
+  assign decide_act = (state_q == PV_DECIDE) && decide_act_q;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_decide_act (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((state_q == PV_DECIDE) | decide_act_q),
+      .d    ((state_q == PV_DECIDE) & ~decide_act_q),
+      .q    (decide_act_q)
+  );
+
+  lzf_reg #(
+      .T(class_any_t)
+  ) u_any (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((state_q == PV_DECIDE) & ~decide_act_q),
+      .d    ('{set: |need_set, reset: |need_reset, overshoot: |overshoot_reset, step: |need_step}),
+      .q    (any_q)
+  );
+
+  assign set_go = any_q.set && (round_q < cfg_i.pv.set_max);
+  assign reset_go = any_q.reset && (round_q < cfg_i.pv.reset_max);
+  assign overshoot_go = any_q.overshoot && (round_q < cfg_i.pv.pset_max);
+  assign step_go = any_q.step && (round_q < cfg_i.pv.pset_max);
 
   always_comb begin
     stage_d = stage_q;
@@ -370,7 +405,7 @@ module lzf_pv_seq
     if (verify_start && (state_q == PV_ENCODE)) begin
       stage_d = STAGE_SET;
       round_d = '0;
-    end else if (state_q == PV_DECIDE) begin
+    end else if (decide_act) begin
       unique case (stage_q)
         STAGE_SET: begin
           if (set_go) begin
