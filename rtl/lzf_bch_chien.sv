@@ -3,6 +3,8 @@
 // counts the roots and keeps the data positions that need flipping. A new
 // locator can be loaded in the last search cycle, and the result of the line
 // before is presented in the cycle after it, beside the new search.
+// We use 17 lanes rather than 16 because 16 would take 19 cycles at t=4, and
+// two units could then not keep up with one corrected line every 9 cycles.
 module lzf_bch_chien
   import lzf_pkg::*;
   import lzf_bch_pkg::*;

@@ -25,20 +25,13 @@ module lzf_line_dec
   bch_syn_t front_syn;
   seq_t seq_q;
 
-  // The FIFO flags, counts and line numbers not used here are checked by the
-  // bound checker
-  // verilator lint_off UNUSEDSIGNAL
   dec_ctx_t ctx_push;
-  logic ctx_push_ready;
-  logic ctx_valid;
   dec_ctx_t ctx_head;
   count_t ctx_count;
   bch_syn_t syn_push;
-  logic syn_push_ready;
   logic syn_valid;
   bch_syn_t syn_head;
   logic syn_pop;
-  count_t syn_count;
   logic bm_ready;
   logic bm_valid;
   bch_syn_t bm_syn;
@@ -52,6 +45,15 @@ module lzf_line_dec
   logic [CHIEN_UNITS-1:0] chien_soon;
   bch_fix_t [CHIEN_UNITS-1:0] chien_fix;
   bch_fix_t fix;
+
+  // Only the bound checker reads these
+  // verilator lint_off UNUSEDSIGNAL
+  logic ctx_push_ready;
+  logic ctx_valid;
+  logic syn_push_ready;
+  count_t syn_count;
+  seq_t ctx_head_seq;
+  seq_t fix_seq;
   // verilator lint_on UNUSEDSIGNAL
 
   dec_res_t solve_res;
@@ -161,6 +163,8 @@ module lzf_line_dec
 
   // Units finish at least three cycles apart
   assign fix = chien_fix[0].valid ? chien_fix[0] : chien_fix[1];
+  assign fix_seq = fix.seq;
+  assign ctx_head_seq = ctx_head.seq;
 
   // Even correction of the oldest waiting line
   always_comb begin

@@ -14,7 +14,7 @@ bind lzf_line_dec lzf_codec_chk #(
     .syn_push_ready (syn_push_ready),
     .syn_bypass     (syn_bypass),
     .ctx_valid      (ctx_valid),
-    .ctx_head_seq   (ctx_head.seq),
+    .ctx_head_seq   (ctx_head_seq),
     .ctx_count      (ctx_count),
     .syn_count      (syn_count),
     .bm_valid       (bm_valid),
@@ -28,7 +28,7 @@ bind lzf_line_dec lzf_codec_chk #(
     .chien_soon     (chien_soon),
     .chien_done     ({chien_fix[1].valid, chien_fix[0].valid}),
     .fix_valid      (fix.valid),
-    .fix_seq        (fix.seq),
+    .fix_seq        (fix_seq),
     .solve_valid    (solve_res.valid),
     .hold_valid_q   (hold_valid_q)
 );
