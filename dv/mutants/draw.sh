@@ -19,23 +19,33 @@ fi
 
 # Fixed operator list: pattern and replacement, tried in this order
 operators=(
-  ' == | != '
-  ' != | == '
-  ' && | || '
-  ' || | && '
-  ' & | | '
-  ' | | & '
-  ' < | <= '
-  ' > | >= '
-  ' >= | > '
-  ' + 1| - 1'
-  ' - 1| + 1'
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  '~|'
-  '!|'
-  ' ^ | ~^ '
+  ' == @@ != '
+  ' != @@ == '
+  ' && @@ || '
+  ' \|\| @@ && '
+  ' & @@ | '
+  ' \| @@ & '
+  ' < @@ <= '
+  ' > @@ >= '
+  ' >= @@ > '
+  ' \+ 1@@ - 1'
+  ' - 1@@ + 1'
+  "1'b1@@1'b0"
+  "1'b0@@1'b1"
+  '~(?!\^)@@'
+  '!(?!=)@@'
+  ' \^ @@ ~^ '
 )
+
+# Does the text hold the operator's pattern (a Perl regular expression)?
+holds() {
+  PAT="$2" perl -e 'exit(($ARGV[0] =~ /$ENV{PAT}/) ? 0 : 1)' -- "$1"
+}
+
+# The text with the first match of the pattern replaced
+replace_first() {
+  PAT="$2" REP="$3" perl -e '$_ = $ARGV[0]; s/$ENV{PAT}/$ENV{REP}/; print' -- "$1"
+}
 
 random_source() {
   openssl enc -aes-256-ctr -pass pass:"$1" -nosalt </dev/zero 2>/dev/null
@@ -47,11 +57,10 @@ control_words='valid|ready|state|busy|start|done|grant|_en\b|last|full|empty|cou
 candidates=$(mktemp)
 for f in $files; do
   grep -n -P "^\s*(assign\s|[a-z_][a-z0-9_.\[\]:]*\s*=[^=]|.*\?)" "rtl/$f" \
-    | grep -v -P '^\d+:\s*(//|input|output|localparam|parameter|typedef|import|logic|for\s*\()' \
+    | grep -v -P '^\d+:\s*(//|input|output|localparam|parameter|typedef|import|logic|for\s*\()' | grep -v 'unused' \
     | while IFS=: read -r n text; do
         for op in "${operators[@]}"; do
-          pat=${op%%|*}
-          if [[ "$text" == *"$pat"* ]]; then
+          if holds "$text" "${op%%@@*}"; then
             printf '%s\t%s\t%s\n' "$f" "$n" "$text"
             break
           fi
@@ -74,13 +83,13 @@ for class in control data; do
   text=$(cut -f3- <<<"$pick")
   applicable=()
   for op in "${operators[@]}"; do
-    [[ "$text" == *"${op%%|*}"* ]] && applicable+=("$op")
+    if holds "$text" "${op%%@@*}"; then applicable+=("$op"); fi
   done
   op=$(printf '%s\n' "${applicable[@]}" | shuf -n 1 --random-source=<(random_source "$seed-$class-op"))
-  pat=${op%%|*}
-  rep=${op#*|}
+  pat=${op%%@@*}
+  rep=${op#*@@}
   old=$(sed -e 's/^[[:space:]]*//' <<<"$text")
-  new=${old/"$pat"/"$rep"}
+  new=$(replace_first "$old" "$pat" "$rep")
   printf '%d\t%s\t%s\trtl/%s\t%d\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$f" "$n" "$old" "$new" "$test_target" >> "$table"
   next_id=$((next_id + 1))
 done
