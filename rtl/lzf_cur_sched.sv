@@ -67,7 +67,7 @@ module lzf_cur_sched
   row_t row_q;
   pulse_kind_e kind_q;
   units_t weight_q;
-  cell_mask_t left_q;
+  cell_mask_t phase_mask_q;
   units_t group_cells_q;
   divide_t divide_q;
   group_t group_q;
@@ -146,8 +146,7 @@ module lzf_cur_sched
 
   // Phase cell count
   lzf_pv_popcount #(
-      .WIDTH(CELLS),
-      .CHUNK(CHUNK)
+      .WIDTH(CELLS)
   ) u_phase_count (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -245,23 +244,24 @@ module lzf_cur_sched
       .q    (group_cells_q)
   );
 
-  // Chunk scan. The phase's busy chunks are noted once, and a pointer moves forward over them
-  // as they are used up, so the scan of a group does not wait on a 292-bit reduction.
-  logic [PADDED_W-1:0] left_padded;
+  // Chunk scan. The phase's busy chunks are noted once, and a pointer moves forward over them.
+  // The remaining cells of the current chunk sit in their own register, so taking cells for a
+  // group starts from flops and not from a 292-bit selection.
+  logic [PADDED_W-1:0] phase_padded;
   logic [CHUNKS-1:0] chunk_busy;
   logic [CHUNKS-1:0] busy_q;
   chunk_idx_t first_chunk;
   chunk_idx_t chunk_q;
   chunk_idx_t chunk_next;
   logic chunk_more;
-  chunk_bits_t chunk_bits;
+  chunk_bits_t window_q;
   logic scan_done_q;
 
-  assign left_padded = PADDED_W'(left_q);
+  assign phase_padded = PADDED_W'(phase_mask_q);
 
   always_comb begin
     for (int c = 0; c < CHUNKS; c++) begin
-      chunk_busy[c] = |left_padded[c*CHUNK+:CHUNK];
+      chunk_busy[c] = |phase_padded[c*CHUNK+:CHUNK];
     end
   end
 
@@ -285,14 +285,16 @@ module lzf_cur_sched
     end
   end
 
-  always_comb begin
-    chunk_bits = '0;
+  function automatic chunk_bits_t phase_chunk(chunk_idx_t index);
+    chunk_bits_t bits;
+    bits = '0;
     for (int c = 0; c < CHUNKS; c++) begin
-      if (chunk_q == chunk_idx_t'(c)) begin
-        chunk_bits = left_padded[c*CHUNK+:CHUNK];
+      if (index == chunk_idx_t'(c)) begin
+        bits = phase_padded[c*CHUNK+:CHUNK];
       end
     end
-  end
+    return bits;
+  endfunction
 
   // Take cells of the chunk in order while the group has room
   chunk_count_t [CHUNK-1:0] chunk_prefix;
@@ -309,9 +311,9 @@ module lzf_cur_sched
     chunk_count_t running;
     running = '0;
     for (int b = 0; b < CHUNK; b++) begin
-      running = running + chunk_count_t'(chunk_bits[b]);
+      running = running + chunk_count_t'(window_q[b]);
       chunk_prefix[b] = running;
-      chunk_take[b] = chunk_bits[b] && (UNITS_W'(running) <= group_q.capacity);
+      chunk_take[b] = window_q[b] && (UNITS_W'(running) <= group_q.capacity);
     end
   end
 
@@ -333,12 +335,12 @@ module lzf_cur_sched
 
   lzf_reg #(
       .T(cell_mask_t)
-  ) u_left (
+  ) u_phase_mask (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (phase_start | build),
-      .d    (phase_start ? pv_cs_phase_i.mask : (left_q & ~take_mask)),
-      .q    (left_q)
+      .en   (phase_start),
+      .d    (pv_cs_phase_i.mask),
+      .q    (phase_mask_q)
   );
 
   lzf_reg #(
@@ -359,6 +361,28 @@ module lzf_cur_sched
       .en   (count_valid | (build & chunk_done)),
       .d    (count_valid ? first_chunk : chunk_next),
       .q    (chunk_q)
+  );
+
+  chunk_bits_t window_d;
+
+  always_comb begin
+    if (count_valid) begin
+      window_d = phase_chunk(first_chunk);
+    end else if (chunk_done) begin
+      window_d = phase_chunk(chunk_next);
+    end else begin
+      window_d = window_q & ~chunk_take;
+    end
+  end
+
+  lzf_reg #(
+      .T(chunk_bits_t)
+  ) u_window (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (count_valid | build),
+      .d    (window_d),
+      .q    (window_q)
   );
 
   lzf_reg #(

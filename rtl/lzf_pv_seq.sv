@@ -363,10 +363,12 @@ module lzf_pv_seq
   } class_any_t;
 
   logic decide_act_q;
+  logic decide_eval;
   logic decide_act;
   class_any_t any_q;
 
-  assign decide_act = (state_q == PV_DECIDE) && decide_act_q;
+  assign decide_eval = (state_q == PV_DECIDE) && !decide_act_q;
+  assign decide_act  = (state_q == PV_DECIDE) && decide_act_q;
 
   lzf_reg #(
       .T(logic)
@@ -383,7 +385,7 @@ module lzf_pv_seq
   ) u_any (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((state_q == PV_DECIDE) & ~decide_act_q),
+      .en   (decide_eval),
       .d    ('{set: |need_set, reset: |need_reset, overshoot: |overshoot_reset, step: |need_step}),
       .q    (any_q)
   );
@@ -503,7 +505,9 @@ module lzf_pv_seq
 
   assign pv_cs_phase_o = phase_q;
 
-  // Residual wrong bits per half: odd over cells 0..274, even over the code length of the format
+  // Residual wrong bits per half: odd over cells 0..274, even over the code length of the format.
+  // They are counted after every verify, in the evaluation cycle, and used once the last phase
+  // has been decided.
   cell_mask_t odd_span;
   cell_mask_t even_span;
   cell_count_t odd_residual;
@@ -524,7 +528,7 @@ module lzf_pv_seq
   ) u_odd_count (
       .clk    (clk),
       .rst_n  (rst_n),
-      .valid_i(classify_start),
+      .valid_i(decide_eval),
       .bits_i (odd_wrong & odd_span),
       .valid_o(odd_count_valid),
       .count_o(odd_residual)
@@ -535,7 +539,7 @@ module lzf_pv_seq
   ) u_even_count (
       .clk    (clk),
       .rst_n  (rst_n),
-      .valid_i(classify_start),
+      .valid_i(decide_eval),
       .bits_i (even_wrong & even_span),
       .valid_o(even_count_valid),
       .count_o(even_residual)
