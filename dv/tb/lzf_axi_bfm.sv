@@ -433,6 +433,8 @@ package lzf_axi_bfm_pkg;
     task automatic monitor_r();
       lzf_axi_txn txn;
       int id;
+      bit stalled = 1'b0;
+      logic [71:0] stalled_beat;
       @(posedge vif.clk);
       forever begin
         vif.rready <= ($urandom % 100) < r_ready_percent;
@@ -440,8 +442,18 @@ package lzf_axi_bfm_pkg;
         if (vif.rvalid === 1'b1 && vif.rready !== 1'b1) cover_hit("read.r_backpressure");
         if (vif.rst_n !== 1'b1) begin
           if (vif.rvalid !== 1'b0) report_error($sformatf("instance %0d: RVALID in reset", inst));
+          stalled = 1'b0;
           continue;
         end
+        if ($isunknown(vif.rvalid)) report_error($sformatf("instance %0d: RVALID unknown", inst));
+
+        // A stalled beat stays valid and unchanged until it is taken
+        if (stalled && (vif.rvalid !== 1'b1 ||
+                        {vif.rid, vif.rresp, vif.rlast, vif.rdata} !== stalled_beat)) begin
+          report_error($sformatf("instance %0d: R beat changed or dropped while stalled", inst));
+        end
+        stalled = vif.rvalid === 1'b1 && vif.rready !== 1'b1;
+        stalled_beat = {vif.rid, vif.rresp, vif.rlast, vif.rdata};
         if (!(vif.rvalid === 1'b1 && vif.rready === 1'b1)) continue;
         id = int'(vif.rid);
         if (r_in_burst && id != r_burst_id) begin
@@ -479,6 +491,8 @@ package lzf_axi_bfm_pkg;
     task automatic monitor_b();
       lzf_axi_txn txn;
       int id;
+      bit stalled = 1'b0;
+      logic [5:0] stalled_response;
       @(posedge vif.clk);
       forever begin
         vif.bready <= ($urandom % 100) < b_ready_percent;
@@ -486,8 +500,15 @@ package lzf_axi_bfm_pkg;
         if (vif.bvalid === 1'b1 && vif.bready !== 1'b1) cover_hit("write.b_backpressure");
         if (vif.rst_n !== 1'b1) begin
           if (vif.bvalid !== 1'b0) report_error($sformatf("instance %0d: BVALID in reset", inst));
+          stalled = 1'b0;
           continue;
         end
+        if ($isunknown(vif.bvalid)) report_error($sformatf("instance %0d: BVALID unknown", inst));
+        if (stalled && (vif.bvalid !== 1'b1 || {vif.bid, vif.bresp} !== stalled_response)) begin
+          report_error($sformatf("instance %0d: B response changed or dropped while stalled", inst));
+        end
+        stalled = vif.bvalid === 1'b1 && vif.bready !== 1'b1;
+        stalled_response = {vif.bid, vif.bresp};
         if (!(vif.bvalid === 1'b1 && vif.bready === 1'b1)) continue;
         id = int'(vif.bid);
         if (write_open[id].size() == 0) begin

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Build and run one top-level test: run_top.sh <test> <seed> [sim|verilator]
+# PLUSARGS adds run-time options, for example PLUSARGS=+OPS=2000
 set -u
 
 test_name=${1:?usage: run_top.sh <test> <seed> [sim|verilator]}
@@ -54,7 +55,7 @@ if [ "$engine" = verilator ]; then
     for f in $sources; do [ "$f" -nt "$obj/Vtb_top" ] && stale=1 && break; done
   fi
   if [ $stale -eq 1 ]; then
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-initial unique \
+    verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -O2 --x-initial unique \
       --top-module tb_top -Mdir "$obj" -CFLAGS "-O2 -I$root/dv/model" $flags \
       -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources > "$out/build.log" 2>&1 || {
       tail -n 30 "$out/build.log"
@@ -66,7 +67,7 @@ if [ "$engine" = verilator ]; then
   reset_mode=0
   [ "$test_name" = random_init ] && reset_mode=2
   (cd "$out" && "$obj/Vtb_top" +TEST="$test_name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+$reset_mode) > "$out/run.log" 2>&1 || status=$?
+    +verilator+rand+reset+$reset_mode ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 else
   sim=${SIM:-$(tool_var SIM)}
   seed_opt=$(tool_var SIM_SEED_OPT)
@@ -74,7 +75,7 @@ else
   random_opt=""
   [ "$test_name" = random_init ] && random_opt=$(tool_var SIM_RANDOM_INIT_OPT "$seed")
   $sim -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources --c-include dv/model \
-    $top_opt tb_top $seed_opt "$seed" $random_opt +TEST="$test_name" +SEED="$seed" \
+    $top_opt tb_top $seed_opt "$seed" $random_opt +TEST="$test_name" +SEED="$seed" ${PLUSARGS:-} \
     > "$out/run.log" 2>&1 || status=$?
 fi
 
