@@ -18,3 +18,26 @@ SIM_FAIL_PATTERN = ^(ERROR: |FATAL)
 tools-present:
 	@command -v poppy > /dev/null || { echo "missing tool: simulator (poppy)"; exit 1; }
 	@command -v gatesyn > /dev/null || { echo "missing tool: synthesis (gatesyn)"; exit 1; }
+
+# Synthesis of the whole design at the slow corner, then static timing of its netlist at the
+# slow and fast corners and a summary of both
+SYNTH ?= gatesyn
+STA ?= sta
+SYN_TOP ?= lzf_pcmc
+SYN_SDC ?= syn/lzf_pcmc.sdc
+SYN_RESET ?= rst_n
+SYN_BUILD = $(BUILD)/syn
+
+.PHONY: synth
+synth:
+	mkdir -p $(SYN_BUILD)
+	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) \
+	  > $(SYN_BUILD)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYN_BUILD)/synth.log; echo "FAIL synthesis"; exit 1; }
+	for corner in slow fast; do \
+	  NETLIST=$(SYN_BUILD)/$(SYN_TOP).v TOP=$(SYN_TOP) SDC=$(SYN_SDC) CORNER=$$corner \
+	    REPORT_DIR=$(SYN_BUILD) $(STA) -exit syn/sta_corner.tcl > $(SYN_BUILD)/sta_$$corner.log 2>&1 \
+	    || { tail -n 20 $(SYN_BUILD)/sta_$$corner.log; echo "FAIL timing at $$corner"; exit 1; }; \
+	done
+	python3 tools/synth_summary.py $(SYN_BUILD) > $(SYN_BUILD)/summary.txt; status=$$?; \
+	  cat $(SYN_BUILD)/summary.txt; exit $$status

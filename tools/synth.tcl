@@ -1,0 +1,62 @@
+# Synthesis of one top at the slow corner, and its reports
+# Words: top, file list, SDC, output folder, reset input
+
+lassign $argv top file_list sdc_file out_dir reset_input
+if {$reset_input eq ""} {
+  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR RESET_INPUT"
+}
+file mkdir $out_dir
+
+set cell_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+set slow_lib $cell_dir/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+
+# Cells the layout platform keeps out of logic
+set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+
+# Sources from the file list, one path a line
+set sources {}
+set list_channel [open $file_list r]
+foreach line [split [read $list_channel] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $list_channel
+
+# Libraries and technology
+read_liberty -dont_use $dont_use $slow_lib
+read_lef -tech $cell_dir/lef/sg13g2_tech.lef
+read_lef -library $cell_dir/lef/sg13g2_stdcell.lef
+
+# Design and constraints
+set_design_rules -same_polarity
+set_reset_inputs $reset_input
+set_thread_count 8
+read_rtl -top $top {*}$sources
+link_design $top
+read_sdc $sdc_file
+
+synthesize
+
+# Netlist and reports
+write_netlist $out_dir/$top.v
+
+puts "== results"
+report_results
+puts "== area"
+report_design_area
+puts "== worst setup slack"
+report_worst_slack -max -digits 3
+report_tns -max -digits 3
+puts "== endpoints"
+report_checks -path_count 200 -format end -digits 3
+puts "== paths"
+report_checks -path_count 10 -digits 3
+puts "== grant path"
+report_checks -to [get_cells {u_macro_port.u_cmd_*}] -path_count 3 -digits 3
+puts "== estimate"
+report_estimate -path_count 4
+puts "== cells"
+report_cell_usage
