@@ -18,6 +18,16 @@ module tb_arb;
     cycle <= cycle + 1;
   end
 
+  // Cycle watchdog: a run that has not finished by now is hung
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL tb_arb: cycle watchdog at %0d cycles", cycle);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
   // DUT connections
   cfg_t cfg;
   rd_sense_req_t rd_sense;
@@ -1200,7 +1210,7 @@ module tb_arb;
     test_translation(24, 40);
     test_references();
     if (errors == 0) begin
-      $display("PASS tb_arb");
+      $display("PASS tb_arb: %0d cycles", cycle);
       $finish;
     end else begin
       $display("FAIL tb_arb: %0d errors", errors);
