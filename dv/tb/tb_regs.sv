@@ -56,6 +56,18 @@ module tb_regs;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
+  // Cycle watchdog: a run that has not finished by now is hung
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  int unsigned watchdog_cycle = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycle <= watchdog_cycle + 1;
+    if (watchdog_cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL tb_regs: cycle watchdog at %0d cycles", watchdog_cycle);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
   lzf_regs dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -716,7 +728,7 @@ module tb_regs;
     if (errors != 0) begin
       $fatal(1, "FAIL tb_regs: %0d errors", errors);
     end else begin
-      $display("PASS tb_regs");
+      $display("PASS tb_regs: %0d cycles", watchdog_cycle);
       $finish;
     end
   end
