@@ -11,7 +11,7 @@ case $build in /*) ;; *) build=$root/$build ;; esac
 mkdir -p "$build"
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/ci_units.txt
-timeout_s=${MUTANT_TIMEOUT:-300}
+timeout_s=${MUTANT_TIMEOUT:-120}
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 target=$7
