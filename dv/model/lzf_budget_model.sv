@@ -30,13 +30,13 @@ module lzf_budget_model
   int unsigned watchdog = WATCHDOG;
   int policy = POLICY_GREEDY;
   int unsigned random_state = (SEED == 0) ? 32'h1234_5678 : SEED;
-  bit expect_errors;
+  bit expect_errors = 1'b0;
 
   // Statistics
-  int unsigned error_count;
-  int unsigned max_in_flight;
-  int unsigned grant_count[CONTROLLERS];
-  int unsigned max_wait[CONTROLLERS];
+  int unsigned error_count = 0;
+  int unsigned max_in_flight = 0;
+  int unsigned grant_count[CONTROLLERS] = '{default: 0};
+  int unsigned max_wait[CONTROLLERS] = '{default: 0};
 
   // State
   units_t [CONTROLLERS-1:0] grant;

@@ -141,8 +141,8 @@ module lzf_macro_model
     ST_PULSE
   } state_e;
 
-  chandle handle;
-  longint unsigned cycle_count;
+  chandle handle = null;
+  longint unsigned cycle_count = 0;
 
   // Runtime settings, initialized from the parameters
   int unsigned t_sense = T_SENSE;
@@ -150,14 +150,14 @@ module lzf_macro_model
   int unsigned t_width[3] = '{T_RESET, T_SET, T_PSET};
   int unsigned t_min[3] = '{MIN_T_RESET, MIN_T_SET, MIN_T_PSET};
   int unsigned weight[3] = '{RESET_WEIGHT, SET_WEIGHT, PSET_WEIGHT};
-  bit expect_errors;
-  bit abort_allowed;
+  bit expect_errors = 1'b0;
+  bit abort_allowed = 1'b0;
 
   // Statistics
-  int unsigned error_count;
-  int unsigned aborted_count;
-  int unsigned sense_count;
-  int unsigned pulse_count;
+  int unsigned error_count = 0;
+  int unsigned aborted_count = 0;
+  int unsigned sense_count = 0;
+  int unsigned pulse_count = 0;
 
   // Port state
   state_e state;
