@@ -1,10 +1,11 @@
-// Chien search unit: evaluates the error locator at alpha^-i for 17 positions
-// a cycle (17 cycles over the 274 positions of t=2, 18 over the 292 of t=4),
+// Chien search unit: evaluates the error locator at alpha^-i for 16 positions
+// a cycle (18 cycles over the 274 positions of t=2, 19 over the 292 of t=4),
 // counts the roots and keeps the data positions that need flipping. A new
 // locator can be loaded in the last search cycle, and the result of the line
 // before is presented in the cycle after it, beside the new search.
-// We use 17 lanes rather than 16 because 16 would take 19 cycles at t=4, and
-// two units could then not keep up with one corrected line every 9 cycles.
+// Two units taking lines in turn keep up with one corrected line every 9
+// cycles at t=2. At t=4 they manage one line every 9.5 cycles, and the
+// decoder credit paces the arbiter to that rate.
 module lzf_bch_chien
   import lzf_pkg::*;
   import lzf_bch_pkg::*;
@@ -24,7 +25,7 @@ module lzf_bch_chien
   localparam int unsigned LANES = CHIEN_LANES;
   localparam int unsigned LAST_STEP_T2 = (BCH_N_T2 + LANES - 1) / LANES - 1;
   localparam int unsigned LAST_STEP_T4 = (BCH_N_T4 + LANES - 1) / LANES - 1;
-  localparam int unsigned SOON_STEPS = 2;
+  localparam int unsigned SOON_STEPS = 3;
   localparam int unsigned POS_W = 9;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned FLIP_GROUPS = (DATA_CELLS + LANES - 1) / LANES;

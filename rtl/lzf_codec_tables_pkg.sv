@@ -5,7 +5,7 @@ package lzf_codec_tables_pkg;
   // verilator lint_off UNUSEDPARAM
 
   localparam int unsigned SYN_COUNT = 4;
-  localparam int unsigned CHIEN_LANES = 17;
+  localparam int unsigned CHIEN_LANES = 16;
   localparam int unsigned CHIEN_TERMS = 4;
 
   // SEC-DED column of each odd codeword position
@@ -407,11 +407,7 @@ package lzf_codec_tables_pkg;
   localparam logic [291:0] BCH_LOW_CELLS = 292'h0_0003_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff_ffff;
 
   // alpha^(-k*p) for lane p and term k (entry 4*p+k-1)
-  localparam logic [67:0][8:0] CHIEN_LANE_CONST = {
-      9'h137,
-      9'h056,
-      9'h037,
-      9'h027,
+  localparam logic [63:0][8:0] CHIEN_LANE_CONST = {
       9'h1e9,
       9'h0a1,
       9'h0dc,
@@ -480,10 +476,10 @@ package lzf_codec_tables_pkg;
 
   // alpha^(-k*lanes) for term k
   localparam logic [3:0][8:0] CHIEN_STEP_CONST = {
-      9'h0f4,
-      9'h186,
-      9'h181,
-      9'h11b
+      9'h137,
+      9'h056,
+      9'h037,
+      9'h027
   };
 
   // verilator lint_on UNUSEDPARAM

@@ -246,9 +246,10 @@ module lzf_line_dec
 
   assign dec_res_o = out_q;
 
-  // Room for a sense granted now: one earlier sense may still be on its way,
-  // and the new one lands no earlier than four cycles from now, by when every
-  // unit that reports finish_soon has freed its line.
+  // Room for a sense decided now. One earlier sense may still be on its way,
+  // and the new one lands no earlier than tSENSE + 3 >= 5 cycles from now, by
+  // when every unit that reports finish_soon has freed its line. At t=4 this
+  // is what paces the arbiter to the 9.5-cycle rate of the two search units.
   always_comb begin
     soon_count = '0;
     for (int u = 0; u < CHIEN_UNITS; u++) begin

@@ -2,6 +2,7 @@
 module lzf_codec_chk
   import lzf_pkg::*;
   import lzf_bch_pkg::*;
+  import lzf_codec_tables_pkg::*;
 #(
     parameter int unsigned COUNT_W = 3
 ) (
@@ -38,8 +39,8 @@ module lzf_codec_chk
 
   localparam int unsigned BM_CYCLES_T2 = 2 * BCH_T_MAX / 2;
   localparam int unsigned BM_CYCLES_T4 = 2 * BCH_T_MAX;
-  localparam int unsigned CHIEN_CYCLES_T2 = 17;
-  localparam int unsigned CHIEN_CYCLES_T4 = 18;
+  localparam int unsigned CHIEN_CYCLES_T2 = (BCH_N_T2 + CHIEN_LANES - 1) / CHIEN_LANES;
+  localparam int unsigned CHIEN_CYCLES_T4 = (BCH_N_T4 + CHIEN_LANES - 1) / CHIEN_LANES;
 
   int unsigned failures = 0;
   logic decode;
@@ -152,7 +153,7 @@ module lzf_codec_chk
     end
 
     a_soon_before_done :
-    assert property (@(posedge clk) disable iff (!rst_n) chien_done[u] |-> $past(chien_soon[u], 3))
+    assert property (@(posedge clk) disable iff (!rst_n) chien_done[u] |-> $past(chien_soon[u], 4))
     else begin
       failures++;
       $error("Chien unit %0d finished without notice", u);

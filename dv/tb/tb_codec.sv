@@ -3,6 +3,7 @@ module tb_codec;
 
   import lzf_pkg::*;
   import lzf_ref_codec_pkg::*;
+  import lzf_codec_tables_pkg::CHIEN_LANES;
 
   localparam int unsigned ID_W = 1 + RD_SLOT_W + LADDER_W;
   localparam int unsigned IDS = 1 << ID_W;
@@ -11,6 +12,7 @@ module tb_codec;
   localparam int unsigned LATENCY_LIMIT_T2 = 30;
   localparam int unsigned LATENCY_LIMIT_T4 = 46;
   localparam int unsigned SOLVER_LINES_TB = 4;
+  localparam int unsigned CHIEN_PERIOD_T4 = (BCH_N_T4 + CHIEN_LANES - 1) / CHIEN_LANES;
 
   // Injection classes
   typedef enum int {
@@ -31,7 +33,8 @@ module tb_codec;
     int                even_bits;
     bit                fmt;
     bit [7:0]          flags;
-    longint            grant_cycle;
+    longint            want_cycle;
+    longint            decide_cycle;
     longint            sense_cycle;
     int                strength;
     bit                verify;
@@ -62,6 +65,12 @@ module tb_codec;
   longint max_solved_latency[2];
   longint min_solved_latency[2];
   longint max_loaded_latency[2];
+  longint max_wait_latency[2];
+  longint max_half_latency[2][2];
+  int stream_lines;
+  bit ready_watch;
+  longint ready_low_count;
+  int stream_index[IDS];
   int solved_lines[2];
   int status_count[2][3];
   bit loaded_phase;
@@ -94,6 +103,12 @@ module tb_codec;
     cycle <= cycle + 1;
     if (rst_n && u_dec.u_bm.load) begin
       solver_starts <= solver_starts + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (ready_watch && rst_n && !dec_ready) begin
+      ready_low_count++;
     end
   end
 
@@ -238,42 +253,52 @@ module tb_codec;
     return item;
   endfunction
 
-  // Arbiter model: grants when the decoder is ready and the port is free,
-  // the sense reaches the decoder tsense + 2 cycles after the grant
+  // Arbiter model. The read is decided in a cycle where the decoder is ready
+  // and the port is free, granted in the next, and its levels reach the
+  // decoder tsense + 3 cycles after the decision.
   task automatic send_lines(ref line_t_ref lines[$], input int tsense, input int gap_max);
     longint next_ok;
     int gap;
     int wait_cycles;
     next_ok = cycle;
+    stream_lines = 0;
     foreach (lines[n]) begin
       line_t_ref item;
+      int id;
       item = lines[n];
-      gap  = (gap_max > 0) ? $urandom_range(gap_max, 0) : 0;
+      id   = next_id;
+      if (!item.verify) begin
+        wait_cycles = 0;
+        while (pending_valid[id] && wait_cycles < 2000) begin
+          wait_cycles++;
+          @(negedge clk);
+        end
+        if (pending_valid[id]) begin
+          errors++;
+          $error("line id %0d never came out of the decoder", id);
+        end
+      end
+      gap = (gap_max > 0) ? $urandom_range(gap_max, 0) : 0;
       next_ok += longint'(gap);
       while (cycle < next_ok) @(negedge clk);
+      item.want_cycle = cycle;
       while (!dec_ready) begin
         ready_stalls++;
         @(negedge clk);
       end
+      item.decide_cycle = cycle;
+      item.sense_cycle  = cycle + longint'(tsense) + 3;
       if (!item.verify) begin
-        wait_cycles = 0;
-        while (pending_valid[next_id] && wait_cycles < 2000) begin
-          wait_cycles++;
-          @(negedge clk);
-        end
-        if (pending_valid[next_id]) begin
-          errors++;
-          $error("line id %0d never came out of the decoder", next_id);
-        end
-        item.tag.src = sense_src_e'(next_id[ID_W-1]);
-        item.tag.slot = next_id[LADDER_W+:RD_SLOT_W];
-        item.tag.step = next_id[LADDER_W-1:0];
-        pending[next_id] = item;
-        pending_valid[next_id] = 1'b1;
+        item.tag.src = sense_src_e'(id[ID_W-1]);
+        item.tag.slot = id[LADDER_W+:RD_SLOT_W];
+        item.tag.step = id[LADDER_W-1:0];
+        pending[id] = item;
+        pending_valid[id] = 1'b1;
+        stream_index[id] = stream_lines;
+        stream_lines++;
         next_id = (next_id + 1) % IDS;
       end
-      item.grant_cycle = cycle;
-      item.sense_cycle = cycle + longint'(tsense) + 2;
+      lines[n] = item;
       pipe.push_back(item);
       next_ok = cycle + longint'(tsense) + 1;
       @(negedge clk);
@@ -316,6 +341,9 @@ module tb_codec;
         status_count[0][item.odd_status]++;
         status_count[1][item.even_status]++;
         latency = cycle - item.sense_cycle;
+        if (cycle - item.want_cycle > max_wait_latency[int'(dec_res.fmt)]) begin
+          max_wait_latency[int'(dec_res.fmt)] = cycle - item.want_cycle;
+        end
         checked++;
         if (dec_res.data !== item.data || dec_res.odd_status !== half_status_e'(item.odd_status)
             || dec_res.even_status !== half_status_e'(item.even_status)
@@ -340,6 +368,9 @@ module tb_codec;
           if (loaded_phase) begin
             if (latency > max_loaded_latency[s]) max_loaded_latency[s] = latency;
           end else begin
+            int half;
+            half = (2 * stream_index[id] >= stream_lines) ? 1 : 0;
+            if (latency > max_half_latency[s][half]) max_half_latency[s][half] = latency;
             if (latency > max_solved_latency[s]) max_solved_latency[s] = latency;
             if (latency < min_solved_latency[s]) min_solved_latency[s] = latency;
           end
@@ -467,6 +498,8 @@ module tb_codec;
     pending[next_id] = item;
     pending_valid[next_id] = 1'b1;
     next_id = (next_id + 1) % IDS;
+    item.want_cycle = cycle;
+    item.decide_cycle = cycle;
     item.sense_cycle = cycle + longint'(delay);
     pipe.push_back(item);
   endtask
@@ -502,16 +535,25 @@ module tb_codec;
              lost);
   endtask
 
-  // Back-to-back lines that all need the solver, one sense every tsense + 1
-  // (strength 0 mixes both formats)
+  // Back-to-back lines that all need the solver, offered every tsense + 1
+  // cycles (strength 0 mixes both formats). Two search units keep up at t=2
+  // only, so at t=4 the decoder credit holds the stimulus back.
   task automatic test_throughput(input int strength, input int lines);
     line_t_ref stream[$];
     longint stalls_before;
+    longint low_before;
+    longint first_decide;
+    longint last_decide;
     longint max_before[2];
+    int held_lines;
+    string name;
     max_before = max_solved_latency;
     max_solved_latency = '{0, 0};
     min_solved_latency = '{1000, 1000};
+    max_wait_latency = '{0, 0};
+    max_half_latency = '{'{0, 0}, '{0, 0}};
     stalls_before = ready_stalls;
+    name = (strength == 0) ? "mixed" : $sformatf("%0d", strength);
     for (int n = 0; n < lines; n++) begin
       int line_strength;
       line_strength = (strength == 0) ? 2 * int'($urandom_range(2, 1)) : strength;
@@ -519,27 +561,71 @@ module tb_codec;
           make_line(
           line_strength, $urandom_range(line_strength, 2), ERR_EVEN_CODE, line_strength == 4));
     end
+    ready_low_count = 0;
+    ready_watch = 1'b1;
     send_lines(stream, T_SENSE_NOMINAL, 0);
+    ready_watch  = 1'b0;
+    first_decide = stream[0].decide_cycle;
+    last_decide  = stream[lines-1].decide_cycle;
+    low_before   = ready_low_count;
     drain();
-    $display("throughput t=%0s: %0d lines, one every %0d cycles, ready stalls %0d",
-             (strength == 0) ? "mixed" : $sformatf("%0d", strength), lines, T_SENSE_NOMINAL + 1,
-             ready_stalls - stalls_before);
+
+    // Rate over the issue window, held lines and held cycles
+    held_lines = 0;
+    foreach (stream[n]) begin
+      if (stream[n].decide_cycle != stream[n].want_cycle) held_lines++;
+    end
+    $display(
+        "throughput t=%0s: %0d lines in %0d cycles, %0d senses per 1000 cycles (one every %0d.%02d)",
+        name, lines, last_decide - first_decide,
+        (1000 * longint'(lines - 1)) / (last_decide - first_decide),
+        (last_decide - first_decide) / (lines - 1),
+        (100 * (last_decide - first_decide) / (lines - 1)) % 100);
+    $display("  credit held %0d lines for %0d cycles, decoder not ready in %0d cycles", held_lines,
+             ready_stalls - stalls_before, low_before);
     for (int f = 0; f < 2; f++) begin
       if (max_solved_latency[f] != 0) begin
-        $display("  corrected latency t=%0d: %0d..%0d cycles", 2 * (f + 1), min_solved_latency[f],
-                 max_solved_latency[f]);
+        $display(
+            "  corrected t=%0d: capture to result %0d..%0d (halves %0d, %0d), offer to result %0d",
+            2 * (f + 1), min_solved_latency[f], max_solved_latency[f], max_half_latency[f][0],
+            max_half_latency[f][1], max_wait_latency[f]);
       end
     end
-    if (ready_stalls != stalls_before) begin
+
+    // Checks
+    if (strength == 2 && ready_stalls != stalls_before) begin
       errors++;
-      $error("decoder was not ready at one sense every %0d cycles", T_SENSE_NOMINAL + 1);
+      $error("decoder was not ready at one t=2 sense every %0d cycles", T_SENSE_NOMINAL + 1);
     end
-    // A t=2 line can wait up to four cycles for a unit still searching a t=4
-    // line, and one more behind a clean line
+    if (strength == 2 && low_before != 0) begin
+      errors++;
+      $error("decoder ready dropped %0d times at t=2", low_before);
+    end
+    if (strength == 4
+        && (last_decide - first_decide) * 2 > longint'(lines - 1) * CHIEN_PERIOD_T4) begin
+      errors++;
+      $error("t=4 rate below one line every %0d/2 cycles", CHIEN_PERIOD_T4);
+    end
     for (int f = 0; f < 2; f++) begin
-      if (max_solved_latency[f] > min_solved_latency[f] + ((strength == 0) ? 5 : 1)) begin
+      longint limit;
+      limit = (f == 1) ? longint'(LATENCY_LIMIT_T4) : longint'(LATENCY_LIMIT_T2);
+      if (max_solved_latency[f] > limit) begin
         errors++;
-        $error("corrected latency grew under load");
+        $error("t=%0d corrected latency %0d over %0d under load", 2 * (f + 1),
+               max_solved_latency[f], limit);
+      end
+      if (max_wait_latency[f] > limit + T_SENSE_NOMINAL + 3) begin
+        errors++;
+        $error("t=%0d latency from the offer %0d over %0d", 2 * (f + 1), max_wait_latency[f],
+               limit + T_SENSE_NOMINAL + 3);
+      end
+      // The credit paces t=4 lines at 9.5 cycles against an offer every 9, so
+      // the worst case can move by a cycle between halves of a steady run. A
+      // mixed stream is checked against the budget only, because its worst
+      // case depends on the random order of formats.
+      if (strength != 0 && max_half_latency[f][1] > max_half_latency[f][0] + 1) begin
+        errors++;
+        $error("t=%0d corrected latency grew over the run", 2 * (f + 1));
       end
       if (max_before[f] > max_solved_latency[f]) max_solved_latency[f] = max_before[f];
     end
@@ -557,6 +643,11 @@ module tb_codec;
     max_solved_latency = '{0, 0};
     max_loaded_latency = '{0, 0};
     loaded_phase = 1'b0;
+    ready_watch = 1'b0;
+    ready_low_count = 0;
+    max_wait_latency = '{0, 0};
+    max_half_latency = '{'{0, 0}, '{0, 0}};
+    stream_lines = 0;
     min_solved_latency = '{1000, 1000};
     solved_lines = '{0, 0};
     solver_starts = 0;
