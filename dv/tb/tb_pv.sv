@@ -482,6 +482,8 @@ module tb_pv;
     bit expect_write_fail;
     int guard;
     int before_errors;
+    longint unsigned job_start_cycle;
+    int job_cycles;
 
     before_errors = errors;
     row = u_port.pool_row[pool];
@@ -543,6 +545,7 @@ module tb_pv;
     peak_units = 0;
     wait_idle();
     grant_job(entry, row, region, fmt);
+    job_start_cycle = cycle;
 
     guard = 0;
     while (done_count == 0 && guard < JOB_TIMEOUT) begin
@@ -553,6 +556,7 @@ module tb_pv;
       fail($sformatf("%s: job did not complete", name));
       return;
     end
+    job_cycles = int'(cycle - job_start_cycle);
     repeat (2) @(posedge clk);
 
     // Completion
@@ -681,8 +685,8 @@ module tb_pv;
     end
     jobs_run++;
     $display(
-        "%s: %s row %0d fmt %0d phases %0d pulses %0d senses %0d residual %0d/%0d slverr %0d peak units %0d%s",
-        (errors == before_errors) ? "ok  " : "FAIL", name, row, fmt, phase_count,
+        "%s: %s row %0d fmt %0d cycles %0d phases %0d pulses %0d senses %0d residual %0d/%0d slverr %0d peak units %0d%s",
+        (errors == before_errors) ? "ok  " : "FAIL", name, row, fmt, job_cycles, phase_count,
         u_port.pulse_events, u_port.sense_events, odd, even, done_seen.slverr, peak_units,
         fill_fails ? " (fill failed)" : "");
   endtask
