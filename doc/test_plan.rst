@@ -188,6 +188,16 @@ Tests
      - ``STATUS.BUSY`` set, START and GAP writes refused with PSLVERR while busy and accepted
        once idle
      - S3
+   * - read_flood
+     - a stream of reads that never stops, with one write (READ_RUN_LIMIT 8 and 1) or four writes
+       (READ_RUN_LIMIT 0, so that only the full-buffer rule lets a program in)
+     - a write is acknowledged within 20,000 cycles
+     -
+   * - timing
+     - tSENSE 2, 15 and 5 with other pulse widths on both controllers and both macros, full and
+       partial writes, then 20 single reads and 100 back-to-back reads, one ID, RREADY high
+     - first-beat latency at most tSENSE+5 for single reads and for the back-to-back stream
+     -
    * - budget_stress
      - budget of 6 units (RESET weight 4), both controllers program 24 lines at once
      - progress watchdog (some transaction completes every 40,000 cycles), peak units in flight
@@ -258,7 +268,9 @@ in ``tools/`` and runs one test. It prints the tail of the log and ``PASS`` or `
 nonzero on failure. A third argument ``verilator`` builds with Verilator instead (one build
 serves all tests, and ``VERILATOR_FLAGS`` adds options such as coverage). ``dv/tb/top_tests.txt``
 lists the tests and seeds run in CI. ``+OPS=n`` changes the number of requests of rand_traffic and
-perf_clean, and ``+TIMEOUT=n`` the cycle limit of a run (3,000,000 by default).
+perf_clean, and ``+TIMEOUT=n`` the cycle limit of a run (3,000,000 by default). ``+TRACE`` lists every address
+handshake, R beat, B response and macro command. Run-time options go in ``PLUSARGS``, for example
+``PLUSARGS=+TRACE dv/tb/run_top.sh smoke 1``.
 
 The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, built with any C
 compiler against the DPI header.

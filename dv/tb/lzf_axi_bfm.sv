@@ -130,6 +130,7 @@ package lzf_axi_bfm_pkg;
 
     int epoch;
     int outstanding;
+    bit trace = $test$plusargs("TRACE");
 
     // Read channel figures
     bit r_in_burst;
@@ -322,6 +323,7 @@ package lzf_axi_bfm_pkg;
         txn.handle = lzf_txn_aw(inst, now_ps(), txn.id, txn.addr, txn.len, txn.size, txn.burst);
         write_open[txn.id].push_back(txn);
         cover_request(txn);
+        if (trace) $display("%0t: instance %0d AW %s", $realtime, inst, txn.describe());
         if (txn.w_time_ps.size() != 0 || txn.w_early && vif.wvalid === 1'b1) cover_hit("write.w_before_aw");
         for (int beat = 0; beat < txn.w_time_ps.size(); beat++) begin
           if (txn.w_time_ps[beat] < now_ps()) begin
@@ -418,6 +420,7 @@ package lzf_axi_bfm_pkg;
         txn.handle = lzf_txn_ar(inst, now_ps(), txn.id, txn.addr, txn.len, txn.size, txn.burst);
         read_open[txn.id].push_back(txn);
         cover_request(txn);
+        if (trace) $display("%0t: instance %0d AR %s", $realtime, inst, txn.describe());
         begin
           int reads_open = 0;
           for (int id = 0; id < IDS; id++) reads_open += read_open[id].size();
@@ -466,6 +469,10 @@ package lzf_axi_bfm_pkg;
         end
         txn = read_open[id][0];
         if (txn.data.size() == 0) txn.first_beat_ps = now_ps();
+        if (trace) begin
+          $display("%0t: instance %0d R id %0d resp %0d last %0d data %016x", $realtime, inst, id,
+                   vif.rresp, vif.rlast, vif.rdata);
+        end
         txn.data.push_back(vif.rdata);
         txn.resp.push_back(int'(vif.rresp));
         if (r_beats == 0) r_first_ps = now_ps();
@@ -517,6 +524,7 @@ package lzf_axi_bfm_pkg;
         end
         txn = write_open[id].pop_front();
         txn.bresp = int'(vif.bresp);
+        if (trace) $display("%0t: instance %0d B id %0d resp %0d", $realtime, inst, id, vif.bresp);
         if (txn.bresp == RESP_SLVERR) slverr_writes++;
         if (txn.bresp == RESP_SLVERR) cover_hit("write.slverr");
         if (lzf_txn_b(txn.handle, now_ps(), txn.bresp) != 0) begin

@@ -217,9 +217,18 @@ module tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  bit trace;
+  initial trace = $test$plusargs("TRACE");
+
   for (genvar i = 0; i < INSTANCES; i++) begin : g_mon
     always @(posedge clk) begin
       if (mac_cmd_valid[i] === 1'b1) begin
+        if (trace) begin
+          $display("%0d: instance %0d macro %s row %0d refs %0d/%0d/%0d kind %0d cells %0d", cycle, i,
+                   mac_cmd_op[i] == MOP_SENSE ? "sense" : "pulse", mac_cmd_row[i],
+                   mac_cmd_refs[i].r2, mac_cmd_refs[i].r1, mac_cmd_refs[i].r0, mac_cmd_kind[i],
+                   $countones(mac_cmd_mask[i]));
+        end
         all_commands[i]++;
         if (mac_cmd_op[i] == MOP_SENSE) begin
           if (mac_cmd_refs[i] == READ_REFS) read_senses[i]++;

@@ -911,6 +911,97 @@ task automatic test_map_busy();
   scan_enable = 1'b0;
 endtask
 
+// read_flood: a write must get through a stream of reads that never stops
+task automatic test_read_flood();
+  lzf_axi_txn write;
+  lzf_axi_txn txn;
+  int lines[$];
+  int limits[$] = '{8, 1, 0};
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 16; k++) begin
+    lines.push_back('h500 + k);
+    preload_line(0, lines[k], random_line());
+  end
+  // With a limit, a lone write passes the stream. With 0 reads never yield
+  // by count, so only the full-buffer rule lets the first of four writes in.
+  foreach (limits[n]) begin
+    write_reg(0, 'h030, limits[n]);
+    for (int round = 0; round < 4; round++) begin
+      lzf_axi_txn writes[$];
+      int waited = 0;
+      int acknowledged = 0;
+      for (int k = 0; k < 12; k++) txn = read_line(0, k % 4, lines[$urandom%16]);
+      for (int k = 0; k < (limits[n] == 0 ? 4 : 1); k++) begin
+        writes.push_back(write_line(0, 5 + k, 'h520 + 4 * round + k, random_line()));
+      end
+      while (acknowledged == 0 && waited < 20000) begin
+        if (axi[0].ar_queue.size() < 4) txn = read_line(0, $urandom % 4, lines[$urandom%16]);
+        @(posedge clk);
+        waited++;
+        foreach (writes[k]) acknowledged += writes[k].done;
+      end
+      if (acknowledged == 0) begin
+        report_error($sformatf("READ_RUN_LIMIT %0d: no write acknowledged under a read stream",
+                               limits[n]));
+      end else begin
+        $display("read_flood: READ_RUN_LIMIT %0d, first write acknowledged after %0d cycles",
+                 limits[n], waited);
+      end
+      axi[0].wait_idle();
+    end
+  end
+endtask
+
+// timing: other sense and pulse times on the controller and the macro alike
+task automatic set_timing(input int inst, input int sense, input int reset_width,
+                          input int set_width, input int pset_width);
+  write_reg(inst, REG_TIMING0, (16 << 8) | sense);
+  write_reg(inst, REG_TIMING1, (pset_width << 16) | (set_width << 8) | reset_width);
+  if (inst == 0) g_inst[0].u_macro.set_timing(sense, 16, reset_width, set_width, pset_width);
+  else g_inst[1].u_macro.set_timing(sense, 16, reset_width, set_width, pset_width);
+endtask
+
+task automatic test_timing();
+  lzf_axi_txn reads[$];
+  lzf_axi_txn txn;
+  int senses[$] = '{2, 15, 5};
+  int lines[$];
+  for (int k = 0; k < 8; k++) lines.push_back('h600 + k);
+  foreach (senses[n]) begin
+    for (int i = 0; i < INSTANCES; i++) begin
+      set_timing(i, senses[n], 2 + n, 12 + 7 * n, 4 + 2 * n);
+      bring_up(i);
+    end
+    t_sense = senses[n];
+    for (int k = 0; k < 8; k++) begin
+      txn = write_line(0, k, lines[k], random_line());
+      txn = write_line(1, k, lines[k], random_line());
+    end
+    axi[0].wait_idle();
+    axi[1].wait_idle();
+    for (int k = 0; k < 4; k++) txn = random_write(0, k, lines[k], 1'b0);
+    axi[0].wait_idle();
+    reads.delete();
+    for (int k = 0; k < 20; k++) begin
+      reads.push_back(read_line(0, 0, lines[$urandom%8]));
+      axi[0].wait_idle();
+    end
+    measure_reads(0, reads, $sformatf("timing tSENSE %0d, single reads", senses[n]),
+                  senses[n] + 5, 1'b0);
+    reads.delete();
+    for (int k = 0; k < 100; k++) reads.push_back(read_line(0, 0, lines[$urandom%8]));
+    axi[0].wait_idle();
+    measure_reads(0, reads, $sformatf("timing tSENSE %0d, back to back", senses[n]),
+                  senses[n] + 5, 1'b0);
+    wait_quiet(0);
+    wait_quiet(1);
+    host_enable(0, 1'b0);
+    host_enable(1, 1'b0);
+  end
+  t_sense = 8;
+  for (int i = 0; i < INSTANCES; i++) host_enable(i, 1'b1);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -931,6 +1022,8 @@ task automatic run_test(input string name);
     "telemetry": test_telemetry();
     "retry_ladder": test_retry_ladder();
     "map_busy": test_map_busy();
+    "read_flood": test_read_flood();
+    "timing": test_timing();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
