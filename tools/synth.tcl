@@ -56,6 +56,18 @@ puts "== paths"
 report_checks -path_count 10 -digits 3
 puts "== grant path"
 report_checks -to [get_cells {u_macro_port.u_cmd_*}] -path_count 3 -digits 3
+puts "== unit paths"
+set units {}
+foreach register [all_registers -cells] {
+  set unit [lindex [split [get_full_name $register] .] 0]
+  if {[string match "u_*" $unit]} {
+    dict set units $unit 1
+  }
+}
+foreach unit [lsort [dict keys $units]] {
+  report_checks -to [get_cells "$unit.*"] -path_count 1 -digits 3
+}
+report_checks -to [all_outputs] -path_count 1 -digits 3
 puts "== estimate"
 report_estimate -path_count 4
 puts "== cells"

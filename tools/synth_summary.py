@@ -50,18 +50,28 @@ def field(lines, key):
     raise SummaryError(f"no '{key}' line in the results")
 
 
-def path_depths(lines):
-    """Cells on each full path, launch flop excluded, by endpoint."""
-    depths = {}
+def full_paths(lines):
+    """Slack, startpoint and depth of each full path, by endpoint, in report order."""
+    paths = {}
     endpoint = None
     for line in lines:
         head = PATH_HEAD_RE.match(line)
         if head:
             endpoint = head.group(1)
-            depths[endpoint] = 0
+            paths[endpoint] = {"slack": float(head.group(2)), "start": "?", "cells": 0}
+        elif endpoint and line.startswith("Startpoint "):
+            paths[endpoint]["start"] = line.split()[1].rstrip(",")
         elif endpoint and "->" in line and "(sg13g2_" in line:
-            depths[endpoint] += 1
-    return {name: count - 1 for name, count in depths.items()}
+            paths[endpoint]["cells"] += 1
+    for path in paths.values():
+        # The launch flop is not counted as logic depth
+        start_is_port = not path["start"].endswith(("/CLK", "/CK"))
+        path["depth"] = path["cells"] - (0 if start_is_port else 1)
+    return paths
+
+
+def path_depths(lines):
+    return {name: path["depth"] for name, path in full_paths(lines).items()}
 
 
 def sta_group(path, group):
@@ -163,6 +173,13 @@ def main():
         f"grant_path {float(worst_grant.group(2)):.3f} {worst_grant.group(1)} "
         f"depth {grant_depths.get(worst_grant.group(1), '?')}"
     )
+    print("unit_worst slack unit endpoint startpoint depth")
+    unit_paths = sorted(
+        full_paths(need(found, "unit paths")).items(), key=lambda item: item[1]["slack"]
+    )
+    for name, path in unit_paths:
+        print(f"  {path['slack']:.3f} {unit_of(name)} {name} {path['start']} {path['depth']}")
+
     print("estimate_worst")
     for slack, start, end in estimates[:6]:
         print(f"  {slack:.3f} {start} -> {end}")
