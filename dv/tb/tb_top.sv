@@ -296,11 +296,13 @@ module tb_top;
       end
     end
 
-    // A reset clears pulse enable and request at once
+    // A reset clears pulse enable and request at once. The power-on reset is
+    // left out: from a random start the synchronized reset may already be
+    // low, and the flops then clear only at the first clock edge.
     always @(negedge rst_n[i]) begin
       if (mac_pulse_en[i] === 1'b1) cover_hit("reset.in_pulse");
       #1ps;
-      if (mac_pulse_en[i] !== 1'b0 || cur_req_units[i] !== '0) begin
+      if (cycle > 0 && (mac_pulse_en[i] !== 1'b0 || cur_req_units[i] !== '0)) begin
         report_error($sformatf("instance %0d: pulse enable or request still high after reset", i));
       end
     end

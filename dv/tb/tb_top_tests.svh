@@ -76,10 +76,14 @@ endtask
 // rand_traffic
 task automatic test_rand_traffic();
   int ops = 400;
+  int line_count = 6;
+  int budget = 0;
   void'($value$plusargs("OPS=%d", ops));
+  void'($value$plusargs("LINES=%d", line_count));
+  if ($value$plusargs("BUDGET=%d", budget)) set_budget(budget);
   for (int i = 0; i < INSTANCES; i++) begin
     bring_up(i);
-    make_line_set(i, 6);
+    make_line_set(i, line_count);
     axi[i].r_ready_percent = 60;
     axi[i].b_ready_percent = 60;
     axi[i].ar_gap = 2;
