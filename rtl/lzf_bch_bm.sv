@@ -1,8 +1,10 @@
 // Inversionless Berlekamp-Massey for the binary BCH code. Binary syndromes
 // make every second discrepancy zero, so each iteration takes one odd
 // syndrome: a discrepancy cycle, then an update cycle for Lambda, B, gamma and
-// L. It runs t iterations (4 or 8 cycles). A root search unit can take the
-// locator straight from the last update cycle, otherwise it is held here.
+// L. It runs t iterations, and since Lambda starts at 1 the first discrepancy
+// is S1 itself, so we load it with the syndromes and skip that cycle (3 or 7
+// cycles in all). A root search unit can take the locator straight from the
+// last update cycle, otherwise it is held here.
 module lzf_bch_bm
   import lzf_pkg::*;
   import lzf_bch_pkg::*;
@@ -49,6 +51,7 @@ module lzf_bch_bm
   gf_t [LOC_TERMS-1:0] lambda_d;
   gf_t [B_TERMS-1:0] b_d;
   gf_t gamma_d;
+  gf_t delta_d;
   len_t len_d;
   gf_t [WINDOW-1:0] window_d;
   logic phase_d;
@@ -109,7 +112,7 @@ module lzf_bch_bm
       window_d[WINDOW_HEAD+4] = syn_i.s5;
       window_d[WINDOW_HEAD+5] = gf_square(syn_i.s3);
       window_d[WINDOW_HEAD+6] = syn_i.s7;
-      phase_d = 1'b0;
+      phase_d = 1'b1;
       iter_d = '0;
     end else if (phase_q) begin
       lambda_d = lambda_update;
@@ -184,6 +187,8 @@ module lzf_bch_bm
   );
 
   // Datapath
+  assign delta_d = load ? syn_i.s1 : delta;
+
   lzf_reg #(
       .T(gf_t[WINDOW-1:0])
   ) u_window (
@@ -199,8 +204,8 @@ module lzf_bch_bm
   ) u_delta (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (run_q & !phase_q),
-      .d    (delta),
+      .en   (load | (run_q & !phase_q)),
+      .d    (delta_d),
       .q    (delta_q)
   );
 

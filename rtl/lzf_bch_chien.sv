@@ -1,8 +1,7 @@
 // Chien search unit: evaluates the error locator at alpha^-i for 16 positions
 // a cycle (18 cycles over the 274 positions of t=2, 19 over the 292 of t=4),
-// counts the roots and keeps the data positions that need flipping. A new
-// locator can be loaded in the last search cycle, and the result of the line
-// before is presented in the cycle after it, beside the new search.
+// counts the roots and keeps the data positions that need flipping. The result
+// is presented in the last search cycle, in which a new locator can be loaded.
 // Two units taking lines in turn keep up with one corrected line every 9
 // cycles at t=2. At t=4 they manage one line every 9.5 cycles, and the
 // decoder credit paces the arbiter to that rate.
@@ -25,10 +24,15 @@ module lzf_bch_chien
   localparam int unsigned LANES = CHIEN_LANES;
   localparam int unsigned LAST_STEP_T2 = (BCH_N_T2 + LANES - 1) / LANES - 1;
   localparam int unsigned LAST_STEP_T4 = (BCH_N_T4 + LANES - 1) / LANES - 1;
-  localparam int unsigned SOON_STEPS = 3;
+  localparam int unsigned SOON_STEPS = CHIEN_SOON_CYCLES;
   localparam int unsigned POS_W = 9;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned FLIP_GROUPS = (DATA_CELLS + LANES - 1) / LANES;
+  localparam int unsigned LAST_LANES_T2 = BCH_N_T2 - LAST_STEP_T2 * LANES;
+  localparam int unsigned LAST_LANES_T4 = BCH_N_T4 - LAST_STEP_T4 * LANES;
+  localparam int unsigned LAST_LANES =
+      (LAST_LANES_T4 > LAST_LANES_T2) ? LAST_LANES_T4 : LAST_LANES_T2;
+  localparam int unsigned LAST_COUNT_W = $clog2(LAST_LANES + 1);
 
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [LANES-1:0] lanes_t;
@@ -42,10 +46,6 @@ module lzf_bch_chien
   gf_t [TERMS-1:0] term_q;
   len_t count_q;
   logic [DATA_CELLS-1:0] flip_q;
-  logic done_q;
-  len_t result_len_q;
-  logic result_t4_q;
-  seq_t result_seq_q;
 
   step_t last_step;
   logic last;
@@ -54,13 +54,20 @@ module lzf_bch_chien
   logic [COUNT_W-1:0] root_count;
   len_t count_d;
   gf_t [TERMS-1:0] term_d;
+  logic [LAST_COUNT_W-1:0] last_count;
+  len_t missing;
   len_t limit;
 
   assign last_step = t4_q ? step_t'(LAST_STEP_T4) : step_t'(LAST_STEP_T2);
   assign last = busy_q && (step_q == last_step);
   assign length = t4_q ? POS_W'(BCH_N_T4) : POS_W'(BCH_N_T2);
   assign free_o = !busy_q || (step_q == last_step);
-  assign finish_soon_o = done_q || (busy_q && (step_q + step_t'(SOON_STEPS) >= last_step));
+  assign finish_soon_o = busy_q && (step_q + step_t'(SOON_STEPS) >= last_step);
+
+  // The accept check below needs a last step without data positions
+  if (LAST_STEP_T2 < FLIP_GROUPS) begin : g_last_step_check
+    $error("last search step holds data positions");
+  end
 
   // Lanes
   always_comb begin
@@ -167,34 +174,27 @@ module lzf_bch_chien
     );
   end
 
-  // Result of the line that just finished
-  lzf_reg #(
-      .T(logic)
-  ) u_done (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (last | done_q),
-      .d    (last),
-      .q    (done_q)
-  );
+  // Result in the last search cycle. Its few lanes only hold check bits, so
+  // the flips are complete, and we compare their roots with the roots still
+  // missing from the earlier steps, which come straight from registers. This
+  // keeps the count adder off the path into the decoder output register. A
+  // count above the length wraps missing past any root count, so that line is
+  // still refused.
+  always_comb begin
+    last_count = '0;
+    for (int p = 0; p < LAST_LANES; p++) begin
+      last_count += LAST_COUNT_W'(root[p]);
+    end
+  end
 
-  lzf_reg #(
-      .T(logic [LEN_W+SEQ_W:0])
-  ) u_result (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (last),
-      .d    ({t4_q, len_q, seq_q}),
-      .q    ({result_t4_q, result_len_q, result_seq_q})
-  );
-
-  assign limit = result_t4_q ? len_t'(BCH_T_MAX) : len_t'(BCH_T_MAX / 2);
+  assign missing = len_q - count_q;
+  assign limit   = t4_q ? len_t'(BCH_T_MAX) : len_t'(BCH_T_MAX / 2);
 
   always_comb begin
-    fix_o.valid  = done_q;
-    fix_o.seq    = result_seq_q;
-    fix_o.accept = (count_q == result_len_q) && (result_len_q <= limit);
-    fix_o.len    = result_len_q;
+    fix_o.valid  = last;
+    fix_o.seq    = seq_q;
+    fix_o.accept = (len_t'(last_count) == missing) && (len_q <= limit);
+    fix_o.len    = len_q;
     fix_o.flip   = flip_q;
   end
 

@@ -10,6 +10,8 @@ package lzf_bch_pkg;
   localparam int unsigned LEN_W = 4;
   localparam int unsigned SEQ_W = 2;
   localparam int unsigned SOLVER_LINES = 4;
+  // Cycles of notice a search unit gives before its result, for the credit
+  localparam int unsigned CHIEN_SOON_CYCLES = 2;
 
   // verilator lint_on UNUSEDPARAM
 

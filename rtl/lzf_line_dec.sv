@@ -161,7 +161,7 @@ module lzf_line_dec
     );
   end
 
-  // Units finish at least three cycles apart
+  // Units finish at least two cycles apart
   assign fix = chien_fix[0].valid ? chien_fix[0] : chien_fix[1];
   assign fix_seq = fix.seq;
   assign ctx_head_seq = ctx_head.seq;
@@ -188,7 +188,7 @@ module lzf_line_dec
   end
 
   // Output register and holding register. A clean line goes out first when
-  // both arrive together; the next arrival is at least three cycles later, so
+  // both arrive together; the next arrival is at least two cycles later, so
   // the holding register is always empty again by then.
   always_comb begin
     hold_load = 1'b0;
@@ -250,6 +250,9 @@ module lzf_line_dec
   // and the new one lands no earlier than tSENSE + 3 >= 5 cycles from now, by
   // when every unit that reports finish_soon has freed its line. At t=4 this
   // is what paces the arbiter to the 9.5-cycle rate of the two search units.
+  // The units give only two cycles of notice, the least that never holds a
+  // t=2 stream, because any earlier notice lets lines in only to wait longer
+  // for a search unit and so lengthens the latency under load.
   always_comb begin
     soon_count = '0;
     for (int u = 0; u < CHIEN_UNITS; u++) begin

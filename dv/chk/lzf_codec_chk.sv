@@ -37,10 +37,15 @@ module lzf_codec_chk
     input logic                     hold_valid_q
 );
 
-  localparam int unsigned BM_CYCLES_T2 = 2 * BCH_T_MAX / 2;
-  localparam int unsigned BM_CYCLES_T4 = 2 * BCH_T_MAX;
+  localparam int unsigned BM_CYCLES_T2 = 2 * (BCH_T_MAX / 2) - 1;
+  localparam int unsigned BM_CYCLES_T4 = 2 * BCH_T_MAX - 1;
   localparam int unsigned CHIEN_CYCLES_T2 = (BCH_N_T2 + CHIEN_LANES - 1) / CHIEN_LANES;
   localparam int unsigned CHIEN_CYCLES_T4 = (BCH_N_T4 + CHIEN_LANES - 1) / CHIEN_LANES;
+  localparam int unsigned SOON_CYCLES = CHIEN_SOON_CYCLES;
+  // A sense decided with the credit lands at least tSENSE + 3 cycles later
+  // (tSENSE >= 2), and the context FIFO frees its entry the cycle after a pop
+  localparam int unsigned T_SENSE_MIN = 2;
+  localparam int unsigned SOON_LIMIT = T_SENSE_MIN + 3 - 1;
 
   int unsigned failures = 0;
   logic decode;
@@ -103,7 +108,8 @@ module lzf_codec_chk
     $error("line took both paths");
   end
 
-  // Berlekamp-Massey takes exactly t iterations of two cycles
+  // Berlekamp-Massey takes t iterations of two cycles, less the first
+  // discrepancy cycle, which is loaded with the syndromes
   a_bm_cycles_t2 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (bm_load && !bm_t4) |-> ##BM_CYCLES_T2 (loc_valid && !loc_t4))
@@ -138,7 +144,7 @@ module lzf_codec_chk
 
     a_chien_cycles_t2 :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (chien_load[u] && !loc_t4) |-> ##(CHIEN_CYCLES_T2 + 1) chien_done[u])
+        (chien_load[u] && !loc_t4) |-> ##CHIEN_CYCLES_T2 chien_done[u])
     else begin
       failures++;
       $error("Chien unit %0d t=2 not done in time", u);
@@ -146,17 +152,27 @@ module lzf_codec_chk
 
     a_chien_cycles_t4 :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (chien_load[u] && loc_t4) |-> ##(CHIEN_CYCLES_T4 + 1) chien_done[u])
+        (chien_load[u] && loc_t4) |-> ##CHIEN_CYCLES_T4 chien_done[u])
     else begin
       failures++;
       $error("Chien unit %0d t=4 not done in time", u);
     end
 
     a_soon_before_done :
-    assert property (@(posedge clk) disable iff (!rst_n) chien_done[u] |-> $past(chien_soon[u], 4))
+    assert property (@(posedge clk) disable iff (!rst_n) chien_done[u] |-> $past(
+        chien_soon[u], SOON_CYCLES
+    ))
     else begin
       failures++;
       $error("Chien unit %0d finished without notice", u);
+    end
+
+    a_soon_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chien_soon[u] |-> ##[0:SOON_LIMIT] chien_done[u])
+    else begin
+      failures++;
+      $error("Chien unit %0d reported finish_soon more than %0d cycles ahead", u, SOON_LIMIT);
     end
   end
 
