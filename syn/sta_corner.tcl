@@ -1,5 +1,5 @@
-# Static timing of the synthesized netlist at one corner, ideal clocks, no wires
-# Environment: NETLIST, TOP, SDC, CORNER (slow or fast), REPORT_DIR
+# Static timing of a netlist at one corner
+# Environment: NETLIST, TOP, SDC, CORNER (slow or fast), REPORT_DIR, and SPEF after layout
 
 set cell_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 set corner $::env(CORNER)
@@ -13,8 +13,15 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 
+# After layout the clock tree and the extracted wires are timed. Before it
+# the clocks are ideal and wires have no load.
+if {[info exists ::env(SPEF)] && $::env(SPEF) ne ""} {
+  set_propagated_clock [all_clocks]
+  read_spef $::env(SPEF)
+}
+
 # The reset tree is built by layout, so before layout the recovery and
-# removal checks (group asynchronous) are reported apart from the data pins.
+# removal checks (group asynchronous) are read apart from the data pins.
 set prefix $::env(REPORT_DIR)/sta_$corner
 report_checks -path_delay max -group_path_count 20 -format end -digits 3 > ${prefix}_setup_end.rpt
 report_checks -path_delay max -path_group clk -group_path_count 10 -fields {fanout} -digits 3 \
@@ -24,3 +31,7 @@ report_checks -path_delay min -path_group clk -slack_max 0 -group_path_count 100
   -digits 3 > ${prefix}_hold_violators.rpt
 report_checks -path_delay min -path_group clk -group_path_count 10 -fields {fanout} -digits 3 \
   > ${prefix}_hold.rpt
+
+# Worst of all groups
+report_worst_slack -max -digits 3
+report_worst_slack -min -digits 3
