@@ -41,3 +41,29 @@ synth:
 	done
 	python3 tools/synth_summary.py $(SYN_BUILD) > $(SYN_BUILD)/summary.txt; status=$$?; \
 	  cat $(SYN_BUILD)/summary.txt; exit $$status
+
+# Layout of one unit from its synthesized netlist under the stock flow, then static timing of
+# the routed netlist at the slow and fast corners. The whole top is too large for one layout.
+LAYPNR ?= /usr/local/bin/laypnr
+PNR_UNIT ?= lzf_regs
+PNR_BUILD = $(BUILD)/syn/pnr/$(PNR_UNIT)
+PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/$(PNR_UNIT)/base
+
+.PHONY: pnr
+pnr:
+	mkdir -p $(PNR_BUILD)
+	$(SYNTH) tools/synth.tcl $(PNR_UNIT) $(RTL_F) $(SYN_SDC) $(PNR_BUILD) $(SYN_RESET) \
+	  > $(PNR_BUILD)/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_BUILD)/synth.log; echo "FAIL synthesis of $(PNR_UNIT)"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/flow/config.mk) \
+	  OPENROAD_EXE=$(LAYPNR) DESIGN_NAME=$(PNR_UNIT) NETLIST=$(abspath $(PNR_BUILD)/$(PNR_UNIT).v) \
+	  SDC=$(abspath $(SYN_SDC)) WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(shell nproc) \
+	  > $(PNR_BUILD)/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_BUILD)/flow.log; echo "FAIL layout of $(PNR_UNIT)"; exit 1; }
+	for corner in slow fast; do \
+	  NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef TOP=$(PNR_UNIT) \
+	    SDC=$(SYN_SDC) CORNER=$$corner REPORT_DIR=$(PNR_BUILD) \
+	    $(STA) -exit syn/sta_corner.tcl > $(PNR_BUILD)/sta_$$corner.log 2>&1 \
+	    || { tail -n 20 $(PNR_BUILD)/sta_$$corner.log; echo "FAIL timing at $$corner"; exit 1; }; \
+	done
+	python3 tools/pnr_check.py $(PNR_BUILD) $(PNR_UNIT)
