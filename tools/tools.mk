@@ -44,13 +44,14 @@ synth:
 
 # Layout of one unit from its synthesized netlist under the stock flow, then static timing of
 # the routed netlist at the slow and fast corners. The whole top is too large for one layout.
-LAYPNR ?= /usr/local/bin/laypnr
+LAYPNR ?= $(shell command -v laypnr)
 PNR_UNIT ?= lzf_regs
 PNR_BUILD = $(BUILD)/syn/pnr/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/$(PNR_UNIT)/base
 
 .PHONY: pnr
 pnr:
+	@test -n "$(LAYPNR)" || { echo "missing tool: router (laypnr)"; exit 1; }
 	mkdir -p $(PNR_BUILD)
 	$(SYNTH) tools/synth.tcl $(PNR_UNIT) $(RTL_F) $(SYN_SDC) $(PNR_BUILD) $(SYN_RESET) \
 	  > $(PNR_BUILD)/synth.log 2>&1 \
