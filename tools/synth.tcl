@@ -1,7 +1,10 @@
 # Synthesis of one top at the slow corner, and its reports
-# Words: top, file list, SDC, output folder, reset input
+# Words: top, file list, SDC, output folder, reset input, effort (medium if left out)
 
-lassign $argv top file_list sdc_file out_dir reset_input
+lassign $argv top file_list sdc_file out_dir reset_input effort
+if {$effort eq ""} {
+  set effort medium
+}
 if {$reset_input eq ""} {
   error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR RESET_INPUT"
 }
@@ -38,7 +41,7 @@ read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc_file
 
-synthesize
+synthesize -effort $effort
 
 # Netlist and reports
 write_netlist $out_dir/$top.v

@@ -26,12 +26,13 @@ STA ?= sta
 SYN_TOP ?= lzf_pcmc
 SYN_SDC ?= syn/lzf_pcmc.sdc
 SYN_RESET ?= rst_n
+SYN_EFFORT ?= medium
 SYN_BUILD = $(BUILD)/syn
 
 .PHONY: synth
 synth:
 	mkdir -p $(SYN_BUILD)
-	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) \
+	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
 	  > $(SYN_BUILD)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYN_BUILD)/synth.log; echo "FAIL synthesis"; exit 1; }
 	for corner in slow fast; do \
@@ -53,7 +54,7 @@ PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/$(PNR_UNIT)/base
 pnr:
 	@test -n "$(LAYPNR)" || { echo "missing tool: router (laypnr)"; exit 1; }
 	mkdir -p $(PNR_BUILD)
-	$(SYNTH) tools/synth.tcl $(PNR_UNIT) $(RTL_F) $(SYN_SDC) $(PNR_BUILD) $(SYN_RESET) \
+	$(SYNTH) tools/synth.tcl $(PNR_UNIT) $(RTL_F) $(SYN_SDC) $(PNR_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
 	  > $(PNR_BUILD)/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_BUILD)/synth.log; echo "FAIL synthesis of $(PNR_UNIT)"; exit 1; }
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/flow/config.mk) \
