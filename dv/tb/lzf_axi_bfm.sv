@@ -130,6 +130,7 @@ package lzf_axi_bfm_pkg;
 
     int epoch;
     int outstanding;
+    longint completed;
     bit trace = $test$plusargs("TRACE");
 
     // Read channel figures
@@ -491,6 +492,7 @@ package lzf_axi_bfm_pkg;
           txn.done_ps = now_ps();
           txn.done = 1'b1;
           outstanding--;
+          completed++;
         end
       end
     endtask
@@ -533,6 +535,7 @@ package lzf_axi_bfm_pkg;
         txn.done_ps = now_ps();
         txn.done = 1'b1;
         outstanding--;
+        completed++;
       end
     endtask
 

@@ -67,7 +67,7 @@ if [ "$engine" = verilator ]; then
   reset_mode=0
   [ "$test_name" = random_init ] && reset_mode=2
   (cd "$out" && "$obj/Vtb_top" +TEST="$test_name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+$reset_mode ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
+    +verilator+rand+reset+$reset_mode +verilator+error+limit+100 ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 else
   sim=${SIM:-$(tool_var SIM)}
   seed_opt=$(tool_var SIM_SEED_OPT)

@@ -288,6 +288,21 @@ module tb_top;
       end
     end
 
+    // Current port changes, traced
+    units_t traced_request;
+    units_t traced_minimum;
+    units_t traced_grant;
+    always @(posedge clk) begin
+      if (trace && {cur_req_units[i], cur_req_min[i], cur_grant_units[i]} !==
+                   {traced_request, traced_minimum, traced_grant}) begin
+        $display("%0d: instance %0d current request %0d minimum %0d grant %0d", cycle, i,
+                 cur_req_units[i], cur_req_min[i], cur_grant_units[i]);
+      end
+      traced_request <= cur_req_units[i];
+      traced_minimum <= cur_req_min[i];
+      traced_grant <= cur_grant_units[i];
+    end
+
     // Units in flight never above the grant
     always @(posedge clk) begin
       if (rst_n[i] === 1'b1 && mac_pulse_en[i] === 1'b1 && pulse_units[i] > cur_grant_units[i]) begin

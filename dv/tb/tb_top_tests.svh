@@ -715,16 +715,15 @@ endtask
 
 // budget_stress
 task automatic progress_watch(input int limit);
-  longint last_done[INSTANCES];
-  int open_before[INSTANCES];
+  longint completed_before[INSTANCES];
   longint since[INSTANCES];
   for (int i = 0; i < INSTANCES; i++) since[i] = 0;
   while (!(traffic_stop[0] && traffic_stop[1])) begin
     @(posedge clk);
     for (int i = 0; i < INSTANCES; i++) begin
-      if (axi[i].outstanding == 0 || axi[i].outstanding != open_before[i]) since[i] = 0;
+      if (axi[i].outstanding == 0 || axi[i].completed != completed_before[i]) since[i] = 0;
       else since[i]++;
-      open_before[i] = axi[i].outstanding;
+      completed_before[i] = axi[i].completed;
       if (since[i] == limit) begin
         report_error($sformatf("instance %0d: no progress for %0d cycles with %0d writes open", i,
                                limit, axi[i].outstanding));
