@@ -52,7 +52,7 @@ C_codec := dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c
 define unit_test
 test-$(1):
 	mkdir -p $(BUILD)/unit/$(1)
-	$(SIM) $(SIM_FLAGS) -f dv/tb/$(1).f $(C_$(1)) $(SIM_TOP_OPT) tb_$(1) $(SIM_SEED_OPT) $(SEED) \
+	$(SIM) $(SIM_FLAGS) -f dv/tb/$(1).f $(C_$(1)) $(SIM_TOP_OPT) tb_$(1) $(SIM_SEED_OPT) $(SEED) +seed=$(SEED) \
 	  > $(BUILD)/unit/$(1)/run.log 2>&1; status=$$$$?; tail -n 15 $(BUILD)/unit/$(1)/run.log; \
 	  grep -q "^PASS" $(BUILD)/unit/$(1)/run.log && [ $$$$status -eq 0 ] || { echo "FAIL test-$(1)"; exit 1; }
 endef
