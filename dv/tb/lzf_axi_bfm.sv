@@ -262,6 +262,9 @@ package lzf_axi_bfm_pkg;
           lanes = 8'hff;
         end
         if (sparse) lanes &= 8'($urandom);
+
+        // Strobes outside the beat's window, which the block must ignore
+        if ($urandom % 8 == 0) lanes |= 8'($urandom);
         strb.push_back(lanes);
       end
     endfunction

@@ -228,11 +228,18 @@ endtask
 // restores the map and reads back every line of the set
 task automatic recover_after_reset(input int inst, input int reset_cycles);
   lzf_axi_txn early[$];
+  int id_value;
   @(posedge clk);
   early.push_back(read_line(inst, 1, traffic_lines[inst][0]));
   early.push_back(write_line(inst, 2, traffic_lines[inst][1], random_line()));
+
+  // An APB access started in reset waits for PREADY
+  fork
+    read_reg(inst, REG_ID, id_value);
+  join_none
   wait_cycles(reset_cycles);
   reset_release(inst);
+  wait fork;
   foreach (early[k]) axi[inst].wait_txn(early[k], 2000);
   cover_hit("reset.access_in_first_cycle");
   foreach (early[k]) begin
