@@ -421,6 +421,9 @@ module tb_pv;
 
   localparam faults_t NO_FAULTS = '{0, 0, 0, 0, 0, 1'b0};
 
+  // Cells stuck with only their even bit wrong, placed after the random ones
+  int forced_even_cells[$];
+
   // Cells that stuck-cell injection may pick
   int stuck_base = 0;
   bit stuck_edge = 1'b0;
@@ -516,6 +519,15 @@ module tb_pv;
       u_port.level[pool][c]  = 2'(level);
       // In guard-band runs a stuck cell may also sit at the edge of its band
       u_port.margin[pool][c] = (faults.margin_pct == 0 && !stuck_edge) ? 0 : int'(below(3)) - 1;
+    end
+    foreach (forced_even_cells[n]) begin
+      int c;
+      int level;
+      c = forced_even_cells[n];
+      level = int'(target[2*c+:2]) ^ 1;
+      u_port.stuck[pool][c]  = level;
+      u_port.level[pool][c]  = 2'(level);
+      u_port.margin[pool][c] = 0;
     end
     for (int n = 0; n < faults.slow_cells; n++) begin
       int c;
@@ -970,6 +982,12 @@ module tb_pv;
         run_job("stuck beyond t2 at t4", 3, 1'b0, FILL_CLEAN, FMT_T4, '{10, 0, 0, 0, 0, 1'b1});
         stuck_base = 0;
         stuck_span = CELLS;
+
+        // At t=2 the even bit of cell 274 is pad: with two even residuals in data cells the
+        // write is still within the code, whatever cell 274 holds
+        forced_even_cells = '{10, 40, BCH_N_T2};
+        run_job("pad even bit at t2", 4, 1'b0, FILL_CLEAN, FMT_T2, NO_FAULTS);
+        forced_even_cells = '{};
 
         // Stuck cells at the edge of a band, read differently by the two verify senses
         stuck_edge = 1'b1;
