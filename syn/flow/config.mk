@@ -1,4 +1,4 @@
-# Layout of one unit of lzf_pcmc from its synthesized netlist
+# Layout of lzf_pcmc or one of its units from its synthesized netlist
 # Set on the command line: DESIGN_NAME, NETLIST and SDC
 
 export DESIGN_NICKNAME = $(DESIGN_NAME)
