@@ -43,8 +43,8 @@ synth:
 	python3 tools/synth_summary.py $(SYN_BUILD) > $(SYN_BUILD)/summary.txt; status=$$?; \
 	  cat $(SYN_BUILD)/summary.txt; exit $$status
 
-# Layout of one unit from its synthesized netlist under the stock flow, then static timing of
-# the routed netlist at the slow and fast corners. The whole top is too large for one layout.
+# Layout of a unit or of the whole top from its synthesized netlist under the stock flow, then
+# static timing of the routed netlist at the slow and fast corners
 LAYPNR ?= $(shell command -v laypnr)
 PNR_UNIT ?= lzf_regs
 PNR_BUILD = $(BUILD)/syn/pnr/$(PNR_UNIT)
