@@ -16,6 +16,12 @@ module lzf_cur_chk
     input logic       cs_idle_o
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
+
   // Phase and pulse tracking
   logic phase_active;
   pulse_cmd_t phase;
@@ -156,7 +162,7 @@ module lzf_cur_chk
 
   // Reset clears the request and the pulse command at once
   a_reset_clear :
-  assert property (@(posedge clk) !rst_n |-> cur_req_units == '0 && cur_req_min == '0
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> cur_req_units == '0 && cur_req_min == '0
       && !cs_mp_pulse_o.valid && !cs_pv_phase_done_o)
   else report("cur: request or pulse held in reset");
 

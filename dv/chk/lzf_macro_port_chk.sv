@@ -22,6 +22,12 @@ module lzf_macro_port_chk
     input logic        mac_ready
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
+
   localparam int unsigned COUNT_W = 16;
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -148,7 +154,7 @@ module lzf_macro_port_chk
 
   // Readies are low in reset
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (first_edge_seen_q && !rst_n) begin
       a_ready_in_reset :
       assert (!mp_arb_issue_ok_o && !mp_pv_sense_ready_o && !mp_cs_pulse_ready_o && !mac_cmd_valid
               && !mac_pulse_en)

@@ -23,6 +23,12 @@ module lzf_pv_chk
     input logic          pv_idle_o
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
+
   // Job, target and verify tracking
   logic job_active;
   job_grant_t job;
@@ -235,7 +241,7 @@ module lzf_pv_chk
   else report("pv: program count without a programmed line");
 
   a_reset_clear :
-  assert property (@(posedge clk) !rst_n |-> !pv_mp_sense_o.valid && !pv_cs_phase_o.valid
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !pv_mp_sense_o.valid && !pv_cs_phase_o.valid
       && !pv_job_done_o.valid && !pv_arb_done_o && !pv_lb_fill_o.valid && !pv_enc_req_o.valid)
   else report("pv: command or completion held in reset");
 

@@ -29,6 +29,12 @@ module lzf_regs_chk
     input logic                             log_drop_s0
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
+
   // Reset configuration, from the register table
   function automatic cfg_t cfg_reset();
     cfg_t cfg;
@@ -111,7 +117,7 @@ module lzf_regs_chk
 
   // Slave response
   a_pready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !pready)
   else $error("PREADY high in reset");
 
   a_pslverr_in_access :
