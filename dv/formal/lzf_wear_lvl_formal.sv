@@ -1,0 +1,221 @@
+// Formal harness of the translation: two logical lines never share a row
+//
+// Two copies of the wear leveler take the same register writes, so they hold the same map, and
+// each translates its own symbolic line in the same cycles. Software writes are free, except that a
+// valid retirement entry never repeats the slot or the spare of another valid entry.
+module lzf_wear_lvl_formal
+  import lzf_pkg::*;
+#(
+    parameter int unsigned RETIRE_INDEX_W = 6,
+    // 1: prove that the table never repeats a slot or a spare. 0: assume that and prove the map.
+    parameter bit TABLE_PROOF = 1'b0
+) (
+    input logic                  clk,
+    input logic                  host_en_free,
+    input map_wr_t               wr_free,
+    input logic                  pre_valid_free,
+    input logic    [2*LA_W-1:0]  lines_free,
+    input logic    [APB_ADDR_W-1:2] rd_addr_free,
+    input logic    [2*RETIRE_INDEX_W-1:0] pair_free
+);
+
+  localparam int unsigned RETIRE_VALID_BIT = 31;
+  localparam int unsigned RETIRE_SPARE_LSB = 16;
+  localparam row_t LAST_ROW = row_t'(ROWS - 1);
+  localparam row_t SPARE_ROW_BASE = row_t'(SPARE_BASE);
+  localparam region_t LAST_REGION = region_t'(REGIONS - 1);
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  // Two distinct logical lines, free in the first cycle and constant after it
+  la_t line_a;
+  la_t line_b;
+  logic [2*LA_W-1:0] lines_q;
+
+  assign line_a = lines_free[LA_W-1:0];
+  assign line_b = lines_free[2*LA_W-1:LA_W];
+
+  always @(posedge clk) lines_q <= lines_free;
+
+  always_comb begin
+    assume (line_a != line_b);
+    if (started_q) begin
+      assume (lines_free == lines_q);
+    end
+  end
+
+  // Configuration: only HOST_EN matters here
+  cfg_t cfg;
+
+  always_comb begin
+    cfg = '0;
+    cfg.host_en = host_en_free;
+  end
+
+  // Two translators on one write stream. The first one reads GAP back on its register port.
+  xlate_t xlate_a;
+  xlate_t xlate_b;
+  logic [APB_DATA_W-1:0] rdata_a;
+  logic [APB_DATA_W-1:0] rdata_b;
+  logic hit_a;
+  logic hit_b;
+  logic wr_err_a;
+  logic wr_err_b;
+  logic [MAP_SEQ_W-1:0] map_seq_a;
+  logic [MAP_SEQ_W-1:0] map_seq_b;
+  logic map_change_a;
+  logic map_change_b;
+
+  lzf_wear_lvl u_dut_a (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg),
+      .arb_wl_pre_valid_i(pre_valid_free),
+      .arb_wl_pre_la_i   (line_a),
+      .wl_xlate_o        (xlate_a),
+      .reg_unit_wr_i     (wr_free),
+      .reg_unit_addr_i   (RA_GAP),
+      .wl_reg_rdata_o    (rdata_a),
+      .wl_reg_hit_o      (hit_a),
+      .wl_reg_wr_err_o   (wr_err_a),
+      .wl_map_seq_o      (map_seq_a),
+      .wl_map_change_o   (map_change_a)
+  );
+
+  lzf_wear_lvl u_dut_b (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg),
+      .arb_wl_pre_valid_i(pre_valid_free),
+      .arb_wl_pre_la_i   (line_b),
+      .wl_xlate_o        (xlate_b),
+      .reg_unit_wr_i     (wr_free),
+      .reg_unit_addr_i   (rd_addr_free),
+      .wl_reg_rdata_o    (rdata_b),
+      .wl_reg_hit_o      (hit_b),
+      .wl_reg_wr_err_o   (wr_err_b),
+      .wl_map_seq_o      (map_seq_b),
+      .wl_map_change_o   (map_change_b)
+  );
+
+  // Legal retirement writes: a valid entry takes a slot and a spare that no other valid entry
+  // holds. Rewriting an entry in place with its own slot and a new spare is legal.
+  logic retire_write;
+  logic [RETIRE_INDEX_W-1:0] write_index;
+  logic write_valid;
+  logic [SPARE_W-1:0] write_spare;
+  slot_t write_slot;
+
+  assign retire_write = wr_free.write && (wr_free.addr[APB_ADDR_W-1:2+RETIRE_INDEX_W]
+      == RA_RETIRE0[APB_ADDR_W-1:2+RETIRE_INDEX_W]);
+  assign write_index = wr_free.addr[2+:RETIRE_INDEX_W];
+  assign write_valid = wr_free.wdata[RETIRE_VALID_BIT];
+  assign write_spare = wr_free.wdata[RETIRE_SPARE_LSB+:SPARE_W];
+  assign write_slot = wr_free.wdata[SLOT_W-1:0];
+
+  always_comb begin
+    if (retire_write && write_valid) begin
+      for (int e = 0; e < SPARES; e++) begin
+        if (RETIRE_INDEX_W'(e) != write_index && u_dut_a.retire_q[e].valid) begin
+          assume (u_dut_a.retire_q[e].slot != write_slot);
+          assume (u_dut_a.retire_q[e].spare != write_spare);
+        end
+      end
+    end
+  end
+
+  // Grant cycle follows a pre-translate
+  logic grant_q = 1'b0;
+
+  always @(posedge clk) grant_q <= rst_n && pre_valid_free;
+
+  // Properties
+  slot_t gap;
+
+  assign gap = rdata_a[SLOT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!TABLE_PROOF && rst_n && grant_q) begin
+      // injective: two lines never share a row
+      assert (xlate_a.row != xlate_b.row);
+
+      // rows inside the macro, never the gap slot
+      assert (xlate_a.row <= LAST_ROW);
+      assert (xlate_b.row <= LAST_ROW);
+      assert (xlate_a.slot <= slot_t'(LINES) && xlate_a.slot != gap);
+      assert (xlate_b.slot <= slot_t'(LINES) && xlate_b.slot != gap);
+      assert (xlate_a.row != row_t'(gap));
+      assert (xlate_b.row != row_t'(gap));
+
+      // a retired slot goes to a spare row, any other slot to its own row
+      assert (xlate_a.retired ? xlate_a.row >= SPARE_ROW_BASE : xlate_a.row == row_t'(xlate_a.slot));
+      assert (xlate_b.retired ? xlate_b.row >= SPARE_ROW_BASE : xlate_b.row == row_t'(xlate_b.slot));
+
+      // region of the slot, the last slot in the last region
+      assert (xlate_a.region == (xlate_a.slot[SLOT_W-1] ? LAST_REGION
+          : xlate_a.slot[REGION_SHIFT+:REGION_W]));
+    end
+  end
+
+  // Table invariant. The table proof watches one symbolic pair of entries, which is inductive on
+  // its own; the map proof assumes the invariant for every pair.
+  logic [RETIRE_INDEX_W-1:0] pair_q;
+  logic [RETIRE_INDEX_W-1:0] entry_e;
+  logic [RETIRE_INDEX_W-1:0] entry_f;
+
+  assign entry_e = pair_free[RETIRE_INDEX_W-1:0];
+  assign entry_f = pair_free[2*RETIRE_INDEX_W-1:RETIRE_INDEX_W];
+
+  always @(posedge clk) pair_q <= pair_free;
+
+  always_comb begin
+    assume (entry_e != entry_f);
+    if (started_q) begin
+      assume (pair_free == pair_q);
+    end
+  end
+
+  if (TABLE_PROOF) begin : g_table
+    always @(posedge clk) begin
+      if (rst_n && u_dut_a.retire_q[entry_e].valid && u_dut_a.retire_q[entry_f].valid) begin
+        assert (u_dut_a.retire_q[entry_e].slot != u_dut_a.retire_q[entry_f].slot);
+        assert (u_dut_a.retire_q[entry_e].spare != u_dut_a.retire_q[entry_f].spare);
+      end
+    end
+  end else begin : g_map
+    always_comb begin
+      if (rst_n) begin
+        for (int e = 0; e < SPARES; e++) begin
+          for (int f = e + 1; f < SPARES; f++) begin
+            if (u_dut_a.retire_q[e].valid && u_dut_a.retire_q[f].valid) begin
+              assume (u_dut_a.retire_q[e].slot != u_dut_a.retire_q[f].slot);
+              assume (u_dut_a.retire_q[e].spare != u_dut_a.retire_q[f].spare);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Lemmas for induction: GAP in range, the two sums apart by the line distance, and both copies
+  // hold one map
+  always @(posedge clk) begin
+    if (!TABLE_PROOF && rst_n) begin
+      assert (gap <= slot_t'(LINES));
+      if (grant_q) begin
+        assert (la_t'(u_dut_a.sum_q - u_dut_b.sum_q) == la_t'(line_a - line_b));
+      end
+      assert (u_dut_a.start_q == u_dut_b.start_q);
+      assert (u_dut_a.gap_q == u_dut_b.gap_q);
+      for (int e = 0; e < SPARES; e++) begin
+        assert (u_dut_a.retire_q[e] == u_dut_b.retire_q[e]);
+      end
+    end
+  end
+
+endmodule
