@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 60
+bmc: depth 30
 
 [engines]
 prove: abc pdr

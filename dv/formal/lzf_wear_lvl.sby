@@ -3,11 +3,14 @@ table
 map
 
 [options]
-mode prove
-depth 2
+table: mode prove
+table: depth 2
+map: mode prove
+map: depth 2
 
 [engines]
-smtbmc yices
+table: smtbmc yices
+map: smtbmc bitwuzla
 
 [script]
 table: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=1 lzf_pkg.sv lzf_reg.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv

@@ -163,7 +163,7 @@ module lzf_wear_lvl_formal
   end
 
   // Table invariant. The table proof watches one symbolic pair of entries, which is inductive on
-  // its own; the map proof assumes the invariant for every pair.
+  // its own, so it holds for every pair.
   logic [RETIRE_INDEX_W-1:0] pair_q;
   logic [RETIRE_INDEX_W-1:0] entry_e;
   logic [RETIRE_INDEX_W-1:0] entry_f;
@@ -188,15 +188,36 @@ module lzf_wear_lvl_formal
       end
     end
   end else begin : g_map
+    // Instances of the table invariant for the two slots being translated: each slot hits at most
+    // one entry, and the entries hit for the two lines hold different spares. This keeps the map
+    // proof linear in the table size.
+    logic [SPARES-1:0] hits_a;
+    logic [SPARES-1:0] hits_b;
+    logic [RETIRE_INDEX_W-1:0] index_a;
+    logic [RETIRE_INDEX_W-1:0] index_b;
+
+    assign hits_a = u_dut_a.retire_hit_grant;
+    assign hits_b = u_dut_b.retire_hit_grant;
+
+    always_comb begin
+      index_a = '0;
+      index_b = '0;
+      for (int e = 0; e < SPARES; e++) begin
+        if (hits_a[e]) begin
+          index_a = RETIRE_INDEX_W'(e);
+        end
+        if (hits_b[e]) begin
+          index_b = RETIRE_INDEX_W'(e);
+        end
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
-        for (int e = 0; e < SPARES; e++) begin
-          for (int f = e + 1; f < SPARES; f++) begin
-            if (u_dut_a.retire_q[e].valid && u_dut_a.retire_q[f].valid) begin
-              assume (u_dut_a.retire_q[e].slot != u_dut_a.retire_q[f].slot);
-              assume (u_dut_a.retire_q[e].spare != u_dut_a.retire_q[f].spare);
-            end
-          end
+        assume ((hits_a & (hits_a - 1'b1)) == '0);
+        assume ((hits_b & (hits_b - 1'b1)) == '0);
+        if (hits_a != '0 && hits_b != '0 && index_a != index_b) begin
+          assume (u_dut_a.retire_q[index_a].spare != u_dut_a.retire_q[index_b].spare);
         end
       end
     end
