@@ -164,15 +164,18 @@ The plan left these points open. The models need each of them, and they are
 rules of the specification.
 
 #. A read accepted on a full-entry hit copies its data from the youngest full
-   entry of its line in the cycle of acceptance. Copying in the next cycle
-   through the grant lookup is wrong (see the first counterexample).
+   entry of its line in the cycle of acceptance (``lb_rd_acc_line``). Copying
+   in the next cycle through the grant lookup is wrong (see the first
+   counterexample).
 #. The LA + START register used at grant must hold the START in effect in the
    grant cycle. The model makes no decision in the cycle of ``pv_arb_done``,
    which costs one cycle after each line job. Forming the sum from the START
    that the completing move writes is an equal alternative.
 #. An entry takes no merge from the cycle in which the arbiter selects it for
    a job (cycle 0). An AW for its line in that cycle or later opens a new
-   entry, or waits while none is free.
+   entry, or waits while none is free. Dropping the grant in cycle 1 when the
+   entry is no longer ready would also close the hazard, but the model does
+   not check that variant.
 #. A held program (MAP_SYNC) is not ready in any rule of the arbiter,
    including the full-buffer exception. This is in the plan, and the model
    shows the deadlock without it.
