@@ -13,8 +13,12 @@ VENV := $(BUILD)/venv
 # Unit testbenches: name, top module, file list
 UNIT_TESTS := regs codec front arb pv models
 
-# Everything CI runs, the README's test command
-ci: lint elab test mutants
+# Everything CI runs, the README's test command. The codec check runs first and alone, because it
+# holds itself to a run-time limit.
+ci:
+	$(MAKE) -k lint elab test-py; first=$$?; \
+	  $(MAKE) -k -j4 test-units test-top mutants; second=$$?; \
+	  exit $$((first | second))
 
 .PHONY: ci mutants all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
