@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Runs every proof of dv/formal into the build folder given; fails unless each task ends in PASS
+# Runs the proofs of dv/formal (all, or the .sby names given) into the build folder given; fails
+# unless each task ends in PASS
 set -u
 
-if [ $# -ne 1 ]; then
-  echo "usage: $0 <build folder>" >&2
+if [ $# -lt 1 ]; then
+  echo "usage: $0 <build folder> [proof.sby ...]" >&2
   exit 2
 fi
 
@@ -11,6 +12,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 build="$1"
 mkdir -p "$build" || exit 2
 build="$(cd "$build" && pwd)"
+shift
 
 # Yosys's ABC hangs on a long TMPDIR
 export TMPDIR=/tmp
@@ -21,7 +23,14 @@ if ! command -v sby >/dev/null 2>&1; then
 fi
 
 shopt -s nullglob
-proofs=("$here"/*.sby)
+if [ $# -gt 0 ]; then
+  proofs=()
+  for name in "$@"; do
+    proofs+=("$here/$(basename "$name")")
+  done
+else
+  proofs=("$here"/*.sby)
+fi
 if [ ${#proofs[@]} -eq 0 ]; then
   echo "FAIL formal: no .sby file in $here"
   exit 1
@@ -32,6 +41,12 @@ total=0
 
 for sby_file in "${proofs[@]}"; do
   name="$(basename "$sby_file" .sby)"
+  if [ ! -f "$sby_file" ]; then
+    echo "FAIL $name: no such proof"
+    failed=$((failed + 1))
+    total=$((total + 1))
+    continue
+  fi
 
   # Each task of the file is run and judged on its own
   mapfile -t tasks < <(awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t && NF {print $1}' "$sby_file")
