@@ -6,6 +6,20 @@ package lzf_act_pkg;
   longint unsigned cycles = 0;
   bit counting = 0;
 
+  // Only flops whose hierarchical path contains scope are counted (empty for
+  // all). Each checker matches its path once per start().
+  string scope = "";
+  int unsigned generation = 0;
+
+  // Every bound flop, clocked or not, for the bits in scope
+  string declared_paths[$];
+  int unsigned declared_widths[$];
+
+  function automatic void declare(input string path, input int unsigned bits);
+    declared_paths.push_back(path);
+    declared_widths.push_back(bits);
+  endfunction
+
   function automatic void add(input int unsigned bits, input bit en);
     total_bits += bits;
     if (en) begin
@@ -13,15 +27,39 @@ package lzf_act_pkg;
     end
   endfunction
 
-  function automatic void start();
+  function automatic void start(input string under = "");
     active_bits = 0;
     total_bits = 0;
     cycles = 0;
+    scope = under;
+    generation++;
     counting = 1;
   endfunction
 
   function automatic void stop();
     counting = 0;
+  endfunction
+
+  function automatic bit in_scope(input string path);
+    if (scope.len() == 0) begin
+      return 1'b1;
+    end
+    for (int k = 0; k + scope.len() <= path.len(); k++) begin
+      if (path.substr(k, k + scope.len() - 1) == scope) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint unsigned scope_bits();
+    longint unsigned bits = 0;
+    foreach (declared_paths[k]) begin
+      if (in_scope(declared_paths[k])) begin
+        bits += declared_widths[k];
+      end
+    end
+    return bits;
   endfunction
 
   // Average share of enabled flop bits per cycle, in percent

@@ -11,9 +11,25 @@ module lzf_reg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(en))
   else $error("lzf_reg enable unknown");
 
+  // Activity count, limited to the scope given at start
+  string path;
+  int unsigned seen_generation = 0;
+  bit in_scope = 1'b0;
+
+  initial begin
+    path = $sformatf("%m");
+    lzf_act_pkg::declare(path, BITS);
+  end
+
   always @(posedge clk) begin
     if (lzf_act_pkg::counting && rst_n) begin
-      lzf_act_pkg::add(BITS, en);
+      if (seen_generation != lzf_act_pkg::generation) begin
+        seen_generation = lzf_act_pkg::generation;
+        in_scope = lzf_act_pkg::in_scope(path);
+      end
+      if (in_scope) begin
+        lzf_act_pkg::add(BITS, en);
+      end
     end
   end
 
