@@ -67,7 +67,7 @@ if [ "$engine" = verilator ]; then
   reset_mode=0
   [ "$test_name" = random_init ] && reset_mode=2
   (cd "$out" && "$obj/Vtb_top" +TEST="$test_name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+$reset_mode +verilator+error+limit+100 ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
+    +verilator+rand+reset+$reset_mode +verilator+error+limit+100 +OUT="$out" ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 else
   sim=${SIM:-$(tool_var SIM)}
   seed_opt=$(tool_var SIM_SEED_OPT)
@@ -75,11 +75,20 @@ else
   random_opt=""
   [ "$test_name" = random_init ] && random_opt=$(tool_var SIM_RANDOM_INIT_OPT "$seed")
   $sim -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources --c-include dv/model \
-    $top_opt tb_top $seed_opt "$seed" $random_opt +TEST="$test_name" +SEED="$seed" ${PLUSARGS:-} \
+    $top_opt tb_top $seed_opt "$seed" $random_opt +TEST="$test_name" +SEED="$seed" +OUT="$out" ${PLUSARGS:-} \
     > "$out/run.log" 2>&1 || status=$?
 fi
 
 tail -n 25 "$out/run.log"
+
+# The error-rate counts are judged against binomial predictions, with SciPy
+# from the venv that the Makefile builds from dv/py/requirements.txt
+if [ $status -eq 0 ] && [ "$test_name" = error_rate ]; then
+  python=${CHECK_PYTHON:-$build/venv/bin/python}
+  "$python" dv/py/check_error_rate.py "$out/error_rate.txt" 2>&1 | tee "$out/check.log"
+  [ "${PIPESTATUS[0]}" -eq 0 ] || status=1
+fi
+
 if [ $status -eq 0 ] && grep -q "^PASS: $test_name" "$out/run.log"; then
   exit 0
 fi

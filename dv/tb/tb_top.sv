@@ -29,6 +29,7 @@ module tb_top;
   localparam int REG_LOG_STATUS = 'h410;
   localparam int REG_LOG_POP = 'h414;
   localparam int REG_WEAR = 'h034;
+  localparam int REG_ARB = 'h030;
   localparam int REG_START = 'h100;
   localparam int REG_GAP = 'h104;
   localparam int REG_SPARE_PTR = 'h108;
@@ -210,10 +211,12 @@ module tb_top;
   pulse_kind_e last_pulse_kind[INSTANCES];
   int watch_row[INSTANCES] = '{-1, -1};
   int unsigned watch_row_senses[INSTANCES];
+  int unsigned row_senses[INSTANCES][int];
   ref_set_t watch_row_refs[INSTANCES][$];
   int unsigned pulse_units[INSTANCES];
   int unsigned weights[INSTANCES][3];
   longint unsigned current_peak;
+  longint unsigned last_activity[INSTANCES];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -236,6 +239,8 @@ module tb_top;
             watch_row_senses[i]++;
           end
           if (int'(mac_cmd_row[i]) == watch_row[i]) watch_row_refs[i].push_back(mac_cmd_refs[i]);
+          if (row_senses[i].exists(int'(mac_cmd_row[i]))) row_senses[i][int'(mac_cmd_row[i])]++;
+          else row_senses[i][int'(mac_cmd_row[i])] = 1;
         end else begin
           pulse_commands[i]++;
           last_pulse_row[i] <= int'(mac_cmd_row[i]);
@@ -285,6 +290,18 @@ module tb_top;
           !(g_inst[i].apb_bus.psel && g_inst[i].apb_bus.penable && !g_inst[i].apb_bus.pwrite)) begin
         report_error($sformatf("instance %0d: PRDATA 0x%08x outside a read access", i,
                                g_inst[i].apb_bus.prdata));
+      end
+    end
+
+    // Last cycle with any port activity: an AXI or APB transfer, a macro
+    // command or a busy macro, current requested
+    always @(posedge clk) begin
+      if (g_inst[i].axi_bus.awvalid === 1'b1 || g_inst[i].axi_bus.wvalid === 1'b1 ||
+          g_inst[i].axi_bus.arvalid === 1'b1 || g_inst[i].axi_bus.rvalid === 1'b1 ||
+          g_inst[i].axi_bus.bvalid === 1'b1 || g_inst[i].apb_bus.psel === 1'b1 ||
+          mac_cmd_valid[i] === 1'b1 || mac_ready[i] !== 1'b1 || mac_pulse_en[i] === 1'b1 ||
+          cur_req_units[i] !== '0 || rst_n[i] !== 1'b1) begin
+        last_activity[i] <= cycle;
       end
     end
 

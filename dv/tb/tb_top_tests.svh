@@ -1012,6 +1012,381 @@ task automatic test_timing();
   for (int i = 0; i < INSTANCES; i++) host_enable(i, 1'b1);
 endtask
 
+// map_sync_hold: with MAP_SYNC set and MAP_ACK behind MAP_SEQ, host programs
+// are held while a stream of reads goes on, with the line buffer full of
+// held writes and well past READ_RUN_LIMIT reads
+task automatic test_map_sync_hold();
+  localparam int HELD = 4;
+  localparam int STREAM = 200;
+  lzf_axi_txn writes[$];
+  lzf_axi_txn reads[$];
+  lzf_axi_txn hits[$];
+  lzf_axi_txn txn;
+  line_t held_data[HELD];
+  int held_lines[HELD];
+  int other_lines[$];
+  int pulses_before;
+  int commands_before;
+  int seq;
+  int waited;
+  longint latency;
+  longint worst = 0;
+
+  map_sync[0] = 1'b1;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < HELD; k++) begin
+    held_lines[k] = 'h700 + 5 * k;
+    preload_line(0, held_lines[k], random_line());
+  end
+  for (int k = 0; k < 16; k++) begin
+    other_lines.push_back('h740 + 3 * k);
+    preload_line(0, other_lines[k], random_line());
+  end
+
+  // Hold: MAP_ACK differs from MAP_SEQ
+  read_reg(0, REG_MAP_SEQ, seq);
+  write_reg(0, REG_MAP_ACK, (seq + 1) & 'hffff);
+  expect_reg(0, REG_STATUS, 'h2, 'h2, "MAP_HOLD with MAP_ACK behind MAP_SEQ");
+
+  // Four writes fill the line buffer and must stay unacknowledged: three
+  // full lines and the first half of the last one, which needs a fill read
+  pulses_before = pulse_commands[0];
+  foreach (held_lines[k]) row_senses[0][line_row(0, held_lines[k])] = 0;
+  for (int k = 0; k < HELD; k++) begin
+    held_data[k] = random_line();
+    if (k < HELD - 1) begin
+      writes.push_back(write_line(0, k, held_lines[k], held_data[k]));
+    end else begin
+      longint unsigned beats[$];
+      bit [7:0] strobes[$];
+      bit [511:0] old_data;
+      bit [63:0] known;
+      int fmt;
+      void'(lzf_txn_line_expect(0, held_lines[k], old_data, known, fmt));
+      for (int beat = 0; beat < BEATS / 2; beat++) begin
+        beats.push_back(held_data[k][64*beat+:64]);
+        strobes.push_back(8'hff);
+      end
+      held_data[k][LINE_BITS-1:LINE_BITS/2] = old_data[LINE_BITS-1:LINE_BITS/2];
+      writes.push_back(axi[0].write(k, held_lines[k] * 64, BEATS / 2 - 1, 3, BURST_INCR, beats,
+                                    strobes));
+    end
+  end
+  waited = 0;
+  while (waited < 2000) begin
+    int sent = 0;
+    foreach (writes[k]) sent += writes[k].aw_done && writes[k].w_sent == writes[k].beats();
+    if (sent == HELD) break;
+    @(posedge clk);
+    waited++;
+  end
+  if (waited == 2000) report_error("map_sync_hold: the held writes were not all taken");
+  wait_cycles(200);
+
+  // Reads of other lines, 8 open at a time, one ID, R always ready, with
+  // READ_RUN_LIMIT at 8 and then at 1
+  axi[0].r_ready_percent = 100;
+  for (int k = 0; k < STREAM; k++) begin
+    if (k == STREAM / 2) begin
+      foreach (reads[n]) axi[0].wait_txn(reads[n], 2000);
+      write_reg(0, REG_ARB, 1);
+    end
+    while (axi[0].outstanding - HELD >= 8) @(posedge clk);
+    reads.push_back(read_line(0, 8, other_lines[$urandom%other_lines.size()]));
+  end
+  foreach (reads[k]) axi[0].wait_txn(reads[k], 2000);
+  foreach (reads[k]) begin
+    if (!reads[k].done) continue;
+    latency = (reads[k].first_beat_ps - reads[k].start_ps) / longint'(CLK_PERIOD * 1000.0);
+    if (latency > worst) worst = latency;
+  end
+  begin
+    int completed = 0;
+    foreach (reads[k]) completed += reads[k].done;
+    $display("map_sync_hold: %0d of %0d reads completed with %0d programs held, first-beat latency max %0d cycles",
+             completed, STREAM, HELD, worst);
+    if (completed != STREAM) report_error("map_sync_hold: reads stalled behind held programs");
+  end
+  if (worst > t_sense + 5) begin
+    report_error($sformatf("map_sync_hold: clean read first beat after %0d cycles, limit %0d", worst,
+                           t_sense + 5));
+  end
+
+  // Reads of the held full lines come from the line buffer without the
+  // macro. The partial one senses the array and merges the held bytes.
+  commands_before = all_commands[0];
+  for (int k = 0; k < HELD; k++) hits.push_back(read_line(0, 9 + k, held_lines[k]));
+  foreach (hits[k]) axi[0].wait_txn(hits[k], 2000);
+  foreach (hits[k]) begin
+    if (!hits[k].done) continue;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      if (hits[k].resp[beat] != RESP_OKAY || hits[k].data[beat] != held_data[k][64*beat+:64]) begin
+        report_error($sformatf("map_sync_hold: read of held line 0x%04x beat %0d: RRESP %0d data 0x%016x, expected OKAY 0x%016x",
+                               held_lines[k], beat, hits[k].resp[beat], hits[k].data[beat],
+                               held_data[k][64*beat+:64]));
+        break;
+      end
+    end
+  end
+  if (all_commands[0] != commands_before + 1) begin
+    report_error($sformatf("map_sync_hold: reads of held lines issued %0d macro commands, expected 1",
+                           all_commands[0] - commands_before));
+  end
+
+  // Still held: no sense of a held row but the one read of the partial
+  // line, no pulse, no B
+  foreach (held_lines[k]) begin
+    int row = line_row(0, held_lines[k]);
+    int expected = k == HELD - 1 ? 1 : 0;
+    if (row_senses[0][row] != expected) begin
+      report_error($sformatf("map_sync_hold: held line 0x%04x sensed %0d times, expected %0d",
+                             held_lines[k], row_senses[0][row], expected));
+    end
+  end
+  if (pulse_commands[0] != pulses_before) begin
+    report_error($sformatf("map_sync_hold: %0d pulses while programs were held",
+                           pulse_commands[0] - pulses_before));
+  end
+  foreach (writes[k]) begin
+    if (writes[k].done) report_error($sformatf("map_sync_hold: %s acknowledged while held",
+                                               writes[k].describe()));
+  end
+  expect_reg(0, REG_STATUS, 'h3, 'h3, "BUSY and MAP_HOLD with held writes");
+
+  // Release: MAP_ACK = MAP_SEQ
+  read_reg(0, REG_MAP_SEQ, seq);
+  write_reg(0, REG_MAP_ACK, seq);
+  foreach (writes[k]) axi[0].wait_txn(writes[k], 50000);
+  foreach (writes[k]) begin
+    if (!writes[k].done || writes[k].bresp != RESP_OKAY) begin
+      report_error($sformatf("map_sync_hold: %s not answered OKAY after the release (done %0d resp %0d)",
+                             writes[k].describe(), writes[k].done, writes[k].bresp));
+    end
+  end
+  $display("map_sync_hold: %0d pulses after the release", pulse_commands[0] - pulses_before);
+  wait_quiet(0);
+  expect_reg(0, REG_STATUS, 'h3, 'h0, "no hold and idle after the release");
+
+  // The new data now come from the array
+  for (int k = 0; k < HELD; k++) begin
+    line_t data;
+    int odd_status;
+    int even_status;
+    int even_bits;
+    bit fmt;
+    bit [7:0] flags;
+    lzf_ref_decode(mac_peek(0, line_row(0, held_lines[k])), 1'b0, data, odd_status, even_status,
+                   even_bits, fmt, flags);
+    if (data != held_data[k] || odd_status != REF_CLEAN || even_status != REF_CLEAN) begin
+      report_error($sformatf("map_sync_hold: line 0x%04x not in the array after the release",
+                             held_lines[k]));
+    end
+    commands_before = read_senses[0];
+    txn = read_line(0, 9, held_lines[k]);
+    axi[0].wait_txn(txn, 2000);
+    if (read_senses[0] == commands_before) begin
+      report_error($sformatf("map_sync_hold: read of line 0x%04x after the release did not sense",
+                             held_lines[k]));
+    end
+    foreach (txn.data[beat]) begin
+      if (txn.data[beat] != held_data[k][64*beat+:64]) begin
+        report_error($sformatf("map_sync_hold: line 0x%04x beat %0d reads 0x%016x from the array",
+                               held_lines[k], beat, txn.data[beat]));
+        break;
+      end
+    end
+  end
+endtask
+
+// idle_activity: share of lzf_reg enable bits active per cycle, 100 cycles
+// after the last activity, over 10,000 cycles, one controller at a time
+task automatic test_idle_activity();
+  localparam int SETTLE = 100;
+  localparam int WINDOW = 10000;
+  localparam real LIMIT = 2.0;
+  real percent;
+  longint unsigned started;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  fork
+    smoke_instance(0);
+    smoke_instance(1);
+  join
+  for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
+  for (int i = 0; i < INSTANCES; i++) begin
+    while (cycle < last_activity[i] + SETTLE) @(posedge clk);
+    // Counting starts after the edge that ends the settling time
+    @(posedge clk);
+    started = cycle;
+    lzf_act_pkg::start($sformatf("g_inst[%0d].u_dut.", i));
+    repeat (WINDOW) @(posedge clk);
+    lzf_act_pkg::stop();
+    percent = lzf_act_pkg::active_percent();
+    $display("idle_activity: instance %0d: %0d of %0d flop-bit edges enabled over %0d cycles, %0.3f%% (limit %0.1f%%)",
+             i, lzf_act_pkg::active_bits, lzf_act_pkg::total_bits, WINDOW, percent, LIMIT);
+    $display("idle_activity: instance %0d: %0.1f lzf_reg bits clocked per cycle of %0d bound",
+             i, real'(lzf_act_pkg::total_bits) / WINDOW, lzf_act_pkg::scope_bits());
+    if (last_activity[i] >= started) begin
+      report_error($sformatf("idle_activity: instance %0d was active in the window (cycle %0d)", i,
+                             last_activity[i]));
+    end
+    if (lzf_act_pkg::total_bits == 0) begin
+      report_error($sformatf("idle_activity: instance %0d: no lzf_reg counted", i));
+    end else if (percent > LIMIT) begin
+      report_error($sformatf("idle_activity: instance %0d: %0.3f%% of flop enables active, limit %0.1f%%",
+                             i, percent, LIMIT));
+    end
+  end
+
+  // Both controllers together, for reference
+  lzf_act_pkg::start();
+  repeat (WINDOW) @(posedge clk);
+  lzf_act_pkg::stop();
+  $display("idle_activity: both instances: %0d of %0d flop-bit edges enabled, %0.3f%%",
+           lzf_act_pkg::active_bits, lzf_act_pkg::total_bits, lzf_act_pkg::active_percent());
+endtask
+
+// error_rate: lines stored through the reference encoder with persistent
+// raw bit errors, each read once; failures per half as the Targets section
+// defines them, written for the binomial check
+task automatic test_error_rate();
+  localparam real RAW_BER = 1.55e-3;
+  int count = 20000;
+  string out_dir = ".";
+  lzf_axi_txn reads[$];
+  line_t written[];
+  line_t decoded[];
+  bit [7:0] ref_flags[];
+  bit ref_fmt[];
+  int ref_odd[];
+  int ref_even[];
+  int odd_fail = 0;
+  int even_fail = 0;
+  int odd_port = 0;
+  int even_port = 0;
+  int ref_only = 0;
+  int slverr = 0;
+  int mismatches = 0;
+  int ref_counts[4];
+  int hw_counts[4];
+  int fd;
+  longint unsigned cycles_before;
+  line_t even_mask;
+  line_t odd_mask;
+  for (int b = 0; b < LINE_BITS; b++) begin
+    even_mask[b] = b % 2 == 0;
+    odd_mask[b] = b % 2 == 1;
+  end
+  void'($value$plusargs("LINES=%d", count));
+  void'($value$plusargs("OUT=%s", out_dir));
+  written = new[count];
+  decoded = new[count];
+  ref_flags = new[count];
+  ref_fmt = new[count];
+  ref_odd = new[count];
+  ref_even = new[count];
+  ref_counts = '{0, 0, 0, 0};
+
+  // Store the lines: every region at t=2, flags clear
+  g_inst[0].u_macro.set_raw_ber(RAW_BER, seed);
+  for (int la = 0; la < count; la++) begin
+    levels_t levels;
+    int even_bits;
+    written[la] = random_line();
+    lzf_ref_encode(written[la], 8'h00, 1'b0, levels);
+    mac_poke(0, line_row(0, la), levels);
+    lzf_ref_decode(mac_peek(0, line_row(0, la)), 1'b0, decoded[la], ref_odd[la], ref_even[la],
+                   even_bits, ref_fmt[la], ref_flags[la]);
+  end
+  write_reg(0, REG_LADDER_STEPS, 0);
+  bring_up(0);
+
+  // Each line once, 8 open, R always ready
+  axi[0].r_ready_percent = 100;
+  cycles_before = cycle;
+  for (int la = 0; la < count; la++) begin
+    while (axi[0].outstanding >= 8) @(posedge clk);
+    reads.push_back(read_line(0, la % 4, la));
+  end
+  axi[0].wait_idle();
+  $display("error_rate: %0d lines read in %0d cycles", count, cycle - cycles_before);
+
+  for (int la = 0; la < count; la++) begin
+    bit hw_slverr = reads[la].resp.size() != 0 && reads[la].resp[0] == RESP_SLVERR;
+    bit odd_uncorr = ref_odd[la] == REF_UNCORR;
+    bit even_uncorr = ref_even[la] == REF_UNCORR;
+    line_t flag_mask = '0;
+    line_t returned;
+    for (int j = 0; j < BEATS; j++) begin
+      if (ref_flags[la][j]) flag_mask[64*j+:64] = even_mask[63:0];
+    end
+    if (ref_odd[la] == REF_CORR) ref_counts[0]++;
+    if (ref_even[la] == REF_CORR) ref_counts[1]++;
+    if (odd_uncorr) ref_counts[2]++;
+    if (even_uncorr) ref_counts[3]++;
+    if (!reads[la].done || reads[la].data.size() != BEATS) begin
+      report_error($sformatf("error_rate: read of line 0x%04x incomplete", la));
+      continue;
+    end
+
+    // The block must agree with the reference decoder on what it shows
+    if (hw_slverr) slverr++;
+    if (hw_slverr != (odd_uncorr || even_uncorr)) begin
+      mismatches++;
+      report_error($sformatf("error_rate: line 0x%04x: SLVERR %0d, reference statuses odd %0d even %0d",
+                             la, hw_slverr, ref_odd[la], ref_even[la]));
+    end
+    for (int beat = 0; beat < BEATS; beat++) returned[64*beat+:64] = reads[la].data[beat];
+    if (!hw_slverr && returned != decoded[la]) begin
+      mismatches++;
+      report_error($sformatf("error_rate: line 0x%04x: returned data differ from the reference decode",
+                             la));
+    end
+
+    // Per the Targets section, with the decoder output of the reference
+    // where the ports do not show it (flags, format, data under SLVERR)
+    if (odd_uncorr || ((decoded[la] ^ written[la]) & odd_mask) != 0 || ref_flags[la] != 0 ||
+        ref_fmt[la] != 1'b0) begin
+      odd_fail++;
+    end
+    if (even_uncorr || ((decoded[la] ^ flag_mask ^ written[la]) & even_mask) != 0) even_fail++;
+    if (hw_slverr || ref_flags[la] != 0 || ref_fmt[la] != 1'b0) ref_only++;
+
+    // What the ports alone give: the uncorrectable counters and wrong bits
+    // in data returned with OKAY
+    if (!hw_slverr && ((returned ^ written[la]) & odd_mask) != 0) odd_port++;
+    if (!hw_slverr && ((returned ^ written[la]) & even_mask) != 0) even_port++;
+  end
+
+  for (int k = 0; k < 4; k++) read_reg(0, REG_CNT_CORR_ODD + 4 * k, hw_counts[k]);
+  odd_port += hw_counts[2];
+  even_port += hw_counts[3];
+  $display("error_rate: counters corr odd %0d even %0d, uncorr odd %0d even %0d (reference %0d %0d %0d %0d)",
+           hw_counts[0], hw_counts[1], hw_counts[2], hw_counts[3], ref_counts[0], ref_counts[1],
+           ref_counts[2], ref_counts[3]);
+  for (int k = 0; k < 4; k++) begin
+    if (hw_counts[k] != ref_counts[k]) begin
+      report_error($sformatf("error_rate: error counter %0d reads %0d, reference decoder gives %0d", k,
+                             hw_counts[k], ref_counts[k]));
+    end
+  end
+  $display("error_rate: %0d lines, %0d SLVERR, failed halves odd %0d even %0d (ports only: odd %0d even %0d, %0d lines judged partly by the reference decoder)",
+           count, slverr, odd_fail, even_fail, odd_port, even_port, ref_only);
+
+  fd = $fopen({out_dir, "/error_rate.txt"}, "w");
+  if (fd == 0) begin
+    report_error($sformatf("error_rate: cannot write %s/error_rate.txt", out_dir));
+    return;
+  end
+  $fdisplay(fd, "raw_ber %0.6e", RAW_BER);
+  $fdisplay(fd, "lines %0d", count);
+  $fdisplay(fd, "odd_fail %0d", odd_fail);
+  $fdisplay(fd, "even_fail %0d", even_fail);
+  $fdisplay(fd, "odd_port %0d", odd_port);
+  $fdisplay(fd, "even_port %0d", even_port);
+  $fdisplay(fd, "mismatches %0d", mismatches);
+  $fclose(fd);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -1034,6 +1409,9 @@ task automatic run_test(input string name);
     "map_busy": test_map_busy();
     "read_flood": test_read_flood();
     "timing": test_timing();
+    "map_sync_hold": test_map_sync_hold();
+    "idle_activity": test_idle_activity();
+    "error_rate": test_error_rate();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
