@@ -202,6 +202,78 @@ Tests
      - budget of 6 units (RESET weight 4), both controllers program 24 lines at once
      - progress watchdog (some transaction completes every 40,000 cycles), peak units in flight
      - R8
+   * - map_sync_hold
+     - ``MAP_SYNC`` set and ``MAP_ACK`` one ahead of ``MAP_SEQ``; three full-line writes and a
+       half-line write fill the line buffer, then 200 reads of 16 other lines (``READ_RUN_LIMIT``
+       8, then 1), reads of the four held lines, and ``MAP_ACK`` written equal to ``MAP_SEQ``
+     - ``STATUS.MAP_HOLD``; every read completes within tSENSE+5 cycles of its AR; no pulse, no B
+       and no sense of a held row while held, except the one read of the half-written line;
+       held full lines read back from the line buffer without a macro command, the half-written
+       line with the new bytes over the old; after the release every write gets B OKAY and its
+       line reads back from the array
+     - S2
+   * - idle_activity
+     - smoke traffic on both controllers, then idle with ``HOST_EN`` and ``SCRUB_PAUSE`` set and
+       ``SLEEP_EN`` clear
+     - share of enabled ``lzf_reg`` bits over 10,000 cycles starting 100 cycles after the last
+       activity, one controller at a time, at most 2%
+     -
+   * - error_rate
+     - 20,000 lines of random data stored through the reference encoder in t=2 regions, raw bit
+       errors at 1.55e-3 in the macro model, ``LADDER_STEPS`` 0, every line read once
+     - failed odd and even halves within three sigma of the binomial prediction
+       (``dv/py/check_error_rate.py``); the block agrees with the reference decoder on every
+       SLVERR, on the returned data and on the four error counters
+     - R12
+
+Held programs
+~~~~~~~~~~~~~
+
+The hold comes from writing ``MAP_ACK`` one ahead of ``MAP_SEQ`` with no map change pending, so
+the hold ends only when software writes ``MAP_ACK`` back. The test counts the senses of every
+held row from the macro pins. A fill read is the first step of a host program, so the held
+half-line write must not sense its row, and the only sense allowed there is that of the test's
+own read, which finds a partial entry and merges it at grant.
+
+Idle activity
+~~~~~~~~~~~~~
+
+The checker bound to every ``lzf_reg`` adds the width of its flop to a running total at each
+rising edge of the flop's clock, and to the enabled total when its enable is high. A flop whose
+clock is gated adds nothing. ``lzf_act_pkg::start`` takes a part of the hierarchical name
+(``g_inst[0].u_dut.``), so that each controller is measured on its own. The last activity of a
+controller is the last cycle with a valid on any AXI channel, ``psel``, a macro command,
+``mac_ready`` low, a pulse or a current request. The test fails if the window starts too early or
+any of these is seen inside it. It also prints how many of the bound bits were clocked per cycle.
+
+Error rate
+~~~~~~~~~~
+
+The macro model draws the raw errors of a row when it is loaded, so the testbench knows the
+levels that every read will sense (``peek_row``) and decodes them with the reference decoder
+before the read. Per the specification, a half fails on an uncorrectable status or on any wrong
+bit, including the flags and the format bit for the odd half, and comparing even bits before the
+flag inversion. The ports do not show the flags, the format bit or the data of a line read with
+SLVERR, so those come from the reference decoder. Everything the ports do show is checked against
+it: SLVERR exactly when either half is uncorrectable, the returned data of every other line, and
+all four error counters at the end. The counts therefore equal what the specification's
+definition gives at the decoder output.
+
+The test also counts failures from the ports alone: ``CNT_UNCORR_ODD`` or ``CNT_UNCORR_EVEN``
+plus the OKAY lines with a wrong odd or even user bit. These differ from the defined counts in
+two ways. An odd half that is miscorrected only in a flag or in the format bit is invisible at the
+ports, and its flag shows up as a whole wrong subblock of even user bits, which the port count
+charges to the even half. An even half that fails under an odd half that is uncorrectable cannot
+be seen at all. Both counts are printed, and only the defined ones are judged.
+
+The test writes ``error_rate.txt`` into its run folder, and ``run_top.sh`` then runs
+``dv/py/check_error_rate.py`` on it, with the Python of the build folder's venv (``make test-py``
+builds it from ``dv/py/requirements.txt``; ``CHECK_PYTHON`` names another). The script computes
+the block failure rate of each half with ``scipy.stats.binom`` (odd N = 275, t = 1; even N = 274,
+t = 2), the expected count and three standard deviations for the number of lines, and fails if a
+count lies outside. ``+LINES=n`` runs fewer lines, with the range computed the same way. The
+full run takes about 230,000 cycles, well under a minute on the simulator, so CI runs all 20,000
+lines.
 
 Cover points
 ------------
@@ -268,7 +340,7 @@ in ``tools/`` and runs one test. It prints the tail of the log and ``PASS`` or `
 nonzero on failure. A third argument ``verilator`` builds with Verilator instead (one build
 serves all tests, and ``VERILATOR_FLAGS`` adds options such as coverage). ``dv/tb/top_tests.txt``
 lists the tests and seeds run in CI. ``+OPS=n`` changes the number of requests of rand_traffic and
-perf_clean, and ``+TIMEOUT=n`` the cycle limit of a run (3,000,000 by default). ``+TRACE`` lists every address
+perf_clean, ``+LINES=n`` the lines of error_rate, and ``+TIMEOUT=n`` the cycle limit of a run (3,000,000 by default). ``+TRACE`` lists every address
 handshake, R beat, B response and macro command. Run-time options go in ``PLUSARGS``, for example
 ``PLUSARGS=+TRACE dv/tb/run_top.sh smoke 1``.
 
@@ -279,7 +351,6 @@ Not covered
 -----------
 
 These parts of the specification have no top-level test yet: retirement and spares (R9), the
-patrol, refresh, migration and in-place rewrite (R10, S1, S6), a held program under ``MAP_SYNC``
-letting reads go on (S2), a retry that succeeds at a later ladder step, power states, and the
-error-rate run (R12). The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
+patrol, refresh, migration and in-place rewrite (R10, S1, S6), a retry that succeeds at a later
+ladder step, power states, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
 the other tests write the map only when the block is idle.
