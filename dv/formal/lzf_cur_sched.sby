@@ -4,6 +4,7 @@ bmc
 
 [options]
 prove: mode prove
+prove: timeout 900
 bmc: mode bmc
 bmc: depth 30
 
