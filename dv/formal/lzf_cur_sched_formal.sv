@@ -19,7 +19,7 @@ module lzf_cur_sched_formal
     input logic        [WINDOW-1:0] phase_mask_free,
     input units_t                   grant_free,
     input logic                     port_stall_free,
-    input logic        [       95:0] constants_free
+    input logic        [      95:0] constants_free
 );
 
   localparam int unsigned FLIGHT_W = 20;
@@ -205,7 +205,7 @@ module lzf_cur_sched_formal
   always @(posedge clk) begin
     pulse_en_q <= pulse_en;
     if (port_accept) begin
-      remaining_q <= width_of(pulse.kind);
+      remaining_q   <= width_of(pulse.kind);
       flight_mask_q <= pulse.mask;
       flight_kind_q <= pulse.kind;
     end else if (pulse_en) begin

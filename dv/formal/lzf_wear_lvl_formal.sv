@@ -10,12 +10,12 @@ module lzf_wear_lvl_formal
     // 1: prove that the table never repeats a slot or a spare. 0: assume that and prove the map.
     parameter bit TABLE_PROOF = 1'b0
 ) (
-    input logic                  clk,
-    input logic                  host_en_free,
-    input map_wr_t               wr_free,
-    input logic                  pre_valid_free,
-    input logic    [2*LA_W-1:0]  lines_free,
-    input logic    [APB_ADDR_W-1:2] rd_addr_free,
+    input logic                           clk,
+    input logic                           host_en_free,
+    input map_wr_t                        wr_free,
+    input logic                           pre_valid_free,
+    input logic    [          2*LA_W-1:0] lines_free,
+    input logic    [      APB_ADDR_W-1:2] rd_addr_free,
     input logic    [2*RETIRE_INDEX_W-1:0] pair_free
 );
 
