@@ -20,7 +20,7 @@ ci:
 	  $(MAKE) -k -j4 test-units test-top mutants; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci mutants all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
+.PHONY: ci mutants formal all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -70,6 +70,10 @@ test-top:
 # Deliberate test bugs of the units whose tests pass
 mutants:
 	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants 4
+
+# Proofs, outside CI until every unit runs at the top level
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # Ordering models, outside CI
 model:

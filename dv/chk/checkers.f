@@ -4,6 +4,7 @@ dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_codec_chk.sv
 dv/chk/lzf_cur_chk.sv
 dv/chk/lzf_fifo_chk.sv
+dv/chk/lzf_formal_props_chk.sv
 dv/chk/lzf_front_chk.sv
 dv/chk/lzf_line_enc_chk.sv
 dv/chk/lzf_macro_port_chk.sv
@@ -17,6 +18,7 @@ dv/chk/lzf_arb_bind.sv
 dv/chk/lzf_codec_bind.sv
 dv/chk/lzf_cur_bind.sv
 dv/chk/lzf_front_bind.sv
+dv/chk/lzf_formal_props_bind.sv
 dv/chk/lzf_macro_port_bind.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_pv_bind.sv
