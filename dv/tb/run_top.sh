@@ -85,8 +85,14 @@ tail -n 25 "$out/run.log"
 # from the venv that the Makefile builds from dv/py/requirements.txt
 if [ $status -eq 0 ] && [ "$test_name" = error_rate ]; then
   python=${CHECK_PYTHON:-$build/venv/bin/python}
-  "$python" dv/py/check_error_rate.py "$out/error_rate.txt" 2>&1 | tee "$out/check.log"
-  [ "${PIPESTATUS[0]}" -eq 0 ] || status=1
+  if [ -x "$python" ]; then
+    "$python" dv/py/check_error_rate.py "$out/error_rate.txt" 2>&1 | tee "$out/check.log"
+    [ "${PIPESTATUS[0]}" -eq 0 ] || status=1
+  else
+    echo "no Python with SciPy at $python (make test-py builds it, CHECK_PYTHON names another)" \
+      | tee "$out/check.log"
+    status=1
+  fi
 fi
 
 if [ $status -eq 0 ] && grep -q "^PASS: $test_name" "$out/run.log"; then
