@@ -1,10 +1,12 @@
 // Command timing on the macro pins and capture of sensed levels.
 //
 // Senses come from the arbiter (first) and the sequencer, pulses from the
-// current scheduler. A command flop drives the pins and a wait counter keeps
-// the next command off them until the macro is ready again by the tSENSE and
-// pulse-width rules, so back-to-back senses run every tSENSE+1 cycles. Levels
-// are captured at the end of cycle c+tSENSE and broadcast the cycle after.
+// current scheduler. A command flop drives the pins and holds the command until
+// a cycle with mac_ready high, which is the cycle it is issued in. A wait counter
+// started by the issue keeps the next command out of the flop until the macro
+// will be ready again by the tSENSE and pulse-width rules, so back-to-back
+// senses run every tSENSE+1 cycles. Levels are captured at the end of cycle
+// c+tSENSE and broadcast the cycle after.
 module lzf_macro_port
   import lzf_pkg::*;
 (
@@ -33,15 +35,13 @@ module lzf_macro_port
 );
 
   localparam int unsigned WIDTH_W = 8;
-  localparam int unsigned WAIT_W = WIDTH_W + 1;
 
   typedef logic [WIDTH_W-1:0] width_t;
-  typedef logic [WAIT_W-1:0] wait_t;
 
   logic power_down_q;
   logic up_q;
   width_t pwrup_count_q;
-  wait_t wait_q;
+  width_t wait_q;
   logic cmd_valid_q;
   macro_op_e cmd_op_q;
   row_t cmd_row_q;
@@ -107,16 +107,20 @@ module lzf_macro_port
   logic sense_load;
   logic pulse_load;
   logic cmd_load;
+  logic cmd_issue;
+  logic sense_issue;
+  logic pulse_issue;
   row_t sense_row;
   ref_set_t sense_refs;
   sense_tag_t sense_tag;
   width_t pulse_width;
 
-  // Once the macro is up we keep to its timing rules instead of looking at
-  // mac_ready, because the command flop is loaded a cycle before the pins show
-  // it. The macro lowers ready only for our own commands and for power-down.
-  assign load_ok = up_q && (wait_q == '0);
-  assign mp_arb_issue_ok_o = up_q && (wait_q <= wait_t'(1));
+  // The flop is loaded a cycle before the pins show the command, so the issue-ok
+  // promise to the arbiter is made from the predicted timing. It is withdrawn
+  // while a command waits in the flop, so a grant is never stacked behind a
+  // command that the macro has not taken.
+  assign load_ok = up_q && !cmd_valid_q && (wait_q == '0);
+  assign mp_arb_issue_ok_o = up_q && !cmd_valid_q && (wait_q <= width_t'(1));
   assign mp_pv_sense_ready_o = load_ok && !arb_mp_sense_i.valid;
   assign mp_cs_pulse_ready_o = load_ok && !arb_mp_sense_i.valid && !pv_mp_sense_i.valid;
 
@@ -129,45 +133,54 @@ module lzf_macro_port
   assign sense_refs = arb_mp_sense_i.valid ? arb_mp_sense_i.refs : pv_mp_sense_i.refs;
   assign sense_tag = arb_mp_sense_i.valid ? arb_mp_sense_i.tag : pv_mp_sense_i.tag;
 
+  // mac_cmd_valid is the held command gated by mac_ready in the same cycle. This
+  // is the only path from a macro input to a macro output, one AND gate. It is
+  // needed because the macro can lower ready on its own (its reset, a cut
+  // operation), and a flop would have to decide a cycle before ready is known.
+  assign cmd_issue = cmd_valid_q && mac_ready;
+  assign sense_issue = cmd_issue && (cmd_op_q == MOP_SENSE);
+  assign pulse_issue = cmd_issue && (cmd_op_q == MOP_PULSE);
+
   always_comb begin
-    unique case (cs_mp_pulse_i.kind)
+    unique case (cmd_kind_q)
       PK_SET:  pulse_width = cfg_i.timing.t_set;
       PK_PSET: pulse_width = cfg_i.timing.t_pset;
       default: pulse_width = cfg_i.timing.t_reset;
     endcase
   end
 
-  // Cycles until the next command may be loaded. A sense in cycle c frees
-  // the port at c+tSENSE+1, a pulse of width W at c+W+2.
-  wait_t wait_next;
+  // Cycles until the next command may be loaded, from the issue. A sense
+  // issued in cycle c frees the port at c+tSENSE+1, a pulse of width W at c+W+2,
+  // and the next command is loaded the cycle before.
+  width_t wait_next;
 
   always_comb begin
-    if (sense_load) begin
-      wait_next = wait_t'(cfg_i.timing.t_sense);
-    end else if (pulse_load) begin
-      wait_next = wait_t'(pulse_width) + 1'b1;
+    if (sense_issue) begin
+      wait_next = width_t'(cfg_i.timing.t_sense) - 1'b1;
+    end else if (pulse_issue) begin
+      wait_next = pulse_width;
     end else begin
       wait_next = wait_q - 1'b1;
     end
   end
 
   lzf_reg #(
-      .T(wait_t)
+      .T(width_t)
   ) u_wait (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (cmd_load || (wait_q != '0)),
+      .en   (cmd_issue || (wait_q != '0)),
       .d    (wait_next),
       .q    (wait_q)
   );
 
-  // Command on the pins
+  // Command on the pins, held until issued
   lzf_reg #(
       .T(logic)
   ) u_cmd_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (cmd_load || cmd_valid_q),
+      .en   (cmd_load || cmd_issue),
       .d    (cmd_load),
       .q    (cmd_valid_q)
   );
@@ -222,21 +235,23 @@ module lzf_macro_port
       .q    (cmd_mask_q)
   );
 
-  assign mac_cmd_valid = cmd_valid_q;
+  assign mac_cmd_valid = cmd_issue;
   assign mac_cmd_op = cmd_op_q;
   assign mac_cmd_row = cmd_row_q;
   assign mac_cmd_refs = cmd_refs_q;
   assign mac_cmd_kind = cmd_kind_q;
   assign mac_cmd_mask = cmd_mask_q;
 
-  // Pulse enable for the kind's width, then the done pulse
+  // Pulse enable for the kind's width after the issue, then the done pulse.
+  // pulse_left_q counts the enable cycles still to come after this one. The
+  // registers store a width of 0 as 1, so the load never wraps.
   lzf_reg #(
       .T(width_t)
   ) u_pulse_left (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (pulse_load || (pulse_left_q != '0)),
-      .d    (pulse_load ? pulse_width : pulse_left_q - 1'b1),
+      .en   (pulse_issue || (pulse_left_q != '0)),
+      .d    (pulse_issue ? pulse_width - 1'b1 : pulse_left_q - 1'b1),
       .q    (pulse_left_q)
   );
 
@@ -245,8 +260,8 @@ module lzf_macro_port
   ) u_pulse_en (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (pulse_en_q || (pulse_left_q != '0)),
-      .d    (pulse_left_q != '0),
+      .en   (pulse_issue || pulse_en_q),
+      .d    (pulse_issue || (pulse_left_q != '0)),
       .q    (pulse_en_q)
   );
 
@@ -273,8 +288,8 @@ module lzf_macro_port
   ) u_sense_busy (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (sense_load || capture),
-      .d    (sense_load),
+      .en   (sense_issue || capture),
+      .d    (sense_issue),
       .q    (sense_busy_q)
   );
 

@@ -14,7 +14,9 @@ bind lzf_macro_port lzf_macro_port_chk u_lzf_macro_port_chk (
     .mac_cmd_valid      (mac_cmd_valid),
     .mac_cmd_op         (mac_cmd_op),
     .mac_cmd_row        (mac_cmd_row),
+    .mac_cmd_refs       (mac_cmd_refs),
     .mac_cmd_kind       (mac_cmd_kind),
+    .mac_cmd_mask       (mac_cmd_mask),
     .mac_pulse_en       (mac_pulse_en),
     .mac_power_down     (mac_power_down),
     .mac_ready          (mac_ready)

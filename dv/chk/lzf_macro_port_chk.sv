@@ -16,7 +16,9 @@ module lzf_macro_port_chk
     input logic        mac_cmd_valid,
     input macro_op_e   mac_cmd_op,
     input row_t        mac_cmd_row,
+    input ref_set_t    mac_cmd_refs,
     input pulse_kind_e mac_cmd_kind,
+    input cell_mask_t  mac_cmd_mask,
     input logic        mac_pulse_en,
     input logic        mac_power_down,
     input logic        mac_ready
@@ -74,10 +76,62 @@ module lzf_macro_port_chk
     end
   end
 
+  // Command taken from a source and not yet issued on the pins
+  logic source_taken;
+  logic held_q;
+  macro_op_e held_op_q;
+  row_t held_row_q;
+
+  assign source_taken = arb_mp_sense_i.valid || (pv_mp_sense_i.valid && mp_pv_sense_ready_o)
+      || (cs_mp_pulse_i.valid && mp_cs_pulse_ready_o);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      held_op_q <= MOP_SENSE;
+      held_row_q <= '0;
+    end else begin
+      held_q <= source_taken || (held_q && !mac_cmd_valid);
+      if (source_taken) begin
+        held_op_q <= (cs_mp_pulse_i.valid && mp_cs_pulse_ready_o) ? MOP_PULSE : MOP_SENSE;
+        if (arb_mp_sense_i.valid) begin
+          held_row_q <= arb_mp_sense_i.row;
+        end else if (pv_mp_sense_i.valid && mp_pv_sense_ready_o) begin
+          held_row_q <= pv_mp_sense_i.row;
+        end else begin
+          held_row_q <= cs_mp_pulse_i.row;
+        end
+      end
+    end
+  end
+
   // Pins
   a_cmd_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid |-> mac_ready)
   else $error("macro command while mac_ready is low");
+
+  a_cmd_from_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_cmd_valid |-> held_q && (mac_cmd_op == held_op_q) && (mac_cmd_row == held_row_q))
+  else $error("macro command that no source gave, or not the one it gave");
+
+  a_held_issued_first_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> (mac_cmd_valid == mac_ready))
+  else $error("held command not issued in the first cycle with mac_ready high");
+
+  a_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_q && !mac_ready) |=> $stable(
+      {mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask}
+  ))
+  else $error("command pins changed while the command waited for mac_ready");
+
+  a_no_stacking :
+  assert property (@(posedge clk) disable iff (!rst_n) source_taken |-> !held_q)
+  else $error("command taken while another waits for mac_ready");
+
+  a_issue_ok_low_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> !mp_arb_issue_ok_o)
+  else $error("issue-ok high while a command waits for mac_ready");
 
   a_cmd_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid |-> (quiet_q == '0))
@@ -119,9 +173,11 @@ module lzf_macro_port_chk
   else $error("sense result not exactly tSENSE+1 cycles after its command");
 
   // Sources
+  // A sense the arbiter grants is on the pins the next cycle, issued unless the
+  // macro holds mac_ready low then
   a_arb_sense_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arb_mp_sense_i.valid |=> mac_cmd_valid && (mac_cmd_op == MOP_SENSE)
+      arb_mp_sense_i.valid |=> (mac_cmd_valid || !mac_ready) && (mac_cmd_op == MOP_SENSE)
                              && (mac_cmd_row == $past(
       arb_mp_sense_i.row
   )))
@@ -129,7 +185,7 @@ module lzf_macro_port_chk
 
   a_issue_ok_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mp_arb_issue_ok_o ##1 arb_mp_sense_i.valid |=> mac_cmd_valid)
+      mp_arb_issue_ok_o ##1 arb_mp_sense_i.valid |=> (mac_cmd_valid || !mac_ready))
   else $error("issue-ok promise broken");
 
   a_pv_hold :

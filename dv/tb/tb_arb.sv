@@ -205,6 +205,13 @@ module tb_arb;
   int unsigned mac_first_cmd;
   int unsigned pulses_seen;
 
+  // Ready drops of the macro's own, at random and right when the port frees
+  logic mac_drop_on;
+  int unsigned mac_drop_left;
+  int unsigned take_cycle;
+  int unsigned held_senses;
+  int unsigned held_pulses;
+
   function automatic levels_t level_pattern(row_t row, ref_set_t refs);
     levels_t levels;
     levels = '0;
@@ -215,7 +222,8 @@ module tb_arb;
     return levels;
   endfunction
 
-  assign mac_ready = mac_powered && !mac_sensing && !mac_pulsing && !mac_power_down;
+  assign mac_ready = mac_powered && !mac_sensing && !mac_pulsing && !mac_power_down
+      && (mac_drop_left == 0);
   assign mac_levels = (mac_sensing && (mac_sense_left == 0)) ? level_pattern(
       mac_sense_row, mac_sense_refs
   ) : {LEVELS_W / 2{2'b01}};
@@ -238,7 +246,28 @@ module tb_arb;
       mac_pulse_count <= 0;
       mac_pulse_width <= 0;
       mac_first_cmd <= 0;
+      mac_drop_left <= 0;
+      take_cycle <= 0;
     end else begin
+      if (mac_drop_left != 0) begin
+        mac_drop_left <= mac_drop_left - 1;
+      end else if (mac_drop_on) begin
+        // a third of the frees, and now and then an idle cycle
+        if ((mac_sensing && (mac_sense_left == 0))
+            || (mac_pulsing && !mac_pulse_en && (mac_pulse_count != 0))) begin
+          if ($urandom_range(2, 0) == 0) mac_drop_left <= $urandom_range(5, 1);
+        end else if (mac_ready && ($urandom_range(15, 0) == 0)) begin
+          mac_drop_left <= $urandom_range(5, 1);
+        end
+      end
+      if (arb_sense.valid || (pv_sense.valid && pv_sense_ready)
+          || (cs_pulse.valid && cs_pulse_ready)) begin
+        take_cycle <= cycle;
+      end
+      if (mac_cmd_valid && (cycle > take_cycle + 1)) begin
+        if (mac_cmd_op == MOP_SENSE) held_senses <= held_senses + 1;
+        else held_pulses <= held_pulses + 1;
+      end
       if (!mac_powered) begin
         mac_pwrup_count <= mac_pwrup_count + 1;
         if (mac_pwrup_count + 1 >= mac_pwrup_cycles) begin
@@ -450,7 +479,7 @@ module tb_arb;
   // Sense commands and results against the accepted reads
   always @(posedge clk) begin
     if (rst_n && mac_cmd_valid && (mac_cmd_op == MOP_SENSE) && (expect_cmd.size() != 0)
-        && (expect_cmd[0].cycle + 2 == cycle)) begin
+        && (expect_cmd[0].cycle + 2 <= cycle)) begin
       expect_t  e;
       ref_set_t refs;
       e = expect_cmd.pop_front();
@@ -464,9 +493,10 @@ module tb_arb;
       e.cycle = cycle;
       expect_res.push_back(e);
       senses_checked <= senses_checked + 1;
-    end else if (rst_n && (expect_cmd.size() != 0) && (expect_cmd[0].cycle + 2 <= cycle)) begin
+    end else if (rst_n && (expect_cmd.size() != 0) && (expect_cmd[0].cycle + 2 <= cycle)
+                 && mac_ready) begin
       fail($sformatf(
-           "read of line %0d accepted in %0d not on the pins two cycles later",
+           "read of line %0d accepted in %0d not on the pins two cycles later or at ready",
            expect_cmd[0].la,
            expect_cmd[0].cycle
            ));
@@ -630,6 +660,7 @@ module tb_arb;
     reg_addr = '0;
     read_la_use_fixed <= 1'b0;
     pace_check <= 1'b0;
+    mac_drop_on <= 1'b0;
     repeat (3) @(posedge clk);
     model_reset();
     reads_accepted <= 0;
@@ -639,6 +670,8 @@ module tb_arb;
     jobs_started <= 0;
     pulses_seen <= 0;
     pulse_done_seen <= 0;
+    held_senses <= 0;
+    held_pulses <= 0;
     job_senses <= 1;
     job_pulses <= 0;
     job_hold_cycles <= 4;
@@ -747,6 +780,44 @@ module tb_arb;
     end
     $display("sense-ok path: acceptance equal with and without the read valid in %0d cycles",
              compared);
+  endtask
+
+  // The macro drops mac_ready on its own between commands and right when a sense
+  // or a pulse is due: commands wait for it, and capture and pulse timing start
+  // from the real issue
+  task automatic test_ready_drops(int unsigned reads, int unsigned jobs);
+    cfg = default_cfg();
+    apply_reset();
+    wait_up();
+    mac_drop_on <= 1'b1;
+    job_senses <= 2;
+    job_pulses <= 6;
+    job_hold_cycles <= 0;
+    reads_left <= reads;
+    for (int j = 0; j < jobs; j++) begin
+      repeat ($urandom_range(200, 20)) @(posedge clk);
+      lb_job <= '{valid: 1'b1, entry: lb_idx_t'(j), la: la_t'(60 + j), partial: 1'b0};
+      do @(posedge clk); while (jobs_started != j + 1);
+    end
+    wait_idle();
+    mac_drop_on <= 1'b0;
+    if (senses_checked != reads || results_checked != reads) begin
+      fail($sformatf(
+           "ready drops: %0d senses and %0d results of %0d", senses_checked, results_checked, reads
+           ));
+    end
+    if (pulses_seen != 6 * jobs || pulse_done_seen != 6 * jobs) begin
+      fail($sformatf(
+           "ready drops: %0d pulses, %0d done pulses of %0d", pulses_seen, pulse_done_seen, 6 * jobs
+           ));
+    end
+    if (held_senses == 0 || held_pulses == 0) begin
+      fail($sformatf(
+           "ready drops held %0d senses and %0d pulses, both must be seen", held_senses, held_pulses
+           ));
+    end
+    $display("ready drops: %0d reads, %0d pulses, %0d senses and %0d pulses held for ready", reads,
+             pulses_seen, held_senses, held_pulses);
   endtask
 
   // Reset in the middle of a SET pulse with reads queued behind the job
@@ -1207,6 +1278,7 @@ module tb_arb;
     test_job_cancel();
     test_pulses();
     test_reset_mid_pulse();
+    test_ready_drops(400, 3);
     test_translation(24, 40);
     test_references();
     if (errors == 0) begin
