@@ -1,18 +1,20 @@
 #!/usr/bin/env bash
 # Draw the two mutant rows of a unit (one control line, one data line) and append them to the table.
-# usage: draw.sh <unit> [random-seed]
+# usage: draw.sh <unit> [random-seed] [class]
+# With a class (control or data) one row of that class is drawn, to replace a row whose line is gone.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 unit=${1:?usage: draw.sh <unit> [seed]}
 seed=${2:-lzf-$unit}
+only_class=${3:-}
 table=dv/mutants/mutants.tsv
 line=$(awk -F'\t' -v u="$unit" '$1 == u' dv/mutants/units.tsv)
 [ -n "$line" ] || { echo "unknown unit $unit" >&2; exit 2; }
 test_target=$(cut -f2 <<<"$line")
 files=$(cut -f3 <<<"$line")
 [ "$files" != "-" ] || { echo "unit $unit has no RTL yet" >&2; exit 2; }
-if grep -q -P "^[0-9]+\t$unit\t" "$table"; then
+if [ -z "$only_class" ] && grep -q -P "^[0-9]+\t$unit\t" "$table"; then
   echo "unit $unit already has rows" >&2
   exit 2
 fi
@@ -68,9 +70,10 @@ for f in $files; do
       done
 done > "$candidates"
 
-next_id=$(( $(grep -c -P '^[0-9]+\t' "$table" || true) + 1 ))
+last_id=$(grep -P -o '^[0-9]+(?=\t)' "$table" | sort -n | tail -n 1)
+next_id=$(( ${last_id:-0} + 1 ))
 
-for class in control data; do
+for class in ${only_class:-control data}; do
   if [ $class = control ]; then
     pool=$(grep -P "\t.*($control_words)" "$candidates" || true)
   else
