@@ -61,7 +61,8 @@ and minimum, the macro command, pulse enable and power-down must all be low, and
 and ``cur_req_units`` must fall within the instant of the reset's falling edge. The readies must
 stay low for three rising edges after the release. A reset drops every open transaction, and any
 R or B for one of them is an error. Lines with a write open at the reset may hold anything
-afterwards.
+afterwards. A reset that lands in a pulse cuts it short, and the macro model accepts a pulse below
+its minimum width only from that reset to the end of the recovery.
 
 Current
 ~~~~~~~

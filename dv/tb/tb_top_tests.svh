@@ -293,14 +293,22 @@ task automatic map_keeper(input int inst);
   end
 endtask
 
+function automatic void set_abort_allowed(input int inst, input bit on);
+  if (inst == 0) g_inst[0].u_macro.set_abort_allowed(on);
+  else g_inst[1].u_macro.set_abort_allowed(on);
+endfunction
+
 task automatic reset_during_traffic(input int inst);
   wait_cycles(1500 + $urandom % 1000);
   traffic_pause[inst] = 1'b1;
   keeper_pause[inst] = 1'b1;
   while (keeper_busy[inst]) @(posedge clk);
   @(posedge clk);
+  // The reset may cut a pulse short, which is legal only around the reset
+  set_abort_allowed(inst, 1'b1);
   reset_assert(inst);
   recover_after_reset(inst, 6);
+  set_abort_allowed(inst, 1'b0);
   traffic_pause[inst] = 1'b0;
   keeper_pause[inst] = 1'b0;
 endtask
@@ -336,7 +344,9 @@ task automatic test_reset_mid_traffic(input bit moves);
       keeper_stop = 1'b1;
     end
   join
-  $display("reset_mid_traffic: map saved %0d and %0d times", map_saves[0], map_saves[1]);
+  $display("reset_mid_traffic: map saved %0d and %0d times, %0d and %0d pulses cut by a reset",
+           map_saves[0], map_saves[1], g_inst[0].u_macro.aborted_pulses(),
+           g_inst[1].u_macro.aborted_pulses());
   for (int i = 0; i < INSTANCES; i++) begin
     if (moves && map_saves[i] == 0) begin
       report_error($sformatf("instance %0d: no map change happened, so no reset followed a move", i));
