@@ -1,11 +1,12 @@
 // AXI read channels: eight read slots, line buffer lookups and R beat generation.
 //
-// An AR is taken when the arbiter will grant its sense in the next cycle, at once
-// when a full line buffer entry covers its line, or at once as an error burst.
-// At grant we copy whatever the line buffer holds for the line, and the decoded
-// line fills the bytes the copy does not cover. R serves finished slots oldest
-// first without letting a slot pass an older one of the same ID, and the first
-// beat of a freshly decoded line bypasses the data store.
+// An AR is taken when the arbiter will grant its sense in the next cycle and its
+// line will find R free, at once when a full line buffer entry covers its line,
+// or at once as an error burst. At grant we copy whatever the line buffer holds
+// for the line, and the decoded line fills the bytes the copy does not cover.
+// R serves finished slots oldest first without letting a slot pass an older one
+// of the same ID, and the first beat of a freshly decoded line bypasses the data
+// store into the R output register.
 module lzf_axi_rd
   import lzf_pkg::*;
 (
@@ -55,8 +56,14 @@ module lzf_axi_rd
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  localparam int unsigned R_OWED_W = 12;
+  localparam int unsigned BURST_W = 9;
+
   typedef logic [RD_SLOTS-1:0] slot_vec_t;
   typedef logic [AXI_DATA_W-1:0] word_t;
+  typedef logic [R_OWED_W-1:0] r_owed_t;
+  typedef logic [R_OWED_W:0] owed_t;
+  typedef logic [BURST_W-1:0] burst_beats_t;
 
   typedef enum logic [1:0] {
     RS_FREE  = 2'd0,
@@ -92,6 +99,13 @@ module lzf_axi_rd
     logic     active;
     rd_slot_t slot;
   } r_lock_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    word_t               data;
+    logic [1:0]          resp;
+    logic                last;
+  } r_beat_t;
 
   rd_slot_ctl_t slot_q[RD_SLOTS];
   rd_slot_ctl_t slot_d[RD_SLOTS];
@@ -163,6 +177,32 @@ module lzf_axi_rd
   word_t r_dec_word;
   word_t r_bypass_word;
   logic [BEAT_BYTES-1:0] r_bypass_mask;
+  logic r_valid;
+  r_beat_t r_beat;
+
+  logic out_valid_q;
+  r_beat_t out_q;
+  logic skid_valid_q;
+  r_beat_t skid_q;
+  logic out_take;
+  logic out_load;
+  logic skid_load;
+  logic r_stage_ready;
+
+  slot_vec_t slot_owes;
+  logic dec_late;
+  logic r_room;
+  logic slot_room;
+  logic [1:0] stage_lasts;
+  r_owed_t r_owed_q;
+  r_owed_t r_owed_d;
+  logic owed_hold;
+  owed_t owed_sense_start;
+  owed_t owed_plain[2];
+  owed_t owed_hit[2];
+  owed_t owed_sense[2];
+  burst_beats_t ar_beats;
+  burst_beats_t dec_beats;
 
   // Out of reset
   lzf_reg #(
@@ -216,6 +256,11 @@ module lzf_axi_rd
   end
 
   // AR acceptance
+  // A slot is freed when its last beat enters the R output stage, but the master
+  // counts the read as open until RLAST, so those beats keep their slots booked.
+  assign stage_lasts = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
+  assign slot_room   = ($countones(slot_free) > stage_lasts);
+
   lzf_axi_burst u_ar_burst (
       .offset_i(s_axi_araddr[LINE_OFFSET_W-1:0]),
       .len_i   (s_axi_arlen),
@@ -229,15 +274,15 @@ module lzf_axi_rd
   assign port_busy = dec_good || stage_q.valid;
 
   assign rd_arb_sense_o.valid = alive_q && s_axi_arvalid && ar_ok && !lb_rd_acc_hit_i
-      && (|slot_free) && !stage_q.valid;
+      && slot_room && !stage_q.valid && r_room;
   assign rd_arb_sense_o.slot = free_idx;
   assign rd_arb_sense_o.la = rd_lb_acc_la_o;
   assign rd_arb_sense_o.step = '0;
 
   assign ar_take_err = !ar_ok;
   assign ar_take_hit = ar_ok && lb_rd_acc_hit_i && !port_busy;
-  assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !stage_q.valid && arb_rd_sense_ok_i;
-  assign s_axi_arready = alive_q && (|slot_free) && (ar_take_err || ar_take_hit || ar_take_sense);
+  assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !stage_q.valid && r_room && arb_rd_sense_ok_i;
+  assign s_axi_arready = alive_q && slot_room && (ar_take_err || ar_take_hit || ar_take_sense);
   assign ar_fire = s_axi_arvalid && s_axi_arready;
   assign sense_fire = ar_fire && ar_take_sense;
   assign hit_fire = ar_fire && ar_take_hit;
@@ -394,20 +439,22 @@ module lzf_axi_rd
     end
   end
 
-  assign s_axi_rvalid = alive_q && (r_lock_q.active || (|r_ready));
-  assign s_axi_rid = slot_q[r_idx].id;
-  assign s_axi_rresp = r_err ? RESP_SLVERR : RESP_OKAY;
-  assign s_axi_rdata = r_err ? '0 : (r_bypass ? r_bypass_word : r_store_word);
+  assign r_valid = alive_q && (r_lock_q.active || (|r_ready));
   assign r_last = (r_beat_q == slot_q[r_idx].len);
-  assign s_axi_rlast = r_last;
-  assign r_fire = s_axi_rvalid && s_axi_rready;
+  assign r_beat = '{
+          id: slot_q[r_idx].id,
+          data: r_err ? '0 : (r_bypass ? r_bypass_word : r_store_word),
+          resp: r_err ? RESP_SLVERR : RESP_OKAY,
+          last: r_last
+      };
+  assign r_fire = r_valid && r_stage_ready;
 
-  // A presented burst stays on its slot until RLAST is taken
+  // A started burst stays on its slot until its last beat fires
   always_comb begin
     r_lock_d = r_lock_q;
     if (r_fire && r_last) begin
       r_lock_d.active = 1'b0;
-    end else if (s_axi_rvalid) begin
+    end else if (r_valid) begin
       r_lock_d.active = 1'b1;
       r_lock_d.slot   = r_idx;
     end
@@ -418,7 +465,7 @@ module lzf_axi_rd
   ) u_r_lock (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (s_axi_rvalid),
+      .en   (r_valid),
       .d    (r_lock_d),
       .q    (r_lock_q)
   );
@@ -432,6 +479,130 @@ module lzf_axi_rd
       .d    (r_last ? 8'd0 : r_beat_q + 8'd1),
       .q    (r_beat_q)
   );
+
+  // R output register and skid register
+  // RREADY steers only these two registers. The beat logic sees the registered
+  // skid state as its ready, so a stall reaches it one cycle late and the beat
+  // it fires in that cycle parks in the skid register.
+  assign out_take = out_valid_q && s_axi_rready;
+  assign r_stage_ready = !skid_valid_q;
+  assign out_load = (!out_valid_q || out_take) && (skid_valid_q || r_fire);
+  assign skid_load = out_valid_q && !out_take && r_fire;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_out_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (r_fire || out_take),
+      .d    (skid_valid_q || r_fire || (out_valid_q && !out_take)),
+      .q    (out_valid_q)
+  );
+
+  lzf_reg #(
+      .T(r_beat_t)
+  ) u_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (out_load),
+      .d    (skid_valid_q ? skid_q : r_beat),
+      .q    (out_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_skid_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (skid_load || out_take),
+      .d    (skid_load),
+      .q    (skid_valid_q)
+  );
+
+  lzf_reg #(
+      .T(r_beat_t)
+  ) u_skid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (skid_load),
+      .d    (r_beat),
+      .q    (skid_q)
+  );
+
+  assign s_axi_rvalid = out_valid_q;
+  assign s_axi_rid = out_q.id;
+  assign s_axi_rdata = out_q.data;
+  assign s_axi_rresp = out_q.resp;
+  assign s_axi_rlast = out_q.last;
+
+  // R room for sense ARs
+  // r_owed_q bounds the cycles from now until the beat logic has fired every
+  // beat it owes, including the windows booked for sensed lines on their way.
+  // A sense AR books cycles tSENSE+4 to tSENSE+3+beats and is taken only when
+  // everything owed ends before them. Reads that need no sense, and lines that
+  // come back late from the solver or a retry, are added on top, which bounds
+  // a server that never idles while work is ready. The count holds while owed
+  // beats wait (a stall or an ID blocked behind an older read), so it stays an
+  // upper bound under R backpressure.
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      slot_owes[i] = (slot_q[i].state == RS_DONE) || slot_finish[i];
+    end
+  end
+
+  // Every late host line is counted, also one that goes on to another retry
+  assign dec_late = dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)
+      && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0));
+  assign ar_beats = burst_beats_t'(s_axi_arlen) + 1'b1;
+  assign dec_beats = burst_beats_t'(slot_q[dec_slot].len) + 1'b1;
+  assign owed_hold = !r_fire && (|slot_owes);
+  assign owed_sense_start = owed_t'(cfg_i.timing.t_sense) + owed_t'(3);
+
+  // The beat fire and the AR handshake settle late in the cycle, so every outcome
+  // is summed beforehand from the held and the stepped count, and they only select
+  for (genvar k = 0; k < 2; k++) begin : g_owed
+    owed_t base;
+    owed_t plain;
+
+    if (k == 0) begin : g_step
+      assign base = (r_owed_q != '0) ? owed_t'(r_owed_q) - owed_t'(1) : '0;
+    end else begin : g_hold
+      assign base = owed_t'(r_owed_q);
+    end
+
+    assign plain = base + (dec_late ? owed_t'(dec_beats) : '0);
+    assign owed_plain[k] = plain;
+    assign owed_hit[k] = plain + owed_t'(ar_beats);
+    assign owed_sense[k] = ((plain > owed_sense_start) ? plain : owed_sense_start)
+        + owed_t'(ar_beats);
+  end
+
+  always_comb begin
+    owed_t owed;
+    if (sense_fire) begin
+      owed = owed_sense[owed_hold];
+    end else if (ar_fire) begin
+      owed = owed_hit[owed_hold];
+    end else begin
+      owed = owed_plain[owed_hold];
+    end
+    r_owed_d = owed[R_OWED_W] ? '1 : owed[R_OWED_W-1:0];
+  end
+
+  lzf_reg #(
+      .T(r_owed_t)
+  ) u_r_owed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((r_owed_q != '0) || ar_fire || dec_late),
+      .d    (r_owed_d),
+      .q    (r_owed_q)
+  );
+
+  // A full skid register may stall the beat logic now, which costs a cycle. A late
+  // line arriving now is not in the count yet, so no sense AR is taken with it.
+  assign r_room = !dec_late
+      && (({1'b0, r_owed_q} + owed_t'(skid_valid_q)) <= (owed_sense_start + owed_t'(1)));
 
   // Slot updates
   always_comb begin
@@ -537,7 +708,8 @@ module lzf_axi_rd
   );
 
   assign rd_tel_event_o = event_q;
-  assign rd_idle_o = !(|slot_valid) && !stage_q.valid && !grant_q.valid;
+  assign rd_idle_o = !(|slot_valid) && !stage_q.valid && !grant_q.valid && !out_valid_q
+      && !skid_valid_q;
 
   // Exclusive access is served as a normal read and answered OKAY
   logic unused_rd;

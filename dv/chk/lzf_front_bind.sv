@@ -36,7 +36,16 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .dec_good(dec_good),
     .stage_valid(stage_q.valid),
     .grant_valid(grant_q.valid),
-    .grant_hit(lb_rd_grant_hit_i)
+    .grant_hit(lb_rd_grant_hit_i),
+    .t_sense(cfg_i.timing.t_sense),
+    .slot_blocked(slot_blocked),
+    .dec_id(slot_q[dec_slot].id),
+    .ar_fire_any(ar_fire),
+    .beat_valid(r_valid),
+    .beat_ready(r_stage_ready),
+    .out_valid(out_valid_q),
+    .skid_valid(skid_valid_q),
+    .stage_lasts(stage_lasts)
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (

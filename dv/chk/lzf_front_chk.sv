@@ -4,6 +4,7 @@
 package lzf_front_chk_pkg;
 
   int unsigned failures = 0;
+  int unsigned first_beats = 0;
 
   function automatic void fail(input string msg);
     failures++;
@@ -43,7 +44,16 @@ module lzf_axi_rd_chk
     input logic                           dec_good,
     input logic                           stage_valid,
     input logic                           grant_valid,
-    input logic                           grant_hit
+    input logic                           grant_hit,
+    input logic          [           3:0] t_sense,
+    input logic          [  RD_SLOTS-1:0] slot_blocked,
+    input logic          [  AXI_ID_W-1:0] dec_id,
+    input logic                           ar_fire_any,
+    input logic                           beat_valid,
+    input logic                           beat_ready,
+    input logic                           out_valid,
+    input logic                           skid_valid,
+    input logic          [           1:0] stage_lasts
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -68,6 +78,46 @@ module lzf_axi_rd_chk
       RD_SLOTS
   )-1:0]];
   assign expect_last = (beat_q == expect_len);
+
+  // Sensed reads whose first beat must leave exactly tSENSE+5 cycles after the AR.
+  // A read loses the promise when, after its AR, a read that needs no sense is
+  // taken, a line comes back late, or R or the beat logic stalls.
+  longint cycle_q;
+  longint accept_q[RD_SLOTS];
+  logic [RD_SLOTS-1:0] promised_q;
+  logic disturb;
+  logic dec_on_time;
+  logic first_due_q;
+  logic [AXI_ID_W-1:0] first_id_q;
+  longint first_accept_q;
+
+  assign disturb = (ar_fire_any && !sense_fire) || (s_axi_rvalid && !s_axi_rready)
+      || (beat_valid && !beat_ready) || (dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)
+      && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0)));
+  assign dec_on_time = dec_good && !dec_rd_res_i.solved && (dec_rd_res_i.tag.step == '0)
+      && promised_q[dec_rd_res_i.tag.slot] && !slot_blocked[dec_rd_res_i.tag.slot] && !disturb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      promised_q <= '0;
+      first_due_q <= 1'b0;
+      first_id_q <= '0;
+      first_accept_q <= 0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (disturb) begin
+        promised_q <= '0;
+      end
+      if (sense_fire) begin
+        accept_q[rd_arb_sense_o.slot]   <= cycle_q;
+        promised_q[rd_arb_sense_o.slot] <= 1'b1;
+      end
+      first_due_q <= dec_on_time;
+      first_id_q <= dec_id;
+      first_accept_q <= accept_q[dec_rd_res_i.tag.slot];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,6 +145,12 @@ module lzf_axi_rd_chk
         beat_q <= s_axi_rlast ? '0 : beat_q + 1'b1;
       end
       outstanding_q <= outstanding_q + (ar_fire ? 1 : 0) - ((r_fire && s_axi_rlast) ? 1 : 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dec_on_time) begin
+      lzf_front_chk_pkg::first_beats++;
     end
   end
 
@@ -139,11 +195,48 @@ module lzf_axi_rd_chk
       (s_axi_rvalid && in_burst_q) |-> (s_axi_rid == burst_id_q))
   else lzf_front_chk_pkg::fail("R bursts interleaved");
 
+  // A slot is freed when its last beat enters the output stage
   a_slot_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ($countones(
+  assert property (@(posedge clk) disable iff (!rst_n) (($countones(
       slot_valid
-  ) == outstanding_q) && (outstanding_q <= RD_SLOTS))
+  ) + stage_lasts) == outstanding_q) && (outstanding_q <= RD_SLOTS))
   else lzf_front_chk_pkg::fail("read slots do not match outstanding reads");
+
+  // Output stage
+  a_r_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid == out_valid)
+  else lzf_front_chk_pkg::fail("RVALID not from the output register");
+
+  a_skid_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> out_valid)
+  else lzf_front_chk_pkg::fail("skid register full with the output register empty");
+
+  a_skid_fills_on_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_rvalid && !s_axi_rready && beat_valid && beat_ready) |=> skid_valid)
+  else lzf_front_chk_pkg::fail("beat lost while R stalled");
+
+  a_r_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) (s_axi_rvalid && s_axi_rready) |=> beat_ready)
+  else lzf_front_chk_pkg::fail("beat logic held back after an R beat was taken");
+
+  // First beat of an undisturbed clean read
+  a_first_beat_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_due_q |-> (s_axi_rvalid && !in_burst_q && (s_axi_rid == first_id_q)
+      && ((cycle_q - first_accept_q) == (longint'(t_sense) + 5))))
+  else
+    lzf_front_chk_pkg::fail($sformatf(
+                            "clean first beat %0d cycles after its AR, not tSENSE+5 (RVALID %0b, RID %0d, ID %0d)",
+                            cycle_q - first_accept_q,
+                            s_axi_rvalid,
+                            s_axi_rid,
+                            first_id_q
+                            ));
+
+  a_sense_beat_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_on_time |-> beat_valid && beat_ready)
+  else lzf_front_chk_pkg::fail("clean line found the R beat logic busy");
 
   a_arready_slot :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> (|slot_free))

@@ -3,6 +3,7 @@ module tb_front;
   import lzf_pkg::*;
 
   localparam int T_SENSE = 8;
+  localparam int SMALL_SENSE[2] = '{2, 5};
   localparam int LADDER = 2;
   localparam int RUN_LIMIT = 8;
   localparam int MAX_CYCLES = 400000;
@@ -656,7 +657,7 @@ module tb_front;
     end
   end
 
-  // Stand-in arbiter: one sense every T_SENSE+1 cycles, jobs as in the plan's grant order
+  // Stand-in arbiter: one sense every t_sense+1 cycles, jobs as in the plan's grant order
   typedef enum int {
     G_NONE,
     G_READ,
@@ -669,6 +670,7 @@ module tb_front;
   } pending_res_t;
 
   grant_e grant_kind = G_NONE;
+  int t_sense = T_SENSE;
   int grant_slot;
   int grant_step;
   int grant_la;
@@ -765,7 +767,7 @@ module tb_front;
           grant_step <= 0;
           grant_la   <= int'(rd_arb_sense.la);
         end
-        macro_free_at <= cycle + T_SENSE + 1;
+        macro_free_at <= cycle + t_sense + 1;
         if (job_ready && pass_count < 255) pass_count <= pass_count + 1;
       end else if (job_decide) begin
         grant_kind <= G_JOB;
@@ -797,8 +799,9 @@ module tb_front;
           extra = 10 + int'(rng_arb % 30);
           res.even_status = HALF_CORR;
           res.even_bits = 3'd2;
+          res.solved = 1'b1;
         end
-        push_result(cycle + T_SENSE + 3 + extra, res);
+        push_result(cycle + t_sense + 3 + extra, res);
       end
 
       // Job start
@@ -812,13 +815,13 @@ module tb_front;
         rng_seq = xorshift(rng_seq);
         if (lb_arb_job.partial) begin
           seq_state <= S_FILL;
-          seq_time  <= cycle + T_SENSE + 4;
+          seq_time  <= cycle + t_sense + 4;
           res = '0;
           res.valid = 1'b1;
           res.tag.src = SRC_JOB;
           res.data = array_line(grant_la);
           if (bad_steps.exists(grant_la)) res.odd_status = HALF_UNCORR;
-          push_result(cycle + T_SENSE + 4, res);
+          push_result(cycle + t_sense + 4, res);
         end else begin
           seq_state <= S_PROG;
           seq_time <= cycle + ((prog_delay_force != 0) ? prog_delay_force : 20 + int'(rng_seq % 60));
@@ -963,7 +966,7 @@ module tb_front;
     $display("tb_front: seed %0d", seed);
     cfg = '0;
     cfg.ladder_steps = LADDER;
-    cfg.timing.t_sense = 4'(T_SENSE);
+    cfg.timing.t_sense = 4'(t_sense);
     arvalid = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;
@@ -991,15 +994,22 @@ module tb_front;
       wait_all("latency", 200);
       $display("clean read first beat %0d cycles after AR (target %0d)", rd_latency[s],
                T_SENSE + 5);
-      if (rd_latency[s] > T_SENSE + 5) fail("clean read latency over target");
+      if (rd_latency[s] != T_SENSE + 5) fail("clean read first beat not at tSENSE+5");
     end
 
-    // Saturating stream of clean 64-byte reads
-    begin
+    // Saturating streams of clean 64-byte reads. At tSENSE 8 the macro paces them
+    // (8 beats in 9 cycles); at small tSENSE the R channel does, and every read
+    // still sees its first beat exactly tSENSE+5 cycles after the AR.
+    for (int pass = 0; pass < 3; pass++) begin
       int  s0;
       int  beats0;
       int  worst;
+      int  best;
       real util;
+      real util_min;
+      t_sense = (pass == 0) ? T_SENSE : SMALL_SENSE[pass-1];
+      cfg.timing.t_sense = 4'(t_sense);
+      util_min = (t_sense + 1 >= 8) ? 8.0 / real'(t_sense + 1) - 0.005 : 0.995;
       s0 = rd_serial;
       beats0 = r_beats;
       r_first = -1;
@@ -1007,12 +1017,19 @@ module tb_front;
       wait_all("stream", 2000);
       util  = real'(r_beats - beats0) / real'(r_last_cycle - r_first + 1);
       worst = 0;
-      for (int i = s0; i < rd_serial; i++) if (rd_latency[i] > worst) worst = int'(rd_latency[i]);
-      $display("stream: %0d beats in %0d cycles, R utilization %.3f, worst first-beat latency %0d",
-               r_beats - beats0, r_last_cycle - r_first + 1, util, worst);
-      if (util < 0.88) fail("R utilization under 8 of 9 cycles");
-      if (worst > T_SENSE + 5) fail("stream latency over target");
+      best  = 1 << 30;
+      for (int i = s0; i < rd_serial; i++) begin
+        if (rd_latency[i] > worst) worst = int'(rd_latency[i]);
+        if (rd_latency[i] < best) best = int'(rd_latency[i]);
+      end
+      $display(
+          "stream tSENSE %0d: %0d beats in %0d cycles, R utilization %.3f, first-beat latency %0d to %0d",
+          t_sense, r_beats - beats0, r_last_cycle - r_first + 1, util, best, worst);
+      if (util < util_min) fail($sformatf("R utilization under %.3f", util_min));
+      if (worst != t_sense + 5 || best != t_sense + 5) fail("stream first beat not at tSENSE+5");
     end
+    t_sense = T_SENSE;
+    cfg.timing.t_sense = 4'(t_sense);
 
     // R1: second write to the line has its W delayed
     begin
@@ -1257,6 +1274,9 @@ module tb_front;
       if (active < 0.0 || active > 2.0) fail("idle flop activity over 2%");
     end
 
+    $display("checker: %0d clean first beats timed", lzf_front_chk_pkg::first_beats);
+    if (lzf_front_chk_pkg::first_beats < 100)
+      fail("too few clean first beats timed by the checker");
     errors += int'(lzf_front_chk_pkg::failures);
     if (errors == 0) begin
       $display("PASS tb_front: seed %0d, %0d cycles", seed, cycle);
