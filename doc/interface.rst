@@ -146,16 +146,19 @@ Acceptance and timing
 
 ``s_axi_arready`` may depend on ``s_axi_arvalid`` and the AR fields in the same cycle. An AR whose
 line needs a sense is accepted only in a cycle in which the macro will be granted to it in the next
-cycle, so reads wait in front of the AR handshake while the macro is busy. An AR whose line's
+cycle and the R channel will be free when its data arrive, so reads wait in front of the AR
+handshake while the macro or the R channel is busy. An AR whose line's
 youngest line-buffer entry is full (see `Ordering`_) is accepted without waiting for the macro,
 also while a line job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
 when a write slot is free and the line buffer can take it, by merging into an entry for the same
 line whose job has not started or by opening a free entry.
 
-For a clean line, with no R backpressure, the first R beat of a read comes at most tSENSE+5 cycles
-after the AR handshake, and back-to-back clean reads of whole lines keep R busy at least 80% of the
-time (see `Targets`_). Reads that need the BCH solver take longer and can complete after later
-clean reads of other IDs.
+For a clean line, with no R backpressure, the first R beat of a read comes tSENSE+5 cycles after
+the AR handshake, for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
+while that is at least 8, and every 8 cycles below, which keeps R busy at least 80% of the time
+(see `Targets`_). Reads that need the BCH solver take longer and can complete after later clean
+reads of other IDs. Such a late line, a line-buffer hit or an error burst can delay the first beat
+of clean reads accepted before it, but not of those accepted after it.
 
 APB4 register port
 ------------------

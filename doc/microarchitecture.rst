@@ -108,11 +108,40 @@ A clean read runs through these cycles, counted from the AR handshake.
      - The decoder front computes the syndromes, the zero check, the SEC-DED correction, the unflip
        and the unmap into its output register.
    * - 4+tSENSE
-     - The result is valid for one cycle. The read front end merges it with the slot's copied bytes
-       and drives the first R beat in the same cycle.
+     - The result is valid for one cycle. The read front end merges it with the slot's copied bytes,
+       selects the first beat and loads it into the R output register.
+   * - 5+tSENSE
+     - The first R beat is on the bus.
 
 The macro port accepts the next command in cycle 3+tSENSE, so the arbiter decides in cycle
 1+tSENSE for a command in cycle 3+tSENSE, and clean reads run every tSENSE+1 cycles.
+
+Every R output comes from a flop. The beat logic (slot choice, merge and beat select) feeds an
+output register with a skid register behind it, and its ready is the registered "skid empty", so
+RREADY reaches only those two registers. When RREADY falls, the beat fired in that cycle parks in
+the skid register and the beat logic stops one cycle later. With RREADY high the skid register
+stays empty, and bursts follow each other without a gap. A read slot is freed when its last beat
+enters the output stage, but the master still counts the read as open until RLAST, so an RLAST
+waiting in either register keeps a slot booked and no more than 8 reads are ever open.
+
+A 64-byte read needs 8 R cycles, so below tSENSE 7 the macro delivers lines faster than R can send
+them. To keep the first beat at tSENSE+5 for every read, ``lzf_axi_rd`` offers a sense AR to the
+arbiter (and accepts it) only when R will be free for it in cycle 4+tSENSE. It keeps a count of
+the cycles its beat logic still owes, which includes the windows already booked by sensed reads on
+their way. A sense AR may go when the count ends by cycle 3+tSENSE, and then books cycles 4+tSENSE
+to 3+tSENSE+len+1. A read that needs no sense (a full line-buffer hit or an error burst) is still
+accepted at once, and a line that comes back late (through the solver, or on a retry) cannot be
+foreseen, so both are added to the count when they appear. That can delay reads already booked,
+but never later ones. The count stands still while owed beats cannot go, that is, while R stalls
+or a finished read waits for an older read of its ID. At tSENSE 8 the count is 11 in the decision
+cycle, so the condition never holds a read back there and the macro keeps its pace of one sense
+every 9 cycles. At tSENSE 2 or 5, reads go every 8 cycles and R is busy every cycle. With R
+backpressure the latency is not promised.
+
+While a sense AR waits for R room the arbiter sees no read request, so it may give the free macro
+to a ready program job instead. Retries are not paced, because their lines are counted on arrival.
+A read whose line goes through the solver is charged twice, as its booked window passes unused and
+its beats are added again on arrival, so a stream of corrected reads is paced more than it needs.
 
 A line with a nonzero even syndrome goes through the solver and comes out later, tagged, possibly
 after later clean lines. The decoder tells the arbiter whether it has room for one more sensed line,
