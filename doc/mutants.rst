@@ -1,0 +1,48 @@
+Mutants
+=======
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-line fault that
+``dv/mutants/run.sh`` applies to a copy of the source tree, never to the product, before it runs
+the unit test named in the row. A mutant is killed when that test reports a failure or an
+assertion fires in simulation, including the testbench's own cycle watchdog. A build error or a
+wall-clock time-out is not a kill. ``make mutants`` runs every row of the units listed in
+``dv/mutants/ci_units.txt`` and fails unless all of them are killed.
+
+How rows are drawn
+------------------
+
+``dv/mutants/draw.sh <unit>`` draws the two rows of a unit when its RTL first lands: one line that
+mentions control state (valid, ready, state, count and similar words) and one that does not. The
+candidate lines are the statements of the unit's files that hold one of a fixed list of
+operators, and ``shuf`` picks the line and then the operator from a random source seeded with the
+unit's name, so a draw can be repeated. The table is committed before any run. Later draws only
+add rows, and a row leaves the table only when it does not build or its line is gone.
+
+Units and rows
+--------------
+
+The 15 units of the architecture each get two rows. Eleven have RTL and 22 rows. The subblock
+flip engine, scrub and refresh, the power manager and telemetry have no RTL yet and so no rows.
+The telemetry counters, interrupt causes and error log currently sit in the register file and are
+covered by its rows.
+
+Rows that left the table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Reason
+   * - 6
+     - macro port
+     - Its line (the pulse-length counter load) was rewritten when the port learned to hold a
+       command until the macro is ready. Row 23 was drawn in its place.
+
+Results
+-------
+
+Every row in CI is killed by its unit test (``make mutants``). One sequencer mutant (row 20,
+counting the even bit of cell 274 as a residual at t=2) survived its first run and was killed
+after a directed case was added to ``dv/tb/tb_pv.sv`` (two data cells and cell 274 stuck with a
+wrong even bit at t=2, which the code still corrects).
