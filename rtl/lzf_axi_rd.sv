@@ -202,7 +202,8 @@ module lzf_axi_rd
   owed_t owed_hit[2];
   owed_t owed_sense[2];
   burst_beats_t ar_beats;
-  burst_beats_t dec_beats;
+  logic [7:0] late_len;
+  owed_t owed_extra;
 
   // Out of reset
   lzf_reg #(
@@ -554,28 +555,25 @@ module lzf_axi_rd
   assign dec_late = dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)
       && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0));
   assign ar_beats = burst_beats_t'(s_axi_arlen) + 1'b1;
-  assign dec_beats = burst_beats_t'(slot_q[dec_slot].len) + 1'b1;
+  assign late_len = dec_late ? slot_q[dec_slot].len : '0;
   assign owed_hold = !r_fire && (|slot_owes);
   assign owed_sense_start = owed_t'(cfg_i.timing.t_sense) + owed_t'(3);
 
   // The beat fire and the AR handshake settle late in the cycle, so every outcome
-  // is summed beforehand from the held and the stepped count, and they only select
-  for (genvar k = 0; k < 2; k++) begin : g_owed
-    owed_t base;
-    owed_t plain;
+  // is summed beforehand from the count, and they only select. A burst of len+1
+  // beats added to the stepped count is a plain add of len, except at zero.
+  assign owed_extra = owed_t'(late_len) + owed_t'(s_axi_arlen) + owed_t'(dec_late);
+  assign owed_hit[0] = owed_t'(r_owed_q) + owed_extra + owed_t'(r_owed_q == '0);
+  assign owed_hit[1] = owed_t'(r_owed_q) + owed_extra + owed_t'(1);
+  assign owed_plain[0] = dec_late ? owed_t'(r_owed_q) + owed_t'(late_len) + owed_t'(r_owed_q == '0)
+      : ((r_owed_q != '0) ? owed_t'(r_owed_q) - owed_t'(1) : '0);
+  assign owed_plain[1] = owed_t'(r_owed_q) + owed_t'(late_len) + owed_t'(dec_late);
 
-    if (k == 0) begin : g_step
-      assign base = (r_owed_q != '0) ? owed_t'(r_owed_q) - owed_t'(1) : '0;
-    end else begin : g_hold
-      assign base = owed_t'(r_owed_q);
-    end
-
-    assign plain = base + (dec_late ? owed_t'(dec_beats) : '0);
-    assign owed_plain[k] = plain;
-    assign owed_hit[k] = plain + owed_t'(ar_beats);
-    assign owed_sense[k] = ((plain > owed_sense_start) ? plain : owed_sense_start)
-        + owed_t'(ar_beats);
-  end
+  // A sense AR comes only with room, so nothing late arrives with it and the count
+  // ends by tSENSE+3 from the next cycle, or by tSENSE+4 if it holds at tSENSE+4
+  assign owed_sense[0] = owed_sense_start + owed_t'(ar_beats);
+  assign owed_sense[1] = owed_sense_start + owed_t'(ar_beats)
+      + owed_t'(owed_t'(r_owed_q) == owed_sense_start + owed_t'(1));
 
   always_comb begin
     owed_t owed;
