@@ -396,7 +396,9 @@ in slot 101, and slot 100 is the gap.
 The map registers (START, GAP, SPARE_PTR, REWRITE, REGIONn, RETIREn) hold the translation. They
 are registers, not rows of the macro, because every row holds user data, the gap or a spare. They
 reset to a fresh macro: START 0, GAP 32,768, no retirements and every region at t=2. Software saves
-them and restores them after a reset, as described in `Map persistence`_.
+them and restores them after a reset, as described in `Map persistence`_. Software must not write
+a valid RETIREn entry whose slot or spare another valid entry already holds: the block does not
+refuse such a write, and the translation of that slot is then undefined.
 
 Gap moves
 ~~~~~~~~~
@@ -408,7 +410,9 @@ GAP greater than 0 copies slot GAP-1 to slot GAP and then decrements GAP. A move
 senses and decodes the source with the retry ladder and programs the destination, encoded in the
 destination region's format. A source that stays uncorrectable is copied as its sensed levels,
 not re-encoded, so it stays detectably bad. GAP and START change when the move completes, in one
-map change. No gap move starts while HOST_EN is clear or a REWRITE record is valid.
+map change. No gap move starts while HOST_EN is clear or a REWRITE record is valid. No grant is
+decided in the cycle in which a move completes, so every later translation uses the new START and
+GAP.
 
 Retirement
 ~~~~~~~~~~
@@ -802,9 +806,9 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    PV_LIMITS                         11:8   PSET_MAX        RW      8                       partial-SET steps per phase
    PV_LIMITS                         14:12  RETIRE_ODD      RW      0                       odd residual stuck bits allowed without retirement
    PV_LIMITS                         18:16  RETIRE_EVEN     RW      1                       even residual stuck bits allowed without retirement
-   CUR_WEIGHT                        7:0    RESET_WEIGHT    RW      4                       units per cell in a RESET pulse
-   CUR_WEIGHT                        15:8   SET_WEIGHT      RW      2                       units per cell in a SET ramp
-   CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step
+   CUR_WEIGHT                        7:0    RESET_WEIGHT    RW      4                       units per cell in a RESET pulse, 1 to 255
+   CUR_WEIGHT                        15:8   SET_WEIGHT      RW      2                       units per cell in a SET ramp, 1 to 255
+   CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step, 1 to 255
    CUR_WEIGHT                        31:24  MAX_REQUEST     RW      128                     largest request; must be at least the largest weight
    ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job, 0 for no limit
    WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves
