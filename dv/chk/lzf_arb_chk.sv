@@ -26,6 +26,11 @@ module lzf_arb_chk
     input logic                          arb_idle_o
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
   localparam int unsigned PASS_W = 8;
 
   // Decision of this cycle, seen from the ports
@@ -166,7 +171,7 @@ module lzf_arb_chk
 
   // Nothing is accepted in reset
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (first_edge_seen_q && !rst_n) begin
       a_no_accept_in_reset :
       assert (!arb_rd_sense_ok_o && !arb_rd_retry_ack_o && !arb_wl_pre_valid_o)
       else $error("arbiter accepts in reset");

@@ -56,6 +56,11 @@ module lzf_axi_rd_chk
     input logic          [           1:0] stage_lasts
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
   localparam int unsigned IDS = 1 << AXI_ID_W;
 
   // Burst lengths per ID in AR order
@@ -156,11 +161,11 @@ module lzf_axi_rd_chk
 
   // Handshakes
   a_arready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_arready)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !s_axi_arready)
   else lzf_front_chk_pkg::fail("ARREADY high in reset");
 
   a_rvalid_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_rvalid)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !s_axi_rvalid)
   else lzf_front_chk_pkg::fail("RVALID high in reset");
 
   a_r_hold :
@@ -297,6 +302,11 @@ module lzf_axi_wr_chk
     input logic                 aw_ok
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
   localparam int unsigned IDS = 1 << AXI_ID_W;
 
   // Slots per ID in AW order, and burst lengths in AW order for W
@@ -348,15 +358,15 @@ module lzf_axi_wr_chk
 
   // Handshakes
   a_awready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_awready)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !s_axi_awready)
   else lzf_front_chk_pkg::fail("AWREADY high in reset");
 
   a_wready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_wready)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !s_axi_wready)
   else lzf_front_chk_pkg::fail("WREADY high in reset");
 
   a_bvalid_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_bvalid)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !s_axi_bvalid)
   else lzf_front_chk_pkg::fail("BVALID high in reset");
 
   a_b_hold :
@@ -419,6 +429,11 @@ module lzf_line_buf_chk
     input job_done_t                  job_done_i
 );
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
   function automatic logic two_open_for_one_line(logic [LB_ENTRIES-1:0] valid_v,
                                                  logic [LB_ENTRIES-1:0] started_v);
     for (int i = 0; i < LB_ENTRIES; i++) begin
@@ -433,7 +448,7 @@ module lzf_line_buf_chk
   endfunction
 
   a_open_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !lb_wr_open_ready_o)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !lb_wr_open_ready_o)
   else lzf_front_chk_pkg::fail("line buffer open ready high in reset");
 
   a_beat_open_entry :
