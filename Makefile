@@ -64,7 +64,8 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_test,$(t))))
 
 test-units: $(addprefix test-,$(UNIT_TESTS))
 
-test-top:
+# The error-rate test judges its counts with SciPy from the same environment
+test-top: $(VENV)/done
 	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/top_tests.txt
 
 # Deliberate test bugs of the units whose tests pass
