@@ -60,8 +60,8 @@ also on the known-issues list.
      - high
      - HOST_EN resets to clear and requests get SLVERR until software restores the map. MAP_SEQ,
        the map-change interrupt, and MAP_SYNC with MAP_ACK let software keep its copy current.
-     - reset_mid_traffic (SLVERR in the first cycle after reset); reset after a gap move not yet
-       covered
+     - reset_mid_traffic (SLVERR in the first cycle after reset, data back after the map is
+       restored); reset_after_move is in the list but fails, because gap moves are not built
    * - R7
      - One controller is reset in the middle of a RESET pulse. The arbiter gives its units to the
        sibling while the first macro still draws current, so the budget is exceeded.
@@ -97,8 +97,10 @@ also on the known-issues list.
        three in a row miss tSENSE+52 at t=4.
      - high
      - Berlekamp-Massey folded to two cycles per iteration, and two 16-way Chien units that take
-       lines in turn.
-     - perf_corrected
+       lines in turn. Two 16-way units finish a t=4 line every 9.5 cycles, so at t=4 the decoder
+       credit paces the arbiter slightly below one sense every 9 cycles.
+     - perf_corrected (first beat 34 cycles at t=2, 41 at t=4); tb_codec (back-to-back
+       multi-error streams at t=2, t=4 and mixed)
    * - R12
      - The error-rate run would fail about half the time with a correct design: SEC-DED silently
        miscorrects many three-error halves, lines with a failed odd half hide their even half, and
@@ -106,14 +108,15 @@ also on the known-issues list.
      - high
      - A half counts as failed when flagged or when its bits are wrong, status is reported per
        half, errors are persistent, and the run uses no ladder steps.
-     - not yet covered (error_rate)
+     - error_rate (20,000 lines, counts within three sigma per half, SciPy)
    * - R13
      - Slot pick, LA + START, the GAP compare, the retirement CAM and the region's reference
        lookup in one grant cycle take 12.2 to 17 ns at the slow corner, against 12.5 ns.
      - medium
      - LA + START is registered at acceptance, reference codes are kept per region from
        registered buckets, and a translation stage may be added if synthesis needs it.
-     - not yet covered (synthesis timing of the grant path)
+     - make synth and make pnr: the grant path meets after layout with 1.68 ns to spare at the
+       slow corner (syn/README.rst)
    * - S1
      - The patrol clears a region's age after one pass without rewriting its lines, so old data
        look fresh from then on and never reach the refresh threshold again.
@@ -128,7 +131,7 @@ also on the known-issues list.
        this macro.
      - high
      - A held program is not ready in any grant rule, so reads go on.
-     - not yet covered
+     - map_sync_hold (200 reads complete while four programs are held); tb_arb
    * - S3
      - After a reset the patrol runs on the fresh map before software has restored the saved one,
        and a refresh or move overwrites spares that hold live lines.
@@ -150,7 +153,7 @@ also on the known-issues list.
      - Verify senses twice, with VERIFY_LO and VERIFY_HI, and a cell is on target only when both
        senses return the target level. The verify band lies inside the read band with a guard on
        each side.
-     - not yet covered
+     - tb_pv (stuck cells at the edge of a band, read differently by the two verify senses)
    * - S6
      - A reset in the middle of an in-place refresh or migration pulses leaves the line
        uncorrectable, although it was acknowledged long before.
