@@ -355,3 +355,46 @@ These parts of the specification have no top-level test yet: retirement and spar
 patrol, refresh, migration and in-place rewrite (R10, S1, S6), a retry that succeeds at a later
 ladder step, power states, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
 the other tests write the map only when the block is idle.
+
+Planned tests for parts not yet built
+-------------------------------------
+
+Each case below comes from the design review. Its rule is in the specification, and the test
+is written when the part lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Review
+     - Stimulus and expected outcome
+   * - scrub_age_refresh
+     - S1
+     - REFRESH_AGE at bucket 3. A region whose age reaches bucket 3 gets a patrol pass that
+       rewrites every line, and at the end of that pass its age equals the time since the pass
+       began. A pass over a region in bucket 1 with no line at REFRESH_BITS rewrites nothing and
+       leaves the age unchanged, so the age keeps growing until the rewrite pass.
+   * - scrub_host_en_clear
+     - S3
+     - Slot 100 retired to spare row 32,769 with a newer version there, then a reset. With HOST_EN
+       clear and the host idle past SCRUB_IDLE, no patrol, refresh, migration or move job touches
+       the macro (count the commands). After the map is restored and HOST_EN set, slot 100 reads
+       the newer version. Clearing HOST_EN while a job runs: map writes get PSLVERR until BUSY
+       clears.
+   * - retire_b_hold
+     - S4
+     - MAP_SYNC set. A host write whose program leaves more even residuals than RETIRE_EVEN retires
+       its slot to a spare. Its B response waits until MAP_ACK covers the change (MAP_SEQ seen
+       before and after), and a read of the line meanwhile returns the new data from the line
+       buffer. A reset before MAP_ACK loses no acknowledged write.
+   * - rewrite_reset
+     - S6
+     - A migration or refresh of slot S is interrupted by a reset after its SET phase. REWRITE
+       holds S with VALID set. After software restores the map with that record and sets HOST_EN,
+       the block copies the line back from the gap row before any other job, and S reads the data
+       acknowledged before the rewrite began.
+   * - retire_spare_fail
+     - R9
+     - Stuck cells in the first spare so that the rerun on it also fails: the job claims the next
+       spare (SPARE_PTR advances twice), never reuses a spare, and a second retirement of the
+       same slot replaces its entry in place.
