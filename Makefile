@@ -17,10 +17,10 @@ UNIT_TESTS := regs codec front arb pv models
 # holds itself to a run-time limit.
 ci:
 	$(MAKE) -k lint elab test-py; first=$$?; \
-	  $(MAKE) -k -j4 test-units test-top mutants; second=$$?; \
+	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci mutants formal all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
+.PHONY: ci mutants formal test-verilator all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -39,7 +39,7 @@ elab:
 	$(ELAB) -f $(RTL_F)
 
 # Tests
-test: test-py test-units test-top
+test: test-py test-units test-top test-verilator
 
 $(VENV)/done: dv/py/requirements.txt
 	$(PYTHON) -m venv $(VENV)
@@ -71,6 +71,13 @@ test-top: $(VENV)/done
 # Deliberate test bugs of the units whose tests pass
 mutants:
 	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants 4
+
+# The top-level testbench also builds and runs under Verilator, which is what measures coverage
+VERILATOR_TESTS := smoke rand_traffic random_init
+
+test-verilator:
+	status=0; for t in $(VERILATOR_TESTS); do \
+	  BUILD=$(BUILD) bash dv/tb/run_top.sh $$t 1 verilator || status=1; done; exit $$status
 
 # Proofs, outside CI until every unit runs at the top level
 formal:
