@@ -22,6 +22,7 @@ rtl/lzf_bch_bm.sv
 rtl/lzf_bch_chien.sv
 rtl/lzf_line_dec.sv
 rtl/lzf_pv_popcount.sv
+rtl/lzf_pv_ladder.sv
 rtl/lzf_pv_seq.sv
 rtl/lzf_cur_sched.sv
 rtl/lzf_pcmc.sv

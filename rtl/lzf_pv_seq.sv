@@ -1,7 +1,7 @@
 // Program-and-verify sequencer: runs one line job at a time on the macro.
 //
-// A host job takes its line from the line buffer, filling a partial entry from the array first,
-// and encodes it. We then pre-read the row with both verify references and program it
+// A host job takes its line from the line buffer, filling a partial entry from the array first
+// (through the retry ladder), and encodes it. We then pre-read the row with both verify references and program it
 // differentially in SET, RESET and partial-SET phases, each followed by a verify, so no cell that
 // already reads at its target is pulsed. Cells still off target at the end are stuck; their wrong
 // bits are counted per half to decide whether the code can still correct the line.
@@ -49,8 +49,7 @@ module lzf_pv_seq
   typedef enum logic [3:0] {
     PV_IDLE,
     PV_LOAD,
-    PV_FILL_SENSE,
-    PV_FILL_WAIT,
+    PV_FILL,
     PV_FILL_WRITE,
     PV_ENCODE,
     PV_VERIFY_LO,
@@ -92,6 +91,7 @@ module lzf_pv_seq
   // Events of the current state
   logic job_start;
   logic load_partial;
+  logic fill_start;
   logic fill_result;
   logic fill_uncorr;
   logic sense_taken;
@@ -112,10 +112,6 @@ module lzf_pv_seq
 
   assign job_start = (state_q == PV_IDLE) && arb_pv_job_i.valid;
   assign load_partial = (lb_pv_line_i.mask != '1);
-  assign fill_result = (state_q == PV_FILL_WAIT) && dec_pv_res_i.valid
-      && (dec_pv_res_i.tag.src == SRC_JOB);
-  assign fill_uncorr = (dec_pv_res_i.odd_status == HALF_UNCORR)
-      || (dec_pv_res_i.even_status == HALF_UNCORR);
   assign sense_taken = sense_q.valid && mp_pv_sense_ready_i;
   assign verify_lo_result = mp_sense_i.valid && (mp_sense_i.tag.src == SRC_VERIFY)
       && (mp_sense_i.tag.slot == VERIFY_SLOT_LO);
@@ -167,6 +163,26 @@ module lzf_pv_seq
 
   assign pv_lb_rd_entry_o = entry_q;
   assign pv_ref_region_o  = region_q;
+
+  // Fill read, up the retry ladder
+  sense_cmd_t fill_sense;
+
+  assign fill_start = (state_q == PV_LOAD) && load_partial;
+
+  lzf_pv_ladder u_fill (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_i                  (cfg_i),
+      .pv_ladder_start_i      (fill_start),
+      .pv_ladder_row_i        (row_q),
+      .pv_ladder_fmt_i        (fmt_q),
+      .ref_ladder_codes_i     (ref_pv_codes_i),
+      .ladder_mp_sense_o      (fill_sense),
+      .mp_ladder_sense_ready_i(mp_pv_sense_ready_i),
+      .dec_ladder_res_i       (dec_pv_res_i),
+      .ladder_pv_done_o       (fill_result),
+      .ladder_pv_uncorr_o     (fill_uncorr)
+  );
 
   // Source line, merged with the fill read where the entry has no bytes
   line_t fill_merged;
@@ -227,26 +243,17 @@ module lzf_pv_seq
       .q    (target_q)
   );
 
-  // Sense commands: the fill read, and the two senses of every verify
-  logic sense_fill_load;
+  // Verify senses, two per verify
   logic sense_hi_load;
   sense_cmd_t sense_d;
 
-  assign sense_fill_load = (state_q == PV_LOAD) && load_partial;
   assign verify_start = ((state_q == PV_ENCODE) && enc_pv_res_i.valid)
       || ((state_q == PV_PHASE) && cs_pv_phase_done_i);
   assign sense_hi_load = (state_q == PV_VERIFY_LO) && sense_taken;
 
   always_comb begin
     sense_d = sense_q;
-    if (sense_fill_load) begin
-      sense_d = '{
-          valid: 1'b1,
-          row: row_q,
-          refs: ref_pv_codes_i,
-          tag: '{src: SRC_JOB, slot: '0, fmt: fmt_q, step: '0}
-      };
-    end else if (verify_start) begin
+    if (verify_start) begin
       sense_d = '{
           valid: 1'b1,
           row: row_q,
@@ -270,12 +277,13 @@ module lzf_pv_seq
   ) u_sense (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (sense_fill_load | verify_start | sense_hi_load | sense_taken),
+      .en   (verify_start | sense_hi_load | sense_taken),
       .d    (sense_d),
       .q    (sense_q)
   );
 
-  assign pv_mp_sense_o = sense_q;
+  // The fill read is over before the first verify, so the two never drive the port together
+  assign pv_mp_sense_o = fill_sense.valid ? fill_sense : sense_q;
 
   // Verify levels
   lzf_reg #(
@@ -627,14 +635,9 @@ module lzf_pv_seq
         end
       end
       PV_LOAD: begin
-        state_d = load_partial ? PV_FILL_SENSE : PV_ENCODE;
+        state_d = load_partial ? PV_FILL : PV_ENCODE;
       end
-      PV_FILL_SENSE: begin
-        if (sense_taken) begin
-          state_d = PV_FILL_WAIT;
-        end
-      end
-      PV_FILL_WAIT: begin
+      PV_FILL: begin
         if (fill_result) begin
           state_d = fill_uncorr ? PV_IDLE : PV_FILL_WRITE;
         end
@@ -707,9 +710,9 @@ module lzf_pv_seq
       arb_pv_job_i.xl.retired,
       mp_sense_i.tag.fmt,
       mp_sense_i.tag.step,
-      dec_pv_res_i.tag.slot,
-      dec_pv_res_i.tag.fmt,
-      dec_pv_res_i.tag.step,
+      dec_pv_res_i.tag,
+      dec_pv_res_i.odd_status,
+      dec_pv_res_i.even_status,
       dec_pv_res_i.even_bits,
       dec_pv_res_i.fmt,
       dec_pv_res_i.flags,

@@ -13,6 +13,7 @@ bind lzf_pv_seq lzf_pv_chk u_lzf_pv_chk (
     .pv_mp_sense_o      (pv_mp_sense_o),
     .mp_pv_sense_ready_i(mp_pv_sense_ready_i),
     .mp_sense_i         (mp_sense_i),
+    .dec_pv_res_i       (dec_pv_res_i),
     .pv_ref_prog_o      (pv_ref_prog_o),
     .pv_cs_phase_o      (pv_cs_phase_o),
     .cs_pv_phase_done_i (cs_pv_phase_done_i),

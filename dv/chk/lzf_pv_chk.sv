@@ -15,6 +15,7 @@ module lzf_pv_chk
     input sense_cmd_t    pv_mp_sense_o,
     input logic          mp_pv_sense_ready_i,
     input sense_res_t    mp_sense_i,
+    input dec_res_t      dec_pv_res_i,
     input region_event_t pv_ref_prog_o,
     input pulse_cmd_t    pv_cs_phase_o,
     input logic          cs_pv_phase_done_i,
@@ -42,6 +43,9 @@ module lzf_pv_chk
   logic phase_active;
   int unsigned set_phases;
   int unsigned pset_phases;
+  logic fill_seen;
+  ladder_step_t fill_step;
+  logic fill_uncorr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,6 +61,9 @@ module lzf_pv_chk
       phase_active <= 1'b0;
       set_phases <= 0;
       pset_phases <= 0;
+      fill_seen <= 1'b0;
+      fill_step <= '0;
+      fill_uncorr <= 1'b0;
     end else begin
       if (arb_pv_job_i.valid) begin
         job_active <= 1'b1;
@@ -66,6 +73,13 @@ module lzf_pv_chk
         verify_fresh <= '0;
         set_phases <= 0;
         pset_phases <= 0;
+        fill_seen <= 1'b0;
+      end
+      if (dec_pv_res_i.valid && dec_pv_res_i.tag.src == SRC_JOB) begin
+        fill_seen <= 1'b1;
+        fill_step <= dec_pv_res_i.tag.step;
+        fill_uncorr <= dec_pv_res_i.odd_status == HALF_UNCORR
+            || dec_pv_res_i.even_status == HALF_UNCORR;
       end
       if (job_active && !job_loaded) begin
         job_loaded  <= 1'b1;
@@ -175,8 +189,25 @@ module lzf_pv_chk
   a_fill_sense_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_mp_sense_o.valid && pv_mp_sense_o.tag.src == SRC_JOB |-> job_partial && !target_valid
-      && pv_mp_sense_o.tag.fmt == job.xl.fmt && pv_mp_sense_o.tag.step == '0)
+      && pv_mp_sense_o.tag.fmt == job.xl.fmt)
   else report("pv: fill read for a full entry or with the wrong tag");
+
+  // A fill read starts at step 0 and goes one step up only after an uncorrectable decode
+  a_fill_sense_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_mp_sense_o.valid && pv_mp_sense_o.tag.src == SRC_JOB |-> pv_mp_sense_o.tag.step <= cfg_i.ladder_steps
+      && (fill_seen ? (fill_uncorr && pv_mp_sense_o.tag.step == fill_step + 1'b1) : pv_mp_sense_o.tag.step == '0))
+  else report("pv: fill read step out of the ladder's order or past LADDER_STEPS");
+
+  a_fill_fail_after_ladder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_fill_fail_o |-> fill_seen && fill_uncorr && fill_step == cfg_i.ladder_steps)
+  else report("pv: fill failure before the last step of the ladder");
+
+  a_fill_write_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_lb_fill_o.valid |-> fill_seen && !fill_uncorr)
+  else report("pv: fill write without a correctable fill decode");
 
   a_sense_src :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -280,6 +311,9 @@ module lzf_pv_chk
 
   c_fill_fail :
   cover property (@(posedge clk) disable iff (!rst_n) pv_fill_fail_o);
+
+  c_fill_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) pv_lb_fill_o.valid && fill_step != '0);
 
   // Failures, counted so a testbench can print its verdict
   int unsigned failures = 0;
