@@ -907,6 +907,105 @@ task automatic test_retry_ladder();
   watch_row[0] = -1;
 endtask
 
+// fill_ladder
+function automatic void expect_decode(input int la, input ref_set_t refs, input bit good,
+                                      input string what);
+  line_t data;
+  int odd_status;
+  int even_status;
+  int even_bits;
+  bit fmt;
+  bit [7:0] flags;
+  levels_t levels = g_inst[0].u_macro.peek_row(line_row(0, la), refs);
+  lzf_ref_decode(levels, 1'(line_fmt(0, la)), data, odd_status, even_status, even_bits, fmt, flags);
+  if ((odd_status != REF_UNCORR && even_status != REF_UNCORR) != good) begin
+    report_error($sformatf("set-up: line 0x%04x %s with codes %0d/%0d/%0d (status %0d/%0d)", la,
+                           good ? "does not decode" : "decodes", refs.r2, refs.r1, refs.r0,
+                           odd_status, even_status));
+  end
+endfunction
+
+function automatic int fill_senses(input ref_set_t expected[$], input string what);
+  int count = 0;
+  foreach (watch_row_refs[0][k]) begin
+    if (!(watch_row_refs[0][k] inside {expected})) continue;
+    if (count < expected.size() && watch_row_refs[0][k] != expected[count]) begin
+      report_error($sformatf("%s: fill read %0d sensed with codes %0d/%0d/%0d, expected %0d/%0d/%0d",
+                             what, count, watch_row_refs[0][k].r2, watch_row_refs[0][k].r1,
+                             watch_row_refs[0][k].r0, expected[count].r2, expected[count].r1,
+                             expected[count].r0));
+    end
+    count++;
+  end
+  return count;
+endfunction
+
+task automatic test_fill_ladder();
+  int la_aged = 'h320;
+  int la_bad = 'h321;
+  lzf_axi_txn txn;
+  ref_set_t expected[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_IRQ_ENABLE, 'hff);
+  write_reg(0, REG_LADDER_STEPS, 2);
+
+  // Step 1 raises r1 by one code, too little for the aged line, and step 2 by five
+  write_reg(0, REG_LADDER0, 1 << 8);
+  write_reg(0, REG_LADDER0 + 4, 5 << 8);
+  expected.push_back(READ_REFS);
+  expected.push_back('{r2: 6'd40, r1: 6'd23, r0: 6'd17});
+  expected.push_back('{r2: 6'd40, r1: 6'd27, r0: 6'd17});
+
+  // Every cell drifts with the mean coefficient, so after 1,000 s every level-10 cell sits at
+  // about 32 kOhm, above r1 until step 2 (24.9, 28.8 and 51.8 kOhm), and level 01 at 98 kOhm
+  g_inst[0].u_macro.set_drift(0.11, 0.0, 1.0);
+  preload_line(0, la_aged, random_line());
+  g_inst[0].u_macro.set_age(line_row(0, la_aged), 1000.0);
+  preload_line(0, la_bad, random_line());
+  damage_line(0, la_bad, 2, 0);
+  lzf_txn_mark_bad(0, la_bad, now_ps());
+  expect_decode(la_aged, expected[0], 1'b0, "step 0");
+  expect_decode(la_aged, expected[1], 1'b0, "step 1");
+  expect_decode(la_aged, expected[2], 1'b1, "step 2");
+
+  // A partial write whose fill read corrects at the last step lands
+  watch_row[0] = line_row(0, la_aged);
+  watch_row_refs[0].delete();
+  txn = axi[0].write(0, la_aged * 64 + 8, 1, 3, BURST_INCR, no_beats, no_strobes);
+  axi[0].wait_idle();
+  wait_quiet(0);
+  if (txn.bresp != RESP_OKAY) report_error("partial write with a fill read at step 2 not OKAY");
+  if (fill_senses(expected, "aged line") != 3) begin
+    report_error($sformatf("aged line: %0d fill reads, expected 3", fill_senses(expected, "")));
+  end
+  watch_row_refs[0].delete();
+  txn = read_line(0, 1, la_aged);
+  axi[0].wait_idle();
+  if (watch_row_refs[0].size() != 1) begin
+    report_error($sformatf("read-back of the written line sensed %0d times",
+                           watch_row_refs[0].size()));
+  end
+  expect_decode(la_aged, READ_REFS, 1'b1, "after the write");
+
+  // A fill read that stays uncorrectable through every step fails the write
+  watch_row[0] = line_row(0, la_bad);
+  watch_row_refs[0].delete();
+  txn = axi[0].write(2, la_bad * 64 + 16, 0, 3, BURST_INCR, no_beats, no_strobes);
+  axi[0].wait_idle();
+  wait_quiet(0);
+  if (txn.bresp != RESP_SLVERR) report_error("partial write to an uncorrectable line not SLVERR");
+  if (watch_row_refs[0].size() != 3 || fill_senses(expected, "bad line") != 3) begin
+    report_error($sformatf("bad line: %0d senses, expected the three fill reads only",
+                           watch_row_refs[0].size()));
+  end
+  watch_row[0] = -1;
+
+  // Fill reads are neither counted nor logged, and only the failed one sets FILL_FAIL
+  expect_counters(0, 0, 0, 0, "after the fill reads");
+  expect_reg(0, REG_LOG_STATUS, 'h10f, 0, "fill reads not logged");
+  expect_reg(0, REG_IRQ_STATUS, 'hff, 1 << IRQ_FILL_FAIL, "FILL_FAIL after the failed fill");
+endtask
+
 // map_busy
 task automatic test_map_busy();
   lzf_axi_txn txn;
@@ -1416,6 +1515,7 @@ task automatic run_test(input string name);
     "budget_stress": test_budget_stress();
     "telemetry": test_telemetry();
     "retry_ladder": test_retry_ladder();
+    "fill_ladder": test_fill_ladder();
     "map_busy": test_map_busy();
     "read_flood": test_read_flood();
     "timing": test_timing();
