@@ -177,9 +177,12 @@ module tb_pv;
     end
   end
 
-  // Decoder stand-in: returns the row's last line for a fill read, plus unrelated host results
+  // Decoder stand-in: returns the row's last line for a fill read, plus unrelated host results.
+  // Ladder steps below fill_bad_steps decode as uncorrectable (odd and even half in turn) with
+  // wrong data, and later steps with fill_status.
   line_t row_data[POOL];
   int fill_status = FILL_CLEAN;
+  int fill_bad_steps = 0;
   int dec_noise_pct = 3;
   logic dec_pending;
   longint unsigned dec_due;
@@ -199,16 +202,21 @@ module tb_pv;
         dec_row <= pv_mp_sense.row;
       end
       if (dec_pending && cycle == dec_due) begin
+        int status;
+        bit bad_step;
+        bad_step = int'(dec_tag.step) < fill_bad_steps;
+        status = !bad_step ? fill_status : (dec_tag.step[0] ? FILL_EVEN_UNCORR : FILL_ODD_UNCORR);
         dec_pending <= 1'b0;
         dec_res.valid <= 1'b1;
         dec_res.tag <= dec_tag;
         dec_res.fmt <= dec_tag.fmt;
-        dec_res.data <= row_data[u_port.row_index(dec_row)];
-        dec_res.odd_status <= (fill_status == FILL_ODD_UNCORR) ? HALF_UNCORR
-            : ((fill_status == FILL_CORR) ? HALF_CORR : HALF_CLEAN);
-        dec_res.even_status <= (fill_status == FILL_EVEN_UNCORR) ? HALF_UNCORR
-            : ((fill_status == FILL_CORR) ? HALF_CORR : HALF_CLEAN);
-        dec_res.even_bits <= (fill_status == FILL_CORR) ? 3'd2 : 3'd0;
+        dec_res.data <= bad_step ? ~row_data[u_port.row_index(dec_row)]
+            : row_data[u_port.row_index(dec_row)];
+        dec_res.odd_status <= (status == FILL_ODD_UNCORR) ? HALF_UNCORR
+            : ((status == FILL_CORR) ? HALF_CORR : HALF_CLEAN);
+        dec_res.even_status <= (status == FILL_EVEN_UNCORR) ? HALF_UNCORR
+            : ((status == FILL_CORR) ? HALF_CORR : HALF_CLEAN);
+        dec_res.even_bits <= (status == FILL_CORR) ? 3'd2 : 3'd0;
       end else if (int'(dec_below(100)) < dec_noise_pct) begin
         dec_res.valid <= 1'b1;
         dec_res.tag <= '{src: SRC_HOST, slot: 3'(dec_below(8)), fmt: FMT_T2, step: '0};
@@ -234,6 +242,29 @@ module tb_pv;
   int phase_count;
   int fill_sense_count;
   int peak_units;
+
+  // Read references of a ladder step: the region's codes plus the step's signed offsets,
+  // saturating at 0 and 63
+  function automatic int saturate_code(int code);
+    return (code < 0) ? 0 : ((code > 63) ? 63 : code);
+  endfunction
+
+  function automatic ref_set_t ladder_refs(ref_set_t base, int step);
+    ref_set_t refs;
+    int d0;
+    int d1;
+    int d2;
+    refs = base;
+    if (step > 0) begin
+      d0 = $signed(cfg.ladder[step-1].d0);
+      d1 = $signed(cfg.ladder[step-1].d1);
+      d2 = $signed(cfg.ladder[step-1].d2);
+      refs.r0 = 6'(saturate_code(int'(base.r0) + d0));
+      refs.r1 = 6'(saturate_code(int'(base.r1) + d1));
+      refs.r2 = 6'(saturate_code(int'(base.r2) + d2));
+    end
+    return refs;
+  endfunction
 
   function automatic int unsigned weight_of(cfg_t settings, pulse_kind_e kind);
     int unsigned weight;
@@ -283,9 +314,12 @@ module tb_pv;
       end
       if (pv_cs_phase.valid) phase_count++;
       if (pv_mp_sense.valid && mp_pv_sense_ready && pv_mp_sense.tag.src == SRC_JOB) begin
+        if (int'(pv_mp_sense.tag.step) != fill_sense_count)
+          fail($sformatf("fill read %0d sensed as step %0d", fill_sense_count, pv_mp_sense.tag.step));
+        if (pv_mp_sense.refs != ladder_refs(ref_pv_codes, int'(pv_mp_sense.tag.step)))
+          fail($sformatf("fill read step %0d without the region's references and that step's offsets",
+                         pv_mp_sense.tag.step));
         fill_sense_count++;
-        if (pv_mp_sense.refs != ref_pv_codes)
-          fail("fill read without the region's read references");
       end
       if (pv_arb_done != pv_job_done.valid) fail("macro release apart from job completion");
       // Current drawn by the macro while pulse enable is high
@@ -482,6 +516,7 @@ module tb_pv;
     int odd = 0;
     int even = 0;
     bit fill_fails;
+    int fill_senses;
     bit expect_write_fail;
     int guard;
     int before_errors;
@@ -501,7 +536,9 @@ module tb_pv;
     for (int k = 0; k < LINE_BYTES; k++) begin
       merged[8*k+:8] = mask[k] ? data[8*k+:8] : row_data[pool][8*k+:8];
     end
-    fill_fails = partial && (fill_result == FILL_ODD_UNCORR || fill_result == FILL_EVEN_UNCORR);
+    fill_fails = partial && (fill_result == FILL_ODD_UNCORR || fill_result == FILL_EVEN_UNCORR
+        || fill_bad_steps > int'(cfg.ladder_steps));
+    fill_senses = !partial ? 0 : (fill_fails ? int'(cfg.ladder_steps) + 1 : fill_bad_steps + 1);
     lzf_ref_encode(merged, 8'h00, fmt, target);
 
     // Faults on the row, placed against the coming targets
@@ -575,8 +612,8 @@ module tb_pv;
     if (done_count != 1) fail($sformatf("%s: %0d completions", name, done_count));
     if (done_seen.entry != entry)
       fail($sformatf("%s: completion for entry %0d", name, done_seen.entry));
-    if (fill_sense_count != (partial ? 1 : 0))
-      fail($sformatf("%s: %0d fill reads", name, fill_sense_count));
+    if (fill_sense_count != fill_senses)
+      fail($sformatf("%s: %0d fill reads, expected %0d", name, fill_sense_count, fill_senses));
 
     if (fill_fails) begin
       jobs_fill_fail++;
@@ -697,10 +734,10 @@ module tb_pv;
     end
     jobs_run++;
     $display(
-        "%s: %s row %0d fmt %0d cycles %0d phases %0d pulses %0d senses %0d residual %0d/%0d slverr %0d peak units %0d%s",
+        "%s: %s row %0d fmt %0d cycles %0d phases %0d pulses %0d senses %0d fill reads %0d residual %0d/%0d slverr %0d peak units %0d%s",
         (errors == before_errors) ? "ok  " : "FAIL", name, row, fmt, job_cycles, phase_count,
-        u_port.pulse_events, u_port.sense_events, odd, even, done_seen.slverr, peak_units,
-        fill_fails ? " (fill failed)" : "");
+        u_port.pulse_events, u_port.sense_events, fill_sense_count, odd, even, done_seen.slverr,
+        peak_units, fill_fails ? " (fill failed)" : "");
   endtask
 
   // Scheduler alone, on random phases and grants
@@ -966,6 +1003,35 @@ module tb_pv;
         run_job("fill even uncorr", 5, 1'b1, FILL_EVEN_UNCORR, FMT_T4, NO_FAULTS);
         run_job("after fill fail", 5, 1'b1, FILL_CLEAN, FMT_T4, NO_FAULTS);
 
+        // Fill reads up the retry ladder: correct at each step, exhausted, uncorrectable at every
+        // step, and no retry with LADDER_STEPS at 0. The third step saturates every code.
+        fill_bad_steps = 1;
+        run_job("no ladder", 6, 1'b1, FILL_CLEAN, FMT_T2, NO_FAULTS);
+        cfg.ladder_steps = 4'd3;
+        cfg.ladder[0] = '{d2: -6'sd2, d1: 6'sd1, d0: -6'sd1};
+        cfg.ladder[1] = '{d2: 6'sd3, d1: -6'sd4, d0: 6'sd2};
+        cfg.ladder[2] = '{d2: 6'sd31, d1: -6'sd32, d0: -6'sd32};
+        for (int n = 1; n <= 4; n++) begin
+          fill_bad_steps = n;
+          run_job($sformatf("ladder bad steps %0d", n), n, 1'b1, (n == 2) ? FILL_CORR : FILL_CLEAN,
+                  fmt_e'(n % 2), NO_FAULTS);
+        end
+        fill_bad_steps = 0;
+        run_job("ladder odd uncorr", 7, 1'b1, FILL_ODD_UNCORR, FMT_T4, NO_FAULTS);
+        fill_bad_steps = 2;
+        run_job("ladder even uncorr", 0, 1'b1, FILL_EVEN_UNCORR, FMT_T2, NO_FAULTS);
+        run_job("ladder full entry", 1, 1'b0, FILL_CLEAN, FMT_T4, NO_FAULTS);
+        cfg.ladder_steps = 4'd8;
+        for (int k = 3; k < LADDER_STEPS_MAX; k++) begin
+          cfg.ladder[k] = '{d2: 6'(k), d1: 6'(-k), d0: 6'(2 * k)};
+        end
+        fill_bad_steps = 8;
+        run_job("ladder eight steps", 2, 1'b1, FILL_CLEAN, FMT_T4, NO_FAULTS);
+        fill_bad_steps = 9;
+        run_job("ladder eight exhausted", 3, 1'b1, FILL_CLEAN, FMT_T2, NO_FAULTS);
+        fill_bad_steps = 0;
+        cfg.ladder_steps = 4'd0;
+
         // Stuck cells at every level: one (within the code), then many (write failure)
         for (int n = 0; n < 4; n++) begin
           run_job($sformatf("stuck one %0d", n), n, 1'b0, FILL_CLEAN, fmt_e'(n % 2),
@@ -1073,9 +1139,13 @@ module tb_pv;
         for (int n = 0; n < 10; n++) begin
           u_budget.policy = below(3);
           u_port.ready_stall_pct = below(70);
+          cfg.ladder_steps = 4'(below(3));
+          fill_bad_steps = below(4);
           run_job($sformatf("mix %0d", n), below(POOL), below(2) == 1, below(4), fmt_e'(below(2)),
                   '{below(4), below(4), below(6), below(20), 0, 1'b0});
         end
+        cfg.ladder_steps = 4'd0;
+        fill_bad_steps = 0;
       end
     join
 
