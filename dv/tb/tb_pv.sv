@@ -204,14 +204,15 @@ module tb_pv;
       if (dec_pending && cycle == dec_due) begin
         int status;
         bit bad_step;
+        line_t stored;
         bad_step = int'(dec_tag.step) < fill_bad_steps;
-        status = !bad_step ? fill_status : (dec_tag.step[0] ? FILL_EVEN_UNCORR : FILL_ODD_UNCORR);
+        status   = !bad_step ? fill_status : (dec_tag.step[0] ? FILL_EVEN_UNCORR : FILL_ODD_UNCORR);
+        stored   = row_data[u_port.row_index(dec_row)];
         dec_pending <= 1'b0;
         dec_res.valid <= 1'b1;
         dec_res.tag <= dec_tag;
         dec_res.fmt <= dec_tag.fmt;
-        dec_res.data <= bad_step ? ~row_data[u_port.row_index(dec_row)]
-            : row_data[u_port.row_index(dec_row)];
+        dec_res.data <= bad_step ? ~stored : stored;
         dec_res.odd_status <= (status == FILL_ODD_UNCORR) ? HALF_UNCORR
             : ((status == FILL_CORR) ? HALF_CORR : HALF_CLEAN);
         dec_res.even_status <= (status == FILL_EVEN_UNCORR) ? HALF_UNCORR

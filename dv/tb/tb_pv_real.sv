@@ -215,6 +215,8 @@ module tb_pv_real
   int fill_writes;
   line_t fill_data;
   int phase_count;
+  int fill_fail_count;
+  int fill_steps[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -223,7 +225,10 @@ module tb_pv_real
         done_seen = pv_job_done;
       end
       if (pv_write_fail) write_fail_count++;
-      if (pv_fill_fail) fail("fill read of a cleanly written line failed");
+      if (pv_fill_fail) fill_fail_count++;
+      if (pv_mp_sense.valid && mp_pv_sense_ready && pv_mp_sense.tag.src == SRC_JOB) begin
+        fill_steps.push_back(int'(pv_mp_sense.tag.step));
+      end
       if (pv_lb_fill.valid) begin
         fill_writes++;
         fill_data = pv_lb_fill.data;
@@ -255,6 +260,11 @@ module tb_pv_real
     end
   endfunction
 
+  // Expected fill reads of the next job and whether its fill fails, -1 for one fill read of a
+  // partial entry and none of a full one
+  int fill_reads_expected = -1;
+  bit fill_fail_expected = 1'b0;
+
   task automatic run_job(string name, int index, bit partial, fmt_e fmt, int stuck_cells);
     row_t row;
     line_t data;
@@ -266,6 +276,7 @@ module tb_pv_real
     levels_t end_lo;
     levels_t end_hi;
     levels_t readback;
+    levels_t row_before;
     line_t decoded;
     int odd_status;
     int even_status;
@@ -304,11 +315,14 @@ module tb_pv_real
     for (int c = 0; c < CELLS; c++) pulses_before[c] = u_macro.pulses(row, c);
     start_lo = u_macro.peek_row(row, cfg.verify_lo);
     start_hi = u_macro.peek_row(row, cfg.verify_hi);
+    row_before = u_macro.peek_row(row, READ_REFS);
     lb_entry[entry] = '{mask: mask, data: data};
     done_count = 0;
     write_fail_count = 0;
     fill_writes = 0;
     phase_count = 0;
+    fill_fail_count = 0;
+    fill_steps.delete();
 
     guard = 0;
     while (!pv_idle || !cs_idle) begin
@@ -341,6 +355,27 @@ module tb_pv_real
       return;
     end
     repeat (2) @(posedge clk);
+
+    // Fill reads, one step after another from step 0
+    if (fill_steps.size() != ((fill_reads_expected < 0) ? int'(partial) : fill_reads_expected)) begin
+      fail($sformatf("%s: %0d fill reads", name, fill_steps.size()));
+    end
+    foreach (fill_steps[k]) begin
+      if (fill_steps[k] != k)
+        fail($sformatf("%s: fill read %0d at step %0d", name, k, fill_steps[k]));
+    end
+    if (fill_fail_count != int'(fill_fail_expected)) begin
+      fail($sformatf("%s: %0d fill failures", name, fill_fail_count));
+    end
+    if (fill_fail_expected) begin
+      if (!done_seen.slverr || fill_writes != 0 || phase_count != 0)
+        fail($sformatf("%s: failed fill without SLVERR, or with a fill write or a phase", name));
+      if (u_macro.peek_row(row, READ_REFS) != row_before)
+        fail($sformatf("%s: row changed by a job whose fill failed", name));
+      $display("%s: real %s row %0d fill reads %0d, fill failed",
+               (errors == errors_before) ? "ok  " : "FAIL", name, row, fill_steps.size());
+      return;
+    end
 
     if (partial && (fill_writes != 1 || fill_data != merged))
       fail($sformatf("%s: fill write wrong", name));
@@ -386,9 +421,55 @@ module tb_pv_real
     row_data[index] = merged;
     row_fmt[index]  = fmt;
     row_bad[index]  = expect_fail;
-    $display("%s: real %s row %0d fmt %0d phases %0d off target %0d residual %0d/%0d slverr %0d",
-             (errors == errors_before) ? "ok  " : "FAIL", name, row, fmt, phase_count, off, odd,
-             even, done_seen.slverr);
+    $display(
+        "%s: real %s row %0d fmt %0d fill reads %0d phases %0d off target %0d residual %0d/%0d slverr %0d",
+        (errors == errors_before) ? "ok  " : "FAIL", name, row, fmt, fill_steps.size(),
+        phase_count, off, odd, even, done_seen.slverr);
+  endtask
+
+  // A row of known data, aged so that its fill read needs a later ladder step. Many wrong odd
+  // bits can look like one that the odd code corrects, so data are drawn until steps 0 and 1
+  // decode as uncorrectable and step 2 decodes to the data.
+  function automatic bit ladder_setup_holds(int index);
+    line_t decoded;
+    int odd_status;
+    int even_status;
+    int even_bits;
+    bit decoded_fmt;
+    bit [7:0] decoded_flags;
+    ref_set_t refs;
+    bit good;
+    for (int step = 0; step <= 2; step++) begin
+      refs = READ_REFS;
+      if (step > 0) refs.r1 = 6'(int'(READ_REFS.r1) + $signed(cfg.ladder[step-1].d1));
+      lzf_ref_decode(u_macro.peek_row(int'(rows[index]), refs), row_fmt[index], decoded, odd_status,
+                     even_status, even_bits, decoded_fmt, decoded_flags);
+      good = (odd_status != REF_UNCORR) && (even_status != REF_UNCORR) && (decoded == row_data[index]);
+      if ((step == 2) != good || ((step < 2) && (odd_status != REF_UNCORR) && (even_status != REF_UNCORR))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic age_row(int index, real seconds);
+    levels_t levels;
+    int draws;
+    row_bad[index] = 1'b0;
+    for (int c = 0; c < CELLS; c++) u_macro.set_stuck(int'(rows[index]), c, -1);
+    draws = 0;
+    do begin
+      for (int w = 0; w < LINE_BITS / 32; w++)
+      row_data[index][32*w+:32] = 32'(below(32'hffff_ffff));
+      lzf_ref_encode(row_data[index], 8'h00, row_fmt[index], levels);
+      u_macro.load_row(int'(rows[index]), levels);
+      u_macro.set_age(int'(rows[index]), seconds);
+      draws++;
+    end while (!ladder_setup_holds(
+        index
+    ) && draws < 20);
+    if (!ladder_setup_holds(index))
+      fail($sformatf("aged row %0d: no data for the ladder set-up", rows[index]));
   endtask
 
   initial begin
@@ -442,10 +523,38 @@ module tb_pv_real
       run_job($sformatf("job %0d", n), index, (n % 3 != 0) && !row_bad[index], fmt_e'(below(2)),
               (n % 4 == 3) ? 1 + below(4) : 0);
     end
+
+    // Fill reads of aged rows. Every cell drifts with the mean coefficient, so after 1,000 s the
+    // level-10 cells sit at about 32 kOhm, above r1 until step 2 raises it from 22 to 27.
+    u_budget.set_budget(BUDGET);
+    u_budget.set_policy(0);
+    u_macro.set_overshoot(0.001);
+    u_macro.set_drift(0.11, 0.0, 1.0);
+    cfg.ladder_steps = 4'd2;
+    cfg.ladder[0] = '{d2: 6'sd0, d1: 6'sd1, d0: 6'sd0};
+    cfg.ladder[1] = '{d2: 6'sd0, d1: 6'sd5, d0: 6'sd0};
+    for (int n = 0; n < 3; n++) begin
+      age_row(n, 1000.0);
+      fill_reads_expected = 3;
+      run_job($sformatf("aged %0d", n), n, 1'b1, row_fmt[n], 0);
+    end
+
+    // With one step the same rows stay uncorrectable, so the write fails and the row is kept
+    cfg.ladder_steps = 4'd1;
+    age_row(3, 1000.0);
+    fill_reads_expected = 2;
+    fill_fail_expected  = 1'b1;
+    run_job("aged, ladder too short", 3, 1'b1, row_fmt[3], 0);
+    fill_reads_expected = -1;
+    fill_fail_expected = 1'b0;
+    cfg.ladder_steps = 4'd0;
+    u_macro.set_drift(0.11, 0.4, 1.0);
+
     if (u_macro.errors() != 0) fail($sformatf("macro model reported %0d errors", u_macro.errors()));
     if (u_budget.errors() != 0)
       fail($sformatf("budget model reported %0d errors", u_budget.errors()));
-    $display("real: %0d jobs, peak units %0d of budget", JOBS, u_budget.peak_in_flight());
+    $display("real: %0d jobs and 4 fill-ladder jobs, peak units %0d of budget", JOBS,
+             u_budget.peak_in_flight());
     done_o = 1'b1;
   end
 
