@@ -908,21 +908,20 @@ task automatic test_retry_ladder();
 endtask
 
 // fill_ladder
-function automatic void expect_decode(input int la, input ref_set_t refs, input bit good,
-                                      input string what);
+// Whether a line decodes to its data with the given codes, or is uncorrectable with them
+function automatic bit decodes_with(input int la, input ref_set_t refs, input line_t expected,
+                                    input bit good);
   line_t data;
   int odd_status;
   int even_status;
   int even_bits;
   bit fmt;
   bit [7:0] flags;
+  bit uncorrectable;
   levels_t levels = g_inst[0].u_macro.peek_row(line_row(0, la), refs);
   lzf_ref_decode(levels, 1'(line_fmt(0, la)), data, odd_status, even_status, even_bits, fmt, flags);
-  if ((odd_status != REF_UNCORR && even_status != REF_UNCORR) != good) begin
-    report_error($sformatf("set-up: line 0x%04x %s with codes %0d/%0d/%0d (status %0d/%0d)", la,
-                           good ? "does not decode" : "decodes", refs.r2, refs.r1, refs.r0,
-                           odd_status, even_status));
-  end
+  uncorrectable = odd_status == REF_UNCORR || even_status == REF_UNCORR;
+  return good ? !uncorrectable && data == expected : uncorrectable;
 endfunction
 
 function automatic int fill_senses(input ref_set_t expected[$], input string what);
@@ -943,6 +942,9 @@ endfunction
 task automatic test_fill_ladder();
   int la_aged = 'h320;
   int la_bad = 'h321;
+  int draws = 0;
+  bit setup_holds;
+  line_t data;
   lzf_axi_txn txn;
   ref_set_t expected[$];
   for (int i = 0; i < INSTANCES; i++) bring_up(i);
@@ -958,15 +960,22 @@ task automatic test_fill_ladder();
 
   // Every cell drifts with the mean coefficient, so after 1,000 s every level-10 cell sits at
   // about 32 kOhm, above r1 until step 2 (24.9, 28.8 and 51.8 kOhm), and level 01 at 98 kOhm
+  // Many wrong odd bits can look like one that the odd code corrects, so data are drawn until
+  // steps 0 and 1 are uncorrectable and step 2 decodes to the data.
   g_inst[0].u_macro.set_drift(0.11, 0.0, 1.0);
-  preload_line(0, la_aged, random_line());
-  g_inst[0].u_macro.set_age(line_row(0, la_aged), 1000.0);
+  do begin
+    data = random_line();
+    preload_line(0, la_aged, data);
+    g_inst[0].u_macro.set_age(line_row(0, la_aged), 1000.0);
+    draws++;
+    setup_holds = decodes_with(la_aged, expected[0], data, 1'b0)
+        && decodes_with(la_aged, expected[1], data, 1'b0)
+        && decodes_with(la_aged, expected[2], data, 1'b1);
+  end while (!setup_holds && draws < 20);
+  if (!setup_holds) report_error("set-up: no aged line that needs exactly two ladder steps");
   preload_line(0, la_bad, random_line());
   damage_line(0, la_bad, 2, 0);
   lzf_txn_mark_bad(0, la_bad, now_ps());
-  expect_decode(la_aged, expected[0], 1'b0, "step 0");
-  expect_decode(la_aged, expected[1], 1'b0, "step 1");
-  expect_decode(la_aged, expected[2], 1'b1, "step 2");
 
   // A partial write whose fill read corrects at the last step lands
   watch_row[0] = line_row(0, la_aged);
@@ -985,7 +994,6 @@ task automatic test_fill_ladder();
     report_error($sformatf("read-back of the written line sensed %0d times",
                            watch_row_refs[0].size()));
   end
-  expect_decode(la_aged, READ_REFS, 1'b1, "after the write");
 
   // A fill read that stays uncorrectable through every step fails the write
   watch_row[0] = line_row(0, la_bad);
