@@ -50,8 +50,8 @@ Units
      - syndromes, zero bypass, SEC-DED correction, BCH solver with two Chien units, unflip and
        unmap
    * - Sequencer
-     - ``lzf_pv_seq``
-     - line jobs: fill read, encode, pre-read, SET, RESET and partial-SET phases with verify,
+     - ``lzf_pv_seq`` with ``lzf_pv_ladder``, ``lzf_pv_popcount``
+     - line jobs: fill read through the retry ladder, encode, pre-read, SET, RESET and partial-SET phases with verify,
        flip, retirement
    * - Current scheduler
      - ``lzf_cur_sched``
@@ -171,3 +171,26 @@ them to the macro port and reports the phase done once every cell has been pulse
 request is lowered. Verify senses are tagged so that their raw levels go only to the sequencer.
 On completion the sequencer frees the entry, which releases the B responses of every write merged
 into it, and counts the program for the region.
+
+Fill reads
+~~~~~~~~~~
+
+The fill read runs in ``lzf_pv_ladder`` and climbs the retry ladder exactly as a host read does.
+Step 0 senses with the region's codes from ``lzf_read_ref``. While the decode is uncorrectable and
+the step is below LADDER_STEPS, the row is sensed again at the next step k, whose references are
+the region's codes plus the signed offsets of LADDERk-1, saturating at 0 and 63. So with
+LADDER_STEPS at 2 a row is sensed at most three times, and with LADDER_STEPS at 0 only once. The
+first decode that is not uncorrectable ends the fill read, and its line is the one merged. If the
+decode at step LADDER_STEPS is still uncorrectable, the job ends there: no line is encoded, every
+write of the entry gets B SLVERR and the sequencer raises the FILL_FAIL cause. The step travels in
+the sense tag, as for host reads.
+
+A fill retry differs from a host retry in two ways. It is no new grant, because the job owns the
+macro and keeps the translation of its grant, so the next sense goes out in the cycle after the
+decode. It also needs no check of the decoder's room: the job's grant had room for one line,
+nothing but the fill read has been sensed since, and older lines only leave the decoder. Fill
+reads, retried or not, never reach the error counters or the error log, because the read front
+end ignores decodes tagged for a job.
+
+The ladder unit holds its own sense command. The verify senses use the sequencer's, and the two
+commands are never valid together, so the sequencer hands the port whichever is valid.

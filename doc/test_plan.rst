@@ -184,6 +184,14 @@ Tests
      - one sense for the clean read, three for the bad one with the codes of steps 0, 1 and 2,
        SLVERR and zero data once the ladder is exhausted
      -
+   * - fill_ladder
+     - two ladder steps (r1 raised by 1, then by 5), a partial write to a line aged 1,000 s under
+       uniform drift in the macro model, so that steps 0 and 1 are uncorrectable and step 2
+       decodes, and one to a line with two odd-bit errors
+     - the aged line gets B OKAY after three fill reads with the codes of steps 0, 1 and 2, and
+       its merged line reads back with one sense. The bad line gets B SLVERR after exactly three
+       fill reads and no program. FILL_FAIL is set, the error counters and log stay untouched
+     -
    * - map_busy
      - with ``HOST_EN`` clear, an error read held in R by RREADY low
      - ``STATUS.BUSY`` set, START and GAP writes refused with PSLVERR while busy and accepted
