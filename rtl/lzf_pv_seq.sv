@@ -1,10 +1,10 @@
 // Program-and-verify sequencer: runs one line job at a time on the macro.
 //
 // A host job takes its line from the line buffer, filling a partial entry from the array first
-// (through the retry ladder), and encodes it. We then pre-read the row with both verify references and program it
-// differentially in SET, RESET and partial-SET phases, each followed by a verify, so no cell that
-// already reads at its target is pulsed. Cells still off target at the end are stuck; their wrong
-// bits are counted per half to decide whether the code can still correct the line.
+// (through the retry ladder), and encodes it. We then pre-read the row with both verify references
+// and program it differentially in SET, RESET and partial-SET phases, each followed by a verify, so
+// no cell that already reads at its target is pulsed. Cells still off target at the end are stuck;
+// their wrong bits are counted per half to decide whether the code can still correct the line.
 module lzf_pv_seq
   import lzf_pkg::*;
 (
@@ -709,14 +709,7 @@ module lzf_pv_seq
       arb_pv_job_i.xl.slot,
       arb_pv_job_i.xl.retired,
       mp_sense_i.tag.fmt,
-      mp_sense_i.tag.step,
-      dec_pv_res_i.tag,
-      dec_pv_res_i.odd_status,
-      dec_pv_res_i.even_status,
-      dec_pv_res_i.even_bits,
-      dec_pv_res_i.fmt,
-      dec_pv_res_i.flags,
-      dec_pv_res_i.solved
+      mp_sense_i.tag.step
   };
 
 endmodule
