@@ -179,6 +179,7 @@ module lzf_pcmc
   logic wl_reg_wr_err;
   logic [APB_DATA_W-1:0] ref_reg_rdata;
   logic ref_reg_hit;
+  logic ref_reg_wr_err;
 
   // Reset
   lzf_rst_sync u_rst_sync (
@@ -209,6 +210,7 @@ module lzf_pcmc
       .wl_reg_wr_err_i  (wl_reg_wr_err),
       .ref_reg_rdata_i  (ref_reg_rdata),
       .ref_reg_hit_i    (ref_reg_hit),
+      .ref_reg_wr_err_i (ref_reg_wr_err),
       .wl_map_seq_i     (wl_map_seq),
       .wl_map_change_i  (wl_map_change),
       .rd_tel_event_i   (rd_tel_event),
@@ -373,9 +375,11 @@ module lzf_pcmc
       .pv_ref_region_i (pv_ref_region),
       .ref_pv_codes_o  (ref_pv_codes),
       .pv_ref_prog_i   (pv_ref_prog),
+      .reg_unit_wr_i   (reg_unit_wr),
       .reg_unit_addr_i (reg_unit_addr),
       .ref_reg_rdata_o (ref_reg_rdata),
-      .ref_reg_hit_o   (ref_reg_hit)
+      .ref_reg_hit_o   (ref_reg_hit),
+      .ref_reg_wr_err_o(ref_reg_wr_err)
   );
 
   // Macro port

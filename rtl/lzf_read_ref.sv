@@ -1,7 +1,8 @@
 // Per-region read references: age and program counters, buckets and codes.
 //
 // Every region has a saturating age counter, advanced together once per epoch,
-// and a saturating program count. A sweep visits one region a cycle, buckets
+// and a saturating program count, and software can restore both over APB
+// while host access is off. A sweep visits one region a cycle, buckets
 // its counters against the thresholds and stores the REF_TABLE entry as the
 // region's codes, so a grant only adds the ladder offset of its step.
 module lzf_read_ref
@@ -16,9 +17,11 @@ module lzf_read_ref
     input  region_t                        pv_ref_region_i,
     output ref_set_t                       ref_pv_codes_o,
     input  region_event_t                  pv_ref_prog_i,
+    input  map_wr_t                        reg_unit_wr_i,
     input  logic          [APB_ADDR_W-1:2] reg_unit_addr_i,
     output logic          [APB_DATA_W-1:0] ref_reg_rdata_o,
-    output logic                           ref_reg_hit_o
+    output logic                           ref_reg_hit_o,
+    output logic                           ref_reg_wr_err_o
 );
 
   localparam int unsigned EPOCH_W = 32;
@@ -68,15 +71,42 @@ module lzf_read_ref
       .q    (epoch_q)
   );
 
-  // Region counters
+  // Counter writes, refused while host access is on
+  localparam int unsigned COUNTER_BLOCK_LSB = 2 + COUNTER_SEL_BIT + 1;
+
+  typedef logic [APB_ADDR_W-1:COUNTER_BLOCK_LSB] counter_block_t;
+
+  function automatic logic is_counter(counter_block_t block);
+    return block == RA_PCOUNT0[APB_ADDR_W-1:COUNTER_BLOCK_LSB];
+  endfunction
+
+  logic wr_hit;
+  logic wr_allowed;
+  logic [REGION_INDEX_W-1:0] wr_region;
+  logic wr_age_sel;
+  logic [REGIONS-1:0] age_write;
+  logic [REGIONS-1:0] pcount_write;
+
+  assign wr_hit = reg_unit_wr_i.write && is_counter(
+      reg_unit_wr_i.addr[APB_ADDR_W-1:COUNTER_BLOCK_LSB]
+  );
+  assign ref_reg_wr_err_o = wr_hit && cfg_i.host_en;
+  assign wr_allowed = wr_hit && !cfg_i.host_en;
+  assign wr_region = reg_unit_wr_i.addr[2+:REGION_INDEX_W];
+  assign wr_age_sel = reg_unit_wr_i.addr[2+COUNTER_SEL_BIT];
+
+  // Region counters; a restore wins over a count in the same cycle
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
+    assign age_write[r] = wr_allowed && wr_age_sel && (wr_region == REGION_INDEX_W'(r));
+    assign pcount_write[r] = wr_allowed && !wr_age_sel && (wr_region == REGION_INDEX_W'(r));
+
     lzf_reg #(
         .T(age_t)
     ) u_age (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (epoch_tick && (age_q[r] != AGE_MAX)),
-        .d    (age_q[r] + 1'b1),
+        .en   (age_write[r] || (epoch_tick && (age_q[r] != AGE_MAX))),
+        .d    (age_write[r] ? reg_unit_wr_i.wdata[AGE_W-1:0] : age_q[r] + 1'b1),
         .q    (age_q[r])
     );
 
@@ -85,9 +115,9 @@ module lzf_read_ref
     ) u_pcount (
         .clk(clk),
         .rst_n(rst_n),
-        .en   (pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r))
-               && (pcount_q[r] != PCOUNT_MAX)),
-        .d(pcount_q[r] + 1'b1),
+        .en   (pcount_write[r] || (pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r))
+               && (pcount_q[r] != PCOUNT_MAX))),
+        .d(pcount_write[r] ? reg_unit_wr_i.wdata[PCOUNT_W-1:0] : pcount_q[r] + 1'b1),
         .q(pcount_q[r])
     );
   end
@@ -189,8 +219,7 @@ module lzf_read_ref
   logic [REGION_INDEX_W-1:0] rd_region;
 
   assign rd_region = reg_unit_addr_i[2+:REGION_INDEX_W];
-  assign ref_reg_hit_o = reg_unit_addr_i[APB_ADDR_W-1:2+COUNTER_SEL_BIT+1]
-      == RA_PCOUNT0[APB_ADDR_W-1:2+COUNTER_SEL_BIT+1];
+  assign ref_reg_hit_o = is_counter(reg_unit_addr_i[APB_ADDR_W-1:COUNTER_BLOCK_LSB]);
 
   always_comb begin
     ref_reg_rdata_o = '0;
@@ -201,9 +230,11 @@ module lzf_read_ref
     end
   end
 
-  // Configuration fields for other units
+  // Configuration fields for other units, and word bits above the counters
   logic unused_cfg;
+  logic unused_wdata;
 
-  assign unused_cfg = ^cfg_i;
+  assign unused_cfg   = ^cfg_i;
+  assign unused_wdata = ^reg_unit_wr_i.wdata[APB_DATA_W-1:PCOUNT_W];
 
 endmodule

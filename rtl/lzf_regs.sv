@@ -1,11 +1,12 @@
 // APB4 register file of the controller.
 //
-// Every access completes in its access phase without wait states. The
-// configuration registers are kept here and drive cfg_o, while the map
+// The configuration registers are kept here and drive cfg_o, while the map
 // registers and the region counters sit in their own units, which see the
-// forwarded word address and write and answer with read data and a hit. Unit
-// events set interrupt causes, count into the error counters and fill the
-// error-address log.
+// forwarded word address and write and answer with read data and a hit. A
+// write to a unit register takes one wait state, in which we register the
+// merged word, so the units check and store it from a flop. Unit events set
+// interrupt causes, count into the error counters and fill the error-address
+// log.
 module lzf_regs
   import lzf_pkg::*;
 (
@@ -34,6 +35,7 @@ module lzf_regs
     input  logic                     wl_reg_wr_err_i,
     input  logic    [APB_DATA_W-1:0] ref_reg_rdata_i,
     input  logic                     ref_reg_hit_i,
+    input  logic                     ref_reg_wr_err_i,
 
     // Events and status
     input logic      [MAP_SEQ_W-1:0] wl_map_seq_i,
@@ -223,22 +225,33 @@ module lzf_regs
 
   // Bus phases
   logic pready_q;
+  logic setup_s0;
+  logic wait_s0;
   logic access_s0;
   logic access_write_s0;
   logic access_read_s0;
   word_addr_t access_addr_s0;
   word_t strobe_mask_s0;
+  logic unit_hit_s0;
+  logic unit_wait_s0;
+
+  // PREADY falls for the first access cycle of a unit write and rises after
+  // reset, so an access that began in reset also completes one cycle late.
+  assign setup_s0 = psel & !penable;
+  assign unit_hit_s0 = wl_reg_hit_i | ref_reg_hit_i;
+  assign unit_wait_s0 = setup_s0 & pwrite & unit_hit_s0;
 
   lzf_reg #(
       .T(logic)
   ) u_pready (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (!pready_q),
-      .d    (1'b1),
+      .en   (!pready_q | unit_wait_s0),
+      .d    (!unit_wait_s0),
       .q    (pready_q)
   );
 
+  assign wait_s0 = psel & penable & !pready_q;
   assign access_s0 = psel & penable & pready_q;
   assign access_write_s0 = access_s0 & pwrite;
   assign access_read_s0 = access_s0 & !pwrite;
@@ -413,12 +426,26 @@ module lzf_regs
 
   // Write data merged under PSTRB with the current value
   word_t local_wdata_s0;
+  word_t unit_rdata_s0;
   word_t unit_wdata_s0;
+  word_t unit_wdata_q;
   logic  local_write_s0;
 
   assign local_wdata_s0 = (pwdata & strobe_mask_s0) | (local_rdata_s0 & ~strobe_mask_s0);
-  assign unit_wdata_s0  = (pwdata & strobe_mask_s0) | (wl_reg_rdata_i & ~strobe_mask_s0);
+  assign unit_rdata_s0  = wl_reg_hit_i ? wl_reg_rdata_i : ref_reg_rdata_i;
+  assign unit_wdata_s0  = (pwdata & strobe_mask_s0) | (unit_rdata_s0 & ~strobe_mask_s0);
   assign local_write_s0 = access_write_s0 & hit_local_rw;
+
+  // Unit write word, taken in the wait state
+  lzf_reg #(
+      .T(word_t)
+  ) u_unit_wdata (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wait_s0 & pwrite & unit_hit_s0),
+      .d    (unit_wdata_s0),
+      .q    (unit_wdata_q)
+  );
 
   // Bus response
   logic map_busy_s0;
@@ -427,9 +454,9 @@ module lzf_regs
 
   // Map registers stay closed while any work is in flight, so that a job that
   // was running when HOST_EN fell finishes on the map it started with.
-  assign map_busy_s0 = wl_reg_hit_i & busy_i;
-  assign unmapped_s0 = !(hit_local_rw | hit_local_ro | wl_reg_hit_i | ref_reg_hit_i);
-  assign write_error_s0 = hit_local_ro | ref_reg_hit_i | wl_reg_wr_err_i | map_busy_s0;
+  assign map_busy_s0 = unit_hit_s0 & busy_i;
+  assign unmapped_s0 = !(hit_local_rw | hit_local_ro | unit_hit_s0);
+  assign write_error_s0 = hit_local_ro | ref_reg_wr_err_i | wl_reg_wr_err_i | map_busy_s0;
 
   assign pready = pready_q;
   assign pslverr = access_s0 & (unmapped_s0 | (pwrite & write_error_s0));
@@ -450,9 +477,9 @@ module lzf_regs
   // Forwarding to the units
   assign reg_unit_addr_o = access_addr_s0;
   assign reg_unit_wr_o = '{
-          write: access_write_s0 & !map_busy_s0,
+          write: access_write_s0 & unit_hit_s0 & !map_busy_s0,
           addr: access_addr_s0,
-          wdata: unit_wdata_s0
+          wdata: unit_wdata_q
       };
 
   // Control and configuration

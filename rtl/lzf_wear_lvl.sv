@@ -91,6 +91,7 @@ module lzf_wear_lvl
   logic [REGION_INDEX_W-1:0] wr_region;
   logic [RETIRE_INDEX_W-1:0] wr_retire;
   retire_entry_t wr_retire_entry;
+  logic retire_conflict;
 
   assign wr_addr = reg_unit_wr_i.addr;
   assign wr_data = reg_unit_wr_i.wdata;
@@ -103,10 +104,23 @@ module lzf_wear_lvl
           slot: wr_data[SLOT_W-1:0]
       };
 
-  // Software restores the retirement table with distinct slots and spares, as
-  // the hardware keeps it. We do not check that on the write, because the
-  // merged write data arrive late in the APB access cycle.
-  assign wl_reg_wr_err_o = wr_hit && cfg_i.host_en;
+  // A valid retirement entry whose slot or spare another valid entry holds is
+  // refused, so the CAM stays one-hot. The register file hands us the written
+  // word from a flop after a wait state, which leaves the cycle to this compare.
+  always_comb begin
+    retire_conflict = 1'b0;
+    for (int i = 0; i < SPARES; i++) begin
+      if (retire_q[i].valid && (wr_retire != RETIRE_INDEX_W'(i))
+          && ((retire_q[i].slot == wr_retire_entry.slot)
+          || (retire_q[i].spare == wr_retire_entry.spare))) begin
+        retire_conflict = 1'b1;
+      end
+    end
+  end
+
+  assign wl_reg_wr_err_o = wr_hit && (cfg_i.host_en || (is_retire(
+      wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
+  ) && wr_retire_entry.valid && retire_conflict));
   assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
 
   // Start and gap, out-of-range writes stored as the nearest legal value

@@ -15,7 +15,9 @@ module lzf_regs_chk
     input logic                             pslverr,
     input cfg_t                             cfg_o,
     input map_wr_t                          reg_unit_wr_o,
+    input logic      [APB_DATA_W-1:0]       wl_reg_rdata_i,
     input logic                             wl_reg_hit_i,
+    input logic      [APB_DATA_W-1:0]       ref_reg_rdata_i,
     input logic                             ref_reg_hit_i,
     input logic                             wl_map_change_i,
     input rd_event_t                        rd_tel_event_i,
@@ -110,6 +112,21 @@ module lzf_regs_chk
       {paddr, pwrite, pwdata, pstrb}
   ))
   else $error("APB address, direction, data or strobes changed during the access phase");
+
+  // Writes to unit registers wait one cycle, every other access none
+  logic unit_hit;
+
+  assign unit_hit = wl_reg_hit_i || ref_reg_hit_i;
+
+  a_unit_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && !penable && pwrite && unit_hit) |=> !pready ##1 pready)
+  else $error("unit register write without exactly one wait state");
+
+  a_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && !penable && !(pwrite && unit_hit)) |=> pready)
+  else $error("wait state on an access that needs none");
 
   a_access_ends :
   assert property (@(posedge clk) disable iff (!rst_n) access |=> !penable)
@@ -206,7 +223,29 @@ module lzf_regs_chk
 
   a_map_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_unit_wr_o.write && wl_reg_hit_i) |-> (!busy_i && !cfg_o.host_en) || pslverr)
+      (reg_unit_wr_o.write && unit_hit) |-> (!busy_i && !cfg_o.host_en) || pslverr)
   else $error("map register write accepted while the block is busy or HOST_EN is set");
+
+  // The unit sees the word merged in the wait state
+  logic [APB_DATA_W-1:0] strobe_mask;
+  logic [APB_DATA_W-1:0] prior_word;
+  logic [APB_DATA_W-1:0] unit_word_q;
+
+  assign prior_word = wl_reg_hit_i ? wl_reg_rdata_i : ref_reg_rdata_i;
+
+  always_comb begin
+    for (int i = 0; i < APB_DATA_W; i++) strobe_mask[i] = pstrb[i/8];
+  end
+
+  always_ff @(posedge clk) begin
+    if (psel && penable && !pready && pwrite && unit_hit) begin
+      unit_word_q <= (pwdata & strobe_mask) | (prior_word & ~strobe_mask);
+    end
+  end
+
+  a_unit_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_unit_wr_o.write |-> (reg_unit_wr_o.wdata == unit_word_q))
+  else $error("unit write word differs from the word merged in the wait state");
 
 endmodule

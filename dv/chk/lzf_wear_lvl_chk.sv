@@ -95,6 +95,11 @@ module lzf_wear_lvl_chk
   assert property (@(posedge clk) disable iff (!rst_n) (retire_write && new_valid) |-> !duplicate)
   else $error("retirement table written with a slot or a spare it already holds");
 
+  a_duplicate_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reg_unit_wr_i.write && retire_addr && new_valid && duplicate) |-> wl_reg_wr_err_o)
+  else $error("duplicate retirement entry not refused");
+
   // Sampled translations
   logic sample_q;
   la_t sample_la_q;

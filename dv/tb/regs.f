@@ -5,6 +5,8 @@ rtl/lzf_ram.sv
 rtl/lzf_rst_sync.sv
 rtl/lzf_clk_gate.sv
 rtl/lzf_regs.sv
+rtl/lzf_wear_lvl.sv
+rtl/lzf_read_ref.sv
 dv/chk/lzf_act_pkg.sv
 dv/chk/lzf_reg_chk.sv
 dv/chk/lzf_fifo_chk.sv
@@ -14,4 +16,6 @@ dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_regs_chk.sv
 dv/chk/lzf_regs_bind.sv
+dv/chk/lzf_wear_lvl_chk.sv
+dv/chk/lzf_wear_lvl_bind.sv
 dv/tb/tb_regs.sv

@@ -69,6 +69,7 @@ module tb_arb;
   logic wl_wr_err;
   logic [APB_DATA_W-1:0] ref_rdata;
   logic ref_hit;
+  logic ref_wr_err;
   logic mac_cmd_valid;
   macro_op_e mac_cmd_op;
   row_t mac_cmd_row;
@@ -133,9 +134,11 @@ module tb_arb;
       .pv_ref_region_i (pv_region),
       .ref_pv_codes_o  (pv_codes),
       .pv_ref_prog_i   (pv_prog),
+      .reg_unit_wr_i   (reg_wr),
       .reg_unit_addr_i (reg_addr),
       .ref_reg_rdata_o (ref_rdata),
-      .ref_reg_hit_o   (ref_hit)
+      .ref_reg_hit_o   (ref_hit),
+      .ref_reg_wr_err_o(ref_wr_err)
   );
 
   lzf_macro_port u_macro_port (
@@ -630,7 +633,7 @@ module tb_arb;
     reg_wr   = '{write: 1'b1, addr: addr, wdata: data};
     reg_addr = addr;
     @(posedge clk);
-    err = wl_wr_err;
+    err = wl_wr_err | ref_wr_err;
     @(negedge clk);
     reg_wr = '0;
   endtask

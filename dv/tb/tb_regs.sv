@@ -44,6 +44,11 @@ module tb_regs;
   logic wl_reg_wr_err;
   logic [31:0] ref_reg_rdata;
   logic ref_reg_hit;
+  logic ref_reg_wr_err;
+  xlate_t xlate;
+  ref_set_t ref_arb_codes;
+  ref_set_t ref_pv_codes;
+  region_event_t pv_prog = '0;
   logic [15:0] wl_map_seq = '0;
   logic wl_map_change = 1'b0;
   rd_event_t rd_tel_event = '0;
@@ -89,6 +94,7 @@ module tb_regs;
       .wl_reg_wr_err_i(wl_reg_wr_err),
       .ref_reg_rdata_i(ref_reg_rdata),
       .ref_reg_hit_i  (ref_reg_hit),
+      .ref_reg_wr_err_i(ref_reg_wr_err),
       .wl_map_seq_i   (wl_map_seq),
       .wl_map_change_i(wl_map_change),
       .rd_tel_event_i (rd_tel_event),
@@ -98,65 +104,45 @@ module tb_regs;
       .irq_o          (irq)
   );
 
-  // Stand-in for the map registers of the wear leveler
-  logic [14:0] map_start;
-  logic [15:0] map_gap;
-  logic [6:0] map_spare_ptr;
-  logic [31:0] map_rewrite;
-  logic [1:0] map_region[32];
-  logic [31:0] map_retire[64];
-  int unsigned map_index;
+  // The units that hold the map registers and the region counters. MAP_SEQ
+  // comes from the testbench, so the unit's own count is left unconnected.
+  lzf_wear_lvl u_wear_lvl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg),
+      .arb_wl_pre_valid_i(1'b0),
+      .arb_wl_pre_la_i   ('0),
+      .wl_xlate_o        (xlate),
+      .reg_unit_wr_i     (reg_unit_wr),
+      .reg_unit_addr_i   (reg_unit_addr),
+      .wl_reg_rdata_o    (wl_reg_rdata),
+      .wl_reg_hit_o      (wl_reg_hit),
+      .wl_reg_wr_err_o   (wl_reg_wr_err),
+      .wl_map_seq_o      (),
+      .wl_map_change_o   ()
+  );
 
-  always_comb begin
-    wl_reg_hit = 1'b0;
-    wl_reg_rdata = '0;
-    map_index = 0;
-    if (reg_unit_addr == 10'h040) begin
-      wl_reg_hit   = 1'b1;
-      wl_reg_rdata = 32'(map_start);
-    end else if (reg_unit_addr == 10'h041) begin
-      wl_reg_hit   = 1'b1;
-      wl_reg_rdata = 32'(map_gap);
-    end else if (reg_unit_addr == 10'h042) begin
-      wl_reg_hit   = 1'b1;
-      wl_reg_rdata = 32'(map_spare_ptr);
-    end else if (reg_unit_addr == 10'h043) begin
-      wl_reg_hit   = 1'b1;
-      wl_reg_rdata = map_rewrite;
-    end else if (reg_unit_addr >= 10'h060 && reg_unit_addr < 10'h080) begin
-      wl_reg_hit = 1'b1;
-      map_index = int'(reg_unit_addr - 10'h060);
-      wl_reg_rdata = 32'(map_region[map_index]);
-    end else if (reg_unit_addr >= 10'h080 && reg_unit_addr < 10'h0c0) begin
-      wl_reg_hit = 1'b1;
-      map_index = int'(reg_unit_addr - 10'h080);
-      wl_reg_rdata = map_retire[map_index];
-    end
-  end
+  lzf_read_ref u_read_ref (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_i           (cfg),
+      .arb_ref_region_i('0),
+      .arb_ref_step_i  ('0),
+      .ref_arb_codes_o (ref_arb_codes),
+      .pv_ref_region_i ('0),
+      .ref_pv_codes_o  (ref_pv_codes),
+      .pv_ref_prog_i   (pv_prog),
+      .reg_unit_wr_i   (reg_unit_wr),
+      .reg_unit_addr_i (reg_unit_addr),
+      .ref_reg_rdata_o (ref_reg_rdata),
+      .ref_reg_hit_o   (ref_reg_hit),
+      .ref_reg_wr_err_o(ref_reg_wr_err)
+  );
 
-  assign wl_reg_wr_err = wl_reg_hit & cfg.host_en;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_start <= '0;
-      map_gap <= 16'd32768;
-      map_spare_ptr <= '0;
-      map_rewrite <= '0;
-      for (int i = 0; i < 32; i++) map_region[i] <= '0;
-      for (int i = 0; i < 64; i++) map_retire[i] <= '0;
-    end else if (reg_unit_wr.write && wl_reg_hit && !cfg.host_en) begin
-      if (reg_unit_wr.addr == 10'h040) map_start <= reg_unit_wr.wdata[14:0];
-      else if (reg_unit_wr.addr == 10'h041) map_gap <= reg_unit_wr.wdata[15:0];
-      else if (reg_unit_wr.addr == 10'h042) map_spare_ptr <= reg_unit_wr.wdata[6:0];
-      else if (reg_unit_wr.addr == 10'h043) map_rewrite <= reg_unit_wr.wdata & 32'h8000_ffff;
-      else if (reg_unit_wr.addr < 10'h080) map_region[map_index] <= reg_unit_wr.wdata[1:0];
-      else map_retire[map_index] <= reg_unit_wr.wdata & 32'h803f_ffff;
-    end
-  end
-
-  // Stand-in for the region counters: a pattern made from the address
-  assign ref_reg_hit   = (reg_unit_addr >= 10'h0c0) && (reg_unit_addr < 10'h100);
-  assign ref_reg_rdata = ref_reg_hit ? {16'h00a5, 6'd0, reg_unit_addr} : '0;
+  // Registers held by the units: map registers and region counters
+  function automatic bit unit_register(input logic [11:0] addr);
+    return (addr >= 12'h100 && addr <= 12'h10c) || (addr >= 12'h180 && addr < 12'h3fc + 12'd4);
+  endfunction
 
   // Checks
   task automatic fail(input string message);
@@ -224,7 +210,9 @@ module tb_regs;
     if (err !== expect_err) begin
       fail($sformatf("write 0x%03x: PSLVERR %b, expected %b", addr, err, expect_err));
     end
-    if (waits != 0) fail($sformatf("write 0x%03x: %0d wait states", addr, waits));
+    if (waits != int'(unit_register(addr))) begin
+      fail($sformatf("write 0x%03x: %0d wait states", addr, waits));
+    end
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
@@ -353,6 +341,10 @@ module tb_regs;
     read_check(12'h104, 32'h0000_8000, "GAP");
     read_check(12'h108, 32'h0, "SPARE_PTR");
     read_check(12'h10c, 32'h0, "REWRITE");
+    for (int r = 0; r < 32; r++) begin
+      read_check(12'h300 + 12'(4 * r), 32'h0, $sformatf("PCOUNT%0d", r));
+      read_check(12'h380 + 12'(4 * r), 32'h0, $sformatf("AGE%0d", r));
+    end
     if (irq !== 1'b0) fail({when, ": irq set after reset"});
   endtask
 
@@ -397,10 +389,6 @@ module tb_regs;
       apb_read(reg_table[i].addr, later_value);
       check_equal({reg_table[i].name, " after refused write"}, later_value, prior_value);
     end
-    apb_write(12'h300, 32'h1, 4'hf, 1'b1);
-    apb_write(12'h3fc, 32'h1, 4'hf, 1'b1);
-    read_check(12'h304, 32'h00a5_00c1, "PCOUNT1 stand-in");
-    read_check(12'h3fc, 32'h00a5_00ff, "AGE31 stand-in");
   endtask
 
   task automatic check_unmapped();
@@ -435,9 +423,14 @@ module tb_regs;
     apb_write(12'h028, 32'hffff_ffff, 4'b0010);
     read_check(12'h028, 32'h0001_7f44, "PV_LIMITS byte 1");
     apb_write(12'h028, 32'h0001_0844);
-    apb_write(12'h104, 32'h0000_1234, 4'b0001);
-    read_check(12'h104, 32'h0000_8034, "GAP byte 0 through the unit");
+    apb_write(12'h104, 32'h0000_1200);
+    apb_write(12'h104, 32'h0000_8834, 4'b0001);
+    read_check(12'h104, 32'h0000_1234, "GAP byte 0 through the unit");
+    apb_write(12'h340, 32'h0055_6677);
+    apb_write(12'h340, 32'h1122_3344, 4'b0100);
+    read_check(12'h340, 32'h0022_6677, "PCOUNT16 byte 2 through the unit");
     apb_write(12'h104, 32'h0000_8000);
+    apb_write(12'h340, 32'h0);
   endtask
 
   // Each register lands in its own cfg field
@@ -528,6 +521,133 @@ module tb_regs;
     apb_write(12'h100, 32'h0);
     apb_write(12'h1fc, 32'h0);
     apb_write(12'h2fc, 32'h0);
+  endtask
+
+  // Retirement entries: a valid entry may not repeat the slot or the spare of
+  // another valid entry, and invalid entries take part in no compare
+  function automatic logic [31:0] retire_word(input bit valid, input int spare, input int slot);
+    return {valid, 9'd0, 6'(spare), 16'(slot)};
+  endfunction
+
+  task automatic retire_write(input int entry, input logic [31:0] word, input bit refused,
+                              input string what, input logic [3:0] strb = 4'hf);
+    logic [31:0] prior_word;
+    logic [31:0] expected;
+    apb_read(12'h200 + 12'(4 * entry), prior_word);
+    apb_write(12'h200 + 12'(4 * entry), word, strb, refused);
+    expected = prior_word;
+    for (int k = 0; k < 4; k++) begin
+      if (strb[k]) expected[8*k+:8] = word[8*k+:8];
+    end
+    expected &= 32'h803f_ffff;
+    read_check(12'h200 + 12'(4 * entry), refused ? prior_word : expected, what);
+  endtask
+
+  task automatic check_retire_duplicates();
+    busy = 1'b0;
+    retire_write(0, retire_word(1, 1, 100), 0, "first entry");
+    retire_write(1, retire_word(1, 2, 200), 0, "second entry");
+    retire_write(2, retire_word(1, 3, 100), 1, "duplicate slot refused");
+    retire_write(2, retire_word(1, 1, 300), 1, "duplicate spare refused");
+    retire_write(2, retire_word(1, 2, 200), 1, "duplicate slot and spare refused");
+    retire_write(63, retire_word(1, 63, 200), 1, "duplicate slot refused in the last entry");
+    retire_write(0, retire_word(1, 1, 100), 0, "entry rewritten with its own values");
+    retire_write(0, retire_word(1, 1, 101), 0, "entry moved to a new slot, own spare");
+    retire_write(0, retire_word(1, 4, 101), 0, "entry moved to a new spare, own slot");
+
+    // Merged under the strobes: the low half alone repeats slot 101
+    retire_write(1, 32'h0000_0065, 1, "strobed slot duplicate refused", 4'b0011);
+    retire_write(1, 32'h0000_00c9, 0, "strobed slot change", 4'b0011);
+
+    // An invalid entry is written without a compare and blocks nothing
+    retire_write(3, retire_word(0, 4, 201), 0, "invalid entry with a used spare");
+    retire_write(4, retire_word(0, 6, 600), 0, "invalid entry");
+    retire_write(5, retire_word(1, 6, 600), 0, "valid entry over an invalid one's values");
+    retire_write(4, retire_word(1, 6, 601), 1, "invalid entry made valid on a used spare");
+    retire_write(4, retire_word(1, 7, 600), 1, "invalid entry made valid on a used slot");
+    retire_write(4, retire_word(1, 7, 601), 0, "invalid entry made valid");
+
+    // A cleared entry frees its slot and spare
+    retire_write(0, retire_word(0, 4, 101), 0, "entry cleared");
+    retire_write(2, retire_word(1, 4, 101), 0, "slot and spare of a cleared entry");
+
+    // With HOST_EN set or while busy every write is refused, duplicate or not
+    apb_write(12'h004, 32'h0000_0001);
+    retire_write(6, retire_word(1, 8, 800), 1, "entry refused while HOST_EN is set");
+    apb_write(12'h004, 32'h0000_0004);
+    busy = 1'b1;
+    retire_write(6, retire_word(1, 8, 800), 1, "entry refused while busy");
+    busy = 1'b0;
+
+    for (int entry = 0; entry < 64; entry++) apb_write(12'h200 + 12'(4 * entry), 32'h0);
+  endtask
+
+  // Region program counts and ages are restored like map registers and go on
+  // counting from the written value
+  task automatic program_done(input int region);
+    @(negedge clk);
+    pv_prog = '{valid: 1'b1, region: region_t'(region)};
+    @(negedge clk);
+    pv_prog = '0;
+  endtask
+
+  task automatic check_region_counters();
+    logic [31:0] data;
+    int unsigned start_cycle;
+    int unsigned low;
+    int unsigned high;
+    busy = 1'b0;
+    apb_write(12'h314, 32'hff12_3456);
+    read_check(12'h314, 32'h0012_3456, "PCOUNT5 restored");
+    apb_write(12'h39c, 32'hffff_00ab);
+    read_check(12'h39c, 32'h0000_00ab, "AGE7 restored");
+    apb_write(12'h39c, 32'h0000_12ff, 4'b0010);
+    read_check(12'h39c, 32'h0000_12ab, "AGE7 byte 1");
+    read_check(12'h310, 32'h0, "PCOUNT4 untouched");
+    read_check(12'h398, 32'h0, "AGE6 untouched");
+
+    // Refused with HOST_EN set or while busy
+    apb_write(12'h004, 32'h0000_0001);
+    apb_write(12'h314, 32'h0000_0001, 4'hf, 1'b1);
+    apb_write(12'h39c, 32'h0000_0001, 4'hf, 1'b1);
+    apb_write(12'h004, 32'h0000_0004);
+    busy = 1'b1;
+    apb_write(12'h314, 32'h0000_0002, 4'hf, 1'b1);
+    busy = 1'b0;
+    read_check(12'h314, 32'h0012_3456, "PCOUNT5 kept after refused writes");
+    read_check(12'h39c, 32'h0000_12ab, "AGE7 kept after refused writes");
+
+    // Programs count on from the restored value and saturate
+    program_done(5);
+    program_done(5);
+    read_check(12'h314, 32'h0012_3458, "PCOUNT5 counts on");
+    apb_write(12'h314, 32'h00ff_fffe);
+    program_done(5);
+    read_check(12'h314, 32'h00ff_ffff, "PCOUNT5 at its limit");
+    program_done(5);
+    read_check(12'h314, 32'h00ff_ffff, "PCOUNT5 saturated");
+
+    // Ages advance from the restored value every 2^4 cycles and saturate
+    apb_write(12'h040, 32'h0000_0004);
+    apb_write(12'h39c, 32'h0000_fffd);
+    apb_write(12'h3a0, 32'h0000_0064);
+    start_cycle = watchdog_cycle;
+    cycles(100);
+    apb_read(12'h3a0, data);
+    low  = 100 + (watchdog_cycle - start_cycle) / 16 - 1;
+    high = 100 + (watchdog_cycle - start_cycle) / 16 + 1;
+    if (data < low || data > high) begin
+      fail($sformatf("AGE8 reads %0d after %0d cycles from 100, expected %0d to %0d", data,
+                     watchdog_cycle - start_cycle, low, high));
+    end
+    read_check(12'h39c, 32'h0000_ffff, "AGE7 saturated");
+    cycles(40);
+    read_check(12'h39c, 32'h0000_ffff, "AGE7 stays saturated");
+    apb_write(12'h040, 32'h0000_0014);
+    for (int r = 0; r < 32; r++) begin
+      apb_write(12'h300 + 12'(4 * r), 32'h0);
+      apb_write(12'h380 + 12'(4 * r), 32'h0);
+    end
   endtask
 
   task automatic check_map_hold();
@@ -716,6 +836,8 @@ module tb_regs;
     check_cfg_fields();
     do_reset(2);
     check_map_access();
+    check_retire_duplicates();
+    check_region_counters();
     check_map_hold();
     check_irq();
     check_counters_and_log();
