@@ -227,7 +227,7 @@
 #define LZF_PCMC_REGION_MIGRATE_SHIFT           1u
 #define LZF_PCMC_REGION_MIGRATE_MASK            0x00000002u
 
-/* RETIRE0..63 (map) */
+/* RETIRE0..63 (map), a valid entry repeating the slot or spare of another valid entry is refused */
 #define LZF_PCMC_RETIRE_COUNT                   64u
 #define LZF_PCMC_RETIRE_OFFSET(n)               (0x200u + 4u * (unsigned)(n))
 #define LZF_PCMC_RETIRE_RESET                   0x00000000u
@@ -238,14 +238,14 @@
 #define LZF_PCMC_RETIRE_VALID_SHIFT             31u
 #define LZF_PCMC_RETIRE_VALID_MASK              0x80000000u
 
-/* PCOUNT0..31 */
+/* PCOUNT0..31 (map), saved and restored with the map */
 #define LZF_PCMC_PCOUNT_COUNT                   32u
 #define LZF_PCMC_PCOUNT_OFFSET(n)               (0x300u + 4u * (unsigned)(n))
 #define LZF_PCMC_PCOUNT_RESET                   0x00000000u
 #define LZF_PCMC_PCOUNT_COUNT_SHIFT             0u
 #define LZF_PCMC_PCOUNT_COUNT_MASK              0x00FFFFFFu
 
-/* AGE0..31 */
+/* AGE0..31 (map), saved and restored with the map */
 #define LZF_PCMC_AGE_COUNT                      32u
 #define LZF_PCMC_AGE_OFFSET(n)                  (0x380u + 4u * (unsigned)(n))
 #define LZF_PCMC_AGE_RESET                      0x00000000u

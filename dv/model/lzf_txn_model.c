@@ -27,10 +27,14 @@
 #define REG_LADDER_STEPS 0x064
 #define REG_REGION0 0x180
 #define REG_RETIRE0 0x200
+#define REG_PCOUNT0 0x300
+#define REG_AGE0 0x380
 #define REG_SPACE 0x1000
 #define ID_VALUE 0x4c5a4601u
 
-enum reg_kind { REG_NONE, REG_RW, REG_RO_CONST, REG_RO_LIVE, REG_W1C, REG_MAP };
+// Map registers that the block also counts on its own (program counts and
+// ages) are written like map registers and read as live values
+enum reg_kind { REG_NONE, REG_RW, REG_RO_CONST, REG_RO_LIVE, REG_W1C, REG_MAP, REG_MAP_LIVE };
 
 typedef struct {
   enum reg_kind kind;
@@ -155,9 +159,9 @@ static void define_regs(void) {
   for (int k = 0; k < LZF_TXN_REGIONS; k++) define_reg(REG_REGION0 + 4 * k, REG_MAP, 0x3u, 0);
   for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++)
     define_reg(REG_RETIRE0 + 4 * k, REG_MAP, 0x803fffffu, 0);
-  for (int k = 0; k < 32; k++) {
-    define_reg(0x300 + 4 * k, REG_RO_LIVE, 0xffffffu, 0);
-    define_reg(0x380 + 4 * k, REG_RO_LIVE, 0xffffu, 0);
+  for (int k = 0; k < LZF_TXN_REGIONS; k++) {
+    define_reg(REG_PCOUNT0 + 4 * k, REG_MAP_LIVE, 0xffffffu, 0);
+    define_reg(REG_AGE0 + 4 * k, REG_MAP_LIVE, 0xffffu, 0);
   }
   for (int k = 0; k < 4; k++) define_reg(0x400 + 4 * k, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x410, REG_RO_LIVE, 0x10fu, 0);
@@ -203,11 +207,25 @@ static int valid_inst(int inst) { return inst >= 0 && inst < LZF_TXN_INSTANCES; 
 
 int lzf_txn_host_en(int inst) { return instances[inst].regs[REG_CTRL / 4] & 1u; }
 
+// A valid retirement entry may not repeat the slot or the spare of another
+// valid entry
+static int retire_duplicate(const uint32_t *regs, int entry, uint32_t value) {
+  if (!(value >> 31)) return 0;
+  for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
+    uint32_t other = regs[REG_RETIRE0 / 4 + k];
+    if (k == entry || !(other >> 31)) continue;
+    if ((other & 0xffffu) == (value & 0xffffu)) return 1;
+    if (((other >> 16) & 0x3fu) == ((value >> 16) & 0x3fu)) return 1;
+  }
+  return 0;
+}
+
 int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
   instance_t *instance = &instances[inst];
   int word = (addr & (REG_SPACE - 1)) / 4;
   const reg_def_t *def = &reg_defs[word];
   uint32_t byte_mask = 0;
+  uint32_t value;
 
   for (int k = 0; k < 4; k++)
     if (strb & (1 << k)) byte_mask |= 0xffu << (8 * k);
@@ -220,13 +238,17 @@ int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
     case REG_W1C:
       return 0;
     case REG_MAP:
+    case REG_MAP_LIVE:
       if (lzf_txn_host_en(inst) || instance->busy) return 1;
       break;
     default:
       break;
   }
-  instance->regs[word] =
-      ((instance->regs[word] & ~byte_mask) | ((uint32_t)wdata & byte_mask)) & def->mask;
+  value = ((instance->regs[word] & ~byte_mask) | ((uint32_t)wdata & byte_mask)) & def->mask;
+  if (word >= REG_RETIRE0 / 4 && word < REG_RETIRE0 / 4 + LZF_TXN_RETIRE_ENTRIES &&
+      retire_duplicate(instance->regs, word - REG_RETIRE0 / 4, value))
+    return 1;
+  instance->regs[word] = value;
   clamp_fields(instance->regs, word * 4);
   return 0;
 }
@@ -243,6 +265,7 @@ int lzf_txn_apb_read(int inst, int addr, int *data, int *check_mask) {
       *check_mask = -1;
       return 1;
     case REG_RO_LIVE:
+    case REG_MAP_LIVE:
     case REG_W1C:
       *check_mask = (int)~def->mask;
       return 0;

@@ -69,6 +69,15 @@ static void test_registers(void) {
   CHECK(lzf_txn_translate(0, 95, &row, &region, &fmt) == 0 && row == 101);
   CHECK(lzf_txn_apb_write(0, 0x200, (int)(0x80000000u | (3u << 16) | 101u), 0xf) == 0);
   CHECK(lzf_txn_translate(0, 95, &row, &region, &fmt) == 1 && row == 32772 && region == 0);
+  CHECK(lzf_txn_apb_write(0, 0x204, (int)(0x80000000u | (4u << 16) | 101u), 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x204, (int)(0x80000000u | (3u << 16) | 102u), 0xf) == 1);
+  CHECK(lzf_txn_apb_read(0, 0x204, &data, &mask) == 0 && data == 0);
+  CHECK(lzf_txn_apb_write(0, 0x204, (int)((3u << 16) | 101u), 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x200, (int)(0x80000000u | (3u << 16) | 101u), 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x204, (int)(0x80000000u | (4u << 16) | 102u), 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x204, 0, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x314, 0x123456, 0xf) == 0);
+  CHECK(lzf_txn_apb_read(0, 0x314, &data, &mask) == 0 && mask == (int)0xff000000u);
   CHECK(lzf_txn_apb_write(0, 0x180 + 4 * 31, 1, 0xf) == 0);
   CHECK(lzf_txn_translate(0, 32767 - 5, &row, &region, &fmt) == 0 && row == 32768 && region == 31 &&
         fmt == 1);
@@ -78,6 +87,7 @@ static void test_registers(void) {
   lzf_txn_set_busy(0, 0);
   CHECK(lzf_txn_apb_write(0, 0x004, 1, 0x1) == 0);
   CHECK(lzf_txn_apb_write(0, 0x100, 7, 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x380, 7, 0xf) == 1);
   CHECK(lzf_txn_translate(0, 0, &row, &region, &fmt) == 0 && row == 5);
   lzf_txn_reset(0, 10);
   CHECK(lzf_txn_translate(0, 0, &row, &region, &fmt) == 0 && row == 0);
