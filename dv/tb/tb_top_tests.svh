@@ -1397,6 +1397,162 @@ task automatic test_error_rate();
   $fclose(fd);
 endtask
 
+// age_restore: software saves the region program counts and ages with the
+// map, restores them after a reset of the controller, and reads then sense
+// with the references of the restored buckets, as before the reset
+localparam int REG_EPOCH = 'h040;
+localparam int REG_AGE_THRESH0 = 'h044;
+localparam int REG_WEAR_THRESH0 = 'h050;
+localparam int REG_REF_TABLE0 = 'h080;
+localparam int REG_PCOUNT0 = 'h300;
+localparam int REG_AGE0 = 'h380;
+localparam int AGED_EPOCH_SHIFT = 8;
+localparam int AGED_THRESH = 8;
+localparam int WORN_THRESH = 4;
+localparam int AGED_LINES = 6;
+
+function automatic int ref_word(input ref_set_t refs);
+  return {10'd0, refs.r2, 2'd0, refs.r1, 2'd0, refs.r0};
+endfunction
+
+// Table entry of a region after the register table: the number of
+// thresholds at most the age, and at most the program count
+function automatic int ref_entry(input int age, input int count);
+  int age_bucket = 0;
+  int wear_bucket = 0;
+  int age_thresh[3] = '{AGED_THRESH, 'hffff, 'hffff};
+  int wear_thresh[3] = '{WORN_THRESH, 'hff_ffff, 'hff_ffff};
+  for (int k = 0; k < 3; k++) begin
+    if (age_thresh[k] <= age) age_bucket++;
+    if (wear_thresh[k] <= count) wear_bucket++;
+  end
+  return 4 * age_bucket + wear_bucket;
+endfunction
+
+// Bucket 1 starts after AGED_THRESH epochs and WORN_THRESH programs, and
+// buckets 2 and 3 are out of reach. Only entry 5 holds usable references. The
+// others read every cell as RESET, so a read through them returns zeros.
+task automatic aged_config(input int inst);
+  write_reg(inst, REG_AGE_THRESH0, AGED_THRESH);
+  write_reg(inst, REG_AGE_THRESH0 + 4, 'hffff);
+  write_reg(inst, REG_AGE_THRESH0 + 8, 'hffff);
+  write_reg(inst, REG_WEAR_THRESH0, WORN_THRESH);
+  write_reg(inst, REG_WEAR_THRESH0 + 4, 'hff_ffff);
+  write_reg(inst, REG_WEAR_THRESH0 + 8, 'hff_ffff);
+  for (int k = 0; k < 16; k++) write_reg(inst, REG_REF_TABLE0 + 4 * k, k == 5 ? ref_word(READ_REFS) : 0);
+  write_reg(inst, REG_EPOCH, AGED_EPOCH_SHIFT);
+endtask
+
+// Every region's age lies between the epochs counted before and after its read
+task automatic expect_ages(input int inst, input int base, input longint unsigned since,
+                           input string what, output int ages[32]);
+  longint unsigned first = (cycle - since) >> AGED_EPOCH_SHIFT;
+  for (int r = 0; r < 32; r++) begin
+    read_reg(inst, REG_AGE0 + 4 * r, ages[r]);
+    if (ages[r] < base + first || ages[r] > base + ((cycle - since) >> AGED_EPOCH_SHIFT) + 1) begin
+      report_error($sformatf("instance %0d: %s: AGE%0d reads %0d, expected %0d to %0d", inst, what, r,
+                             ages[r], base + first,
+                             base + ((cycle - since) >> AGED_EPOCH_SHIFT) + 1));
+    end
+  end
+endtask
+
+task automatic read_aged_lines(input int inst, input int lines[$], input ref_set_t expected,
+                               input string what);
+  lzf_axi_txn txn;
+  foreach (lines[k]) begin
+    watch_row[inst] = line_row(inst, lines[k]);
+    watch_row_refs[inst].delete();
+    txn = read_line(inst, k % IDS, lines[k]);
+    axi[inst].wait_txn(txn);
+    if (watch_row_refs[inst].size() != 1 || watch_row_refs[inst][0] != expected) begin
+      report_error($sformatf("instance %0d: %s: line 0x%04x sensed %0d times, first with %0d/%0d/%0d, expected once with %0d/%0d/%0d",
+                             inst, what, lines[k], watch_row_refs[inst].size(),
+                             watch_row_refs[inst].size() ? watch_row_refs[inst][0].r2 : 0,
+                             watch_row_refs[inst].size() ? watch_row_refs[inst][0].r1 : 0,
+                             watch_row_refs[inst].size() ? watch_row_refs[inst][0].r0 : 0,
+                             expected.r2, expected.r1, expected.r0));
+    end
+  end
+  watch_row[inst] = -1;
+endtask
+
+task automatic test_age_restore();
+  lzf_axi_txn txn;
+  int lines[$];
+  int ages[32];
+  int saved_ages[32];
+  int saved_counts[32];
+  int value;
+  int entry;
+  ref_set_t table_refs[16];
+  longint unsigned aged_since;
+
+  for (int k = 0; k < 16; k++) table_refs[k] = k == 5 ? READ_REFS : '{r2: 6'd0, r1: 6'd0, r0: 6'd0};
+  aged_config(0);
+  aged_since = cycle;
+  bring_up(0);
+
+  // Programs into region 0, then age every region past the first threshold
+  for (int k = 0; k < AGED_LINES; k++) begin
+    lines.push_back('h20 + 3 * k);
+    txn = write_line(0, k % IDS, lines[k], random_line());
+  end
+  axi[0].wait_idle();
+  wait_quiet(0);
+  while (cycle - aged_since < (AGED_THRESH + 3) << AGED_EPOCH_SHIFT) @(posedge clk);
+  expect_reg(0, REG_PCOUNT0, -1, AGED_LINES, "program count of region 0");
+  expect_ages(0, 0, aged_since, "ages before the reset", ages);
+  entry = ref_entry(ages[0], AGED_LINES);
+  if (entry != 5) report_error($sformatf("aged region 0 in table entry %0d, not 5", entry));
+  read_aged_lines(0, lines, table_refs[entry], "read before the reset");
+
+  // Software's save: the map, then the counts and ages
+  save_map(0);
+  for (int r = 0; r < 32; r++) begin
+    read_reg(0, REG_PCOUNT0 + 4 * r, saved_counts[r]);
+    read_reg(0, REG_AGE0 + 4 * r, saved_ages[r]);
+  end
+  aged_since = cycle;
+  wait_quiet(0);
+
+  reset_assert(0);
+  wait_cycles(6);
+  reset_release(0);
+  wait_cycles(4);
+  expect_reg(0, REG_PCOUNT0, -1, 0, "program count of region 0 after the reset");
+  expect_reg(0, REG_AGE0, -1, 0, "age of region 0 after the reset");
+
+  // Restore with host access off: counts and ages, configuration, map
+  for (int r = 0; r < 32; r++) begin
+    write_reg(0, REG_PCOUNT0 + 4 * r, saved_counts[r]);
+    write_reg(0, REG_AGE0 + 4 * r, saved_ages[r]);
+  end
+  aged_since = cycle;
+  aged_config(0);
+  restore_map(0);
+  for (int r = 0; r < 32; r++) begin
+    expect_reg(0, REG_PCOUNT0 + 4 * r, -1, saved_counts[r], "restored program count");
+  end
+
+  // The references follow restored counters within 34 cycles
+  wait_cycles(40);
+  bring_up(0);
+  entry = ref_entry(saved_ages[0], saved_counts[0]);
+  read_aged_lines(0, lines, table_refs[entry], "read after the restore");
+
+  // Ages count on from the restored values
+  wait_cycles(3 << AGED_EPOCH_SHIFT);
+  for (int r = 0; r < 32; r++) begin
+    read_reg(0, REG_AGE0 + 4 * r, value);
+    if (value < saved_ages[r] + (((cycle - aged_since) >> AGED_EPOCH_SHIFT) - 1) ||
+        value > saved_ages[r] + ((cycle - aged_since) >> AGED_EPOCH_SHIFT) + 1) begin
+      report_error($sformatf("AGE%0d reads %0d, %0d cycles after a restore to %0d", r, value,
+                             cycle - aged_since, saved_ages[r]));
+    end
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -1422,6 +1578,7 @@ task automatic run_test(input string name);
     "map_sync_hold": test_map_sync_hold();
     "idle_activity": test_idle_activity();
     "error_rate": test_error_rate();
+    "age_restore": test_age_restore();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
