@@ -163,17 +163,21 @@ of clean reads accepted before it, but not of those accepted after it.
 APB4 register port
 ------------------
 
-The register port is an APB4 slave with a 12-bit byte address and 32-bit data. It has no wait
-states: out of reset ``pready`` is high in every cycle, so every access completes in its first
-access cycle. ``paddr[1:0]`` are ignored. ``pprot`` is ignored. Writes honour ``pstrb`` per byte,
+The register port is an APB4 slave with a 12-bit byte address and 32-bit data. Every read, and
+every write to a register that is not a map register, completes in its first access cycle. A
+write to a map register (``START``, ``GAP``, ``SPARE_PTR``, ``REWRITE``, ``REGIONn``, ``RETIREn``,
+``PCOUNTn``, ``AGEn``) takes one wait state, whether it is accepted or refused: ``pready`` is low
+in its first access cycle and high in the second, in which it completes. Out of reset ``pready``
+is high in every other cycle. ``paddr[1:0]`` are ignored. ``pprot`` is ignored. Writes honour ``pstrb`` per byte,
 and a write with no strobe set changes nothing. ``prdata`` is zero except during a read access.
 
 ``pslverr`` is raised, in the access phase, for:
 
 * an access to an address that holds no register (a read then returns zero),
 * a write to a read-only register,
-* a write to a map register (``START``, ``GAP``, ``SPARE_PTR``, ``REWRITE``, ``REGIONn``,
-  ``RETIREn``) while ``CTRL.HOST_EN`` is set or ``STATUS.BUSY`` is set.
+* a write to a map register while ``CTRL.HOST_EN`` is set or ``STATUS.BUSY`` is set,
+* a write to ``RETIREn`` that would leave the entry valid with the SLOT or the SPARE of another
+  valid entry (see `Retirement`_).
 
 A write that gets ``pslverr`` has no effect. Writing a value outside a field's legal range stores
 the nearest legal value, as listed with the field. Reading ``LOG_POP`` removes the oldest entry
@@ -396,9 +400,7 @@ in slot 101, and slot 100 is the gap.
 The map registers (START, GAP, SPARE_PTR, REWRITE, REGIONn, RETIREn) hold the translation. They
 are registers, not rows of the macro, because every row holds user data, the gap or a spare. They
 reset to a fresh macro: START 0, GAP 32,768, no retirements and every region at t=2. Software saves
-them and restores them after a reset, as described in `Map persistence`_. Software must not write
-a valid RETIREn entry whose slot or spare another valid entry already holds: the block does not
-refuse such a write, and the translation of that slot is then undefined.
+them and restores them after a reset, as described in `Map persistence`_.
 
 Gap moves
 ~~~~~~~~~
@@ -426,12 +428,29 @@ slot without one takes the lowest-numbered entry that is not valid, so the table
 slot twice. The retirement, with the SPARE_PTR change, is one map change and sets the RETIRE
 cause.
 
+Among the valid entries of the table no slot and no spare appears twice, because the CAM that
+translates a slot must find at most one entry. The block keeps this rule on APB writes too. A write
+to RETIREn whose value, merged under the strobes, has VALID set and the SLOT or the SPARE of another
+valid entry is refused with PSLVERR and leaves the table unchanged. The entry's own old value does
+not count, so rewriting an entry with its own values, or moving it to a new slot while it keeps its
+spare, is accepted. An entry written with VALID clear is stored without a compare, and entries with
+VALID clear are never compared. After a reset every entry is invalid, so a saved table, which is
+consistent, can be restored in any order. For example, with RETIRE0 = {VALID, SPARE 1, SLOT 100},
+a write of {VALID, SPARE 2, SLOT 100} or {VALID, SPARE 1, SLOT 200} to RETIRE1 is refused, and a
+write of {SPARE 1, SLOT 100} with VALID clear is accepted.
+
+The retirements of line jobs are not compared. They cannot create a duplicate, because a slot that
+has an entry keeps it and a new spare comes from SPARE_PTR, which only increments. This holds as
+long as SPARE_PTR lies above every spare of a valid entry, as the block keeps it and as software
+restores it.
+
 Reads and references
 --------------------
 
 A host read senses the line's row with the read references of its region and decodes the result.
 Each region keeps a program count (PCOUNTn, 24 bits, incremented by each completed program of one
-of its rows, saturating) and an age (AGEn, 16 bits). Every region's age advances by one every
+of its rows, saturating) and an age (AGEn, 16 bits). Both are map registers, saved and restored
+by software with the map. Every region's age advances by one every
 2^EPOCH_SHIFT cycles and saturates at 0xFFFF. The age bucket of a region is the number of
 AGE_THRESH registers whose value is at most the age (0 to 3), and the wear bucket is the number of
 WEAR_THRESH registers whose value is at most the program count. The read references are entry
@@ -554,7 +573,9 @@ Map persistence
 ---------------
 
 The map registers live in flops and reset to a fresh macro, so a used macro must never be read
-through the reset map. ``CTRL.HOST_EN`` therefore resets to clear, and while it is clear every AXI
+through the reset map. The region program counts and ages (PCOUNTn, AGEn) are map registers as
+well. They take no part in the translation, but they choose the read references, and with ages
+restarted from zero the block would read old, drifted data with the references of young data. ``CTRL.HOST_EN`` therefore resets to clear, and while it is clear every AXI
 request completes with SLVERR and no scrub, refresh, migration or gap-move job starts. Map
 registers can be written only while HOST_EN is clear and STATUS.BUSY is clear. A line job that was
 running when software cleared HOST_EN keeps BUSY set until it completes, so it finishes on the map
@@ -579,10 +600,21 @@ write:
 STATUS.MAP_HOLD reads 1 while MAP_SYNC is set and MAP_ACK differs from MAP_SEQ.
 
 Software saves the map on each MAP_CHANGE interrupt: it reads MAP_SEQ (N), reads START, GAP,
-SPARE_PTR, REWRITE, REGION0 to REGION31 and the valid RETIREn entries, stores them in non-volatile
-memory, reads MAP_SEQ again and, if it is still N, writes N to MAP_ACK and clears the cause. If
-MAP_SEQ moved, it reads the map again. After a reset, software writes the saved map while HOST_EN is
-clear, then sets HOST_EN and MAP_SYNC together.
+SPARE_PTR, REWRITE, REGION0 to REGION31, the valid RETIREn entries, PCOUNT0 to PCOUNT31 and AGE0 to
+AGE31, stores them in non-volatile memory, reads MAP_SEQ again and, if it is still N, writes N to
+MAP_ACK and clears the cause. If MAP_SEQ moved, it reads the map again.
+
+The counts and ages change without a map change, so MAP_SEQ does not follow them and a saved copy
+falls behind. Software therefore also saves PCOUNTn and AGEn on its own schedule, for example once
+every few epochs (2^EPOCH_SHIFT cycles each) and before a planned reset. An age restored from a
+copy that is E epochs old understates the age by E, and a program count by the programs since the
+copy.
+
+After a reset, software writes the saved map, counts and ages while HOST_EN is clear, then sets
+HOST_EN and MAP_SYNC together. A restored age advances from the written value at the next epoch,
+and a write in the cycle of an epoch step stores the written value. The read references of a
+region follow its counts and ages within 34 cycles, so software restores PCOUNTn and AGEn before
+the rest of the map, or waits 34 cycles before it sets HOST_EN.
 
 Scrub, refresh and migration
 ----------------------------
@@ -724,6 +756,7 @@ Errors
    APB access to an unmapped address                               PSLVERR, read data 0                                      none
    APB write to a read-only register                               PSLVERR                                                   none
    APB write to a map register with HOST_EN or BUSY set            PSLVERR                                                   none
+   APB write of a valid RETIREn repeating a valid slot or spare    PSLVERR                                                   none, the table is unchanged
    ==============================================================  ========================================================  ============================================================
 
 Registers
@@ -767,8 +800,8 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x10C           REWRITE            RW map  0x00000000              slot being rewritten in place
    0x180 to 0x1FC  REGION0 to 31      RW map  0x00000000              region format and migration
    0x200 to 0x2FC  RETIRE0 to 63      RW map  0x00000000              retirement table
-   0x300 to 0x37C  PCOUNT0 to 31      RO      0x00000000              region program counts
-   0x380 to 0x3FC  AGE0 to 31         RO      0x00000000              region ages
+   0x300 to 0x37C  PCOUNT0 to 31      RW map  0x00000000              region program counts
+   0x380 to 0x3FC  AGE0 to 31         RW map  0x00000000              region ages
    0x400           CNT_CORR_ODD       RO      0x00000000              reads with a corrected odd half
    0x404           CNT_CORR_EVEN      RO      0x00000000              reads with a corrected even half
    0x408           CNT_UNCORR_ODD     RO      0x00000000              reads with an uncorrectable odd half
@@ -837,16 +870,13 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    RETIREn                           15:0   SLOT            RW map  0                       retired slot
    RETIREn                           21:16  SPARE           RW map  0                       spare that replaces it (row 32,769 + SPARE)
    RETIREn                           31     VALID           RW map  0                       entry in use
-   PCOUNTn                           23:0   COUNT           RO      0                       completed programs of the region's rows, saturating
-   AGEn                              15:0   AGE             RO      0                       region age in epochs, saturating
+   PCOUNTn                           23:0   COUNT           RW map  0                       completed programs of the region's rows, saturating
+   AGEn                              15:0   AGE             RW map  0                       region age in epochs, saturating
    CNT_*                             31:0   COUNT           RO      0                       saturating count, see Telemetry
    LOG_STATUS                        3:0    COUNT           RO      0                       entries in the error log, 0 to 8
    LOG_STATUS                        8      OVERFLOW        RO      0                       an address was dropped since the log was last emptied
    LOG_POP                           20:0   ADDR            RO      0                       oldest logged line address; the read removes it
    ================================  =====  ==============  ======  ======================  ================================================================================================================================
-
-Note that PCOUNTn and AGEn restart from zero at reset and cannot be restored by software, so after
-a reset the ages understate how old the data are until the next rewrite-all pass.
 
 Targets
 -------
