@@ -66,13 +66,15 @@ Register file
 ``lzf_regs`` keeps every configuration register in flops and drives them to the units as one
 packed ``cfg_t``. The map registers live in ``lzf_wear_lvl`` and the region counters in
 ``lzf_read_ref``. The register file forwards the word address of every APB cycle
-(``reg_unit_addr_o``) and, in the access phase of a write, a write strobe with the address and the
-write data (``reg_unit_wr_o``). The write data are already merged under PSTRB with the unit's
-current read data, so a unit writes whole words. Because of that merge the unit's read data
-(``wl_reg_rdata_o``) must be a combinational function of ``reg_unit_addr``. A unit answers with a
-hit for its own addresses and, for the map, an error for writes while ``HOST_EN`` is set. The
-register file also refuses map writes while the block is busy, and then does not raise the write
-strobe.
+(``reg_unit_addr_o``), and each unit answers with its combinational read data and a hit for its
+own addresses. A write to a unit register gets one wait state. In the setup phase the hit pulls
+``pready`` low for the first access cycle, in which the register file merges the write data under
+PSTRB with the unit's read data and stores the word in a flop. In the second access cycle it raises
+the write strobe of ``reg_unit_wr_o`` with that word, so a unit writes whole words and its checks
+start at a flop. The wear leveler compares the word with the 64 retirement entries in that cycle
+and answers a duplicate, like a write while ``HOST_EN`` is set, with its write error. The read
+references refuse writes while ``HOST_EN`` is set in the same way. The register file itself refuses
+unit writes while the block is busy, and then does not raise the write strobe.
 
 The interrupt line is a flop whose next value is computed from the next values of IRQ_STATUS and
 IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers. The error log is an

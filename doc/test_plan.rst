@@ -48,8 +48,9 @@ Registers
 
 The model holds the register map of the specification. APB reads of configuration and map
 registers are compared with the last value written (with out-of-range values clamped as the
-field table says), PSLVERR is expected for unmapped addresses, read-only registers and map writes
-while ``HOST_EN`` is set, and ``PRDATA`` must be zero outside read accesses. A map write while ``STATUS.BUSY`` is set is
+field table says), PSLVERR is expected for unmapped addresses, read-only registers, map writes
+while ``HOST_EN`` is set and valid RETIREn entries that repeat the slot or spare of another valid
+entry, and ``PRDATA`` must be zero outside read accesses. A map write while ``STATUS.BUSY`` is set is
 expected to fail where the test says the block is busy. Status, counters and
 other registers the hardware changes are read but not compared.
 
@@ -189,6 +190,15 @@ Tests
      - ``STATUS.BUSY`` set, START and GAP writes refused with PSLVERR while busy and accepted
        once idle
      - S3
+   * - age_restore
+     - EPOCH_SHIFT 8, thresholds that put region 0 in age and wear bucket 1 after 8 epochs and 4
+       programs, and only REF_TABLE5 usable (the other entries read every cell as RESET); six
+       lines programmed and aged, the map, counts and ages saved, the controller reset, then
+       everything restored with ``HOST_EN`` clear
+     - ages before the reset within one epoch of the elapsed cycles, program count 6, zero counts
+       and ages after the reset; after the restore every line is sensed once with the codes of
+       REF_TABLE5 and reads back its data, and the ages count on from the restored values
+     -
    * - read_flood
      - a stream of reads that never stops, with one write (READ_RUN_LIMIT 8 and 1) or four writes
        (READ_RUN_LIMIT 0, so that only the full-buffer rule lets a program in)
