@@ -765,6 +765,21 @@ module tb_regs;
     if (err !== 1'b0) fail("PSLVERR on an access across reset");
     read_check(12'h030, 32'h0000_0077, "ARB written after reset");
     apb_write(12'h030, 32'h0000_0008);
+
+    // A map write held across reset takes its wait state after the release
+    @(negedge clk);
+    rst_n = 1'b0;
+    fork
+      apb_transfer(1'b1, 12'h100, 32'h0000_0055, 4'hf, data, err, waits);
+      begin
+        cycles(3);
+        rst_n = 1'b1;
+      end
+    join
+    if (waits < 2) fail($sformatf("map write in reset completed after %0d wait states", waits));
+    if (err !== 1'b0) fail("PSLVERR on a map write across reset");
+    read_check(12'h100, 32'h0000_0055, "START written after reset");
+    apb_write(12'h100, 32'h0);
   endtask
 
   // Reset in the access phase of a write and with state everywhere
