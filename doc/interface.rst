@@ -163,13 +163,13 @@ of clean reads accepted before it, but not of those accepted after it.
 APB4 register port
 ------------------
 
-The register port is an APB4 slave with a 12-bit byte address and 32-bit data. Every read, and
-every write to a register that is not a map register, completes in its first access cycle. A
-write to a map register (``START``, ``GAP``, ``SPARE_PTR``, ``REWRITE``, ``REGIONn``, ``RETIREn``,
-``PCOUNTn``, ``AGEn``) takes one wait state, whether it is accepted or refused: ``pready`` is low
-in its first access cycle and high in the second, in which it completes. Out of reset ``pready``
-is high in every other cycle. ``paddr[1:0]`` are ignored. ``pprot`` is ignored. Writes honour ``pstrb`` per byte,
-and a write with no strobe set changes nothing. ``prdata`` is zero except during a read access.
+The register port is an APB4 slave with a 12-bit byte address and 32-bit data. Every read, and every
+write to a register that is not a map register, completes in its first access cycle. A write to a
+map register (``START``, ``GAP``, ``SPARE_PTR``, ``REWRITE``, ``REGIONn``, ``RETIREn``, ``PCOUNTn``,
+``AGEn``) takes one wait state, whether it is accepted or refused: ``pready`` is low in its first
+access cycle and high in the second, in which it completes. Out of reset ``pready`` is high in every
+other cycle. ``paddr[1:0]`` are ignored. ``pprot`` is ignored. Writes honour ``pstrb`` per byte, and
+a write with no strobe set changes nothing. ``prdata`` is zero except during a read access.
 
 ``pslverr`` is raised, in the access phase, for:
 
@@ -448,13 +448,12 @@ Reads and references
 --------------------
 
 A host read senses the line's row with the read references of its region and decodes the result.
-Each region keeps a program count (PCOUNTn, 24 bits, incremented by each completed program of one
-of its rows, saturating) and an age (AGEn, 16 bits). Both are map registers, saved and restored
-by software with the map. Every region's age advances by one every
-2^EPOCH_SHIFT cycles and saturates at 0xFFFF. The age bucket of a region is the number of
-AGE_THRESH registers whose value is at most the age (0 to 3), and the wear bucket is the number of
-WEAR_THRESH registers whose value is at most the program count. The read references are entry
-REF_TABLE[4 x age bucket + wear bucket].
+Each region keeps a program count (PCOUNTn, 24 bits, incremented by each completed program of one of
+its rows, saturating) and an age (AGEn, 16 bits). Both are map registers, saved and restored by
+software with the map. Every region's age advances by one every 2^EPOCH_SHIFT cycles and saturates
+at 0xFFFF. The age bucket of a region is the number of AGE_THRESH registers whose value is at most
+the age (0 to 3), and the wear bucket is the number of WEAR_THRESH registers whose value is at most
+the program count. The read references are entry REF_TABLE[4 x age bucket + wear bucket].
 
 Retry ladder
 ~~~~~~~~~~~~
@@ -573,13 +572,15 @@ Map persistence
 ---------------
 
 The map registers live in flops and reset to a fresh macro, so a used macro must never be read
-through the reset map. The region program counts and ages (PCOUNTn, AGEn) are map registers as
-well. They take no part in the translation, but they choose the read references, and with ages
-restarted from zero the block would read old, drifted data with the references of young data. ``CTRL.HOST_EN`` therefore resets to clear, and while it is clear every AXI
-request completes with SLVERR and no scrub, refresh, migration or gap-move job starts. Map
-registers can be written only while HOST_EN is clear and STATUS.BUSY is clear. A line job that was
-running when software cleared HOST_EN keeps BUSY set until it completes, so it finishes on the map
-it started with, before software can change that map.
+through the reset map. ``CTRL.HOST_EN`` therefore resets to clear, and while it is clear every AXI
+request completes with SLVERR and no scrub, refresh, migration or gap-move job starts. Map registers
+can be written only while HOST_EN is clear and STATUS.BUSY is clear. A line job that was running
+when software cleared HOST_EN keeps BUSY set until it completes, so it finishes on the map it
+started with, before software can change that map.
+
+The region program counts and ages (PCOUNTn, AGEn) are map registers as well. They take no part in
+the translation, but they choose the read references, and with ages restarted from zero the block
+would read old, drifted data with the references of young data.
 
 MAP_SEQ counts the map changes made by the hardware: a gap move, a retirement, a region format or
 migration change, and each set or clear of the REWRITE record advance it by one (mod 65,536). APB
