@@ -38,6 +38,11 @@ Rows that left the table:
      - macro port
      - Its line (the pulse-length counter load) was rewritten when the port learned to hold a
        command until the macro is ready. Row 23 was drawn in its place.
+   * - 13
+     - register file
+     - Its line (the write-error sum) now names the reference unit's own write error, since the
+       region program counts and ages became writable map registers. Row 24 was drawn in its
+       place (``draw.sh regs lzf-regs-2 control``).
 
 Results
 -------
