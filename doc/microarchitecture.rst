@@ -29,6 +29,10 @@ Units
      - ``lzf_line_buf``
      - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
        ready job, full flag and the two read lookups
+   * - Age order
+     - ``lzf_age_order``
+     - age matrix of a slot pool, one instance each for the read slots, the write slots and the
+       line-buffer entries
    * - Operation arbiter
      - ``lzf_op_arb``
      - grant of the macro one cycle ahead, pre-translation request, reference selection, sense

@@ -110,8 +110,8 @@ module lzf_axi_rd
   rd_slot_ctl_t slot_q[RD_SLOTS];
   rd_slot_ctl_t slot_d[RD_SLOTS];
   logic slot_en[RD_SLOTS];
-  slot_vec_t slot_older_q[RD_SLOTS];
-  slot_vec_t slot_older_d[RD_SLOTS];
+  logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_q;
+  slot_vec_t slot_take;
   byte_mask_t slot_mask_q[RD_SLOTS];
   logic slot_mask_en[RD_SLOTS];
   grant_t grant_q;
@@ -641,15 +641,17 @@ module lzf_axi_rd
   end
 
   // Age order: bit j of slot_older_q[i] means slot j was taken before slot i
-  always_comb begin
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      if (ar_fire && (free_idx == rd_slot_t'(i))) begin
-        slot_older_d[i] = slot_valid & ~slot_vec_t'(1 << i);
-      end else begin
-        slot_older_d[i] = slot_older_q[i] & ~(slot_vec_t'(ar_fire) << free_idx);
-      end
-    end
-  end
+  assign slot_take = slot_vec_t'(ar_fire) << free_idx;
+
+  lzf_age_order #(
+      .ENTRIES(RD_SLOTS)
+  ) u_age (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(slot_valid),
+      .take_i (slot_take),
+      .older_o(slot_older_q)
+  );
 
   for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));
@@ -662,16 +664,6 @@ module lzf_axi_rd
         .en   (slot_en[i]),
         .d    (slot_d[i]),
         .q    (slot_q[i])
-    );
-
-    lzf_reg #(
-        .T(slot_vec_t)
-    ) u_older (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (ar_fire),
-        .d    (slot_older_d[i]),
-        .q    (slot_older_q[i])
     );
 
     lzf_reg #(

@@ -84,8 +84,7 @@ module lzf_axi_wr
   wr_slot_ctl_t slot_q[WR_SLOTS];
   wr_slot_ctl_t slot_d[WR_SLOTS];
   logic slot_en[WR_SLOTS];
-  slot_vec_t slot_older_q[WR_SLOTS];
-  slot_vec_t slot_older_d[WR_SLOTS];
+  logic [WR_SLOTS-1:0][WR_SLOTS-1:0] slot_older_q;
   logic [7:0] w_beat_q;
   b_lock_t b_lock_q;
   b_lock_t b_lock_d;
@@ -292,15 +291,15 @@ module lzf_axi_wr
   end
 
   // Age order: bit j of slot_older_q[i] means slot j was taken before slot i
-  always_comb begin
-    for (int i = 0; i < WR_SLOTS; i++) begin
-      if (slot_alloc[i]) begin
-        slot_older_d[i] = slot_valid & ~slot_vec_t'(1 << i);
-      end else begin
-        slot_older_d[i] = slot_older_q[i] & ~slot_alloc;
-      end
-    end
-  end
+  lzf_age_order #(
+      .ENTRIES(WR_SLOTS)
+  ) u_age (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(slot_valid),
+      .take_i (slot_alloc),
+      .older_o(slot_older_q)
+  );
 
   for (genvar i = 0; i < WR_SLOTS; i++) begin : g_slot
     lzf_reg #(
@@ -311,16 +310,6 @@ module lzf_axi_wr
         .en   (slot_en[i]),
         .d    (slot_d[i]),
         .q    (slot_q[i])
-    );
-
-    lzf_reg #(
-        .T(slot_vec_t)
-    ) u_older (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (aw_fire),
-        .d    (slot_older_d[i]),
-        .q    (slot_older_q[i])
     );
   end
 

@@ -61,9 +61,7 @@ module lzf_line_buf
   entry_ctl_t entry_ctl_q[LB_ENTRIES];
   entry_ctl_t entry_ctl_d[LB_ENTRIES];
   logic entry_ctl_en[LB_ENTRIES];
-  entry_vec_t entry_older_q[LB_ENTRIES];
-  entry_vec_t entry_older_d[LB_ENTRIES];
-  logic entry_older_en[LB_ENTRIES];
+  logic [LB_ENTRIES-1:0][LB_ENTRIES-1:0] entry_older_q;
   byte_mask_t entry_mask_q[LB_ENTRIES];
   byte_mask_t entry_mask_d[LB_ENTRIES];
   logic entry_mask_en[LB_ENTRIES];
@@ -176,17 +174,15 @@ module lzf_line_buf
   end
 
   // Age order: bit j of entry_older_q[i] means entry j was opened before entry i
-  always_comb begin
-    for (int i = 0; i < LB_ENTRIES; i++) begin
-      entry_older_d[i]  = entry_older_q[i];
-      entry_older_en[i] = |open_new;
-      if (open_new[i]) begin
-        entry_older_d[i] = valid & ~entry_vec_t'(1 << i);
-      end else begin
-        entry_older_d[i] = entry_older_q[i] & ~open_new;
-      end
-    end
-  end
+  lzf_age_order #(
+      .ENTRIES(LB_ENTRIES)
+  ) u_age (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(valid),
+      .take_i (open_new),
+      .older_o(entry_older_q)
+  );
 
   // Byte masks and data
   always_comb begin
@@ -224,16 +220,6 @@ module lzf_line_buf
         .en   (entry_ctl_en[i]),
         .d    (entry_ctl_d[i]),
         .q    (entry_ctl_q[i])
-    );
-
-    lzf_reg #(
-        .T(entry_vec_t)
-    ) u_older (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (entry_older_en[i]),
-        .d    (entry_older_d[i]),
-        .q    (entry_older_q[i])
     );
 
     lzf_reg #(

@@ -95,3 +95,13 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .pv_lb_fill_i(pv_lb_fill_i),
     .job_done_i(job_done_i)
 );
+
+bind lzf_age_order lzf_age_order_chk #(
+    .ENTRIES(ENTRIES)
+) u_lzf_age_order_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid_i(valid_i),
+    .take_i (take_i),
+    .older_o(older_o)
+);

@@ -484,3 +484,81 @@ module lzf_line_buf_chk
   else lzf_front_chk_pkg::fail("two unstarted entries for one line");
 
 endmodule
+
+// Age matrix of the slot pools
+module lzf_age_order_chk #(
+    parameter int unsigned ENTRIES = 4
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [ENTRIES-1:0]                valid_i,
+    input logic [ENTRIES-1:0]                take_i,
+    input logic [ENTRIES-1:0][ENTRIES-1:0] older_o
+);
+
+  // Every pair of valid slots is ordered one way, never both and never neither
+  function automatic logic pair_fault();
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (valid_i[i] && older_o[i][i]) return 1'b1;
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (valid_i[i] && valid_i[j] && (older_o[i][j] == older_o[j][i])) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic chain_fault();
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        for (int k = 0; k < ENTRIES; k++) begin
+          if (valid_i[i] && valid_i[j] && valid_i[k] && older_o[i][j] && older_o[j][k]
+              && !older_o[i][k]) begin
+            return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  a_take_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_i))
+  else lzf_front_chk_pkg::fail("two slots taken in one cycle");
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (take_i & valid_i) == '0)
+  else lzf_front_chk_pkg::fail("slot taken while still valid");
+
+  // The slot taken last cycle counts exactly the slots valid then as older
+  logic taken_q;
+  int unsigned taken_idx_q;
+  logic [ENTRIES-1:0] taken_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+      taken_idx_q <= 0;
+      taken_valid_q <= '0;
+    end else begin
+      taken_q <= |take_i;
+      taken_valid_q <= valid_i;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (take_i[i]) taken_idx_q <= i;
+      end
+    end
+  end
+
+  a_take_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_q |-> (older_o[taken_idx_q] == (taken_valid_q & ~(ENTRIES'(1) << taken_idx_q))))
+  else lzf_front_chk_pkg::fail("taken slot not younger than every slot valid before it");
+
+  a_antisymmetric :
+  assert property (@(posedge clk) disable iff (!rst_n) !pair_fault())
+  else lzf_front_chk_pkg::fail("two valid slots not ordered exactly one way");
+
+  a_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_fault())
+  else lzf_front_chk_pkg::fail("age order of valid slots is not transitive");
+
+endmodule

@@ -4,6 +4,7 @@ rtl/lzf_ram.sv
 rtl/lzf_fifo.sv
 rtl/lzf_rst_sync.sv
 rtl/lzf_clk_gate.sv
+rtl/lzf_age_order.sv
 rtl/lzf_axi_burst.sv
 rtl/lzf_axi_beat.sv
 rtl/lzf_line_buf.sv
