@@ -680,6 +680,7 @@ that the order is free.
    Read after B                                            A read whose AR handshake comes after the B of a write returns that write's bytes or newer ones, or reports uncorrectable.
    Read of a line in the line buffer, at acceptance        If the youngest entry for the line is full (every byte written), the read is accepted without the macro and returns that entry's data as it is at acceptance, also while the entry's job runs. An older full entry behind a younger partial one does not count.
    Read of a line in the line buffer, at grant             If the line has any entry (youngest), its data and byte mask are copied at grant. The decoded line fills the bytes not in the copy.
+   Write entering the line buffer                          An AW reaches the line buffer in the cycle after its handshake, and the rules above that speak of an AW finding an entry apply in that cycle. A read looked up before then does not see the write, as the rule for read and write to one line allows. AR acceptance never depends on an AW of the same cycle.
    Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
    Read during a line job                                  Reads that need the macro wait until the job completes, with ARREADY low. Reads that hit a full entry complete during the job.
    Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot.

@@ -23,8 +23,8 @@ Units
        copied bytes with the decoded line, retries, R per-ID order, telemetry events
    * - Write front end
      - ``lzf_axi_wr``
-     - AW and W acceptance, 4 write slots, beat strobes narrowed to the address window, B per-ID
-       order, B release on job completion
+     - AW and W acceptance, 4 write slots, line-buffer open one cycle after the AW handshake, beat
+       strobes narrowed to the address window, B per-ID order, B release on job completion
    * - Line buffer
      - ``lzf_line_buf``
      - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
@@ -141,6 +141,12 @@ or a finished read waits for an older read of its ID. At tSENSE 8 the count is 1
 cycle, so the condition never holds a read back there and the macro keeps its pace of one sense
 every 9 cycles. At tSENSE 2 or 5, reads go every 8 cycles and R is busy every cycle. With R
 backpressure the latency is not promised.
+
+The line buffer takes an AW one cycle after its handshake, from a register in ``lzf_axi_wr``. A
+merge changes which entries are ready, and the ready entries decide whether the arbiter lets reads
+through, so a merge straight from the AW pins would have put AWVALID and AWADDR in front of ARREADY
+and of the LA + START register. The register costs one cycle before the first W beat of a write
+can be taken, and a second AW waits while the one before it finds no entry.
 
 While a sense AR waits for R room the arbiter sees no read request, so it may give the free macro
 to a ready program job instead. Retries are not paced, because their lines are counted on arrival.

@@ -1,9 +1,10 @@
 // AXI write channels: four write slots feeding the line buffer.
 //
-// An AW takes a free slot and opens or merges into a line buffer entry, or is
-// marked as an error burst when it is illegal or host access is off. W beats go
-// to the oldest slot still owed data and merge into its entry, and B waits for
-// the completion of that entry's job, in AW order per ID.
+// An AW takes a free slot and is registered, and in the next cycle it opens or
+// merges into a line buffer entry, or it is marked as an error burst when it is
+// illegal or host access is off. W beats go to the oldest slot still owed data
+// and merge into its entry, and B waits for the completion of that entry's job,
+// in AW order per ID.
 module lzf_axi_wr
   import lzf_pkg::*;
 (
@@ -57,11 +58,12 @@ module lzf_axi_wr
   typedef logic [WR_SLOTS-1:0] slot_vec_t;
   typedef logic [WR_SLOT_W-1:0] wr_slot_t;
 
-  typedef enum logic [1:0] {
-    WS_FREE = 2'd0,
-    WS_DATA = 2'd1,
-    WS_JOB  = 2'd2,
-    WS_RESP = 2'd3
+  typedef enum logic [2:0] {
+    WS_FREE = 3'd0,
+    WS_OPEN = 3'd1,
+    WS_DATA = 3'd2,
+    WS_JOB  = 3'd3,
+    WS_RESP = 3'd4
   } wr_state_e;
 
   typedef struct packed {
@@ -81,6 +83,12 @@ module lzf_axi_wr
     wr_slot_t slot;
   } b_lock_t;
 
+  typedef struct packed {
+    logic     valid;
+    wr_slot_t slot;
+    la_t      la;
+  } open_t;
+
   wr_slot_ctl_t slot_q[WR_SLOTS];
   wr_slot_ctl_t slot_d[WR_SLOTS];
   logic slot_en[WR_SLOTS];
@@ -88,6 +96,8 @@ module lzf_axi_wr
   logic [7:0] w_beat_q;
   b_lock_t b_lock_q;
   b_lock_t b_lock_d;
+  open_t open_q;
+  open_t open_d;
   logic alive_q;
 
   slot_vec_t slot_valid;
@@ -107,6 +117,7 @@ module lzf_axi_wr
   logic aw_legal;
   logic aw_ok;
   logic aw_fire;
+  logic open_fire;
   logic w_fire;
   logic w_last;
   logic b_fire;
@@ -154,11 +165,37 @@ module lzf_axi_wr
       .legal_o (aw_legal)
   );
 
+  // The line buffer sees the AW one cycle after its handshake, so neither AWREADY nor
+  // the buffer's job offer, and through it the read acceptance, waits on AW inputs.
+  // A second AW is taken only while the one before it finds its entry.
   assign aw_ok = aw_legal && cfg_i.host_en;
-  assign wr_lb_open_valid_o = alive_q && s_axi_awvalid && aw_ok && (|slot_free);
-  assign wr_lb_open_la_o = s_axi_awaddr[AXI_ADDR_W-1:LINE_OFFSET_W];
-  assign s_axi_awready = alive_q && (|slot_free) && (!aw_ok || lb_wr_open_ready_i);
+  assign open_fire = open_q.valid && lb_wr_open_ready_i;
+  assign s_axi_awready = alive_q && (|slot_free) && (!open_q.valid || open_fire);
   assign aw_fire = s_axi_awvalid && s_axi_awready;
+
+  always_comb begin
+    open_d = open_q;
+    if (aw_fire) begin
+      open_d.valid = aw_ok;
+      open_d.slot  = free_idx;
+      open_d.la    = s_axi_awaddr[AXI_ADDR_W-1:LINE_OFFSET_W];
+    end else if (open_fire) begin
+      open_d.valid = 1'b0;
+    end
+  end
+
+  lzf_reg #(
+      .T(open_t)
+  ) u_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (aw_fire || open_fire),
+      .d    (open_d),
+      .q    (open_q)
+  );
+
+  assign wr_lb_open_valid_o = open_q.valid;
+  assign wr_lb_open_la_o = open_q.la;
 
   always_comb begin
     for (int i = 0; i < WR_SLOTS; i++) begin
@@ -265,7 +302,7 @@ module lzf_axi_wr
     for (int i = 0; i < WR_SLOTS; i++) begin
       slot_d[i] = slot_q[i];
       if (slot_alloc[i]) begin
-        slot_d[i].state = WS_DATA;
+        slot_d[i].state = aw_ok ? WS_OPEN : WS_DATA;
         slot_d[i].id = s_axi_awid;
         slot_d[i].offset = s_axi_awaddr[LINE_OFFSET_W-1:0];
         slot_d[i].len = s_axi_awlen;
@@ -273,6 +310,9 @@ module lzf_axi_wr
         slot_d[i].burst = s_axi_awburst;
         slot_d[i].err = !aw_ok;
         slot_d[i].slverr = !aw_ok;
+      end
+      if (open_fire && (open_q.slot == wr_slot_t'(i))) begin
+        slot_d[i].state = WS_DATA;
         slot_d[i].entry = lb_wr_open_entry_i;
       end
       if (w_fire && w_last && (w_idx == wr_slot_t'(i))) begin
@@ -285,7 +325,8 @@ module lzf_axi_wr
       if (b_fire && (b_idx == wr_slot_t'(i))) begin
         slot_d[i].state = WS_FREE;
       end
-      slot_en[i] = slot_alloc[i] || (w_fire && w_last && (w_idx == wr_slot_t'(i))) || job_hit[i]
+      slot_en[i] = slot_alloc[i] || (open_fire && (open_q.slot == wr_slot_t'(i)))
+          || (w_fire && w_last && (w_idx == wr_slot_t'(i))) || job_hit[i]
           || (b_fire && (b_idx == wr_slot_t'(i)));
     end
   end

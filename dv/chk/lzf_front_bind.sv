@@ -63,6 +63,7 @@ bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
     .s_axi_bvalid      (s_axi_bvalid),
     .s_axi_bready      (s_axi_bready),
     .wr_lb_open_valid_o(wr_lb_open_valid_o),
+    .wr_lb_open_la_o   (wr_lb_open_la_o),
     .lb_wr_open_ready_i(lb_wr_open_ready_i),
     .slot_valid        (slot_valid),
     .free_idx          (free_idx),

@@ -295,6 +295,7 @@ module lzf_axi_wr_chk
     input logic                 s_axi_bvalid,
     input logic                 s_axi_bready,
     input logic                 wr_lb_open_valid_o,
+    input la_t                  wr_lb_open_la_o,
     input logic                 lb_wr_open_ready_i,
     input logic [ WR_SLOTS-1:0] slot_valid,
     input logic [WR_SLOT_W-1:0] free_idx,
@@ -399,11 +400,36 @@ module lzf_axi_wr_chk
   ) == outstanding_q) && (outstanding_q <= WR_SLOTS))
   else lzf_front_chk_pkg::fail("write slots do not match outstanding writes");
 
-  // Line buffer open goes with the AW handshake
-  a_open_with_aw :
+  // Line buffer open follows its AW handshake by at least one cycle, one AW at a time
+  int unsigned opens_owed_q;
+  logic open_fire;
+
+  assign open_fire = wr_lb_open_valid_o && lb_wr_open_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opens_owed_q <= 0;
+    end else begin
+      opens_owed_q <= opens_owed_q + ((aw_fire && aw_ok) ? 1 : 0) - (open_fire ? 1 : 0);
+    end
+  end
+
+  a_open_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_lb_open_valid_o && lb_wr_open_ready_i) == (aw_fire && aw_ok))
-  else lzf_front_chk_pkg::fail("line buffer open without its AW handshake");
+      (wr_lb_open_valid_o == (opens_owed_q == 1)) && (opens_owed_q <= 1))
+  else lzf_front_chk_pkg::fail("line buffer open without its own earlier AW handshake");
+
+  a_open_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_lb_open_valid_o && !lb_wr_open_ready_i) |=> (wr_lb_open_valid_o && $stable(
+      wr_lb_open_la_o
+  )))
+  else lzf_front_chk_pkg::fail("line buffer open changed or dropped while waiting");
+
+  a_aw_behind_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (aw_fire && wr_lb_open_valid_o) |-> lb_wr_open_ready_i)
+  else lzf_front_chk_pkg::fail("AW taken while the one before it still waits for an entry");
 
 endmodule
 
