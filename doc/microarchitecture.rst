@@ -130,28 +130,31 @@ waiting in either register keeps a slot booked and no more than 8 reads are ever
 
 A 64-byte read needs 8 R cycles, so below tSENSE 7 the macro delivers lines faster than R can send
 them. To keep the first beat at tSENSE+5 for every read, ``lzf_axi_rd`` offers a sense AR to the
-arbiter (and accepts it) only when R will be free for it in cycle 4+tSENSE. It keeps a count of
-the cycles its beat logic still owes, which includes the windows already booked by sensed reads on
-their way. A sense AR may go when the count ends by cycle 3+tSENSE, and then books cycles 4+tSENSE
-to 3+tSENSE+len+1. A read that needs no sense (a full line-buffer hit or an error burst) is still
-accepted at once, and a line that comes back late (through the solver, or on a retry) cannot be
-foreseen, so both are added to the count when they appear. That can delay reads already booked,
-but never later ones. The count stands still while owed beats cannot go, that is, while R stalls
-or a finished read waits for an older read of its ID. At tSENSE 8 the count is 11 in the decision
-cycle, so the condition never holds a read back there and the macro keeps its pace of one sense
-every 9 cycles. At tSENSE 2 or 5, reads go every 8 cycles and R is busy every cycle. With R
-backpressure the latency is not promised.
+arbiter (and accepts it) only when R will be free for it in cycle 4+tSENSE. It keeps two counts.
+The work count holds the beats that the beat logic still owes, including those of sensed lines that
+are booked and not yet decoded, and it drops by one with every beat fired. The window count holds
+the cycles to the end of the last booked window. A sense AR may go when both counts end by cycle
+3+tSENSE, and then books cycles 4+tSENSE to 3+tSENSE+len+1. Because the booked windows do not
+overlap, the beat logic then finishes everything owed before the new window, in whatever order it
+serves the slots, as long as it never idles with work ready. A read that needs no sense (a full
+line-buffer hit or an error burst) is accepted at once and adds its beats. That can delay reads
+already booked, but never later ones. Beats that cannot go, while R stalls or a finished read waits
+for an older read of its ID, stay in the work count. At tSENSE 8 the counts are 10 and 11 in the
+decision cycle of a clean stream, so they never hold a read back there and the macro keeps its
+pace of one sense every 9 cycles. At tSENSE 2 or 5, reads go every 8 cycles and R is busy every
+cycle. With R backpressure the latency is not promised.
 
-The line buffer takes an AW one cycle after its handshake, from a register in ``lzf_axi_wr``. A
-merge changes which entries are ready, and the ready entries decide whether the arbiter lets reads
-through, so a merge straight from the AW pins would have put AWVALID and AWADDR in front of ARREADY
-and of the LA + START register. The register costs one cycle before the first W beat of a write
-can be taken, and a second AW waits while the one before it finds no entry.
+A line that misses its window (through the solver, or on a retry) is charged once. Two trackers,
+one per booked sense on its way, count down to the cycle in which the line would leave the decoder.
+If the line is not there, its booked beats leave the work count, and they come back when the line
+finishes later. Two trackers are enough because senses are at least tSENSE+1 cycles apart and a
+line is due tSENSE+4 cycles after its AR. A stream of corrected 64-byte reads at tSENSE 8 runs at
+about one read every 9.3 cycles at t=2 and 9.5 at t=4 (one every 16 to 17 cycles when the window
+was charged as well).
 
 While a sense AR waits for R room the arbiter sees no read request, so it may give the free macro
-to a ready program job instead. Retries are not paced, because their lines are counted on arrival.
-A read whose line goes through the solver is charged twice, as its booked window passes unused and
-its beats are added again on arrival, so a stream of corrected reads is paced more than it needs.
+to a ready program job instead. Retries are not paced, because their lines are counted when they
+finish.
 
 A line with a nonzero even syndrome goes through the solver and comes out later, tagged, possibly
 after later clean lines. The decoder tells the arbiter whether it has room for one more sensed line,

@@ -56,14 +56,16 @@ module lzf_axi_rd
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  localparam int unsigned R_OWED_W = 12;
-  localparam int unsigned BURST_W = 9;
+  localparam int unsigned WORK_W = 12;
+  localparam int unsigned WINDOW_W = 9;
+  localparam int unsigned BOOKINGS = 2;
+  localparam int unsigned BOOK_DELAY_W = 5;
 
   typedef logic [RD_SLOTS-1:0] slot_vec_t;
   typedef logic [AXI_DATA_W-1:0] word_t;
-  typedef logic [R_OWED_W-1:0] r_owed_t;
-  typedef logic [R_OWED_W:0] owed_t;
-  typedef logic [BURST_W-1:0] burst_beats_t;
+  typedef logic [WORK_W-1:0] work_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic [BOOK_DELAY_W-1:0] book_delay_t;
 
   typedef enum logic [1:0] {
     RS_FREE  = 2'd0,
@@ -94,6 +96,12 @@ module lzf_axi_rd
     logic     valid;
     rd_slot_t slot;
   } stage_ctl_t;
+
+  typedef struct packed {
+    logic       valid;
+    book_delay_t delay;
+    rd_slot_t   slot;
+  } book_t;
 
   typedef struct packed {
     logic     active;
@@ -189,21 +197,26 @@ module lzf_axi_rd
   logic skid_load;
   logic r_stage_ready;
 
-  slot_vec_t slot_owes;
+  logic dec_finish;
   logic dec_late;
   logic r_room;
   logic slot_room;
   logic [1:0] stage_lasts;
-  r_owed_t r_owed_q;
-  r_owed_t r_owed_d;
-  logic owed_hold;
-  owed_t owed_sense_start;
-  owed_t owed_plain[2];
-  owed_t owed_hit[2];
-  owed_t owed_sense[2];
-  burst_beats_t ar_beats;
-  logic [7:0] late_len;
-  owed_t owed_extra;
+  work_t r_work_q;
+  work_t work_base;
+  work_t work_next[4];
+  work_t ar_beats;
+  work_t late_beats;
+  work_t drop_beats;
+  window_t r_window_q;
+  window_t window_start;
+  book_t book_q[BOOKINGS];
+  book_t book_d[BOOKINGS];
+  logic [BOOKINGS-1:0] book_push;
+  logic [BOOKINGS-1:0] book_due;
+  logic [BOOKINGS-1:0] book_hit;
+  logic [BOOKINGS-1:0] book_end;
+  logic [BOOKINGS-1:0] book_drop;
 
   // Out of reset
   lzf_reg #(
@@ -537,70 +550,101 @@ module lzf_axi_rd
   assign s_axi_rlast = out_q.last;
 
   // R room for sense ARs
-  // r_owed_q bounds the cycles from now until the beat logic has fired every
-  // beat it owes, including the windows booked for sensed lines on their way.
-  // A sense AR books cycles tSENSE+4 to tSENSE+3+beats and is taken only when
-  // everything owed ends before them. Reads that need no sense, and lines that
-  // come back late from the solver or a retry, are added on top, which bounds
-  // a server that never idles while work is ready. The count holds while owed
-  // beats wait (a stall or an ID blocked behind an older read), so it stays an
-  // upper bound under R backpressure.
+  // r_work_q counts the beats the beat logic still owes, including those of sensed
+  // lines booked and not yet due. r_window_q counts the cycles to the end of the
+  // last booked window. A sense AR books cycles tSENSE+4 to tSENSE+3+beats, and is
+  // taken only when both counts end before them, which holds for any order of
+  // service while the beat logic never idles with work ready. Reads that need no
+  // sense add their beats at once. A line that misses its window (through the
+  // solver, or on a retry) has its booked beats dropped when the window comes due
+  // and adds them again when it finishes, so a corrected line is charged once.
+  // Beats that wait (R stall, or an ID blocked behind an older read) stay in the
+  // count, so it also holds under R backpressure.
+  assign dec_finish = dec_good || dec_fail;
+  assign dec_late = dec_finish && !(|book_hit);
+  assign ar_beats = work_t'(s_axi_arlen) + work_t'(1);
+  assign late_beats = dec_late ? work_t'(slot_q[dec_slot].len) + work_t'(1) : '0;
+
+  // Booked windows on their way, each due in the cycle its line would be decoded
   always_comb begin
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_owes[i] = (slot_q[i].state == RS_DONE) || slot_finish[i];
+    book_push = '0;
+    for (int k = BOOKINGS - 1; k >= 0; k--) begin
+      book_due[k] = book_q[k].valid && (book_q[k].delay == '0);
+      book_hit[k] = book_q[k].valid && dec_finish && (book_q[k].slot == dec_slot);
+      book_end[k] = book_due[k] || book_hit[k];
+      if (!book_q[k].valid || book_end[k]) begin
+        book_push = '0;
+        book_push[k] = sense_fire;
+      end
     end
   end
 
-  // Every late host line is counted, also one that goes on to another retry
-  assign dec_late = dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)
-      && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0));
-  assign ar_beats = burst_beats_t'(s_axi_arlen) + 1'b1;
-  assign late_len = dec_late ? slot_q[dec_slot].len : '0;
-  assign owed_hold = !r_fire && (|slot_owes);
-  assign owed_sense_start = owed_t'(cfg_i.timing.t_sense) + owed_t'(3);
-
-  // The beat fire and the AR handshake settle late in the cycle, so every outcome
-  // is summed beforehand from the count, and they only select. A burst of len+1
-  // beats added to the stepped count is a plain add of len, except at zero.
-  assign owed_extra = owed_t'(late_len) + owed_t'(s_axi_arlen) + owed_t'(dec_late);
-  assign owed_hit[0] = owed_t'(r_owed_q) + owed_extra + owed_t'(r_owed_q == '0);
-  assign owed_hit[1] = owed_t'(r_owed_q) + owed_extra + owed_t'(1);
-  assign owed_plain[0] = dec_late ? owed_t'(r_owed_q) + owed_t'(late_len) + owed_t'(r_owed_q == '0)
-      : ((r_owed_q != '0) ? owed_t'(r_owed_q) - owed_t'(1) : '0);
-  assign owed_plain[1] = owed_t'(r_owed_q) + owed_t'(late_len) + owed_t'(dec_late);
-
-  // A sense AR comes only with room, so nothing late arrives with it and the count
-  // ends by tSENSE+3 from the next cycle, or by tSENSE+4 if it holds at tSENSE+4
-  assign owed_sense[0] = owed_sense_start + owed_t'(ar_beats);
-  assign owed_sense[1] = owed_sense_start + owed_t'(ar_beats)
-      + owed_t'(owed_t'(r_owed_q) == owed_sense_start + owed_t'(1));
-
   always_comb begin
-    owed_t owed;
-    if (sense_fire) begin
-      owed = owed_sense[owed_hold];
-    end else if (ar_fire) begin
-      owed = owed_hit[owed_hold];
-    end else begin
-      owed = owed_plain[owed_hold];
+    drop_beats = '0;
+    for (int k = 0; k < BOOKINGS; k++) begin
+      book_drop[k] = book_due[k] && !book_hit[k];
+      if (book_drop[k]) begin
+        drop_beats += work_t'(slot_q[book_q[k].slot].len) + work_t'(1);
+      end
+      book_d[k] = book_q[k];
+      if (book_push[k]) begin
+        book_d[k].valid = 1'b1;
+        book_d[k].delay  = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
+        book_d[k].slot  = free_idx;
+      end else if (book_end[k]) begin
+        book_d[k].valid = 1'b0;
+      end else begin
+        book_d[k].delay = book_q[k].delay - book_delay_t'(1);
+      end
     end
-    r_owed_d = owed[R_OWED_W] ? '1 : owed[R_OWED_W-1:0];
   end
+
+  for (genvar k = 0; k < BOOKINGS; k++) begin : g_book
+    lzf_reg #(
+        .T(book_t)
+    ) u_book (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (book_q[k].valid || book_push[k]),
+        .d    (book_d[k]),
+        .q    (book_q[k])
+    );
+  end
+
+  // The beat fire and the AR handshake settle late in the cycle, so the four sums
+  // are formed beforehand and they only select
+  assign work_base = r_work_q + late_beats - drop_beats;
+  assign work_next[0] = work_base;
+  assign work_next[1] = work_base - work_t'(1);
+  assign work_next[2] = work_base + ar_beats;
+  assign work_next[3] = work_base + ar_beats - work_t'(1);
 
   lzf_reg #(
-      .T(r_owed_t)
-  ) u_r_owed (
+      .T(work_t)
+  ) u_r_work (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((r_owed_q != '0) || ar_fire || dec_late),
-      .d    (r_owed_d),
-      .q    (r_owed_q)
+      .en   ((r_work_q != '0) || ar_fire || (late_beats != '0)),
+      .d    (work_next[{ar_fire, r_fire}]),
+      .q    (r_work_q)
+  );
+
+  assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
+
+  lzf_reg #(
+      .T(window_t)
+  ) u_r_window (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((r_window_q != '0) || sense_fire),
+      .d    (sense_fire ? window_start + window_t'(s_axi_arlen) : r_window_q - window_t'(1)),
+      .q    (r_window_q)
   );
 
   // A full skid register may stall the beat logic now, which costs a cycle. A late
-  // line arriving now is not in the count yet, so no sense AR is taken with it.
-  assign r_room = !dec_late
-      && (({1'b0, r_owed_q} + owed_t'(skid_valid_q)) <= (owed_sense_start + owed_t'(1)));
+  // line finishing now is not in the count yet, so no sense AR is taken with it.
+  assign r_room = !dec_late && (r_window_q <= window_start)
+      && ((r_work_q + work_t'(skid_valid_q)) <= work_t'(window_start));
 
   // Slot updates
   always_comb begin

@@ -45,7 +45,9 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .beat_ready(r_stage_ready),
     .out_valid(out_valid_q),
     .skid_valid(skid_valid_q),
-    .stage_lasts(stage_lasts)
+    .stage_lasts(stage_lasts),
+    .work_count(r_work_q),
+    .book_lost(sense_fire && (book_push == '0))
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (

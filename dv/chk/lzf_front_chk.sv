@@ -53,7 +53,9 @@ module lzf_axi_rd_chk
     input logic                           beat_ready,
     input logic                           out_valid,
     input logic                           skid_valid,
-    input logic          [           1:0] stage_lasts
+    input logic          [           1:0] stage_lasts,
+    input logic          [          11:0] work_count,
+    input logic                           book_lost
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -242,6 +244,15 @@ module lzf_axi_rd_chk
   a_sense_beat_free :
   assert property (@(posedge clk) disable iff (!rst_n) dec_on_time |-> beat_valid && beat_ready)
   else lzf_front_chk_pkg::fail("clean line found the R beat logic busy");
+
+  // R pacing: every booked window is tracked, and no beat is left in the count
+  a_book_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) !book_lost)
+  else lzf_front_chk_pkg::fail("sense AR booked with no free window tracker");
+
+  a_work_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_valid == '0) |-> (work_count == '0))
+  else lzf_front_chk_pkg::fail($sformatf("R beat count %0d with no read open", work_count));
 
   a_arready_slot :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> (|slot_free))

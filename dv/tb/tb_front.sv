@@ -1031,6 +1031,22 @@ module tb_front;
     t_sense = T_SENSE;
     cfg.timing.t_sense = 4'(t_sense);
 
+    // A stream of corrected reads keeps the macro's pace. Each line misses its
+    // booked window and comes back later, and it must cost R room only once.
+    begin
+      int  beats0;
+      real util;
+      for (int i = 0; i < 48; i++) corrected_line[15'h0280+i] = 1'b1;
+      beats0  = r_beats;
+      r_first = -1;
+      for (int i = 0; i < 48; i++) queue_read(master_rand(16), (15'h0280 + i) * 64, 7, 3, INCR, 0);
+      wait_all("corrected stream", 2000);
+      util = real'(r_beats - beats0) / real'(r_last_cycle - r_first + 1);
+      $display("corrected stream: %0d beats in %0d cycles, R utilization %.3f", r_beats - beats0,
+               r_last_cycle - r_first + 1, util);
+      if (util < 0.65) fail("corrected stream paced as if each line were charged twice");
+    end
+
     // R1: second write to the line has its W delayed
     begin
       int s;
