@@ -6,10 +6,10 @@
 module lzf_age_order #(
     parameter int unsigned ENTRIES = 4
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic [ENTRIES-1:0]                valid_i,
-    input  logic [ENTRIES-1:0]                take_i,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic [ENTRIES-1:0]              valid_i,
+    input  logic [ENTRIES-1:0]              take_i,
     output logic [ENTRIES-1:0][ENTRIES-1:0] older_o
 );
 

@@ -98,9 +98,9 @@ module lzf_axi_rd
   } stage_ctl_t;
 
   typedef struct packed {
-    logic       valid;
+    logic        valid;
     book_delay_t delay;
-    rd_slot_t   slot;
+    rd_slot_t    slot;
   } book_t;
 
   typedef struct packed {
@@ -589,7 +589,7 @@ module lzf_axi_rd
       book_d[k] = book_q[k];
       if (book_push[k]) begin
         book_d[k].valid = 1'b1;
-        book_d[k].delay  = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
+        book_d[k].delay = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
         book_d[k].slot  = free_idx;
       end else if (book_end[k]) begin
         book_d[k].valid = 1'b0;
