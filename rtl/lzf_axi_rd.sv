@@ -624,7 +624,7 @@ module lzf_axi_rd
   ) u_r_work (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((r_work_q != '0) || ar_fire || (late_beats != '0)),
+      .en   (ar_fire || r_fire || (late_beats != '0) || (|book_drop)),
       .d    (work_next[{ar_fire, r_fire}]),
       .q    (r_work_q)
   );
