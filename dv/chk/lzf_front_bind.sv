@@ -45,7 +45,9 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .beat_ready(r_stage_ready),
     .out_valid(out_valid_q),
     .skid_valid(skid_valid_q),
-    .stage_lasts(stage_lasts)
+    .stage_lasts(stage_lasts),
+    .work_count(r_work_q),
+    .book_lost(sense_fire && (book_push == '0))
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
@@ -63,6 +65,7 @@ bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
     .s_axi_bvalid      (s_axi_bvalid),
     .s_axi_bready      (s_axi_bready),
     .wr_lb_open_valid_o(wr_lb_open_valid_o),
+    .wr_lb_open_la_o   (wr_lb_open_la_o),
     .lb_wr_open_ready_i(lb_wr_open_ready_i),
     .slot_valid        (slot_valid),
     .free_idx          (free_idx),
@@ -94,4 +97,14 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .arb_lb_start_entry_i(arb_lb_start_entry_i),
     .pv_lb_fill_i(pv_lb_fill_i),
     .job_done_i(job_done_i)
+);
+
+bind lzf_age_order lzf_age_order_chk #(
+    .ENTRIES(ENTRIES)
+) u_lzf_age_order_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid_i(valid_i),
+    .take_i (take_i),
+    .older_o(older_o)
 );

@@ -53,7 +53,9 @@ module lzf_axi_rd_chk
     input logic                           beat_ready,
     input logic                           out_valid,
     input logic                           skid_valid,
-    input logic          [           1:0] stage_lasts
+    input logic          [           1:0] stage_lasts,
+    input logic          [          11:0] work_count,
+    input logic                           book_lost
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -243,6 +245,15 @@ module lzf_axi_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n) dec_on_time |-> beat_valid && beat_ready)
   else lzf_front_chk_pkg::fail("clean line found the R beat logic busy");
 
+  // R pacing: every booked window is tracked, and no beat is left in the count
+  a_book_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) !book_lost)
+  else lzf_front_chk_pkg::fail("sense AR booked with no free window tracker");
+
+  a_work_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_valid == '0) |-> (work_count == '0))
+  else lzf_front_chk_pkg::fail($sformatf("R beat count %0d with no read open", work_count));
+
   a_arready_slot :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> (|slot_free))
   else lzf_front_chk_pkg::fail("ARREADY with no free read slot");
@@ -295,6 +306,7 @@ module lzf_axi_wr_chk
     input logic                 s_axi_bvalid,
     input logic                 s_axi_bready,
     input logic                 wr_lb_open_valid_o,
+    input la_t                  wr_lb_open_la_o,
     input logic                 lb_wr_open_ready_i,
     input logic [ WR_SLOTS-1:0] slot_valid,
     input logic [WR_SLOT_W-1:0] free_idx,
@@ -399,11 +411,36 @@ module lzf_axi_wr_chk
   ) == outstanding_q) && (outstanding_q <= WR_SLOTS))
   else lzf_front_chk_pkg::fail("write slots do not match outstanding writes");
 
-  // Line buffer open goes with the AW handshake
-  a_open_with_aw :
+  // Line buffer open follows its AW handshake by at least one cycle, one AW at a time
+  int unsigned opens_owed_q;
+  logic open_fire;
+
+  assign open_fire = wr_lb_open_valid_o && lb_wr_open_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opens_owed_q <= 0;
+    end else begin
+      opens_owed_q <= opens_owed_q + ((aw_fire && aw_ok) ? 1 : 0) - (open_fire ? 1 : 0);
+    end
+  end
+
+  a_open_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_lb_open_valid_o && lb_wr_open_ready_i) == (aw_fire && aw_ok))
-  else lzf_front_chk_pkg::fail("line buffer open without its AW handshake");
+      (wr_lb_open_valid_o == (opens_owed_q == 1)) && (opens_owed_q <= 1))
+  else lzf_front_chk_pkg::fail("line buffer open without its own earlier AW handshake");
+
+  a_open_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_lb_open_valid_o && !lb_wr_open_ready_i) |=> (wr_lb_open_valid_o && $stable(
+      wr_lb_open_la_o
+  )))
+  else lzf_front_chk_pkg::fail("line buffer open changed or dropped while waiting");
+
+  a_aw_behind_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (aw_fire && wr_lb_open_valid_o) |-> lb_wr_open_ready_i)
+  else lzf_front_chk_pkg::fail("AW taken while the one before it still waits for an entry");
 
 endmodule
 
@@ -482,5 +519,83 @@ module lzf_line_buf_chk
   a_one_open_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !two_open_for_one_line(valid, started))
   else lzf_front_chk_pkg::fail("two unstarted entries for one line");
+
+endmodule
+
+// Age matrix of the slot pools
+module lzf_age_order_chk #(
+    parameter int unsigned ENTRIES = 4
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [ENTRIES-1:0]              valid_i,
+    input logic [ENTRIES-1:0]              take_i,
+    input logic [ENTRIES-1:0][ENTRIES-1:0] older_o
+);
+
+  // Every pair of valid slots is ordered one way, never both and never neither
+  function automatic logic pair_fault();
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (valid_i[i] && older_o[i][i]) return 1'b1;
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (valid_i[i] && valid_i[j] && (older_o[i][j] == older_o[j][i])) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic chain_fault();
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        for (int k = 0; k < ENTRIES; k++) begin
+          if (valid_i[i] && valid_i[j] && valid_i[k] && older_o[i][j] && older_o[j][k]
+              && !older_o[i][k]) begin
+            return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  a_take_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_i))
+  else lzf_front_chk_pkg::fail("two slots taken in one cycle");
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (take_i & valid_i) == '0)
+  else lzf_front_chk_pkg::fail("slot taken while still valid");
+
+  // The slot taken last cycle counts exactly the slots valid then as older
+  logic taken_q;
+  int unsigned taken_idx_q;
+  logic [ENTRIES-1:0] taken_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+      taken_idx_q <= 0;
+      taken_valid_q <= '0;
+    end else begin
+      taken_q <= |take_i;
+      taken_valid_q <= valid_i;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (take_i[i]) taken_idx_q <= i;
+      end
+    end
+  end
+
+  a_take_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_q |-> (older_o[taken_idx_q] == (taken_valid_q & ~(ENTRIES'(1) << taken_idx_q))))
+  else lzf_front_chk_pkg::fail("taken slot not younger than every slot valid before it");
+
+  a_antisymmetric :
+  assert property (@(posedge clk) disable iff (!rst_n) !pair_fault())
+  else lzf_front_chk_pkg::fail("two valid slots not ordered exactly one way");
+
+  a_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_fault())
+  else lzf_front_chk_pkg::fail("age order of valid slots is not transitive");
 
 endmodule
