@@ -164,7 +164,8 @@ and counted but does not fail the test, which is how the self-test proves that e
 A reset of the controller in mid-pulse drops the pulse enable early, which is a legal event for
 the controller but breaks the minimum width. A test that does this calls
 ``set_abort_allowed(1)`` first, and the model then counts such pulses (``aborted_pulses``) instead
-of flagging them.
+of flagging them. A reset in the cycle after the pulse command cuts the pulse before its enable
+rises. With aborts allowed this is counted the same way and changes no cell.
 
 Parameters and functions
 ~~~~~~~~~~~~~~~~~~~~~~~~

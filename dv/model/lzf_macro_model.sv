@@ -330,7 +330,13 @@ module lzf_macro_model
 
   // Pulse end, with width checks
   function automatic void finish_pulse();
+    // A controller reset in the cycle after the command cuts the pulse before its enable rises, so
+    // no cell sees current
     if (pulse_width == 0) begin
+      if (abort_allowed) begin
+        aborted_count++;
+        return;
+      end
       protocol_error("pulse enable did not rise in the cycle after the pulse command");
       return;
     end
