@@ -20,7 +20,7 @@ ci:
 	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci mutants formal test-verilator all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
+.PHONY: ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -78,6 +78,12 @@ VERILATOR_TESTS := smoke rand_traffic random_init
 test-verilator:
 	status=0; for t in $(VERILATOR_TESTS); do \
 	  BUILD=$(BUILD) bash dv/tb/run_top.sh $$t 1 verilator || status=1; done; exit $$status
+
+# Line and branch coverage of the design under Verilator, outside CI: the top-level tests of
+# dv/cov/cov_tests.txt and the unit testbenches of dv/cov/cov_units.txt, merged and annotated
+# in $(BUILD)/coverage
+coverage: $(VENV)/done
+	BUILD=$(BUILD) bash dv/cov/run.sh dv/cov/cov_tests.txt dv/cov/cov_units.txt 2
 
 # Proofs, outside CI until every unit runs at the top level
 formal:

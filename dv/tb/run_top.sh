@@ -11,6 +11,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
 out=$build/top/$engine/$test_name.$seed
+[ "$engine" = verilator ] && [ "${COVERAGE:-0}" = 1 ] && out=$build/top/coverage/$test_name.$seed
 mkdir -p "$out"
 cd "$root"
 
@@ -44,8 +45,23 @@ if [ "$engine" = verilator ]; then
   # One build serves every test; it is redone when a source is newer. Extra
   # options (coverage) come from VERILATOR_FLAGS and get their own build.
   flags=${VERILATOR_FLAGS:-}
-  obj=$build/top/verilator/obj$(echo "$flags" | cksum | cut -d' ' -f1)
+  jobs=4
+  c_opt=-O2
+  run_opts=""
+  key=$flags
+  # COVERAGE=1: line and branch coverage of the design, written to coverage.dat beside the log.
+  # The C++ is compiled at -O1 on two jobs, which keeps the build to minutes.
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    flags="$flags --coverage-line --coverage-user dv/cov/coverage.vlt"
+    jobs=2
+    c_opt=-O1
+    key="coverage $flags"
+    rm -f "$out/coverage.dat"
+    run_opts="+verilator+coverage+file+$out/coverage.dat"
+  fi
+  obj=$build/top/verilator/obj$(echo "$key" | cksum | cut -d' ' -f1)
   sources=$(cat "$rtl_list" "$chk_list" | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f; echo dv/tb/tb_top_tests.svh $c_sources dv/model/*.h)
+  [ "${COVERAGE:-0}" = 1 ] && sources="$sources dv/cov/coverage.vlt"
   mkdir -p "$obj"
   exec 9> "$obj.lock"
   flock 9
@@ -55,19 +71,24 @@ if [ "$engine" = verilator ]; then
     for f in $sources; do [ "$f" -nt "$obj/Vtb_top" ] && stale=1 && break; done
   fi
   if [ $stale -eq 1 ]; then
-    verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -O2 --x-initial unique \
-      --top-module tb_top -Mdir "$obj" -CFLAGS "-O2 -I$root/dv/model" $flags \
+    build_start=$SECONDS
+    verilator --binary --timing --assert -j $jobs -Wno-fatal -Wno-lint -Wno-style -O2 --x-initial unique \
+      --top-module tb_top -Mdir "$obj" -CFLAGS "$c_opt -I$root/dv/model" $flags \
       -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources > "$out/build.log" 2>&1 || {
       tail -n 30 "$out/build.log"
       echo "FAIL: $test_name seed $seed (build)"
       exit 1
     }
+    if [ "${COVERAGE:-0}" = 1 ]; then
+      echo "build seconds: $((SECONDS - build_start))" >> "$out/build.log"
+      cp "$out/build.log" "$obj/build.log"
+    fi
   fi
   flock -u 9
   reset_mode=0
   [ "$test_name" = random_init ] && reset_mode=2
   (cd "$out" && "$obj/Vtb_top" +TEST="$test_name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+$reset_mode +verilator+error+limit+100 +OUT="$out" ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
+    +verilator+rand+reset+$reset_mode +verilator+error+limit+100 +OUT="$out" $run_opts ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 else
   sim=${SIM:-$(tool_var SIM)}
   seed_opt=$(tool_var SIM_SEED_OPT)
