@@ -348,6 +348,10 @@ handshake, R beat, B response and macro command. Run-time options go in ``PLUSAR
 The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, built with any C
 compiler against the DPI header.
 
+Line and branch coverage of the design is measured under Verilator by ``make coverage``, over
+the tests of ``dv/cov/cov_tests.txt`` and the unit testbenches. ``COVERAGE=1`` runs one test in
+that build. ``doc/coverage.rst`` gives the figures and the regions no test reaches.
+
 Not covered
 -----------
 

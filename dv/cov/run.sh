@@ -101,6 +101,10 @@ done < "$cov/unit_results.txt"
 verilator_coverage --write "$cov/top.dat" "${data[@]}" > "$cov/merge.log" 2>&1 \
   && verilator_coverage --write "$cov/merged.dat" "${data[@]}" "${unit_data[@]}" >> "$cov/merge.log" 2>&1 \
   || { cat "$cov/merge.log"; echo "FAIL coverage: merge"; exit 1; }
+for set in top merged; do
+  verilator_coverage --report summary "$cov/$set.dat" > "$cov/report_$set.txt" 2>&1 \
+    || { cat "$cov/report_$set.txt"; echo "FAIL coverage: report"; exit 1; }
+done
 python3 dv/cov/cov_summary.py "$cov/top.dat" --holes > "$cov/summary_top.txt" \
   || { echo "FAIL coverage: summary"; exit 1; }
 echo "top-level tests"
