@@ -54,7 +54,7 @@ export build
 start=$SECONDS
 first=$(echo "$tests" | head -n 1)
 run_one $first > "$cov/results.txt"
-echo "$tests" | tail -n +2 | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' >> "$cov/results.txt"
+echo "$tests" | tail -n +2 | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' >> "$cov/results.txt"
 sort -k2 -o "$cov/results.txt" "$cov/results.txt"
 cat "$cov/results.txt"
 echo "top-level runs took $((SECONDS - start)) s on $jobs jobs"
@@ -63,7 +63,7 @@ grep -h "^build seconds" "$runs/$1.$2/build.log" 2> /dev/null | sed 's/^/top-lev
 
 start=$SECONDS
 if [ -n "$units" ]; then
-  echo "$units" | xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' run_unit | sort > "$cov/unit_results.txt"
+  echo "$units" | xargs -r -P "$jobs" -L 1 bash -c 'run_unit "$@"' run_unit | sort > "$cov/unit_results.txt"
 fi
 touch "$cov/unit_results.txt"
 cat "$cov/unit_results.txt"
