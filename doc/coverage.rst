@@ -17,7 +17,8 @@ the following:
   checkers. Toggle and expression coverage are off.
 * ``dv/cov/coverage.vlt``, which turns coverage off in ``dv/tb``, ``dv/model`` and ``dv/chk``,
   so only ``rtl/`` is counted.
-* C++ at ``-O1`` instead of ``-O2``, compiled by two jobs.
+* C++ at ``-O1`` instead of ``-O2``, compiled by two jobs for the top level. The unit
+  testbenches are built two at a time on one job each.
 
 ``COVERAGE=1 bash dv/tb/run_top.sh TEST SEED verilator`` runs one top-level test in this build.
 The model goes to its own folder under ``build/top/verilator/``, so it never replaces the normal
@@ -27,8 +28,8 @@ Without ``COVERAGE`` the script behaves as before.
 The top-level coverage model compiled in 197 s on a quiet machine and in 226 s on the same
 machine under a load average of about 25. The normal build (``-O2``, four jobs) took 245 s under
 that load, so coverage no longer costs much. The 30 minutes seen once before were not
-reproduced. The unit testbenches build in 15 to 45 s each, except ``tb_pv``, which takes 2 to
-2.5 minutes.
+reproduced. The unit testbenches build and run in 25 to 35 s each, except ``tb_pv``, which
+takes about 3 minutes.
 
 Running
 -------
@@ -57,11 +58,12 @@ results go to ``build/coverage/``:
 
 From a clean build the whole target took 8 min 29 s under that load: 226 s for the top-level
 model, 49 s for the 28 top-level runs (error_rate alone takes about 20 s) and 231 s for the unit
-builds and runs. With the top-level model already built it took 5 min 16 s.
+builds and runs. With the top-level model already built it took 4 min 36 s, of which 36 s were
+top-level runs and 239 s unit builds and runs.
 
 Every test of ``dv/tb/top_tests.txt`` runs under Verilator and is in the list, except
-reset_after_move, which fails on every simulator because gap moves are not built (it is a known
-failure in CI). Of the unit testbenches, all six build and pass under Verilator without a change
+reset_after_move. It fails under Verilator as on the team's simulator, for its known reason (no
+map change happens because gap moves are not built), and a failing run does not count. Of the unit testbenches, all six build and pass under Verilator without a change
 to the RTL or the testbenches. Five are in the list. ``tb_models`` is left out because it tests
 only the macro and budget models and holds no design code.
 
@@ -70,16 +72,19 @@ How points are counted
 
 Verilator puts a line point on each block of statements, not on each line, and none on a
 continuous assignment. An ``assign`` with ``?:`` only gets branch points for its arms, and a
-file made of assignments and instances gets no point at all (``lzf_pcmc.sv``, ``lzf_axi_burst.sv``,
-``lzf_clk_gate.sv`` and the packages). So the 310 line points stand for about 7,000 lines of RTL,
-and a high percentage here says less than it would in a statement-level tool.
+file made of assignments and instances gets no point at all (``lzf_pcmc.sv``,
+``lzf_axi_burst.sv`` and the packages). ``lzf_clk_gate.sv`` has no point either. So the 310 line
+points stand for about 7,000 lines of RTL, and a high percentage here says less than it would in
+a statement-level tool.
 
 ``cov_summary.py`` counts a point once per place in the source (file, line, column, kind). The
 point is hit when any instance, any module variant or any test hit it. Verilator's own summary
 instead counts each module variant separately (450 of 466 line and 393 of 420 branch points for
 the top-level tests). The difference matters for ``lzf_reg``, which has only two line and two
-branch points but more than 80 variants. A register whose enable never rises shows up only in
-the list of points hit in some variants only, under its instance name.
+branch points but 78 variants at the top level. A register whose enable never rises shows up
+only in the list of points hit in some variants only, under its instance name, or under the
+variant name of that build where several instances share a variant (``REF_TABLEn`` and the
+region codes of lzf_read_ref share one, ``SLEEP`` and ``AGE_THRESH1`` another).
 
 Results
 -------
@@ -248,7 +253,7 @@ test reaches them.
      - GAP below 32,768 and the line with base slot 32,767 (LA 32,767 - START), with region 31 at
        t=4, written and read back. The end-of-test check then finds the line in row 32,768 with
        the t=4 format.
-   * - lzf_regs lines 393 to 405, the ``lzf_reg`` instances ``u_pv_limits``, ``u_cur_weight``,
+   * - lzf_regs lines 393 to 405 (all but 395, 396 and 404), the ``lzf_reg`` instances ``u_pv_limits``, ``u_cur_weight``,
        ``u_verify_lo``, ``u_verify_hi``, ``u_scrub``, ``u_sleep``, ``u_epoch``
      - The top-level tests never read or write ``PV_LIMITS``, ``CUR_WEIGHT``, ``SCRUB``,
        ``SLEEP``, ``EPOCH``, ``AGE_THRESHn``, ``WEAR_THRESHn``, ``VERIFY_LO``, ``VERIFY_HI`` or
@@ -268,10 +273,12 @@ test reaches them.
        level, so the holding register is never loaded. tb_codec covers it.
      - perf_corrected or timing with a stream mixing clean and corrected lines at tSENSE 2.
    * - lzf_pv_seq lines 633 and 651
-     - The fill read and the first verify sense are always taken in the cycle they are offered.
-       At the top level the macro port is always free when a job starts. tb_pv covers the wait
-       with its own port model.
-     - ``mac_ready`` held low by the macro's own reset or power-up while a program is due.
+     - The fill read and the first verify sense of a round are always taken in the cycle they
+       are offered, because the macro port was always free by then. tb_pv covers the wait with
+       its own port model. This may be unreachable at the top level, since the arbiter starts a
+       job only when the port can issue.
+     - The macro model holding ``mac_ready`` low (its power-up) for some cycles just after a
+       job has started.
 
 Structural points
 ~~~~~~~~~~~~~~~~~

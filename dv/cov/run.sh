@@ -29,14 +29,16 @@ run_one() {
     echo "FAIL $name $seed $((SECONDS - start))s"
   fi
 }
-# A unit testbench gets its own coverage build, on the same options as the top level
+
+# A unit testbench gets its own coverage build, on the options of the top level. Two units
+# build at once, so each compiles on one job.
 run_unit() {
   local name=$1 seed=$2 start=$SECONDS
   shift 2
   local out=$build/unit_coverage/$name
   rm -rf "$out"
   mkdir -p "$out"
-  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+  if verilator --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
     --coverage-line --coverage-user dv/cov/coverage.vlt --top-module "tb_$name" -Mdir "$out/obj" \
     -CFLAGS "-O1 -I$PWD/dv/model" -f "dv/tb/$name.f" "$@" > "$out/build.log" 2>&1 \
     && (cd "$out" && ./obj/Vtb_$name +seed="$seed" +verilator+seed+"$seed" \
