@@ -56,10 +56,9 @@ results go to ``build/coverage/``:
    * - ``annotated/``
      - every RTL file with the count of each point (``%000000`` marks a point never hit)
 
-From a clean build the whole target took 8 min 29 s under that load: 226 s for the top-level
-model, 49 s for the 28 top-level runs (error_rate alone takes about 20 s) and 231 s for the unit
-builds and runs. With the top-level model already built it took 4 min 36 s, of which 36 s were
-top-level runs and 239 s unit builds and runs.
+From a clean build under that load the top-level model took 226 s and the 28 top-level runs
+49 s (error_rate alone about 20 s). The unit builds and runs took 239 s. With the top-level model
+already built, the whole target took 4 min 36 s.
 
 Every test of ``dv/tb/top_tests.txt`` runs under Verilator and is in the list, except
 reset_after_move. It fails under Verilator as on the team's simulator, for its known reason (no
