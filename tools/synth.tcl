@@ -1,7 +1,8 @@
 # Synthesis of one top at the slow corner, and its reports
-# Words: top, file list, SDC, output folder, reset input, effort (medium if left out)
+# Words: top, file list, SDC, output folder, reset input, effort (medium if left out), and a
+# folder for the inner stages that guide eqcheck (none if left out)
 
-lassign $argv top file_list sdc_file out_dir reset_input effort
+lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir
 if {$effort eq ""} {
   set effort medium
 }
@@ -41,7 +42,13 @@ read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc_file
 
-synthesize -effort $effort
+# The stages only guide the equivalence checker and leave the netlist as it is
+if {$stages_dir eq ""} {
+  synthesize -effort $effort
+} else {
+  file delete -force $stages_dir
+  synthesize -effort $effort -stages $stages_dir
+}
 
 # Netlist and reports
 write_netlist $out_dir/$top.v

@@ -28,13 +28,21 @@ SYN_SDC ?= syn/lzf_pcmc.sdc
 SYN_RESET ?= rst_n
 SYN_EFFORT ?= medium
 SYN_BUILD = $(BUILD)/syn
+SYN_NETLIST = $(SYN_BUILD)/$(SYN_TOP).v
+SYN_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+
+# Every synthesis of the whole design also writes its inner stages (SYN_BUILD/stages), which
+# guide eqcheck and leave the netlist as it is
+define syn_run
+	mkdir -p $(SYN_BUILD)
+	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
+	  $(SYN_BUILD)/stages > $(SYN_BUILD)/synth.log 2>&1 \
+	  || { tail -n 20 $(SYN_BUILD)/synth.log; echo "FAIL synthesis"; exit 1; }
+endef
 
 .PHONY: synth
 synth:
-	mkdir -p $(SYN_BUILD)
-	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
-	  > $(SYN_BUILD)/synth.log 2>&1 \
-	  || { tail -n 20 $(SYN_BUILD)/synth.log; echo "FAIL synthesis"; exit 1; }
+	$(syn_run)
 	for corner in slow fast; do \
 	  NETLIST=$(SYN_BUILD)/$(SYN_TOP).v TOP=$(SYN_TOP) SDC=$(SYN_SDC) CORNER=$$corner \
 	    REPORT_DIR=$(SYN_BUILD) $(STA) -exit syn/sta_corner.tcl > $(SYN_BUILD)/sta_$$corner.log 2>&1 \
@@ -69,3 +77,49 @@ pnr:
 	    || { tail -n 20 $(PNR_BUILD)/sta_$$corner.log; echo "FAIL timing at $$corner"; exit 1; }; \
 	done
 	python3 tools/pnr_check.py $(PNR_BUILD) $(PNR_UNIT)
+
+# Netlist for the sign-off steps below: synthesized again only if a source is newer. RTL_F is set
+# after this file is read, so the sources are expanded a second time.
+.SECONDEXPANSION:
+$(SYN_NETLIST): $$(RTL_F) $$(shell cat $$(RTL_F)) $(SYN_SDC) tools/synth.tcl
+	$(syn_run)
+
+# Equivalence of the synthesized netlist with the RTL, the whole design in one job. eqcheck
+# refuses inputs in its working folder, so it runs in BUILD with its inputs below. Only exit 0
+# passes: 1 is a difference, 2 no answer within the budget, 3 to 5 a refusal or a crash.
+EQCHECK ?= eqcheck
+EQUIV_WALL ?= 3600
+EQUIV_THREADS ?= 4
+EQUIV_BUILD = $(SYN_BUILD)/equiv
+
+.PHONY: equiv
+equiv: $(SYN_NETLIST)
+	@test -d $(SYN_BUILD)/stages || { echo "FAIL equivalence: no stages beside the netlist"; exit 1; }
+	mkdir -p $(EQUIV_BUILD)
+	$(SYNTH) ref --top $(SYN_TOP) --lib $(SYN_LIB) -o $(EQUIV_BUILD)/$(SYN_TOP)_ref.v \
+	  --findings $(EQUIV_BUILD)/findings.txt -f $(RTL_F) > $(EQUIV_BUILD)/ref.log 2>&1 \
+	  || { tail -n 20 $(EQUIV_BUILD)/ref.log; echo "FAIL equivalence: reference"; exit 1; }
+	@if grep -q '^stop' $(EQUIV_BUILD)/findings.txt; then \
+	  grep '^stop' $(EQUIV_BUILD)/findings.txt; echo "FAIL equivalence: reference"; exit 1; fi
+	python3 tools/equiv_job.py --top $(SYN_TOP) --lib $(SYN_LIB) \
+	  --netlist syn/$(SYN_TOP).v --clock clk --wall $(EQUIV_WALL) --threads $(EQUIV_THREADS) \
+	  > $(EQUIV_BUILD)/job.yaml
+	rm -f $(EQUIV_BUILD)/report.json
+	cd $(BUILD) && $(EQCHECK) --config syn/equiv/job.yaml > syn/equiv/run.log 2>&1; status=$$?; \
+	  tail -n 3 syn/equiv/run.log; \
+	  python3 $(CURDIR)/tools/equiv_summary.py syn/equiv/report.json $$status
+
+# Top-level tests on the synthesized netlist with the kit's cell models and no timing. The
+# netlist's flops start at x and the reset is applied by the testbench. random_init starts the
+# netlist from random two-state values.
+CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+NETLIST_TESTS ?= smoke:1 rand_traffic:1 rand_traffic:2 random_init:1 random_init:2
+
+.PHONY: netlist-test
+netlist-test: $(SYN_NETLIST)
+	status=0; for run in $(NETLIST_TESTS); do \
+	  SIM="$(SIM) $(SIM_FLAGS)" CELL_MODELS=$(CELL_MODELS) NETLIST=$(SYN_NETLIST) \
+	    RANDOM_INIT_OPT="$(call SIM_RANDOM_INIT_OPT,$${run##*:})" \
+	    SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' OUT=$(abspath $(BUILD))/netlist/$${run%%:*}.$${run##*:} \
+	    bash tools/netlist_test.sh $${run%%:*} $${run##*:} || status=1; \
+	done; exit $$status
