@@ -1,0 +1,2 @@
+rtl/lzf_pkg.sv
+dv/chk/lzf_act_pkg.sv
