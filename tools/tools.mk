@@ -92,8 +92,21 @@ EQUIV_WALL ?= 3600
 EQUIV_THREADS ?= 4
 EQUIV_BUILD = $(SYN_BUILD)/equiv
 
+# The routed netlist of make pnr PNR_UNIT=lzf_pcmc takes the same path: SIGNOFF_NETLIST=routed.
+# Its synthesis is the same run as that of SYN_NETLIST, byte for byte, so the stages serve it too.
+SIGNOFF_NETLIST ?= synthesized
+ifeq ($(SIGNOFF_NETLIST),routed)
+SIGNOFF_FILE = $(SYN_BUILD)/pnr/$(SYN_TOP)/results/ihp-sg13g2/$(SYN_TOP)/base/6_final.v
+EQUIV_BUILD = $(SYN_BUILD)/equiv_routed
+$(SIGNOFF_FILE):
+	@echo "FAIL: no routed netlist at $@ (make pnr PNR_UNIT=$(SYN_TOP) writes it)"; exit 1
+else
+SIGNOFF_FILE = $(SYN_NETLIST)
+endif
+EQUIV_IN_BUILD = $(patsubst $(BUILD)/%,%,$(EQUIV_BUILD))
+
 .PHONY: equiv
-equiv: $(SYN_NETLIST)
+equiv: $(SIGNOFF_FILE)
 	@test -d $(SYN_BUILD)/stages || { echo "FAIL equivalence: no stages beside the netlist"; exit 1; }
 	mkdir -p $(EQUIV_BUILD)
 	$(SYNTH) ref --top $(SYN_TOP) --lib $(SYN_LIB) -o $(EQUIV_BUILD)/$(SYN_TOP)_ref.v \
@@ -102,12 +115,13 @@ equiv: $(SYN_NETLIST)
 	@if grep -q '^stop' $(EQUIV_BUILD)/findings.txt; then \
 	  grep '^stop' $(EQUIV_BUILD)/findings.txt; echo "FAIL equivalence: reference"; exit 1; fi
 	python3 tools/equiv_job.py --top $(SYN_TOP) --lib $(SYN_LIB) \
-	  --netlist syn/$(SYN_TOP).v --clock clk --wall $(EQUIV_WALL) --threads $(EQUIV_THREADS) \
+	  --netlist $(patsubst $(BUILD)/%,%,$(SIGNOFF_FILE)) --out $(EQUIV_IN_BUILD) \
+	  --clock clk --wall $(EQUIV_WALL) --threads $(EQUIV_THREADS) \
 	  > $(EQUIV_BUILD)/job.yaml
 	rm -f $(EQUIV_BUILD)/report.json
-	cd $(BUILD) && $(EQCHECK) --config syn/equiv/job.yaml > syn/equiv/run.log 2>&1; status=$$?; \
-	  tail -n 3 syn/equiv/run.log; \
-	  python3 $(CURDIR)/tools/equiv_summary.py syn/equiv/report.json $$status
+	cd $(BUILD) && $(EQCHECK) --config $(EQUIV_IN_BUILD)/job.yaml > $(EQUIV_IN_BUILD)/run.log 2>&1; \
+	  status=$$?; tail -n 3 $(EQUIV_IN_BUILD)/run.log; \
+	  python3 $(CURDIR)/tools/equiv_summary.py $(EQUIV_IN_BUILD)/report.json $$status
 
 # Top-level tests on the synthesized netlist with the kit's cell models and no timing. The
 # netlist's flops start at x and the reset is applied by the testbench. random_init starts the
@@ -116,10 +130,10 @@ CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 NETLIST_TESTS ?= smoke:1 rand_traffic:1 rand_traffic:2 random_init:1 random_init:2
 
 .PHONY: netlist-test
-netlist-test: $(SYN_NETLIST)
+netlist-test: $(SIGNOFF_FILE)
 	status=0; for run in $(NETLIST_TESTS); do \
-	  SIM="$(SIM) $(SIM_FLAGS)" CELL_MODELS=$(CELL_MODELS) NETLIST=$(SYN_NETLIST) \
+	  SIM="$(SIM) $(SIM_FLAGS)" CELL_MODELS=$(CELL_MODELS) NETLIST=$(SIGNOFF_FILE) \
 	    RANDOM_INIT_OPT="$(call SIM_RANDOM_INIT_OPT,$${run##*:})" \
-	    SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' OUT=$(abspath $(BUILD))/netlist/$${run%%:*}.$${run##*:} \
+	    SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' OUT=$(abspath $(BUILD))/netlist_$(SIGNOFF_NETLIST)/$${run%%:*}.$${run##*:} \
 	    bash tools/netlist_test.sh $${run%%:*} $${run##*:} || status=1; \
 	done; exit $$status
