@@ -212,6 +212,7 @@ module tb_top;
   int watch_row[INSTANCES] = '{-1, -1};
   int unsigned watch_row_senses[INSTANCES];
   int unsigned row_senses[INSTANCES][int];
+  int unsigned row_pulses[INSTANCES][int];
   ref_set_t watch_row_refs[INSTANCES][$];
   int unsigned pulse_units[INSTANCES];
   int unsigned weights[INSTANCES][3];
@@ -243,6 +244,8 @@ module tb_top;
           else row_senses[i][int'(mac_cmd_row[i])] = 1;
         end else begin
           pulse_commands[i]++;
+          if (row_pulses[i].exists(int'(mac_cmd_row[i]))) row_pulses[i][int'(mac_cmd_row[i])]++;
+          else row_pulses[i][int'(mac_cmd_row[i])] = 1;
           last_pulse_row[i] <= int'(mac_cmd_row[i]);
           last_pulse_cycle[i] <= cycle;
           last_pulse_kind[i] <= mac_cmd_kind[i];

@@ -1397,6 +1397,435 @@ task automatic test_error_rate();
   $fclose(fd);
 endtask
 
+// Ordering tests: zero strobes, narrow WRAP reads of a combining line, B
+// order behind a held entry, reads during a partial program, a read
+// retried across a write
+
+// Line content after a write: its strobed bytes inside each beat's window
+function automatic line_t apply_write(input line_t data, input lzf_axi_txn txn);
+  int low;
+  int high;
+  for (int beat = 0; beat < txn.beats(); beat++) begin
+    if (lzf_txn_beat_range(txn.addr, txn.len, txn.size, txn.burst, beat, low, high) == 0) continue;
+    for (int offset = low; offset < high; offset++) begin
+      if (txn.strb[beat][offset%8]) data[8*offset+:8] = txn.data[beat][8*(offset%8)+:8];
+    end
+  end
+  return data;
+endfunction
+
+// Content of a line as the model holds it, with no write open
+function automatic line_t model_line(input int inst, input int la);
+  bit [511:0] data;
+  bit [63:0] known;
+  int fmt;
+  void'(lzf_txn_line_expect(inst, la, data, known, fmt));
+  if (known != '1) report_error($sformatf("instance %0d: line 0x%04x is not fully known", inst, la));
+  return data;
+endfunction
+
+// Every beat returns OKAY and the addressed 8-byte word of the expected line
+task automatic expect_read(input lzf_axi_txn txn, input line_t expected, input string what);
+  int low;
+  int high;
+  if (!txn.done || txn.data.size() != txn.beats()) begin
+    report_error($sformatf("%s: %s did not complete", what, txn.describe()));
+    return;
+  end
+  foreach (txn.data[beat]) begin
+    void'(lzf_txn_beat_range(txn.addr, txn.len, txn.size, txn.burst, beat, low, high));
+    if (txn.resp[beat] != RESP_OKAY || txn.data[beat] != expected[64*(low/8)+:64]) begin
+      report_error($sformatf("%s: %s beat %0d: RRESP %0d data 0x%016x, expected OKAY 0x%016x",
+                             what, txn.describe(), beat, txn.resp[beat], txn.data[beat],
+                             expected[64*(low/8)+:64]));
+      return;
+    end
+  end
+endtask
+
+// Random legal narrow burst (size 0 to 2) inside a line, INCR or WRAP
+function automatic void random_narrow_burst(input int la, input bit wrap, output int addr,
+                                            output int len, output int size, output int burst);
+  do lzf_axi_master::random_burst(la, 1'b0, addr, len, size, burst);
+  while (size > 2 || (burst == BURST_WRAP) != wrap);
+endfunction
+
+task automatic wait_all_w(input lzf_axi_txn txns[$], input int limit = 2000);
+  int waited = 0;
+  int sent;
+  do begin
+    sent = 0;
+    foreach (txns[k]) sent += txns[k].aw_done && txns[k].w_sent == txns[k].beats();
+    if (sent == txns.size()) return;
+    @(posedge clk);
+    waited++;
+  end while (waited < limit);
+  report_error($sformatf("%0d of %0d writes not taken in %0d cycles", txns.size() - sent,
+                         txns.size(), limit));
+endtask
+
+task automatic wait_aw(input lzf_axi_txn txn, input int limit = 2000);
+  int waited = 0;
+  while (!txn.aw_done && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!txn.aw_done) report_error($sformatf("%s: AW not accepted in %0d cycles", txn.describe(), limit));
+endtask
+
+// Wait for a pulse on a row before the write's B; 0 if none came
+task automatic wait_row_pulse(input int inst, input int row, input lzf_axi_txn write,
+                              output bit seen);
+  int pulses = pulse_commands[inst];
+  int waited = 0;
+  seen = 1'b0;
+  while (!write.done && waited < 20000) begin
+    if (pulse_commands[inst] != pulses && last_pulse_row[inst] == row) begin
+      seen = 1'b1;
+      return;
+    end
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
+// zero_strobes: writes with every strobe low leave the line alone, make no
+// full entry and, on a bad line, fail their fill read
+task automatic test_zero_strobes();
+  int la = 'h820;
+  int la_bad = 'h821;
+  line_t old_data;
+  line_t expected;
+  lzf_axi_txn write;
+  lzf_axi_txn half;
+  lzf_axi_txn read;
+  lzf_axi_txn reads[$];
+  bit [7:0] zero[$];
+  bit [7:0] strobes[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  preload_line(0, la, random_line());
+  preload_line(0, la_bad, random_line());
+  damage_line(0, la_bad, 2, 0);
+  lzf_txn_mark_bad(0, la_bad, now_ps());
+  for (int beat = 0; beat < BEATS; beat++) zero.push_back(8'h00);
+
+  // A whole-line burst with no strobe, read once its W is in: the entry is
+  // partial, so the read must not be served from its data
+  for (int round = 0; round < 2; round++) begin
+    old_data = model_line(0, la);
+    write = axi[0].write(round, la * 64, 7, 3, BURST_INCR, no_beats, zero);
+    write.w_hold = round == 1;
+    wait_aw(write);
+    if (round == 0) wait_all_w('{write});
+    reads.delete();
+    reads.push_back(read_line(0, 4, la));
+    reads.push_back(axi[0].read(5, la * 64 + 8 * ($urandom % 8), 7, 3, BURST_WRAP));
+    if (round == 1) begin
+      wait_cycles(40);
+      axi[0].release_w(write);
+    end
+    axi[0].wait_idle();
+    if (write.bresp != RESP_OKAY) report_error("zero_strobes: write with no strobe not OKAY");
+    foreach (reads[k]) expect_read(reads[k], old_data, "zero_strobes");
+    read = read_line(0, 6, la);
+    axi[0].wait_idle();
+    expect_read(read, old_data, "zero_strobes after B");
+  end
+
+  // Every strobe but one byte: the entry stays partial and the read merges
+  // the old byte from the array
+  old_data = model_line(0, la);
+  for (int beat = 0; beat < BEATS; beat++) strobes.push_back(beat == 4 ? 8'hdf : 8'hff);
+  write = axi[0].write(7, la * 64, 7, 3, BURST_INCR, no_beats, strobes);
+  wait_all_w('{write});
+  read = read_line(0, 8, la);
+  axi[0].wait_idle();
+  expected = apply_write(old_data, write);
+  expect_read(read, expected, "zero_strobes, one byte unstrobed");
+
+  // A half-line write and a no-strobe byte write merged in one entry
+  old_data = model_line(0, la);
+  half = axi[0].write(9, la * 64 + 32, 3, 3, BURST_INCR, no_beats, no_strobes);
+  half.w_hold = 1'b1;
+  write = axi[0].write(10, la * 64 + 3, 0, 0, BURST_INCR, no_beats, '{8'h00});
+  wait_aw(write);
+  axi[0].release_w(half);
+  wait_all_w('{half, write});
+  read = axi[0].read(11, la * 64 + 24, 3, 3, BURST_WRAP);
+  axi[0].wait_idle();
+  expected = apply_write(old_data, half);
+  expect_read(read, expected, "zero_strobes merged with a half line");
+  if (half.bresp != RESP_OKAY || write.bresp != RESP_OKAY) begin
+    report_error("zero_strobes: merged writes not OKAY");
+  end
+
+  // On an uncorrectable line the fill read fails: B SLVERR, line still bad
+  write = axi[0].write(12, la_bad * 64, 7, 3, BURST_INCR, no_beats, zero);
+  axi[0].wait_idle();
+  if (write.bresp != RESP_SLVERR) begin
+    report_error("zero_strobes: write with no strobe to an uncorrectable line not SLVERR");
+  end
+  read = read_line(0, 13, la_bad);
+  axi[0].wait_idle();
+  check_all_slverr(read);
+endtask
+
+// wrap_combine: narrow writes of several IDs merged into one entry, with
+// narrow WRAP reads of the line before, during and after their W data
+task automatic test_wrap_combine();
+  int la = 'h840;
+  int addr;
+  int len;
+  int size;
+  int burst;
+  line_t expected;
+  lzf_axi_txn writes[$];
+  lzf_axi_txn reads[$];
+  lzf_axi_txn txn;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  preload_line(0, la, random_line());
+  axi[0].r_ready_percent = 50;
+  for (int round = 0; round < 8; round++) begin
+    bit [7:0] strobes[$];
+    expected = model_line(0, la);
+    writes.delete();
+    reads.delete();
+    // Four writes fill the write slots
+    for (int k = 0; k < 4; k++) begin
+      random_narrow_burst(la, $urandom % 2 == 0, addr, len, size, burst);
+      lzf_axi_master::random_strobes(addr, len, size, burst, $urandom % 3 == 0, strobes);
+      txn = axi[0].write($urandom % 4, addr, len, size, burst, no_beats, strobes);
+      txn.w_gap = $urandom % 3;
+      writes.push_back(txn);
+    end
+    writes[0].w_hold = 1'b1;
+    foreach (writes[k]) wait_aw(writes[k]);
+    for (int k = 0; k < 4; k++) begin
+      random_narrow_burst(la, 1'b1, addr, len, size, burst);
+      reads.push_back(axi[0].read(4 + $urandom % 4, addr, len, size, burst));
+    end
+    wait_cycles($urandom % 30);
+    axi[0].release_w(writes[0]);
+    for (int k = 0; k < 6; k++) begin
+      random_narrow_burst(la, 1'b1, addr, len, size, burst);
+      reads.push_back(axi[0].read(4 + $urandom % 4, addr, len, size, burst));
+      wait_cycles($urandom % 6);
+    end
+    axi[0].wait_idle();
+    foreach (writes[k]) begin
+      if (writes[k].bresp != RESP_OKAY) report_error($sformatf("wrap_combine: %s not OKAY",
+                                                               writes[k].describe()));
+      expected = apply_write(expected, writes[k]);
+    end
+
+    // After the B responses every narrow WRAP read sees the writes in AW order
+    reads.delete();
+    for (int k = 0; k < 6; k++) begin
+      random_narrow_burst(la, 1'b1, addr, len, size, burst);
+      if (k == 5) begin
+        size = 3;
+        len = 7;
+        addr = la * 64 + 8 * ($urandom % 8);
+      end
+      reads.push_back(axi[0].read($urandom % 4, addr, len, size, burst));
+    end
+    axi[0].wait_idle();
+    foreach (reads[k]) expect_read(reads[k], expected, "wrap_combine after B");
+  end
+endtask
+
+// b_order_held_entry: a program held by MAP_SYNC collects writes of one ID
+// to two lines, and a third write that merges into the first entry keeps
+// its W back. The other entries' jobs complete: B of another ID goes out,
+// the younger write of the held ID waits for the older one.
+task automatic test_b_order_held_entry();
+  int line_a = 'h860;
+  int line_b = 'h861;
+  int line_c = 'h862;
+  int seq;
+  int row_a;
+  int waited;
+  line_t expected_a;
+  line_t expected_b;
+  line_t expected_c;
+  lzf_axi_txn first;
+  lzf_axi_txn second;
+  lzf_axi_txn other;
+  lzf_axi_txn held;
+  lzf_axi_txn reads[$];
+  map_sync[0] = 1'b1;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 3; k++) preload_line(0, line_a + k, random_line());
+  row_a = line_row(0, line_a);
+  for (int round = 0; round < 4; round++) begin
+    expected_a = model_line(0, line_a);
+    expected_b = model_line(0, line_b);
+    expected_c = model_line(0, line_c);
+    axi[0].b_ready_percent = round % 2 == 0 ? 0 : 30;
+    read_reg(0, REG_MAP_SEQ, seq);
+    write_reg(0, REG_MAP_ACK, (seq + 1) & 'hffff);
+
+    // First write to A is a whole line or its first half
+    if (round < 2) first = write_line(0, 0, line_a, random_line());
+    else first = axi[0].write(0, line_a * 64, 3, 3, BURST_INCR, no_beats, no_strobes);
+    second = write_line(0, 0, line_b, random_line());
+    other = write_line(0, 1, line_c, random_line());
+    held = axi[0].write(2, line_a * 64 + 40, 1, 2, BURST_INCR, no_beats, no_strobes);
+    held.w_hold = 1'b1;
+    wait_all_w('{first, second, other});
+    wait_aw(held);
+    row_pulses[0][row_a] = 0;
+    write_reg(0, REG_MAP_ACK, seq);
+
+    // B of the other ID within its job, held back by BREADY for a while
+    waited = 0;
+    while (!other.done && waited < 5000) begin
+      if (waited == 300) axi[0].b_ready_percent = 30;
+      @(posedge clk);
+      waited++;
+    end
+    if (!other.done) report_error("b_order_held_entry: B of the other ID did not come");
+    wait_cycles(300);
+    if (first.done || second.done || held.done) begin
+      report_error($sformatf("b_order_held_entry: B of ID 0 or 2 while the entry of line 0x%04x waits for W (%0d %0d %0d)",
+                             line_a, first.done, second.done, held.done));
+    end
+    if (row_pulses[0][row_a] != 0) begin
+      report_error("b_order_held_entry: line A programmed before its last WLAST");
+    end
+
+    // A read of B meanwhile comes from its entry or the array with the new data
+    reads.delete();
+    reads.push_back(read_line(0, 3, line_b));
+    axi[0].wait_txn(reads[0], 2000);
+    expected_b = apply_write(expected_b, second);
+    expect_read(reads[0], expected_b, "b_order_held_entry, line B before its B");
+
+    axi[0].release_w(held);
+    axi[0].wait_idle();
+    if (first.bresp != RESP_OKAY || second.bresp != RESP_OKAY || held.bresp != RESP_OKAY ||
+        other.bresp != RESP_OKAY) begin
+      report_error("b_order_held_entry: writes not all OKAY");
+    end
+    if (second.done_ps < first.done_ps) report_error("b_order_held_entry: B order of ID 0 reversed");
+    expected_a = apply_write(apply_write(expected_a, first), held);
+    expected_c = apply_write(expected_c, other);
+    reads.delete();
+    reads.push_back(read_line(0, 4, line_a));
+    reads.push_back(read_line(0, 5, line_b));
+    reads.push_back(read_line(0, 6, line_c));
+    axi[0].wait_idle();
+    expect_read(reads[0], expected_a, "b_order_held_entry, line A");
+    expect_read(reads[1], expected_b, "b_order_held_entry, line B");
+    expect_read(reads[2], expected_c, "b_order_held_entry, line C");
+  end
+  axi[0].b_ready_percent = 100;
+endtask
+
+// partial_program_read: once the fill read of a partial write has merged,
+// its entry is full, so reads of the line during the program are served from
+// the line buffer with the merged data
+task automatic test_partial_program_read();
+  int addr;
+  int len;
+  int size;
+  int burst;
+  int row;
+  bit seen;
+  int served = 0;
+  line_t expected;
+  lzf_axi_txn write;
+  lzf_axi_txn reads[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int round = 0; round < 6; round++) begin
+    int la = 'h880 + round;
+    bit [7:0] strobes[$];
+    preload_line(0, la, random_line());
+    expected = model_line(0, la);
+    row = line_row(0, la);
+    if (round < 2) begin
+      write = axi[0].write(round, la * 64 + 16, 3, 3, BURST_INCR, no_beats, no_strobes);
+    end else begin
+      random_narrow_burst(la, round % 2 == 0, addr, len, size, burst);
+      lzf_axi_master::random_strobes(addr, len, size, burst, 1'b0, strobes);
+      write = axi[0].write(round, addr, len, size, burst, no_beats, strobes);
+    end
+    wait_row_pulse(0, row, write, seen);
+    if (!seen) begin
+      report_error($sformatf("partial_program_read: no pulse on row %0d before B", row));
+      axi[0].wait_idle();
+      continue;
+    end
+    expected = apply_write(expected, write);
+    watch_row[0] = row;
+    watch_row_senses[0] = 0;
+    reads.delete();
+    random_narrow_burst(la, 1'b1, addr, len, size, burst);
+    reads.push_back(axi[0].read(8, addr, len, size, burst));
+    reads.push_back(read_line(0, 9, la));
+    foreach (reads[k]) axi[0].wait_txn(reads[k], 20000);
+    if (reads[0].done && reads[1].done && !write.done) served++;
+    else report_error($sformatf("partial_program_read: reads of line 0x%04x waited for the program",
+                                la));
+    axi[0].wait_txn(write);
+    if (watch_row_senses[0] != 0) begin
+      report_error($sformatf("partial_program_read: reads of line 0x%04x sensed its row %0d times",
+                             la, watch_row_senses[0]));
+    end
+    watch_row[0] = -1;
+    foreach (reads[k]) expect_read(reads[k], expected, "partial_program_read");
+    axi[0].wait_idle();
+  end
+  $display("partial_program_read: %0d of 6 rounds served from the line buffer", served);
+endtask
+
+// retry_across_write: a read of an uncorrectable line climbs the ladder
+// while a whole-line write to it arrives. Later reads hit the full entry at
+// once, the first read gets SLVERR or the new data.
+task automatic test_retry_across_write();
+  int la = 'h8a0;
+  int row;
+  int waited;
+  line_t data;
+  lzf_axi_txn first;
+  lzf_axi_txn write;
+  lzf_axi_txn hits[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_LADDER_STEPS, 4);
+  for (int step = 0; step < 4; step++) write_reg(0, REG_LADDER0 + 4 * step, (1 << 16) | (1 << 8) | 1);
+  row = line_row(0, la);
+  for (int round = 0; round < 4; round++) begin
+    preload_line(0, la, random_line());
+    damage_line(0, la, 2, 0);
+    lzf_txn_mark_bad(0, la, now_ps());
+    watch_row[0] = row;
+    watch_row_refs[0].delete();
+    first = read_line(0, 0, la);
+    waited = 0;
+    while (watch_row_refs[0].size() == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 2000) report_error("retry_across_write: the read did not sense");
+    wait_cycles(round * 4);
+    data = random_line();
+    write = write_line(0, 1, la, data);
+    wait_all_w('{write});
+    hits.delete();
+    hits.push_back(read_line(0, 2, la));
+    hits.push_back(axi[0].read(3, la * 64 + 8 * ($urandom % 8), 3, 3, BURST_WRAP));
+    foreach (hits[k]) axi[0].wait_txn(hits[k], 20000);
+    axi[0].wait_idle();
+    watch_row[0] = -1;
+    $display("retry_across_write: round %0d, %0d senses of the row, first read %s", round,
+             watch_row_refs[0].size(),
+             first.resp.size() != 0 && first.resp[0] == RESP_SLVERR ? "SLVERR" : "OKAY");
+    if (first.resp.size() != 0 && first.resp[0] == RESP_OKAY) expect_read(first, data, "retry_across_write, first read");
+    foreach (hits[k]) expect_read(hits[k], data, "retry_across_write, read after the W data");
+    if (write.bresp != RESP_OKAY) report_error("retry_across_write: write not OKAY");
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -1422,6 +1851,11 @@ task automatic run_test(input string name);
     "map_sync_hold": test_map_sync_hold();
     "idle_activity": test_idle_activity();
     "error_rate": test_error_rate();
+    "zero_strobes": test_zero_strobes();
+    "wrap_combine": test_wrap_combine();
+    "b_order_held_entry": test_b_order_held_entry();
+    "partial_program_read": test_partial_program_read();
+    "retry_across_write": test_retry_across_write();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
