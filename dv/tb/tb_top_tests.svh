@@ -1826,6 +1826,80 @@ task automatic test_retry_across_write();
   end
 endtask
 
+// rand_map: random traffic through a random map (START, GAP, t=4 regions,
+// retired slots) with lines on both sides of the gap and in the last slot;
+// halfway the region formats change, so lines of the old format are read
+// and filled before they are programmed in the new one
+function automatic int line_at_base_slot(input int inst, input int base_slot);
+  int start;
+  int mask;
+  void'(lzf_txn_apb_read(inst, REG_START, start, mask));
+  return (base_slot - start + LINES) % LINES;
+endfunction
+
+task automatic set_random_map(input int inst);
+  int gap = $urandom % (LINES + 1);
+  int start = $urandom % LINES;
+  int spare = 0;
+  int row;
+  int region;
+  int fmt;
+  write_reg(inst, REG_START, start);
+  write_reg(inst, REG_GAP, gap);
+  for (int k = 0; k < 32; k++) write_reg(inst, REG_REGION0 + 4 * k, $urandom % 2);
+
+  // Lines around the gap, in the last base slot and a few more
+  traffic_lines[inst].delete();
+  if (gap > 0) traffic_lines[inst].push_back(line_at_base_slot(inst, gap - 1));
+  if (gap < LINES) traffic_lines[inst].push_back(line_at_base_slot(inst, gap));
+  traffic_lines[inst].push_back(line_at_base_slot(inst, LINES - 1));
+  while (traffic_lines[inst].size() < 8) begin
+    int la = $urandom % LINES;
+    if (!(la inside {traffic_lines[inst]})) traffic_lines[inst].push_back(la);
+  end
+
+  // Two of them retired to spares
+  for (int k = 3; k < 5; k++) begin
+    void'(lzf_txn_translate(inst, traffic_lines[inst][k], row, region, fmt));
+    write_reg(inst, REG_RETIRE0 + 4 * (10 + k), 32'h8000_0000 | (spare << 16) | row);
+    spare += 1 + $urandom % 20;
+  end
+  foreach (traffic_lines[inst][k]) preload_line(inst, traffic_lines[inst][k], random_line());
+endtask
+
+task automatic test_rand_map();
+  int ops = 300;
+  void'($value$plusargs("OPS=%d", ops));
+  for (int i = 0; i < INSTANCES; i++) begin
+    set_random_map(i);
+    bring_up(i);
+    axi[i].r_ready_percent = 70;
+    axi[i].b_ready_percent = 70;
+  end
+  for (int phase = 0; phase < 2; phase++) begin
+    if (phase == 1) begin
+      for (int i = 0; i < INSTANCES; i++) begin
+        wait_quiet(i);
+        host_enable(i, 1'b0);
+        for (int k = 0; k < 32; k++) write_reg(i, REG_REGION0 + 4 * k, $urandom % 2);
+        host_enable(i, 1'b1);
+      end
+    end
+    fork
+      traffic(0, ops);
+      traffic(1, ops);
+    join
+  end
+
+  // Whole-line writes leave every line in its region's format for the scan
+  for (int i = 0; i < INSTANCES; i++) begin
+    lzf_axi_txn txn;
+    axi[i].wait_idle();
+    foreach (traffic_lines[i][k]) txn = write_line(i, k, traffic_lines[i][k], random_line());
+    foreach (traffic_lines[i][k]) txn = read_line(i, k, traffic_lines[i][k]);
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -1856,6 +1930,7 @@ task automatic run_test(input string name);
     "b_order_held_entry": test_b_order_held_entry();
     "partial_program_read": test_partial_program_read();
     "retry_across_write": test_retry_across_write();
+    "rand_map": test_rand_map();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
