@@ -1900,6 +1900,48 @@ task automatic test_rand_map();
   end
 endtask
 
+// rand_damage: random traffic in phases; between phases every line is
+// rewritten whole and then left clean, made correctable (one odd and two
+// even errors, so reads need the solver) or odd-uncorrectable, with a
+// ladder of two steps
+task automatic test_rand_damage();
+  int ops = 150;
+  int kinds[3] = '{0, 0, 0};
+  void'($value$plusargs("OPS=%d", ops));
+  for (int i = 0; i < INSTANCES; i++) begin
+    write_reg(i, REG_LADDER_STEPS, 2);
+    write_reg(i, REG_LADDER0, (1 << 16) | (1 << 8) | 6'h3f);
+    write_reg(i, REG_LADDER0 + 4, (2 << 16) | (2 << 8) | 6'h3e);
+    bring_up(i);
+    make_line_set(i, 6);
+    axi[i].r_ready_percent = 70;
+    axi[i].b_ready_percent = 70;
+  end
+  for (int phase = 0; phase < 4; phase++) begin
+    for (int i = 0; i < INSTANCES; i++) begin
+      lzf_axi_txn txn;
+      axi[i].wait_idle();
+      foreach (traffic_lines[i][k]) txn = write_line(i, k, traffic_lines[i][k], random_line());
+      wait_quiet(i);
+      foreach (traffic_lines[i][k]) begin
+        int kind = $urandom % 3;
+        kinds[kind]++;
+        if (kind == 1) damage_line(i, traffic_lines[i][k], 1, 2);
+        if (kind == 2) begin
+          damage_line(i, traffic_lines[i][k], 2, 0);
+          lzf_txn_mark_bad(i, traffic_lines[i][k], now_ps());
+        end
+      end
+    end
+    fork
+      traffic(0, ops);
+      traffic(1, ops);
+    join
+  end
+  $display("rand_damage: %0d clean, %0d correctable and %0d uncorrectable line phases", kinds[0],
+           kinds[1], kinds[2]);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -1931,6 +1973,7 @@ task automatic run_test(input string name);
     "partial_program_read": test_partial_program_read();
     "retry_across_write": test_retry_across_write();
     "rand_map": test_rand_map();
+    "rand_damage": test_rand_damage();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
