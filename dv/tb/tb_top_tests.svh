@@ -1942,6 +1942,67 @@ task automatic test_rand_damage();
            kinds[1], kinds[2]);
 endtask
 
+// latency_after_hits: a clean read accepted after an error burst, a
+// line-buffer hit or a corrected read still gets its first beat within
+// tSENSE+5 cycles of its AR, with R always ready
+task automatic test_latency_after_hits();
+  int seq;
+  int held_line = 'h8c0;
+  int corrected_line = 'h8c1;
+  int clean_lines[$];
+  longint latency;
+  longint worst = 0;
+  line_t held_data = random_line();
+  lzf_axi_txn held;
+  lzf_axi_txn earlier[$];
+  lzf_axi_txn clean[$];
+  map_sync[0] = 1'b1;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 8; k++) begin
+    clean_lines.push_back('h8d0 + k);
+    preload_line(0, clean_lines[k], random_line());
+  end
+  preload_line(0, corrected_line, random_line());
+  damage_line(0, corrected_line, 1, 2);
+
+  // A held whole-line write stays in the line buffer as a full entry
+  read_reg(0, REG_MAP_SEQ, seq);
+  write_reg(0, REG_MAP_ACK, (seq + 1) & 'hffff);
+  preload_line(0, held_line, random_line());
+  held = write_line(0, 15, held_line, held_data);
+  wait_all_w('{held});
+  axi[0].r_ready_percent = 100;
+  for (int round = 0; round < 60; round++) begin
+    lzf_axi_txn txn;
+    case (round % 3)
+      0: txn = axi[0].read(1, held_line * 64, 15, 2, BURST_INCR);
+      1: txn = read_line(0, 2, held_line);
+      default: txn = read_line(0, 3, corrected_line);
+    endcase
+    earlier.push_back(txn);
+    if (round % 2 == 1) earlier.push_back(axi[0].read(4, held_line * 64, 7, 3, BURST_FIXED));
+    wait_cycles(round % 5);
+    clean.push_back(read_line(0, 0, clean_lines[$urandom%8]));
+    foreach (earlier[k]) axi[0].wait_txn(earlier[k], 2000);
+    axi[0].wait_txn(clean[round], 2000);
+    if (round % 3 != 2) expect_read(txn, held_data, "latency_after_hits, held line");
+  end
+  foreach (clean[k]) begin
+    if (!clean[k].done) continue;
+    latency = (clean[k].first_beat_ps - clean[k].start_ps) / longint'(CLK_PERIOD * 1000.0);
+    if (latency > worst) worst = latency;
+  end
+  $display("latency_after_hits: worst first-beat latency %0d cycles (limit %0d)", worst,
+           t_sense + 5);
+  if (worst > t_sense + 5) begin
+    report_error($sformatf("latency_after_hits: clean read first beat after %0d cycles, limit %0d",
+                           worst, t_sense + 5));
+  end
+  read_reg(0, REG_MAP_SEQ, seq);
+  write_reg(0, REG_MAP_ACK, seq);
+  axi[0].wait_idle();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -1974,6 +2035,7 @@ task automatic run_test(input string name);
     "retry_across_write": test_retry_across_write();
     "rand_map": test_rand_map();
     "rand_damage": test_rand_damage();
+    "latency_after_hits": test_latency_after_hits();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
