@@ -3,6 +3,34 @@
 bit traffic_pause[INSTANCES];
 bit traffic_stop[INSTANCES];
 int traffic_lines[INSTANCES][$];
+int traffic_error_percent = 0;
+
+// An error burst on a line: FIXED, reserved type, size above 3, INCR past
+// the line or a WRAP of illegal length or alignment
+function automatic void random_error_burst(input int la, output int addr, output int len,
+                                           output int size, output int burst);
+  addr = la * 64 + 8 * ($urandom % 8);
+  len = $urandom % 8;
+  size = 3;
+  burst = BURST_INCR;
+  case ($urandom % 5)
+    0: burst = BURST_FIXED;
+    1: burst = 3;
+    2: size = 4 + $urandom % 4;
+    3: begin
+      addr = la * 64 + 56 - 8 * ($urandom % 4);
+      len = 8 - (addr % 64) / 8 + $urandom % 4;
+    end
+    default: begin
+      burst = BURST_WRAP;
+      if ($urandom % 2 == 0) len = 2;
+      else begin
+        len = 3;
+        addr = la * 64 + 4;
+      end
+    end
+  endcase
+endfunction
 
 function automatic int random_id();
   return $urandom % IDS;
@@ -19,7 +47,19 @@ task automatic traffic(input int inst, input int ops, input int max_open = 16);
     end
     if (traffic_stop[inst]) break;
     la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
-    if ($urandom % 100 < 55) begin
+    if (traffic_error_percent > 0 && $urandom % 100 < traffic_error_percent) begin
+      int addr;
+      int len;
+      int size;
+      int burst;
+      random_error_burst(la, addr, len, size, burst);
+      if ($urandom % 2 == 0) txn = axi[inst].read(random_id(), addr, len, size, burst);
+      else begin
+        txn = axi[inst].write(random_id(), addr, len, size, burst, no_beats, no_strobes);
+        if ($urandom % 3 == 0) txn.w_early = 1'b1;
+        if ($urandom % 4 == 0) txn.w_gap = 1 + $urandom % 3;
+      end
+    end else if ($urandom % 100 < 55) begin
       txn = random_read(inst, random_id(), la, $urandom % 3 == 0);
       txn.lock = $urandom % 16 == 0;
     end else begin
@@ -2003,6 +2043,67 @@ task automatic test_latency_after_hits();
   axi[0].wait_idle();
 endtask
 
+// rand_errors: rand_traffic with one request in six an error burst, on the
+// same IDs and lines, W data early or with gaps
+task automatic test_rand_errors();
+  traffic_error_percent = 16;
+  test_rand_traffic();
+endtask
+
+// host_en_toggle: random traffic with error bursts while software clears
+// and sets HOST_EN every few hundred cycles. Requests in flight at the
+// change complete as they were accepted. Traffic waits while the register
+// is written, so that no address handshake falls at the change.
+task automatic quiet_handshakes(input int inst);
+  traffic_pause[inst] = 1'b1;
+  while (axi[inst].aw_queue.size() != 0 || axi[inst].ar_queue.size() != 0 ||
+         axi_vif[inst].awvalid === 1'b1 || axi_vif[inst].arvalid === 1'b1) begin
+    @(posedge clk);
+  end
+endtask
+
+task automatic toggle_host_en(input int inst);
+  int toggles = 0;
+  bit on = 1'b1;
+  while (!traffic_stop[inst]) begin
+    wait_cycles(200 + $urandom % 1200);
+    if (traffic_stop[inst]) break;
+    quiet_handshakes(inst);
+    on = !on;
+    host_enable(inst, on);
+    toggles++;
+    traffic_pause[inst] = 1'b0;
+  end
+  if (!on) host_enable(inst, 1'b1);
+  $display("host_en_toggle: instance %0d, HOST_EN changed %0d times", inst, toggles);
+endtask
+
+task automatic test_host_en_toggle();
+  int ops = 500;
+  void'($value$plusargs("OPS=%d", ops));
+  traffic_error_percent = 5;
+  for (int i = 0; i < INSTANCES; i++) begin
+    bring_up(i);
+    make_line_set(i, 6);
+    axi[i].r_ready_percent = 60;
+    axi[i].b_ready_percent = 60;
+    axi[i].ar_gap = 2;
+    axi[i].aw_gap = 2;
+  end
+  fork
+    begin
+      traffic(0, ops);
+      traffic_stop[0] = 1'b1;
+    end
+    begin
+      traffic(1, ops);
+      traffic_stop[1] = 1'b1;
+    end
+    toggle_host_en(0);
+    toggle_host_en(1);
+  join
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -2036,6 +2137,8 @@ task automatic run_test(input string name);
     "rand_map": test_rand_map();
     "rand_damage": test_rand_damage();
     "latency_after_hits": test_latency_after_hits();
+    "rand_errors": test_rand_errors();
+    "host_en_toggle": test_host_en_toggle();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
