@@ -32,8 +32,10 @@ function automatic void random_error_burst(input int la, output int addr, output
   endcase
 endfunction
 
+int traffic_ids = IDS;
+
 function automatic int random_id();
-  return $urandom % IDS;
+  return $urandom % traffic_ids;
 endfunction
 
 // Random reads and writes over the instance's line set, with random W
@@ -2104,6 +2106,61 @@ task automatic test_host_en_toggle();
   join
 endtask
 
+// rand_hold: random traffic on three IDs while software holds host
+// programs through MAP_SYNC for a few hundred cycles at a time, and the
+// master stops taking R or B for a while now and then
+task automatic hold_programs(input int inst);
+  int seq;
+  int holds = 0;
+  while (!traffic_stop[inst]) begin
+    wait_cycles(100 + $urandom % 800);
+    if (traffic_stop[inst]) break;
+    read_reg(inst, REG_MAP_SEQ, seq);
+    write_reg(inst, REG_MAP_ACK, (seq + 1) & 'hffff);
+    expect_reg(inst, REG_STATUS, 'h2, 'h2, "MAP_HOLD while held");
+    holds++;
+    wait_cycles(200 + $urandom % 1500);
+    write_reg(inst, REG_MAP_ACK, seq);
+  end
+  $display("rand_hold: instance %0d, programs held %0d times", inst, holds);
+endtask
+
+task automatic stall_responses(input int inst);
+  int percents[4] = '{0, 5, 60, 100};
+  while (!traffic_stop[inst]) begin
+    axi[inst].r_ready_percent = percents[$urandom%4];
+    axi[inst].b_ready_percent = percents[$urandom%4];
+    wait_cycles(50 + $urandom % 600);
+  end
+  axi[inst].r_ready_percent = 100;
+  axi[inst].b_ready_percent = 100;
+endtask
+
+task automatic test_rand_hold();
+  int ops = 500;
+  void'($value$plusargs("OPS=%d", ops));
+  traffic_ids = 3;
+  for (int i = 0; i < INSTANCES; i++) begin
+    map_sync[i] = 1'b1;
+    bring_up(i);
+    make_line_set(i, 6);
+  end
+  fork
+    begin
+      traffic(0, ops);
+      traffic_stop[0] = 1'b1;
+    end
+    begin
+      traffic(1, ops);
+      traffic_stop[1] = 1'b1;
+    end
+    hold_programs(0);
+    hold_programs(1);
+    stall_responses(0);
+    stall_responses(1);
+  join
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -2139,6 +2196,7 @@ task automatic run_test(input string name);
     "latency_after_hits": test_latency_after_hits();
     "rand_errors": test_rand_errors();
     "host_en_toggle": test_host_en_toggle();
+    "rand_hold": test_rand_hold();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
