@@ -2161,6 +2161,54 @@ task automatic test_rand_hold();
   join
 endtask
 
+// merge_at_select: a whole-line write, then a partial write and a read of
+// the same line issued 0 to 11 cycles after its last W beat, so that across
+// the sweep the AW and AR land before, at and after the cycle in which the
+// arbiter selects the first entry. The partial write's W comes 40 cycles
+// later. Both writes land in AW order, and the read returns the first
+// write's bytes outside the second's window.
+task automatic test_merge_at_select();
+  line_t old_data;
+  line_t first_data;
+  line_t expected;
+  lzf_axi_txn first;
+  lzf_axi_txn second;
+  lzf_axi_txn read;
+  lzf_axi_txn after;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int delay = 0; delay < 12; delay++) begin
+    int la = 'h8e0 + delay;
+    int low = 16;
+    int high = 32;
+    preload_line(0, la, random_line());
+    old_data = model_line(0, la);
+    first_data = random_line();
+    first = write_line(0, 0, la, first_data);
+    wait_all_w('{first});
+    wait_cycles(delay);
+    second = axi[0].write(1, la * 64 + low, 1, 3, BURST_INCR, no_beats, no_strobes);
+    second.w_delay = 40;
+    read = read_line(0, 2, la);
+    axi[0].wait_idle();
+    if (first.bresp != RESP_OKAY || second.bresp != RESP_OKAY) begin
+      report_error($sformatf("merge_at_select: delay %0d, writes not OKAY", delay));
+    end
+    if (read.done && read.data.size() == BEATS) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        if ((8 * beat < low || 8 * beat >= high) && read.data[beat] != first_data[64*beat+:64]) begin
+          report_error($sformatf("merge_at_select: delay %0d, read beat %0d 0x%016x, expected 0x%016x",
+                                 delay, beat, read.data[beat], first_data[64*beat+:64]));
+          break;
+        end
+      end
+    end
+    expected = apply_write(apply_write(old_data, first), second);
+    after = read_line(0, 3, la);
+    axi[0].wait_idle();
+    expect_read(after, expected, $sformatf("merge_at_select, delay %0d, after B", delay));
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -2197,6 +2245,7 @@ task automatic run_test(input string name);
     "rand_errors": test_rand_errors();
     "host_en_toggle": test_host_en_toggle();
     "rand_hold": test_rand_hold();
+    "merge_at_select": test_merge_at_select();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
