@@ -357,13 +357,18 @@ endtask
 
 // With moves, a gap move is due every few programs and MAP_SYNC is set, so
 // that resets fall after moves and after writes through a moved map
-task automatic test_reset_mid_traffic(input bit moves);
+task automatic test_reset_mid_traffic(input bit moves, input bit random_map = 1'b0);
   for (int i = 0; i < INSTANCES; i++) begin
     gap_interval[i] = moves ? 6 : 'hffff;
     map_sync[i] = moves;
-    set_test_map(i);
-    save_map(i);
-    make_line_set(i, 8);
+    if (random_map) begin
+      set_random_map(i);
+      save_map(i);
+    end else begin
+      set_test_map(i);
+      save_map(i);
+      make_line_set(i, 8);
+    end
     write_reg(i, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
     bring_up(i);
     axi[i].r_ready_percent = 80;
@@ -2246,6 +2251,7 @@ task automatic run_test(input string name);
     "host_en_toggle": test_host_en_toggle();
     "rand_hold": test_rand_hold();
     "merge_at_select": test_merge_at_select();
+    "reset_rand_map": test_reset_mid_traffic(1'b0, 1'b1);
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
