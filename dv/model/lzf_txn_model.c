@@ -426,6 +426,27 @@ static int byte_concurrent(const line_t *line, int offset, int64_t base_aw, int6
   return 0;
 }
 
+// Adds the last writes of a byte to the mismatch text: handle, AW and B
+// times in ns, state and value
+static int list_writes(const line_t *line, int offset) {
+  size_t used = strlen(message);
+  int listed = 0;
+  used += (size_t)snprintf(message + used, sizeof message - used, "; writes of the byte:");
+  for (int k = line->count - 1; k >= 0 && listed < 6 && used < sizeof message; k--) {
+    const write_t *write = &writes[line->writes[k]];
+    if (!write->mask[offset]) continue;
+    used += (size_t)snprintf(message + used, sizeof message - used, " %d (AW %lld B %lld state %d) 0x%02x",
+                             line->writes[k], (long long)(write->aw_time / 1000),
+                             write->ack_time == NEVER ? -1LL : (long long)(write->ack_time / 1000),
+                             (int)write->state, write->data[offset]);
+    listed++;
+  }
+  if (used < sizeof message)
+    snprintf(message + used, sizeof message - used, ", last event at %lld ns",
+             (long long)(line->event_time / 1000));
+  return 1;
+}
+
 // Controller reset
 
 void lzf_txn_reset(int inst, int64_t time) {
@@ -635,12 +656,14 @@ int lzf_txn_r(int handle, int64_t time, uint64_t data, int resp, int last) {
       continue;
     }
     if (base == 1)
-      return fail("read %d (id %d addr 0x%06x len %d size %d burst %d) beat %d: line 0x%04x "
-                  "byte %d is 0x%02x, expected 0x%02x",
-                  handle, read->id, read->addr, read->len, read->size, read->burst, beat, read->la,
-                  offset, seen, expected);
-    return fail("read %d beat %d: line 0x%04x is bad, but byte %d read 0x%02x with OKAY", handle,
-                beat, read->la, offset, seen);
+      fail("read %d (id %d addr 0x%06x len %d size %d burst %d) beat %d: line 0x%04x "
+           "byte %d is 0x%02x, expected 0x%02x",
+           handle, read->id, read->addr, read->len, read->size, read->burst, beat, read->la,
+           offset, seen, expected);
+    else
+      fail("read %d beat %d: line 0x%04x is bad, but byte %d read 0x%02x with OKAY", handle,
+           beat, read->la, offset, seen);
+    return list_writes(line, offset);
   }
   return 0;
 }
