@@ -1950,7 +1950,10 @@ endtask
 // rand_damage: random traffic in phases; between phases every line is
 // rewritten whole and then left clean, made correctable (one odd and two
 // even errors, so reads need the solver) or odd-uncorrectable, with a
-// ladder of two steps
+// ladder of two steps. The ladder codes stay between the verify references:
+// a retry may sense a row that a program has just written, and codes past
+// the verify margin then read many cells wrong, which the code can
+// miscorrect.
 task automatic test_rand_damage();
   int ops = 150;
   int kinds[3] = '{0, 0, 0};
@@ -1958,7 +1961,7 @@ task automatic test_rand_damage();
   for (int i = 0; i < INSTANCES; i++) begin
     write_reg(i, REG_LADDER_STEPS, 2);
     write_reg(i, REG_LADDER0, (1 << 16) | (1 << 8) | 6'h3f);
-    write_reg(i, REG_LADDER0 + 4, (2 << 16) | (2 << 8) | 6'h3e);
+    write_reg(i, REG_LADDER0 + 4, (6'h3f << 16) | (6'h3f << 8) | 1);
     bring_up(i);
     make_line_set(i, 6);
     axi[i].r_ready_percent = 70;
@@ -2214,6 +2217,69 @@ task automatic test_merge_at_select();
   end
 endtask
 
+// retry_merge_full: programs held, so a partial write to an uncorrectable
+// line waits in its entry. A read of the line fails its first sense and
+// climbs the ladder while a whole-line write merges into that entry,
+// swept across the retry. The read must end with SLVERR or with the whole
+// line of the new write. retry_program_between: the same without the hold
+// and the partial write, so the write's program can complete between two
+// steps of the ladder.
+task automatic test_retry_merge_full(input bit hold);
+  int la = 'h900;
+  int row;
+  int seq;
+  int waited;
+  int okay_reads = 0;
+  line_t data;
+  lzf_axi_txn partial;
+  lzf_axi_txn full;
+  lzf_axi_txn read;
+  lzf_axi_txn after;
+  map_sync[0] = hold;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_LADDER_STEPS, 2);
+  write_reg(0, REG_LADDER0, (1 << 16) | (1 << 8) | 6'h3f);
+  write_reg(0, REG_LADDER0 + 4, (6'h3f << 16) | (6'h3f << 8) | 1);
+  row = line_row(0, la);
+  for (int delay = 0; delay < 24; delay++) begin
+    preload_line(0, la, random_line());
+    damage_line(0, la, 2, 0);
+    lzf_txn_mark_bad(0, la, now_ps());
+    if (hold) begin
+      read_reg(0, REG_MAP_SEQ, seq);
+      write_reg(0, REG_MAP_ACK, (seq + 1) & 'hffff);
+      partial = axi[0].write(0, la * 64 + 32, 1, 2, BURST_INCR, no_beats, no_strobes);
+      wait_all_w('{partial});
+    end
+    watch_row[0] = row;
+    watch_row_refs[0].delete();
+    read = read_line(0, 1, la);
+    waited = 0;
+    while (watch_row_refs[0].size() == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(delay);
+    data = random_line();
+    full = write_line(0, 2, la, data);
+    axi[0].wait_txn(read, 5000);
+    if (hold) write_reg(0, REG_MAP_ACK, seq);
+    axi[0].wait_idle();
+    watch_row[0] = -1;
+    if (read.resp.size() != 0 && read.resp[0] == RESP_OKAY) begin
+      okay_reads++;
+      expect_read(read, data, $sformatf("%s, delay %0d", test_name, delay));
+    end
+    if (full.bresp != RESP_OKAY || hold && partial.bresp != RESP_OKAY) begin
+      report_error($sformatf("%s: delay %0d, writes not answered OKAY", test_name, delay));
+    end
+    after = read_line(0, 3, la);
+    axi[0].wait_idle();
+    expect_read(after, data, $sformatf("%s, delay %0d, after B", test_name, delay));
+  end
+  $display("%s: %0d of 24 reads answered OKAY", test_name, okay_reads);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -2252,6 +2318,8 @@ task automatic run_test(input string name);
     "rand_hold": test_rand_hold();
     "merge_at_select": test_merge_at_select();
     "reset_rand_map": test_reset_mid_traffic(1'b0, 1'b1);
+    "retry_merge_full": test_retry_merge_full(1'b1);
+    "retry_program_between": test_retry_merge_full(1'b0);
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
