@@ -2230,6 +2230,7 @@ task automatic test_retry_merge_full(input bit hold);
   int seq;
   int waited;
   int okay_reads = 0;
+  int steps_after_program = 0;
   line_t data;
   lzf_axi_txn partial;
   lzf_axi_txn full;
@@ -2266,6 +2267,19 @@ task automatic test_retry_merge_full(input bit hold);
     if (hold) write_reg(0, REG_MAP_ACK, seq);
     axi[0].wait_idle();
     watch_row[0] = -1;
+
+    // A ladder step sensed after the program's verify senses
+    begin
+      bit verified = 1'b0;
+      bit after_program = 1'b0;
+      foreach (watch_row_refs[0][k]) begin
+        if (watch_row_refs[0][k] == '{r2: 6'd38, r1: 6'd21, r0: 6'd16}) verified = 1'b1;
+        else if (verified && watch_row_refs[0][k] != '{r2: 6'd42, r1: 6'd23, r0: 6'd18}) begin
+          after_program = 1'b1;
+        end
+      end
+      if (after_program) steps_after_program++;
+    end
     if (read.resp.size() != 0 && read.resp[0] == RESP_OKAY) begin
       okay_reads++;
       expect_read(read, data, $sformatf("%s, delay %0d", test_name, delay));
@@ -2277,7 +2291,8 @@ task automatic test_retry_merge_full(input bit hold);
     axi[0].wait_idle();
     expect_read(after, data, $sformatf("%s, delay %0d, after B", test_name, delay));
   end
-  $display("%s: %0d of 24 reads answered OKAY", test_name, okay_reads);
+  $display("%s: %0d of 24 reads answered OKAY, %0d with a ladder step after the program",
+           test_name, okay_reads, steps_after_program);
 endtask
 
 task automatic run_test(input string name);
