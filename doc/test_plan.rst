@@ -276,6 +276,93 @@ count lies outside. ``+LINES=n`` runs fewer lines, with the range computed the s
 full run takes about 230,000 cycles, well under a minute on the simulator, so CI runs all 20,000
 lines.
 
+Ordering and stress tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take rules of the ordering table that the tests above reach only by chance, and
+random traffic in settings that rand_traffic leaves at their reset values. Where a rule fixes the
+outcome, the test checks the data itself and does not rely on the scoreboard alone, which accepts
+any write still open at the AR.
+
+.. list-table:: Ordering and stress tests
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - zero_strobes
+     - whole-line writes with every strobe low, read once their W is in or while it is held; a
+       write with one byte unstrobed; a no-strobe byte write merged with a half-line write; a
+       no-strobe write to an odd-uncorrectable line
+     - the line reads unchanged (the entry is partial, never served as full), the unstrobed byte
+       keeps its old value, B OKAY, and B SLVERR with the line still bad for the uncorrectable one
+   * - wrap_combine
+     - eight rounds of four narrow INCR and WRAP writes of random IDs and sparse strobes to one
+       line, merged in one entry while the first W is held, with narrow WRAP reads before and
+       during the W data
+     - after the B responses, every narrow WRAP read returns the writes applied in AW order
+   * - b_order_held_entry
+     - with programs held, writes of ID 0 to lines A and B, of ID 1 to line C and of ID 2 to A,
+       whose W is held; then the hold ends, with BREADY low for 300 cycles in half the rounds
+     - B of ID 1 comes, no B of ID 0 or 2 and no pulse on A until the last W, then both ID 0
+       responses in AW order; a read of B meanwhile returns the new data; all lines read back
+   * - partial_program_read
+     - partial writes (half line, narrow INCR and WRAP), a narrow WRAP read and a whole-line read
+       of the line issued at the first pulse of its program
+     - both reads complete before B without sensing the row, with the filled and merged line
+   * - retry_across_write
+     - a read of an odd-uncorrectable line on a four-step ladder, a whole-line write to the line
+       at its first sense, and reads issued once the write's W is in
+     - the later reads return the new line; the first read returns SLVERR or the new line
+   * - merge_at_select
+     - a whole-line write, then a two-beat write and a read of the line issued 0 to 11 cycles
+       after its last W beat (the partial write's W 40 cycles later), across the cycle in which
+       the arbiter selects the entry
+     - both writes land in AW order; the read returns the first write's bytes outside the second
+       write's window
+   * - retry_merge_full
+     - programs held, a partial write to an odd-uncorrectable line, a read on a two-step ladder
+       and a whole-line write issued 0 to 23 cycles after the read's first sense
+     - the read returns SLVERR or the whole new line, writes OKAY, the line reads back
+   * - retry_program_between
+     - as retry_merge_full without the hold and the partial write, so the write's program can
+       complete between two ladder steps of the read (counted)
+     - the same
+   * - latency_after_hits
+     - programs held with a full entry; 60 clean reads, each after a 16-beat line-buffer hit, a
+       whole-line hit or a corrected read, some with a FIXED error burst
+     - first beat of every clean read within tSENSE+5 of its AR; hits return the held line
+   * - rand_map
+     - random START, GAP, region formats and two retired slots, lines on both sides of the gap
+       and in the last base slot; 300 random requests per controller, the region formats drawn
+       again, 300 more
+     - lines of the old format are read and filled before they are programmed in the new one
+   * - reset_rand_map
+     - reset_mid_traffic through the map of rand_map
+     - as reset_mid_traffic
+   * - rand_damage
+     - four phases of 150 random requests; before each, every line is rewritten and made clean,
+       correctable (one odd and two even errors) or odd-uncorrectable; two ladder steps
+     - SLVERR and fill failures only on uncorrectable lines
+   * - rand_errors
+     - rand_traffic with 16% error bursts of every kind on the same IDs and lines, W early or
+       with gaps
+     -
+   * - host_en_toggle
+     - random traffic with 5% error bursts while ``HOST_EN`` is cleared and set every 200 to 1,400
+       cycles (traffic waits while the register is written)
+     - requests open at the change complete as accepted, requests while clear get SLVERR
+   * - rand_hold
+     - random traffic on three IDs while programs are held through ``MAP_SYNC`` for 200 to 1,700
+       cycles at a time, RREADY and BREADY stalled at times
+     - ``STATUS.MAP_HOLD`` while held, no deadlock
+
+The ladder steps of rand_damage and the retry tests keep their codes between the verify
+references. A retry may sense a row that a program has just written, and a code past the verify
+margin then reads many cells wrong, which the code can miscorrect into OKAY with wrong data (the
+reference decoder does the same).
+
 Cover points
 ------------
 
@@ -340,13 +427,93 @@ Running
 in ``tools/`` and runs one test. It prints the tail of the log and ``PASS`` or ``FAIL`` and exits
 nonzero on failure. A third argument ``verilator`` builds with Verilator instead (one build
 serves all tests, and ``VERILATOR_FLAGS`` adds options such as coverage). ``dv/tb/top_tests.txt``
-lists the tests and seeds run in CI. ``+OPS=n`` changes the number of requests of rand_traffic and
-perf_clean, ``+LINES=n`` the lines of error_rate, and ``+TIMEOUT=n`` the cycle limit of a run (3,000,000 by default). ``+TRACE`` lists every address
+lists the tests and seeds run in CI. ``+OPS=n`` changes the number of requests of rand_traffic,
+perf_clean and the random tests above (per phase for rand_damage), ``+LINES=n`` the lines of
+error_rate and of rand_traffic, ``+BUDGET=n`` the current budget of rand_traffic, and
+``+TIMEOUT=n`` the cycle limit of a run (3,000,000 by default). ``+TRACE`` lists every address
 handshake, R beat, B response and macro command. Run-time options go in ``PLUSARGS``, for example
 ``PLUSARGS=+TRACE dv/tb/run_top.sh smoke 1``.
 
 The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, built with any C
 compiler against the DPI header.
+
+Soak
+----
+
+The random and stress tests, and the tests of the section above, were also run with the simulator
+on seeds that are not in the CI list. ``rand_traffic`` also ran with ``+OPS=3000`` (6 seeds),
+``+OPS=1500 +LINES=2`` (8), ``+OPS=1500 +LINES=3 +BUDGET=8`` (4) and ``+OPS=2000 +LINES=16`` (4).
+
+.. list-table:: Soak runs
+   :header-rows: 1
+   :widths: 30 30 14 26
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failures
+   * - rand_traffic
+     - 4 to 60, and the long runs above
+     - 79 of 79
+     -
+   * - random_init
+     - 4 to 12
+     - 9 of 9
+     -
+   * - reset_mid_traffic
+     - 3 to 50
+     - 45 of 48
+     - seeds 29, 31, 35 (case 1)
+   * - per_id_order, r2_w_waits_r, read_flood, budget_stress, map_sync_hold, uncorrectable,
+       bad_burst
+     - 2 to 12 (per_id_order 2 to 30)
+     - 95 of 95
+     -
+   * - zero_strobes, wrap_combine, b_order_held_entry, partial_program_read, retry_across_write
+     - 2 to 16, and 6 to 15 on an earlier revision of each test
+     - 125 of 125
+     -
+   * - merge_at_select, retry_merge_full, retry_program_between, rand_hold
+     - 2 to 16
+     - 60 of 60
+     -
+   * - rand_map
+     - 2 to 25 (and 2 to 16 again after later changes), 101 to 104 with ``+OPS=1200``
+     - 43 of 43
+     -
+   * - reset_rand_map
+     - 2 to 16
+     - 13 of 15
+     - seeds 2, 6 (case 1)
+   * - rand_damage
+     - 2 to 40, 101 to 103 with ``+OPS=600``
+     - 41 of 42
+     - seed 11 (case 2)
+   * - rand_errors, host_en_toggle
+     - 2 to 21, 101 to 103 with ``+OPS=2000``
+     - 46 of 46
+     -
+   * - latency_after_hits
+     - 2 to 21
+     - 20 of 20
+     -
+
+Cases found:
+
+#. reset_mid_traffic seeds 29, 31 and 35 and reset_rand_map seeds 2 and 6 fail on the macro model's
+   check "pulse enable did not rise in the cycle after the pulse command". The controller's reset
+   fell in the cycle after a pulse command, so the pulse never started. The specification allows
+   a reset to cut a pulse short, and this is a pulse cut to zero cycles. The macro model accepts a
+   cut pulse only when it has started (``abort_allowed`` is not looked at for a width of zero), so
+   the testbench is wrong here. This case is still open: the macro model should treat a pulse of
+   width zero like any other cut pulse while aborts are allowed.
+#. rand_damage seed 11 read OKAY with wrong even bits from an odd-uncorrectable line. A program of
+   a whole-line write completed between two ladder steps of the read, and the last step sensed
+   the fresh row with codes two steps past the verify references. Many cells read wrong and both
+   the block and the reference decoder miscorrected the even half. The test's ladder was at fault,
+   and it now stays inside the verify references. retry_program_between keeps the sequence.
+
+No failure was traced to the design.
 
 Not covered
 -----------
