@@ -2304,6 +2304,38 @@ task automatic test_retry_merge_full(input bit hold);
            test_name, okay_reads, steps_after_program);
 endtask
 
+// rand_timing: random traffic with error bursts and corrected lines at
+// tSENSE 2, 3 and 15 with other pulse widths, where R rather than the
+// macro sets the pace of clean reads
+task automatic test_rand_timing();
+  int ops = 150;
+  int senses[3] = '{2, 3, 15};
+  void'($value$plusargs("OPS=%d", ops));
+  traffic_error_percent = 8;
+  foreach (senses[n]) begin
+    for (int i = 0; i < INSTANCES; i++) begin
+      if (n > 0) begin
+        wait_quiet(i);
+        host_enable(i, 1'b0);
+      end
+      set_timing(i, senses[n], 2 + n, 12 + 7 * n, 4 + 2 * n);
+      bring_up(i);
+      make_line_set(i, 6);
+      damage_line(i, traffic_lines[i][0], 1, 2);
+      damage_line(i, traffic_lines[i][1], 0, 2);
+      axi[i].r_ready_percent = n == 1 ? 100 : 70;
+      axi[i].b_ready_percent = 70;
+    end
+    t_sense = senses[n];
+    fork
+      traffic(0, ops);
+      traffic(1, ops);
+    join
+  end
+  for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
+  t_sense = 8;
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -2344,6 +2376,7 @@ task automatic run_test(input string name);
     "reset_rand_map": test_reset_mid_traffic(1'b0, 1'b1);
     "retry_merge_full": test_retry_merge_full(1'b1);
     "retry_program_between": test_retry_merge_full(1'b0);
+    "rand_timing": test_rand_timing();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
