@@ -357,6 +357,10 @@ any write still open at the AR.
      - random traffic on three IDs while programs are held through ``MAP_SYNC`` for 200 to 1,700
        cycles at a time, RREADY and BREADY stalled at times
      - ``STATUS.MAP_HOLD`` while held, no deadlock
+   * - rand_timing
+     - 150 random requests per controller with 8% error bursts and two corrected lines, at tSENSE
+       2, 3 and 15 with other pulse widths, RREADY always high at tSENSE 3
+     -
 
 The ladder steps of rand_damage and the retry tests keep their codes between the verify
 references. A retry may sense a row that a program has just written, and a code past the verify
