@@ -465,9 +465,13 @@ on seeds that are not in the CI list. ``rand_traffic`` also ran with ``+OPS=3000
      - 9 of 9
      -
    * - reset_mid_traffic
-     - 3 to 50
-     - 45 of 48
+     - 3 to 90 (51 to 90 after the change of case 1)
+     - 85 of 88
      - seeds 29, 31, 35 (case 1)
+   * - reset_mid_pulse
+     - 2 to 12 (after the change of case 1)
+     - 11 of 11
+     -
    * - per_id_order, r2_w_waits_r, read_flood, budget_stress, map_sync_hold, uncorrectable,
        bad_burst
      - 2 to 12 (per_id_order 2 to 30)
@@ -486,8 +490,8 @@ on seeds that are not in the CI list. ``rand_traffic`` also ran with ``+OPS=3000
      - 43 of 43
      -
    * - reset_rand_map
-     - 2 to 16
-     - 13 of 15
+     - 2 to 40 (17 to 40 after the change of case 1)
+     - 37 of 39
      - seeds 2, 6 (case 1)
    * - rand_damage
      - 2 to 40, 101 to 103 with ``+OPS=600``
@@ -500,6 +504,10 @@ on seeds that are not in the CI list. ``rand_traffic`` also ran with ``+OPS=3000
    * - latency_after_hits
      - 2 to 21
      - 20 of 20
+     -
+   * - rand_timing
+     - 2 to 16, 101 and 102 with ``+OPS=600``
+     - 17 of 17
      -
 
 Cases found:
