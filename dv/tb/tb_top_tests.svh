@@ -3,9 +3,39 @@
 bit traffic_pause[INSTANCES];
 bit traffic_stop[INSTANCES];
 int traffic_lines[INSTANCES][$];
+int traffic_error_percent = 0;
+
+// An error burst on a line: FIXED, reserved type, size above 3, INCR past
+// the line or a WRAP of illegal length or alignment
+function automatic void random_error_burst(input int la, output int addr, output int len,
+                                           output int size, output int burst);
+  addr = la * 64 + 8 * ($urandom % 8);
+  len = $urandom % 8;
+  size = 3;
+  burst = BURST_INCR;
+  case ($urandom % 5)
+    0: burst = BURST_FIXED;
+    1: burst = 3;
+    2: size = 4 + $urandom % 4;
+    3: begin
+      addr = la * 64 + 56 - 8 * ($urandom % 4);
+      len = 8 - (addr % 64) / 8 + $urandom % 4;
+    end
+    default: begin
+      burst = BURST_WRAP;
+      if ($urandom % 2 == 0) len = 2;
+      else begin
+        len = 3;
+        addr = la * 64 + 4;
+      end
+    end
+  endcase
+endfunction
+
+int traffic_ids = IDS;
 
 function automatic int random_id();
-  return $urandom % IDS;
+  return $urandom % traffic_ids;
 endfunction
 
 // Random reads and writes over the instance's line set, with random W
@@ -19,7 +49,19 @@ task automatic traffic(input int inst, input int ops, input int max_open = 16);
     end
     if (traffic_stop[inst]) break;
     la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
-    if ($urandom % 100 < 55) begin
+    if (traffic_error_percent > 0 && $urandom % 100 < traffic_error_percent) begin
+      int addr;
+      int len;
+      int size;
+      int burst;
+      random_error_burst(la, addr, len, size, burst);
+      if ($urandom % 2 == 0) txn = axi[inst].read(random_id(), addr, len, size, burst);
+      else begin
+        txn = axi[inst].write(random_id(), addr, len, size, burst, no_beats, no_strobes);
+        if ($urandom % 3 == 0) txn.w_early = 1'b1;
+        if ($urandom % 4 == 0) txn.w_gap = 1 + $urandom % 3;
+      end
+    end else if ($urandom % 100 < 55) begin
       txn = random_read(inst, random_id(), la, $urandom % 3 == 0);
       txn.lock = $urandom % 16 == 0;
     end else begin
@@ -213,8 +255,14 @@ endtask
 // Reset one controller away from the clock edge; the model and the bus
 // model drop its open work. The release falls on an edge, so a request
 // offered at that edge is valid in the first cycle after reset.
+// A reset in the cycle after a pulse command cuts the pulse to zero cycles,
+// which the specification allows but the macro model flags. Its messages
+// are taken as expected while the controller is in reset, where the
+// testbench checks the macro pins itself.
 task automatic reset_assert(input int inst);
   #1ns;
+  if (inst == 0) g_inst[0].u_macro.set_expect_errors(1'b1);
+  else g_inst[1].u_macro.set_expect_errors(1'b1);
   rst_n[inst] = 1'b0;
   lzf_txn_reset(inst, now_ps());
   load_weights(inst);
@@ -222,6 +270,9 @@ endtask
 
 task automatic reset_release(input int inst);
   rst_n[inst] <= 1'b1;
+  @(posedge clk);
+  if (inst == 0) g_inst[0].u_macro.set_expect_errors(1'b0);
+  else g_inst[1].u_macro.set_expect_errors(1'b0);
 endtask
 
 // After a reset: an access in the first cycle gets SLVERR, then software
@@ -315,13 +366,18 @@ endtask
 
 // With moves, a gap move is due every few programs and MAP_SYNC is set, so
 // that resets fall after moves and after writes through a moved map
-task automatic test_reset_mid_traffic(input bit moves);
+task automatic test_reset_mid_traffic(input bit moves, input bit random_map = 1'b0);
   for (int i = 0; i < INSTANCES; i++) begin
     gap_interval[i] = moves ? 6 : 'hffff;
     map_sync[i] = moves;
-    set_test_map(i);
-    save_map(i);
-    make_line_set(i, 8);
+    if (random_map) begin
+      set_random_map(i);
+      save_map(i);
+    end else begin
+      set_test_map(i);
+      save_map(i);
+      make_line_set(i, 8);
+    end
     write_reg(i, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
     bring_up(i);
     axi[i].r_ready_percent = 80;
@@ -1660,6 +1716,889 @@ task automatic test_age_restore();
   end
 endtask
 
+// Ordering tests: zero strobes, narrow WRAP reads of a combining line, B
+// order behind a held entry, reads during a partial program, a read
+// retried across a write
+
+// Line content after a write: its strobed bytes inside each beat's window
+function automatic line_t apply_write(input line_t data, input lzf_axi_txn txn);
+  int low;
+  int high;
+  for (int beat = 0; beat < txn.beats(); beat++) begin
+    if (lzf_txn_beat_range(txn.addr, txn.len, txn.size, txn.burst, beat, low, high) == 0) continue;
+    for (int offset = low; offset < high; offset++) begin
+      if (txn.strb[beat][offset%8]) data[8*offset+:8] = txn.data[beat][8*(offset%8)+:8];
+    end
+  end
+  return data;
+endfunction
+
+// Content of a line as the model holds it, with no write open
+function automatic line_t model_line(input int inst, input int la);
+  bit [511:0] data;
+  bit [63:0] known;
+  int fmt;
+  void'(lzf_txn_line_expect(inst, la, data, known, fmt));
+  if (known != '1) report_error($sformatf("instance %0d: line 0x%04x is not fully known", inst, la));
+  return data;
+endfunction
+
+// Every beat returns OKAY and the addressed 8-byte word of the expected line
+task automatic expect_read(input lzf_axi_txn txn, input line_t expected, input string what);
+  int low;
+  int high;
+  if (!txn.done || txn.data.size() != txn.beats()) begin
+    report_error($sformatf("%s: %s did not complete", what, txn.describe()));
+    return;
+  end
+  foreach (txn.data[beat]) begin
+    void'(lzf_txn_beat_range(txn.addr, txn.len, txn.size, txn.burst, beat, low, high));
+    if (txn.resp[beat] != RESP_OKAY || txn.data[beat] != expected[64*(low/8)+:64]) begin
+      report_error($sformatf("%s: %s beat %0d: RRESP %0d data 0x%016x, expected OKAY 0x%016x",
+                             what, txn.describe(), beat, txn.resp[beat], txn.data[beat],
+                             expected[64*(low/8)+:64]));
+      return;
+    end
+  end
+endtask
+
+// Random legal narrow burst (size 0 to 2) inside a line, INCR or WRAP
+function automatic void random_narrow_burst(input int la, input bit wrap, output int addr,
+                                            output int len, output int size, output int burst);
+  do lzf_axi_master::random_burst(la, 1'b0, addr, len, size, burst);
+  while (size > 2 || (burst == BURST_WRAP) != wrap);
+endfunction
+
+task automatic wait_all_w(input lzf_axi_txn txns[$], input int limit = 2000);
+  int waited = 0;
+  int sent;
+  do begin
+    sent = 0;
+    foreach (txns[k]) sent += txns[k].aw_done && txns[k].w_sent == txns[k].beats();
+    if (sent == txns.size()) return;
+    @(posedge clk);
+    waited++;
+  end while (waited < limit);
+  report_error($sformatf("%0d of %0d writes not taken in %0d cycles", txns.size() - sent,
+                         txns.size(), limit));
+endtask
+
+task automatic wait_aw(input lzf_axi_txn txn, input int limit = 2000);
+  int waited = 0;
+  while (!txn.aw_done && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!txn.aw_done) report_error($sformatf("%s: AW not accepted in %0d cycles", txn.describe(), limit));
+endtask
+
+// Wait for a pulse on a row before the write's B; 0 if none came
+task automatic wait_row_pulse(input int inst, input int row, input lzf_axi_txn write,
+                              output bit seen);
+  int pulses = pulse_commands[inst];
+  int waited = 0;
+  seen = 1'b0;
+  while (!write.done && waited < 20000) begin
+    if (pulse_commands[inst] != pulses && last_pulse_row[inst] == row) begin
+      seen = 1'b1;
+      return;
+    end
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
+// zero_strobes: writes with every strobe low leave the line alone, make no
+// full entry and, on a bad line, fail their fill read
+task automatic test_zero_strobes();
+  int la = 'h820;
+  int la_bad = 'h821;
+  line_t old_data;
+  line_t expected;
+  lzf_axi_txn write;
+  lzf_axi_txn half;
+  lzf_axi_txn read;
+  lzf_axi_txn reads[$];
+  bit [7:0] zero[$];
+  bit [7:0] strobes[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  preload_line(0, la, random_line());
+  preload_line(0, la_bad, random_line());
+  damage_line(0, la_bad, 2, 0);
+  lzf_txn_mark_bad(0, la_bad, now_ps());
+  for (int beat = 0; beat < BEATS; beat++) zero.push_back(8'h00);
+
+  // A whole-line burst with no strobe, read once its W is in: the entry is
+  // partial, so the read must not be served from its data
+  for (int round = 0; round < 2; round++) begin
+    old_data = model_line(0, la);
+    write = axi[0].write(round, la * 64, 7, 3, BURST_INCR, no_beats, zero);
+    write.w_hold = round == 1;
+    wait_aw(write);
+    if (round == 0) wait_all_w('{write});
+    reads.delete();
+    reads.push_back(read_line(0, 4, la));
+    reads.push_back(axi[0].read(5, la * 64 + 8 * ($urandom % 8), 7, 3, BURST_WRAP));
+    if (round == 1) begin
+      wait_cycles(40);
+      axi[0].release_w(write);
+    end
+    axi[0].wait_idle();
+    if (write.bresp != RESP_OKAY) report_error("zero_strobes: write with no strobe not OKAY");
+    foreach (reads[k]) expect_read(reads[k], old_data, "zero_strobes");
+    read = read_line(0, 6, la);
+    axi[0].wait_idle();
+    expect_read(read, old_data, "zero_strobes after B");
+  end
+
+  // Every strobe but one byte: the entry stays partial and the read merges
+  // the old byte from the array
+  old_data = model_line(0, la);
+  for (int beat = 0; beat < BEATS; beat++) strobes.push_back(beat == 4 ? 8'hdf : 8'hff);
+  write = axi[0].write(7, la * 64, 7, 3, BURST_INCR, no_beats, strobes);
+  wait_all_w('{write});
+  read = read_line(0, 8, la);
+  axi[0].wait_idle();
+  expected = apply_write(old_data, write);
+  expect_read(read, expected, "zero_strobes, one byte unstrobed");
+
+  // A half-line write and a no-strobe byte write merged in one entry
+  old_data = model_line(0, la);
+  half = axi[0].write(9, la * 64 + 32, 3, 3, BURST_INCR, no_beats, no_strobes);
+  half.w_hold = 1'b1;
+  write = axi[0].write(10, la * 64 + 3, 0, 0, BURST_INCR, no_beats, '{8'h00});
+  wait_aw(write);
+  axi[0].release_w(half);
+  wait_all_w('{half, write});
+  read = axi[0].read(11, la * 64 + 24, 3, 3, BURST_WRAP);
+  axi[0].wait_idle();
+  expected = apply_write(old_data, half);
+  expect_read(read, expected, "zero_strobes merged with a half line");
+  if (half.bresp != RESP_OKAY || write.bresp != RESP_OKAY) begin
+    report_error("zero_strobes: merged writes not OKAY");
+  end
+
+  // On an uncorrectable line the fill read fails: B SLVERR, line still bad
+  write = axi[0].write(12, la_bad * 64, 7, 3, BURST_INCR, no_beats, zero);
+  axi[0].wait_idle();
+  if (write.bresp != RESP_SLVERR) begin
+    report_error("zero_strobes: write with no strobe to an uncorrectable line not SLVERR");
+  end
+  read = read_line(0, 13, la_bad);
+  axi[0].wait_idle();
+  check_all_slverr(read);
+endtask
+
+// wrap_combine: narrow writes of several IDs merged into one entry, with
+// narrow WRAP reads of the line before, during and after their W data
+task automatic test_wrap_combine();
+  int la = 'h840;
+  int addr;
+  int len;
+  int size;
+  int burst;
+  line_t expected;
+  lzf_axi_txn writes[$];
+  lzf_axi_txn reads[$];
+  lzf_axi_txn txn;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  preload_line(0, la, random_line());
+  axi[0].r_ready_percent = 50;
+  for (int round = 0; round < 8; round++) begin
+    bit [7:0] strobes[$];
+    expected = model_line(0, la);
+    writes.delete();
+    reads.delete();
+    // Four writes fill the write slots
+    for (int k = 0; k < 4; k++) begin
+      random_narrow_burst(la, $urandom % 2 == 0, addr, len, size, burst);
+      lzf_axi_master::random_strobes(addr, len, size, burst, $urandom % 3 == 0, strobes);
+      txn = axi[0].write($urandom % 4, addr, len, size, burst, no_beats, strobes);
+      txn.w_gap = $urandom % 3;
+      writes.push_back(txn);
+    end
+    writes[0].w_hold = 1'b1;
+    foreach (writes[k]) wait_aw(writes[k]);
+    for (int k = 0; k < 4; k++) begin
+      random_narrow_burst(la, 1'b1, addr, len, size, burst);
+      reads.push_back(axi[0].read(4 + $urandom % 4, addr, len, size, burst));
+    end
+    wait_cycles($urandom % 30);
+    axi[0].release_w(writes[0]);
+    for (int k = 0; k < 6; k++) begin
+      random_narrow_burst(la, 1'b1, addr, len, size, burst);
+      reads.push_back(axi[0].read(4 + $urandom % 4, addr, len, size, burst));
+      wait_cycles($urandom % 6);
+    end
+    axi[0].wait_idle();
+    foreach (writes[k]) begin
+      if (writes[k].bresp != RESP_OKAY) report_error($sformatf("wrap_combine: %s not OKAY",
+                                                               writes[k].describe()));
+      expected = apply_write(expected, writes[k]);
+    end
+
+    // After the B responses every narrow WRAP read sees the writes in AW order
+    reads.delete();
+    for (int k = 0; k < 6; k++) begin
+      random_narrow_burst(la, 1'b1, addr, len, size, burst);
+      if (k == 5) begin
+        size = 3;
+        len = 7;
+        addr = la * 64 + 8 * ($urandom % 8);
+      end
+      reads.push_back(axi[0].read($urandom % 4, addr, len, size, burst));
+    end
+    axi[0].wait_idle();
+    foreach (reads[k]) expect_read(reads[k], expected, "wrap_combine after B");
+  end
+endtask
+
+// b_order_held_entry: a program held by MAP_SYNC collects writes of one ID
+// to two lines, and a third write that merges into the first entry keeps
+// its W back. The other entries' jobs complete: B of another ID goes out,
+// the younger write of the held ID waits for the older one.
+task automatic test_b_order_held_entry();
+  int line_a = 'h860;
+  int line_b = 'h861;
+  int line_c = 'h862;
+  int seq;
+  int row_a;
+  int waited;
+  line_t expected_a;
+  line_t expected_b;
+  line_t expected_c;
+  lzf_axi_txn first;
+  lzf_axi_txn second;
+  lzf_axi_txn other;
+  lzf_axi_txn held;
+  lzf_axi_txn reads[$];
+  map_sync[0] = 1'b1;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 3; k++) preload_line(0, line_a + k, random_line());
+  row_a = line_row(0, line_a);
+  for (int round = 0; round < 4; round++) begin
+    expected_a = model_line(0, line_a);
+    expected_b = model_line(0, line_b);
+    expected_c = model_line(0, line_c);
+    axi[0].b_ready_percent = round % 2 == 0 ? 0 : 30;
+    read_reg(0, REG_MAP_SEQ, seq);
+    write_reg(0, REG_MAP_ACK, (seq + 1) & 'hffff);
+
+    // First write to A is a whole line or its first half
+    if (round < 2) first = write_line(0, 0, line_a, random_line());
+    else first = axi[0].write(0, line_a * 64, 3, 3, BURST_INCR, no_beats, no_strobes);
+    second = write_line(0, 0, line_b, random_line());
+    other = write_line(0, 1, line_c, random_line());
+    held = axi[0].write(2, line_a * 64 + 40, 1, 2, BURST_INCR, no_beats, no_strobes);
+    held.w_hold = 1'b1;
+    wait_all_w('{first, second, other});
+    wait_aw(held);
+    row_pulses[0][row_a] = 0;
+    write_reg(0, REG_MAP_ACK, seq);
+
+    // B of the other ID within its job, held back by BREADY for a while
+    waited = 0;
+    while (!other.done && waited < 5000) begin
+      if (waited == 300) axi[0].b_ready_percent = 30;
+      @(posedge clk);
+      waited++;
+    end
+    if (!other.done) report_error("b_order_held_entry: B of the other ID did not come");
+    wait_cycles(300);
+    if (first.done || second.done || held.done) begin
+      report_error($sformatf("b_order_held_entry: B of ID 0 or 2 while the entry of line 0x%04x waits for W (%0d %0d %0d)",
+                             line_a, first.done, second.done, held.done));
+    end
+    if (row_pulses[0][row_a] != 0) begin
+      report_error("b_order_held_entry: line A programmed before its last WLAST");
+    end
+
+    // A read of B meanwhile comes from its entry or the array with the new data
+    reads.delete();
+    reads.push_back(read_line(0, 3, line_b));
+    axi[0].wait_txn(reads[0], 2000);
+    expected_b = apply_write(expected_b, second);
+    expect_read(reads[0], expected_b, "b_order_held_entry, line B before its B");
+
+    axi[0].release_w(held);
+    axi[0].wait_idle();
+    if (first.bresp != RESP_OKAY || second.bresp != RESP_OKAY || held.bresp != RESP_OKAY ||
+        other.bresp != RESP_OKAY) begin
+      report_error("b_order_held_entry: writes not all OKAY");
+    end
+    if (second.done_ps < first.done_ps) report_error("b_order_held_entry: B order of ID 0 reversed");
+    expected_a = apply_write(apply_write(expected_a, first), held);
+    expected_c = apply_write(expected_c, other);
+    reads.delete();
+    reads.push_back(read_line(0, 4, line_a));
+    reads.push_back(read_line(0, 5, line_b));
+    reads.push_back(read_line(0, 6, line_c));
+    axi[0].wait_idle();
+    expect_read(reads[0], expected_a, "b_order_held_entry, line A");
+    expect_read(reads[1], expected_b, "b_order_held_entry, line B");
+    expect_read(reads[2], expected_c, "b_order_held_entry, line C");
+  end
+  axi[0].b_ready_percent = 100;
+endtask
+
+// partial_program_read: once the fill read of a partial write has merged,
+// its entry is full, so reads of the line during the program are served from
+// the line buffer with the merged data
+task automatic test_partial_program_read();
+  int addr;
+  int len;
+  int size;
+  int burst;
+  int row;
+  bit seen;
+  int served = 0;
+  line_t expected;
+  lzf_axi_txn write;
+  lzf_axi_txn reads[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int round = 0; round < 6; round++) begin
+    int la = 'h880 + round;
+    bit [7:0] strobes[$];
+    preload_line(0, la, random_line());
+    expected = model_line(0, la);
+    row = line_row(0, la);
+    if (round < 2) begin
+      write = axi[0].write(round, la * 64 + 16, 3, 3, BURST_INCR, no_beats, no_strobes);
+    end else begin
+      random_narrow_burst(la, round % 2 == 0, addr, len, size, burst);
+      lzf_axi_master::random_strobes(addr, len, size, burst, 1'b0, strobes);
+      write = axi[0].write(round, addr, len, size, burst, no_beats, strobes);
+    end
+    wait_row_pulse(0, row, write, seen);
+    if (!seen) begin
+      report_error($sformatf("partial_program_read: no pulse on row %0d before B", row));
+      axi[0].wait_idle();
+      continue;
+    end
+    expected = apply_write(expected, write);
+    watch_row[0] = row;
+    watch_row_senses[0] = 0;
+    reads.delete();
+    random_narrow_burst(la, 1'b1, addr, len, size, burst);
+    reads.push_back(axi[0].read(8, addr, len, size, burst));
+    reads.push_back(read_line(0, 9, la));
+    foreach (reads[k]) axi[0].wait_txn(reads[k], 20000);
+    if (reads[0].done && reads[1].done && !write.done) served++;
+    else report_error($sformatf("partial_program_read: reads of line 0x%04x waited for the program",
+                                la));
+    axi[0].wait_txn(write);
+    if (watch_row_senses[0] != 0) begin
+      report_error($sformatf("partial_program_read: reads of line 0x%04x sensed its row %0d times",
+                             la, watch_row_senses[0]));
+    end
+    watch_row[0] = -1;
+    foreach (reads[k]) expect_read(reads[k], expected, "partial_program_read");
+    axi[0].wait_idle();
+  end
+  $display("partial_program_read: %0d of 6 rounds served from the line buffer", served);
+endtask
+
+// retry_across_write: a read of an uncorrectable line climbs the ladder
+// while a whole-line write to it arrives. Later reads hit the full entry at
+// once, the first read gets SLVERR or the new data.
+task automatic test_retry_across_write();
+  int la = 'h8a0;
+  int row;
+  int waited;
+  line_t data;
+  lzf_axi_txn first;
+  lzf_axi_txn write;
+  lzf_axi_txn hits[$];
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_LADDER_STEPS, 4);
+  for (int step = 0; step < 4; step++) write_reg(0, REG_LADDER0 + 4 * step, (1 << 16) | (1 << 8) | 1);
+  row = line_row(0, la);
+  for (int round = 0; round < 4; round++) begin
+    preload_line(0, la, random_line());
+    damage_line(0, la, 2, 0);
+    lzf_txn_mark_bad(0, la, now_ps());
+    watch_row[0] = row;
+    watch_row_refs[0].delete();
+    first = read_line(0, 0, la);
+    waited = 0;
+    while (watch_row_refs[0].size() == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 2000) report_error("retry_across_write: the read did not sense");
+    wait_cycles(round * 4);
+    data = random_line();
+    write = write_line(0, 1, la, data);
+    wait_all_w('{write});
+    hits.delete();
+    hits.push_back(read_line(0, 2, la));
+    hits.push_back(axi[0].read(3, la * 64 + 8 * ($urandom % 8), 3, 3, BURST_WRAP));
+    foreach (hits[k]) axi[0].wait_txn(hits[k], 20000);
+    axi[0].wait_idle();
+    watch_row[0] = -1;
+    $display("retry_across_write: round %0d, %0d senses of the row, first read %s", round,
+             watch_row_refs[0].size(),
+             first.resp.size() != 0 && first.resp[0] == RESP_SLVERR ? "SLVERR" : "OKAY");
+    if (first.resp.size() != 0 && first.resp[0] == RESP_OKAY) expect_read(first, data, "retry_across_write, first read");
+    foreach (hits[k]) expect_read(hits[k], data, "retry_across_write, read after the W data");
+    if (write.bresp != RESP_OKAY) report_error("retry_across_write: write not OKAY");
+  end
+endtask
+
+// rand_map: random traffic through a random map (START, GAP, t=4 regions,
+// retired slots) with lines on both sides of the gap and in the last slot;
+// halfway the region formats change, so lines of the old format are read
+// and filled before they are programmed in the new one
+function automatic int line_at_base_slot(input int inst, input int base_slot);
+  int start;
+  int mask;
+  void'(lzf_txn_apb_read(inst, REG_START, start, mask));
+  return (base_slot - start + LINES) % LINES;
+endfunction
+
+task automatic set_random_map(input int inst);
+  int gap = $urandom % (LINES + 1);
+  int start = $urandom % LINES;
+  int spare = 0;
+  int row;
+  int region;
+  int fmt;
+  write_reg(inst, REG_START, start);
+  write_reg(inst, REG_GAP, gap);
+  for (int k = 0; k < 32; k++) write_reg(inst, REG_REGION0 + 4 * k, $urandom % 2);
+
+  // Lines around the gap, in the last base slot and a few more
+  traffic_lines[inst].delete();
+  if (gap > 0) traffic_lines[inst].push_back(line_at_base_slot(inst, gap - 1));
+  if (gap < LINES) traffic_lines[inst].push_back(line_at_base_slot(inst, gap));
+  traffic_lines[inst].push_back(line_at_base_slot(inst, LINES - 1));
+  while (traffic_lines[inst].size() < 8) begin
+    int la = $urandom % LINES;
+    if (!(la inside {traffic_lines[inst]})) traffic_lines[inst].push_back(la);
+  end
+
+  // Two of them retired to spares
+  for (int k = 3; k < 5; k++) begin
+    void'(lzf_txn_translate(inst, traffic_lines[inst][k], row, region, fmt));
+    write_reg(inst, REG_RETIRE0 + 4 * (10 + k), 32'h8000_0000 | (spare << 16) | row);
+    spare += 1 + $urandom % 20;
+  end
+  foreach (traffic_lines[inst][k]) preload_line(inst, traffic_lines[inst][k], random_line());
+endtask
+
+task automatic test_rand_map();
+  int ops = 300;
+  void'($value$plusargs("OPS=%d", ops));
+  for (int i = 0; i < INSTANCES; i++) begin
+    set_random_map(i);
+    bring_up(i);
+    axi[i].r_ready_percent = 70;
+    axi[i].b_ready_percent = 70;
+  end
+  for (int phase = 0; phase < 2; phase++) begin
+    if (phase == 1) begin
+      for (int i = 0; i < INSTANCES; i++) begin
+        wait_quiet(i);
+        host_enable(i, 1'b0);
+        for (int k = 0; k < 32; k++) write_reg(i, REG_REGION0 + 4 * k, $urandom % 2);
+        host_enable(i, 1'b1);
+      end
+    end
+    fork
+      traffic(0, ops);
+      traffic(1, ops);
+    join
+  end
+
+  // Whole-line writes leave every line in its region's format for the scan
+  for (int i = 0; i < INSTANCES; i++) begin
+    lzf_axi_txn txn;
+    axi[i].wait_idle();
+    foreach (traffic_lines[i][k]) txn = write_line(i, k, traffic_lines[i][k], random_line());
+    foreach (traffic_lines[i][k]) txn = read_line(i, k, traffic_lines[i][k]);
+  end
+endtask
+
+// rand_damage: random traffic in phases; between phases every line is
+// rewritten whole and then left clean, made correctable (one odd and two
+// even errors, so reads need the solver) or odd-uncorrectable, with a
+// ladder of two steps. The ladder codes stay between the verify references:
+// a retry may sense a row that a program has just written, and codes past
+// the verify margin then read many cells wrong, which the code can
+// miscorrect.
+task automatic test_rand_damage();
+  int ops = 150;
+  int kinds[3] = '{0, 0, 0};
+  void'($value$plusargs("OPS=%d", ops));
+  for (int i = 0; i < INSTANCES; i++) begin
+    write_reg(i, REG_LADDER_STEPS, 2);
+    write_reg(i, REG_LADDER0, (1 << 16) | (1 << 8) | 6'h3f);
+    write_reg(i, REG_LADDER0 + 4, (6'h3f << 16) | (6'h3f << 8) | 1);
+    bring_up(i);
+    make_line_set(i, 6);
+    axi[i].r_ready_percent = 70;
+    axi[i].b_ready_percent = 70;
+  end
+  for (int phase = 0; phase < 4; phase++) begin
+    for (int i = 0; i < INSTANCES; i++) begin
+      lzf_axi_txn txn;
+      axi[i].wait_idle();
+      foreach (traffic_lines[i][k]) txn = write_line(i, k, traffic_lines[i][k], random_line());
+      wait_quiet(i);
+      foreach (traffic_lines[i][k]) begin
+        int kind = $urandom % 3;
+        kinds[kind]++;
+        if (kind == 1) damage_line(i, traffic_lines[i][k], 1, 2);
+        if (kind == 2) begin
+          damage_line(i, traffic_lines[i][k], 2, 0);
+          lzf_txn_mark_bad(i, traffic_lines[i][k], now_ps());
+        end
+      end
+    end
+    fork
+      traffic(0, ops);
+      traffic(1, ops);
+    join
+  end
+  $display("rand_damage: %0d clean, %0d correctable and %0d uncorrectable line phases", kinds[0],
+           kinds[1], kinds[2]);
+endtask
+
+// latency_after_hits: a clean read accepted after an error burst, a
+// line-buffer hit or a corrected read still gets its first beat within
+// tSENSE+5 cycles of its AR, with R always ready
+task automatic test_latency_after_hits();
+  int seq;
+  int held_line = 'h8c0;
+  int corrected_line = 'h8c1;
+  int clean_lines[$];
+  longint latency;
+  longint worst = 0;
+  line_t held_data = random_line();
+  lzf_axi_txn held;
+  lzf_axi_txn earlier[$];
+  lzf_axi_txn clean[$];
+  map_sync[0] = 1'b1;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int k = 0; k < 8; k++) begin
+    clean_lines.push_back('h8d0 + k);
+    preload_line(0, clean_lines[k], random_line());
+  end
+  preload_line(0, corrected_line, random_line());
+  damage_line(0, corrected_line, 1, 2);
+
+  // A held whole-line write stays in the line buffer as a full entry
+  read_reg(0, REG_MAP_SEQ, seq);
+  write_reg(0, REG_MAP_ACK, (seq + 1) & 'hffff);
+  preload_line(0, held_line, random_line());
+  held = write_line(0, 15, held_line, held_data);
+  wait_all_w('{held});
+  axi[0].r_ready_percent = 100;
+  for (int round = 0; round < 60; round++) begin
+    lzf_axi_txn txn;
+    case (round % 3)
+      0: txn = axi[0].read(1, held_line * 64, 15, 2, BURST_INCR);
+      1: txn = read_line(0, 2, held_line);
+      default: txn = read_line(0, 3, corrected_line);
+    endcase
+    earlier.push_back(txn);
+    if (round % 2 == 1) earlier.push_back(axi[0].read(4, held_line * 64, 7, 3, BURST_FIXED));
+    wait_cycles(round % 5);
+    clean.push_back(read_line(0, 0, clean_lines[$urandom%8]));
+    foreach (earlier[k]) axi[0].wait_txn(earlier[k], 2000);
+    axi[0].wait_txn(clean[round], 2000);
+    if (round % 3 != 2) expect_read(txn, held_data, "latency_after_hits, held line");
+  end
+  foreach (clean[k]) begin
+    if (!clean[k].done) continue;
+    latency = (clean[k].first_beat_ps - clean[k].start_ps) / longint'(CLK_PERIOD * 1000.0);
+    if (latency > worst) worst = latency;
+  end
+  $display("latency_after_hits: worst first-beat latency %0d cycles (limit %0d)", worst,
+           t_sense + 5);
+  if (worst > t_sense + 5) begin
+    report_error($sformatf("latency_after_hits: clean read first beat after %0d cycles, limit %0d",
+                           worst, t_sense + 5));
+  end
+  read_reg(0, REG_MAP_SEQ, seq);
+  write_reg(0, REG_MAP_ACK, seq);
+  axi[0].wait_idle();
+endtask
+
+// rand_errors: rand_traffic with one request in six an error burst, on the
+// same IDs and lines, W data early or with gaps
+task automatic test_rand_errors();
+  traffic_error_percent = 16;
+  test_rand_traffic();
+endtask
+
+// host_en_toggle: random traffic with error bursts while software clears
+// and sets HOST_EN every few hundred cycles. Requests in flight at the
+// change complete as they were accepted. Traffic waits while the register
+// is written, so that no address handshake falls at the change.
+task automatic quiet_handshakes(input int inst);
+  traffic_pause[inst] = 1'b1;
+  while (axi[inst].aw_queue.size() != 0 || axi[inst].ar_queue.size() != 0 ||
+         axi_vif[inst].awvalid === 1'b1 || axi_vif[inst].arvalid === 1'b1) begin
+    @(posedge clk);
+  end
+endtask
+
+task automatic toggle_host_en(input int inst);
+  int toggles = 0;
+  bit on = 1'b1;
+  while (!traffic_stop[inst]) begin
+    wait_cycles(200 + $urandom % 1200);
+    if (traffic_stop[inst]) break;
+    quiet_handshakes(inst);
+    on = !on;
+    host_enable(inst, on);
+    toggles++;
+    traffic_pause[inst] = 1'b0;
+  end
+  if (!on) host_enable(inst, 1'b1);
+  $display("host_en_toggle: instance %0d, HOST_EN changed %0d times", inst, toggles);
+endtask
+
+task automatic test_host_en_toggle();
+  int ops = 500;
+  void'($value$plusargs("OPS=%d", ops));
+  traffic_error_percent = 5;
+  for (int i = 0; i < INSTANCES; i++) begin
+    bring_up(i);
+    make_line_set(i, 6);
+    axi[i].r_ready_percent = 60;
+    axi[i].b_ready_percent = 60;
+    axi[i].ar_gap = 2;
+    axi[i].aw_gap = 2;
+  end
+  fork
+    begin
+      traffic(0, ops);
+      traffic_stop[0] = 1'b1;
+    end
+    begin
+      traffic(1, ops);
+      traffic_stop[1] = 1'b1;
+    end
+    toggle_host_en(0);
+    toggle_host_en(1);
+  join
+endtask
+
+// rand_hold: random traffic on three IDs while software holds host
+// programs through MAP_SYNC for a few hundred cycles at a time, and the
+// master stops taking R or B for a while now and then
+task automatic hold_programs(input int inst);
+  int seq;
+  int holds = 0;
+  while (!traffic_stop[inst]) begin
+    wait_cycles(100 + $urandom % 800);
+    if (traffic_stop[inst]) break;
+    read_reg(inst, REG_MAP_SEQ, seq);
+    write_reg(inst, REG_MAP_ACK, (seq + 1) & 'hffff);
+    expect_reg(inst, REG_STATUS, 'h2, 'h2, "MAP_HOLD while held");
+    holds++;
+    wait_cycles(200 + $urandom % 1500);
+    write_reg(inst, REG_MAP_ACK, seq);
+  end
+  $display("rand_hold: instance %0d, programs held %0d times", inst, holds);
+endtask
+
+task automatic stall_responses(input int inst);
+  int percents[4] = '{0, 5, 60, 100};
+  while (!traffic_stop[inst]) begin
+    axi[inst].r_ready_percent = percents[$urandom%4];
+    axi[inst].b_ready_percent = percents[$urandom%4];
+    wait_cycles(50 + $urandom % 600);
+  end
+  axi[inst].r_ready_percent = 100;
+  axi[inst].b_ready_percent = 100;
+endtask
+
+task automatic test_rand_hold();
+  int ops = 500;
+  void'($value$plusargs("OPS=%d", ops));
+  traffic_ids = 3;
+  for (int i = 0; i < INSTANCES; i++) begin
+    map_sync[i] = 1'b1;
+    bring_up(i);
+    make_line_set(i, 6);
+  end
+  fork
+    begin
+      traffic(0, ops);
+      traffic_stop[0] = 1'b1;
+    end
+    begin
+      traffic(1, ops);
+      traffic_stop[1] = 1'b1;
+    end
+    hold_programs(0);
+    hold_programs(1);
+    stall_responses(0);
+    stall_responses(1);
+  join
+endtask
+
+// merge_at_select: a whole-line write, then a partial write and a read of
+// the same line issued 0 to 11 cycles after its last W beat, so that across
+// the sweep the AW and AR land before, at and after the cycle in which the
+// arbiter selects the first entry. The partial write's W comes 40 cycles
+// later. Both writes land in AW order, and the read returns the first
+// write's bytes outside the second's window.
+task automatic test_merge_at_select();
+  line_t old_data;
+  line_t first_data;
+  line_t expected;
+  lzf_axi_txn first;
+  lzf_axi_txn second;
+  lzf_axi_txn read;
+  lzf_axi_txn after;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  for (int delay = 0; delay < 12; delay++) begin
+    int la = 'h8e0 + delay;
+    int low = 16;
+    int high = 32;
+    preload_line(0, la, random_line());
+    old_data = model_line(0, la);
+    first_data = random_line();
+    first = write_line(0, 0, la, first_data);
+    wait_all_w('{first});
+    wait_cycles(delay);
+    second = axi[0].write(1, la * 64 + low, 1, 3, BURST_INCR, no_beats, no_strobes);
+    second.w_delay = 40;
+    read = read_line(0, 2, la);
+    axi[0].wait_idle();
+    if (first.bresp != RESP_OKAY || second.bresp != RESP_OKAY) begin
+      report_error($sformatf("merge_at_select: delay %0d, writes not OKAY", delay));
+    end
+    if (read.done && read.data.size() == BEATS) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        if ((8 * beat < low || 8 * beat >= high) && read.data[beat] != first_data[64*beat+:64]) begin
+          report_error($sformatf("merge_at_select: delay %0d, read beat %0d 0x%016x, expected 0x%016x",
+                                 delay, beat, read.data[beat], first_data[64*beat+:64]));
+          break;
+        end
+      end
+    end
+    expected = apply_write(apply_write(old_data, first), second);
+    after = read_line(0, 3, la);
+    axi[0].wait_idle();
+    expect_read(after, expected, $sformatf("merge_at_select, delay %0d, after B", delay));
+  end
+endtask
+
+// retry_merge_full: programs held, so a partial write to an uncorrectable
+// line waits in its entry. A read of the line fails its first sense and
+// climbs the ladder while a whole-line write merges into that entry,
+// swept across the retry. The read must end with SLVERR or with the whole
+// line of the new write. retry_program_between: the same without the hold
+// and the partial write, so the write's program can complete between two
+// steps of the ladder.
+task automatic test_retry_merge_full(input bit hold);
+  int la = 'h900;
+  int row;
+  int seq;
+  int waited;
+  int okay_reads = 0;
+  int steps_after_program = 0;
+  line_t data;
+  lzf_axi_txn partial;
+  lzf_axi_txn full;
+  lzf_axi_txn read;
+  lzf_axi_txn after;
+  map_sync[0] = hold;
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_LADDER_STEPS, 2);
+  write_reg(0, REG_LADDER0, (1 << 16) | (1 << 8) | 6'h3f);
+  write_reg(0, REG_LADDER0 + 4, (6'h3f << 16) | (6'h3f << 8) | 1);
+  row = line_row(0, la);
+  for (int delay = 0; delay < 24; delay++) begin
+    preload_line(0, la, random_line());
+    damage_line(0, la, 2, 0);
+    lzf_txn_mark_bad(0, la, now_ps());
+    if (hold) begin
+      read_reg(0, REG_MAP_SEQ, seq);
+      write_reg(0, REG_MAP_ACK, (seq + 1) & 'hffff);
+      partial = axi[0].write(0, la * 64 + 32, 1, 2, BURST_INCR, no_beats, no_strobes);
+      wait_all_w('{partial});
+    end
+    watch_row[0] = row;
+    watch_row_refs[0].delete();
+    read = read_line(0, 1, la);
+    waited = 0;
+    while (watch_row_refs[0].size() == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(delay);
+    data = random_line();
+    full = write_line(0, 2, la, data);
+    axi[0].wait_txn(read, 5000);
+    if (hold) write_reg(0, REG_MAP_ACK, seq);
+    axi[0].wait_idle();
+    watch_row[0] = -1;
+
+    // A ladder step sensed after the program's verify senses
+    begin
+      bit verified = 1'b0;
+      bit after_program = 1'b0;
+      foreach (watch_row_refs[0][k]) begin
+        if (watch_row_refs[0][k] == '{r2: 6'd38, r1: 6'd21, r0: 6'd16}) verified = 1'b1;
+        else if (verified && watch_row_refs[0][k] != '{r2: 6'd42, r1: 6'd23, r0: 6'd18}) begin
+          after_program = 1'b1;
+        end
+      end
+      if (after_program) steps_after_program++;
+    end
+    if (read.resp.size() != 0 && read.resp[0] == RESP_OKAY) begin
+      okay_reads++;
+      expect_read(read, data, $sformatf("%s, delay %0d", test_name, delay));
+    end
+    if (full.bresp != RESP_OKAY || hold && partial.bresp != RESP_OKAY) begin
+      report_error($sformatf("%s: delay %0d, writes not answered OKAY", test_name, delay));
+    end
+    after = read_line(0, 3, la);
+    axi[0].wait_idle();
+    expect_read(after, data, $sformatf("%s, delay %0d, after B", test_name, delay));
+  end
+  $display("%s: %0d of 24 reads answered OKAY, %0d with a ladder step after the program",
+           test_name, okay_reads, steps_after_program);
+endtask
+
+// rand_timing: random traffic with error bursts and corrected lines at
+// tSENSE 2, 3 and 15 with other pulse widths, where R rather than the
+// macro sets the pace of clean reads
+task automatic test_rand_timing();
+  int ops = 150;
+  int senses[3] = '{2, 3, 15};
+  void'($value$plusargs("OPS=%d", ops));
+  traffic_error_percent = 8;
+  foreach (senses[n]) begin
+    for (int i = 0; i < INSTANCES; i++) begin
+      if (n > 0) begin
+        wait_quiet(i);
+        host_enable(i, 1'b0);
+      end
+      set_timing(i, senses[n], 2 + n, 12 + 7 * n, 4 + 2 * n);
+      bring_up(i);
+      make_line_set(i, 6);
+      damage_line(i, traffic_lines[i][0], 1, 2);
+      damage_line(i, traffic_lines[i][1], 0, 2);
+      axi[i].r_ready_percent = n == 1 ? 100 : 70;
+      axi[i].b_ready_percent = 70;
+    end
+    t_sense = senses[n];
+    fork
+      traffic(0, ops);
+      traffic(1, ops);
+    join
+  end
+  for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
+  t_sense = 8;
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -1687,6 +2626,22 @@ task automatic run_test(input string name);
     "idle_activity": test_idle_activity();
     "error_rate": test_error_rate();
     "age_restore": test_age_restore();
+    "zero_strobes": test_zero_strobes();
+    "wrap_combine": test_wrap_combine();
+    "b_order_held_entry": test_b_order_held_entry();
+    "partial_program_read": test_partial_program_read();
+    "retry_across_write": test_retry_across_write();
+    "rand_map": test_rand_map();
+    "rand_damage": test_rand_damage();
+    "latency_after_hits": test_latency_after_hits();
+    "rand_errors": test_rand_errors();
+    "host_en_toggle": test_host_en_toggle();
+    "rand_hold": test_rand_hold();
+    "merge_at_select": test_merge_at_select();
+    "reset_rand_map": test_reset_mid_traffic(1'b0, 1'b1);
+    "retry_merge_full": test_retry_merge_full(1'b1);
+    "retry_program_between": test_retry_merge_full(1'b0);
+    "rand_timing": test_rand_timing();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
