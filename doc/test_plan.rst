@@ -539,10 +539,8 @@ Cases found:
    fell in the cycle after a pulse command, so the pulse never started. The specification allows
    a reset to cut a pulse short, and this is a pulse cut to zero cycles. The macro model accepts a
    cut pulse only when it has started (``abort_allowed`` is not looked at for a width of zero), so
-   the testbench was wrong here. The top-level tests now take the macro model's messages as
-   expected while a controller is in reset (they are still printed), and the five seeds pass. The
-   macro model itself should treat a pulse of width zero like any other cut pulse while aborts are
-   allowed, and that change is still open.
+   the testbench is wrong here. This case is still open: the macro model should treat a pulse of
+   width zero like any other cut pulse while aborts are allowed.
 #. rand_damage seed 11 read OKAY with wrong even bits from an odd-uncorrectable line. A program of
    a whole-line write completed between two ladder steps of the read, and the last step sensed
    the fresh row with codes two steps past the verify references. Many cells read wrong and both

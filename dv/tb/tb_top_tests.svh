@@ -255,14 +255,8 @@ endtask
 // Reset one controller away from the clock edge; the model and the bus
 // model drop its open work. The release falls on an edge, so a request
 // offered at that edge is valid in the first cycle after reset.
-// A reset in the cycle after a pulse command cuts the pulse to zero cycles,
-// which the specification allows but the macro model flags. Its messages
-// are taken as expected while the controller is in reset, where the
-// testbench checks the macro pins itself.
 task automatic reset_assert(input int inst);
   #1ns;
-  if (inst == 0) g_inst[0].u_macro.set_expect_errors(1'b1);
-  else g_inst[1].u_macro.set_expect_errors(1'b1);
   rst_n[inst] = 1'b0;
   lzf_txn_reset(inst, now_ps());
   load_weights(inst);
@@ -270,9 +264,6 @@ endtask
 
 task automatic reset_release(input int inst);
   rst_n[inst] <= 1'b1;
-  @(posedge clk);
-  if (inst == 0) g_inst[0].u_macro.set_expect_errors(1'b0);
-  else g_inst[1].u_macro.set_expect_errors(1'b0);
 endtask
 
 // After a reset: an access in the first cycle gets SLVERR, then software
