@@ -538,9 +538,9 @@ Cases found:
    check "pulse enable did not rise in the cycle after the pulse command". The controller's reset
    fell in the cycle after a pulse command, so the pulse never started. The specification allows
    a reset to cut a pulse short, and this is a pulse cut to zero cycles. The macro model accepts a
-   cut pulse only when it has started (``abort_allowed`` is not looked at for a width of zero), so
-   the testbench is wrong here. This case is still open: the macro model should treat a pulse of
-   width zero like any other cut pulse while aborts are allowed.
+   cut pulse only when it had started (``abort_allowed`` was not looked at for a width of zero), so
+   the model was wrong here. It now counts a pulse of width zero as aborted while aborts are
+   allowed, and the five seeds pass with the model's checks left on.
 #. rand_damage seed 11 read OKAY with wrong even bits from an odd-uncorrectable line. A program of
    a whole-line write completed between two ladder steps of the read, and the last step sensed
    the fresh row with codes two steps past the verify references. Many cells read wrong and both
