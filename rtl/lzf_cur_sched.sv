@@ -2,9 +2,10 @@
 //
 // A phase from the sequencer is counted and turned into a request of units. When the budget
 // arbiter grants, we divide the grant by the cell weight to get a group size in cells, then scan
-// the phase mask one 16-cell chunk a cycle into the next group while the current pulse runs. The
-// request falls after the last pulse has ended, and the phase is reported done once the grant is
-// back to zero, so units are only returned between phases.
+// the phase mask one 16-cell chunk a cycle into the next group while the current pulse runs (a
+// group that ends inside a chunk takes one cycle more). The request falls after the last pulse has
+// ended, and the phase is reported done once the grant is back to zero, so units are only
+// returned between phases.
 module lzf_cur_sched
   import lzf_pkg::*;
 (
@@ -36,6 +37,9 @@ module lzf_cur_sched
   typedef logic [CHUNK_COUNT_W-1:0] chunk_count_t;
   typedef logic [CHUNK-1:0] chunk_bits_t;
   typedef logic [DIV_STEP_W-1:0] div_step_t;
+  typedef logic [COST_W-1:0] cost_t;
+  typedef chunk_count_t [CHUNKS-1:0] chunk_counts_t;
+  typedef chunk_count_t [CHUNK-1:0] chunk_prefix_t;
 
   typedef enum logic [2:0] {
     CS_IDLE,
@@ -157,17 +161,29 @@ module lzf_cur_sched
   );
 
   // Request: every cell of the phase at its weight, capped at MAX_REQUEST but never below one
-  // cell, because a request under the minimum could never be granted
-  logic [COST_W-1:0] phase_cost;
+  // cell, because a request under the minimum could never be granted. The product is registered
+  // with the count, so the cap and the floor start from flops in the request cycle.
+  cost_t  phase_cost;
+  cost_t  phase_cost_q;
   units_t request_units;
 
-  assign phase_cost = COST_W'(phase_cells) * COST_W'(weight_q);
+  assign phase_cost = cost_t'(phase_cells) * cost_t'(weight_q);
+
+  lzf_reg #(
+      .T(cost_t)
+  ) u_phase_cost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (count_valid),
+      .d    (phase_cost),
+      .q    (phase_cost_q)
+  );
 
   always_comb begin
-    if (phase_cost > COST_W'(cfg_i.current.max_request)) begin
+    if (phase_cost_q > cost_t'(cfg_i.current.max_request)) begin
       request_units = cfg_i.current.max_request;
     end else begin
-      request_units = units_t'(phase_cost);
+      request_units = units_t'(phase_cost_q);
     end
     if (request_units < weight_q) begin
       request_units = weight_q;
@@ -244,24 +260,50 @@ module lzf_cur_sched
       .q    (group_cells_q)
   );
 
-  // Chunk scan. The phase's busy chunks are noted once, and a pointer moves forward over them.
-  // The remaining cells of the current chunk sit in their own register, so taking cells for a
-  // group starts from flops and not from a 292-bit selection.
+  // Chunk scan. The phase's busy chunks and the cell count of every chunk are noted once, and a
+  // pointer moves forward over the busy chunks. The remaining cells of the current chunk and their
+  // count sit in registers, so taking the whole chunk is decided by one compare on flops.
   logic [PADDED_W-1:0] phase_padded;
   logic [CHUNKS-1:0] chunk_busy;
   logic [CHUNKS-1:0] busy_q;
+  chunk_counts_t chunk_counts;
+  chunk_counts_t chunk_counts_q;
   chunk_idx_t first_chunk;
   chunk_idx_t chunk_q;
   chunk_idx_t chunk_next;
   logic chunk_more;
   chunk_bits_t window_q;
+  chunk_count_t window_count_q;
+  logic split_q;
+  chunk_bits_t split_take_q;
   logic scan_done_q;
+
+  // Running count of set bits up to and including each position, in log2(CHUNK) adder levels
+  function automatic chunk_prefix_t chunk_prefix(chunk_bits_t bits);
+    chunk_prefix_t sums;
+    for (int b = 0; b < CHUNK; b++) begin
+      sums[b] = chunk_count_t'(bits[b]);
+    end
+    for (int span = 1; span < CHUNK; span = span * 2) begin
+      for (int b = CHUNK - 1; b >= span; b--) begin
+        sums[b] = sums[b] + sums[b-span];
+      end
+    end
+    return sums;
+  endfunction
+
+  function automatic chunk_count_t chunk_count(chunk_bits_t bits);
+    chunk_prefix_t sums;
+    sums = chunk_prefix(bits);
+    return sums[CHUNK-1];
+  endfunction
 
   assign phase_padded = PADDED_W'(phase_mask_q);
 
   always_comb begin
     for (int c = 0; c < CHUNKS; c++) begin
-      chunk_busy[c] = |phase_padded[c*CHUNK+:CHUNK];
+      chunk_busy[c]   = |phase_padded[c*CHUNK+:CHUNK];
+      chunk_counts[c] = chunk_count(phase_padded[c*CHUNK+:CHUNK]);
     end
   end
 
@@ -296,32 +338,49 @@ module lzf_cur_sched
     return bits;
   endfunction
 
-  // Take cells of the chunk in order while the group has room
-  chunk_count_t [CHUNK-1:0] chunk_prefix;
-  chunk_bits_t chunk_take;
-  chunk_count_t chunk_cells;
-  chunk_count_t taken;
+  function automatic chunk_count_t phase_chunk_count(chunk_idx_t index);
+    chunk_count_t count;
+    count = '0;
+    for (int c = 0; c < CHUNKS; c++) begin
+      if (index == chunk_idx_t'(c)) begin
+        count = chunk_counts_q[c];
+      end
+    end
+    return count;
+  endfunction
+
+  // Take the whole window while it fits. A group that ends inside the window takes two cycles:
+  // the first registers which cells still fit and the second takes them. This keeps the prefix
+  // count of the window out of the loop through the window register, at one cycle per such group.
+  chunk_prefix_t window_prefix;
+  chunk_bits_t split_take;
   logic chunk_done;
+  logic build_whole;
+  logic build_split;
+  logic build_take;
   logic scan_end;
+  chunk_bits_t chunk_take;
   units_t capacity_next;
   cell_mask_t take_mask;
   logic group_full;
 
+  assign window_prefix = chunk_prefix(window_q);
+
   always_comb begin
-    chunk_count_t running;
-    running = '0;
     for (int b = 0; b < CHUNK; b++) begin
-      running = running + chunk_count_t'(window_q[b]);
-      chunk_prefix[b] = running;
-      chunk_take[b] = window_q[b] && (UNITS_W'(running) <= group_q.capacity);
+      split_take[b] = window_q[b] && (UNITS_W'(window_prefix[b]) <= group_q.capacity);
     end
   end
 
-  assign chunk_cells = chunk_prefix[CHUNK-1];
-  assign chunk_done = (UNITS_W'(chunk_cells) <= group_q.capacity);
-  assign taken = chunk_done ? chunk_cells : chunk_count_t'(group_q.capacity);
-  assign capacity_next = group_q.capacity - UNITS_W'(taken);
+  assign build = (state_q == CS_PULSE) && !group_q.ready && !scan_done_q;
+  assign move = group_q.ready && !pulse_q.valid && !in_flight_q;
+  assign chunk_done = (UNITS_W'(window_count_q) <= group_q.capacity);
+  assign build_whole = build && !split_q && chunk_done;
+  assign build_split = build && !split_q && !chunk_done;
+  assign build_take = build_whole || (build && split_q);
   assign scan_end = chunk_done && !chunk_more;
+  assign chunk_take = split_q ? split_take_q : window_q;
+  assign capacity_next = split_q ? '0 : group_q.capacity - UNITS_W'(window_count_q);
   assign group_full = (capacity_next == '0) || scan_end;
 
   always_comb begin
@@ -329,9 +388,6 @@ module lzf_cur_sched
       take_mask[i] = chunk_take[i%CHUNK] && (chunk_q == chunk_idx_t'(i / CHUNK));
     end
   end
-
-  assign build = (state_q == CS_PULSE) && !group_q.ready && !scan_done_q;
-  assign move  = group_q.ready && !pulse_q.valid && !in_flight_q;
 
   lzf_reg #(
       .T(cell_mask_t)
@@ -341,6 +397,18 @@ module lzf_cur_sched
       .en   (phase_start),
       .d    (pv_cs_phase_i.mask),
       .q    (phase_mask_q)
+  );
+
+  // The mask is held from the cycle after phase start, so the chunk counts are ready before
+  // the phase count is
+  lzf_reg #(
+      .T(chunk_counts_t)
+  ) u_chunk_counts (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (state_q == CS_COUNT),
+      .d    (chunk_counts),
+      .q    (chunk_counts_q)
   );
 
   lzf_reg #(
@@ -358,20 +426,24 @@ module lzf_cur_sched
   ) u_chunk (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (count_valid | (build & chunk_done)),
+      .en   (count_valid | build_whole),
       .d    (count_valid ? first_chunk : chunk_next),
       .q    (chunk_q)
   );
 
-  chunk_bits_t window_d;
+  chunk_bits_t  window_d;
+  chunk_count_t window_count_d;
 
   always_comb begin
     if (count_valid) begin
       window_d = phase_chunk(first_chunk);
-    end else if (chunk_done) begin
-      window_d = phase_chunk(chunk_next);
+      window_count_d = phase_chunk_count(first_chunk);
+    end else if (split_q) begin
+      window_d = window_q & ~split_take_q;
+      window_count_d = window_count_q - chunk_count_t'(group_q.capacity);
     end else begin
-      window_d = window_q & ~chunk_take;
+      window_d = phase_chunk(chunk_next);
+      window_count_d = phase_chunk_count(chunk_next);
     end
   end
 
@@ -380,9 +452,39 @@ module lzf_cur_sched
   ) u_window (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (count_valid | build),
+      .en   (count_valid | build_take),
       .d    (window_d),
       .q    (window_q)
+  );
+
+  lzf_reg #(
+      .T(chunk_count_t)
+  ) u_window_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (count_valid | build_take),
+      .d    (window_count_d),
+      .q    (window_count_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_split (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (count_valid | build),
+      .d    (build_split),
+      .q    (split_q)
+  );
+
+  lzf_reg #(
+      .T(chunk_bits_t)
+  ) u_split_take (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (build_split),
+      .d    (split_take),
+      .q    (split_take_q)
   );
 
   lzf_reg #(
@@ -390,7 +492,7 @@ module lzf_cur_sched
   ) u_scan_done (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (count_valid | (build & scan_end)),
+      .en   (count_valid | (build_whole & scan_end)),
       .d    (!count_valid),
       .q    (scan_done_q)
   );
@@ -403,7 +505,7 @@ module lzf_cur_sched
       group_d = '{ready: 1'b0, last: 1'b0, capacity: divide_d.quotient, mask: '0};
     end else if (move) begin
       group_d = '{ready: 1'b0, last: 1'b0, capacity: group_cells_q, mask: '0};
-    end else if (build) begin
+    end else if (build_take) begin
       group_d.mask = group_q.mask | take_mask;
       group_d.capacity = capacity_next;
       group_d.ready = group_full;
@@ -416,7 +518,7 @@ module lzf_cur_sched
   ) u_group (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (divide_end | move | build),
+      .en   (divide_end | move | build_take),
       .d    (group_d),
       .q    (group_q)
   );
