@@ -257,6 +257,269 @@ module lzf_cur_sched_formal
     end
   end
 
+  // Scheduler state for the induction invariants. They rely on WINDOW being at most one chunk of
+  // the mask scan, so the scan never leaves chunk 0.
+  localparam int unsigned CHUNK = 16;
+  localparam int unsigned COUNT_CHUNK = 8;
+  localparam int unsigned COUNT_GROUP = 64;
+  localparam int unsigned SCAN_CHUNKS = (CELLS + CHUNK - 1) / CHUNK;
+  localparam int unsigned COUNT_CHUNKS = (CELLS + COUNT_CHUNK - 1) / COUNT_CHUNK;
+  localparam int unsigned COUNT_GROUPS = (CELLS + COUNT_GROUP - 1) / COUNT_GROUP;
+  localparam int unsigned CHUNKS_PAD_W = COUNT_GROUPS * COUNT_GROUP;
+
+  typedef logic [CHUNK-1:0] chunk_bits_t;
+
+  // The scheduler's state encoding (cs_state_e in declaration order), which the harness cannot
+  // name through the hierarchy
+
+  logic st_idle;
+  logic st_count;
+  logic st_request;
+  logic st_grant;
+  logic st_divide;
+  logic st_pulse;
+  logic st_return;
+  logic [CHUNKS_PAD_W-1:0] mask_padded;
+  chunk_bits_t window;
+  chunk_bits_t split_take;
+  cell_mask_t group_mask;
+  units_t capacity;
+  units_t group_cells;
+  units_t weight;
+  logic split;
+  logic scan_done;
+  logic in_flight;
+  logic [1:0] watch_places;
+
+  assign st_idle = u_dut.state_q == 3'd0;
+  assign st_count = u_dut.state_q == 3'd1;
+  assign st_request = u_dut.state_q == 3'd2;
+  assign st_grant = u_dut.state_q == 3'd3;
+  assign st_divide = u_dut.state_q == 3'd4;
+  assign st_pulse = u_dut.state_q == 3'd5;
+  assign st_return = u_dut.state_q == 3'd6;
+  assign mask_padded = CHUNKS_PAD_W'(u_dut.phase_mask_q);
+  assign window = u_dut.window_q;
+  assign split_take = u_dut.split_take_q;
+  assign group_mask = u_dut.group_q.mask;
+  assign capacity = u_dut.group_q.capacity;
+  assign group_cells = u_dut.group_cells_q;
+  assign weight = u_dut.weight_q;
+  assign split = u_dut.split_q;
+  assign scan_done = u_dut.scan_done_q;
+  assign in_flight = u_dut.in_flight_q;
+
+  // Places the watched cell can be in during a phase: still in the scan window, in the group
+  // being built, in the pulse offered, or already pulsed
+  assign watch_places = 2'(!scan_done && watch_cell < CHUNK && window[watch_cell[3:0]])
+      + 2'(group_mask[watch_cell]) + 2'(pulse.valid && pulse.mask[watch_cell]) + watch_count_q;
+
+  // Restoring division after STEP steps: the quotient register holds the unused dividend bits
+  // above the quotient bits so far
+  function automatic logic divide_holds(units_t quotient, units_t remainder, logic [7:0] step,
+                                        units_t dividend, units_t divisor);
+    logic [15:0] consumed;
+    logic [15:0] quotient_low;
+    consumed = 16'(dividend) >> (8 - step);
+    quotient_low = 16'(quotient) & ((16'd1 << step) - 16'd1);
+    return (step < 8) && ((quotient >> step) == (dividend & (8'hff >> step)))
+        && (remainder < divisor) && (quotient_low * 16'(divisor) + 16'(remainder) == consumed);
+  endfunction
+
+  // Induction invariants, each proven like the properties
+  always @(posedge clk) begin
+    // The harness registers start from their initial values, which an induction step would
+    // otherwise not know in the reset cycle
+    if (!started_q) begin
+      assert (!phase_open_q && watch_count_q == '0 && !granted_q && quiet_q == '0);
+      assert (remaining_q == '0 && !pulse_en_q);
+      assert (req_units_q == '0 && req_min_q == '0 && grant_q == '0);
+    end
+
+    if (rst_n) begin
+      // phase bookkeeping
+      assert (st_idle || st_count || st_request || st_grant || st_divide || st_pulse || st_return);
+      assert (phase_open_q == (!st_idle || phase_done));
+      if (phase_done) begin
+        assert (st_idle);
+      end
+      if (phase_open_q) begin
+        assert (phase_q.row == u_dut.row_q);
+        assert (phase_q.kind == u_dut.kind_q);
+        assert (phase_q.mask == u_dut.phase_mask_q);
+        assert (weight == weight_of(u_dut.kind_q));
+      end
+      assert (u_dut.phase_mask_q[CELLS-1:WINDOW] == '0);
+
+      // phase count pipeline
+      assert (st_count == (u_dut.u_phase_count.valid_s1 || u_dut.u_phase_count.valid_s2
+          || u_dut.count_valid));
+      assert (2'(u_dut.u_phase_count.valid_s1) + 2'(u_dut.u_phase_count.valid_s2)
+          + 2'(u_dut.count_valid) <= 2'd1);
+      for (int c = 0; c < COUNT_CHUNKS; c++) begin
+        assert (u_dut.u_phase_count.chunk_counts_s1[c]
+            == 4'($countones(mask_padded[c*COUNT_CHUNK+:COUNT_CHUNK])));
+      end
+      if (!u_dut.u_phase_count.valid_s1) begin
+        for (int g = 0; g < COUNT_GROUPS; g++) begin
+          assert (u_dut.u_phase_count.group_counts_s2[g]
+              == 7'($countones(mask_padded[g*COUNT_GROUP+:COUNT_GROUP])));
+        end
+        for (int c = 0; c < SCAN_CHUNKS; c++) begin
+          assert (u_dut.chunk_counts_q[c] == 5'($countones(mask_padded[c*CHUNK+:CHUNK])));
+        end
+        if (!u_dut.u_phase_count.valid_s2) begin
+          assert (u_dut.phase_cells == 9'($countones(u_dut.phase_mask_q)));
+        end
+      end
+
+      // scan position, window and split
+      assert (u_dut.chunk_q == '0);
+      assert (u_dut.busy_q[SCAN_CHUNKS-1:1] == '0);
+      if (!st_count) begin
+        assert (u_dut.busy_q == u_dut.chunk_busy);
+      end
+      assert (u_dut.window_count_q == 5'($countones(window)));
+      if (st_request || st_grant || st_divide) begin
+        assert (window == u_dut.phase_mask_q[CHUNK-1:0]);
+        assert (!scan_done);
+      end
+      if (st_grant || st_divide) begin
+        assert (window != '0);
+      end
+      if (st_return || st_idle) begin
+        assert (scan_done || window == '0);
+      end
+      if (st_pulse && !scan_done) begin
+        assert (window != '0);
+        assert ((window & group_mask[CHUNK-1:0]) == '0);
+      end
+      if (split) begin
+        assert (st_pulse && !u_dut.group_q.ready && !scan_done);
+        assert ((split_take & ~window) == '0);
+        assert (8'($countones(split_take)) == capacity);
+        assert (8'(u_dut.window_count_q) > capacity);
+      end
+
+      // group under construction
+      assert (group_mask[CELLS-1:CHUNK] == '0);
+      if (!st_pulse) begin
+        assert (group_mask == '0 && !u_dut.group_q.ready && !u_dut.group_q.last);
+        assert (!pulse.valid && !in_flight);
+      end
+      if (st_pulse) begin
+        assert (9'($countones(group_mask[CHUNK-1:0])) + 9'(capacity) == 9'(group_cells));
+        assert (group_cells != '0);
+        assert (16'(group_cells) * 16'(weight) <= 16'(grant_units));
+        if (!u_dut.group_q.ready && !scan_done) begin
+          assert (capacity != '0);
+        end
+      end
+      if (u_dut.group_q.ready) begin
+        assert (u_dut.group_q.last == scan_done);
+      end
+      if (u_dut.group_q.last) begin
+        assert (u_dut.group_q.ready);
+      end
+      if (st_pulse && scan_done && !u_dut.group_q.ready) begin
+        assert (group_mask == '0);
+        assert (pulse.valid || in_flight);
+        assert (u_dut.last_flight_q);
+      end
+
+      // pulse offered and in flight
+      assert (in_flight == (pulse_en || port_done));
+      if (pulse.valid) begin
+        assert (!in_flight);
+        assert (pulse.row == u_dut.row_q && pulse.kind == u_dut.kind_q);
+      end
+      if (pulse.valid || in_flight) begin
+        assert (st_pulse);
+        assert (pulse.kind == u_dut.kind_q);
+        assert (pulse.mask[CELLS-1:CHUNK] == '0);
+        assert (8'($countones(pulse.mask[CHUNK-1:0])) <= group_cells);
+        if (u_dut.last_flight_q) begin
+          assert (scan_done && !u_dut.group_q.ready);
+        end
+      end
+      if (in_flight) begin
+        assert (flight_mask_q == pulse.mask && flight_kind_q == pulse.kind);
+      end
+      if (pulse_en) begin
+        assert (u_dut.group_q.ready || split || scan_done);
+      end
+      if (port_done) begin
+        assert (u_dut.group_q.ready || scan_done);
+      end
+
+      // exact cover of the watched cell
+      assert (watch_count_q <= 2'd1);
+      if (st_count) begin
+        assert (watch_count_q == '0);
+      end else if (phase_open_q) begin
+        assert (watch_places == 2'(u_dut.phase_mask_q[watch_cell]));
+      end
+
+      // request and grant
+      if (st_idle || st_count || st_request || st_return) begin
+        assert (req_units == '0 && req_min == '0);
+      end
+      if (st_idle || st_count || st_request) begin
+        assert (req_units_q == '0 && grant_q == '0);
+      end
+      if (st_grant || st_divide || st_pulse) begin
+        assert (req_units != '0 && req_units <= max_request);
+        assert (req_min == weight && weight <= req_units);
+      end
+      if (st_grant) begin
+        assert (grant_q == '0);
+        assert (req_units_q == req_units || req_units_q == '0);
+        if (req_units_q != '0) begin
+          assert (req_min_q == req_min);
+        end
+      end
+      if (st_divide || st_pulse) begin
+        assert (req_units_q == req_units);
+        assert (grant_q != '0 && grant_units == grant_q);
+        assert (grant_units >= weight && grant_units <= req_units);
+      end
+      if (st_divide) begin
+        assert (divide_holds(u_dut.divide_q.quotient, u_dut.divide_q.remainder,
+                             8'(u_dut.divide_q.step), grant_units, weight));
+      end
+
+      // quiet stretches, bounded by the step the scheduler is in
+      if (st_count || st_request || st_grant || (st_idle && !phase_done)) begin
+        assert (quiet_q == '0);
+        assert (!granted_q);
+      end
+      if (st_divide) begin
+        assert (quiet_q == QUIET_W'(u_dut.divide_q.step) + 1'b1);
+      end
+      if (st_pulse && busy_port) begin
+        assert (quiet_q <= QUIET_W'(12));
+      end
+      if (st_pulse && !busy_port) begin
+        if (u_dut.group_q.ready) begin
+          assert (quiet_q <= QUIET_W'(11));
+        end else if (split) begin
+          assert (quiet_q <= QUIET_W'(10));
+        end else begin
+          assert (quiet_q <= QUIET_W'(9));
+        end
+      end
+      if (st_return) begin
+        assert (quiet_q <= QUIET_W'(1));
+        if (quiet_q != '0) begin
+          assert (req_units_q == '0);
+        end
+      end
+      if (st_idle && phase_done) begin
+        assert (quiet_q <= QUIET_W'(2));
+      end
+    end
+  end
+
   // Properties
   always @(posedge clk) begin
     if (rst_n) begin
