@@ -11,5 +11,15 @@ bind lzf_cur_sched lzf_cur_chk u_lzf_cur_chk (
     .cur_req_units      (cur_req_units),
     .cur_req_min        (cur_req_min),
     .cur_grant_units    (cur_grant_units),
-    .cs_idle_o          (cs_idle_o)
+    .cs_idle_o          (cs_idle_o),
+    .pulse_state        (state_q == CS_PULSE),
+    .window_q           (window_q),
+    .window_count_q     (window_count_q),
+    .split_q            (split_q),
+    .split_take_q       (split_take_q),
+    .group_ready        (group_q.ready),
+    .group_capacity     (group_q.capacity),
+    .group_mask         (group_q.mask),
+    .group_cells_q      (group_cells_q),
+    .weight_q           (weight_q)
 );

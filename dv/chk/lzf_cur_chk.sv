@@ -13,7 +13,17 @@ module lzf_cur_chk
     input units_t     cur_req_units,
     input units_t     cur_req_min,
     input units_t     cur_grant_units,
-    input logic       cs_idle_o
+    input logic       cs_idle_o,
+    input logic       pulse_state,
+    input logic [15:0] window_q,
+    input logic [4:0] window_count_q,
+    input logic       split_q,
+    input logic [15:0] split_take_q,
+    input logic       group_ready,
+    input units_t     group_capacity,
+    input cell_mask_t group_mask,
+    input units_t     group_cells_q,
+    input units_t     weight_q
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -159,6 +169,27 @@ module lzf_cur_chk
       cur_grant_units
   ))
   else report("cur: grant changed while the request stands");
+
+  // Scan window and group accounting
+  a_window_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(window_count_q) == $countones(window_q))
+  else report("cur: window count does not match the window");
+
+  a_split_partial :
+  assert property (@(posedge clk) disable iff (!rst_n) split_q |-> !group_ready
+      && (split_take_q & ~window_q) == '0 && $countones(split_take_q) == int'(group_capacity)
+      && int'(window_count_q) > int'(group_capacity))
+  else report("cur: split take is not the part of the window that fits the group");
+
+  a_group_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pulse_state |-> $countones(group_mask) + int'(group_capacity) == int'(group_cells_q))
+  else report("cur: group cells and room left do not add up to the group size");
+
+  a_group_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pulse_state |-> int'(group_cells_q) * int'(weight_q) <= int'(cur_grant_units))
+  else report("cur: group size over the grant");
 
   // Reset clears the request and the pulse command at once
   a_reset_clear :
