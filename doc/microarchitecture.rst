@@ -171,3 +171,59 @@ them to the macro port and reports the phase done once every cell has been pulse
 request is lowered. Verify senses are tagged so that their raw levels go only to the sequencer.
 On completion the sequencer frees the entry, which releases the B responses of every write merged
 into it, and counts the program for the region.
+
+Current scheduler
+-----------------
+
+``lzf_cur_sched`` takes one phase at a time from the sequencer and runs it through a short fixed
+sequence. The phase mask, row and kind are captured, and the cell weight of the kind is looked up.
+A three-stage population count gives the number of cells, and in the same cycles the count of
+every 16-cell chunk of the mask and the set of busy chunks are noted. The request is the cell
+count times the weight, capped at MAX_REQUEST and raised to one weight if it is smaller. The
+product is registered before the cap, so the request cycle starts from flops.
+
+.. list-table:: Phase sequence
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Cycles
+   * - Count
+     - 3, from the phase handshake
+   * - Request
+     - 1, the request and its minimum are loaded (a phase without cells goes straight to return)
+   * - Grant
+     - until the arbiter grants
+   * - Divide
+     - 8, the grant is divided by the weight, one quotient bit a cycle, to give the group size
+       in cells
+   * - Pulse
+     - the groups are built and issued one after another
+   * - Return
+     - 1 or 2, the request is zero and we wait for the grant to fall before reporting the phase
+       done
+
+A group is built by scanning the mask one chunk at a time, while the previous pulse runs. The
+current chunk sits in the window register with its cell count beside it, and a pointer moves over
+the busy chunks, so empty chunks cost nothing. In a scan step, one compare of the window count
+against the room left in the group decides between two cases:
+
+* The whole window fits. It is ORed into the group, the room shrinks by its count and the next
+  busy chunk is loaded. The group is ready when no room is left or when the scan ends.
+* The window does not fit. The cells whose running count within the window is at most the room
+  left are registered in this step, and taken in the next one, and the group is then full. The
+  rest stays in the window for the next group.
+
+Splitting the partial take over two cycles keeps the running count of the window out of the loop
+through the window register, which was the longest path of the controller when it was done in one
+cycle. For example, with a weight of 4 and a grant of 128, a group holds 32 cells. On a full mask
+a group that starts on a chunk boundary takes two whole chunks in two cycles. One that starts with
+the last 6 cells of a chunk takes those, a whole chunk and then 10 cells of the third chunk over
+two cycles, which is four cycles.
+
+A ready group moves to the pulse register once the port has reported the previous pulse done.
+The next group is therefore ready in time if its scan steps fit in the pulse width plus two
+cycles. At the default settings that holds on full masks for every kind (a partial-SET group of
+128 cells needs at most 10 steps against the 10 cycles of an 8-cycle pulse), but a sparse mask or
+a short pulse leaves gaps between the pulses. The request falls after the done of the last pulse,
+and the phase is reported done once the grant is back at zero.
