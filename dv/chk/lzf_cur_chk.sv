@@ -1,29 +1,32 @@
 // Checker bound to lzf_cur_sched: current port, pulse handshake and exact cover of each phase
 module lzf_cur_chk
   import lzf_pkg::*;
-(
-    input logic       clk,
-    input logic       rst_n,
-    input cfg_t       cfg_i,
-    input pulse_cmd_t pv_cs_phase_i,
-    input logic       cs_pv_phase_done_o,
-    input pulse_cmd_t cs_mp_pulse_o,
-    input logic       mp_cs_pulse_ready_i,
-    input logic       mp_cs_pulse_done_i,
-    input units_t     cur_req_units,
-    input units_t     cur_req_min,
-    input units_t     cur_grant_units,
-    input logic       cs_idle_o,
-    input logic       pulse_state,
-    input logic [15:0] window_q,
-    input logic [4:0] window_count_q,
-    input logic       split_q,
-    input logic [15:0] split_take_q,
-    input logic       group_ready,
-    input units_t     group_capacity,
-    input cell_mask_t group_mask,
-    input units_t     group_cells_q,
-    input units_t     weight_q
+#(
+    parameter int unsigned CHUNK = 16,
+    parameter int unsigned CHUNK_COUNT_W = $clog2(CHUNK + 1)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input cfg_t                           cfg_i,
+    input pulse_cmd_t                     pv_cs_phase_i,
+    input logic                           cs_pv_phase_done_o,
+    input pulse_cmd_t                     cs_mp_pulse_o,
+    input logic                           mp_cs_pulse_ready_i,
+    input logic                           mp_cs_pulse_done_i,
+    input units_t                         cur_req_units,
+    input units_t                         cur_req_min,
+    input units_t                         cur_grant_units,
+    input logic                           cs_idle_o,
+    input logic                           pulse_state,
+    input logic       [        CHUNK-1:0] window_q,
+    input logic       [CHUNK_COUNT_W-1:0] window_count_q,
+    input logic                           split_q,
+    input logic       [        CHUNK-1:0] split_take_q,
+    input logic                           group_ready,
+    input units_t                         group_capacity,
+    input cell_mask_t                     group_mask,
+    input units_t                         group_cells_q,
+    input units_t                         weight_q
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -177,13 +180,15 @@ module lzf_cur_chk
 
   a_split_partial :
   assert property (@(posedge clk) disable iff (!rst_n) split_q |-> !group_ready
-      && (split_take_q & ~window_q) == '0 && $countones(split_take_q) == int'(group_capacity)
-      && int'(window_count_q) > int'(group_capacity))
+      && (split_take_q & ~window_q) == '0 && $countones(
+      split_take_q
+  ) == int'(group_capacity) && int'(window_count_q) > int'(group_capacity))
   else report("cur: split take is not the part of the window that fits the group");
 
   a_group_cells :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pulse_state |-> $countones(group_mask) + int'(group_capacity) == int'(group_cells_q))
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_state |-> $countones(
+      group_mask
+  ) + int'(group_capacity) == int'(group_cells_q))
   else report("cur: group cells and room left do not add up to the group size");
 
   a_group_fits :
