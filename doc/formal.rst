@@ -30,10 +30,9 @@ port:
   in c+W+1.
 
 The configuration is symbolic and constant: every weight from 1 to 255, MAX_REQUEST at least the
-largest weight (the register rule), and pulse widths from 1 to 3 cycles. The scheduler has no
-size parameter, so we keep it small from the outside. Only cells 0 to 15 may be set in a phase
-mask, which is one chunk of the mask scan. All 292 cells are still in the design, and the
-properties check that no other cell is ever pulsed.
+largest weight (the register rule), and pulse widths from 1 to 255 cycles. Phase masks are free
+over all 292 cells. The harness parameters ``WINDOW`` and ``WIDTH_MAX`` can narrow the masks and
+the widths for quicker experiments, but the proof runs without either restriction.
 
 .. table:: Current scheduler properties
 
@@ -51,14 +50,47 @@ properties check that no other cell is ever pulsed.
                                 the mask says
    Phase end                    Done comes only for an open phase, with the request at zero and no
                                 pulse enable
-   Progress                     Once a phase holds a grant, there are never more than 24 cycles in a
+   Progress                     Once a phase holds a grant, there are never more than 30 cycles in a
                                 row without a pulse offered or running, or the phase ending
    ===========================  ======================================================================
 
-Progress is stated as a safety property so that it can be proven outright. Every pulse carries at
-least one cell and no cell is pulsed twice, so a phase of n cells ends within
-n x (24 + W + 4) + 24 cycles of its first nonzero grant (W is the pulse width, and the 4 covers
-the port stall and the done cycle). For 16 cells of width 3 that is 520 cycles.
+Progress is stated as a safety property so that it can be proven outright. The longest quiet
+stretch is the build of the first group of a phase. It starts 9 cycles after the grant, when the
+division ends, and takes at most one scan step per busy chunk plus the split cycle, so the bound
+is 11 plus the number of busy chunks, and 30 for a full mask. Every pulse carries at least one
+cell and no cell is pulsed twice, so a phase of n cells ends within n x (30 + W + 4) + 30 cycles
+of its first nonzero grant (W is the pulse width, and the 4 covers the port stall and the done
+cycle).
+
+The properties alone are not inductive, because they say nothing about the scan state between
+pulses. The harness therefore asserts invariants on the scheduler's own state, through
+hierarchical names, and each of them is proven together with the properties:
+
+* The state encoding is legal, a phase is open exactly outside the idle state (or in the cycle
+  that reports done), and the captured row, kind, mask and weight are those of the open phase.
+* The stages of the phase count, the per-chunk counts and the busy chunks agree with the phase
+  mask once they are loaded, and the window count is the population count of the window.
+* Before the first group, the window holds the first busy chunk. During the scan the window lies
+  inside the current chunk and is not empty, and the group holds no cell of the window or of a
+  later chunk.
+* The cells of the group plus its room left equal the group size, and the group size times the
+  weight is at most the grant. A pending split takes exactly the room left from inside the
+  window, which holds more cells than that.
+* The pulse offered and the pulse in flight hold at most the group size, in the phase's row and
+  kind, and the port model's pulse enable and done match the scheduler's in-flight flag.
+* The watched cell is in exactly one place while its phase runs: in the window, in a chunk not
+  yet scanned, in the group, in the pulse offered, or already pulsed.
+* The request is zero outside the grant, divide and pulse states and stands unchanged inside
+  them, and the grant is held and at least the weight from the divide state on.
+* In the divide state after s steps, the quotient register holds the unused dividend bits above
+  the first s quotient bits, and those bits times the weight plus the remainder equal the top s
+  bits of the grant, with the remainder below the weight.
+* The quiet count is bounded in every state. While a group is built it plus the busy chunks
+  still ahead is at most 8 (9 with a split pending) plus the busy chunks of the phase.
+
+The harness registers start at their initial values, and an assertion ties them to those values
+in the cycle before reset is released, because an induction step could otherwise start there from
+any value.
 
 Wear leveler
 ------------
@@ -106,7 +138,8 @@ We assume only what the specification asks of the environment:
   it would ask for one unit, above MAX_REQUEST. The specification gives no range for the weights.
 * Reset is applied in the first cycle only. Reset in mid-phase is left to simulation.
 * The arbiter and the port keep to their protocols as listed above. Port stalls last at most two
-  cycles, which only the progress bound depends on.
+  cycles, which only the phase length bound depends on. The quiet bound does not, because a pulse
+  waiting for the port counts as offered.
 
 Results
 -------
@@ -118,26 +151,24 @@ Results
    ===============  ========================  ===============  =======================  ==========
    wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    4 s
    wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    18 s
-   cur_sched bmc    all scheduler properties  abc bmc3         no failure to depth 30   191 s
-   cur_sched prove  all scheduler properties  abc pdr          undecided, see below     stopped at
-                                                                                        21 min
+   cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    357 s
+                    and invariants
+   cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29      180 s
+                    pulses and a split group
    ===============  ========================  ===============  =======================  ==========
 
-Run times are wall-clock times on two cores with one task at a time. The depth of the bounded
-check is counted in cycles from reset. A phase gets its first grant and its first pulses inside
-that depth, because a one-line fault that puts one cell too many in each group fails the budget
-property at cycle 20.
+Run times are wall-clock times with one task at a time. The cover task shows that the assumptions
+leave the interesting runs possible: a phase that is reported done after at least two pulses, one
+of whose groups ended inside a chunk.
 
-The unbounded proof of the scheduler is not finished, so ``make formal`` fails on it, and it is on
-the known-issues list. In 21 minutes PDR proved these properties for every depth: request held,
-request limit, request change, pulse in phase (all three parts) and phase end. It had not decided
-budget, exactly once or progress. These three hold only to the bounded depth. The task has a
-900 s limit, so CI ends it with an undecided result, which counts as a failure.
+The same invariants with narrower masks prove faster, which helps while they are being changed:
+masks of 32 cells in 74 s and of 48 cells in 95 s (``-G WINDOW=n`` on ``read_slang``). A one-line
+fault that lets the split take one cell more than the room left fails an invariant in a bounded
+check at cycle 18, with masks of 16 cells and widths up to 3.
 
 Left out
 --------
 
-* Phase masks beyond 16 cells, so groups that span several scan chunks, and pulse widths above 3.
 * Reset during a phase or between a pre-translate and its grant.
 * The sum over several controllers. The proofs cover one controller against its own grant.
 * Gap moves and hardware retirements, which the wear leveler does not make yet. When they are
@@ -153,8 +184,8 @@ Properties in simulation
 Every proven property also runs as a concurrent assertion in simulation. Most were already in the
 bound checkers of the two units. The progress bound was missing, so it is in
 ``dv/chk/lzf_formal_props_chk.sv``, bound by ``dv/chk/lzf_formal_props_bind.sv``. Its bound is 40
-cycles there, because a full-width phase mask needs more scan cycles for one group. The unit
-testbench of the sequencer (seed 1) passes with it.
+cycles there, looser than the proven 30. The unit testbench of the sequencer (seed 1) passes with
+it. The group accounting invariants also run in simulation, in ``lzf_cur_chk``.
 
 .. table:: Simulation assertions
 
@@ -169,6 +200,8 @@ testbench of the sequencer (seed 1) passes with it.
    Exactly once                 ``lzf_cur_chk.a_pulse_once``, ``a_phase_covered``
    Phase end                    ``lzf_cur_chk.a_phase_done_quiet``
    Progress                     ``lzf_formal_props_chk.a_cur_progress``
+   Group accounting             ``lzf_cur_chk.a_window_count``, ``a_split_partial``,
+                                ``a_group_cells``, ``a_group_fits``
    One-to-one                   ``lzf_wear_lvl_chk.a_xlate_pairs``, ``a_xlate_inverse``
    Row range                    ``lzf_wear_lvl_chk.a_row_range``
    Gap                          ``lzf_wear_lvl_chk.a_xlate_inverse``

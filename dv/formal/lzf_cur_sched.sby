@@ -1,16 +1,18 @@
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
-prove: timeout 900
-bmc: mode bmc
-bmc: depth 30
+prove: depth 2
+prove: timeout 1800
+cover: mode cover
+cover: depth 40
+cover: timeout 1800
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --top lzf_cur_sched_formal lzf_pkg.sv lzf_reg.sv lzf_pv_popcount.sv lzf_cur_sched.sv lzf_cur_sched_formal.sv

@@ -1,16 +1,16 @@
 // Formal harness of the current scheduler: budget, request hold, exact cover and progress
 //
 // The scheduler sees a free sequencer, a free budget arbiter that keeps to the level protocol of
-// the current port, and a macro port model that holds pulse enable for the configured width. Only
-// the cells below WINDOW may be set in a phase mask, and pulse widths are at most WIDTH_MAX, so
-// that the engines finish. Every other cell must still never be pulsed.
+// the current port, and a macro port model that holds pulse enable for the configured width.
+// WINDOW and WIDTH_MAX can narrow the phase masks and pulse widths for quicker runs, and cells at
+// WINDOW and above must then never be pulsed.
 module lzf_cur_sched_formal
   import lzf_pkg::*;
 #(
-    parameter int unsigned WINDOW = 16,
-    parameter int unsigned WIDTH_MAX = 3,
+    parameter int unsigned WINDOW = CELLS,
+    parameter int unsigned WIDTH_MAX = 255,
     parameter int unsigned STALL_MAX = 2,
-    parameter int unsigned QUIET_MAX = 24
+    parameter int unsigned QUIET_MAX = 30
 ) (
     input logic                     clk,
     input logic                     phase_valid_free,
@@ -257,20 +257,21 @@ module lzf_cur_sched_formal
     end
   end
 
-  // Scheduler state for the induction invariants. They rely on WINDOW being at most one chunk of
-  // the mask scan, so the scan never leaves chunk 0.
+  // Scheduler state seen by the induction invariants
   localparam int unsigned CHUNK = 16;
+  localparam int unsigned SCAN_CHUNKS = (CELLS + CHUNK - 1) / CHUNK;
+  localparam int unsigned SCAN_W = SCAN_CHUNKS * CHUNK;
   localparam int unsigned COUNT_CHUNK = 8;
   localparam int unsigned COUNT_GROUP = 64;
-  localparam int unsigned SCAN_CHUNKS = (CELLS + CHUNK - 1) / CHUNK;
   localparam int unsigned COUNT_CHUNKS = (CELLS + COUNT_CHUNK - 1) / COUNT_CHUNK;
   localparam int unsigned COUNT_GROUPS = (CELLS + COUNT_GROUP - 1) / COUNT_GROUP;
-  localparam int unsigned CHUNKS_PAD_W = COUNT_GROUPS * COUNT_GROUP;
+  localparam int unsigned COUNT_W = COUNT_GROUPS * COUNT_GROUP;
+  localparam int unsigned CHUNK_IDX_W = $clog2(SCAN_CHUNKS);
+  localparam int unsigned BOUND_W = QUIET_W + 2;
 
   typedef logic [CHUNK-1:0] chunk_bits_t;
-
-  // The scheduler's state encoding (cs_state_e in declaration order), which the harness cannot
-  // name through the hierarchy
+  typedef logic [SCAN_W-1:0] scan_cells_t;
+  typedef logic [SCAN_CHUNKS-1:0] chunk_flags_t;
 
   logic st_idle;
   logic st_count;
@@ -279,18 +280,31 @@ module lzf_cur_sched_formal
   logic st_divide;
   logic st_pulse;
   logic st_return;
-  logic [CHUNKS_PAD_W-1:0] mask_padded;
+  logic [COUNT_W-1:0] count_padded;
+  scan_cells_t scan_padded;
+  scan_cells_t window_cells;
+  scan_cells_t ahead_cells;
+  scan_cells_t group_padded;
+  chunk_bits_t chunk_cells;
   chunk_bits_t window;
   chunk_bits_t split_take;
   cell_mask_t group_mask;
   units_t capacity;
   units_t group_cells;
   units_t weight;
+  logic [CHUNK_IDX_W-1:0] chunk;
+  chunk_flags_t busy;
+  chunk_flags_t busy_behind;
+  chunk_flags_t busy_ahead;
+  logic [BOUND_W-1:0] busy_total;
+  logic [BOUND_W-1:0] busy_left;
   logic split;
   logic scan_done;
   logic in_flight;
   logic [1:0] watch_places;
 
+  // The scheduler's state encoding (cs_state_e in declaration order), which the harness cannot
+  // name through the hierarchy
   assign st_idle = u_dut.state_q == 3'd0;
   assign st_count = u_dut.state_q == 3'd1;
   assign st_request = u_dut.state_q == 3'd2;
@@ -298,7 +312,7 @@ module lzf_cur_sched_formal
   assign st_divide = u_dut.state_q == 3'd4;
   assign st_pulse = u_dut.state_q == 3'd5;
   assign st_return = u_dut.state_q == 3'd6;
-  assign mask_padded = CHUNKS_PAD_W'(u_dut.phase_mask_q);
+
   assign window = u_dut.window_q;
   assign split_take = u_dut.split_take_q;
   assign group_mask = u_dut.group_q.mask;
@@ -308,11 +322,27 @@ module lzf_cur_sched_formal
   assign split = u_dut.split_q;
   assign scan_done = u_dut.scan_done_q;
   assign in_flight = u_dut.in_flight_q;
+  assign chunk = u_dut.chunk_q;
+  assign busy = u_dut.busy_q;
 
-  // Places the watched cell can be in during a phase: still in the scan window, in the group
-  // being built, in the pulse offered, or already pulsed
-  assign watch_places = 2'(!scan_done && watch_cell < CHUNK && window[watch_cell[3:0]])
-      + 2'(group_mask[watch_cell]) + 2'(pulse.valid && pulse.mask[watch_cell]) + watch_count_q;
+  // Cells of the current chunk, of the window in place, and of the chunks not scanned yet
+  assign count_padded = COUNT_W'(u_dut.phase_mask_q);
+  assign scan_padded = SCAN_W'(u_dut.phase_mask_q);
+  assign group_padded = SCAN_W'(group_mask);
+  assign chunk_cells = CHUNK'(scan_padded >> (CHUNK * chunk));
+  assign window_cells = SCAN_W'(window) << (CHUNK * chunk);
+  assign ahead_cells = ~((SCAN_W'(1) << (CHUNK * (chunk + 1))) - 1'b1);
+  assign busy_behind = busy & ((chunk_flags_t'(1) << chunk) - 1'b1);
+  assign busy_ahead = busy & ~((chunk_flags_t'(1) << (chunk + 1)) - 1'b1);
+  assign busy_total = BOUND_W'($countones(busy));
+  assign busy_left = BOUND_W'($countones(busy_ahead));
+
+  // Places the watched cell can be in during a phase: in the scan window, in a chunk not scanned
+  // yet, in the group being built, in the pulse offered, or already pulsed
+  assign watch_places = 2'(!scan_done && (watch_cell / CHUNK == chunk)
+      && window[watch_cell%CHUNK]) + 2'(!scan_done && (watch_cell / CHUNK > chunk)
+      && u_dut.phase_mask_q[watch_cell]) + 2'(group_mask[watch_cell])
+      + 2'(pulse.valid && pulse.mask[watch_cell]) + watch_count_q;
 
   // Restoring division after STEP steps: the quotient register holds the unused dividend bits
   // above the quotient bits so far
@@ -349,7 +379,7 @@ module lzf_cur_sched_formal
         assert (phase_q.mask == u_dut.phase_mask_q);
         assert (weight == weight_of(u_dut.kind_q));
       end
-      assert (u_dut.phase_mask_q[CELLS-1:WINDOW] == '0);
+      assert ((u_dut.phase_mask_q >> WINDOW) == '0);
 
       // phase count pipeline
       assert (st_count == (u_dut.u_phase_count.valid_s1 || u_dut.u_phase_count.valid_s2
@@ -357,16 +387,16 @@ module lzf_cur_sched_formal
       assert (2'(u_dut.u_phase_count.valid_s1) + 2'(u_dut.u_phase_count.valid_s2)
           + 2'(u_dut.count_valid) <= 2'd1);
       for (int c = 0; c < COUNT_CHUNKS; c++) begin
-        assert (u_dut.u_phase_count.chunk_counts_s1[c]
-            == 4'($countones(mask_padded[c*COUNT_CHUNK+:COUNT_CHUNK])));
+        assert (u_dut.u_phase_count.chunk_counts_s1[c] ==
+                4'($countones(count_padded[c*COUNT_CHUNK+:COUNT_CHUNK])));
       end
       if (!u_dut.u_phase_count.valid_s1) begin
         for (int g = 0; g < COUNT_GROUPS; g++) begin
-          assert (u_dut.u_phase_count.group_counts_s2[g]
-              == 7'($countones(mask_padded[g*COUNT_GROUP+:COUNT_GROUP])));
+          assert (u_dut.u_phase_count.group_counts_s2[g] ==
+                  7'($countones(count_padded[g*COUNT_GROUP+:COUNT_GROUP])));
         end
         for (int c = 0; c < SCAN_CHUNKS; c++) begin
-          assert (u_dut.chunk_counts_q[c] == 5'($countones(mask_padded[c*CHUNK+:CHUNK])));
+          assert (u_dut.chunk_counts_q[c] == 5'($countones(scan_padded[c*CHUNK+:CHUNK])));
         end
         if (!u_dut.u_phase_count.valid_s2) begin
           assert (u_dut.phase_cells == 9'($countones(u_dut.phase_mask_q)));
@@ -374,25 +404,28 @@ module lzf_cur_sched_formal
       end
 
       // scan position, window and split
-      assert (u_dut.chunk_q == '0);
-      assert (u_dut.busy_q[SCAN_CHUNKS-1:1] == '0);
+      assert (chunk < CHUNK_IDX_W'(SCAN_CHUNKS));
       if (!st_count) begin
-        assert (u_dut.busy_q == u_dut.chunk_busy);
+        assert (busy == u_dut.chunk_busy);
       end
       assert (u_dut.window_count_q == 5'($countones(window)));
       if (st_request || st_grant || st_divide) begin
-        assert (window == u_dut.phase_mask_q[CHUNK-1:0]);
+        assert (window == chunk_cells);
+        assert (busy_behind == '0);
+        assert (busy[chunk] == (busy != '0));
         assert (!scan_done);
       end
       if (st_grant || st_divide) begin
         assert (window != '0);
       end
       if (st_return || st_idle) begin
-        assert (scan_done || window == '0);
+        assert (scan_done || (window == '0 && busy == '0));
       end
       if (st_pulse && !scan_done) begin
         assert (window != '0);
-        assert ((window & group_mask[CHUNK-1:0]) == '0);
+        assert ((window & ~chunk_cells) == '0);
+        assert ((group_padded & window_cells) == '0);
+        assert ((group_padded & ahead_cells) == '0);
       end
       if (split) begin
         assert (st_pulse && !u_dut.group_q.ready && !scan_done);
@@ -402,13 +435,12 @@ module lzf_cur_sched_formal
       end
 
       // group under construction
-      assert (group_mask[CELLS-1:CHUNK] == '0);
       if (!st_pulse) begin
         assert (group_mask == '0 && !u_dut.group_q.ready && !u_dut.group_q.last);
         assert (!pulse.valid && !in_flight);
       end
       if (st_pulse) begin
-        assert (9'($countones(group_mask[CHUNK-1:0])) + 9'(capacity) == 9'(group_cells));
+        assert (10'($countones(group_mask)) + 10'(capacity) == 10'(group_cells));
         assert (group_cells != '0);
         assert (16'(group_cells) * 16'(weight) <= 16'(grant_units));
         if (!u_dut.group_q.ready && !scan_done) begin
@@ -431,25 +463,18 @@ module lzf_cur_sched_formal
       assert (in_flight == (pulse_en || port_done));
       if (pulse.valid) begin
         assert (!in_flight);
-        assert (pulse.row == u_dut.row_q && pulse.kind == u_dut.kind_q);
+        assert (pulse.row == u_dut.row_q);
       end
       if (pulse.valid || in_flight) begin
         assert (st_pulse);
         assert (pulse.kind == u_dut.kind_q);
-        assert (pulse.mask[CELLS-1:CHUNK] == '0);
-        assert (8'($countones(pulse.mask[CHUNK-1:0])) <= group_cells);
+        assert (9'($countones(pulse.mask)) <= 9'(group_cells));
         if (u_dut.last_flight_q) begin
           assert (scan_done && !u_dut.group_q.ready);
         end
       end
       if (in_flight) begin
         assert (flight_mask_q == pulse.mask && flight_kind_q == pulse.kind);
-      end
-      if (pulse_en) begin
-        assert (u_dut.group_q.ready || split || scan_done);
-      end
-      if (port_done) begin
-        assert (u_dut.group_q.ready || scan_done);
       end
 
       // exact cover of the watched cell
@@ -484,11 +509,18 @@ module lzf_cur_sched_formal
         assert (grant_units >= weight && grant_units <= req_units);
       end
       if (st_divide) begin
-        assert (divide_holds(u_dut.divide_q.quotient, u_dut.divide_q.remainder,
-                             8'(u_dut.divide_q.step), grant_units, weight));
+        assert (divide_holds(
+            u_dut.divide_q.quotient,
+            u_dut.divide_q.remainder,
+            8'(u_dut.divide_q.step),
+            grant_units,
+            weight
+        ));
       end
 
-      // quiet stretches, bounded by the step the scheduler is in
+      // Quiet stretches. The first group of a phase is built after the division, one scan step a
+      // cycle, and every later one while the pulse before it runs, so the quiet count plus the
+      // busy chunks still ahead is bounded while a group is built.
       if (st_count || st_request || st_grant || (st_idle && !phase_done)) begin
         assert (quiet_q == '0);
         assert (!granted_q);
@@ -497,15 +529,15 @@ module lzf_cur_sched_formal
         assert (quiet_q == QUIET_W'(u_dut.divide_q.step) + 1'b1);
       end
       if (st_pulse && busy_port) begin
-        assert (quiet_q <= QUIET_W'(12));
+        assert (BOUND_W'(quiet_q) <= busy_total + BOUND_W'(11));
       end
       if (st_pulse && !busy_port) begin
         if (u_dut.group_q.ready) begin
-          assert (quiet_q <= QUIET_W'(11));
+          assert (BOUND_W'(quiet_q) <= busy_total + BOUND_W'(10));
         end else if (split) begin
-          assert (quiet_q <= QUIET_W'(10));
+          assert (BOUND_W'(quiet_q) + busy_left <= busy_total + BOUND_W'(9));
         end else begin
-          assert (quiet_q <= QUIET_W'(9));
+          assert (BOUND_W'(quiet_q) + busy_left <= busy_total + BOUND_W'(8));
         end
       end
       if (st_return) begin
@@ -517,6 +549,30 @@ module lzf_cur_sched_formal
       if (st_idle && phase_done) begin
         assert (quiet_q <= QUIET_W'(2));
       end
+    end
+  end
+
+  // Reachability: a phase that ends after several pulses, one of them cut inside a chunk
+  logic split_seen_q = 1'b0;
+  logic [1:0] pulses_q = '0;
+
+  always @(posedge clk) begin
+    if (phase.valid) begin
+      split_seen_q <= 1'b0;
+      pulses_q <= '0;
+    end else begin
+      if (split) begin
+        split_seen_q <= 1'b1;
+      end
+      if (port_accept && pulses_q != 2'd3) begin
+        pulses_q <= pulses_q + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (phase_done && pulses_q >= 2'd2 && split_seen_q);
     end
   end
 
