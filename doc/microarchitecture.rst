@@ -221,9 +221,9 @@ a group that starts on a chunk boundary takes two whole chunks in two cycles. On
 the last 6 cells of a chunk takes those, a whole chunk and then 10 cells of the third chunk over
 two cycles, which is four cycles.
 
-A ready group moves to the pulse register once the port has reported the previous pulse done.
-The next group is therefore ready in time if its scan steps fit in the pulse width plus two
-cycles. At the default settings that holds on full masks for every kind (a partial-SET group of
-128 cells needs at most 10 steps against the 10 cycles of an 8-cycle pulse), but a sparse mask or
-a short pulse leaves gaps between the pulses. The request falls after the done of the last pulse,
+A ready group moves to the pulse register in the cycle after the port reports the previous pulse
+done. When the port takes each pulse at once, the next group is ready in time if its scan steps
+fit in the pulse width plus two cycles. At the default settings that holds on full masks for every
+kind (a partial-SET group of 128 cells needs at most 10 steps against the 10 cycles of an 8-cycle
+pulse), but a sparse mask or a short pulse leaves gaps between the pulses. The request falls after the done of the last pulse,
 and the phase is reported done once the grant is back at zero.
