@@ -151,9 +151,9 @@ Results
    ===============  ========================  ===============  =======================  ==========
    wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    4 s
    wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    18 s
-   cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    357 s
+   cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    276 s
                     and invariants
-   cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29      180 s
+   cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29      179 s
                     pulses and a split group
    ===============  ========================  ===============  =======================  ==========
 
