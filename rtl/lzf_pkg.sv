@@ -394,4 +394,24 @@ package lzf_pkg;
 
   localparam logic [31:0] LZF_ID_VALUE = 32'h4c5a_4601;
 
+  // Ladder step references: each code moved by its signed offset, saturating at 0 and 63
+  function automatic ref_code_t ladder_code(ref_code_t code, logic signed [REF_W-1:0] delta);
+    logic signed [REF_W+1:0] sum;
+    sum = $signed({2'b00, code}) + (REF_W + 2)'(delta);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > $signed((REF_W + 2)'({REF_W{1'b1}}))) begin
+      return '1;
+    end
+    return sum[REF_W-1:0];
+  endfunction
+
+  function automatic ref_set_t ladder_refs(ref_set_t base, ref_offset_t offset);
+    return '{
+        r2: ladder_code(base.r2, offset.d2),
+        r1: ladder_code(base.r1, offset.d1),
+        r0: ladder_code(base.r0, offset.d0)
+    };
+  endfunction
+
 endpackage

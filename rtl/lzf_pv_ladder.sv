@@ -22,7 +22,6 @@ module lzf_pv_ladder
 );
 
   localparam int unsigned LADDER_INDEX_W = $clog2(LADDER_STEPS_MAX);
-  localparam int unsigned SUM_W = REF_W + 2;
 
   ladder_step_t step_q;
   logic pending_q;
@@ -66,27 +65,12 @@ module lzf_pv_ladder
   );
 
   // References of the next step
-  function automatic ref_code_t offset_code(ref_code_t code, logic signed [REF_W-1:0] delta);
-    logic signed [SUM_W-1:0] sum;
-    sum = $signed({2'b00, code}) + SUM_W'(delta);
-    if (sum < 0) begin
-      return '0;
-    end else if (sum > $signed(SUM_W'({REF_W{1'b1}}))) begin
-      return '1;
-    end
-    return sum[REF_W-1:0];
-  endfunction
-
   // A retry leaves step_q below LADDER_STEPS, at most 7, so it indexes LADDER[step_q] directly
   ref_offset_t offset;
   ref_set_t step_refs;
 
   assign offset = pv_ladder_start_i ? '0 : cfg_i.ladder[step_q[LADDER_INDEX_W-1:0]];
-  assign step_refs = '{
-          r2: offset_code(ref_ladder_codes_i.r2, offset.d2),
-          r1: offset_code(ref_ladder_codes_i.r1, offset.d1),
-          r0: offset_code(ref_ladder_codes_i.r0, offset.d0)
-      };
+  assign step_refs = ladder_refs(ref_ladder_codes_i, offset);
 
   // Sense command, held until the port takes it
   sense_cmd_t sense_d;

@@ -29,7 +29,6 @@ module lzf_read_ref
   localparam int unsigned THRESHOLDS = 3;
   localparam int unsigned REGION_INDEX_W = 5;
   localparam int unsigned COUNTER_SEL_BIT = 5;
-  localparam int unsigned SUM_W = REF_W + 2;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [PCOUNT_W-1:0] PCOUNT_MAX = '1;
 
@@ -188,17 +187,6 @@ module lzf_read_ref
   end
 
   // Ladder offset of the granted step
-  function automatic ref_code_t offset_code(ref_code_t code, logic signed [REF_W-1:0] delta);
-    logic signed [SUM_W-1:0] sum;
-    sum = $signed({2'b00, code}) + SUM_W'(delta);
-    if (sum < 0) begin
-      return '0;
-    end else if (sum > $signed(SUM_W'({REF_W{1'b1}}))) begin
-      return '1;
-    end
-    return sum[REF_W-1:0];
-  endfunction
-
   ref_set_t arb_base;
   ref_offset_t arb_offset;
   logic [$clog2(LADDER_STEPS_MAX)-1:0] arb_ladder_index;
@@ -207,11 +195,7 @@ module lzf_read_ref
   assign arb_ladder_index = arb_ref_step_i[$clog2(LADDER_STEPS_MAX)-1:0] - 1'b1;
   assign arb_offset = (arb_ref_step_i == '0) ? '0 : cfg_i.ladder[arb_ladder_index];
 
-  assign ref_arb_codes_o = '{
-          r2: offset_code(arb_base.r2, arb_offset.d2),
-          r1: offset_code(arb_base.r1, arb_offset.d1),
-          r0: offset_code(arb_base.r0, arb_offset.d0)
-      };
+  assign ref_arb_codes_o = ladder_refs(arb_base, arb_offset);
 
   assign ref_pv_codes_o = codes_q[pv_ref_region_i];
 
