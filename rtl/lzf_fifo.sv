@@ -4,14 +4,14 @@ module lzf_fifo #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic push_valid,
-    output logic push_ready,
-    input  T     push_data,
-    output logic pop_valid,
-    input  logic pop_ready,
-    output T     pop_data,
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           push_valid,
+    output logic           push_ready,
+    input  T               push_data,
+    output logic           pop_valid,
+    input  logic           pop_ready,
+    output T               pop_data,
     output logic [PTR_W:0] count
 );
 

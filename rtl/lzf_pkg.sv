@@ -277,11 +277,11 @@ package lzf_pkg;
 
   // Telemetry events from the read side
   typedef struct packed {
-    logic         valid;
+    logic                  valid;
     logic [AXI_ADDR_W-1:0] addr;
-    half_status_e odd_status;
-    half_status_e even_status;
-    logic [2:0]   even_bits;
+    half_status_e          odd_status;
+    half_status_e          even_status;
+    logic [2:0]            even_bits;
   } rd_event_t;
 
   // Map register access from the register file
@@ -293,11 +293,11 @@ package lzf_pkg;
 
   // Software configuration
   typedef struct packed {
-    logic [3:0]                    t_sense;
-    logic [7:0]                    t_reset;
-    logic [7:0]                    t_set;
-    logic [7:0]                    t_pset;
-    logic [7:0]                    t_pwrup;
+    logic [3:0] t_sense;
+    logic [7:0] t_reset;
+    logic [7:0] t_set;
+    logic [7:0] t_pset;
+    logic [7:0] t_pwrup;
   } cfg_timing_t;
 
   typedef struct packed {
@@ -316,29 +316,29 @@ package lzf_pkg;
   } cfg_current_t;
 
   typedef struct packed {
-    logic                    host_en;
-    logic                    map_sync;
-    logic                    scrub_pause;
-    logic                    sleep_en;
-    logic                    pd_en;
-    logic [MAP_SEQ_W-1:0]    map_ack;
-    cfg_timing_t             timing;
-    cfg_pv_t                 pv;
-    cfg_current_t            current;
-    logic [7:0]              read_run_limit;
-    logic [15:0]             gap_interval;
-    logic [15:0]             scrub_idle;
-    logic [2:0]              refresh_bits;
-    logic [1:0]              refresh_age;
-    logic [1:0]              migrate_wear;
-    logic [15:0]             sleep_idle;
-    logic [4:0]              epoch_shift;
-    logic [2:0][AGE_W-1:0]    age_thresh;
-    logic [2:0][PCOUNT_W-1:0] wear_thresh;
-    ref_set_t [REF_TABLE_ENTRIES-1:0] ref_table;
-    ref_set_t                verify_lo;
-    ref_set_t                verify_hi;
-    logic [LADDER_W-1:0]     ladder_steps;
+    logic                               host_en;
+    logic                               map_sync;
+    logic                               scrub_pause;
+    logic                               sleep_en;
+    logic                               pd_en;
+    logic [MAP_SEQ_W-1:0]               map_ack;
+    cfg_timing_t                        timing;
+    cfg_pv_t                            pv;
+    cfg_current_t                       current;
+    logic [7:0]                         read_run_limit;
+    logic [15:0]                        gap_interval;
+    logic [15:0]                        scrub_idle;
+    logic [2:0]                         refresh_bits;
+    logic [1:0]                         refresh_age;
+    logic [1:0]                         migrate_wear;
+    logic [15:0]                        sleep_idle;
+    logic [4:0]                         epoch_shift;
+    logic [2:0][AGE_W-1:0]              age_thresh;
+    logic [2:0][PCOUNT_W-1:0]           wear_thresh;
+    ref_set_t [REF_TABLE_ENTRIES-1:0]   ref_table;
+    ref_set_t                           verify_lo;
+    ref_set_t                           verify_hi;
+    logic [LADDER_W-1:0]                ladder_steps;
     ref_offset_t [LADDER_STEPS_MAX-1:0] ladder;
   } cfg_t;
 
@@ -407,11 +407,13 @@ package lzf_pkg;
   endfunction
 
   function automatic ref_set_t ladder_refs(ref_set_t base, ref_offset_t offset);
-    return '{
+    return
+    '{
         r2: ladder_code(base.r2, offset.d2),
         r1: ladder_code(base.r1, offset.d1),
         r0: ladder_code(base.r0, offset.d0)
-    };
+    }
+    ;
   endfunction
 
 endpackage
