@@ -57,7 +57,7 @@ module lzf_axi_rd
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   localparam int unsigned WORK_W = 12;
-  localparam int unsigned WINDOW_W = 9;
+  localparam int unsigned WINDOW_W = 10;
   localparam int unsigned BOOKINGS = 2;
   localparam int unsigned BOOK_DELAY_W = 5;
 
@@ -210,6 +210,7 @@ module lzf_axi_rd
   work_t drop_beats;
   window_t r_window_q;
   window_t window_start;
+  window_t window_next;
   book_t book_q[BOOKINGS];
   book_t book_d[BOOKINGS];
   logic [BOOKINGS-1:0] book_push;
@@ -555,11 +556,11 @@ module lzf_axi_rd
   // last booked window. A sense AR books cycles tSENSE+4 to tSENSE+3+beats, and is
   // taken only when both counts end before them, which holds for any order of
   // service while the beat logic never idles with work ready. Reads that need no
-  // sense add their beats at once. A line that misses its window (through the
+  // sense add their beats at once, and while a window is booked they also extend it,
+  // because they may wait for its line behind an older read of their ID. A line that misses its window (through the
   // solver, or on a retry) has its booked beats dropped when the window comes due
   // and adds them again when it finishes, so a corrected line is charged once.
-  // Beats that wait (R stall, or an ID blocked behind an older read) stay in the
-  // count, so it also holds under R backpressure.
+  // Beats held by an R stall stay in the count, so it also holds under R backpressure.
   assign dec_finish = dec_good || dec_fail;
   assign dec_late = dec_finish && !(|book_hit);
   assign ar_beats = work_t'(s_axi_arlen) + work_t'(1);
@@ -631,13 +632,23 @@ module lzf_axi_rd
 
   assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
 
+  always_comb begin
+    if (sense_fire) begin
+      window_next = window_start + window_t'(s_axi_arlen);
+    end else if (ar_fire && (r_window_q != '0)) begin
+      window_next = r_window_q - window_t'(1) + window_t'(ar_beats);
+    end else begin
+      window_next = r_window_q - window_t'(1);
+    end
+  end
+
   lzf_reg #(
       .T(window_t)
   ) u_r_window (
       .clk  (clk),
       .rst_n(rst_n),
       .en   ((r_window_q != '0) || sense_fire),
-      .d    (sense_fire ? window_start + window_t'(s_axi_arlen) : r_window_q - window_t'(1)),
+      .d    (window_next),
       .q    (r_window_q)
   );
 
