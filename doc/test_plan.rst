@@ -546,8 +546,14 @@ Cases found:
    the fresh row with codes two steps past the verify references. Many cells read wrong and both
    the block and the reference decoder miscorrected the even half. The test's ladder was at fault,
    and it now stays inside the verify references. retry_program_between keeps the sequence.
+#. rand_hold seed 1, run in CI after the read channel's pacing was changed to charge a corrected
+   line once, failed the front-end checker's latency assertion: a clean read's first beat came 14
+   cycles after its AR instead of 13. A line-buffer hit of ID 0, accepted before that read, waited
+   behind an older sensed read of ID 0 and sent its two beats into the new read's window. The
+   specification lets a line-buffer hit delay only reads accepted before it, so this was a design
+   fault. A read without a sense taken while a window is booked now extends the booking.
 
-No failure was traced to the design.
+During the soak itself no failure was traced to the design.
 
 Not covered
 -----------
