@@ -17,10 +17,10 @@ UNIT_TESTS := regs codec front arb pv models
 # holds itself to a run-time limit.
 ci:
 	$(MAKE) -k lint elab test-py; first=$$?; \
-	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
+	  $(MAKE) -k -j4 test-units test-top test-verilator mutants signoff-ci; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
+.PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -84,6 +84,12 @@ test-verilator:
 # in $(BUILD)/coverage
 coverage: $(VENV)/done
 	BUILD=$(BUILD) bash dv/cov/run.sh dv/cov/cov_tests.txt dv/cov/cov_units.txt 2
+
+# Sign-off in CI: the synthesized netlist proven equal to the RTL, and two top-level tests run on
+# it from unknown flop values. The full set, and the routed netlist, run outside CI.
+signoff-ci:
+	$(MAKE) equiv EQUIV_WALL=900
+	$(MAKE) netlist-test NETLIST_TESTS="smoke:1 rand_traffic:1"
 
 # Proofs, outside CI until every unit runs at the top level
 formal:
