@@ -18,6 +18,10 @@ SIM_FAIL_PATTERN = ^(ERROR: |FATAL)
 tools-present:
 	@command -v poppy > /dev/null || { echo "missing tool: simulator (poppy)"; exit 1; }
 	@command -v gatesyn > /dev/null || { echo "missing tool: synthesis (gatesyn)"; exit 1; }
+	@command -v $(EQCHECK) > /dev/null || { echo "missing tool: equivalence ($(EQCHECK))"; exit 1; }
+	@command -v $(STA) > /dev/null || { echo "missing tool: static timing ($(STA))"; exit 1; }
+	@test -f $(SYN_LIB) || { echo "missing cell library: $(SYN_LIB) (is PDK_ROOT set?)"; exit 1; }
+	@test -d $(CELL_MODELS) || { echo "missing cell models: $(CELL_MODELS)"; exit 1; }
 
 # Synthesis of the whole design at the slow corner, then static timing of its netlist at the
 # slow and fast corners and a summary of both
