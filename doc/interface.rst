@@ -150,8 +150,10 @@ cycle and the R channel will be free when its data arrive, so reads wait in fron
 handshake while the macro or the R channel is busy. An AR whose line's
 youngest line-buffer entry is full (see `Ordering`_) is accepted without waiting for the macro,
 also while a line job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
-when a write slot is free and the line buffer can take it, by merging into an entry for the same
-line whose job has not started or by opening a free entry.
+when a write slot is free and the AW before it has found its line-buffer entry, at the latest in the
+same cycle. The AW is registered and reaches the line buffer in the next cycle, where it merges into
+an entry for the same line whose job has not started or opens a free entry. While neither is possible
+it waits in the register.
 
 For a clean line, with no R backpressure, the first R beat of a read comes tSENSE+5 cycles after
 the AR handshake, for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
