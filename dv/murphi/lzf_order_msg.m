@@ -54,7 +54,7 @@ type
   vmask_t: array[val_t] of boolean;
 
   rd_state_t: enum {R_FREE, R_PEND, R_SENSE, R_DONE};
-  wr_state_t: enum {W_FREE, W_DATA, W_WAIT, W_DONE};
+  wr_state_t: enum {W_FREE, W_OPEN, W_DATA, W_WAIT, W_DONE};
   owner_t: enum {M_IDLE, M_READ, M_HOST, M_MOVE};
   phase_t: enum {J_FILL, J_PROG, J_DONE};
 
@@ -299,7 +299,7 @@ begin
     end;
   end;
   for w: ws_t do
-    if wr[w].st = W_DATA then
+    if wr[w].st = W_OPEN | wr[w].st = W_DATA then
       wr[w].dep[s] := false;
     end;
   end;
@@ -373,7 +373,7 @@ begin
     rd[s].forbid[g] := stale[ar_line][g];
   end;
   for w: ws_t do
-    if wr[w].st = W_DATA then
+    if wr[w].st = W_OPEN | wr[w].st = W_DATA then
       if wr[w].dep_ar then
         wr[w].dep[s] := true;
       end;
@@ -611,43 +611,18 @@ ruleset s: rs_t do
   end;
 end;
 
--- AW: merge into the line's entry whose job has not started, or open a free one
+-- AW: a free write slot, once the AW before it has found its entry
+function aw_finding(): boolean;
+begin
+  return exists o: ws_t do wr[o].st = W_OPEN end;
+end;
+
 ruleset s: ws_t do
   rule "AW accepted"
-    aw_valid & free_wr_slot(s) &
-    (exists e: ent_t do lb[e].valid & lb[e].line = aw_line & !lb[e].started end |
-     lb_count() < NENT)
+    aw_valid & free_wr_slot(s) & !aw_finding()
   ==>
-  var target: ent_t;
-  var found: boolean;
   begin
-    found := false;
-    for e: ent_t do
-      if lb[e].valid & lb[e].line = aw_line & !lb[e].started then
-        target := e;
-        found := true;
-      end;
-    end;
-    if !found then
-      for e: ent_t do
-        if !lb[e].valid & !found then
-          target := e;
-          found := true;
-        end;
-      end;
-      lb[target].valid := true;
-      lb[target].line := aw_line;
-      lb[target].rank := lb_count() - 1;
-      lb[target].started := false;
-      lb[target].missing := 0;
-      for g: grp_t do
-        lb[target].mask[g] := false;
-        undefine lb[target].data[g];
-      end;
-    end;
-    lb[target].missing := lb[target].missing + 1;
-
-    wr[s].st := W_DATA;
+    wr[s].st := W_OPEN;
     wr[s].id := aw_id;
     wr[s].line := aw_line;
     wr[s].rank := wr_used() - 1;
@@ -656,7 +631,7 @@ ruleset s: ws_t do
     wr[s].strobe := aw_strobe;
     wr[s].beat := aw_strobe[0] ? 0 : 1;
     wr[s].val := NLINE + writes_used;
-    wr[s].entry := target;
+    undefine wr[s].entry;
     wr[s].err := false;
     for r: rs_t do
       wr[s].dep[r] := aw_waits & rd[r].st != R_FREE;
@@ -676,6 +651,47 @@ ruleset s: ws_t do
     undefine aw_line;
     undefine aw_strobe;
     undefine aw_waits;
+  end;
+end;
+
+-- The registered AW merges into the line's entry whose job has not started,
+-- or opens a free one, and waits while neither is possible
+ruleset s: ws_t do
+  rule "AW finds its entry"
+    wr[s].st = W_OPEN &
+    (exists e: ent_t do lb[e].valid & lb[e].line = wr[s].line & !lb[e].started end |
+     lb_count() < NENT)
+  ==>
+  var target: ent_t;
+  var found: boolean;
+  begin
+    found := false;
+    for e: ent_t do
+      if lb[e].valid & lb[e].line = wr[s].line & !lb[e].started then
+        target := e;
+        found := true;
+      end;
+    end;
+    if !found then
+      for e: ent_t do
+        if !lb[e].valid & !found then
+          target := e;
+          found := true;
+        end;
+      end;
+      lb[target].valid := true;
+      lb[target].line := wr[s].line;
+      lb[target].rank := lb_count() - 1;
+      lb[target].started := false;
+      lb[target].missing := 0;
+      for g: grp_t do
+        lb[target].mask[g] := false;
+        undefine lb[target].data[g];
+      end;
+    end;
+    lb[target].missing := lb[target].missing + 1;
+    wr[s].entry := target;
+    wr[s].st := W_DATA;
   end;
 end;
 
@@ -929,6 +945,12 @@ invariant "every write waiting for its job has a live entry for its line"
   forall s: ws_t do
     (wr[s].st = W_DATA | wr[s].st = W_WAIT) ->
       (lb[wr[s].entry].valid & lb[wr[s].entry].line = wr[s].line)
+  end;
+
+invariant "a write finding its entry is the youngest write"
+  forall s: ws_t do
+    wr[s].st = W_OPEN ->
+      !exists o: ws_t do wr[o].st != W_FREE & wr[o].rank > wr[s].rank end
   end;
 
 invariant "one unstarted entry per line"

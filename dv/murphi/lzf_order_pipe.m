@@ -4,8 +4,10 @@
 -- cycle, and its body computes every stage from the registers at the start
 -- of the cycle, then updates them at the edge. The arbiter decides in cycle 0
 -- (acceptance, acc lookup, LA + START registered) and grants in cycle 1
--- (translation with GAP and the retirement table, grant lookup). A line job
--- updates the map and frees its entry in the cycle of its done pulse.
+-- (translation with GAP and the retirement table, grant lookup). An AW is
+-- registered at its handshake and finds its entry in a later cycle, and its
+-- W data arrive after that. A line job updates the map and frees its entry in
+-- the cycle of its done pulse.
 
 const
   NLINE: 2;
@@ -13,6 +15,7 @@ const
   NENT: 2;
   NSPARE: 1;
   NROW: 4;
+  NWSLOT: 2;
   SENSE_CYCLES: 2;
   JOB_CYCLES: 2;
 
@@ -20,7 +23,7 @@ const
   -- hazard it closes
   FIX_HIT_COPY: true;
   FIX_DONE_BUBBLE: true;
-  FIX_SELECT_MERGE: true;
+  FIX_GRANT_DROP: true;
 
 type
   line_t: 0..NLINE-1;
@@ -29,9 +32,10 @@ type
   row_t: 0..NROW-1;
   spare_t: 0..NSPARE-1;
   count_t: 0..3;
+  owed_t: 0..NWSLOT;
 
   op_t: enum {OP_NONE, OP_READ, OP_JOB, OP_MOVE};
-  aw_t: enum {AW_NONE, AW_PARTIAL, AW_FULL, AW_LATE};
+  aw_t: enum {AW_NONE, AW_PARTIAL, AW_FULL};
   mac_t: enum {MAC_IDLE, MAC_SENSE, MAC_HOST, MAC_MOVE};
 
   entry_t: record
@@ -39,8 +43,14 @@ type
     line: line_t;
     rank: ent_t;
     full: boolean;
-    pending: boolean;
+    pending: owed_t;
     started: boolean;
+  end;
+
+  -- A write whose AW has found its entry and whose WLAST is still to come
+  owed_write_t: record
+    entry: ent_t;
+    full: boolean;
   end;
 
   cell_t: record
@@ -62,6 +72,15 @@ var
   arr: array[row_t] of cell_t;
   lb: array[ent_t] of entry_t;
 
+  -- AW register between the handshake and the line buffer
+  awq_valid: boolean;
+  awq_line: line_t;
+  awq_full: boolean;
+
+  -- Writes owed W data, in AW order
+  owed: array[0..NWSLOT-1] of owed_write_t;
+  owed_count: owed_t;
+
   -- AR held by the master until ARREADY
   ar_valid: boolean;
   ar_line: line_t;
@@ -73,8 +92,6 @@ var
   grant_entry: ent_t;
   hit_valid: boolean;
   hit_line: line_t;
-  selected_valid: boolean;
-  selected: ent_t;
 
   -- Macro
   mac: mac_t;
@@ -127,9 +144,28 @@ begin
   return exists e: ent_t do youngest(line, true, e) end;
 end;
 
+-- An AW may merge into an entry of its line whose job has not started
+function mergeable(e: ent_t; line: line_t): boolean;
+begin
+  return lb[e].valid & lb[e].line = line & !lb[e].started;
+end;
+
+-- The registered AW finds its entry in this cycle, by a merge or a free entry
+function open_merge(e: ent_t): boolean;
+begin
+  return awq_valid & mergeable(e, awq_line);
+end;
+
+function open_ready(): boolean;
+begin
+  return awq_valid &
+    exists e: ent_t do mergeable(e, awq_line) | !lb[e].valid end;
+end;
+
+-- An entry taking a merge in this cycle is not offered as a job
 function ready(e: ent_t): boolean;
 begin
-  return lb[e].valid & !lb[e].started & !lb[e].pending;
+  return lb[e].valid & !lb[e].started & lb[e].pending = 0 & !open_merge(e);
 end;
 
 function oldest_ready(e: ent_t): boolean;
@@ -152,11 +188,24 @@ begin
   return n;
 end;
 
--- An AW may merge into an entry whose job has not started (nor been selected)
-function mergeable(e: ent_t; line: line_t): boolean;
+function slots_used(): 0..NWSLOT + 1;
 begin
-  return lb[e].valid & lb[e].line = line & !lb[e].started &
-    !(FIX_SELECT_MERGE & selected_valid & selected = e);
+  if awq_valid then
+    return owed_count + 1;
+  end;
+  return owed_count;
+end;
+
+function owes(e: ent_t): owed_t;
+var n: owed_t;
+begin
+  n := 0;
+  for k: 0..NWSLOT-1 do
+    if k < owed_count then
+      if owed[k].entry = e then n := n + 1; end;
+    end;
+  end;
+  return n;
 end;
 
 procedure free_entry(e: ent_t);
@@ -213,25 +262,30 @@ begin
     undefine lb[e];
     lb[e].valid := false;
   end;
+  awq_valid := false;
+  undefine awq_line;
+  undefine awq_full;
+  undefine owed;
+  owed_count := 0;
   ar_valid := false;
   undefine ar_line;
   clear_grant();
   hit_valid := false;
   undefine hit_line;
-  selected_valid := false;
-  undefine selected;
   clear_mac();
   move_due := false;
 end;
 
--- One clock cycle. Inputs: a new AR, an AW with its W data (partial, full,
--- or partial with W beats still to come), the last W beat of the oldest entry
--- still waiting for one, and a program that leaves too many stuck cells.
+-- One clock cycle. Inputs: a new AR, an AW handshake (a write of the full
+-- line or part of it), the last W beat of the oldest write still owed data,
+-- and a program that leaves too many stuck cells. An AW is taken while a
+-- write slot is free and the AW before it finds its entry in this cycle.
 ruleset new_ar: boolean; ar_in: line_t; aw: aw_t; aw_in: line_t; w_last: boolean;
         stuck: boolean do
 rule "clock"
   (!new_ar | !ar_valid) & (new_ar | ar_in = 0) & (aw != AW_NONE | aw_in = 0) &
-  (!w_last | exists e: ent_t do lb[e].valid & lb[e].pending end) &
+  (aw = AW_NONE | (slots_used() < NWSLOT & (!awq_valid | open_ready()))) &
+  (!w_last | owed_count > 0) &
   (!stuck | (mac = MAC_HOST & mac_count = 1 & !mac_retire & spare_ptr < NSPARE))
 ==>
 var
@@ -247,11 +301,33 @@ var
   copy_full: boolean;
   source: slot_t;
   w_entry: ent_t;
-  aw_full: boolean;
-  aw_late: boolean;
+  open_fire: boolean;
+  open_new: boolean;
+  open_target: ent_t;
+  job_start: boolean;
 begin
-  aw_full := aw = AW_FULL;
-  aw_late := aw = AW_LATE;
+  -- AW register: merge or open, from the entries at the start of the cycle
+  open_fire := open_ready();
+  open_new := false;
+  if open_fire then
+    found := false;
+    for e: ent_t do
+      if mergeable(e, awq_line) then
+        found := true;
+        open_target := e;
+      end;
+    end;
+    if !found then
+      open_new := true;
+      for e: ent_t do
+        if !lb[e].valid & !found then
+          found := true;
+          open_target := e;
+        end;
+      end;
+    end;
+  end;
+
   -- Macro progress; a job's last cycle carries its done pulse
   done_pulse := false;
   free_next := false;
@@ -346,26 +422,30 @@ begin
     mac_row := row_of_slot(slot_of_sum(grant_sum));
     mac_copied := copy_full;
   elsif grant_op = OP_JOB then
-    if mac != MAC_IDLE then
-      error "job granted while the macro is busy";
+    -- The job starts only while its entry is still the oldest ready one
+    job_start := !FIX_GRANT_DROP | oldest_ready(grant_entry);
+    if job_start then
+      if mac != MAC_IDLE then
+        error "job granted while the macro is busy";
+      end;
+      if !lb[grant_entry].valid | lb[grant_entry].started then
+        error "job granted for an entry that is gone or running";
+      end;
+      if lb[grant_entry].pending > 0 then
+        error "job started with a merged write still missing WLAST";
+      end;
+      if row_of_slot(slot_of_sum(grant_sum)) != row_of_line(grant_line) then
+        error "job translated with a stale LA + START";
+      end;
+      lb[grant_entry].started := true;
+      mac := MAC_HOST;
+      mac_count := JOB_CYCLES;
+      mac_line := grant_line;
+      mac_entry := grant_entry;
+      mac_slot := slot_of_sum(grant_sum);
+      mac_row := row_of_slot(mac_slot);
+      mac_retire := false;
     end;
-    if !lb[grant_entry].valid | lb[grant_entry].started then
-      error "job granted for an entry that is gone or running";
-    end;
-    if lb[grant_entry].pending then
-      error "job started with a merged write still missing WLAST";
-    end;
-    if row_of_slot(slot_of_sum(grant_sum)) != row_of_line(grant_line) then
-      error "job translated with a stale LA + START";
-    end;
-    lb[grant_entry].started := true;
-    mac := MAC_HOST;
-    mac_count := JOB_CYCLES;
-    mac_line := grant_line;
-    mac_entry := grant_entry;
-    mac_slot := slot_of_sum(grant_sum);
-    mac_row := row_of_slot(mac_slot);
-    mac_retire := false;
   elsif grant_op = OP_MOVE then
     if mac != MAC_IDLE then
       error "move granted while the macro is busy";
@@ -413,8 +493,6 @@ begin
   clear_grant();
   hit_valid := false;
   undefine hit_line;
-  selected_valid := false;
-  undefine selected;
   if decide = OP_READ then
     grant_op := OP_READ;
     grant_line := decide_line;
@@ -424,8 +502,6 @@ begin
     grant_entry := decide_entry;
     grant_line := decide_line;
     grant_sum := decide_sum;
-    selected_valid := true;
-    selected := decide_entry;
   elsif decide = OP_MOVE then
     grant_op := OP_MOVE;
     move_due := false;
@@ -439,41 +515,45 @@ begin
     undefine ar_line;
   end;
 
-  -- Edge: host inputs
+  -- Edge: WLAST of the oldest write owed data
   if w_last then
-    for e: ent_t do
-      if lb[e].valid & lb[e].pending &
-         !exists f: ent_t do lb[f].valid & lb[f].pending & lb[f].rank < lb[e].rank end then
-        w_entry := e;
-      end;
+    w_entry := owed[0].entry;
+    if !lb[w_entry].valid | lb[w_entry].started then
+      error "W beat for an entry that is gone or whose job has started";
     end;
-    lb[w_entry].pending := false;
+    lb[w_entry].pending := lb[w_entry].pending - 1;
+    lb[w_entry].full := lb[w_entry].full | owed[0].full;
+    for k: 0..NWSLOT-2 do
+      owed[k] := owed[k + 1];
+    end;
+    undefine owed[NWSLOT - 1];
+    owed_count := owed_count - 1;
   end;
+
+  -- Edge: the registered AW enters the line buffer
+  if open_fire then
+    if open_new then
+      lb[open_target].valid := true;
+      lb[open_target].line := awq_line;
+      lb[open_target].rank := lb_count() - 1;
+      lb[open_target].full := false;
+      lb[open_target].pending := 0;
+      lb[open_target].started := false;
+    end;
+    lb[open_target].pending := lb[open_target].pending + 1;
+    owed[owed_count].entry := open_target;
+    owed[owed_count].full := awq_full;
+    owed_count := owed_count + 1;
+    awq_valid := false;
+    undefine awq_line;
+    undefine awq_full;
+  end;
+
+  -- Edge: AW handshake
   if aw != AW_NONE then
-    found := false;
-    for e: ent_t do
-      if mergeable(e, aw_in) then
-        found := true;
-        target := e;
-      end;
-    end;
-    if found then
-      lb[target].full := lb[target].full | aw_full;
-      lb[target].pending := lb[target].pending | aw_late;
-    elsif lb_count() < NENT then
-      for e: ent_t do
-        if !lb[e].valid & !found then
-          found := true;
-          target := e;
-        end;
-      end;
-      lb[target].valid := true;
-      lb[target].line := aw_in;
-      lb[target].rank := lb_count() - 1;
-      lb[target].full := aw_full;
-      lb[target].pending := aw_late;
-      lb[target].started := false;
-    end;
+    awq_valid := true;
+    awq_line := aw_in;
+    awq_full := aw = AW_FULL;
   end;
   if new_ar then
     ar_valid := true;
@@ -487,12 +567,21 @@ invariant "the map is a bijection from lines to rows"
     a != b -> row_of_line(a) != row_of_line(b)
   end end;
 
-invariant "one entry per line takes merges"
+invariant "one unstarted entry per line"
   forall e: ent_t do forall f: ent_t do
     (e != f & lb[e].valid & lb[f].valid & lb[e].line = lb[f].line) ->
-      (lb[e].started | lb[f].started |
-       (selected_valid & (selected = e | selected = f)))
+      (lb[e].started | lb[f].started)
   end end;
 
+invariant "a started job owes no WLAST"
+  forall e: ent_t do
+    (lb[e].valid & lb[e].started) -> lb[e].pending = 0
+  end;
+
+invariant "missing-WLAST counts match the writes owed data"
+  forall e: ent_t do
+    lb[e].valid -> lb[e].pending = owes(e)
+  end;
+
 liveness "the line buffer drains"
-  lb_count() = 0;
+  lb_count() = 0 & !awq_valid;

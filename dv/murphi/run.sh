@@ -87,7 +87,7 @@ variant msg_fault_hold lzf_order_msg.m fail "FIX_HOLD=false MAP_CHANGES=true MAX
 variant pipe lzf_order_pipe.m pass ""
 variant pipe_fault_hit_copy lzf_order_pipe.m fail "FIX_HIT_COPY=false"
 variant pipe_fault_done_bubble lzf_order_pipe.m fail "FIX_DONE_BUBBLE=false"
-variant pipe_fault_select_merge lzf_order_pipe.m fail "FIX_SELECT_MERGE=false"
+variant pipe_fault_grant_drop lzf_order_pipe.m fail "FIX_GRANT_DROP=false"
 
 if [ "$failed" -ne 0 ]; then
   echo "FAIL murphi models"
