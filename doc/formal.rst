@@ -149,17 +149,19 @@ Results
    ===============  ========================  ===============  =======================  ==========
    Task             Properties                Engine           Result                   Time
    ===============  ========================  ===============  =======================  ==========
-   wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    4 s
-   wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    18 s
+   wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    2 s
+   wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    47 s
    cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    276 s
                     and invariants
    cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29      179 s
                     pulses and a split group
    ===============  ========================  ===============  =======================  ==========
 
-Run times are wall-clock times with one task at a time. The cover task shows that the assumptions
-leave the interesting runs possible: a phase that is reported done after at least two pulses, one
-of whose groups ended inside a chunk.
+Run times are wall-clock times with one task at a time. The wear leveler times are from a later
+run that shared the machine with other jobs, in which the scheduler tasks took 304 s and 402 s, so
+they are upper figures. The cover task shows that the assumptions leave the interesting runs
+possible: a phase that is reported done after at least two pulses, one of whose groups ended
+inside a chunk.
 
 The same invariants with narrower masks prove faster, which helps while they are being changed:
 masks of 32 cells in 74 s and of 48 cells in 95 s (``-G WINDOW=n`` on ``read_slang``). A one-line
@@ -183,9 +185,14 @@ Properties in simulation
 
 Every proven property also runs as a concurrent assertion in simulation. Most were already in the
 bound checkers of the two units. The progress bound was missing, so it is in
-``dv/chk/lzf_formal_props_chk.sv``, bound by ``dv/chk/lzf_formal_props_bind.sv``. Its bound is 40
-cycles there, looser than the proven 30. The unit testbench of the sequencer (seed 1) passes with
-it. The group accounting invariants also run in simulation, in ``lzf_cur_chk``.
+``dv/chk/lzf_formal_props_chk.sv``, bound by ``dv/chk/lzf_formal_props_bind.sv``. It counts the
+same cycles as the harness: from the first nonzero grant of a phase, restarted by a pulse offered,
+by a pulse between its acceptance and its done cycle, and by the end of the phase. When a phase is
+offered, the checker counts the busy chunks of its mask and asserts the proven bound of 11 plus
+that count, which is 30 for a full mask. The top-level testbench binds it through the checker list.
+The unit testbench of the sequencer does not list it, but with the checker added to its files seed 1
+passes, and its phases reach the bound exactly: with 10 in place of 11 the assertion fails. The
+group accounting invariants also run in simulation, in ``lzf_cur_chk``.
 
 .. table:: Simulation assertions
 
