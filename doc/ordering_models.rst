@@ -6,8 +6,9 @@ buffer and the operation arbiter before their RTL. The message model
 (``dv/murphi/lzf_order_msg.m``) follows transactions as messages between the
 master, the front end, the line buffer, the arbiter and the line jobs. The
 pipeline model (``dv/murphi/lzf_order_pipe.m``) follows the arbiter cycle by
-cycle, with the acceptance decision one cycle ahead of the grant. Both run
-under Rumur, outside CI::
+cycle, with the acceptance decision one cycle ahead of the grant and the AW
+registered one cycle ahead of the line buffer. Both run under Rumur, outside
+CI::
 
    dv/murphi/run.sh [build folder]      # default build/murphi
 
@@ -32,9 +33,12 @@ It contains:
 * AR held on the channel until accepted. An AR with a full line-buffer entry
   completes from the entry at once, also while a job holds the macro. An AR
   that needs a sense is accepted only together with its grant.
-* AW merging into the line's entry whose job has not started, or opening a
-  free entry, with a per-entry count of writes still missing WLAST. W beats
-  follow AW order, one beat per byte group.
+* AW accepted into a free write slot once the AW before it has found its
+  entry. In a later step it merges into the line's entry whose job has not
+  started, or opens a free entry, with a per-entry count of writes still
+  missing WLAST. A read can be accepted, granted or completed in between and
+  does not see the write. W beats follow AW order, one beat per byte group,
+  and start after the AW has found its entry.
 * The grant order of the plan: gap move, then a retry, then a new read unless
   a program job is ready and has been passed over ``READ_RUN_LIMIT`` times or
   the buffer is full, then the oldest ready program job.
@@ -77,49 +81,52 @@ writes per round (``MAXR``, ``MAXW``) and turns on the features it covers.
    * - msg_host_r2w1
      - W waiting on R
      - 2, 1
-     - 91,414
+     - 107,990
      - 2 s
    * - msg_host_r1w2
      - W waiting on R
      - 1, 2
-     - 579,364
-     - 17 s
+     - 739,748
+     - 11 s
    * - msg_errors_r2w1
      - uncorrectable reads and fills
      - 2, 1
-     - 431,602
-     - 11 s
+     - 461,490
+     - 7 s
    * - msg_errors_r1w2
      - uncorrectable reads and fills
      - 1, 2
-     - 1,414,812
-     - 36 s
+     - 1,606,172
+     - 30 s
    * - msg_map_r2w1
      - W waiting on R, move, retirement, MAP_SYNC
      - 2, 1
-     - 2,254,553
-     - 51 s
+     - 2,656,521
+     - 67 s
    * - msg_map_r1w2
-     - the same, without the liveness property
+     - move, retirement, MAP_SYNC, without the liveness property
      - 1, 2
-     - 28,371,838
-     - 162 s
+     - 24,160,718
+     - 173 s
    * - msg_map_errors_r1w1
      - move, retirement, MAP_SYNC, uncorrectable reads and fills
      - 1, 1
-     - 1,232,188
-     - 20 s
+     - 1,414,076
+     - 19 s
 
-The times were measured on an 8-thread machine with the models run one after
-another. The whole script, seeded faults included, takes about six minutes.
-With the liveness property, msg_map_r1w2 finishes its search in about three
-minutes but needs more than three more for the liveness fixpoint, so that
-variant relies on Rumur's deadlock check alone.
+The times were measured on an 8-thread machine shared with other jobs, with
+the models run one after another. The whole script, seeded faults included,
+takes about seven minutes.
+The map variant with two writes is the largest. Run with W data waiting on
+reads it needed 36.8 million states and 271 s, too close to the limit, so it
+runs without them, and it relies on Rumur's deadlock check alone because the
+liveness fixpoint takes longer than the search.
 
 The model leaves out:
 
-* more than two reads or two writes in flight within one round, and two reads
-  together with two writes in one round;
+* more than two reads or two writes in flight within one round, two reads
+  together with two writes in one round, and W data waiting on reads in a
+  round with map changes and two writes;
 * the 8 read slots, 4 write slots and 4 entries of the design, and the read
   run limit above one;
 * narrow and wrapping bursts (a write is one or two byte groups), W beats
@@ -134,27 +141,39 @@ Pipeline model
 --------------
 
 One rule is one clock cycle. Its parameters are the inputs of that cycle (a
-new AR, an AW with full or partial data or with W beats still to come, the
-last W beat of the oldest waiting entry, and a program that leaves too many
-stuck cells). The body computes every stage from the registers at the start
-of the cycle and updates them at the edge:
+new AR, an AW handshake for a whole line or part of one, the WLAST of the
+oldest write still owed data, and a program that leaves too many stuck
+cells). The body computes every stage from the registers at the start of the
+cycle and updates them at the edge:
 
+* AW: the handshake fills the AW register, which is possible while a write
+  slot is free and the register is empty or empties in this cycle. In the
+  next cycle the registered AW merges into the entry of its line whose job
+  has not started or opens a free entry, and it stays in the register while
+  neither is possible. The write then waits for its WLAST, which brings its
+  data (a full write makes the entry full).
 * Cycle 0: the acc lookup, acceptance of full-entry hits, the decision of the
-  next grant (move, read, oldest ready job) and LA + START registered.
+  next grant (move, read, oldest ready job) and LA + START registered. An
+  entry taking a merge in this cycle is not ready.
 * Cycle 1: translation from the registered sum with the current GAP and
-  retirement table, the grant lookup, and the start of the sense or job.
+  retirement table, the grant lookup, and the start of the sense or job. A
+  job starts only while its entry is still the oldest ready one, otherwise
+  the grant is dropped and the arbiter decides again.
 * The sense holds the macro for two cycles and the job for two cycles (the
   lengths do not change the ordering). A job updates the array, the map and
   the line buffer at the edge of its done pulse.
 
 It checks that every translation at grant equals the translation of the
 current map, that a sense reads the row holding its line, that no grant finds
-the macro busy, that a job never starts with a merged write missing WLAST,
-that a full-hit read copies a full entry of its line, the map bijection and
-that the line buffer can always drain.
+the macro busy, that a job never starts or runs with a merged write missing
+WLAST, that no W beat reaches an entry whose job has started, that a full-hit
+read copies a full entry of its line, the map bijection, one unstarted entry
+per line, and that the line buffer and the AW register can always drain.
 
-The pipeline model has 119,831 states and runs in about 25 s. It leaves out
-read slots and the R channel, retries, MAP_SYNC, decoder room, the read run
+The pipeline model has 773,455 states and runs in about 45 s. It
+leaves out read slots and the R channel, B and the write slots' wait for it
+(two write slots are modelled, each held from the AW handshake to WLAST),
+W beats other than the last, retries, MAP_SYNC, decoder room, the read run
 limit, the fill read (a job is a fixed number of cycles) and data values.
 
 Rules the models fixed
@@ -171,11 +190,11 @@ rules of the specification.
    grant cycle. The model makes no decision in the cycle of ``pv_arb_done``,
    which costs one cycle after each line job. Forming the sum from the START
    that the completing move writes is an equal alternative.
-#. An entry takes no merge from the cycle in which the arbiter selects it for
-   a job (cycle 0). An AW for its line in that cycle or later opens a new
-   entry, or waits while none is free. Dropping the grant in cycle 1 when the
-   entry is no longer ready would also close the hazard, but the model does
-   not check that variant.
+#. An entry that takes a merge is not offered as a job in that cycle, and a
+   granted job starts only while its entry is still the oldest ready one. A
+   write that merges in the grant cycle therefore drops the grant, and the
+   arbiter decides again. Refusing merges into an entry from the cycle in
+   which it is selected would close the same hazard.
 #. A held program (MAP_SYNC) is not ready in any rule of the arbiter,
    including the full-buffer exception. This is in the plan, and the model
    shows the deadlock without it.
@@ -209,32 +228,36 @@ the shortest trace Rumur found, the fix and the directed test it becomes.
      - Fix
      - Directed test
    * - Pipeline, full-hit data copied at cycle 1
-     - Entry E0 (line 1, full) is selected for a job while an AR for line 1
-       waits. Next cycle the AR hits E0 and is accepted, the job starts on E0,
-       and an AW for line 1 opens E1 with a partial mask. At cycle 1 the grant
-       lookup returns E1, so the read gets a partial line.
+     - Entry E0 (line 1, full) starts its job while an AR for line 1 arrives
+       and an AW for line 1 is taken. Next cycle the AR hits E0 and is
+       accepted, and the registered AW opens E1 with a partial mask. At cycle
+       1 of the read the grant lookup returns E1, so the read gets a partial
+       line. (Another trace copies after E0's job has completed and finds no
+       entry.)
      - Rule 1
-     - An AR to line L in the cycle E0's job starts, with an AW to L opening a
-       partial entry in the same cycle, and an AR to L in the cycle before
-       E0's done pulse. Both reads return E0's data.
+     - An AW to line L taken in the cycle E0's job starts, so that it opens a
+       partial entry in the next cycle, an AR to L accepted in that next
+       cycle, and an AR to L in the cycle before E0's done pulse. Both reads
+       return E0's data.
    * - Pipeline, decision in the done cycle
      - A gap move from GAP 0 completes (START becomes 1, GAP 2). In the same
-       cycle the arbiter decides a job for line 1 and registers
-       LA + START = 1 with the old START. The grant translates to slot 2
-       instead of slot 0.
+       cycle the arbiter decides a job for line 0 and registers
+       LA + START = 0 with the old START. The grant translates to slot 0
+       instead of slot 1.
      - Rule 2
      - GAP_INTERVAL 1, GAP restored to 0, a host write that makes the move
        due, and a write and a read to the other line queued to be granted
        right after the move. Both reach the right slot (read back after a
        reset and map restore).
-   * - Pipeline, merge into the selected entry
-     - E0 (line 1) is ready. In the cycle the arbiter selects it, a second AW
-       for line 1 merges into E0 with its W beats still to come. The job
-       starts next cycle with a write missing WLAST.
+   * - Pipeline, job started after a merge in the grant cycle
+     - E0 (line 1, full) is ready, and the arbiter selects it in the cycle in
+       which a second AW for line 1 is taken. In the grant cycle the
+       registered AW merges into E0, and the job starts all the same, with a
+       write missing WLAST.
      - Rule 3
-     - Two AWs to one line, the second accepted in the cycle the first's
-       entry is selected, with its W beats delayed. Both writes land and B
-       follows.
+     - Two AWs to one line, the second taken in the cycle the first's entry
+       is selected, with its W beats delayed. The job starts only after the
+       second WLAST, both writes land, and B follows in AW order.
    * - Message, R1 (entry ready before every WLAST)
      - Two AWs to line 0 merge into one entry, the first's WLAST makes it
        ready, the job starts and the second's W beat arrives.
