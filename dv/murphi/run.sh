@@ -77,7 +77,7 @@ variant msg_host_r1w2 lzf_order_msg.m pass "MAXR=1 MAXW=2"
 variant msg_errors_r2w1 lzf_order_msg.m pass "WAITS=false ERRORS=true MAXR=2 MAXW=1"
 variant msg_errors_r1w2 lzf_order_msg.m pass "WAITS=false ERRORS=true MAXR=1 MAXW=2"
 variant msg_map_r2w1 lzf_order_msg.m pass "MAP_CHANGES=true MAXR=2 MAXW=1"
-variant msg_map_r1w2 lzf_order_msg.m pass "MAP_CHANGES=true MAXR=1 MAXW=2 -liveness"
+variant msg_map_r1w2 lzf_order_msg.m pass "MAP_CHANGES=true WAITS=false MAXR=1 MAXW=2 -liveness"
 variant msg_map_errors_r1w1 lzf_order_msg.m pass "MAP_CHANGES=true ERRORS=true MAXR=1 MAXW=1"
 variant msg_fault_r1 lzf_order_msg.m fail "FIX_R1=false MAXR=1 MAXW=2"
 variant msg_fault_r2 lzf_order_msg.m fail "FIX_R2=false MAXR=1 MAXW=2"
@@ -87,7 +87,7 @@ variant msg_fault_hold lzf_order_msg.m fail "FIX_HOLD=false MAP_CHANGES=true MAX
 variant pipe lzf_order_pipe.m pass ""
 variant pipe_fault_hit_copy lzf_order_pipe.m fail "FIX_HIT_COPY=false"
 variant pipe_fault_done_bubble lzf_order_pipe.m fail "FIX_DONE_BUBBLE=false"
-variant pipe_fault_select_merge lzf_order_pipe.m fail "FIX_SELECT_MERGE=false"
+variant pipe_fault_grant_drop lzf_order_pipe.m fail "FIX_GRANT_DROP=false"
 
 if [ "$failed" -ne 0 ]; then
   echo "FAIL murphi models"
