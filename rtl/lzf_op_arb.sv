@@ -23,6 +23,7 @@ module lzf_op_arb
     input  logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
     output logic                          arb_wl_pre_valid_o,
     output la_t                           arb_wl_pre_la_o,
+    output logic                          arb_wl_pre_host_o,
     input  xlate_t                        wl_xlate_i,
     output region_t                       arb_ref_region_o,
     output ladder_step_t                  arb_ref_step_o,
@@ -98,15 +99,12 @@ module lzf_op_arb
 
   assign arb_wl_pre_valid_o = read_decide || job_decide;
 
-  always_comb begin
-    if (job_decide) begin
-      arb_wl_pre_la_o = lb_arb_job_i.la;
-    end else if (rd_arb_retry_i.valid) begin
-      arb_wl_pre_la_o = rd_arb_retry_i.la;
-    end else begin
-      arb_wl_pre_la_o = rd_arb_sense_i.la;
-    end
-  end
+  // The AXI read is known late in the cycle, so its LA reaches the wear leveler
+  // by itself and we only say whether it was picked. A job passes a retry only
+  // when it is due.
+  assign arb_wl_pre_la_o = (job_due || !rd_arb_retry_i.valid) ? lb_arb_job_i.la
+      : rd_arb_retry_i.la;
+  assign arb_wl_pre_host_o = rd_arb_sense_i.valid && !rd_arb_retry_i.valid && !job_due;
 
   grant_kind_e grant_kind_next;
   grant_t grant_next;

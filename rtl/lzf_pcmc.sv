@@ -132,6 +132,7 @@ module lzf_pcmc
   // Arbiter, translation and references
   logic arb_wl_pre_valid;
   la_t arb_wl_pre_la;
+  logic arb_wl_pre_host;
   xlate_t wl_xlate;
   region_t arb_ref_region;
   ladder_step_t arb_ref_step;
@@ -335,6 +336,7 @@ module lzf_pcmc
       .wl_map_seq_i        (wl_map_seq),
       .arb_wl_pre_valid_o  (arb_wl_pre_valid),
       .arb_wl_pre_la_o     (arb_wl_pre_la),
+      .arb_wl_pre_host_o   (arb_wl_pre_host),
       .wl_xlate_i          (wl_xlate),
       .arb_ref_region_o    (arb_ref_region),
       .arb_ref_step_o      (arb_ref_step),
@@ -354,6 +356,8 @@ module lzf_pcmc
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(arb_wl_pre_valid),
       .arb_wl_pre_la_i   (arb_wl_pre_la),
+      .arb_wl_pre_host_i (arb_wl_pre_host),
+      .rd_wl_host_la_i   (rd_lb_acc_la),
       .wl_xlate_o        (wl_xlate),
       .reg_unit_wr_i     (reg_unit_wr),
       .reg_unit_addr_i   (reg_unit_addr),

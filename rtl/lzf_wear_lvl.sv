@@ -12,6 +12,8 @@ module lzf_wear_lvl
     input  cfg_t                     cfg_i,
     input  logic                     arb_wl_pre_valid_i,
     input  la_t                      arb_wl_pre_la_i,
+    input  logic                     arb_wl_pre_host_i,
+    input  la_t                      rd_wl_host_la_i,
     output xlate_t                   wl_xlate_o,
     input  map_wr_t                  reg_unit_wr_i,
     input  logic    [APB_ADDR_W-1:2] reg_unit_addr_i,
@@ -61,7 +63,7 @@ module lzf_wear_lvl
   retire_entry_t retire_q[SPARES];
   logic [MAP_SEQ_W-1:0] map_seq_q;
   logic map_change_q;
-  la_t sum_q;
+  la_t sum_grant;
 
   // Register decode
   localparam int unsigned REGION_BLOCK_LSB = 2 + REGION_INDEX_W;
@@ -232,25 +234,89 @@ module lzf_wear_lvl
   assign wl_map_change_o = map_change_q;
 
   // Decision cycle: rotate by START
+  // The arbiter picks the AXI read late in the cycle, after the burst checks, so
+  // both sums are registered and the pick is applied in the grant cycle. With one
+  // register, synthesis shares a single adder behind the pick.
+  typedef struct packed {
+    logic host;
+    la_t  host_sum;
+    la_t  other_sum;
+  } pre_sum_t;
+
+  pre_sum_t pre_sum_q;
+
+  // Both LAs reach us late in the cycle (the job's from the line buffer's pick),
+  // so the sums use a parallel-prefix carry rather than the ripple adder that
+  // synthesis builds at its default effort.
+  function automatic la_t add_la(la_t a, la_t b);
+    la_t carry_generate;
+    la_t carry_propagate;
+    la_t generate_next;
+    la_t propagate_next;
+
+    carry_generate  = a & b;
+    carry_propagate = a ^ b;
+    for (int span = 1; span < LA_W; span = span * 2) begin
+      generate_next  = carry_generate;
+      propagate_next = carry_propagate;
+      for (int i = span; i < LA_W; i++) begin
+        generate_next[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+        propagate_next[i] = carry_propagate[i] & carry_propagate[i-span];
+      end
+      carry_generate  = generate_next;
+      carry_propagate = propagate_next;
+    end
+    return (a ^ b) ^ {carry_generate[LA_W-2:0], 1'b0};
+  endfunction
+
   lzf_reg #(
-      .T(la_t)
+      .T(pre_sum_t)
   ) u_sum (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (arb_wl_pre_valid_i),
-      .d    (arb_wl_pre_la_i + start_q),
-      .q    (sum_q)
+      .d    ('{
+          host: arb_wl_pre_host_i,
+          host_sum: add_la(rd_wl_host_la_i, start_q),
+          other_sum: add_la(arb_wl_pre_la_i, start_q)
+      }),
+      .q    (pre_sum_q)
   );
 
+  assign sum_grant = pre_sum_q.host ? pre_sum_q.host_sum : pre_sum_q.other_sum;
+
   // Grant cycle: skip the gap
+  // The compare is split in halves, and the slot and region of both outcomes are
+  // formed beside it, so the compare only selects.
+  localparam int unsigned GAP_SPLIT = 8;
+
+  slot_t slot_plain;
+  slot_t slot_inc;
+  region_t region_plain;
+  region_t region_inc;
+  logic gap_high_gt;
+  logic gap_high_eq;
+  logic gap_low_ge;
+  logic past_gap;
   slot_t slot_grant;
   region_t region_grant;
   logic [SPARES-1:0] retire_hit_grant;
   spare_t spare_grant;
   logic retired_grant;
 
-  assign slot_grant   = {1'b0, sum_q} + slot_t'(({1'b0, sum_q} >= gap_q));
-  assign region_grant = slot_grant[SLOT_W-1] ? LAST_REGION : slot_grant[REGION_SHIFT+:REGION_W];
+  assign gap_high_gt = sum_grant[LA_W-1:GAP_SPLIT] > gap_q[LA_W-1:GAP_SPLIT];
+  assign gap_high_eq = sum_grant[LA_W-1:GAP_SPLIT] == gap_q[LA_W-1:GAP_SPLIT];
+  assign gap_low_ge = sum_grant[GAP_SPLIT-1:0] >= gap_q[GAP_SPLIT-1:0];
+  assign past_gap = !gap_q[SLOT_W-1] && (gap_high_gt || (gap_high_eq && gap_low_ge));
+
+  assign slot_plain = {1'b0, sum_grant};
+  assign slot_inc = slot_plain + slot_t'(1);
+  assign region_plain = slot_plain[REGION_SHIFT+:REGION_W];
+  assign region_inc = slot_inc[SLOT_W-1] ? LAST_REGION : slot_inc[REGION_SHIFT+:REGION_W];
+
+  assign slot_grant = ({SLOT_W{past_gap}} & slot_inc) | ({SLOT_W{!past_gap}} & slot_plain);
+  assign region_grant = ({REGION_W{past_gap}} & region_inc)
+      | ({REGION_W{!past_gap}} & region_plain);
 
   // Retirement CAM
   always_comb begin

@@ -16,6 +16,7 @@ module lzf_arb_chk
     input logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
     input logic                          arb_wl_pre_valid_o,
     input la_t                           arb_wl_pre_la_o,
+    input logic                          arb_wl_pre_host_o,
     input xlate_t                        wl_xlate_i,
     input region_t                       arb_ref_region_o,
     input logic                          dec_arb_ready_i,
@@ -133,19 +134,21 @@ module lzf_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) job_take |-> !map_hold)
   else $error("job chosen while MAP_SYNC holds it");
 
+  // A new read's LA goes to the wear leveler on its own path, so the arbiter only
+  // marks it as picked
   a_job_pre_la :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_take |-> arb_wl_pre_la_o == lb_arb_job_i.la)
+      job_take |-> !arb_wl_pre_host_o && (arb_wl_pre_la_o == lb_arb_job_i.la))
   else $error("job translated with the wrong line");
 
   a_read_pre_la :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_take |-> arb_wl_pre_la_o == rd_arb_sense_i.la)
+      read_take |-> arb_wl_pre_host_o)
   else $error("read translated with the wrong line");
 
   a_retry_pre_la :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_take |-> arb_wl_pre_la_o == rd_arb_retry_i.la)
+      retry_take |-> !arb_wl_pre_host_o && (arb_wl_pre_la_o == rd_arb_retry_i.la))
   else $error("retry translated with the wrong line");
 
   // Grant contents

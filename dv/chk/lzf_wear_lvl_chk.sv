@@ -7,6 +7,8 @@ module lzf_wear_lvl_chk
     input cfg_t    cfg_i,
     input logic    arb_wl_pre_valid_i,
     input la_t     arb_wl_pre_la_i,
+    input logic    arb_wl_pre_host_i,
+    input la_t     rd_wl_host_la_i,
     input xlate_t  wl_xlate_o,
     input map_wr_t reg_unit_wr_i,
     input logic    wl_reg_wr_err_o
@@ -122,7 +124,7 @@ module lzf_wear_lvl_chk
       sample_q <= arb_wl_pre_valid_i;
       write_seen_q <= map_write;
       if (arb_wl_pre_valid_i) begin
-        sample_la_q <= arb_wl_pre_la_i;
+        sample_la_q <= arb_wl_pre_host_i ? rd_wl_host_la_i : arb_wl_pre_la_i;
       end
       if (sample_q && !write_seen_q) begin
         pair_q <= 1'b1;

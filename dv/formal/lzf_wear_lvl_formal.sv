@@ -1,7 +1,7 @@
 // Formal harness of the translation: two logical lines never share a row
 //
 // Two copies of the wear leveler take the same register writes, so they hold the same map, and
-// each translates its own symbolic line in the same cycles. Software writes are free, except that a
+// each translates its own symbolic line in the same cycles, offered on both of its LA inputs. Software writes are free, except that a
 // valid retirement entry never repeats the slot or the spare of another valid entry.
 module lzf_wear_lvl_formal
   import lzf_pkg::*;
@@ -14,6 +14,7 @@ module lzf_wear_lvl_formal
     input logic                           host_en_free,
     input map_wr_t                        wr_free,
     input logic                           pre_valid_free,
+    input logic                           pre_host_free,
     input logic    [          2*LA_W-1:0] lines_free,
     input logic    [      APB_ADDR_W-1:2] rd_addr_free,
     input logic    [2*RETIRE_INDEX_W-1:0] pair_free
@@ -77,6 +78,8 @@ module lzf_wear_lvl_formal
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid_free),
       .arb_wl_pre_la_i   (line_a),
+      .arb_wl_pre_host_i (pre_host_free),
+      .rd_wl_host_la_i   (line_a),
       .wl_xlate_o        (xlate_a),
       .reg_unit_wr_i     (wr_free),
       .reg_unit_addr_i   (RA_GAP),
@@ -93,6 +96,8 @@ module lzf_wear_lvl_formal
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid_free),
       .arb_wl_pre_la_i   (line_b),
+      .arb_wl_pre_host_i (pre_host_free),
+      .rd_wl_host_la_i   (line_b),
       .wl_xlate_o        (xlate_b),
       .reg_unit_wr_i     (wr_free),
       .reg_unit_addr_i   (rd_addr_free),
@@ -229,7 +234,11 @@ module lzf_wear_lvl_formal
     if (!TABLE_PROOF && rst_n) begin
       assert (gap <= slot_t'(LINES));
       if (grant_q) begin
-        assert (la_t'(u_dut_a.sum_q - u_dut_b.sum_q) == la_t'(line_a - line_b));
+        assert (u_dut_a.pre_sum_q.host == u_dut_b.pre_sum_q.host);
+        assert (la_t'(u_dut_a.pre_sum_q.host_sum - u_dut_b.pre_sum_q.host_sum)
+            == la_t'(line_a - line_b));
+        assert (la_t'(u_dut_a.pre_sum_q.other_sum - u_dut_b.pre_sum_q.other_sum)
+            == la_t'(line_a - line_b));
       end
       assert (u_dut_a.start_q == u_dut_b.start_q);
       assert (u_dut_a.gap_q == u_dut_b.gap_q);

@@ -42,6 +42,7 @@ module tb_arb;
   logic map_change;
   logic pre_valid;
   la_t pre_la;
+  logic pre_host;
   xlate_t xlate;
   region_t ref_region;
   ladder_step_t ref_step;
@@ -96,6 +97,7 @@ module tb_arb;
       .wl_map_seq_i        (map_seq),
       .arb_wl_pre_valid_o  (pre_valid),
       .arb_wl_pre_la_o     (pre_la),
+      .arb_wl_pre_host_o   (pre_host),
       .wl_xlate_i          (xlate),
       .arb_ref_region_o    (ref_region),
       .arb_ref_step_o      (ref_step),
@@ -114,6 +116,8 @@ module tb_arb;
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid),
       .arb_wl_pre_la_i   (pre_la),
+      .arb_wl_pre_host_i (pre_host),
+      .rd_wl_host_la_i   (rd_sense.la),
       .wl_xlate_o        (xlate),
       .reg_unit_wr_i     (reg_wr),
       .reg_unit_addr_i   (reg_addr),

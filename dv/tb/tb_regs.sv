@@ -112,6 +112,8 @@ module tb_regs;
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(1'b0),
       .arb_wl_pre_la_i   ('0),
+      .arb_wl_pre_host_i (1'b0),
+      .rd_wl_host_la_i   ('0),
       .wl_xlate_o        (xlate),
       .reg_unit_wr_i     (reg_unit_wr),
       .reg_unit_addr_i   (reg_unit_addr),
