@@ -204,7 +204,7 @@ module lzf_axi_rd
   logic [1:0] stage_lasts;
   work_t r_work_q;
   work_t work_base;
-  work_t work_next[4];
+  work_t work_next[2];
   work_t ar_beats;
   work_t late_beats;
   work_t drop_beats;
@@ -550,8 +550,8 @@ module lzf_axi_rd
   assign s_axi_rlast = out_q.last;
 
   // R room for sense ARs
-  // r_work_q counts the beats the beat logic still owes, including those of sensed
-  // lines booked and not yet due. r_window_q counts the cycles to the end of the
+  // work_now counts the beats the beat logic still owes, including those of sensed
+  // lines booked and not yet due. window_now counts the cycles to the end of the
   // last booked window. A sense AR books cycles tSENSE+4 to tSENSE+3+beats, and is
   // taken only when both counts end before them, which holds for any order of
   // service while the beat logic never idles with work ready. Reads that need no
@@ -611,40 +611,71 @@ module lzf_axi_rd
     );
   end
 
-  // The beat fire and the AR handshake settle late in the cycle, so the four sums
-  // are formed beforehand and they only select
-  assign work_base = r_work_q + late_beats - drop_beats;
+  // The AR handshake settles late in the cycle, after the burst checks, so the
+  // beats and the window of an accepted AR are registered as they are and enter
+  // the counts in the next cycle. The counts seen by acceptance (work_now and
+  // window_now) are therefore those of the cycle, and the handshake itself only
+  // drives flop enables.
+  typedef struct packed {
+    logic    taken;
+    logic    sense;
+    work_t   beats;
+    window_t window;
+  } ar_late_t;
+
+  ar_late_t ar_late_q;
+  work_t work_now;
+  window_t window_now;
+
+  assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
+
+  lzf_reg #(
+      .T(ar_late_t)
+  ) u_ar_late (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ar_fire || ar_late_q.taken),
+      .d    ('{
+          taken: ar_fire,
+          sense: sense_fire,
+          beats: ar_beats,
+          window: window_start + window_t'(s_axi_arlen)
+      }),
+      .q    (ar_late_q)
+  );
+
+  assign work_now = ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q;
+  assign window_now = ar_late_q.sense ? ar_late_q.window : r_window_q;
+
+  // The beat fire settles late as well, so both sums are formed beforehand
+  assign work_base = work_now + late_beats - drop_beats;
   assign work_next[0] = work_base;
   assign work_next[1] = work_base - work_t'(1);
-  assign work_next[2] = work_base + ar_beats;
-  assign work_next[3] = work_base + ar_beats - work_t'(1);
 
   lzf_reg #(
       .T(work_t)
   ) u_r_work (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (ar_fire || r_fire || (late_beats != '0) || (|book_drop)),
-      .d    (work_next[{ar_fire, r_fire}]),
+      .en   (ar_late_q.taken || r_fire || (late_beats != '0) || (|book_drop)),
+      .d    (r_fire ? work_next[1] : work_next[0]),
       .q    (r_work_q)
   );
-
-  assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
 
   lzf_reg #(
       .T(window_t)
   ) u_r_window (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((r_window_q != '0) || sense_fire),
-      .d    (sense_fire ? window_start + window_t'(s_axi_arlen) : r_window_q - window_t'(1)),
+      .en   (window_now != '0),
+      .d    (window_now - window_t'(1)),
       .q    (r_window_q)
   );
 
   // A full skid register may stall the beat logic now, which costs a cycle. A late
   // line finishing now is not in the count yet, so no sense AR is taken with it.
-  assign r_room = !dec_late && (r_window_q <= window_start)
-      && ((r_work_q + work_t'(skid_valid_q)) <= work_t'(window_start));
+  assign r_room = !dec_late && (window_now <= window_start)
+      && ((work_now + work_t'(skid_valid_q)) <= work_t'(window_start));
 
   // Slot updates
   always_comb begin

@@ -46,7 +46,7 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .out_valid(out_valid_q),
     .skid_valid(skid_valid_q),
     .stage_lasts(stage_lasts),
-    .work_count(r_work_q),
+    .work_count(work_now),
     .book_lost(sense_fire && (book_push == '0))
 );
 
