@@ -79,10 +79,16 @@ module lzf_read_ref
     return block == RA_PCOUNT0[APB_ADDR_W-1:COUNTER_BLOCK_LSB];
   endfunction
 
+  typedef struct packed {
+    logic                      valid;
+    logic                      age_sel;
+    logic [REGION_INDEX_W-1:0] region;
+    pcount_t                   data;
+  } counter_wr_t;
+
   logic wr_hit;
   logic wr_allowed;
-  logic [REGION_INDEX_W-1:0] wr_region;
-  logic wr_age_sel;
+  counter_wr_t counter_wr_q;
   logic [REGIONS-1:0] age_write;
   logic [REGIONS-1:0] pcount_write;
 
@@ -91,13 +97,31 @@ module lzf_read_ref
   );
   assign ref_reg_wr_err_o = wr_hit && cfg_i.host_en;
   assign wr_allowed = wr_hit && !cfg_i.host_en;
-  assign wr_region = reg_unit_wr_i.addr[2+:REGION_INDEX_W];
-  assign wr_age_sel = reg_unit_wr_i.addr[2+COUNTER_SEL_BIT];
+
+  // The write strobe is decoded from PADDR late in the cycle, so an accepted
+  // write is registered here and lands one cycle later. The next APB access
+  // is at least two cycles away, so software never sees the old value.
+  lzf_reg #(
+      .T(counter_wr_t)
+  ) u_counter_wr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_allowed || counter_wr_q.valid),
+      .d    ('{
+          valid: wr_allowed,
+          age_sel: reg_unit_wr_i.addr[2+COUNTER_SEL_BIT],
+          region: reg_unit_wr_i.addr[2+:REGION_INDEX_W],
+          data: reg_unit_wr_i.wdata[PCOUNT_W-1:0]
+      }),
+      .q    (counter_wr_q)
+  );
 
   // Region counters; a restore wins over a count in the same cycle
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
-    assign age_write[r] = wr_allowed && wr_age_sel && (wr_region == REGION_INDEX_W'(r));
-    assign pcount_write[r] = wr_allowed && !wr_age_sel && (wr_region == REGION_INDEX_W'(r));
+    assign age_write[r] = counter_wr_q.valid && counter_wr_q.age_sel
+        && (counter_wr_q.region == REGION_INDEX_W'(r));
+    assign pcount_write[r] = counter_wr_q.valid && !counter_wr_q.age_sel
+        && (counter_wr_q.region == REGION_INDEX_W'(r));
 
     lzf_reg #(
         .T(age_t)
@@ -105,7 +129,7 @@ module lzf_read_ref
         .clk  (clk),
         .rst_n(rst_n),
         .en   (age_write[r] || (epoch_tick && (age_q[r] != AGE_MAX))),
-        .d    (age_write[r] ? reg_unit_wr_i.wdata[AGE_W-1:0] : age_q[r] + 1'b1),
+        .d    (age_write[r] ? counter_wr_q.data[AGE_W-1:0] : age_q[r] + 1'b1),
         .q    (age_q[r])
     );
 
@@ -116,7 +140,7 @@ module lzf_read_ref
         .rst_n(rst_n),
         .en   (pcount_write[r] || (pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r))
                && (pcount_q[r] != PCOUNT_MAX))),
-        .d(pcount_write[r] ? reg_unit_wr_i.wdata[PCOUNT_W-1:0] : pcount_q[r] + 1'b1),
+        .d(pcount_write[r] ? counter_wr_q.data : pcount_q[r] + 1'b1),
         .q(pcount_q[r])
     );
   end
