@@ -121,6 +121,7 @@ module lzf_axi_rd
   logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_q;
   slot_vec_t slot_take;
   byte_mask_t slot_mask_q[RD_SLOTS];
+  slot_vec_t slot_covered_q;
   logic slot_mask_en[RD_SLOTS];
   grant_t grant_q;
   grant_t grant_d;
@@ -256,7 +257,7 @@ module lzf_axi_rd
   assign dec_mask = slot_mask_q[dec_slot];
   assign dec_uncorr = (dec_rd_res_i.odd_status == HALF_UNCORR)
       || (dec_rd_res_i.even_status == HALF_UNCORR);
-  assign dec_covered = &dec_mask;
+  assign dec_covered = slot_covered_q[dec_slot];
   assign dec_retry = dec_host && dec_uncorr && !dec_covered
       && (dec_rd_res_i.tag.step < cfg_i.ladder_steps);
   assign dec_fail = dec_host && dec_uncorr && !dec_covered && !dec_retry;
@@ -428,15 +429,25 @@ module lzf_axi_rd
   assign r_idx = r_lock_q.active ? r_lock_q.slot : r_pick_idx;
 
   // R beat
-  lzf_axi_beat u_r_beat (
-      .start_i (slot_q[r_idx].offset),
-      .len_i   (slot_q[r_idx].len[LINE_OFFSET_W-1:0]),
-      .size_i  (slot_q[r_idx].size),
-      .burst_i (slot_q[r_idx].burst),
-      .beat_i  (r_beat_q[LINE_OFFSET_W-1:0]),
-      .offset_o(r_offset),
-      .lanes_o (r_lanes)
-  );
+  // Every slot works out its beat offset from the shared beat count, and the slot
+  // choice only selects, because the choice settles late after a decode.
+  logic [LINE_OFFSET_W-1:0] slot_offset[RD_SLOTS];
+  logic [BEAT_BYTES-1:0] slot_lanes[RD_SLOTS];
+
+  for (genvar i = 0; i < RD_SLOTS; i++) begin : g_beat
+    lzf_axi_beat u_r_beat (
+        .start_i (slot_q[i].offset),
+        .len_i   (slot_q[i].len[LINE_OFFSET_W-1:0]),
+        .size_i  (slot_q[i].size),
+        .burst_i (slot_q[i].burst),
+        .beat_i  (r_beat_q[LINE_OFFSET_W-1:0]),
+        .offset_o(slot_offset[i]),
+        .lanes_o (slot_lanes[i])
+    );
+  end
+
+  assign r_offset = slot_offset[r_idx];
+  assign r_lanes  = slot_lanes[r_idx];
 
   assign r_bypass = slot_finish[r_idx];
   assign r_err = slot_q[r_idx].err || (dec_fail && (dec_slot == r_idx));
@@ -749,6 +760,18 @@ module lzf_axi_rd
         .en   (slot_mask_en[i]),
         .d    (lb_rd_grant_hit_i ? lb_rd_grant_line_i.mask : '0),
         .q    (slot_mask_q[i])
+    );
+
+    // A copy of the whole line, noted at grant to keep the mask reduction off the
+    // decode-to-R path
+    lzf_reg #(
+        .T(logic)
+    ) u_covered (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_mask_en[i]),
+        .d    (lb_rd_grant_hit_i && (&lb_rd_grant_line_i.mask)),
+        .q    (slot_covered_q[i])
     );
   end
 
