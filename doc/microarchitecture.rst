@@ -77,7 +77,9 @@ PSTRB with the unit's read data and stores the word in a flop. In the second acc
 the write strobe of ``reg_unit_wr_o`` with that word, so a unit writes whole words and its checks
 start at a flop. The wear leveler compares the word with the 64 retirement entries in that cycle
 and answers a duplicate, like a write while ``HOST_EN`` is set, with its write error. The read
-references refuse writes while ``HOST_EN`` is set in the same way. The register file itself refuses
+references refuse writes while ``HOST_EN`` is set in the same way. Their write strobe is decoded
+from PADDR late in the cycle, so they register an accepted counter write and apply it one cycle
+later, before the next APB access can read it. The register file itself refuses
 unit writes while the block is busy, and then does not raise the write strobe.
 
 The interrupt line is a flop whose next value is computed from the next values of IRQ_STATUS and
@@ -100,9 +102,14 @@ A clean read runs through these cycles, counted from the AR handshake.
        legal, HOST_EN is set, the line's youngest buffer entry is not full and a read slot is free.
        The arbiter answers from registered state whether it grants that read in the next cycle, and
        the handshake happens only then. The arbiter also presents the LA that it will grant next,
-       and the wear leveler registers LA + START.
+       and the wear leveler registers LA + START. The AXI read is known only late in the cycle,
+       after the burst checks, so the wear leveler adds START to the AR's LA and to the LA of a
+       retry or job in parallel, registers both sums and the arbiter's pick, and applies the pick
+       in cycle 1.
    * - 1
      - Grant. The wear leveler finishes the translation (GAP compare, +1, region, retirement CAM).
+       The slot and region of both outcomes of the GAP compare are formed beside it, so the
+       compare only selects.
        The read reference unit returns the region's precomputed codes plus the ladder offset. The
        arbiter sends the sense command to the macro port, and the read front end copies any
        line-buffer entry for the line into the slot.
@@ -136,7 +143,10 @@ arbiter (and accepts it) only when R will be free for it in cycle 4+tSENSE. It k
 The work count holds the beats that the beat logic still owes, including those of sensed lines that
 are booked and not yet decoded, and it drops by one with every beat fired. The window count holds
 the cycles to the end of the last booked window. A sense AR may go when both counts end by cycle
-3+tSENSE, and then books cycles 4+tSENSE to 3+tSENSE+len+1. Because the booked windows do not
+3+tSENSE, and then books cycles 4+tSENSE to 3+tSENSE+len+1. The handshake settles late in the
+cycle, so an accepted AR's beats and window are registered as they are and added to the count
+registers one cycle later. Acceptance reads the counts with that pending AR included, so no
+decision sees a stale count. Because the booked windows do not
 overlap, the beat logic then finishes everything owed before the new window, in whatever order it
 serves the slots, as long as it never idles with work ready. A read that needs no sense (a full
 line-buffer hit or an error burst) is accepted at once and adds its beats. That can delay reads
