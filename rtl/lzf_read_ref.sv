@@ -100,24 +100,41 @@ module lzf_read_ref
 
   // The write strobe is decoded from PADDR late in the cycle, so an accepted
   // write is registered here and lands one cycle later. The next APB access
-  // is at least two cycles away, so software never sees the old value.
+  // is at least two cycles away, so software never sees the old value. A count
+  // in the landing cycle is added to the written value, as it would have been
+  // added to the counter had the write landed at once.
   lzf_reg #(
       .T(counter_wr_t)
   ) u_counter_wr (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .en   (wr_allowed || counter_wr_q.valid),
-      .d    ('{
+      .en(wr_allowed || counter_wr_q.valid),
+      .d(
+      '{
           valid: wr_allowed,
           age_sel: reg_unit_wr_i.addr[2+COUNTER_SEL_BIT],
           region: reg_unit_wr_i.addr[2+:REGION_INDEX_W],
           data: reg_unit_wr_i.wdata[PCOUNT_W-1:0]
-      }),
-      .q    (counter_wr_q)
+      }
+      ),
+      .q(counter_wr_q)
   );
 
-  // Region counters; a restore wins over a count in the same cycle
+  age_t age_restore;
+  age_t age_restore_next;
+  pcount_t pcount_restore;
+  pcount_t pcount_restore_next;
+
+  assign age_restore = counter_wr_q.data[AGE_W-1:0];
+  assign age_restore_next = (age_restore == AGE_MAX) ? AGE_MAX : age_restore + 1'b1;
+  assign pcount_restore = counter_wr_q.data;
+  assign pcount_restore_next = (pcount_restore == PCOUNT_MAX) ? PCOUNT_MAX : pcount_restore + 1'b1;
+
+  // Region counters; a restore wins over a count in the cycle it is accepted
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
+    logic prog_hit;
+
+    assign prog_hit = pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r));
     assign age_write[r] = counter_wr_q.valid && counter_wr_q.age_sel
         && (counter_wr_q.region == REGION_INDEX_W'(r));
     assign pcount_write[r] = counter_wr_q.valid && !counter_wr_q.age_sel
@@ -129,7 +146,7 @@ module lzf_read_ref
         .clk  (clk),
         .rst_n(rst_n),
         .en   (age_write[r] || (epoch_tick && (age_q[r] != AGE_MAX))),
-        .d    (age_write[r] ? counter_wr_q.data[AGE_W-1:0] : age_q[r] + 1'b1),
+        .d    (age_write[r] ? (epoch_tick ? age_restore_next : age_restore) : age_q[r] + 1'b1),
         .q    (age_q[r])
     );
 
@@ -138,9 +155,9 @@ module lzf_read_ref
     ) u_pcount (
         .clk(clk),
         .rst_n(rst_n),
-        .en   (pcount_write[r] || (pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r))
-               && (pcount_q[r] != PCOUNT_MAX))),
-        .d(pcount_write[r] ? counter_wr_q.data : pcount_q[r] + 1'b1),
+        .en(pcount_write[r] || (prog_hit && (pcount_q[r] != PCOUNT_MAX))),
+        .d(pcount_write[r] ? (prog_hit ? pcount_restore_next : pcount_restore)
+            : pcount_q[r] + 1'b1),
         .q(pcount_q[r])
     );
   end
