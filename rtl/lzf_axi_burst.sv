@@ -21,7 +21,7 @@ module lzf_axi_burst
   logic incr_ok;
   logic wrap_ok;
 
-  assign size_ok = (size_i <= 3'd3);
+  assign size_ok   = (size_i <= 3'd3);
   assign size_mask = LINE_OFFSET_W'((1 << size_i[1:0]) - 1);
 
   // An INCR burst of size s fits when (offset >> s) + len + 1 <= 64 >> s, that is

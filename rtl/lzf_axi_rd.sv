@@ -447,7 +447,7 @@ module lzf_axi_rd
   end
 
   assign r_offset = slot_offset[r_idx];
-  assign r_lanes  = slot_lanes[r_idx];
+  assign r_lanes = slot_lanes[r_idx];
 
   assign r_bypass = slot_finish[r_idx];
   assign r_err = slot_q[r_idx].err || (dec_fail && (dec_slot == r_idx));
@@ -643,16 +643,18 @@ module lzf_axi_rd
   lzf_reg #(
       .T(ar_late_t)
   ) u_ar_late (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .en   (ar_fire || ar_late_q.taken),
-      .d    ('{
+      .en(ar_fire || ar_late_q.taken),
+      .d(
+      '{
           taken: ar_fire,
           sense: sense_fire,
           beats: ar_beats,
           window: window_start + window_t'(s_axi_arlen)
-      }),
-      .q    (ar_late_q)
+      }
+      ),
+      .q(ar_late_q)
   );
 
   assign work_now = ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q;

@@ -102,8 +102,7 @@ module lzf_op_arb
   // The AXI read is known late in the cycle, so its LA reaches the wear leveler
   // by itself and we only say whether it was picked. A job passes a retry only
   // when it is due.
-  assign arb_wl_pre_la_o = (job_due || !rd_arb_retry_i.valid) ? lb_arb_job_i.la
-      : rd_arb_retry_i.la;
+  assign arb_wl_pre_la_o = (job_due || !rd_arb_retry_i.valid) ? lb_arb_job_i.la : rd_arb_retry_i.la;
   assign arb_wl_pre_host_o = rd_arb_sense_i.valid && !rd_arb_retry_i.valid && !job_due;
 
   grant_kind_e grant_kind_next;

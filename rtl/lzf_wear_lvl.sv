@@ -272,51 +272,73 @@ module lzf_wear_lvl
   lzf_reg #(
       .T(pre_sum_t)
   ) u_sum (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .en   (arb_wl_pre_valid_i),
-      .d    ('{
+      .en(arb_wl_pre_valid_i),
+      .d(
+      '{
           host: arb_wl_pre_host_i,
           host_sum: add_la(rd_wl_host_la_i, start_q),
           other_sum: add_la(arb_wl_pre_la_i, start_q)
-      }),
-      .q    (pre_sum_q)
+      }
+      ),
+      .q(pre_sum_q)
   );
 
   assign sum_grant = pre_sum_q.host ? pre_sum_q.host_sum : pre_sum_q.other_sum;
 
   // Grant cycle: skip the gap
-  // The compare is split in halves, and the slot and region of both outcomes are
-  // formed beside it, so the compare only selects.
+  // Both registered sums are compared with GAP, in halves, and give their region
+  // for both outcomes before the pick, so the pick and the compare only select
+  // on the way to the reference lookup.
   localparam int unsigned GAP_SPLIT = 8;
 
+  function automatic logic is_past_gap(la_t sum, slot_t gap);
+    logic high_gt;
+    logic high_eq;
+    logic low_ge;
+
+    high_gt = sum[LA_W-1:GAP_SPLIT] > gap[LA_W-1:GAP_SPLIT];
+    high_eq = sum[LA_W-1:GAP_SPLIT] == gap[LA_W-1:GAP_SPLIT];
+    low_ge  = sum[GAP_SPLIT-1:0] >= gap[GAP_SPLIT-1:0];
+    return !gap[SLOT_W-1] && (high_gt || (high_eq && low_ge));
+  endfunction
+
+  // The slot past the last line belongs to the last region, so the region of
+  // slot + 1 is a saturating increment
+  function automatic region_t region_of(la_t sum, logic past_gap);
+    region_t region;
+
+    region = sum[REGION_SHIFT+:REGION_W];
+    if (past_gap && (&sum[REGION_SHIFT-1:0]) && (region != LAST_REGION)) begin
+      region = region + 1'b1;
+    end
+    return region;
+  endfunction
+
+  logic past_host;
+  logic past_other;
+  logic past_gap;
   slot_t slot_plain;
   slot_t slot_inc;
-  region_t region_plain;
-  region_t region_inc;
-  logic gap_high_gt;
-  logic gap_high_eq;
-  logic gap_low_ge;
-  logic past_gap;
   slot_t slot_grant;
   region_t region_grant;
   logic [SPARES-1:0] retire_hit_grant;
   spare_t spare_grant;
   logic retired_grant;
 
-  assign gap_high_gt = sum_grant[LA_W-1:GAP_SPLIT] > gap_q[LA_W-1:GAP_SPLIT];
-  assign gap_high_eq = sum_grant[LA_W-1:GAP_SPLIT] == gap_q[LA_W-1:GAP_SPLIT];
-  assign gap_low_ge = sum_grant[GAP_SPLIT-1:0] >= gap_q[GAP_SPLIT-1:0];
-  assign past_gap = !gap_q[SLOT_W-1] && (gap_high_gt || (gap_high_eq && gap_low_ge));
+  assign past_host = is_past_gap(pre_sum_q.host_sum, gap_q);
+  assign past_other = is_past_gap(pre_sum_q.other_sum, gap_q);
+  assign past_gap = pre_sum_q.host ? past_host : past_other;
+  assign region_grant = pre_sum_q.host ? region_of(
+      pre_sum_q.host_sum, past_host
+  ) : region_of(
+      pre_sum_q.other_sum, past_other
+  );
 
   assign slot_plain = {1'b0, sum_grant};
   assign slot_inc = slot_plain + slot_t'(1);
-  assign region_plain = slot_plain[REGION_SHIFT+:REGION_W];
-  assign region_inc = slot_inc[SLOT_W-1] ? LAST_REGION : slot_inc[REGION_SHIFT+:REGION_W];
-
   assign slot_grant = ({SLOT_W{past_gap}} & slot_inc) | ({SLOT_W{!past_gap}} & slot_plain);
-  assign region_grant = ({REGION_W{past_gap}} & region_inc)
-      | ({REGION_W{!past_gap}} & region_plain);
 
   // Retirement CAM
   always_comb begin
