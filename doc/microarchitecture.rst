@@ -79,7 +79,8 @@ start at a flop. The wear leveler compares the word with the 64 retirement entri
 and answers a duplicate, like a write while ``HOST_EN`` is set, with its write error. The read
 references refuse writes while ``HOST_EN`` is set in the same way. Their write strobe is decoded
 from PADDR late in the cycle, so they register an accepted counter write and apply it one cycle
-later, before the next APB access can read it. The register file itself refuses
+later, before the next APB access can read it. A count in that cycle is added to the written
+value, so the counter ends as if the write had landed at once. The register file itself refuses
 unit writes while the block is busy, and then does not raise the write strobe.
 
 The interrupt line is a flop whose next value is computed from the next values of IRQ_STATUS and
@@ -108,8 +109,8 @@ A clean read runs through these cycles, counted from the AR handshake.
        in cycle 1.
    * - 1
      - Grant. The wear leveler finishes the translation (GAP compare, +1, region, retirement CAM).
-       The slot and region of both outcomes of the GAP compare are formed beside it, so the
-       compare only selects.
+       Each registered sum is compared with GAP and gives its region for both outcomes, so the
+       pick and the compare only select on the way to the reference lookup.
        The read reference unit returns the region's precomputed codes plus the ladder offset. The
        arbiter sends the sense command to the macro port, and the read front end copies any
        line-buffer entry for the line into the slot.
