@@ -193,6 +193,17 @@ module lzf_read_ref
       .q    (sweep_region_q)
   );
 
+  // A registered restore that has not landed yet is read in its place, so the
+  // codes follow a write as soon as if it had landed at once
+  age_t sweep_age;
+  pcount_t sweep_pcount;
+  logic sweep_restore;
+
+  assign sweep_restore = counter_wr_q.valid && (counter_wr_q.region == sweep_region_q);
+  assign sweep_age = (sweep_restore && counter_wr_q.age_sel) ? age_restore : age_q[sweep_region_q];
+  assign sweep_pcount = (sweep_restore && !counter_wr_q.age_sel) ? pcount_restore
+      : pcount_q[sweep_region_q];
+
   lzf_reg #(
       .T(sweep_t)
   ) u_sweep (
@@ -202,8 +213,8 @@ module lzf_read_ref
       .d(
       '{
           region: sweep_region_q,
-          age_bucket: age_bucket(age_q[sweep_region_q], cfg_i.age_thresh),
-          wear_bucket: wear_bucket(pcount_q[sweep_region_q], cfg_i.wear_thresh)
+          age_bucket: age_bucket(sweep_age, cfg_i.age_thresh),
+          wear_bucket: wear_bucket(sweep_pcount, cfg_i.wear_thresh)
       }
       ),
       .q(sweep_q)
