@@ -87,6 +87,21 @@ module lzf_axi_rd
   } rd_slot_ctl_t;
 
   typedef struct packed {
+    logic [AXI_ID_W-1:0]      id;
+    la_t                      la;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [7:0]               len;
+    logic [1:0]               size;
+    logic [1:0]               burst;
+  } rd_slot_ar_t;
+
+  typedef struct packed {
+    rd_state_e    state;
+    logic         err;
+    ladder_step_t step;
+  } rd_slot_status_t;
+
+  typedef struct packed {
     logic     valid;
     rd_slot_t slot;
     la_t      la;
@@ -116,7 +131,10 @@ module lzf_axi_rd
   } r_beat_t;
 
   rd_slot_ctl_t slot_q[RD_SLOTS];
-  rd_slot_ctl_t slot_d[RD_SLOTS];
+  rd_slot_status_t slot_status_q[RD_SLOTS];
+  rd_slot_status_t slot_d[RD_SLOTS];
+  rd_slot_ar_t slot_ar_q[RD_SLOTS];
+  rd_slot_ar_t slot_ar_d;
   logic slot_en[RD_SLOTS];
   logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_q;
   slot_vec_t slot_take;
@@ -691,18 +709,24 @@ module lzf_axi_rd
       && ((work_now + work_t'(skid_valid_q)) <= work_t'(window_start));
 
   // Slot updates
+  // The request fields of every free slot follow the AR on the bus, so they need
+  // no enable from the late handshake. A slot's fields are read only while it is
+  // taken, and the slot that takes the AR holds them from then on.
+  assign slot_ar_d = '{
+          id: s_axi_arid,
+          la: rd_lb_acc_la_o,
+          offset: s_axi_araddr[LINE_OFFSET_W-1:0],
+          len: s_axi_arlen,
+          size: s_axi_arsize[1:0],
+          burst: s_axi_arburst
+      };
+
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_d[i]  = slot_q[i];
+      slot_d[i]  = slot_status_q[i];
       slot_en[i] = 1'b0;
       if (ar_fire && (free_idx == rd_slot_t'(i))) begin
         slot_d[i].state = sense_fire ? RS_SENSE : RS_DONE;
-        slot_d[i].id = s_axi_arid;
-        slot_d[i].la = rd_lb_acc_la_o;
-        slot_d[i].offset = s_axi_araddr[LINE_OFFSET_W-1:0];
-        slot_d[i].len = s_axi_arlen;
-        slot_d[i].size = s_axi_arsize[1:0];
-        slot_d[i].burst = s_axi_arburst;
         slot_d[i].err = !ar_ok;
         slot_d[i].step = '0;
         slot_en[i] = 1'b1;
@@ -745,14 +769,36 @@ module lzf_axi_rd
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));
 
     lzf_reg #(
-        .T(rd_slot_ctl_t)
+        .T(rd_slot_status_t)
     ) u_slot (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (slot_en[i]),
         .d    (slot_d[i]),
-        .q    (slot_q[i])
+        .q    (slot_status_q[i])
     );
+
+    lzf_reg #(
+        .T(rd_slot_ar_t)
+    ) u_slot_ar (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_free[i] && s_axi_arvalid),
+        .d    (slot_ar_d),
+        .q    (slot_ar_q[i])
+    );
+
+    assign slot_q[i] = '{
+            state: slot_status_q[i].state,
+            id: slot_ar_q[i].id,
+            la: slot_ar_q[i].la,
+            offset: slot_ar_q[i].offset,
+            len: slot_ar_q[i].len,
+            size: slot_ar_q[i].size,
+            burst: slot_ar_q[i].burst,
+            err: slot_status_q[i].err,
+            step: slot_status_q[i].step
+        };
 
     lzf_reg #(
         .T(byte_mask_t)
