@@ -80,7 +80,8 @@ and answers a duplicate, like a write while ``HOST_EN`` is set, with its write e
 references refuse writes while ``HOST_EN`` is set in the same way. Their write strobe is decoded
 from PADDR late in the cycle, so they register an accepted counter write and apply it one cycle
 later, before the next APB access can read it. A count in that cycle is added to the written
-value, so the counter ends as if the write had landed at once. The register file itself refuses
+value, and the sweep reads a write that has not landed yet, so the counters and the codes follow
+the write in the same cycles as if it had landed at once. The register file itself refuses
 unit writes while the block is busy, and then does not raise the write strobe.
 
 The interrupt line is a flop whose next value is computed from the next values of IRQ_STATUS and
