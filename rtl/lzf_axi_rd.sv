@@ -87,6 +87,21 @@ module lzf_axi_rd
   } rd_slot_ctl_t;
 
   typedef struct packed {
+    logic [AXI_ID_W-1:0]      id;
+    la_t                      la;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [7:0]               len;
+    logic [1:0]               size;
+    logic [1:0]               burst;
+  } rd_slot_ar_t;
+
+  typedef struct packed {
+    rd_state_e    state;
+    logic         err;
+    ladder_step_t step;
+  } rd_slot_status_t;
+
+  typedef struct packed {
     logic     valid;
     rd_slot_t slot;
     la_t      la;
@@ -116,11 +131,15 @@ module lzf_axi_rd
   } r_beat_t;
 
   rd_slot_ctl_t slot_q[RD_SLOTS];
-  rd_slot_ctl_t slot_d[RD_SLOTS];
+  rd_slot_status_t slot_status_q[RD_SLOTS];
+  rd_slot_status_t slot_d[RD_SLOTS];
+  rd_slot_ar_t slot_ar_q[RD_SLOTS];
+  rd_slot_ar_t slot_ar_d;
   logic slot_en[RD_SLOTS];
   logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_q;
   slot_vec_t slot_take;
   byte_mask_t slot_mask_q[RD_SLOTS];
+  slot_vec_t slot_covered_q;
   logic slot_mask_en[RD_SLOTS];
   grant_t grant_q;
   grant_t grant_d;
@@ -204,13 +223,12 @@ module lzf_axi_rd
   logic [1:0] stage_lasts;
   work_t r_work_q;
   work_t work_base;
-  work_t work_next[4];
+  work_t work_next[2];
   work_t ar_beats;
   work_t late_beats;
   work_t drop_beats;
   window_t r_window_q;
   window_t window_start;
-  window_t window_next;
   book_t book_q[BOOKINGS];
   book_t book_d[BOOKINGS];
   logic [BOOKINGS-1:0] book_push;
@@ -257,7 +275,7 @@ module lzf_axi_rd
   assign dec_mask = slot_mask_q[dec_slot];
   assign dec_uncorr = (dec_rd_res_i.odd_status == HALF_UNCORR)
       || (dec_rd_res_i.even_status == HALF_UNCORR);
-  assign dec_covered = &dec_mask;
+  assign dec_covered = slot_covered_q[dec_slot];
   assign dec_retry = dec_host && dec_uncorr && !dec_covered
       && (dec_rd_res_i.tag.step < cfg_i.ladder_steps);
   assign dec_fail = dec_host && dec_uncorr && !dec_covered && !dec_retry;
@@ -429,15 +447,25 @@ module lzf_axi_rd
   assign r_idx = r_lock_q.active ? r_lock_q.slot : r_pick_idx;
 
   // R beat
-  lzf_axi_beat u_r_beat (
-      .start_i (slot_q[r_idx].offset),
-      .len_i   (slot_q[r_idx].len[LINE_OFFSET_W-1:0]),
-      .size_i  (slot_q[r_idx].size),
-      .burst_i (slot_q[r_idx].burst),
-      .beat_i  (r_beat_q[LINE_OFFSET_W-1:0]),
-      .offset_o(r_offset),
-      .lanes_o (r_lanes)
-  );
+  // Every slot works out its beat offset from the shared beat count, and the slot
+  // choice only selects, because the choice settles late after a decode.
+  logic [LINE_OFFSET_W-1:0] slot_offset[RD_SLOTS];
+  logic [BEAT_BYTES-1:0] slot_lanes[RD_SLOTS];
+
+  for (genvar i = 0; i < RD_SLOTS; i++) begin : g_beat
+    lzf_axi_beat u_r_beat (
+        .start_i (slot_q[i].offset),
+        .len_i   (slot_q[i].len[LINE_OFFSET_W-1:0]),
+        .size_i  (slot_q[i].size),
+        .burst_i (slot_q[i].burst),
+        .beat_i  (r_beat_q[LINE_OFFSET_W-1:0]),
+        .offset_o(slot_offset[i]),
+        .lanes_o (slot_lanes[i])
+    );
+  end
+
+  assign r_offset = slot_offset[r_idx];
+  assign r_lanes = slot_lanes[r_idx];
 
   assign r_bypass = slot_finish[r_idx];
   assign r_err = slot_q[r_idx].err || (dec_fail && (dec_slot == r_idx));
@@ -551,15 +579,16 @@ module lzf_axi_rd
   assign s_axi_rlast = out_q.last;
 
   // R room for sense ARs
-  // r_work_q counts the beats the beat logic still owes, including those of sensed
-  // lines booked and not yet due. r_window_q counts the cycles to the end of the
+  // work_now counts the beats the beat logic still owes, including those of sensed
+  // lines booked and not yet due. window_now counts the cycles to the end of the
   // last booked window. A sense AR books cycles tSENSE+4 to tSENSE+3+beats, and is
   // taken only when both counts end before them, which holds for any order of
   // service while the beat logic never idles with work ready. Reads that need no
   // sense add their beats at once, and while a window is booked they also extend it,
-  // because they may wait for its line behind an older read of their ID. A line that misses its window (through the
-  // solver, or on a retry) has its booked beats dropped when the window comes due
-  // and adds them again when it finishes, so a corrected line is charged once.
+  // because they may wait for its line behind an older read of their ID. A line that
+  // misses its window (through the solver, or on a retry) has its booked beats dropped
+  // when the window comes due and adds them again when it finishes, so a corrected
+  // line is charged once.
   // Beats held by an R stall stay in the count, so it also holds under R backpressure.
   assign dec_finish = dec_good || dec_fail;
   assign dec_late = dec_finish && !(|book_hit);
@@ -612,64 +641,101 @@ module lzf_axi_rd
     );
   end
 
-  // The beat fire and the AR handshake settle late in the cycle, so the four sums
-  // are formed beforehand and they only select
-  assign work_base = r_work_q + late_beats - drop_beats;
+  // The AR handshake settles late in the cycle, after the burst checks, so the
+  // beats and the window of an accepted AR are registered as they are and enter
+  // the counts in the next cycle. The counts seen by acceptance (work_now and
+  // window_now) are therefore those of the cycle, and the handshake itself only
+  // drives flop enables.
+  typedef struct packed {
+    logic    taken;
+    logic    sense;
+    work_t   beats;
+    window_t window;
+  } ar_late_t;
+
+  ar_late_t ar_late_q;
+  work_t work_now;
+  window_t window_now;
+
+  assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
+
+  lzf_reg #(
+      .T(ar_late_t)
+  ) u_ar_late (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(ar_fire || ar_late_q.taken),
+      .d(
+      '{
+          taken: ar_fire,
+          sense: sense_fire,
+          beats: ar_beats,
+          window: window_start + window_t'(s_axi_arlen)
+      }
+      ),
+      .q(ar_late_q)
+  );
+
+  assign work_now = ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q;
+  always_comb begin
+    if (ar_late_q.sense) begin
+      window_now = ar_late_q.window;
+    end else if (ar_late_q.taken && (r_window_q != '0)) begin
+      window_now = r_window_q + window_t'(ar_late_q.beats);
+    end else begin
+      window_now = r_window_q;
+    end
+  end
+
+  // The beat fire settles late as well, so both sums are formed beforehand
+  assign work_base = work_now + late_beats - drop_beats;
   assign work_next[0] = work_base;
   assign work_next[1] = work_base - work_t'(1);
-  assign work_next[2] = work_base + ar_beats;
-  assign work_next[3] = work_base + ar_beats - work_t'(1);
 
   lzf_reg #(
       .T(work_t)
   ) u_r_work (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (ar_fire || r_fire || (late_beats != '0) || (|book_drop)),
-      .d    (work_next[{ar_fire, r_fire}]),
+      .en   (ar_late_q.taken || r_fire || (late_beats != '0) || (|book_drop)),
+      .d    (r_fire ? work_next[1] : work_next[0]),
       .q    (r_work_q)
   );
-
-  assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
-
-  always_comb begin
-    if (sense_fire) begin
-      window_next = window_start + window_t'(s_axi_arlen);
-    end else if (ar_fire && (r_window_q != '0)) begin
-      window_next = r_window_q - window_t'(1) + window_t'(ar_beats);
-    end else begin
-      window_next = r_window_q - window_t'(1);
-    end
-  end
 
   lzf_reg #(
       .T(window_t)
   ) u_r_window (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((r_window_q != '0) || sense_fire),
-      .d    (window_next),
+      .en   (window_now != '0),
+      .d    (window_now - window_t'(1)),
       .q    (r_window_q)
   );
 
   // A full skid register may stall the beat logic now, which costs a cycle. A late
   // line finishing now is not in the count yet, so no sense AR is taken with it.
-  assign r_room = !dec_late && (r_window_q <= window_start)
-      && ((r_work_q + work_t'(skid_valid_q)) <= work_t'(window_start));
+  assign r_room = !dec_late && (window_now <= window_start)
+      && ((work_now + work_t'(skid_valid_q)) <= work_t'(window_start));
 
   // Slot updates
+  // The request fields of every free slot follow the AR on the bus, so they need
+  // no enable from the late handshake. A slot's fields are read only while it is
+  // taken, and the slot that takes the AR holds them from then on.
+  assign slot_ar_d = '{
+          id: s_axi_arid,
+          la: rd_lb_acc_la_o,
+          offset: s_axi_araddr[LINE_OFFSET_W-1:0],
+          len: s_axi_arlen,
+          size: s_axi_arsize[1:0],
+          burst: s_axi_arburst
+      };
+
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_d[i]  = slot_q[i];
+      slot_d[i]  = slot_status_q[i];
       slot_en[i] = 1'b0;
       if (ar_fire && (free_idx == rd_slot_t'(i))) begin
         slot_d[i].state = sense_fire ? RS_SENSE : RS_DONE;
-        slot_d[i].id = s_axi_arid;
-        slot_d[i].la = rd_lb_acc_la_o;
-        slot_d[i].offset = s_axi_araddr[LINE_OFFSET_W-1:0];
-        slot_d[i].len = s_axi_arlen;
-        slot_d[i].size = s_axi_arsize[1:0];
-        slot_d[i].burst = s_axi_arburst;
         slot_d[i].err = !ar_ok;
         slot_d[i].step = '0;
         slot_en[i] = 1'b1;
@@ -712,14 +778,36 @@ module lzf_axi_rd
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));
 
     lzf_reg #(
-        .T(rd_slot_ctl_t)
+        .T(rd_slot_status_t)
     ) u_slot (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (slot_en[i]),
         .d    (slot_d[i]),
-        .q    (slot_q[i])
+        .q    (slot_status_q[i])
     );
+
+    lzf_reg #(
+        .T(rd_slot_ar_t)
+    ) u_slot_ar (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_free[i] && s_axi_arvalid),
+        .d    (slot_ar_d),
+        .q    (slot_ar_q[i])
+    );
+
+    assign slot_q[i] = '{
+            state: slot_status_q[i].state,
+            id: slot_ar_q[i].id,
+            la: slot_ar_q[i].la,
+            offset: slot_ar_q[i].offset,
+            len: slot_ar_q[i].len,
+            size: slot_ar_q[i].size,
+            burst: slot_ar_q[i].burst,
+            err: slot_status_q[i].err,
+            step: slot_status_q[i].step
+        };
 
     lzf_reg #(
         .T(byte_mask_t)
@@ -729,6 +817,18 @@ module lzf_axi_rd
         .en   (slot_mask_en[i]),
         .d    (lb_rd_grant_hit_i ? lb_rd_grant_line_i.mask : '0),
         .q    (slot_mask_q[i])
+    );
+
+    // A copy of the whole line, noted at grant to keep the mask reduction off the
+    // decode-to-R path
+    lzf_reg #(
+        .T(logic)
+    ) u_covered (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_mask_en[i]),
+        .d    (lb_rd_grant_hit_i && (&lb_rd_grant_line_i.mask)),
+        .q    (slot_covered_q[i])
     );
   end
 
