@@ -75,6 +75,7 @@ typedef struct {
 
 typedef struct {
   int touched;
+  int program_may_fail;
   int event_state;
   int64_t event_time;
   int fmt;
@@ -397,6 +398,10 @@ void lzf_txn_mark_unknown(int inst, int la, int64_t time) {
   line_event(inst, la, LZF_LINE_UNKNOWN, time);
 }
 
+void lzf_txn_allow_program_fail(int inst, int la, int on) {
+  line_get(inst, la)->program_may_fail = on;
+}
+
 // The line may read as uncorrectable for an access at time: its last event
 // left it bad or unknown and no write has rewritten it since
 static int line_may_fail(const line_t *line, int64_t time) {
@@ -586,6 +591,13 @@ int lzf_txn_b(int handle, int64_t time, int resp) {
     return 0;
   }
   write->state = WR_SLVERR;
+
+  // Stuck cells past what the code corrects: the program fails and the line
+  // may hold anything afterwards
+  if (resp == LZF_RESP_SLVERR && line_get(write->inst, write->la)->program_may_fail) {
+    line_event(write->inst, write->la, LZF_LINE_UNKNOWN, time);
+    return 0;
+  }
   if (resp == LZF_RESP_SLVERR && !write->full &&
       line_may_fail(line_get(write->inst, write->la), write->aw_time))
     return 0;

@@ -55,6 +55,9 @@ int lzf_txn_beat_range(int addr, int len, int size, int burst, int beat, int *lo
 void lzf_txn_preload(int inst, int la, const svBitVecVal *data, int fmt, int64_t time);
 void lzf_txn_mark_bad(int inst, int la, int64_t time);
 void lzf_txn_mark_unknown(int inst, int la, int64_t time);
+// A program of the line may end with B SLVERR (stuck cells), after which its
+// content is unknown
+void lzf_txn_allow_program_fail(int inst, int la, int on);
 
 // Writes: AW handshake, W beats, B handshake (0 = as expected)
 int lzf_txn_aw(int inst, int64_t time, int id, int addr, int len, int size, int burst);

@@ -86,6 +86,11 @@ package lzf_txn_model_pkg;
     input int la,
     input longint time_ps
   );
+  import "DPI-C" function void lzf_txn_allow_program_fail(
+    input int inst,
+    input int la,
+    input int on
+  );
 
   // Transactions
   import "DPI-C" function int lzf_txn_aw(

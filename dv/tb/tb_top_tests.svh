@@ -2590,6 +2590,591 @@ task automatic test_rand_timing();
   t_sense = 8;
 endtask
 
+// Tests of the coverage holes: read references per bucket, saturated ladder
+// codes, slot 32,768, other weights and verify settings, a failed program and
+// a mixed decode stream
+
+localparam int REG_PV_LIMITS = 'h028;
+localparam int REG_VERIFY_LO = 'h05c;
+localparam int REG_VERIFY_HI = 'h060;
+localparam ref_set_t VERIFY_LO_RESET = '{r2: 6'd38, r1: 6'd21, r0: 6'd16};
+localparam ref_set_t VERIFY_HI_RESET = '{r2: 6'd42, r1: 6'd23, r0: 6'd18};
+
+// Senses of one instance, in command order
+bit sense_log_on[INSTANCES];
+int sense_log_rows[INSTANCES][$];
+ref_set_t sense_log_refs[INSTANCES][$];
+
+for (genvar i = 0; i < INSTANCES; i++) begin : g_sense_log
+  always @(posedge clk) begin
+    if (sense_log_on[i] && mac_cmd_valid[i] === 1'b1 && mac_cmd_op[i] == MOP_SENSE) begin
+      sense_log_rows[i].push_back(int'(mac_cmd_row[i]));
+      sense_log_refs[i].push_back(mac_cmd_refs[i]);
+    end
+  end
+end
+
+function automatic string refs_text(input ref_set_t refs);
+  return $sformatf("%0d/%0d/%0d", refs.r0, refs.r1, refs.r2);
+endfunction
+
+// ref_buckets: regions age through every age bucket, and one of them is
+// programmed through every wear bucket. Each read is checked against the
+// table entry of the buckets that its region held for the 40 cycles before
+// the read and until it completed, because a changed count reaches the
+// references only after the sweep of up to 34 cycles.
+localparam int BUCKET_EPOCH_SHIFT = 10;
+localparam int BUCKET_PROGRAMS = 4;
+localparam int BUCKET_SETTLE = 40;
+
+int bucket_age_thresh[3] = '{3, 6, 9};
+int bucket_wear_thresh[3] = '{4, 8, 12};
+ref_set_t bucket_table[16];
+
+function automatic int bucket_of(input int value, input int thresholds[3]);
+  int bucket = 0;
+  foreach (thresholds[k]) if (thresholds[k] <= value) bucket++;
+  return bucket;
+endfunction
+
+// Every entry reads preloaded and verified lines alike: r0 16 to 18, r1 21
+// to 23, r2 39 or 40, and none equals a verify reference
+function automatic ref_set_t bucket_entry(input int k);
+  return '{r2: 6'(39 + k / 9), r1: 6'(21 + (k / 3) % 3), r0: 6'(16 + k % 3)};
+endfunction
+
+task automatic bucket_read(input int la, input int programs, input string what,
+                           output int entry);
+  int row = line_row(0, la);
+  int region = row >> 10;
+  int age_before;
+  int age_settled;
+  int age_after;
+  int count;
+  int wear;
+  lzf_axi_txn txn;
+  entry = -1;
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    read_reg(0, REG_AGE0 + 4 * region, age_before);
+    read_reg(0, REG_PCOUNT0 + 4 * region, count);
+    if (count != programs) begin
+      report_error($sformatf("%s: PCOUNT%0d reads %0d after %0d programs", what, region, count,
+                             programs));
+    end
+    wait_cycles(BUCKET_SETTLE);
+    read_reg(0, REG_AGE0 + 4 * region, age_settled);
+    if (bucket_of(age_before, bucket_age_thresh) != bucket_of(age_settled, bucket_age_thresh)) begin
+      continue;
+    end
+    watch_row[0] = row;
+    watch_row_refs[0].delete();
+    txn = read_line(0, attempt, la);
+    axi[0].wait_txn(txn);
+    watch_row[0] = -1;
+    read_reg(0, REG_AGE0 + 4 * region, age_after);
+    if (bucket_of(age_after, bucket_age_thresh) != bucket_of(age_settled, bucket_age_thresh)) begin
+      continue;
+    end
+    wear = bucket_of(programs, bucket_wear_thresh);
+    entry = 4 * bucket_of(age_settled, bucket_age_thresh) + wear;
+    cover_hit($sformatf("ref_buckets.entry%0d", entry));
+    if (watch_row_refs[0].size() != 1 || watch_row_refs[0][0] != bucket_table[entry]) begin
+      report_error($sformatf(
+                   "%s: line 0x%04x (region %0d, age %0d, %0d programs) sensed %0d times, first with %s, expected once with REF_TABLE%0d %s",
+                   what, la, region, age_settled, programs, watch_row_refs[0].size(),
+                   watch_row_refs[0].size() ? refs_text(watch_row_refs[0][0]) : "-", entry,
+                   refs_text(bucket_table[entry])));
+    end
+    return;
+  end
+  report_error($sformatf("%s: line 0x%04x: the age bucket moved during every attempt", what, la));
+endtask
+
+task automatic test_ref_buckets();
+  int worn_lines[$] = '{'h0c10, 'h0c11, 'h0c12};
+  int aged_lines[$] = '{'h2410, 'h2411, 'h2412};
+  int programs = 0;
+  int age;
+  int value;
+  int entry;
+  int entries[int];
+  int non_verify_senses;
+  longint unsigned epoch_set;
+  lzf_axi_txn txn;
+
+  for (int k = 0; k < 3; k++) begin
+    write_reg(0, REG_AGE_THRESH0 + 4 * k, bucket_age_thresh[k]);
+    write_reg(0, REG_WEAR_THRESH0 + 4 * k, bucket_wear_thresh[k]);
+  end
+  for (int k = 0; k < 16; k++) begin
+    bucket_table[k] = bucket_entry(k);
+    write_reg(0, REG_REF_TABLE0 + 4 * k, ref_word(bucket_table[k]));
+  end
+  write_reg(0, REG_EPOCH, BUCKET_EPOCH_SHIFT);
+  epoch_set = cycle;
+  foreach (worn_lines[k]) preload_line(0, worn_lines[k], random_line());
+  foreach (aged_lines[k]) preload_line(0, aged_lines[k], random_line());
+  bring_up(0);
+  sense_log_on[0] = 1'b1;
+
+  for (int phase = 0; phase < 4; phase++) begin
+    // Wait for the phase's age bucket
+    do begin
+      read_reg(0, REG_AGE0, age);
+      if (bucket_of(age, bucket_age_thresh) < phase) wait_cycles(64);
+    end while (bucket_of(age, bucket_age_thresh) < phase);
+
+    foreach (aged_lines[k]) begin
+      bucket_read(aged_lines[k], 0, $sformatf("phase %0d, aged region", phase), entry);
+      entries[entry] = 1;
+    end
+    foreach (worn_lines[k]) begin
+      bucket_read(worn_lines[k], programs, $sformatf("phase %0d, worn region", phase), entry);
+      entries[entry] = 1;
+    end
+
+    // Programs that take the worn region over its next wear threshold
+    for (int k = 0; k < BUCKET_PROGRAMS; k++) begin
+      txn = write_line(0, k, worn_lines[k%worn_lines.size()], random_line());
+    end
+    axi[0].wait_idle();
+    wait_quiet(0);
+    programs += BUCKET_PROGRAMS;
+    foreach (worn_lines[k]) begin
+      bucket_read(worn_lines[k], programs, $sformatf("phase %0d, worn region after programs",
+                                                     phase), entry);
+      entries[entry] = 1;
+    end
+  end
+
+  // A table change reaches the references once the sweep has passed
+  read_reg(0, REG_AGE0, age);
+  entry = 4 * bucket_of(age, bucket_age_thresh);
+  bucket_table[entry] = '{r2: 6'd41, r1: 6'd22, r0: 6'd18};
+  bucket_table[entry+3] = '{r2: 6'd41, r1: 6'd23, r0: 6'd16};
+  write_reg(0, REG_REF_TABLE0 + 4 * entry, ref_word(bucket_table[entry]));
+  write_reg(0, REG_REF_TABLE0 + 4 * (entry + 3), ref_word(bucket_table[entry+3]));
+  foreach (aged_lines[k]) bucket_read(aged_lines[k], 0, "after a table change, aged region", value);
+  foreach (worn_lines[k]) begin
+    bucket_read(worn_lines[k], programs, "after a table change, worn region", value);
+  end
+
+  // Every sense outside the verify pairs was one host read
+  sense_log_on[0] = 1'b0;
+  non_verify_senses = 0;
+  foreach (sense_log_refs[0][k]) begin
+    if (sense_log_refs[0][k] != VERIFY_LO_RESET && sense_log_refs[0][k] != VERIFY_HI_RESET) begin
+      non_verify_senses++;
+      if (!(sense_log_refs[0][k] inside {bucket_table})) begin
+        report_error($sformatf("sense of row %0d with codes %s, which are in no table entry",
+                               sense_log_rows[0][k], refs_text(sense_log_refs[0][k])));
+      end
+    end
+  end
+  if (non_verify_senses != axi[0].read_count) begin
+    report_error($sformatf("%0d read senses for %0d host reads", non_verify_senses,
+                           axi[0].read_count));
+  end
+
+  // Counts and ages of every region
+  for (int r = 0; r < 32; r++) begin
+    expect_reg(0, REG_PCOUNT0 + 4 * r, -1, r == 3 ? programs : 0, "program count");
+    read_reg(0, REG_AGE0 + 4 * r, value);
+    if (value + 1 < int'((cycle - epoch_set) >> BUCKET_EPOCH_SHIFT) ||
+        value > int'((cycle - epoch_set) >> BUCKET_EPOCH_SHIFT) + 1) begin
+      report_error($sformatf("AGE%0d reads %0d, %0d cycles after EPOCH_SHIFT was set to %0d", r,
+                             value, cycle - epoch_set, BUCKET_EPOCH_SHIFT));
+    end
+  end
+  $display("ref_buckets: %0d table entries used, %0d read senses, %0d programs", entries.size(),
+           non_verify_senses, programs);
+  if (entries.size() < 10) report_error($sformatf("only %0d table entries reached", entries.size()));
+endtask
+
+// ladder_saturate: eight ladder steps with offsets up to -32 and +31 on
+// codes near both ends, on a line that stays uncorrectable at every step
+localparam ref_set_t SATURATE_BASE = '{r2: 6'd55, r1: 6'd32, r0: 6'd10};
+
+task automatic test_ladder_saturate();
+  int la = 'h330;
+  int offsets[8][3] = '{
+      '{-32, -32, -32},
+      '{31, 31, 31},
+      '{-10, -31, 8},
+      '{-11, 31, 9},
+      '{31, -1, -31},
+      '{0, 0, 0},
+      '{-31, 30, -32},
+      '{1, -32, 8}
+  };
+  ref_set_t expected[$];
+  int draws = 0;
+  bit all_bad;
+  line_t data;
+  lzf_axi_txn txn;
+  int codes[3];
+
+  expected.push_back(SATURATE_BASE);
+  for (int step = 0; step < 8; step++) begin
+    codes = '{int'(SATURATE_BASE.r0), int'(SATURATE_BASE.r1), int'(SATURATE_BASE.r2)};
+    foreach (codes[k]) begin
+      codes[k] += offsets[step][k];
+      if (codes[k] < 0) codes[k] = 0;
+      if (codes[k] > 63) codes[k] = 63;
+    end
+    expected.push_back('{r2: 6'(codes[2]), r1: 6'(codes[1]), r0: 6'(codes[0])});
+  end
+
+  write_reg(0, REG_REF_TABLE0, ref_word(SATURATE_BASE));
+  write_reg(0, REG_LADDER_STEPS, 8);
+  for (int step = 0; step < 8; step++) begin
+    write_reg(0, REG_LADDER0 + 4 * step, ((offsets[step][2] & 'h3f) << 16) |
+              ((offsets[step][1] & 'h3f) << 8) | (offsets[step][0] & 'h3f));
+  end
+  bring_up(0);
+  write_reg(0, REG_IRQ_ENABLE, 'hff);
+
+  // Data and damage drawn until no step decodes the line
+  do begin
+    data = random_line();
+    preload_line(0, la, data);
+    damage_line(0, la, 2, 0);
+    all_bad = 1'b1;
+    foreach (expected[k]) if (!decodes_with(la, expected[k], data, 1'b0)) all_bad = 1'b0;
+    draws++;
+  end while (!all_bad && draws < 100);
+  if (!all_bad) begin
+    report_error("no line found that stays uncorrectable at every ladder step");
+    return;
+  end
+  lzf_txn_mark_bad(0, la, now_ps());
+
+  for (int round = 0; round < 2; round++) begin
+    watch_row[0] = line_row(0, la);
+    watch_row_refs[0].delete();
+    txn = read_line(0, round, la);
+    axi[0].wait_txn(txn);
+    watch_row[0] = -1;
+    check_all_slverr(txn);
+    if (watch_row_refs[0].size() != expected.size()) begin
+      report_error($sformatf("read with 8 ladder steps sensed %0d times, expected %0d",
+                             watch_row_refs[0].size(), expected.size()));
+    end
+    foreach (watch_row_refs[0][k]) begin
+      if (k < expected.size() && watch_row_refs[0][k] != expected[k]) begin
+        report_error($sformatf("ladder step %0d sensed with %s, expected %s", k,
+                               refs_text(watch_row_refs[0][k]), refs_text(expected[k])));
+      end
+    end
+  end
+  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_UNCORR_READ, 1 << IRQ_UNCORR_READ,
+             "UNCORR_READ after the last step");
+endtask
+
+// slot_32768: GAP below 32,768 and region 31 at t=4; the line of base slot
+// 32,767 lives in slot and row 32,768, next to lines around the gap
+localparam int SLOT_START = 1000;
+localparam int SLOT_GAP = 32700;
+
+function automatic int spec_row(input int la);
+  int base_slot = (la + SLOT_START) % LINES;
+  return base_slot >= SLOT_GAP ? base_slot + 1 : base_slot;
+endfunction
+
+task automatic test_slot_32768();
+  int base_slots[$] = '{SLOT_GAP - 2, SLOT_GAP - 1, SLOT_GAP, SLOT_GAP + 1, LINES - 2, LINES - 1, 0};
+  int lines[$];
+  int row;
+  int region;
+  int fmt;
+  int seen;
+  int odd_status;
+  int even_status;
+  int even_bits;
+  bit decoded_fmt;
+  bit [7:0] flags;
+  line_t data;
+  lzf_axi_txn txn;
+  lzf_axi_txn txns[$];
+
+  write_reg(0, REG_START, SLOT_START);
+  write_reg(0, REG_GAP, SLOT_GAP);
+  write_reg(0, REG_REGION0 + 4 * 31, 1);
+  expect_reg(0, REG_GAP, -1, SLOT_GAP, "GAP written with HOST_EN clear");
+  expect_reg(0, REG_START, -1, SLOT_START, "START written with HOST_EN clear");
+  expect_reg(0, REG_REGION0 + 4 * 31, -1, 1, "REGION31 written with HOST_EN clear");
+
+  foreach (base_slots[k]) begin
+    lines.push_back((base_slots[k] - SLOT_START + LINES) % LINES);
+    void'(lzf_txn_translate(0, lines[k], row, region, fmt));
+    if (row != spec_row(lines[k]) || region != (row >= LINES ? 31 : row >> 10)) begin
+      report_error($sformatf("model translates line 0x%04x to row %0d region %0d, expected row %0d",
+                             lines[k], row, region, spec_row(lines[k])));
+    end
+    preload_line(0, lines[k], random_line());
+  end
+  if (spec_row(lines[5]) != LINES) report_error("no line reaches slot 32,768");
+  bring_up(0);
+
+  // Each line alone: a partial write (fill read), a whole-line write and a
+  // read touch its own row only
+  foreach (lines[k]) begin
+    int expected_row = spec_row(lines[k]);
+    sense_log_rows[0].delete();
+    sense_log_refs[0].delete();
+    sense_log_on[0] = 1'b1;
+    row_pulses[0].delete();
+    txn = random_write(0, 1, lines[k], 1'b0);
+    axi[0].wait_idle();
+    txn = read_line(0, 2, lines[k]);
+    axi[0].wait_idle();
+    txn = write_line(0, 3, lines[k], random_line());
+    axi[0].wait_idle();
+    txn = axi[0].read(4, lines[k] * 64 + 8, 3, 3, BURST_WRAP);
+    axi[0].wait_idle();
+    wait_quiet(0);
+    sense_log_on[0] = 1'b0;
+    if (sense_log_rows[0].size() == 0) begin
+      report_error($sformatf("line 0x%04x: no sense", lines[k]));
+    end
+    foreach (sense_log_rows[0][n]) begin
+      if (sense_log_rows[0][n] != expected_row) begin
+        report_error($sformatf("line 0x%04x (base slot %0d): sense of row %0d, expected row %0d",
+                               lines[k], base_slots[k], sense_log_rows[0][n], expected_row));
+        break;
+      end
+    end
+    if (row_pulses[0].size() != 1 || !row_pulses[0].exists(expected_row)) begin
+      report_error($sformatf("line 0x%04x (base slot %0d): pulses on %0d rows, expected row %0d only",
+                             lines[k], base_slots[k], row_pulses[0].size(), expected_row));
+    end
+    if (expected_row == LINES) cover_hit("slot_32768.row_32768");
+  end
+
+  // The line in row 32,768 is stored at t=4, the format of region 31
+  lzf_ref_decode(mac_peek(0, LINES), 1'b1, data, odd_status, even_status, even_bits, decoded_fmt,
+                 flags);
+  if (odd_status == REF_UNCORR || even_status == REF_UNCORR || decoded_fmt != 1'b1 ||
+      data != model_line(0, lines[5])) begin
+    report_error($sformatf("row 32,768 decodes with status %0d/%0d and format %0d, or wrong data",
+                           odd_status, even_status, decoded_fmt));
+  end
+
+  // All of them at once, with reads overlapping the writes
+  foreach (lines[k]) txns.push_back(write_line(0, k, lines[k], random_line()));
+  foreach (lines[k]) txns.push_back(random_read(0, 8 + k % 8, lines[k], 1'b0));
+  foreach (lines[k]) txns.push_back(random_write(0, k, lines[k], 1'b0));
+  axi[0].wait_idle();
+  foreach (lines[k]) txns.push_back(read_line(0, k, lines[k]));
+  axi[0].wait_idle();
+  expect_reg(0, REG_GAP, -1, SLOT_GAP, "GAP after traffic");
+  read_reg(0, REG_MAP_SEQ, seen);
+  if (seen != 0) report_error($sformatf("MAP_SEQ %0d without a gap move or retirement", seen));
+  if (row_senses[0].exists(SLOT_GAP) || row_pulses[0].exists(SLOT_GAP)) begin
+    report_error("a command reached the gap row");
+  end
+endtask
+
+// weights_verify: traffic with other current weights, request limits,
+// verify references and program-and-verify limits on both controllers, on
+// a small budget, with the budget model's watchdog on
+localparam int WEIGHTS_BUDGET = 24;
+
+int weights_max_request[INSTANCES];
+ref_set_t weights_verify[INSTANCES][2];
+
+for (genvar i = 0; i < INSTANCES; i++) begin : g_weights_check
+  always @(posedge clk) begin
+    if (weights_max_request[i] != 0 && rst_n[i] === 1'b1) begin
+      if (cur_req_units[i] > weights_max_request[i]) begin
+        report_error($sformatf("instance %0d: request of %0d units over MAX_REQUEST %0d", i,
+                               cur_req_units[i], weights_max_request[i]));
+      end
+      if (cur_req_units[i] != 0 && !(int'(cur_req_min[i]) inside {weights[i][PK_RESET],
+                                                                  weights[i][PK_SET],
+                                                                  weights[i][PK_PSET]})) begin
+        report_error($sformatf("instance %0d: minimum of %0d units is no weight", i,
+                               cur_req_min[i]));
+      end
+      if (mac_cmd_valid[i] === 1'b1 && mac_cmd_op[i] == MOP_SENSE &&
+          mac_cmd_refs[i] != READ_REFS && mac_cmd_refs[i] != weights_verify[i][0] &&
+          mac_cmd_refs[i] != weights_verify[i][1]) begin
+        report_error($sformatf("instance %0d: sense of row %0d with %s, neither read nor verify codes",
+                               i, mac_cmd_row[i], refs_text(mac_cmd_refs[i])));
+      end
+      if (mac_cmd_valid[i] === 1'b1 && mac_cmd_op[i] == MOP_SENSE &&
+          mac_cmd_refs[i] == weights_verify[i][0]) begin
+        cover_hit("weights_verify.verify_lo");
+      end
+    end
+  end
+end
+
+task automatic weights_config(input int inst, input int reset_weight, input int set_weight,
+                              input int pset_weight, input int max_request, input int pv_limits,
+                              input ref_set_t verify_lo, input ref_set_t verify_hi);
+  write_reg(inst, REG_CUR_WEIGHT, (max_request << 24) | (pset_weight << 16) | (set_weight << 8) |
+            reset_weight);
+  if (inst == 0) g_inst[0].u_macro.set_weights(reset_weight, set_weight, pset_weight);
+  else g_inst[1].u_macro.set_weights(reset_weight, set_weight, pset_weight);
+  write_reg(inst, REG_PV_LIMITS, pv_limits);
+  write_reg(inst, REG_VERIFY_LO, ref_word(verify_lo));
+  write_reg(inst, REG_VERIFY_HI, ref_word(verify_hi));
+  expect_reg(inst, REG_PV_LIMITS, -1, pv_limits, "PV_LIMITS");
+  weights_verify[inst][0] = verify_lo;
+  weights_verify[inst][1] = verify_hi;
+  weights_max_request[inst] = max_request;
+endtask
+
+task automatic test_weights_verify();
+  int ops = 200;
+  void'($value$plusargs("OPS=%d", ops));
+  set_budget(WEIGHTS_BUDGET);
+  u_budget.set_watchdog(40000);
+
+  // Rounds SET 2, RESET 2, PSET 3, one odd and three even residual bits
+  weights_config(0, 3, 5, 2, 16, (3 << 16) | (1 << 12) | (3 << 8) | (2 << 4) | 2,
+                 '{r2: 6'd39, r1: 6'd20, r0: 6'd16}, '{r2: 6'd41, r1: 6'd24, r0: 6'd18});
+  // Every round limit and residual at its largest, heavy weights
+  weights_config(1, 11, 9, 7, 255, (7 << 16) | (7 << 12) | (15 << 8) | (15 << 4) | 15,
+                 '{r2: 6'd38, r1: 6'd20, r0: 6'd16}, '{r2: 6'd42, r1: 6'd24, r0: 6'd18});
+  for (int i = 0; i < INSTANCES; i++) begin
+    bring_up(i);
+    write_reg(i, REG_IRQ_ENABLE, 'hff);
+    make_line_set(i, 8);
+    axi[i].r_ready_percent = 80;
+    axi[i].b_ready_percent = 80;
+  end
+  fork
+    traffic(0, ops);
+    traffic(1, ops);
+  join
+  for (int i = 0; i < INSTANCES; i++) begin
+    axi[i].wait_idle();
+    wait_quiet(i);
+    expect_reg(i, REG_IRQ_STATUS, 'hff, 0, "no cause after traffic within the limits");
+  end
+  $display("weights_verify: peak %0d units in flight against a budget of %0d, longest waits %0d and %0d cycles",
+           current_peak, budget_units, u_budget.longest_wait(0), u_budget.longest_wait(1));
+  for (int i = 0; i < INSTANCES; i++) weights_max_request[i] = 0;
+endtask
+
+// write_fail and write_fail_limit: stuck cells that leave odd residual bits
+// after the program, with no spare left (SPARE_PTR 64). Two bits are past
+// the code, so B SLVERR with WRITE_FAIL. One bit is within the code but over
+// RETIRE_ODD 0, so B OKAY with WRITE_FAIL.
+task automatic stick_odd_cells(input int la, input line_t data, input int count);
+  levels_t levels;
+  int row = line_row(0, la);
+  int used[int];
+  int cell_index;
+  logic [1:0] stuck_level;
+  lzf_ref_encode(data, 8'h00, 1'(line_fmt(0, la)), levels);
+  for (int k = 0; k < count; k++) begin
+    do cell_index = $urandom % DATA_CELLS; while (used.exists(cell_index));
+    used[cell_index] = 1;
+    stuck_level = ~levels[2*cell_index+:2];
+    g_inst[0].u_macro.set_stuck(row, cell_index, int'(stuck_level));
+  end
+  stuck_injected[0] = 1'b1;
+endtask
+
+task automatic write_fail_case(input int la, input int stuck, input int expected_resp,
+                               input string what);
+  line_t data = random_line();
+  lzf_axi_txn txn;
+  int value;
+  stick_odd_cells(la, data, stuck);
+  if (expected_resp == RESP_SLVERR) lzf_txn_allow_program_fail(0, la, 1);
+  txn = write_line(0, 0, la, data);
+  axi[0].wait_idle();
+  wait_quiet(0);
+  if (txn.bresp != expected_resp) begin
+    report_error($sformatf("%s: B response %0d, expected %0d", what, txn.bresp, expected_resp));
+  end
+  expect_reg(0, REG_IRQ_STATUS, 'hff, 1 << IRQ_WRITE_FAIL, {what, ": WRITE_FAIL alone"});
+  expect_reg(0, REG_SPARE_PTR, -1, 64, {what, ": SPARE_PTR"});
+  expect_reg(0, REG_MAP_SEQ, -1, 0, {what, ": MAP_SEQ"});
+  if (irq[0] !== 1'b1) report_error({what, ": irq low with WRITE_FAIL set"});
+
+  txn = read_line(0, 1, la);
+  axi[0].wait_idle();
+  if (expected_resp == RESP_SLVERR) check_all_slverr(txn);
+  else expect_read(txn, data, what);
+  write_reg(0, REG_IRQ_STATUS, 'hff);
+endtask
+
+task automatic test_write_fail(input bit within_code);
+  int la_stuck = 'h540;
+  int la_clean = 'h542;
+  lzf_axi_txn txn;
+  write_reg(0, REG_SPARE_PTR, 64);
+  bring_up(0);
+  write_reg(0, REG_IRQ_ENABLE, 1 << IRQ_WRITE_FAIL);
+
+  if (within_code) write_fail_case(la_stuck, 1, RESP_OKAY, "one stuck odd bit");
+  else write_fail_case(la_stuck, 2, RESP_SLVERR, "two stuck odd bits");
+
+  // A clean program next to it sets no cause
+  txn = write_line(0, 2, la_clean, random_line());
+  axi[0].wait_idle();
+  wait_quiet(0);
+  if (txn.bresp != RESP_OKAY) report_error("clean program not OKAY");
+  expect_reg(0, REG_IRQ_STATUS, 'hff, 0, "no cause after a clean program");
+  foreach (row_pulses[0][row]) begin
+    if (row >= SPARE_BASE) report_error($sformatf("pulse on spare row %0d with no spare left", row));
+  end
+endtask
+
+// mixed_decode: single-beat reads of clean and corrected lines back to back
+// at tSENSE 2, so clean lines finish decode in the same cycle as corrected
+// ones; data and per-ID order checked
+task automatic test_mixed_decode();
+  int lines[$];
+  int ops = 600;
+  int out_of_order = 0;
+  lzf_axi_txn reads[$];
+  lzf_axi_txn txn;
+  longint last_done[IDS];
+  void'($value$plusargs("OPS=%d", ops));
+  write_reg(0, REG_REGION0 + 4 * 2, 1);
+  set_timing(0, 2, 4, 24, 8);
+  t_sense = 2;
+  bring_up(0);
+  for (int k = 0; k < 24; k++) begin
+    lines.push_back(k % 3 == 2 ? 'h800 + k : 'h80 + k);
+    preload_line(0, lines[k], random_line());
+    case (k % 3)
+      0: damage_line(0, lines[k], 1, 2);
+      2: damage_line(0, lines[k], 1, 4);
+      default: ;
+    endcase
+  end
+  axi[0].r_ready_percent = 100;
+  for (int k = 0; k < ops; k++) begin
+    int la = lines[$urandom%lines.size()];
+    while (axi[0].ar_queue.size() > 4) @(posedge clk);
+    if ($urandom % 4 == 0) reads.push_back(read_line(0, $urandom % 4, la));
+    else reads.push_back(axi[0].read($urandom % 4, la * 64 + 8 * ($urandom % 8), 0, 3, BURST_INCR));
+  end
+  axi[0].wait_idle();
+
+  foreach (last_done[id]) last_done[id] = 0;
+  foreach (reads[k]) begin
+    if (!reads[k].done) continue;
+    if (reads[k].done_ps < last_done[reads[k].id]) begin
+      report_error($sformatf("%s completed before an earlier read of its ID", reads[k].describe()));
+    end
+    last_done[reads[k].id] = reads[k].done_ps;
+    if (k > 0 && reads[k].id != reads[k-1].id && reads[k].done_ps < reads[k-1].done_ps) begin
+      out_of_order++;
+    end
+  end
+  $display("mixed_decode: %0d reads, %0d passed the read before them", reads.size(), out_of_order);
+  if (out_of_order == 0) report_error("no read passed a slower one of another ID");
+  t_sense = 8;
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke", "random_init": test_smoke();
@@ -2633,6 +3218,13 @@ task automatic run_test(input string name);
     "retry_merge_full": test_retry_merge_full(1'b1);
     "retry_program_between": test_retry_merge_full(1'b0);
     "rand_timing": test_rand_timing();
+    "ref_buckets": test_ref_buckets();
+    "ladder_saturate": test_ladder_saturate();
+    "slot_32768": test_slot_32768();
+    "weights_verify": test_weights_verify();
+    "write_fail": test_write_fail(1'b0);
+    "write_fail_limit": test_write_fail(1'b1);
+    "mixed_decode": test_mixed_decode();
     default: report_error($sformatf("unknown test %s", name));
   endcase
 endtask
