@@ -2691,7 +2691,7 @@ task automatic bucket_read(input int la, input int programs, input string what,
 endtask
 
 task automatic test_ref_buckets();
-  int worn_lines[$] = '{'h0c10, 'h0c11, 'h0c12};
+  int worn_lines[$] = '{'h0c10, 'h0c11, 'h0c12, 'h0c13};
   int aged_lines[$] = '{'h2410, 'h2411, 'h2412};
   int programs = 0;
   int age;
@@ -2699,6 +2699,7 @@ task automatic test_ref_buckets();
   int entry;
   int entries[int];
   int non_verify_senses;
+  ref_set_t table_values[$];
   longint unsigned epoch_set;
   lzf_axi_txn txn;
 
@@ -2733,7 +2734,8 @@ task automatic test_ref_buckets();
       entries[entry] = 1;
     end
 
-    // Programs that take the worn region over its next wear threshold
+    // Programs that take the worn region over its next wear threshold, one
+    // per line so that none merge
     for (int k = 0; k < BUCKET_PROGRAMS; k++) begin
       txn = write_line(0, k, worn_lines[k%worn_lines.size()], random_line());
     end
@@ -2748,12 +2750,15 @@ task automatic test_ref_buckets();
   end
 
   // A table change reaches the references once the sweep has passed
+  foreach (bucket_table[k]) table_values.push_back(bucket_table[k]);
   read_reg(0, REG_AGE0, age);
   entry = 4 * bucket_of(age, bucket_age_thresh);
   bucket_table[entry] = '{r2: 6'd41, r1: 6'd22, r0: 6'd18};
   bucket_table[entry+3] = '{r2: 6'd41, r1: 6'd23, r0: 6'd16};
   write_reg(0, REG_REF_TABLE0 + 4 * entry, ref_word(bucket_table[entry]));
   write_reg(0, REG_REF_TABLE0 + 4 * (entry + 3), ref_word(bucket_table[entry+3]));
+  table_values.push_back(bucket_table[entry]);
+  table_values.push_back(bucket_table[entry+3]);
   foreach (aged_lines[k]) bucket_read(aged_lines[k], 0, "after a table change, aged region", value);
   foreach (worn_lines[k]) begin
     bucket_read(worn_lines[k], programs, "after a table change, worn region", value);
@@ -2765,7 +2770,7 @@ task automatic test_ref_buckets();
   foreach (sense_log_refs[0][k]) begin
     if (sense_log_refs[0][k] != VERIFY_LO_RESET && sense_log_refs[0][k] != VERIFY_HI_RESET) begin
       non_verify_senses++;
-      if (!(sense_log_refs[0][k] inside {bucket_table})) begin
+      if (!(sense_log_refs[0][k] inside {table_values})) begin
         report_error($sformatf("sense of row %0d with codes %s, which are in no table entry",
                                sense_log_rows[0][k], refs_text(sense_log_refs[0][k])));
       end
