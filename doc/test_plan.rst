@@ -35,8 +35,9 @@ A read or write that is an error burst (FIXED, reserved burst type, size above 3
 the line, a WRAP with the wrong length or alignment) or that arrives while ``HOST_EN`` is clear
 must get SLVERR, with zero data and exactly ``len+1`` beats for reads. A read gets SLVERR with zero
 data on every beat only when the test made its line bad (or a reset cut a program of that line
-short). A write gets B SLVERR only when it is partial and its line is bad. Exclusive accesses must
-be answered OKAY, never EXOKAY.
+short). A write gets B SLVERR only when it is partial and its line is bad, or when the test has
+put stuck cells in its row and told the model that its program may fail, after which the line may
+hold anything. Exclusive accesses must be answered OKAY, never EXOKAY.
 
 The bus models also check that R bursts of one ID come back in AR order and B responses in AW
 order (each response is matched to the oldest open request of its ID, so a response out of order
@@ -244,6 +245,55 @@ Tests
        (``dv/py/check_error_rate.py``); the block agrees with the reference decoder on every
        SLVERR, on the returned data and on the four error counters
      - R12
+   * - ref_buckets
+     - EPOCH_SHIFT 10, AGE_THRESH 3, 6 and 9 epochs, WEAR_THRESH 4, 8 and 12 programs, sixteen
+       distinct REF_TABLE entries that all read good lines; one region ages with no program while
+       another gets four programs per age bucket, and both are read before and after each batch;
+       at the end the two entries in use are rewritten
+     - each read senses once, with REF_TABLE[4 x age bucket + wear bucket] of the ``AGEn`` read
+       before and after it (40 cycles before the sense, longer than the 34-cycle sweep), PCOUNTn
+       equal to the programs, every sense outside the verify pairs is a host read, ages within one
+       epoch of the elapsed cycles, at least 10 entries reached
+     -
+   * - ladder_saturate
+     - REF_TABLE0 at 10/32/55, eight ladder steps with offsets from -32 to +31, an
+       odd-uncorrectable line drawn so that the reference decoder finds it uncorrectable with
+       every step's codes, read twice
+     - nine senses per read with the base codes and then each step's codes, clamped at 0 and 63
+       (exactly 0 and 63 without clamping among them), SLVERR and zero data, UNCORR_READ
+     -
+   * - slot_32768
+     - START 1000, GAP 32,700 and region 31 at t=4 written with ``HOST_EN`` clear; lines at base
+       slots 32,698 to 32,701, 32,766, 32,767 and 0, each written in part (fill read), read,
+       written whole and read with WRAP, then all at once
+     - every sense and pulse of a line on the row the specification gives (row 32,768 for base
+       slot 32,767), no command on the gap row, row 32,768 decodes at t=4 to the line's data,
+       GAP and MAP_SEQ unchanged
+     -
+   * - weights_verify
+     - budget of 24 units; controller 0 with weights 3, 5 and 2, MAX_REQUEST 16, VERIFY_LO
+       16/20/39, VERIFY_HI 18/24/41, two SET and RESET rounds and three partial-SET steps;
+       controller 1 with weights 11, 9 and 7, every round and residual limit at its largest;
+       200 random requests each
+     - request never above MAX_REQUEST, minimum always one of the weights, every sense with the
+       read or the new verify codes, budget model watchdog at 40,000 cycles, no interrupt cause
+     -
+   * - write_fail
+     - ``SPARE_PTR`` 64 (no spare left), a whole-line write to a row with two data cells stuck at
+       a level of the wrong odd bit, then a clean write
+     - B SLVERR, WRITE_FAIL alone and ``irq``, SPARE_PTR and MAP_SEQ unchanged, no pulse on a
+       spare row, the line reads SLVERR; no cause after the clean write
+     -
+   * - write_fail_limit
+     - as write_fail with one stuck cell, within the code but over ``RETIRE_ODD`` 0
+     - B OKAY, WRITE_FAIL alone, the line reads back its data. Fails: no WRITE_FAIL is set
+       (``dv/tb/known_failing.txt``)
+     -
+   * - mixed_decode
+     - tSENSE 2, 600 reads on four IDs (three in four single-beat) of 24 lines: clean, one odd and
+       two even errors at t=2, one odd and four even errors at t=4; RREADY always high
+     - order per ID from the completion times, at least one read passing a slower one
+     -
 
 Held programs
 ~~~~~~~~~~~~~
