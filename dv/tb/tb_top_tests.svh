@@ -2877,9 +2877,13 @@ task automatic test_ladder_saturate();
 endtask
 
 // slot_32768: GAP below 32,768 and region 31 at t=4; the line of base slot
-// 32,767 lives in slot and row 32,768, next to lines around the gap
+// 32,767 lives in slot and row 32,768, next to lines around the gap. Region
+// 31 starts with a program count past WEAR_THRESH0, so its reads take
+// REF_TABLE1, which differs from the REF_TABLE0 of region 0.
 localparam int SLOT_START = 1000;
 localparam int SLOT_GAP = 32700;
+localparam int SLOT_COUNT31 = 'h500;
+localparam ref_set_t SLOT_REFS31 = '{r2: 6'd39, r1: 6'd21, r0: 6'd18};
 
 function automatic int spec_row(input int la);
   int base_slot = (la + SLOT_START) % LINES;
@@ -2902,6 +2906,8 @@ task automatic test_slot_32768();
   lzf_axi_txn txn;
   lzf_axi_txn txns[$];
 
+  write_reg(0, REG_PCOUNT0 + 4 * 31, SLOT_COUNT31);
+  write_reg(0, REG_REF_TABLE0 + 4, ref_word(SLOT_REFS31));
   write_reg(0, REG_START, SLOT_START);
   write_reg(0, REG_GAP, SLOT_GAP);
   write_reg(0, REG_REGION0 + 4 * 31, 1);
@@ -2919,12 +2925,18 @@ task automatic test_slot_32768();
     preload_line(0, lines[k], random_line());
   end
   if (spec_row(lines[5]) != LINES) report_error("no line reaches slot 32,768");
+  wait_cycles(BUCKET_SETTLE);
   bring_up(0);
 
   // Each line alone: a partial write (fill read), a whole-line write and a
   // read touch its own row only
   foreach (lines[k]) begin
     int expected_row = spec_row(lines[k]);
+    int expected_region = expected_row >= LINES ? 31 : expected_row >> 10;
+    int counts_before[2];
+    ref_set_t expected_refs = expected_region == 31 ? SLOT_REFS31 : READ_REFS;
+    read_reg(0, REG_PCOUNT0, counts_before[0]);
+    read_reg(0, REG_PCOUNT0 + 4 * 31, counts_before[1]);
     sense_log_rows[0].delete();
     sense_log_refs[0].delete();
     sense_log_on[0] = 1'b1;
@@ -2948,7 +2960,24 @@ task automatic test_slot_32768();
                                lines[k], base_slots[k], sense_log_rows[0][n], expected_row));
         break;
       end
+      if (sense_log_refs[0][n] != VERIFY_LO_RESET && sense_log_refs[0][n] != VERIFY_HI_RESET &&
+          sense_log_refs[0][n] != expected_refs) begin
+        report_error($sformatf("line 0x%04x (row %0d, region %0d): read sense with %s, expected %s",
+                               lines[k], expected_row, expected_region,
+                               refs_text(sense_log_refs[0][n]), refs_text(expected_refs)));
+        break;
+      end
     end
+
+    // Two programs, counted by the region of the slot
+    expect_reg(0, REG_PCOUNT0 + 4 * expected_region, -1,
+               counts_before[expected_region == 31] + 2,
+               $sformatf("program count of region %0d after two programs of row %0d",
+                         expected_region, expected_row));
+    expect_reg(0, REG_PCOUNT0 + 4 * (expected_region == 31 ? 0 : 31), -1,
+               counts_before[expected_region != 31],
+               $sformatf("program count of the other region after programs of row %0d",
+                         expected_row));
     if (row_pulses[0].size() != 1 || !row_pulses[0].exists(expected_row)) begin
       report_error($sformatf("line 0x%04x (base slot %0d): pulses on %0d rows, expected row %0d only",
                              lines[k], base_slots[k], row_pulses[0].size(), expected_row));
@@ -2984,6 +3013,9 @@ endtask
 // verify references and program-and-verify limits on both controllers, on
 // a small budget, with the budget model's watchdog on
 localparam int WEIGHTS_BUDGET = 24;
+localparam int REG_SCRUB = 'h038;
+localparam int REG_SLEEP = 'h03c;
+localparam int REG_UNMAPPED = 'h01c;
 
 int weights_max_request[INSTANCES];
 ref_set_t weights_verify[INSTANCES][2];
@@ -3044,8 +3076,18 @@ task automatic test_weights_verify();
   weights_config(1, 11, 9, 7, 255, (7 << 16) | (7 << 12) | (15 << 8) | (15 << 4) | 15,
                  '{r2: 6'd38, r1: 6'd20, r0: 6'd16}, '{r2: 6'd42, r1: 6'd24, r0: 6'd18});
   for (int i = 0; i < INSTANCES; i++) begin
+    int value;
     bring_up(i);
     write_reg(i, REG_IRQ_ENABLE, 'hff);
+
+    // Patrol and sleep settings stay unused: SCRUB_PAUSE set, SLEEP_EN clear
+    read_reg(i, REG_SCRUB, value);
+    read_reg(i, REG_SLEEP, value);
+    write_reg(i, REG_SCRUB, (2 << 24) | (1 << 20) | (5 << 16) | 'h0040);
+    write_reg(i, REG_SLEEP, 'h0020);
+    read_reg(i, REG_SCRUB, value);
+    read_reg(i, REG_SLEEP, value);
+    read_reg(i, REG_UNMAPPED, value);
     make_line_set(i, 8);
     axi[i].r_ready_percent = 80;
     axi[i].b_ready_percent = 80;
