@@ -263,18 +263,21 @@ Tests
        (exactly 0 and 63 without clamping among them), SLVERR and zero data, UNCORR_READ
      -
    * - slot_32768
-     - START 1000, GAP 32,700 and region 31 at t=4 written with ``HOST_EN`` clear; lines at base
-       slots 32,698 to 32,701, 32,766, 32,767 and 0, each written in part (fill read), read,
-       written whole and read with WRAP, then all at once
+     - START 1000, GAP 32,700, region 31 at t=4 with ``PCOUNT31`` past WEAR_THRESH0 and its own
+       REF_TABLE1, written with ``HOST_EN`` clear; lines at base slots 32,698 to 32,701, 32,766,
+       32,767 and 0, each written in part (fill read), read, written whole and read with WRAP,
+       then all at once
      - every sense and pulse of a line on the row the specification gives (row 32,768 for base
-       slot 32,767), no command on the gap row, row 32,768 decodes at t=4 to the line's data,
-       GAP and MAP_SEQ unchanged
+       slot 32,767), read senses with REF_TABLE1 in region 31 and REF_TABLE0 in region 0, two
+       programs counted in the line's region only, no command on the gap row, row 32,768 decodes
+       at t=4 to the line's data, GAP and MAP_SEQ unchanged
      -
    * - weights_verify
      - budget of 24 units; controller 0 with weights 3, 5 and 2, MAX_REQUEST 16, VERIFY_LO
        16/20/39, VERIFY_HI 18/24/41, two SET and RESET rounds and three partial-SET steps;
        controller 1 with weights 11, 9 and 7, every round and residual limit at its largest;
-       200 random requests each
+       SCRUB and SLEEP written and read back (patrol paused, sleep off), an unmapped read; 200
+       random requests each
      - request never above MAX_REQUEST, minimum always one of the weights, every sense with the
        read or the new verify codes, budget model watchdog at 40,000 cycles, no interrupt cause
      -
