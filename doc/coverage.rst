@@ -59,10 +59,10 @@ In the latest run the top-level model and its first test took 479 s, and the oth
 top-level runs about 48 s after it (error_rate about 26 s, weights_verify 17 s). The unit builds
 and runs took 436 s, so the whole target took about 16 minutes.
 
-The list holds 34 runs of 29 tests of ``dv/tb/top_tests.txt``. The two tests of
-``dv/tb/known_failing.txt`` are left out, because a failing run fails the target:
-reset_after_move (no gap move is built) and write_fail_limit, whose program takes the same path
-as write_fail. The ordering and stress tests of the test plan (age_restore, fill_ladder,
+The list holds 34 runs of 29 tests of ``dv/tb/top_tests.txt``. reset_after_move is left out,
+because it fails (no gap move is built) and a failing run fails the target. write_fail_limit was
+left out for the same reason when these figures were taken. It has passed since the sequencer was
+mended, and its program takes the same path as write_fail. The ordering and stress tests of the test plan (age_restore, fill_ladder,
 zero_strobes and the others added with them) were not added to the list, and the figures below
 do not include them. Of the unit testbenches, all six build and pass under Verilator without a
 change to the RTL or the testbenches. Five are in the list. ``tb_models`` is left out because it

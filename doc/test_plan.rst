@@ -289,8 +289,8 @@ Tests
      -
    * - write_fail_limit
      - as write_fail with one stuck cell, within the code but over ``RETIRE_ODD`` 0
-     - B OKAY, WRITE_FAIL alone, the line reads back its data. Fails: no WRITE_FAIL is set
-       (``dv/tb/known_failing.txt``)
+     - B OKAY, WRITE_FAIL alone, the line reads back its data. It found the sequencer setting
+       WRITE_FAIL only past what the code corrects, which was mended
      -
    * - mixed_decode
      - tSENSE 2, 600 reads on four IDs (three in four single-beat) of 24 lines: clean, one odd and

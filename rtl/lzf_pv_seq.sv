@@ -522,7 +522,8 @@ module lzf_pv_seq
   cell_count_t even_residual;
   logic odd_count_valid;
   logic even_count_valid;
-  logic write_fail;
+  logic beyond_code;
+  logic over_limit;
 
   always_comb begin
     for (int i = 0; i < CELLS; i++) begin
@@ -554,13 +555,17 @@ module lzf_pv_seq
   );
 
   assign count_valid = (state_q == PV_COUNT) && odd_count_valid && even_count_valid;
-  assign write_fail = (odd_residual > cell_count_t'(ODD_LIMIT))
+  assign beyond_code = (odd_residual > cell_count_t'(ODD_LIMIT))
       || (even_residual > cell_count_t'((fmt_q == FMT_T4) ? EVEN_LIMIT_T4 : EVEN_LIMIT_T2));
+
+  // No spare is ever claimed yet, so a job over the retirement limit always completes failed
+  assign over_limit = (odd_residual > cell_count_t'(cfg_i.pv.retire_odd))
+      || (even_residual > cell_count_t'(cfg_i.pv.retire_even));
 
   // Completion
   assign finish = (fill_result && fill_uncorr) || count_valid;
   assign finish_fill_fail = fill_result && fill_uncorr;
-  assign finish_write_fail = count_valid && write_fail;
+  assign finish_write_fail = count_valid && over_limit;
 
   logic done_q;
   logic slverr_q;
@@ -584,7 +589,7 @@ module lzf_pv_seq
       .clk  (clk),
       .rst_n(rst_n),
       .en   (finish),
-      .d    (finish_fill_fail | finish_write_fail),
+      .d    (finish_fill_fail | (count_valid && beyond_code)),
       .q    (slverr_q)
   );
 

@@ -256,10 +256,11 @@ module lzf_pv_chk
       && job_partial && !target_valid)
   else report("pv: fill failure without an SLVERR completion, or after programming");
 
-  a_write_fail_slverr :
+  // Over the retirement limit is a write failure, with SLVERR only past what the code corrects
+  a_write_fail_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_write_fail_o |-> pv_job_done_o.valid && pv_job_done_o.slverr && pv_ref_prog_o.valid)
-  else report("pv: write failure without an SLVERR completion");
+      pv_write_fail_o |-> pv_job_done_o.valid && pv_ref_prog_o.valid)
+  else report("pv: write failure without a program completion");
 
   a_slverr_cause :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -519,6 +519,7 @@ module tb_pv;
     bit fill_fails;
     int fill_senses;
     bit expect_write_fail;
+    bit expect_slverr;
     int guard;
     int before_errors;
     longint unsigned job_start_cycle;
@@ -708,8 +709,9 @@ module tb_pv;
       end_lo = u_port.read_row(pool, cfg.verify_lo);
       end_hi = u_port.read_row(pool, cfg.verify_hi);
       residual(target, end_lo, end_hi, fmt, odd, even);
-      expect_write_fail = (odd > 1) || (even > ((fmt == FMT_T4) ? 4 : 2));
-      if (done_seen.slverr != expect_write_fail || write_fail_count != int'(expect_write_fail)) begin
+      expect_slverr = (odd > 1) || (even > ((fmt == FMT_T4) ? 4 : 2));
+      expect_write_fail = (odd > int'(cfg.pv.retire_odd)) || (even > int'(cfg.pv.retire_even));
+      if (done_seen.slverr != expect_slverr || write_fail_count != int'(expect_write_fail)) begin
         fail($sformatf(
              "%s: residual odd %0d even %0d, write fail %0d slverr %0d",
              name,

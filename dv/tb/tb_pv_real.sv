@@ -288,6 +288,7 @@ module tb_pv_real
     int even;
     int off;
     bit expect_fail;
+    bit expect_write_fail;
     int guard;
     lb_idx_t entry;
     int errors_before;
@@ -399,7 +400,8 @@ module tb_pv_real
     end_hi = u_macro.peek_row(row, cfg.verify_hi);
     residual(target, end_lo, end_hi, fmt, odd, even, off);
     expect_fail = (odd > 1) || (even > ((fmt == FMT_T4) ? 4 : 2));
-    if (done_seen.slverr != expect_fail || write_fail_count != int'(expect_fail)) begin
+    expect_write_fail = (odd > int'(cfg.pv.retire_odd)) || (even > int'(cfg.pv.retire_even));
+    if (done_seen.slverr != expect_fail || write_fail_count != int'(expect_write_fail)) begin
       fail($sformatf(
            "%s: residual odd %0d even %0d, write fail %0d slverr %0d",
            name,
