@@ -83,7 +83,9 @@ also on the known-issues list.
      - medium
      - SPARE_PTR claims each spare once, a job reruns at most twice, and a slot's entry is replaced
        in place.
-     - not yet covered
+     - the retirement job is not built (retire_spare_fail is planned in the test plan). A RETIREn
+       write over APB that would give a slot or spare a second entry is refused (tb_regs), and
+       write_fail checks that a program over the limit with no spare left claims none
    * - R10
      - One uncorrectable line keeps its region from being marked refreshed, so the region is
        refreshed forever, and the age computed from an epoch stamp wraps to zero.
