@@ -207,6 +207,7 @@ and a clear of the same bit meet in one cycle, the bit stays set.
    5    LOG_OVERFLOW  an uncorrectable read address was dropped because the error log was full
    6    SCRUB_UNCORR  a patrol read was uncorrectable after the retry ladder
    7    MIGRATE_DONE  a region finished its migration to t=4
+   8    RESIDUAL      a program ended with residual stuck cells (an entry went into the residual log)
    ===  ============  ================================================================================================
 
 Programming-current port
@@ -407,7 +408,9 @@ them and restores them after a reset, as described in `Map persistence`_.
 Gap moves
 ~~~~~~~~~
 
-A gap move becomes due after every GAP_INTERVAL completed host programs. It is a line job with the
+A gap move becomes due after every GAP_INTERVAL completed host programs. A GAP_INTERVAL of 0 turns
+gap moves off: no move becomes due, and the count of completed programs stays where it is until
+GAP_INTERVAL is nonzero again. It is a line job with the
 first priority for the macro once the host program that made it due has completed. A move with
 GAP greater than 0 copies slot GAP-1 to slot GAP and then decrements GAP. A move with GAP equal to
 0 copies slot 32,768 to slot 0, sets GAP to 32,768 and increments START (mod 32,768). The copy
@@ -433,18 +436,20 @@ cause.
 Among the valid entries of the table no slot and no spare appears twice, because the CAM that
 translates a slot must find at most one entry. The block keeps this rule on APB writes too. A write
 to RETIREn whose value, merged under the strobes, has VALID set and the SLOT or the SPARE of another
-valid entry is refused with PSLVERR and leaves the table unchanged. The entry's own old value does
-not count, so rewriting an entry with its own values, or moving it to a new slot while it keeps its
-spare, is accepted. An entry written with VALID clear is stored without a compare, and entries with
-VALID clear are never compared. After a reset every entry is invalid, so a saved table, which is
-consistent, can be restored in any order. For example, with RETIRE0 = {VALID, SPARE 1, SLOT 100},
-a write of {VALID, SPARE 2, SLOT 100} or {VALID, SPARE 1, SLOT 200} to RETIRE1 is refused, and a
-write of {SPARE 1, SLOT 100} with VALID clear is accepted.
+valid entry, or a SPARE at or above SPARE_PTR, is refused with PSLVERR and leaves the table
+unchanged. A write to SPARE_PTR at or below the SPARE of any valid entry is refused the same way.
+The entry's own old value does not count, so rewriting an entry with its own values, or moving it to
+a new slot while it keeps its spare, is accepted. An entry written with VALID clear is stored
+without a compare, and entries with VALID clear are never compared. After a reset every entry is
+invalid and SPARE_PTR is 0, so software restores SPARE_PTR first and then the saved entries, in any
+order. For example, with SPARE_PTR = 3 and RETIRE0 = {VALID, SPARE 1, SLOT 100}, a write of
+{VALID, SPARE 2, SLOT 100}, {VALID, SPARE 1, SLOT 200} or {VALID, SPARE 3, SLOT 200} to RETIRE1 is
+refused, a write of {SPARE 1, SLOT 100} with VALID clear is accepted, and a write of 1 to SPARE_PTR
+is refused.
 
 The retirements of line jobs are not compared. They cannot create a duplicate, because a slot that
-has an entry keeps it and a new spare comes from SPARE_PTR, which only increments. This holds as
-long as SPARE_PTR lies above every spare of a valid entry, as the block keeps it and as software
-restores it.
+has an entry keeps it and a new spare comes from SPARE_PTR, which only increments, and the APB
+rules above keep SPARE_PTR above every spare of a valid entry.
 
 Reads and references
 --------------------
@@ -584,6 +589,10 @@ The region program counts and ages (PCOUNTn, AGEn) are map registers as well. Th
 the translation, but they choose the read references, and with ages restarted from zero the block
 would read old, drifted data with the references of young data.
 
+The completion of one line job is one map change, whatever it changes: a gap move whose program
+also retired the gap slot advances MAP_SEQ by one and sets both the MAP_CHANGE and the RETIRE
+causes.
+
 MAP_SEQ counts the map changes made by the hardware: a gap move, a retirement, a region format or
 migration change, and each set or clear of the REWRITE record advance it by one (mod 65,536). APB
 writes to map registers do not advance it. Each change sets the MAP_CHANGE cause. A change numbered
@@ -613,7 +622,8 @@ every few epochs (2^EPOCH_SHIFT cycles each) and before a planned reset. An age 
 copy that is E epochs old understates the age by E, and a program count by the programs since the
 copy.
 
-After a reset, software writes the saved map, counts and ages while HOST_EN is clear, then sets
+After a reset, software writes the saved map (SPARE_PTR before the RETIREn entries), counts and
+ages while HOST_EN is clear, then sets
 HOST_EN and MAP_SYNC together. A restored age advances from the written value at the next epoch,
 and a write in the cycle of an epoch step stores the written value. The read references of a
 region follow its counts and ages within 34 cycles, so software restores PCOUNTn and AGEn before
@@ -719,7 +729,7 @@ that the order is free.
    Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
    Read during a line job                                  Reads that need the macro wait until the job completes, with ARREADY low. Reads that hit a full entry complete during the job.
    Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot.
-   Retry across a program                                  A retry is a new grant and translates again. It may see a program that completed between two attempts, whose data it may then return.
+   Retry across a program                                  A retry is a new grant and translates again. It may see a program that completed between two attempts, whose data it may then return. A read whose line was programmed, moved or rewritten in place by a line job that completed after the grant of its last attempt starts its next attempt again at ladder step 0, so a row written since is never sensed with a ladder step meant for its old content.
    Gap move against reads                                  A read is translated at its grant, and the map changes only when the move completes, so every read uses the map of its own grant.
    Job completion and B                                    B is sent after the job that programmed the write completes. With MAP_SYNC and a map change made by that job, B waits for MAP_ACK.
    APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set.
@@ -761,6 +771,8 @@ Errors
    APB write to a read-only register                               PSLVERR                                                   none
    APB write to a map register with HOST_EN or BUSY set            PSLVERR                                                   none
    APB write of a valid RETIREn repeating a valid slot or spare    PSLVERR                                                   none, the table is unchanged
+   APB write of a valid RETIREn with a spare not below SPARE_PTR   PSLVERR                                                   none, the table is unchanged
+   APB write of SPARE_PTR at or below a valid entry's spare        PSLVERR                                                   none
    ==============================================================  ========================================================  ============================================================
 
 Registers
@@ -812,6 +824,10 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x40C           CNT_UNCORR_EVEN    RO      0x00000000              reads with an uncorrectable even half
    0x410           LOG_STATUS         RO      0x00000000              error log fill and overflow
    0x414           LOG_POP            RO      0x00000000              oldest logged address, read to remove
+   0x418           RESID_STATUS       RO      0x00000000              residual log fill and overflow
+   0x41C           RESID_POP          RO      0x00000000              oldest residual log entry, read to remove
+   0x420           RESID_TOTAL_ODD    RO      0x00000000              residual stuck odd bits of all programs
+   0x424           RESID_TOTAL_EVEN   RO      0x00000000              residual stuck even bits of all programs
    ==============  =================  ======  ======================  ================================================================
 
 Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
@@ -829,8 +845,8 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CTRL                              4      PD_EN           RW      0                       power the macro down in sleep
    STATUS                            0      BUSY            RO      0                       an AXI transaction, line-buffer entry, line job or macro command is in flight (a job that is due but not started does not count)
    STATUS                            1      MAP_HOLD        RO      0                       MAP_SYNC set and MAP_ACK differs from MAP_SEQ
-   IRQ_STATUS                        7:0    causes          W1C     0                       see the interrupt cause table
-   IRQ_ENABLE                        7:0    enables         RW      0                       one bit per cause
+   IRQ_STATUS                        8:0    causes          W1C     0                       see the interrupt cause table
+   IRQ_ENABLE                        8:0    enables         RW      0                       one bit per cause
    MAP_SEQ                           15:0   SEQ             RO      0                       incremented by each hardware map change, wraps
    MAP_ACK                           15:0   ACK             RW      0                       last MAP_SEQ value saved by software
    TIMING0                           3:0    T_SENSE         RW      8                       sense latency in cycles, 2 to 15 (0 and 1 are stored as 2)
@@ -848,7 +864,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step, 1 to 255
    CUR_WEIGHT                        31:24  MAX_REQUEST     RW      128                     largest request; must be at least the largest weight
    ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job, 0 for no limit
-   WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves
+   WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves, 0 for no moves
    SCRUB                             15:0   SCRUB_IDLE      RW      1024                    idle cycles before each patrol job
    SCRUB                             18:16  REFRESH_BITS    RW      2                       corrected bits that make a patrol refresh a line, 0 for never
    SCRUB                             21:20  REFRESH_AGE     RW      3                       age bucket that starts a rewrite-all pass
@@ -880,6 +896,13 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    LOG_STATUS                        3:0    COUNT           RO      0                       entries in the error log, 0 to 8
    LOG_STATUS                        8      OVERFLOW        RO      0                       an address was dropped since the log was last emptied
    LOG_POP                           20:0   ADDR            RO      0                       oldest logged line address; the read removes it
+   RESID_STATUS                      3:0    COUNT           RO      0                       entries in the residual log, 0 to 8
+   RESID_STATUS                      8      OVERFLOW        RO      0                       an entry was dropped since the log was last emptied
+   RESID_POP                         14:0   LA              RO      0                       logical line of the program
+   RESID_POP                         23:16  FLIPS           RO      0                       flip flags the line was written with
+   RESID_POP                         27:24  ODD             RO      0                       residual stuck odd bits, saturating at 15
+   RESID_POP                         31:28  EVEN            RO      0                       residual stuck even bits, saturating at 15
+   RESID_TOTAL_*                     31:0   COUNT           RO      0                       saturating sums of the residual stuck bits per half
    ================================  =====  ==============  ======  ======================  ================================================================================================================================
 
 Targets

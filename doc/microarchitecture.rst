@@ -277,3 +277,61 @@ fit in the pulse width plus two cycles. At the default settings that holds on fu
 kind (a partial-SET group of 128 cells needs at most 10 steps against the 10 cycles of an 8-cycle
 pulse), but a sparse mask or a short pulse leaves gaps between the pulses. The request falls
 after the done of the last pulse, and the phase is reported done once the grant is back at zero.
+
+Job interface
+-------------
+
+Every line job, host or maintenance, goes to the sequencer as one ``job_grant_t`` pulse from the
+arbiter and ends with one done cycle, in which the sequencer drives ``pv_arb_done``,
+``pv_job_done`` (line-buffer entry and B release, host jobs only), ``pv_job_result`` (toward the
+wear leveler, the arbiter and the scrub unit) and, where the job changed a line's array content,
+``pv_line_event`` (toward the read front end). The grant carries two translations. ``xl`` is the
+destination and the format the line is written in, and ``src`` is the row that a maintenance job
+reads, with the region whose read references it uses.
+
+.. list-table:: Job kinds
+   :header-rows: 1
+   :widths: 14 28 28 30
+
+   * - Kind
+     - Source (``src``)
+     - Destination (``xl``)
+     - Done
+   * - ``JOB_HOST``
+     - the line-buffer entry, filled from ``xl.row`` when partial
+     - the line's row, the region's format
+     - B release, line event, program count
+   * - ``JOB_MOVE``
+     - slot GAP-1, or slot 32,768 when GAP is 0, at its row
+     - slot GAP at its row, in the destination region's format
+     - GAP and START change, line event
+   * - ``JOB_PATROL``
+     - the visited slot S at its row
+     - the gap row, in the format of S's region
+     - ``saved`` set when the line was programmed into the gap row, which sets REWRITE
+   * - ``JOB_RESTORE``
+     - the gap row
+     - slot REWRITE.SLOT at its row, in its region's format
+     - REWRITE cleared, line event
+
+A maintenance job senses its source with the source region's references and climbs the retry
+ladder like a fill read. A move or restore whose source stays uncorrectable programs the sensed
+levels as they are, without encoding or flipping, and reports ``src_uncorr``. A patrol job whose
+source is uncorrectable programs nothing and reports ``src_uncorr``. Otherwise a patrol job
+programs the gap row when the grant's ``rewrite_all`` is set, when the line's corrected bits (odd
+plus even) reach REFRESH_BITS (nonzero), or when the grant's ``migrating`` is set and the line
+decoded at t=2.
+
+Every program, of every kind, runs the flip engine after its first write and counts its residual
+stuck cells. A program over the retirement limit reruns on spare row 32,769 + ``wl_pv_spare_ptr``
++ k for the k-th rerun (k = 0 or 1) while that spare exists, and its result reports in
+``spares`` how many spares it claimed. The wear leveler then writes the destination slot's
+retirement entry with the last of them and advances SPARE_PTR by ``spares``, in the same map
+change as any GAP, START or REWRITE change of the job. A program that ended with residual stuck
+cells drives ``pv_resid_event`` for the residual log.
+
+The scrub unit asks for a patrol visit with ``scrub_arb_patrol``, held until
+``arb_scrub_patrol_ack``, and reads its outcome from ``pv_job_result``. It asks the wear leveler
+for region format changes with ``scrub_wl_region``, writes region ages through ``scrub_ref_age``,
+and reports uncorrectable visits and finished migrations to the telemetry with
+``scrub_tel_uncorr`` and ``scrub_tel_migrate_done``.

@@ -326,6 +326,6 @@ module lzf_line_buf
 
   // The completion status is answered by the write slots
   logic unused_done_slverr;
-  assign unused_done_slverr = job_done_i.slverr;
+  assign unused_done_slverr = ^{job_done_i.slverr, job_done_i.map_hold};
 
 endmodule

@@ -189,7 +189,10 @@ module lzf_op_arb
           kind: JOB_HOST,
           entry: grant_q.entry,
           la: grant_q.la,
-          xl: wl_xlate_i
+          xl: wl_xlate_i,
+          src: '0,
+          rewrite_all: 1'b0,
+          migrating: 1'b0
       };
 
   assign arb_lb_start_valid_o = job_start;

@@ -182,6 +182,30 @@ module lzf_pcmc
   logic ref_reg_hit;
   logic ref_reg_wr_err;
 
+  // Job outcomes, maintenance requests and telemetry events
+  job_result_t pv_job_result;
+  line_event_t pv_line_event;
+  resid_event_t pv_resid_event;
+  logic [SPARE_W:0] wl_pv_spare_ptr;
+  patrol_req_t scrub_arb_patrol;
+  logic arb_scrub_patrol_ack;
+  region_cmd_t scrub_wl_region;
+  age_set_t scrub_ref_age;
+  line_event_t scrub_tel_uncorr;
+  logic scrub_tel_migrate_done;
+
+  // Nets whose driving unit is not in this block yet
+  assign pv_job_result = '0;
+  assign pv_line_event = '0;
+  assign pv_resid_event = '0;
+  assign wl_pv_spare_ptr = '0;
+  assign scrub_arb_patrol = '0;
+  assign arb_scrub_patrol_ack = 1'b0;
+  assign scrub_wl_region = '0;
+  assign scrub_ref_age = '0;
+  assign scrub_tel_uncorr = '0;
+  assign scrub_tel_migrate_done = 1'b0;
+
   // Reset
   lzf_rst_sync u_rst_sync (
       .clk       (clk),
@@ -475,5 +499,20 @@ module lzf_pcmc
   // Unused AXI attributes: cache and protection carry no meaning for this memory
   logic unused_axi_attr;
   assign unused_axi_attr = ^{s_axi_awcache, s_axi_awprot, s_axi_arcache, s_axi_arprot};
+
+  // Nets whose reading unit is not in this block yet
+  logic unused_pending;
+  assign unused_pending = ^{
+      pv_job_result,
+      pv_line_event,
+      pv_resid_event,
+      wl_pv_spare_ptr,
+      scrub_arb_patrol,
+      arb_scrub_patrol_ack,
+      scrub_wl_region,
+      scrub_ref_age,
+      scrub_tel_uncorr,
+      scrub_tel_migrate_done
+  };
 
 endmodule

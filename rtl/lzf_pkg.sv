@@ -216,12 +216,13 @@ package lzf_pkg;
     logic    retired;
   } xlate_t;
 
-  // Line jobs
+  // Line jobs. A patrol job visits a slot and, when the line needs a rewrite, saves it into the
+  // gap row; the restore job copies the gap row back into the slot.
   typedef enum logic [1:0] {
     JOB_HOST    = 2'd0,
     JOB_MOVE    = 2'd1,
-    JOB_REFRESH = 2'd2,
-    JOB_MIGRATE = 2'd3
+    JOB_PATROL  = 2'd2,
+    JOB_RESTORE = 2'd3
   } job_kind_e;
 
   // Oldest ready program job of the line buffer
@@ -232,21 +233,87 @@ package lzf_pkg;
     logic    partial;
   } lb_job_t;
 
-  // Job handed to the sequencer at grant
+  // Job handed to the sequencer at grant. xl is the destination (the host row, the gap row of a
+  // move or patrol save, slot S of a restore) with the format the line is written in; src is the
+  // row read by a move, patrol or restore, with its region for the read references.
   typedef struct packed {
     logic      valid;
     job_kind_e kind;
     lb_idx_t   entry;
     la_t       la;
     xlate_t    xl;
+    xlate_t    src;
+    logic      rewrite_all;
+    logic      migrating;
   } job_grant_t;
 
-  // Job completion toward the line buffer and the write slots
+  // Job completion toward the line buffer and the write slots. With map_hold set the job changed
+  // the map under MAP_SYNC, and its B responses wait until MAP_ACK covers that change.
   typedef struct packed {
     logic    valid;
     lb_idx_t entry;
     logic    slverr;
+    logic    map_hold;
   } job_done_t;
+
+  localparam int unsigned RERUNS_MAX = 2;
+  localparam int unsigned RERUN_W = 2;
+  localparam int unsigned RESID_W = 9;
+
+  // Outcome of every line job, in its done cycle, toward the map, the arbiter and the patrol.
+  // spares is the number of spares the job claimed from SPARE_PTR (its slot retires to the last).
+  typedef struct packed {
+    logic                 valid;
+    job_kind_e            kind;
+    la_t                  la;
+    slot_t                slot;
+    logic [RERUN_W-1:0]   spares;
+    logic                 src_uncorr;
+    logic                 saved;
+    logic                 write_fail;
+  } job_result_t;
+
+  // A line whose array content a job changed, so reads of it restart their ladder
+  typedef struct packed {
+    logic valid;
+    la_t  la;
+  } line_event_t;
+
+  // Residual stuck cells of a program that ended with any, toward the residual log
+  typedef struct packed {
+    logic               valid;
+    la_t                la;
+    logic [RESID_W-1:0] odd_count;
+    logic [RESID_W-1:0] even_count;
+    flags_t             flips;
+  } resid_event_t;
+
+  // Patrol visit requested by the scrub unit, held until the arbiter takes it
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+    logic  rewrite_all;
+    logic  migrating;
+  } patrol_req_t;
+
+  // Region map change requested by the scrub unit
+  typedef enum logic {
+    REGION_MIGRATE_START = 1'b0,
+    REGION_MIGRATE_DONE  = 1'b1
+  } region_op_e;
+
+  typedef struct packed {
+    logic       valid;
+    region_t    region;
+    region_op_e op;
+  } region_cmd_t;
+
+  // Age written by the scrub unit at the end of a rewrite-all pass
+  typedef struct packed {
+    logic             valid;
+    region_t          region;
+    logic [15:0]      age;
+  } age_set_t;
 
   // Line buffer entry contents
   typedef struct packed {
@@ -343,7 +410,7 @@ package lzf_pkg;
   } cfg_t;
 
   // Interrupt causes
-  localparam int unsigned IRQ_W = 8;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned IRQ_MAP_CHANGE = 0;
   localparam int unsigned IRQ_UNCORR_READ = 1;
   localparam int unsigned IRQ_FILL_FAIL = 2;
@@ -352,6 +419,7 @@ package lzf_pkg;
   localparam int unsigned IRQ_LOG_OVERFLOW = 5;
   localparam int unsigned IRQ_SCRUB_UNCORR = 6;
   localparam int unsigned IRQ_MIGRATE_DONE = 7;
+  localparam int unsigned IRQ_RESIDUAL = 8;
 
   // Register word addresses (byte address >> 2)
   localparam logic [APB_ADDR_W-1:2] RA_ID = 10'h000;
@@ -391,6 +459,10 @@ package lzf_pkg;
   localparam logic [APB_ADDR_W-1:2] RA_CNT_UNCORR_EVEN = 10'h103;
   localparam logic [APB_ADDR_W-1:2] RA_LOG_STATUS = 10'h104;
   localparam logic [APB_ADDR_W-1:2] RA_LOG_POP = 10'h105;
+  localparam logic [APB_ADDR_W-1:2] RA_RESID_STATUS = 10'h106;
+  localparam logic [APB_ADDR_W-1:2] RA_RESID_POP = 10'h107;
+  localparam logic [APB_ADDR_W-1:2] RA_RESID_TOTAL_ODD = 10'h108;
+  localparam logic [APB_ADDR_W-1:2] RA_RESID_TOTAL_EVEN = 10'h109;
 
   localparam logic [31:0] LZF_ID_VALUE = 32'h4c5a_4601;
 

@@ -623,7 +623,7 @@ module lzf_pv_seq
       .q    (write_fail_q)
   );
 
-  assign pv_job_done_o = '{valid: done_q, entry: entry_q, slverr: slverr_q};
+  assign pv_job_done_o = '{valid: done_q, entry: entry_q, slverr: slverr_q, map_hold: 1'b0};
   assign pv_arb_done_o = done_q;
   assign pv_ref_prog_o = '{valid: prog_q, region: region_q};
   assign pv_fill_fail_o = fill_fail_q;
@@ -713,6 +713,9 @@ module lzf_pv_seq
       arb_pv_job_i.la,
       arb_pv_job_i.xl.slot,
       arb_pv_job_i.xl.retired,
+      arb_pv_job_i.src,
+      arb_pv_job_i.rewrite_all,
+      arb_pv_job_i.migrating,
       mp_sense_i.tag.fmt,
       mp_sense_i.tag.step
   };

@@ -49,7 +49,9 @@
 #define LZF_PCMC_IRQ_SCRUB_UNCORR_MASK          0x00000040u
 #define LZF_PCMC_IRQ_MIGRATE_DONE_SHIFT         7u
 #define LZF_PCMC_IRQ_MIGRATE_DONE_MASK          0x00000080u
-#define LZF_PCMC_IRQ_ALL_MASK                   0x000000FFu
+#define LZF_PCMC_IRQ_RESIDUAL_SHIFT             8u
+#define LZF_PCMC_IRQ_RESIDUAL_MASK              0x00000100u
+#define LZF_PCMC_IRQ_ALL_MASK                   0x000001FFu
 
 /* MAP_SEQ and MAP_ACK */
 #define LZF_PCMC_MAP_SEQ_OFFSET                 0x014u

@@ -128,8 +128,8 @@ static void define_regs(void) {
   define_reg(REG_ID, REG_RO_CONST, 0xffffffffu, ID_VALUE);
   define_reg(REG_CTRL, REG_RW, 0x1fu, 0x04u);
   define_reg(0x008, REG_RO_LIVE, 0x3u, 0);
-  define_reg(0x00c, REG_W1C, 0xffu, 0);
-  define_reg(0x010, REG_RW, 0xffu, 0);
+  define_reg(0x00c, REG_W1C, 0x1ffu, 0);
+  define_reg(0x010, REG_RW, 0x1ffu, 0);
   define_reg(0x014, REG_RO_LIVE, 0xffffu, 0);
   define_reg(0x018, REG_RW, 0xffffu, 0);
   define_reg(0x020, REG_RW, 0xff0fu, 0x1008u);

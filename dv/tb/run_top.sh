@@ -15,8 +15,8 @@ out=$build/top/$engine/$test_name.$seed
 mkdir -p "$out"
 cd "$root"
 
-c_sources="dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c dv/model/lzf_macro.c
-  dv/model/lzf_macro_dpi.c dv/model/lzf_txn_model.c"
+# Every C model file except the stand-alone tests of the models
+c_sources=$(cd "$root" && ls dv/model/*.c | grep -v -E '/(test_[^/]*|[^/]*_test)\.c$' | tr '\n' ' ')
 
 # Design and checker lists: the shipped ones when present, else every file
 # with the packages first
@@ -60,7 +60,7 @@ if [ "$engine" = verilator ]; then
     run_opts="+verilator+coverage+file+$out/coverage.dat"
   fi
   obj=$build/top/verilator/obj$(echo "$key" | cksum | cut -d' ' -f1)
-  sources=$(cat "$rtl_list" "$chk_list" | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f; echo dv/tb/tb_top_tests.svh $c_sources dv/model/*.h)
+  sources=$(cat "$rtl_list" "$chk_list" | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f; echo dv/tb/*.svh $c_sources dv/model/*.h)
   [ "${COVERAGE:-0}" = 1 ] && sources="$sources dv/cov/coverage.vlt"
   mkdir -p "$obj"
   exec 9> "$obj.lock"

@@ -491,7 +491,10 @@ module tb_pv;
         kind: JOB_HOST,
         entry: entry,
         la: la_t'(next_random()),
-        xl: '{slot: slot_t'(row), row: row, region: region, fmt: fmt, retired: 1'b0}
+        xl: '{slot: slot_t'(row), row: row, region: region, fmt: fmt, retired: 1'b0},
+        src: '0,
+        rewrite_all: 1'b0,
+        migrating: 1'b0
     };
     @(negedge clk);
     arb_pv_job = '0;

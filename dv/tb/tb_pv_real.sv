@@ -342,7 +342,10 @@ module tb_pv_real
             region: region_t'(row >> REGION_SHIFT),
             fmt: fmt,
             retired: 1'b0
-        }
+        },
+        src: '0,
+        rewrite_all: 1'b0,
+        migrating: 1'b0
     };
     @(negedge clk);
     arb_pv_job = '0;

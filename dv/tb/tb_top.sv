@@ -631,6 +631,9 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_flip.svh"
+  `include "tb_top_tests_maint.svh"
+  `include "tb_top_tests_power.svh"
 
   task automatic finish_test();
     for (int k = 0; k < lzf_txn_cover(0); k++) cover_hit("read.byte_from_open_write");

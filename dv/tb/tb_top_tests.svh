@@ -3272,6 +3272,12 @@ task automatic run_test(input string name);
     "write_fail": test_write_fail(1'b0);
     "write_fail_limit": test_write_fail(1'b1);
     "mixed_decode": test_mixed_decode();
-    default: report_error($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_flip_test(name, found);
+      if (!found) run_maint_test(name, found);
+      if (!found) run_power_test(name, found);
+      if (!found) report_error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

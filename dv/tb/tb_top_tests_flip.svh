@@ -1,0 +1,8 @@
+// Top-level flip engine, retirement, retry and macro-port tests, included in tb_top
+
+task automatic run_flip_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

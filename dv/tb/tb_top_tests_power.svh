@@ -1,0 +1,8 @@
+// Top-level power state tests, included in tb_top
+
+task automatic run_power_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
