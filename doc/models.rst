@@ -139,7 +139,14 @@ cycle of the command.
    Pulse in cycle c        ``mac_ready`` low from c+1 to the first cycle with pulse enable low
    Power-down              ``mac_ready`` low while high and for T_PWRUP cycles after it falls
    Model reset             ``mac_ready`` low in reset and for T_PWRUP cycles after it
+   Ready-low window        ``mac_ready`` low while idle, see below
    ======================  ===================================================================
+
+A command is taken in the cycle in which ``mac_cmd_valid`` and ``mac_ready`` are both high. To
+test a controller against a slow macro, ``set_ready_stalls(percent, max)`` (or the plusarg
+``+MAC_READY_STALL=percent,max``) opens ready-low windows while the port is idle: in each idle
+cycle a window starts with the given chance and lasts 0 to ``max`` cycles, drawn uniformly.
+``ready_stall_windows`` counts them.
 
 Outside its valid cycle ``mac_levels`` is X, or zero under Verilator. The units in flight
 (``mac_units_in_flight``) are the number of cells in the pulse mask times the weight of the
@@ -151,7 +158,9 @@ Protocol checks
 Each of the following is an error. In expect-error mode (``set_expect_errors(1)``) it is printed
 and counted but does not fail the test, which is how the self-test proves that each check fires.
 
-* a command while ``mac_ready`` is low, or while ``mac_power_down`` is high;
+* a command while ``mac_power_down`` is high;
+* ``mac_cmd_valid`` falling, or a command field changing, while the command waits for
+  ``mac_ready``;
 * X on ``mac_cmd_valid``, on the operation or row of a command, on the references of a sense, or
   on the kind or mask of a pulse;
 * a row above 32,832, or pulse kind 3;

@@ -1,6 +1,7 @@
 // Macro model: port timing and protocol checks around the C array model.
-// A sense reads the array when its command is taken and shows the levels in the tSENSE-th cycle
-// after it. A pulse takes effect when pulse enable falls, after its width has been checked.
+// A command is taken in a cycle with valid and ready high; a valid that waits for ready must hold
+// its fields. A sense reads the array when its command is taken and shows the levels in the
+// tSENSE-th cycle after it. A pulse takes effect when pulse enable falls, after its width has been checked.
 // Protocol violations are reported with $error, or only counted in expect-error mode.
 module lzf_macro_model
   import lzf_pkg::*;
@@ -153,6 +154,13 @@ module lzf_macro_model
   bit expect_errors = 1'b0;
   bit abort_allowed = 1'b0;
 
+  // Random ready-low windows while idle: in each idle cycle a window starts with a chance of
+  // stall_percent, and lasts 0 to stall_max cycles (+MAC_READY_STALL=percent,max sets both)
+  int unsigned stall_percent = 0;
+  int unsigned stall_max = 0;
+  int unsigned stall_left = 0;
+  int unsigned stall_windows = 0;
+
   // Statistics
   int unsigned error_count = 0;
   int unsigned aborted_count = 0;
@@ -165,6 +173,8 @@ module lzf_macro_model
   int unsigned pwrup_left;
   logic down_q;
   levels_t sensed;
+  logic cmd_waiting;
+  logic [1+ROW_W+$bits(ref_set_t)+2+CELLS-1:0] cmd_fields_q;
   row_t pulse_row;
   logic [1:0] pulse_kind;
   cell_mask_t pulse_mask;
@@ -284,6 +294,25 @@ module lzf_macro_model
     weight[PK_PSET]  = pset_weight;
   endfunction
 
+  function automatic void set_ready_stalls(input int unsigned percent, input int unsigned max_cycles);
+    stall_percent = percent;
+    stall_max = max_cycles;
+  endfunction
+
+  function automatic int unsigned ready_stall_windows();
+    return stall_windows;
+  endfunction
+
+  initial begin
+    string stall_arg;
+    int unsigned percent;
+    int unsigned max_cycles;
+    if ($value$plusargs("MAC_READY_STALL=%s", stall_arg)
+        && $sscanf(stall_arg, "%d,%d", percent, max_cycles) == 2) begin
+      set_ready_stalls(percent, max_cycles);
+    end
+  end
+
   function automatic void set_expect_errors(input bit on);
     expect_errors = on;
   endfunction
@@ -312,7 +341,7 @@ module lzf_macro_model
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
   // Outputs
-  assign mac_ready = rst_n && (state == ST_IDLE) && !down_q && (pwrup_left == 0);
+  assign mac_ready = rst_n && (state == ST_IDLE) && !down_q && (pwrup_left == 0) && (stall_left == 0);
 
 `ifdef VERILATOR
   localparam levels_t LEVELS_IDLE = '0;
@@ -370,7 +399,26 @@ module lzf_macro_model
       down_q <= 1'b0;
       pulse_width <= 0;
       width_flagged <= 1'b0;
+      stall_left <= 0;
+      cmd_waiting <= 1'b0;
     end else begin
+      // Ready-low windows
+      if (stall_left != 0) stall_left <= stall_left - 1;
+      else if (state == ST_IDLE && stall_percent != 0 && !(mac_cmd_valid === 1'b1 && mac_ready)
+               && ($urandom % 100) < stall_percent) begin
+        stall_left <= $urandom % (stall_max + 1);
+        stall_windows++;
+      end
+
+      // A command waiting for ready holds valid and its fields
+      if (cmd_waiting) begin
+        if (mac_cmd_valid !== 1'b1) protocol_error("command valid fell before ready");
+        else if ({mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask} !== cmd_fields_q)
+          protocol_error("command fields changed while waiting for ready");
+      end
+      cmd_waiting <= (mac_cmd_valid === 1'b1) && !mac_ready && (mac_power_down !== 1'b1) && !down_q;
+      cmd_fields_q <= {mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask};
+
       // Power
       if ($isunknown(mac_power_down)) protocol_error("power-down unknown");
       down_q <= (mac_power_down === 1'b1);
@@ -412,8 +460,9 @@ module lzf_macro_model
       if (mac_cmd_valid !== 1'b0) begin
         if (mac_cmd_valid !== 1'b1) protocol_error("command valid unknown");
         else if (mac_power_down === 1'b1 || down_q) protocol_error("command while powered down");
-        else if (!mac_ready) protocol_error("command while ready is low");
-        else if ($isunknown({mac_cmd_op, mac_cmd_row})) protocol_error("command pins unknown");
+        else if (!mac_ready) begin
+          // held until ready
+        end else if ($isunknown({mac_cmd_op, mac_cmd_row})) protocol_error("command pins unknown");
         else if (mac_cmd_row >= row_t'(ROWS))
           protocol_error($sformatf("row %0d out of range", mac_cmd_row));
         else if (mac_cmd_op == MOP_SENSE) begin
