@@ -261,16 +261,19 @@ package lzf_pkg;
   localparam int unsigned RESID_W = 9;
 
   // Outcome of every line job, in its done cycle, toward the map, the arbiter and the patrol.
-  // spares is the number of spares the job claimed from SPARE_PTR (its slot retires to the last).
+  // programmed is set when the job programmed a row (not after a failed fill read or a patrol
+  // visit without rewrite). spares is the number of spares the job claimed from SPARE_PTR, and
+  // its destination slot retires to the last of them.
   typedef struct packed {
-    logic                 valid;
-    job_kind_e            kind;
-    la_t                  la;
-    slot_t                slot;
-    logic [RERUN_W-1:0]   spares;
-    logic                 src_uncorr;
-    logic                 saved;
-    logic                 write_fail;
+    logic               valid;
+    job_kind_e          kind;
+    la_t                la;
+    slot_t              slot;
+    logic               programmed;
+    logic [RERUN_W-1:0] spares;
+    logic               src_uncorr;
+    logic               saved;
+    logic               write_fail;
   } job_result_t;
 
   // A line whose array content a job changed, so reads of it restart their ladder
@@ -312,7 +315,7 @@ package lzf_pkg;
   typedef struct packed {
     logic             valid;
     region_t          region;
-    logic [15:0]      age;
+    logic [AGE_W-1:0] age;
   } age_set_t;
 
   // Line buffer entry contents
