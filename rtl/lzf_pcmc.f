@@ -24,6 +24,8 @@ rtl/lzf_bch_chien.sv
 rtl/lzf_line_dec.sv
 rtl/lzf_pv_popcount.sv
 rtl/lzf_pv_ladder.sv
+rtl/lzf_flip_eng.sv
+rtl/lzf_pv_job.sv
 rtl/lzf_pv_seq.sv
 rtl/lzf_cur_sched.sv
 rtl/lzf_pcmc.sv

@@ -195,9 +195,6 @@ module lzf_pcmc
   logic scrub_tel_migrate_done;
 
   // Nets whose driving unit is not in this block yet
-  assign pv_job_result = '0;
-  assign pv_line_event = '0;
-  assign pv_resid_event = '0;
   assign wl_pv_spare_ptr = '0;
   assign scrub_arb_patrol = '0;
   assign arb_scrub_patrol_ack = 1'b0;
@@ -459,6 +456,7 @@ module lzf_pcmc
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
       .arb_pv_job_i       (arb_pv_job),
+      .wl_pv_spare_ptr_i  (wl_pv_spare_ptr),
       .pv_arb_done_o      (pv_arb_done),
       .pv_lb_rd_entry_o   (pv_lb_rd_entry),
       .lb_pv_line_i       (lb_pv_line),
@@ -477,6 +475,9 @@ module lzf_pcmc
       .cs_pv_phase_done_i (cs_pv_phase_done),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
+      .pv_job_result_o    (pv_job_result),
+      .pv_line_event_o    (pv_line_event),
+      .pv_resid_event_o   (pv_resid_event),
       .pv_idle_o          (pv_idle)
   );
 
@@ -506,7 +507,6 @@ module lzf_pcmc
       pv_job_result,
       pv_line_event,
       pv_resid_event,
-      wl_pv_spare_ptr,
       scrub_arb_patrol,
       arb_scrub_patrol_ack,
       scrub_wl_region,

@@ -1,10 +1,12 @@
 // Program-and-verify sequencer: runs one line job at a time on the macro.
 //
-// A host job takes its line from the line buffer, filling a partial entry from the array first
-// (through the retry ladder), and encodes it. We then pre-read the row with both verify references
-// and program it differentially in SET, RESET and partial-SET phases, each followed by a verify, so
-// no cell that already reads at its target is pulsed. Cells still off target at the end are stuck;
-// their wrong bits are counted per half to decide whether the code can still correct the line.
+// A host job takes its line from the line buffer, filling a partial entry from the array first,
+// and a maintenance job reads its source row, both through the retry ladder. We encode the line,
+// pre-read the row with both verify references and program it differentially in SET, RESET and
+// partial-SET phases, each followed by a verify, so no cell that already reads at its target is
+// pulsed. The flip engine then picks subblocks to invert, and if it picks any we encode again and
+// run a second write from the last verify. lzf_pv_job decides where the job reads and programs,
+// whether a program over the retirement limit runs again on a spare, and reports the outcome.
 module lzf_pv_seq
   import lzf_pkg::*;
 (
@@ -12,6 +14,7 @@ module lzf_pv_seq
     input  logic          rst_n,
     input  cfg_t          cfg_i,
     input  job_grant_t    arb_pv_job_i,
+    input  logic [SPARE_W:0] wl_pv_spare_ptr_i,
     output logic          pv_arb_done_o,
     output lb_idx_t       pv_lb_rd_entry_o,
     input  lb_line_t      lb_pv_line_i,
@@ -30,14 +33,14 @@ module lzf_pv_seq
     input  logic          cs_pv_phase_done_i,
     output logic          pv_fill_fail_o,
     output logic          pv_write_fail_o,
+    output job_result_t   pv_job_result_o,
+    output line_event_t   pv_line_event_o,
+    output resid_event_t  pv_resid_event_o,
     output logic          pv_idle_o
 );
 
   localparam int unsigned COUNT_W = $clog2(CELLS + 1);
   localparam int unsigned ROUND_W = 4;
-  localparam int unsigned ODD_LIMIT = 1;
-  localparam int unsigned EVEN_LIMIT_T2 = 2;
-  localparam int unsigned EVEN_LIMIT_T4 = 4;
 
   // Verify senses are told apart by the slot field of their tag
   localparam rd_slot_t VERIFY_SLOT_LO = rd_slot_t'(0);
@@ -50,7 +53,7 @@ module lzf_pv_seq
     PV_IDLE,
     PV_LOAD,
     PV_FILL,
-    PV_FILL_WRITE,
+    PV_PROGRAM,
     PV_ENCODE,
     PV_VERIFY_LO,
     PV_VERIFY_HI,
@@ -73,10 +76,6 @@ module lzf_pv_seq
   pv_stage_e stage_d;
   round_t round_q;
   round_t round_d;
-  lb_idx_t entry_q;
-  row_t row_q;
-  region_t region_q;
-  fmt_e fmt_q;
   line_t line_q;
   levels_t target_q;
   levels_t verify_lo_q;
@@ -87,15 +86,21 @@ module lzf_pv_seq
   pulse_cmd_t phase_q;
   logic enc_valid_q;
   logic fill_valid_q;
+  logic raw_q;
+  logic second_q;
+  flags_t flags_q;
 
   // Events of the current state
   logic job_start;
-  logic load_partial;
+  logic host;
+  logic need_source;
   logic fill_start;
   logic fill_result;
   logic fill_uncorr;
   logic sense_taken;
+  logic target_ready;
   logic verify_start;
+  logic second_start;
   logic verify_lo_result;
   logic verify_hi_result;
   logic verify_done;
@@ -106,12 +111,60 @@ module lzf_pv_seq
   logic overshoot_mark;
   logic classify_start;
   logic count_valid;
-  logic finish;
-  logic finish_fill_fail;
-  logic finish_write_fail;
+  logic flip_valid;
+  flags_t flip_flags;
+  logic flip_wait;
+  logic program_end;
+
+  // Job-kind control
+  lb_idx_t entry;
+  row_t source_row;
+  fmt_e source_fmt;
+  row_t row_q;
+  fmt_e fmt_q;
+  logic source_program;
+  logic source_raw;
+  logic rerun;
+  logic job_done;
+  cell_count_t odd_residual;
+  cell_count_t even_residual;
+
+  lzf_pv_job u_job (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_i                  (cfg_i),
+      .arb_pv_job_i           (arb_pv_job_i),
+      .wl_pv_spare_ptr_i      (wl_pv_spare_ptr_i),
+      .job_seq_host_o         (host),
+      .job_seq_entry_o        (entry),
+      .job_seq_fmt_o          (fmt_q),
+      .job_seq_source_row_o   (source_row),
+      .job_seq_source_fmt_o   (source_fmt),
+      .job_seq_row_o          (row_q),
+      .pv_ref_region_o        (pv_ref_region_o),
+      .seq_job_source_done_i  (fill_result),
+      .seq_job_source_uncorr_i(fill_uncorr),
+      .dec_pv_res_i           (dec_pv_res_i),
+      .job_seq_program_o      (source_program),
+      .job_seq_raw_o          (source_raw),
+      .seq_job_program_end_i  (program_end),
+      .seq_job_odd_count_i    (odd_residual),
+      .seq_job_even_count_i   (even_residual),
+      .seq_job_flags_i        (flags_q),
+      .job_seq_rerun_o        (rerun),
+      .job_seq_done_o         (job_done),
+      .pv_arb_done_o          (pv_arb_done_o),
+      .pv_job_done_o          (pv_job_done_o),
+      .pv_job_result_o        (pv_job_result_o),
+      .pv_line_event_o        (pv_line_event_o),
+      .pv_resid_event_o       (pv_resid_event_o),
+      .pv_ref_prog_o          (pv_ref_prog_o),
+      .pv_fill_fail_o         (pv_fill_fail_o),
+      .pv_write_fail_o        (pv_write_fail_o)
+  );
 
   assign job_start = (state_q == PV_IDLE) && arb_pv_job_i.valid;
-  assign load_partial = (lb_pv_line_i.mask != '1);
+  assign need_source = !host || (lb_pv_line_i.mask != '1);
   assign sense_taken = sense_q.valid && mp_pv_sense_ready_i;
   assign verify_lo_result = mp_sense_i.valid && (mp_sense_i.tag.src == SRC_VERIFY)
       && (mp_sense_i.tag.slot == VERIFY_SLOT_LO);
@@ -119,63 +172,20 @@ module lzf_pv_seq
       && (mp_sense_i.tag.slot == VERIFY_SLOT_HI);
   assign verify_done = (state_q == PV_VERIFY_WAIT) && (verify_got_q == 2'b11);
 
-  // Job registers
-  lzf_reg #(
-      .T(lb_idx_t)
-  ) u_entry (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (job_start),
-      .d    (arb_pv_job_i.entry),
-      .q    (entry_q)
-  );
+  assign pv_lb_rd_entry_o = entry;
 
-  lzf_reg #(
-      .T(row_t)
-  ) u_row (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (job_start),
-      .d    (arb_pv_job_i.xl.row),
-      .q    (row_q)
-  );
-
-  lzf_reg #(
-      .T(region_t)
-  ) u_region (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (job_start),
-      .d    (arb_pv_job_i.xl.region),
-      .q    (region_q)
-  );
-
-  lzf_reg #(
-      .T(fmt_e),
-      .RESET_VALUE(FMT_T2)
-  ) u_fmt (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (job_start),
-      .d    (arb_pv_job_i.xl.fmt),
-      .q    (fmt_q)
-  );
-
-  assign pv_lb_rd_entry_o = entry_q;
-  assign pv_ref_region_o  = region_q;
-
-  // Fill read, up the retry ladder
+  // Source read, up the retry ladder
   sense_cmd_t fill_sense;
 
-  assign fill_start = (state_q == PV_LOAD) && load_partial;
+  assign fill_start = (state_q == PV_LOAD) && need_source;
 
   lzf_pv_ladder u_fill (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg_i                  (cfg_i),
       .pv_ladder_start_i      (fill_start),
-      .pv_ladder_row_i        (row_q),
-      .pv_ladder_fmt_i        (fmt_q),
+      .pv_ladder_row_i        (source_row),
+      .pv_ladder_fmt_i        (source_fmt),
       .ref_ladder_codes_i     (ref_pv_codes_i),
       .ladder_mp_sense_o      (fill_sense),
       .mp_ladder_sense_ready_i(mp_pv_sense_ready_i),
@@ -184,22 +194,25 @@ module lzf_pv_seq
       .ladder_pv_uncorr_o     (fill_uncorr)
   );
 
-  // Source line, merged with the fill read where the entry has no bytes
+  // Source line: a host entry merged with its fill read, or the decoded source of a maintenance job
   line_t fill_merged;
+  logic line_load;
 
   always_comb begin
     for (int k = 0; k < LINE_BYTES; k++) begin
-      fill_merged[8*k+:8] = lb_pv_line_i.mask[k] ? lb_pv_line_i.data[8*k+:8]
+      fill_merged[8*k+:8] = (host && lb_pv_line_i.mask[k]) ? lb_pv_line_i.data[8*k+:8]
           : dec_pv_res_i.data[8*k+:8];
     end
   end
+
+  assign line_load = (state_q == PV_LOAD) || (fill_result && source_program && !source_raw);
 
   lzf_reg #(
       .T(line_t)
   ) u_line (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((state_q == PV_LOAD) | (fill_result & ~fill_uncorr)),
+      .en   (line_load),
       .d    ((state_q == PV_LOAD) ? lb_pv_line_i.data : fill_merged),
       .q    (line_q)
   );
@@ -209,17 +222,32 @@ module lzf_pv_seq
   ) u_fill_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((fill_result & ~fill_uncorr) | fill_valid_q),
-      .d    (fill_result & ~fill_uncorr),
+      .en   ((fill_result & host) | fill_valid_q),
+      .d    (fill_result & host & ~fill_uncorr),
       .q    (fill_valid_q)
   );
 
-  assign pv_lb_fill_o = '{valid: fill_valid_q, entry: entry_q, data: line_q};
+  assign pv_lb_fill_o = '{valid: fill_valid_q, entry: entry, data: line_q};
 
-  // Encode request
+  // A move or restore whose source stays uncorrectable programs the levels of its last sense
+  lzf_reg #(
+      .T(logic)
+  ) u_raw (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_start | fill_result),
+      .d    (!job_start && source_raw),
+      .q    (raw_q)
+  );
+
+  // Encode requests: flags clear for the first write, the flip flags for the second
+  logic enc_first;
   logic enc_start;
 
-  assign enc_start = ((state_q == PV_LOAD) && !load_partial) || (state_q == PV_FILL_WRITE);
+  assign enc_first = ((state_q == PV_LOAD) && !need_source) || ((state_q == PV_PROGRAM) && !raw_q);
+  assign flip_wait = (state_q == PV_COUNT) && !second_q && !raw_q;
+  assign second_start = flip_wait && flip_valid && (flip_flags != '0);
+  assign enc_start = enc_first || second_start;
 
   lzf_reg #(
       .T(logic)
@@ -231,24 +259,49 @@ module lzf_pv_seq
       .q    (enc_valid_q)
   );
 
-  assign pv_enc_req_o = '{valid: enc_valid_q, fmt: fmt_q, flags: '0, data: line_q};
+  lzf_reg #(
+      .T(flags_t)
+  ) u_flags (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_start | (state_q == PV_PROGRAM) | second_start),
+      .d    (second_start ? flip_flags : '0),
+      .q    (flags_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_second (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_start | (state_q == PV_PROGRAM) | second_start),
+      .d    (second_start),
+      .q    (second_q)
+  );
+
+  assign pv_enc_req_o = '{valid: enc_valid_q, fmt: fmt_q, flags: flags_q, data: line_q};
+
+  // Target levels: the encoder's, or the sensed levels of an uncorrectable source
+  logic raw_capture;
+
+  assign raw_capture = (state_q == PV_FILL) && mp_sense_i.valid && (mp_sense_i.tag.src == SRC_JOB);
 
   lzf_reg #(
       .T(levels_t)
   ) u_target (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((state_q == PV_ENCODE) && enc_pv_res_i.valid),
-      .d    (enc_pv_res_i.levels),
+      .en   (((state_q == PV_ENCODE) && enc_pv_res_i.valid) | raw_capture),
+      .d    (raw_capture ? mp_sense_i.levels : enc_pv_res_i.levels),
       .q    (target_q)
   );
 
-  // Verify senses, two per verify
+  // Verify senses, two per verify. A second write starts from the last verify of the first.
   logic sense_hi_load;
   sense_cmd_t sense_d;
 
-  assign verify_start = ((state_q == PV_ENCODE) && enc_pv_res_i.valid)
-      || ((state_q == PV_PHASE) && cs_pv_phase_done_i);
+  assign target_ready = (state_q == PV_ENCODE) && (enc_pv_res_i.valid || raw_q);
+  assign verify_start = (target_ready && !second_q) || ((state_q == PV_PHASE) && cs_pv_phase_done_i);
   assign sense_hi_load = (state_q == PV_VERIFY_LO) && sense_taken;
 
   always_comb begin
@@ -282,7 +335,7 @@ module lzf_pv_seq
       .q    (sense_q)
   );
 
-  // The fill read is over before the first verify, so the two never drive the port together
+  // The source read is over before the first verify, so the two never drive the port together
   assign pv_mp_sense_o = fill_sense.valid ? fill_sense : sense_q;
 
   // Verify levels
@@ -412,7 +465,7 @@ module lzf_pv_seq
     overshoot_load = 1'b0;
     overshoot_mark = 1'b0;
     classify_start = 1'b0;
-    if (verify_start && (state_q == PV_ENCODE)) begin
+    if (target_ready) begin
       stage_d = STAGE_SET;
       round_d = '0;
     end else if (decide_act) begin
@@ -518,12 +571,8 @@ module lzf_pv_seq
   // has been decided.
   cell_mask_t odd_span;
   cell_mask_t even_span;
-  cell_count_t odd_residual;
-  cell_count_t even_residual;
   logic odd_count_valid;
   logic even_count_valid;
-  logic beyond_code;
-  logic over_limit;
 
   always_comb begin
     for (int i = 0; i < CELLS; i++) begin
@@ -555,80 +604,24 @@ module lzf_pv_seq
   );
 
   assign count_valid = (state_q == PV_COUNT) && odd_count_valid && even_count_valid;
-  assign beyond_code = (odd_residual > cell_count_t'(ODD_LIMIT))
-      || (even_residual > cell_count_t'((fmt_q == FMT_T4) ? EVEN_LIMIT_T4 : EVEN_LIMIT_T2));
 
-  // No spare is ever claimed yet, so a job over the retirement limit always completes failed
-  assign over_limit = (odd_residual > cell_count_t'(cfg_i.pv.retire_odd))
-      || (even_residual > cell_count_t'(cfg_i.pv.retire_even));
-
-  // Completion
-  assign finish = (fill_result && fill_uncorr) || count_valid;
-  assign finish_fill_fail = fill_result && fill_uncorr;
-  assign finish_write_fail = count_valid && over_limit;
-
-  logic done_q;
-  logic slverr_q;
-  logic prog_q;
-  logic fill_fail_q;
-  logic write_fail_q;
-
-  lzf_reg #(
-      .T(logic)
-  ) u_done (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (finish | done_q),
-      .d    (finish),
-      .q    (done_q)
+  // Flip choice after the first write. It lands one cycle after the counts, which hold.
+  lzf_flip_eng u_flip_eng (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pv_flip_start_i    (classify_start & ~second_q & ~raw_q),
+      .pv_flip_target_i   (target_q),
+      .pv_flip_verify_lo_i(verify_lo_q),
+      .pv_flip_verify_hi_i(verify_hi_q),
+      .flip_pv_valid_o    (flip_valid),
+      .flip_pv_flags_o    (flip_flags)
   );
 
-  lzf_reg #(
-      .T(logic)
-  ) u_slverr (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (finish),
-      .d    (finish_fill_fail | (count_valid && beyond_code)),
-      .q    (slverr_q)
-  );
+  // A program ends with the counts of its last verify: after the second write, after a first
+  // write that flips nothing, or after a write of sensed levels, which is never flipped
+  assign program_end = flip_wait ? (flip_valid && (flip_flags == '0)) : count_valid;
 
-  lzf_reg #(
-      .T(logic)
-  ) u_prog (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (finish | prog_q),
-      .d    (count_valid),
-      .q    (prog_q)
-  );
-
-  lzf_reg #(
-      .T(logic)
-  ) u_fill_fail (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (finish | fill_fail_q),
-      .d    (finish_fill_fail),
-      .q    (fill_fail_q)
-  );
-
-  lzf_reg #(
-      .T(logic)
-  ) u_write_fail (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (finish | write_fail_q),
-      .d    (finish_write_fail),
-      .q    (write_fail_q)
-  );
-
-  assign pv_job_done_o = '{valid: done_q, entry: entry_q, slverr: slverr_q, map_hold: 1'b0};
-  assign pv_arb_done_o = done_q;
-  assign pv_ref_prog_o = '{valid: prog_q, region: region_q};
-  assign pv_fill_fail_o = fill_fail_q;
-  assign pv_write_fail_o = write_fail_q;
-  assign pv_idle_o = (state_q == PV_IDLE) && !done_q;
+  assign pv_idle_o = (state_q == PV_IDLE) && !job_done;
 
   // Job steps
   always_comb begin
@@ -640,19 +633,19 @@ module lzf_pv_seq
         end
       end
       PV_LOAD: begin
-        state_d = load_partial ? PV_FILL : PV_ENCODE;
+        state_d = need_source ? PV_FILL : PV_ENCODE;
       end
       PV_FILL: begin
         if (fill_result) begin
-          state_d = fill_uncorr ? PV_IDLE : PV_FILL_WRITE;
+          state_d = source_program ? PV_PROGRAM : PV_IDLE;
         end
       end
-      PV_FILL_WRITE: begin
+      PV_PROGRAM: begin
         state_d = PV_ENCODE;
       end
       PV_ENCODE: begin
-        if (verify_start) begin
-          state_d = PV_VERIFY_LO;
+        if (target_ready) begin
+          state_d = second_q ? PV_DECIDE : PV_VERIFY_LO;
         end
       end
       PV_VERIFY_LO: begin
@@ -686,8 +679,10 @@ module lzf_pv_seq
         state_d = PV_COUNT;
       end
       PV_COUNT: begin
-        if (count_valid) begin
-          state_d = PV_IDLE;
+        if (second_start) begin
+          state_d = PV_ENCODE;
+        end else if (program_end) begin
+          state_d = rerun ? PV_PROGRAM : PV_IDLE;
         end
       end
       default: state_d = PV_IDLE;
@@ -705,19 +700,8 @@ module lzf_pv_seq
       .q    (state_q)
   );
 
-  // Fields used by later job kinds and by other units
-  logic unused_inputs;
-  assign unused_inputs = ^{
-      cfg_i,
-      arb_pv_job_i.kind,
-      arb_pv_job_i.la,
-      arb_pv_job_i.xl.slot,
-      arb_pv_job_i.xl.retired,
-      arb_pv_job_i.src,
-      arb_pv_job_i.rewrite_all,
-      arb_pv_job_i.migrating,
-      mp_sense_i.tag.fmt,
-      mp_sense_i.tag.step
-  };
+  // Tag fields that only the decoder reads
+  logic unused_tag;
+  assign unused_tag = ^{mp_sense_i.tag.fmt, mp_sense_i.tag.step};
 
 endmodule

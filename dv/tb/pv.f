@@ -14,6 +14,8 @@ rtl/lzf_line_dec.sv
 rtl/lzf_macro_port.sv
 rtl/lzf_pv_popcount.sv
 rtl/lzf_pv_ladder.sv
+rtl/lzf_flip_eng.sv
+rtl/lzf_pv_job.sv
 rtl/lzf_pv_seq.sv
 rtl/lzf_cur_sched.sv
 dv/model/lzf_ref_codec_pkg.sv
