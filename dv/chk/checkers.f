@@ -9,6 +9,7 @@ dv/chk/lzf_front_chk.sv
 dv/chk/lzf_line_enc_chk.sv
 dv/chk/lzf_macro_port_chk.sv
 dv/chk/lzf_pv_chk.sv
+dv/chk/lzf_flip_chk.sv
 dv/chk/lzf_ram_chk.sv
 dv/chk/lzf_reg_chk.sv
 dv/chk/lzf_regs_chk.sv

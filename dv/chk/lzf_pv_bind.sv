@@ -19,5 +19,24 @@ bind lzf_pv_seq lzf_pv_chk u_lzf_pv_chk (
     .cs_pv_phase_done_i (cs_pv_phase_done_i),
     .pv_fill_fail_o     (pv_fill_fail_o),
     .pv_write_fail_o    (pv_write_fail_o),
-    .pv_idle_o          (pv_idle_o)
+    .pv_idle_o          (pv_idle_o),
+    .wl_pv_spare_ptr_i  (wl_pv_spare_ptr_i),
+    .pv_job_result_o    (pv_job_result_o),
+    .pv_line_event_o    (pv_line_event_o),
+    .pv_resid_event_o   (pv_resid_event_o),
+    .row_q              (row_q),
+    .target_ready       (target_ready),
+    .second_q           (second_q),
+    .flags_q            (flags_q)
+);
+
+bind lzf_flip_eng lzf_flip_chk u_lzf_flip_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pv_flip_start_i    (pv_flip_start_i),
+    .pv_flip_target_i   (pv_flip_target_i),
+    .pv_flip_verify_lo_i(pv_flip_verify_lo_i),
+    .pv_flip_verify_hi_i(pv_flip_verify_hi_i),
+    .flip_pv_valid_o    (flip_pv_valid_o),
+    .flip_pv_flags_o    (flip_pv_flags_o)
 );

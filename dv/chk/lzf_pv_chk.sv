@@ -21,7 +21,15 @@ module lzf_pv_chk
     input logic          cs_pv_phase_done_i,
     input logic          pv_fill_fail_o,
     input logic          pv_write_fail_o,
-    input logic          pv_idle_o
+    input logic          pv_idle_o,
+    input logic [SPARE_W:0] wl_pv_spare_ptr_i,
+    input job_result_t   pv_job_result_o,
+    input line_event_t   pv_line_event_o,
+    input resid_event_t  pv_resid_event_o,
+    input row_t          row_q,
+    input logic          target_ready,
+    input logic          second_q,
+    input flags_t        flags_q
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -85,8 +93,12 @@ module lzf_pv_chk
         job_loaded  <= 1'b1;
         job_partial <= (lb_pv_line_i.mask != '1);
       end
-      if (pv_job_done_o.valid) begin
+      if (pv_arb_done_o) begin
         job_active <= 1'b0;
+      end
+      if (target_ready) begin
+        set_phases  <= 0;
+        pset_phases <= 0;
       end
       if (enc_pv_res_i.valid) begin
         target <= enc_pv_res_i.levels;
@@ -106,6 +118,13 @@ module lzf_pv_chk
         verify_fresh <= '0;
         if (pv_cs_phase_o.kind == PK_SET) set_phases <= set_phases + 1;
         if (pv_cs_phase_o.kind == PK_PSET) pset_phases <= pset_phases + 1;
+      end
+      // A move or restore of an uncorrectable source programs its last sensed levels
+      if (mp_sense_i.valid && mp_sense_i.tag.src == SRC_JOB && !target_valid) begin
+        target <= mp_sense_i.levels;
+      end
+      if (pv_mp_sense_o.valid && pv_mp_sense_o.tag.src == SRC_VERIFY) begin
+        target_valid <= 1'b1;
       end
       if (cs_pv_phase_done_i) begin
         phase_active <= 1'b0;
@@ -149,7 +168,7 @@ module lzf_pv_chk
 
   a_phase_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_cs_phase_o.valid |-> pv_cs_phase_o.mask != '0 && pv_cs_phase_o.row == job.xl.row
+      pv_cs_phase_o.valid |-> pv_cs_phase_o.mask != '0 && pv_cs_phase_o.row == row_q
       && pv_cs_phase_o.kind inside {PK_RESET, PK_SET, PK_PSET})
   else report("pv: empty phase, wrong row or unknown kind");
 
@@ -177,7 +196,8 @@ module lzf_pv_chk
 
   a_sense_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_mp_sense_o.valid |-> job_active && !phase_active && pv_mp_sense_o.row == job.xl.row)
+      pv_mp_sense_o.valid |-> job_active && !phase_active && pv_mp_sense_o.row == (
+      (pv_mp_sense_o.tag.src == SRC_VERIFY) ? row_q : ((job.kind == JOB_HOST) ? job.xl.row : job.src.row)))
   else report("pv: sense outside a job, during a phase or on the wrong row");
 
   a_verify_refs :
@@ -188,8 +208,8 @@ module lzf_pv_chk
 
   a_fill_sense_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_mp_sense_o.valid && pv_mp_sense_o.tag.src == SRC_JOB |-> job_partial && !target_valid
-      && pv_mp_sense_o.tag.fmt == job.xl.fmt)
+      pv_mp_sense_o.valid && pv_mp_sense_o.tag.src == SRC_JOB |-> !target_valid && ((job.kind == JOB_HOST)
+      ? (job_partial && pv_mp_sense_o.tag.fmt == job.xl.fmt) : (pv_mp_sense_o.tag.fmt == job.src.fmt)))
   else report("pv: fill read for a full entry or with the wrong tag");
 
   // A fill read starts at step 0 and goes one step up only after an uncorrectable decode
@@ -228,8 +248,9 @@ module lzf_pv_chk
 
   a_enc_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_enc_req_o.valid |-> job_active && pv_enc_req_o.flags == '0 && pv_enc_req_o.fmt == job.xl.fmt)
-  else report("pv: encode request outside a job or with flags or the wrong format");
+      pv_enc_req_o.valid |-> job_active && pv_enc_req_o.fmt == job.xl.fmt
+      && ((pv_enc_req_o.flags == '0) != second_q))
+  else report("pv: encode request outside a job, with the wrong format, or flags that do not match the write");
 
   a_enc_result_next :
   assert property (@(posedge clk) disable iff (!rst_n) pv_enc_req_o.valid |=> enc_pv_res_i.valid)
@@ -242,13 +263,56 @@ module lzf_pv_chk
 
   a_done_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_job_done_o.valid |-> job_active && pv_job_done_o.entry == job.entry && !phase_active
-      && !pv_mp_sense_o.valid)
+      pv_arb_done_o |-> job_active && !phase_active && !pv_mp_sense_o.valid
+      && (!pv_job_done_o.valid || pv_job_done_o.entry == job.entry))
   else report("pv: job done outside a job or with work in flight");
 
   a_arb_done_with_job :
-  assert property (@(posedge clk) disable iff (!rst_n) pv_arb_done_o == pv_job_done_o.valid)
-  else report("pv: macro release and job completion apart");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_job_done_o.valid == (pv_arb_done_o && job.kind == JOB_HOST))
+  else report("pv: line-buffer completion apart from the done of a host job");
+
+  // One result per grant, in the done cycle
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_job_result_o.valid == pv_arb_done_o && (!pv_job_result_o.valid || (pv_job_result_o.kind == job.kind
+      && pv_job_result_o.la == job.la && pv_job_result_o.slot == job.xl.slot)))
+  else report("pv: job result missing, doubled or not of the granted job");
+
+  a_result_spares :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_job_result_o.valid |-> int'(pv_job_result_o.spares) <= RERUNS_MAX
+      && (pv_job_result_o.spares == '0 || int'(wl_pv_spare_ptr_i) + int'(pv_job_result_o.spares) <= SPARES)
+      && pv_job_done_o.map_hold == (pv_job_done_o.valid && cfg_i.map_sync && pv_job_result_o.spares != '0))
+  else report("pv: spares claimed past the table or the map hold wrong");
+
+  a_result_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_job_result_o.valid |-> (!pv_job_result_o.saved || (pv_job_result_o.programmed && job.kind == JOB_PATROL))
+      && (!pv_job_result_o.src_uncorr || job.kind != JOB_HOST)
+      && (pv_job_result_o.programmed == pv_ref_prog_o.valid)
+      && (pv_job_result_o.write_fail == pv_write_fail_o))
+  else report("pv: job result fields disagree with the job");
+
+  a_line_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_line_event_o.valid == (pv_job_result_o.valid && pv_job_result_o.programmed && job.kind != JOB_PATROL)
+      && (!pv_line_event_o.valid || pv_line_event_o.la == job.la))
+  else report("pv: line event without a program of a host, move or restore job, or missing");
+
+  a_resid_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_resid_event_o.valid |-> pv_job_result_o.valid && pv_job_result_o.programmed
+      && pv_resid_event_o.la == job.la
+      && (pv_resid_event_o.odd_count != '0 || pv_resid_event_o.even_count != '0))
+  else report("pv: residual event outside the done cycle of a program, or without residuals");
+
+  // Rows: the destination, then spares past SPARE_PTR
+  a_program_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_ready |-> row_q == job.xl.row
+      || (int'(row_q) >= int'(SPARE_BASE) + int'(wl_pv_spare_ptr_i) && int'(row_q) < int'(SPARE_BASE) + SPARES))
+  else report("pv: program on a row other than the destination or a free spare");
 
   a_fill_fail_slverr :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,7 +323,7 @@ module lzf_pv_chk
   // Over the retirement limit is a write failure, with SLVERR only past what the code corrects
   a_write_fail_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_write_fail_o |-> pv_job_done_o.valid && pv_ref_prog_o.valid)
+      pv_write_fail_o |-> pv_arb_done_o && pv_ref_prog_o.valid)
   else report("pv: write failure without a program completion");
 
   a_slverr_cause :
@@ -267,9 +331,13 @@ module lzf_pv_chk
       pv_job_done_o.valid && pv_job_done_o.slverr |-> pv_fill_fail_o || pv_write_fail_o)
   else report("pv: SLVERR completion without a cause");
 
+  a_fill_fail_host :
+  assert property (@(posedge clk) disable iff (!rst_n) pv_fill_fail_o |-> job.kind == JOB_HOST)
+  else report("pv: fill failure of a maintenance job");
+
   a_prog_with_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_ref_prog_o.valid |-> pv_job_done_o.valid && target_valid && pv_ref_prog_o.region == job.xl.region)
+      pv_ref_prog_o.valid |-> pv_arb_done_o && target_valid && pv_ref_prog_o.region == job.xl.region)
   else report("pv: program count without a programmed line");
 
   a_reset_clear :

@@ -33,6 +33,7 @@ dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_pv_chk.sv
+dv/chk/lzf_flip_chk.sv
 dv/chk/lzf_pv_bind.sv
 dv/chk/lzf_cur_chk.sv
 dv/chk/lzf_cur_bind.sv

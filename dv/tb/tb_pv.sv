@@ -77,6 +77,10 @@ module tb_pv;
   logic pv_fill_fail;
   logic pv_write_fail;
   logic pv_idle;
+  logic [SPARE_W:0] spare_ptr = 7'(SPARES);
+  job_result_t pv_job_result;
+  line_event_t pv_line_event;
+  resid_event_t pv_resid_event;
   pulse_cmd_t cs_mp_pulse;
   logic mp_cs_pulse_ready;
   logic mp_cs_pulse_done;
@@ -92,6 +96,7 @@ module tb_pv;
       .rst_n              (rst_n),
       .cfg_i              (cfg),
       .arb_pv_job_i       (arb_pv_job),
+      .wl_pv_spare_ptr_i  (spare_ptr),
       .pv_arb_done_o      (pv_arb_done),
       .pv_lb_rd_entry_o   (pv_lb_rd_entry),
       .lb_pv_line_i       (lb_pv_line),
@@ -110,6 +115,9 @@ module tb_pv;
       .cs_pv_phase_done_i (cs_pv_phase_done),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
+      .pv_job_result_o    (pv_job_result),
+      .pv_line_event_o    (pv_line_event),
+      .pv_resid_event_o   (pv_resid_event),
       .pv_idle_o          (pv_idle)
   );
 
@@ -232,6 +240,11 @@ module tb_pv;
   line_t fill_data;
   int enc_reqs;
   enc_req_t enc_req_seen;
+  enc_req_t enc_first_seen;
+  int resid_count;
+  resid_event_t resid_seen;
+  int result_count;
+  job_result_t result_seen;
   int enc_results;
   levels_t enc_levels_seen;
   int done_count;
@@ -287,6 +300,34 @@ module tb_pv;
     prog_count = 0;
     phase_count = 0;
     fill_sense_count = 0;
+    resid_count = 0;
+    result_count = 0;
+  endfunction
+
+  // Flip flags by the rule of the specification: subblock j is flipped when more of its stuck
+  // cells have a wrong even bit than would have one after inverting its even bits
+  function automatic flags_t flip_rule(levels_t target, levels_t lo, levels_t hi);
+    flags_t flags;
+    for (int j = 0; j < FLAGS; j++) begin
+      int wrong_now;
+      int wrong_flipped;
+      wrong_now = 0;
+      wrong_flipped = 0;
+      for (int c = 32 * j; c < 32 * j + 32; c++) begin
+        logic [1:0] t, l, h, seen, t_flipped;
+        t = target[2*c+:2];
+        l = lo[2*c+:2];
+        h = hi[2*c+:2];
+        if (l == t && h == t) continue;
+        seen = (l != t) ? l : h;
+        // Data (odd, even) maps to level {odd, odd ^ even}; the flip inverts the even bit
+        t_flipped = {t[1], ~t[0]};
+        if ((seen[1] ^ seen[0]) != (t[1] ^ t[0])) wrong_now++;
+        if ((seen[1] ^ seen[0]) != (t_flipped[1] ^ t_flipped[0])) wrong_flipped++;
+      end
+      flags[j] = wrong_now > wrong_flipped;
+    end
+    return flags;
   endfunction
 
   always @(posedge clk) begin
@@ -298,6 +339,15 @@ module tb_pv;
       if (pv_enc_req.valid) begin
         enc_reqs++;
         enc_req_seen = pv_enc_req;
+        if (enc_reqs == 1) enc_first_seen = pv_enc_req;
+      end
+      if (pv_resid_event.valid) begin
+        resid_count++;
+        resid_seen = pv_resid_event;
+      end
+      if (pv_job_result.valid) begin
+        result_count++;
+        result_seen = pv_job_result;
       end
       if (enc_pv_res.valid) begin
         enc_results++;
@@ -368,8 +418,8 @@ module tb_pv;
     high = (margin > 0 && level < 3) ? level + 1 : level;
   endfunction
 
-  function automatic cell_expect_t expect_cell(int level, int target, int stuck, int slow, bit over,
-                                               int margin);
+  function automatic cell_expect_t expect_cell(int level, int target, int stuck, inout int slow,
+                                               inout bit over, input int margin);
     cell_expect_t result;
     int rounds;
     int low;
@@ -469,6 +519,7 @@ module tb_pv;
   int jobs_fill_fail = 0;
   int jobs_partial = 0;
   int cells_exact = 0;
+  int flipped_jobs = 0;
   int unsigned checker_failures;
 
   task automatic wait_idle();
@@ -527,6 +578,13 @@ module tb_pv;
     int before_errors;
     longint unsigned job_start_cycle;
     int job_cycles;
+    cell_expect_t first_pass[CELLS];
+    int slow_left[CELLS];
+    bit over_left[CELLS];
+    levels_t first_lo;
+    levels_t first_hi;
+    flags_t expect_flags;
+    levels_t final_target;
 
     before_errors = errors;
     row = u_port.pool_row[pool];
@@ -628,6 +686,8 @@ module tb_pv;
         fail($sformatf("%s: line written after a failed fill", name));
       if (u_port.pulse_events != 0) fail($sformatf("%s: array pulsed after a failed fill", name));
       if (prog_count != 0) fail($sformatf("%s: program count after a failed fill", name));
+      if (result_count != 1 || result_seen.programmed || result_seen.write_fail || resid_count != 0)
+        fail($sformatf("%s: job result of a failed fill wrong", name));
     end else begin
       if (partial) begin
         jobs_partial++;
@@ -636,36 +696,69 @@ module tb_pv;
         fail($sformatf("%s: fill write for a full entry", name));
       end
       if (fill_fail_count != 0) fail($sformatf("%s: fill failure reported", name));
-      if (enc_reqs != 1 || enc_req_seen.data != merged || enc_req_seen.fmt != fmt
-          || enc_req_seen.flags != '0) begin
-        fail($sformatf("%s: encode request wrong", name));
+
+      // Array against the per-cell expectation: the first write, the flip choice from its
+      // expected last verify, and the second write from there
+      expect_flags = '0;
+      final_target = target;
+      if (faults.margin_pct == 0) begin
+        for (int c = 0; c < CELLS; c++) begin
+          int low;
+          int high;
+          slow_left[c] = start_slow[c];
+          over_left[c] = start_over[c];
+          first_pass[c] = expect_cell(int'(start_levels[2*c+:2]), int'(target[2*c+:2]),
+                                      u_port.stuck[pool][c], slow_left[c], over_left[c],
+                                      start_margin[c]);
+          cell_read(first_pass[c].final_level, start_margin[c], low, high);
+          first_lo[2*c+:2] = 2'(low);
+          first_hi[2*c+:2] = 2'(high);
+        end
+        expect_flags = flip_rule(target, first_lo, first_hi);
+      end else if (enc_reqs == 2) begin
+        // Guard-band faults are random per sense, so the flip checker judges the choice here
+        expect_flags = enc_req_seen.flags;
       end
-      if (enc_levels_seen != target)
+      if (expect_flags != '0) begin
+        lzf_ref_encode(merged, expect_flags, fmt, final_target);
+        flipped_jobs++;
+      end
+
+      if (enc_reqs != ((expect_flags != '0) ? 2 : 1) || enc_first_seen.data != merged
+          || enc_first_seen.fmt != fmt || enc_first_seen.flags != '0
+          || (enc_reqs == 2 && (enc_req_seen.data != merged || enc_req_seen.flags != expect_flags
+          || enc_req_seen.fmt != fmt))) begin
+        fail($sformatf("%s: %0d encode requests, last flags %h, expected flags %h", name, enc_reqs,
+                       enc_req_seen.flags, expect_flags));
+      end
+      if (enc_levels_seen != final_target)
         fail($sformatf("%s: encoder levels differ from the reference", name));
       if (prog_count != 1 || prog_region != region)
         fail($sformatf("%s: program count wrong", name));
 
-      // Array against the per-cell expectation
       for (int c = 0; c < CELLS; c++) begin
         int t;
         int got_level;
-        t = int'(target[2*c+:2]);
+        t = int'(final_target[2*c+:2]);
         got_level = int'(u_port.level[pool][c]);
-        if (start_lo[2*c+:2] == target[2*c+:2] && start_hi[2*c+:2] == target[2*c+:2]) begin
+        if (expect_flags == '0 && start_lo[2*c+:2] == target[2*c+:2]
+            && start_hi[2*c+:2] == target[2*c+:2]) begin
           if (u_port.pulses[0][c] + u_port.pulses[1][c] + u_port.pulses[2][c] != 0) begin
             fail($sformatf("%s: cell %0d pulsed although it read at its target", name, c));
           end
         end
         if (faults.margin_pct == 0) begin
           cell_expect_t expected;
-          expected = expect_cell(
-              int'(start_levels[2*c+:2]),
-              t,
-              u_port.stuck[pool][c],
-              start_slow[c],
-              start_over[c],
-              start_margin[c]
-          );
+          expected = first_pass[c];
+          if (expect_flags != '0) begin
+            cell_expect_t second;
+            second = expect_cell(first_pass[c].final_level, t, u_port.stuck[pool][c],
+                                 slow_left[c], over_left[c], start_margin[c]);
+            expected.set_pulses += second.set_pulses;
+            expected.reset_pulses += second.reset_pulses;
+            expected.pset_pulses += second.pset_pulses;
+            expected.final_level = second.final_level;
+          end
           if (expected.set_pulses != u_port.pulses[PK_SET][c]
               || expected.reset_pulses != u_port.pulses[PK_RESET][c]
               || expected.pset_pulses != u_port.pulses[PK_PSET][c]
@@ -692,9 +785,11 @@ module tb_pv;
             cells_exact++;
           end
         end else begin
-          if (u_port.pulses[PK_SET][c] > int'(cfg.pv.set_max)
-              || u_port.pulses[PK_PSET][c] > int'(cfg.pv.pset_max)
-              || u_port.pulses[PK_RESET][c] > int'(cfg.pv.reset_max) + 1) begin
+          int writes;
+          writes = (expect_flags != '0) ? 2 : 1;
+          if (u_port.pulses[PK_SET][c] > writes * int'(cfg.pv.set_max)
+              || u_port.pulses[PK_PSET][c] > writes * int'(cfg.pv.pset_max)
+              || u_port.pulses[PK_RESET][c] > writes * (int'(cfg.pv.reset_max) + 1)) begin
             fail($sformatf("%s: cell %0d over a pulse limit", name, c));
           end
           if (u_port.stuck[pool][c] < 0 && start_slow[c] == 0 && !start_over[c] && !u_port.margin_hit[c]
@@ -711,7 +806,7 @@ module tb_pv;
       // Residual stuck cells against what the code corrects
       end_lo = u_port.read_row(pool, cfg.verify_lo);
       end_hi = u_port.read_row(pool, cfg.verify_hi);
-      residual(target, end_lo, end_hi, fmt, odd, even);
+      residual(final_target, end_lo, end_hi, fmt, odd, even);
       expect_slverr = (odd > 1) || (even > ((fmt == FMT_T4) ? 4 : 2));
       expect_write_fail = (odd > int'(cfg.pv.retire_odd)) || (even > int'(cfg.pv.retire_even));
       if (done_seen.slverr != expect_slverr || write_fail_count != int'(expect_write_fail)) begin
@@ -734,6 +829,19 @@ module tb_pv;
              odd,
              even
              ));
+      end
+      // Residual log entry and job result of the done cycle
+      if ((odd != 0 || even != 0) != (resid_count == 1) || resid_count > 1
+          || (resid_count == 1 && (int'(resid_seen.odd_count) != odd
+          || int'(resid_seen.even_count) != even || resid_seen.flips != expect_flags))) begin
+        fail($sformatf("%s: %0d residual events (odd %0d even %0d flips %h), expected %0d/%0d flips %h",
+                       name, resid_count, resid_seen.odd_count, resid_seen.even_count,
+                       resid_seen.flips, odd, even, expect_flags));
+      end
+      if (result_count != 1 || result_seen.kind != JOB_HOST || !result_seen.programmed
+          || result_seen.spares != '0 || result_seen.write_fail != expect_write_fail
+          || result_seen.slot != slot_t'(row) || result_seen.src_uncorr || result_seen.saved) begin
+        fail($sformatf("%s: job result wrong", name));
       end
       if (expect_write_fail) jobs_write_fail++;
       row_data[pool] = merged;
@@ -1165,13 +1273,14 @@ module tb_pv;
     errors += real_errors;
 
     $display(
-        "jobs %0d (partial %0d, fill failures %0d, write failures %0d), cells checked exactly %0d",
-        jobs_run, jobs_partial, jobs_fill_fail, jobs_write_fail, cells_exact);
+        "jobs %0d (partial %0d, fill failures %0d, write failures %0d, second writes %0d), cells checked exactly %0d",
+        jobs_run, jobs_partial, jobs_fill_fail, jobs_write_fail, flipped_jobs, cells_exact);
     $display("scheduler alone: phases %0d, groups %0d, overlaps %0d, peak units %0d",
              solo_phases_done, solo_groups, solo_overlaps, solo_peak_units);
     if (solo_phases_done != SOLO_PHASES) fail("scheduler alone: phases missing");
     if (solo_overlaps != 0) fail("scheduler alone: a cell pulsed twice in one phase");
-    checker_failures = u_pv_seq.u_lzf_pv_chk.failures + u_cur_sched.u_lzf_cur_chk.failures
+    checker_failures = u_pv_seq.u_lzf_pv_chk.failures + u_pv_seq.u_flip_eng.u_lzf_flip_chk.failures
+        + u_real.u_pv_seq.u_flip_eng.u_lzf_flip_chk.failures + u_cur_sched.u_lzf_cur_chk.failures
         + u_solo.u_lzf_cur_chk.failures + u_real.u_pv_seq.u_lzf_pv_chk.failures
         + u_real.u_cur_sched.u_lzf_cur_chk.failures;
     $display("checker failures %0d", checker_failures);

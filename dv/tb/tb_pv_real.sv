@@ -58,6 +58,10 @@ module tb_pv_real
   logic pv_fill_fail;
   logic pv_write_fail;
   logic pv_idle;
+  logic [SPARE_W:0] spare_ptr = 7'(SPARES);
+  job_result_t pv_job_result;
+  line_event_t pv_line_event;
+  resid_event_t pv_resid_event;
   pulse_cmd_t cs_mp_pulse;
   logic mp_cs_pulse_ready;
   logic mp_cs_pulse_done;
@@ -85,6 +89,7 @@ module tb_pv_real
       .rst_n              (rst_n),
       .cfg_i              (cfg),
       .arb_pv_job_i       (arb_pv_job),
+      .wl_pv_spare_ptr_i  (spare_ptr),
       .pv_arb_done_o      (pv_arb_done),
       .pv_lb_rd_entry_o   (pv_lb_rd_entry),
       .lb_pv_line_i       (lb_pv_line),
@@ -103,6 +108,9 @@ module tb_pv_real
       .cs_pv_phase_done_i (cs_pv_phase_done),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
+      .pv_job_result_o    (pv_job_result),
+      .pv_line_event_o    (pv_line_event),
+      .pv_resid_event_o   (pv_resid_event),
       .pv_idle_o          (pv_idle)
   );
 
