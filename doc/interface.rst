@@ -502,19 +502,25 @@ one host program job. The job runs these steps:
 6. Partial-SET steps. Cells whose target is an intermediate level and which still read at a higher
    resistance get a partial-SET step and a verify, for up to PSET_MAX steps. A cell that overshoots
    to a lower resistance than its target goes back through one RESET pulse.
-7. Subblock flip. Cells still off target are stuck. Subblock j is flipped when, among its stuck
-   cells, more have a wrong even bit than would have a wrong even bit after inverting the
-   subblock. If any flag is set the line is encoded again with those flags and a second
-   differential write (steps 4 to 6) runs from the levels of the last verify. There is no third
-   write.
-8. Residual check. The residual stuck cells are counted per half: a stuck cell counts for the odd
-   half when its odd bit is wrong and for the even half when its even bit is wrong, and pad bits
-   do not count. The count is over the retirement limit when the odd count exceeds
-   PV_LIMITS.RETIRE_ODD or the even count exceeds PV_LIMITS.RETIRE_EVEN. Then, if a spare is left
-   and fewer than two reruns were used, the job retires the slot and reruns on the spare (see
-   `Retirement`_). Otherwise the job completes. It sets the WRITE_FAIL cause when it was over the
+7. Subblock flip. Cells still off target on either verify sense are stuck, and a stuck cell is
+   judged by the sense that differs from its target. Subblock j (cells 32j to 32j+31) is flipped
+   when, among its stuck cells, more have a wrong even bit than would have a wrong even bit after
+   inverting the subblock (the new target of a cell holding data bits (odd, even) is the Gray
+   level of (odd, not even)). A cell stuck at its old target is not stuck here, and after the flip
+   it stays as a residual stuck cell. If any flag is set the line is encoded again with those
+   flags and a second differential write (steps 4 to 6, without a new pre-read) runs from the
+   levels of the last verify, so a cell already at its new target is never pulsed. There is no
+   third write.
+8. Residual check. The residual stuck cells of the last verify are counted per half: a stuck cell
+   counts for the odd half when its odd bit is wrong (cells 0 to 274) and for the even half when
+   its even bit is wrong (cells 0 to 273 at t=2, 0 to 291 at t=4), so pad bits do not count. The
+   count is over the retirement limit when the odd count exceeds PV_LIMITS.RETIRE_ODD or the even
+   count exceeds PV_LIMITS.RETIRE_EVEN. Then, if a spare is left and fewer than two reruns were
+   used, the job reruns steps 2 to 8 on the spare (see `Retirement`_), with the same line and no
+   new source read. Otherwise the job completes. It sets the WRITE_FAIL cause when it was over the
    limit, and its writes get B SLVERR when the residual exceeds what the code corrects (more than
-   one odd bit, or more than t even bits), else OKAY.
+   one odd bit, or more than t even bits), else OKAY. A job whose last program ended with residual
+   stuck cells puts one entry into the residual log, with the counts and flags of that program.
 9. Completion. The region's program count is incremented, the gap-move count advances, the line
    buffer entry is freed and the B responses of every write merged into the entry are released
    (subject to MAP_SYNC, see `Map persistence`_).

@@ -189,6 +189,11 @@ reports the job done, after the last command has finished on the port.
 Line jobs
 ---------
 
+The sequencer is split in three units. ``lzf_pv_seq`` runs the programs themselves (source read,
+encode, verify senses, phases, residual counts), ``lzf_flip_eng`` picks the flip flags after a
+first write, and ``lzf_pv_job`` holds the grant and decides, per job kind, where the job reads,
+whether and where it programs, and what it reports in its done cycle.
+
 The sequencer reads the entry from the line buffer. A partial entry first gets a fill read, whose
 decoded line is merged under the entry's byte mask and written back into the entry. The line is
 encoded (one cycle), the row is pre-read with both verify reference sets, and the SET, RESET and
@@ -198,6 +203,83 @@ them to the macro port and reports the phase done once every cell has been pulse
 request is lowered. Verify senses are tagged so that their raw levels go only to the sequencer.
 On completion the sequencer frees the entry, which releases the B responses of every write merged
 into it, and counts the program for the region.
+
+After the last phase of the first write, the flip engine takes the target levels and the last
+verify and returns the flags three cycles later. If any flag is set, the line goes through the
+encoder again with those flags and the second write starts at the phase decision, from the verify
+levels that the first write left in the verify registers. Its target is the new encoding, so a
+cell that now reads at its new target gets no pulse. After the second write (or a first write
+without flags) the residual counts of the last verify are final and ``lzf_pv_job`` judges them.
+
+.. list-table:: Program steps
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Step
+     - Cycles
+   * - Encode
+     - 2, request and result
+   * - Pre-read
+     - two senses of tSENSE+1 each, first write only
+   * - Phase and verify
+     - per round: the decision (2), the phase in the scheduler, then two verify senses
+   * - Flip choice
+     - 3 after the last decision of the first write, overlapping the residual count
+   * - Residual count
+     - 3 after the last decision, from the popcount pipeline
+
+Flip engine
+~~~~~~~~~~~
+
+``lzf_flip_eng`` sees the 256 data cells only. A cell is stuck when either verify sense differs
+from its target, and it is judged by the sense that differs (the low one when both do), as the
+residual count does. Inverting the even bits of a subblock inverts the even bit of each target and
+keeps its odd bit, so a stuck cell whose even bit is wrong now is right after the flip, and one
+whose even bit is right becomes wrong. Subblock j is flipped when its count of the first kind is
+larger than its count of the second.
+
+.. list-table:: Flip engine pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Registers
+   * - 1
+     - two 256-bit masks: stuck with a wrong even bit, stuck with a right even bit
+   * - 2
+     - two 6-bit counts per subblock
+   * - 3
+     - the eight compares, into the flag register, with the result valid
+
+.. list-table:: Flip engine ports
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``pv_flip_start_i``
+     - in
+     - one-cycle start, never again before the result
+   * - ``pv_flip_target_i``
+     - in
+     - target levels of the first write, held until the result
+   * - ``pv_flip_verify_lo_i``, ``pv_flip_verify_hi_i``
+     - in
+     - levels of the last verify, held until the result
+   * - ``flip_pv_valid_o``
+     - out
+     - one-cycle result, three cycles after the start
+   * - ``flip_pv_flags_o``
+     - out
+     - flip flags, held until the next result
+
+A cell stuck at the level of its old target is not stuck for the engine, because the first write
+found it at its target. If its subblock flips, the cell is off its new target and stays as a
+residual stuck cell of the second write. For example, with cell 101 stuck with a wrong even bit
+and cell 105 stuck at its target, subblock 3 holds one stuck cell, wrong now and right after the
+flip, so it flips. The second write moves cell 101 nowhere (it now reads at its target) and finds
+cell 105 off target, which leaves one residual even bit.
 
 Fill reads
 ~~~~~~~~~~
@@ -314,21 +396,29 @@ reads, with the region whose read references it uses.
      - slot REWRITE.SLOT at its row, in its region's format
      - REWRITE cleared, line event
 
+The job-kind control sits in ``lzf_pv_job``. It holds the grant for the whole job, points the
+source read at ``xl.row`` for a host job and at ``src.row`` for a maintenance job, drives
+``pv_ref_region`` with the region of that row, and registers every output of the done cycle.
+
 A maintenance job senses its source with the source region's references and climbs the retry
 ladder like a fill read. A move or restore whose source stays uncorrectable programs the sensed
 levels as they are, without encoding or flipping, and reports ``src_uncorr``. A patrol job whose
 source is uncorrectable programs nothing and reports ``src_uncorr``. Otherwise a patrol job
 programs the gap row when the grant's ``rewrite_all`` is set, when the line's corrected bits (odd
 plus even) reach REFRESH_BITS (nonzero), or when the grant's ``migrating`` is set and the line
-decoded at t=2.
+decoded at t=2. The corrected bits count 1 for a corrected odd half and ``even_bits`` for a
+corrected even half.
 
 Every program, of every kind, runs the flip engine after its first write and counts its residual
 stuck cells. A program over the retirement limit reruns on spare row 32,769 + ``wl_pv_spare_ptr``
 + k for the k-th rerun (k = 0 or 1) while that spare exists, and its result reports in
 ``spares`` how many spares it claimed. The wear leveler then writes the destination slot's
 retirement entry with the last of them and advances SPARE_PTR by ``spares``, in the same map
-change as any GAP, START or REWRITE change of the job. A program that ended with residual stuck
-cells drives ``pv_resid_event`` for the residual log.
+change as any GAP, START or REWRITE change of the job. A rerun repeats the pre-read, the first
+write, the flip choice and the second write on the spare, with the line of the source read (the
+source is not read again). The job that ends with residual stuck cells drives ``pv_resid_event``
+in its done cycle, with the counts and flags of its last program. ``pv_job_done.map_hold`` is set
+when CTRL.MAP_SYNC is set and the job claimed a spare.
 
 The scrub unit asks for a patrol visit with ``scrub_arb_patrol``, held until
 ``arb_scrub_patrol_ack``, and reads its outcome from ``pv_job_result``. It asks the wear leveler

@@ -225,6 +225,18 @@ module tb_pv_real
   int phase_count;
   int fill_fail_count;
   int fill_steps[$];
+  int jobs_flipped = 0;
+
+  // Directed faults of the next host job: cells stuck at their target (invisible to the first
+  // write), cells stuck with only the even bit wrong, random cells with the odd bit wrong, and
+  // odd-wrong cells on the next two spare rows
+  int invisible_cells[$];
+  int visible_cells[$];
+  int odd_stuck_cells = 0;
+  int spare_odd_stuck[RERUNS_MAX] = '{0, 0};
+  flags_t last_flags;
+  int last_odd;
+  int last_even;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -244,6 +256,142 @@ module tb_pv_real
       if (pv_cs_phase.valid) phase_count++;
     end
   end
+
+  // Second-write encodes of the running job, each with the verify levels that the array gives at
+  // that moment, and the outputs of the done cycle
+  typedef struct {
+    row_t    row;
+    flags_t  flags;
+    levels_t lo;
+    levels_t hi;
+  } flip_seen_t;
+
+  flip_seen_t flips_seen[$];
+  row_t verify_row;
+  int result_count;
+  job_result_t result_seen;
+  int resid_count;
+  resid_event_t resid_seen;
+  int line_count;
+  int prog_count;
+  int source_region_bad;
+  region_t source_region_expected;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pv_mp_sense.valid && mp_pv_sense_ready && pv_mp_sense.tag.src == SRC_VERIFY) begin
+        verify_row = pv_mp_sense.row;
+      end
+      if (pv_mp_sense.valid && mp_pv_sense_ready && pv_mp_sense.tag.src == SRC_JOB
+          && pv_ref_region != source_region_expected) begin
+        source_region_bad++;
+      end
+      if (pv_enc_req.valid && pv_enc_req.flags != '0) begin
+        flips_seen.push_back('{verify_row, pv_enc_req.flags, u_macro.peek_row(verify_row, cfg.verify_lo),
+                               u_macro.peek_row(verify_row, cfg.verify_hi)});
+      end
+      if (pv_job_result.valid) begin
+        result_count++;
+        result_seen = pv_job_result;
+      end
+      if (pv_resid_event.valid) begin
+        resid_count++;
+        resid_seen = pv_resid_event;
+      end
+      if (pv_line_event.valid) line_count++;
+      if (pv_ref_prog.valid) prog_count++;
+    end
+  end
+
+  function automatic void clear_job_monitors();
+    flips_seen.delete();
+    result_count = 0;
+    resid_count = 0;
+    line_count = 0;
+    prog_count = 0;
+    source_region_bad = 0;
+  endfunction
+
+  // Flip flags by the rule of the specification, from the target and the two verify readings
+  function automatic flags_t flip_rule(levels_t target, levels_t lo, levels_t hi);
+    flags_t flags;
+    for (int j = 0; j < FLAGS; j++) begin
+      int wrong_now;
+      int wrong_flipped;
+      wrong_now = 0;
+      wrong_flipped = 0;
+      for (int c = 32 * j; c < 32 * j + 32; c++) begin
+        logic [1:0] t, l, h, seen;
+        t = target[2*c+:2];
+        l = lo[2*c+:2];
+        h = hi[2*c+:2];
+        if (l == t && h == t) continue;
+        seen = (l != t) ? l : h;
+        if ((seen[1] ^ seen[0]) != (t[1] ^ t[0])) wrong_now++;
+        else wrong_flipped++;
+      end
+      flags[j] = wrong_now > wrong_flipped;
+    end
+    return flags;
+  endfunction
+
+  // The programs of a job, the destination row and then spares past the pointer: each one's flip
+  // choice, its residual, and whether it had to go on to the next spare. raw is set for a program
+  // of sensed levels, which never flips.
+  function automatic void check_programs(string name, row_t first_row, levels_t target0, line_t line,
+                                         bit raw, fmt_e fmt, int ptr, output row_t final_row,
+                                         output levels_t final_target, output flags_t final_flags,
+                                         output int odd, output int even);
+    int programs;
+    programs = 0;
+    for (int i = 0; i <= int'(RERUNS_MAX); i++) begin
+      row_t program_row;
+      flags_t flags;
+      levels_t target;
+      levels_t end_lo;
+      levels_t end_hi;
+      int off;
+      bit over;
+      program_row = (i == 0) ? first_row : row_t'(SPARE_BASE + ptr + i - 1);
+      flags = '0;
+      foreach (flips_seen[k]) begin
+        if (flips_seen[k].row != program_row) continue;
+        if (raw) fail($sformatf("%s: program of sensed levels flipped", name));
+        if (flips_seen[k].flags != flip_rule(target0, flips_seen[k].lo, flips_seen[k].hi)) begin
+          fail($sformatf("%s: row %0d flipped %h, rule gives %h", name, program_row,
+                         flips_seen[k].flags, flip_rule(target0, flips_seen[k].lo, flips_seen[k].hi)));
+        end
+        flags = flips_seen[k].flags;
+      end
+      end_lo = u_macro.peek_row(program_row, cfg.verify_lo);
+      end_hi = u_macro.peek_row(program_row, cfg.verify_hi);
+      target = target0;
+      if (flags != '0) begin
+        lzf_ref_encode(line, flags, fmt, target);
+      end else if (!raw && flip_rule(target0, end_lo, end_hi) != '0) begin
+        fail($sformatf("%s: row %0d not flipped although the rule flips %h", name, program_row,
+                       flip_rule(target0, end_lo, end_hi)));
+      end
+      residual(target, end_lo, end_hi, fmt, odd, even, off);
+      final_row = program_row;
+      final_target = target;
+      final_flags = flags;
+      programs++;
+      over = (odd > int'(cfg.pv.retire_odd)) || (even > int'(cfg.pv.retire_even));
+      if (!(over && i < int'(RERUNS_MAX) && ptr + i < SPARES)) break;
+    end
+    if (result_count != 1 || int'(result_seen.spares) != programs - 1) begin
+      fail($sformatf("%s: %0d results, spares %0d, expected %0d", name, result_count,
+                     result_seen.spares, programs - 1));
+    end
+    if ((odd != 0 || even != 0) != (resid_count == 1) || resid_count > 1
+        || (resid_count == 1 && (int'(resid_seen.odd_count) != odd
+        || int'(resid_seen.even_count) != even || resid_seen.flips != final_flags))) begin
+      fail($sformatf("%s: %0d residual events (%0d/%0d flips %h), expected %0d/%0d flips %h", name,
+                     resid_count, resid_seen.odd_count, resid_seen.even_count, resid_seen.flips,
+                     odd, even, final_flags));
+    end
+  endfunction
 
   // Line last written to each row
   line_t row_data[ROWS_USED];
@@ -300,6 +448,9 @@ module tb_pv_real
     int guard;
     lb_idx_t entry;
     int errors_before;
+    row_t final_row;
+    levels_t final_target;
+    flags_t final_flags;
 
     errors_before = errors;
     row = rows[index];
@@ -321,6 +472,24 @@ module tb_pv_real
       level = (int'(target[2*c+:2]) + 1 + below(3)) % 4;
       u_macro.set_stuck(row, c, level);
     end
+    foreach (invisible_cells[n]) u_macro.set_stuck(row, invisible_cells[n], int'(target[2*invisible_cells[n]+:2]));
+    foreach (visible_cells[n]) begin
+      u_macro.set_stuck(row, visible_cells[n], int'(target[2*visible_cells[n]+:2] ^ 2'b01));
+    end
+    for (int n = 0; n < odd_stuck_cells; n++) begin
+      int c;
+      c = below(DATA_CELLS);
+      u_macro.set_stuck(row, c, int'(target[2*c+:2] ^ 2'b11));
+    end
+    for (int k = 0; k < RERUNS_MAX; k++) begin
+      for (int n = 0; n < spare_odd_stuck[k]; n++) begin
+        int c;
+        c = below(DATA_CELLS);
+        if (int'(spare_ptr) + k < SPARES) begin
+          u_macro.set_stuck(SPARE_BASE + int'(spare_ptr) + k, c, int'(target[2*c+:2] ^ 2'b11));
+        end
+      end
+    end
     for (int c = 0; c < CELLS; c++) pulses_before[c] = u_macro.pulses(row, c);
     start_lo = u_macro.peek_row(row, cfg.verify_lo);
     start_hi = u_macro.peek_row(row, cfg.verify_hi);
@@ -332,6 +501,8 @@ module tb_pv_real
     phase_count = 0;
     fill_fail_count = 0;
     fill_steps.delete();
+    clear_job_monitors();
+    source_region_expected = region_t'(row >> REGION_SHIFT);
 
     guard = 0;
     while (!pv_idle || !cs_idle) begin
@@ -384,6 +555,8 @@ module tb_pv_real
         fail($sformatf("%s: failed fill without SLVERR, or with a fill write or a phase", name));
       if (u_macro.peek_row(row, READ_REFS) != row_before)
         fail($sformatf("%s: row changed by a job whose fill failed", name));
+      if (result_count != 1 || result_seen.programmed || line_count != 0 || resid_count != 0)
+        fail($sformatf("%s: result or events of a job whose fill failed", name));
       $display("%s: real %s row %0d fill reads %0d, fill failed",
                (errors == errors_before) ? "ok  " : "FAIL", name, row, fill_steps.size());
       return;
@@ -397,34 +570,42 @@ module tb_pv_real
     for (int c = 0; c < CELLS; c++) begin
       int pulses;
       pulses = u_macro.pulses(row, c) - pulses_before[c];
-      if (start_lo[2*c+:2] == target[2*c+:2] && start_hi[2*c+:2] == target[2*c+:2] && pulses != 0) begin
+      if (flips_seen.size() == 0 && start_lo[2*c+:2] == target[2*c+:2]
+          && start_hi[2*c+:2] == target[2*c+:2] && pulses != 0) begin
         fail($sformatf(
              "%s: cell %0d pulsed %0d times although it read at its target", name, c, pulses));
       end
-      if (pulses > int'(cfg.pv.set_max + cfg.pv.reset_max + cfg.pv.pset_max) + 1) begin
+      if (pulses > 2 * (int'(cfg.pv.set_max + cfg.pv.reset_max + cfg.pv.pset_max) + 1)) begin
         fail($sformatf("%s: cell %0d pulsed %0d times", name, c, pulses));
       end
     end
 
-    // Residual against the completion
-    end_lo = u_macro.peek_row(row, cfg.verify_lo);
-    end_hi = u_macro.peek_row(row, cfg.verify_hi);
-    residual(target, end_lo, end_hi, fmt, odd, even, off);
+    // Programs of the job, residual against the completion
+    check_programs(name, row, target, merged, 1'b0, fmt, int'(spare_ptr), final_row, final_target,
+                   final_flags, odd, even);
     expect_fail = (odd > 1) || (even > ((fmt == FMT_T4) ? 4 : 2));
     expect_write_fail = (odd > int'(cfg.pv.retire_odd)) || (even > int'(cfg.pv.retire_even));
-    if (done_seen.slverr != expect_fail || write_fail_count != int'(expect_write_fail)) begin
+    if (done_seen.slverr != expect_fail || write_fail_count != int'(expect_write_fail)
+        || result_seen.write_fail != expect_write_fail || !result_seen.programmed
+        || line_count != 1 || prog_count != 1
+        || done_seen.map_hold != (cfg.map_sync && result_seen.spares != '0)) begin
       fail($sformatf(
-           "%s: residual odd %0d even %0d, write fail %0d slverr %0d",
+           "%s: residual odd %0d even %0d, write fail %0d slverr %0d map hold %0d",
            name,
            odd,
            even,
            write_fail_count,
-           done_seen.slverr
+           done_seen.slverr,
+           done_seen.map_hold
            ));
     end
+    jobs_flipped += (final_flags != '0);
+    last_flags = final_flags;
+    last_odd = odd;
+    last_even = even;
 
     // Read back through the reference decoder with the read references
-    readback = u_macro.peek_row(row, READ_REFS);
+    readback = u_macro.peek_row(final_row, READ_REFS);
     lzf_ref_decode(readback, fmt, decoded, odd_status, even_status, even_bits, decoded_fmt,
                    decoded_flags);
     if (!expect_fail && (odd_status == REF_UNCORR || even_status == REF_UNCORR || decoded != merged)) begin
@@ -433,11 +614,135 @@ module tb_pv_real
     end
     row_data[index] = merged;
     row_fmt[index]  = fmt;
-    row_bad[index]  = expect_fail;
+    row_bad[index]  = expect_fail || (final_row != row);
     $display(
-        "%s: real %s row %0d fmt %0d fill reads %0d phases %0d off target %0d residual %0d/%0d slverr %0d",
+        "%s: real %s row %0d fmt %0d fill reads %0d phases %0d flips %h spares %0d residual %0d/%0d slverr %0d",
         (errors == errors_before) ? "ok  " : "FAIL", name, row, fmt, fill_steps.size(),
-        phase_count, off, odd, even, done_seen.slverr);
+        phase_count, final_flags, result_seen.spares, odd, even, done_seen.slverr);
+  endtask
+
+  // Maintenance job: sense src_row with the source region's references, then program dst_row
+  // in dst_fmt, or program nothing. A bad source holds two wrong odd bits, which SEC-DED detects
+  // and cannot correct. A source with corrections holds one wrong odd and one wrong even bit.
+  task automatic run_maint(string name, job_kind_e kind, row_t src_row, row_t dst_row, fmt_e src_fmt,
+                           fmt_e dst_fmt, bit bad, bit corrected, bit rewrite_all, bit migrating,
+                           bit expect_program);
+    line_t data;
+    levels_t source;
+    levels_t sensed;
+    levels_t target;
+    levels_t dst_before;
+    line_t decoded;
+    int odd_status;
+    int even_status;
+    int even_bits;
+    bit decoded_fmt;
+    bit [7:0] decoded_flags;
+    row_t final_row;
+    levels_t final_target;
+    flags_t final_flags;
+    int odd;
+    int even;
+    int guard;
+    int errors_before;
+    region_t src_region;
+    region_t dst_region;
+
+    errors_before = errors;
+    src_region = region_t'(below(REGIONS));
+    dst_region = region_t'(below(REGIONS));
+    for (int w = 0; w < LINE_BITS / 32; w++) data[32*w+:32] = 32'(below(32'hffff_ffff));
+    for (int c = 0; c < CELLS; c++) u_macro.set_stuck(src_row, c, -1);
+    lzf_ref_encode(data, 8'h00, src_fmt, source);
+    if (bad) begin
+      source[2*3+:2] ^= 2'b11;
+      source[2*77+:2] ^= 2'b11;
+    end
+    if (corrected) begin
+      source[2*20+:2] ^= 2'b11;
+      source[2*140+:2] ^= 2'b01;
+    end
+    u_macro.load_row(src_row, source);
+    sensed = u_macro.peek_row(src_row, READ_REFS);
+    dst_before = u_macro.peek_row(dst_row, READ_REFS);
+    if (bad) begin
+      target = sensed;
+    end else begin
+      lzf_ref_encode(data, 8'h00, dst_fmt, target);
+    end
+    done_count = 0;
+    write_fail_count = 0;
+    phase_count = 0;
+    fill_steps.delete();
+    clear_job_monitors();
+    source_region_expected = src_region;
+
+    guard = 0;
+    while (!pv_idle || !cs_idle) begin
+      @(posedge clk);
+      if (++guard > JOB_TIMEOUT) break;
+    end
+    @(negedge clk);
+    arb_pv_job = '{
+        valid: 1'b1,
+        kind: kind,
+        entry: lb_idx_t'(below(LB_ENTRIES)),
+        la: la_t'(below(LINES)),
+        xl: '{slot: slot_t'(dst_row), row: dst_row, region: dst_region, fmt: dst_fmt, retired: 1'b0},
+        src: '{slot: slot_t'(src_row), row: src_row, region: src_region, fmt: src_fmt, retired: 1'b0},
+        rewrite_all: rewrite_all,
+        migrating: migrating
+    };
+    @(negedge clk);
+    arb_pv_job = '0;
+    guard = 0;
+    while (result_count == 0 && guard < JOB_TIMEOUT) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (result_count == 0) begin
+      fail($sformatf("%s: job did not complete", name));
+      return;
+    end
+    repeat (2) @(posedge clk);
+
+    if (fill_steps.size() != 1 || source_region_bad != 0)
+      fail($sformatf("%s: %0d source reads, %0d with another region's references", name,
+                     fill_steps.size(), source_region_bad));
+    if (done_count != 0) fail($sformatf("%s: line-buffer completion of a maintenance job", name));
+    if (result_seen.kind != kind || result_seen.programmed != expect_program
+        || result_seen.src_uncorr != bad || result_seen.saved != (expect_program && kind == JOB_PATROL)
+        || result_seen.slot != slot_t'(dst_row)) begin
+      fail($sformatf("%s: result kind %0d programmed %0d src_uncorr %0d saved %0d", name,
+                     result_seen.kind, result_seen.programmed, result_seen.src_uncorr, result_seen.saved));
+    end
+    if (line_count != int'(expect_program && kind != JOB_PATROL) || prog_count != int'(expect_program))
+      fail($sformatf("%s: %0d line events, %0d program counts", name, line_count, prog_count));
+
+    if (!expect_program) begin
+      if (phase_count != 0 || u_macro.peek_row(dst_row, READ_REFS) != dst_before || resid_count != 0)
+        fail($sformatf("%s: destination touched by a job that programs nothing", name));
+      $display("%s: real %s, nothing programmed", (errors == errors_before) ? "ok  " : "FAIL", name);
+      return;
+    end
+
+    check_programs(name, dst_row, target, data, bad, dst_fmt, int'(spare_ptr), final_row,
+                   final_target, final_flags, odd, even);
+    if (bad) begin
+      if (odd == 0 && even == 0 && u_macro.peek_row(final_row, READ_REFS) != sensed)
+        fail($sformatf("%s: sensed levels not copied as they are", name));
+    end else begin
+      lzf_ref_decode(u_macro.peek_row(final_row, READ_REFS), dst_fmt, decoded, odd_status,
+                     even_status, even_bits, decoded_fmt, decoded_flags);
+      if (odd <= 1 && even <= ((dst_fmt == FMT_T4) ? 4 : 2)
+          && (odd_status == REF_UNCORR || even_status == REF_UNCORR || decoded != data
+          || decoded_fmt != dst_fmt)) begin
+        fail($sformatf("%s: destination does not decode to the source line in its format", name));
+      end
+    end
+    $display("%s: real %s src %0d dst %0d fmt %0d->%0d flips %h spares %0d residual %0d/%0d",
+             (errors == errors_before) ? "ok  " : "FAIL", name, src_row, dst_row, src_fmt, dst_fmt,
+             final_flags, result_seen.spares, odd, even);
   endtask
 
   // A row of known data, aged so that its fill read needs a later ladder step. Many wrong odd
@@ -537,6 +842,77 @@ module tb_pv_real
               (n % 4 == 3) ? 1 + below(4) : 0);
     end
 
+    // One visible and one invisible stuck cell in subblock 3: the visible one has a wrong even
+    // bit, so the subblock flips, and the invisible one becomes a residual even bit
+    u_budget.set_budget(BUDGET);
+    u_macro.set_overshoot(0.001);
+    for (int c = 0; c < CELLS; c++) u_macro.set_stuck(int'(rows[0]), c, -1);
+    invisible_cells = '{32 * 3 + 5};
+    visible_cells = '{32 * 3 + 9};
+    run_job("visible and invisible", 0, 1'b0, FMT_T2, 0);
+    if (last_flags != 8'h08 || last_odd != 0 || last_even != 1)
+      fail($sformatf("visible and invisible: flips %h residual %0d/%0d, expected 08 and 0/1",
+                     last_flags, last_odd, last_even));
+    invisible_cells.delete();
+    visible_cells.delete();
+
+    // Random stuck maps with no spare left
+    for (int n = 0; n < 6; n++) begin
+      int index;
+      index = below(ROWS_USED);
+      run_job($sformatf("stuck map %0d", n), index, 1'b0, fmt_e'(below(2)), 3 + below(10));
+    end
+
+    // Reruns on spares: one spare enough, two spares, reruns used up, spares exhausted. The
+    // testbench advances the pointer as the wear leveler would.
+    cfg.map_sync = 1'b1;
+    spare_ptr = 7'd5;
+    odd_stuck_cells = 2;
+    run_job("rerun on a spare", 1, 1'b0, FMT_T2, 0);
+    spare_ptr += 7'(result_seen.spares);
+    spare_odd_stuck = '{2, 0};
+    run_job("two reruns", 2, 1'b0, FMT_T4, 0);
+    spare_ptr += 7'(result_seen.spares);
+    spare_odd_stuck = '{2, 2};
+    run_job("reruns used up", 3, 1'b0, FMT_T2, 0);
+    spare_ptr += 7'(result_seen.spares);
+    spare_ptr = 7'd63;
+    spare_odd_stuck = '{2, 0};
+    run_job("last spare", 4, 1'b0, FMT_T4, 0);
+    spare_ptr = 7'd64;
+    run_job("spares exhausted", 5, 1'b0, FMT_T2, 0);
+    cfg.map_sync = 1'b0;
+    odd_stuck_cells = 0;
+    spare_odd_stuck = '{0, 0};
+
+    // Maintenance kinds
+    run_maint("move", JOB_MOVE, 16'd3000, 16'd3001, FMT_T2, FMT_T4, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    run_maint("move corrected", JOB_MOVE, 16'd3002, 16'd3003, FMT_T4, FMT_T4, 1'b0, 1'b1, 1'b0, 1'b0,
+              1'b1);
+    run_maint("move uncorrectable", JOB_MOVE, 16'd3004, 16'd3005, FMT_T2, FMT_T2, 1'b1, 1'b0, 1'b0,
+              1'b0, 1'b1);
+    run_maint("patrol clean", JOB_PATROL, 16'd3006, 16'd32768, FMT_T2, FMT_T2, 1'b0, 1'b0, 1'b0, 1'b0,
+              1'b0);
+    run_maint("patrol rewrite", JOB_PATROL, 16'd3006, 16'd32768, FMT_T2, FMT_T2, 1'b0, 1'b0, 1'b1,
+              1'b0, 1'b1);
+    run_maint("patrol migrate", JOB_PATROL, 16'd3007, 16'd32768, FMT_T2, FMT_T4, 1'b0, 1'b0, 1'b0,
+              1'b1, 1'b1);
+    run_maint("patrol migrate done", JOB_PATROL, 16'd3007, 16'd32768, FMT_T4, FMT_T4, 1'b0, 1'b0,
+              1'b0, 1'b1, 1'b0);
+    cfg.refresh_bits = 3'd2;
+    run_maint("patrol refresh", JOB_PATROL, 16'd3008, 16'd32768, FMT_T4, FMT_T4, 1'b0, 1'b1, 1'b0,
+              1'b0, 1'b1);
+    cfg.refresh_bits = 3'd3;
+    run_maint("patrol below refresh", JOB_PATROL, 16'd3008, 16'd32768, FMT_T4, FMT_T4, 1'b0, 1'b1,
+              1'b0, 1'b0, 1'b0);
+    cfg.refresh_bits = 3'd0;
+    run_maint("patrol uncorrectable", JOB_PATROL, 16'd3009, 16'd32768, FMT_T2, FMT_T2, 1'b1, 1'b0,
+              1'b1, 1'b0, 1'b0);
+    run_maint("restore", JOB_RESTORE, 16'd32768, 16'd3006, FMT_T2, FMT_T2, 1'b0, 1'b0, 1'b0, 1'b0,
+              1'b1);
+    run_maint("restore uncorrectable", JOB_RESTORE, 16'd3010, 16'd3011, FMT_T4, FMT_T4, 1'b1, 1'b0,
+              1'b0, 1'b0, 1'b1);
+
     // Fill reads of aged rows. Every cell drifts with the mean coefficient, so after 1,000 s the
     // level-10 cells sit at about 32 kOhm, above r1 until step 2 raises it from 22 to 27.
     u_budget.set_budget(BUDGET);
@@ -566,8 +942,8 @@ module tb_pv_real
     if (u_macro.errors() != 0) fail($sformatf("macro model reported %0d errors", u_macro.errors()));
     if (u_budget.errors() != 0)
       fail($sformatf("budget model reported %0d errors", u_budget.errors()));
-    $display("real: %0d jobs and 4 fill-ladder jobs, peak units %0d of budget", JOBS,
-             u_budget.peak_in_flight());
+    $display("real: %0d jobs, 4 fill-ladder jobs, %0d with a second write, peak units %0d of budget",
+             JOBS, jobs_flipped, u_budget.peak_in_flight());
     done_o = 1'b1;
   end
 
