@@ -621,6 +621,12 @@ module tb_pv_real
         phase_count, final_flags, result_seen.spares, odd, even, done_seen.slverr);
   endtask
 
+  function automatic void expect_spares(string name, int spares, bit write_fail);
+    if (int'(result_seen.spares) != spares || result_seen.write_fail != write_fail)
+      fail($sformatf("%s: spares %0d write fail %0d, expected %0d and %0d", name, result_seen.spares,
+                     result_seen.write_fail, spares, write_fail));
+  endfunction
+
   // Maintenance job: sense src_row with the source region's references, then program dst_row
   // in dst_fmt, or program nothing. A bad source holds two wrong odd bits, which SEC-DED detects
   // and cannot correct. A source with corrections holds one wrong odd and one wrong even bit.
@@ -869,18 +875,23 @@ module tb_pv_real
     spare_ptr = 7'd5;
     odd_stuck_cells = 2;
     run_job("rerun on a spare", 1, 1'b0, FMT_T2, 0);
+    expect_spares("rerun on a spare", 1, 1'b0);
     spare_ptr += 7'(result_seen.spares);
     spare_odd_stuck = '{2, 0};
     run_job("two reruns", 2, 1'b0, FMT_T4, 0);
+    expect_spares("two reruns", 2, 1'b0);
     spare_ptr += 7'(result_seen.spares);
     spare_odd_stuck = '{2, 2};
     run_job("reruns used up", 3, 1'b0, FMT_T2, 0);
+    expect_spares("reruns used up", 2, 1'b1);
     spare_ptr += 7'(result_seen.spares);
     spare_ptr = 7'd63;
     spare_odd_stuck = '{2, 0};
     run_job("last spare", 4, 1'b0, FMT_T4, 0);
+    expect_spares("last spare", 1, 1'b1);
     spare_ptr = 7'd64;
     run_job("spares exhausted", 5, 1'b0, FMT_T2, 0);
+    expect_spares("spares exhausted", 0, 1'b1);
     cfg.map_sync = 1'b0;
     odd_stuck_cells = 0;
     spare_odd_stuck = '{0, 0};
