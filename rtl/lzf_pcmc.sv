@@ -195,7 +195,9 @@ module lzf_pcmc
   logic scrub_tel_migrate_done;
 
   // Nets whose driving unit is not in this block yet
-  assign wl_pv_spare_ptr = '0;
+  // No spare is offered until the wear leveler drives its SPARE_PTR here, because nothing would
+  // record a retirement and the map would keep pointing at the old row
+  assign wl_pv_spare_ptr = (SPARE_W + 1)'(SPARES);
   assign scrub_arb_patrol = '0;
   assign arb_scrub_patrol_ack = 1'b0;
   assign scrub_wl_region = '0;
