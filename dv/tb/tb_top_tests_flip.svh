@@ -1,4 +1,4 @@
-// Top-level flip engine, retirement, retry and macro-port tests, included in tb_top
+// Top-level flip engine and retirement tests, included in tb_top
 
 task automatic run_flip_test(input string name, output bit found);
   found = 1'b1;
