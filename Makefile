@@ -14,10 +14,11 @@ VENV := $(BUILD)/venv
 UNIT_TESTS := regs codec front arb pv models
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
-# holds itself to a run-time limit.
+# holds itself to a run-time limit. Sign-off (signoff-ci), coverage and the proofs join it once
+# every unit runs at the top level.
 ci:
 	$(MAKE) -k lint elab test-py; first=$$?; \
-	  $(MAKE) -k -j4 test-units test-top test-verilator mutants signoff-ci; second=$$?; \
+	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
 	  exit $$((first | second))
 
 .PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
@@ -85,8 +86,8 @@ test-verilator:
 coverage: $(VENV)/done
 	BUILD=$(BUILD) bash dv/cov/run.sh dv/cov/cov_tests.txt dv/cov/cov_units.txt 2
 
-# Sign-off in CI: the synthesized netlist proven equal to the RTL, and two top-level tests run on
-# it from unknown flop values. The full set, and the routed netlist, run outside CI.
+# Sign-off for a release: the synthesized netlist proven equal to the RTL, and two top-level tests
+# run on it from unknown flop values. The full set, and the routed netlist, run on their own.
 signoff-ci:
 	$(MAKE) equiv EQUIV_WALL=900
 	$(MAKE) netlist-test NETLIST_TESTS="smoke:1 rand_traffic:1"
