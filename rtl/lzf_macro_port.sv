@@ -1,12 +1,12 @@
 // Command timing on the macro pins and capture of sensed levels.
 //
 // Senses come from the arbiter (first) and the sequencer, pulses from the
-// current scheduler. A command flop drives the pins and holds the command until
-// a cycle with mac_ready high, which is the cycle it is issued in. A wait counter
-// started by the issue keeps the next command out of the flop until the macro
-// will be ready again by the tSENSE and pulse-width rules, so back-to-back
-// senses run every tSENSE+1 cycles. Levels are captured at the end of cycle
-// c+tSENSE and broadcast the cycle after.
+// current scheduler. A command flop drives the pins, valid included, and holds
+// the command until a cycle with mac_ready high, in which the macro takes it. A
+// wait counter started by that handshake keeps the next command out of the flop
+// until the macro will be ready again by the tSENSE and pulse-width rules, so
+// back-to-back senses run every tSENSE+1 cycles. Levels are captured at the end
+// of cycle c+tSENSE and broadcast the cycle after.
 module lzf_macro_port
   import lzf_pkg::*;
 (
@@ -21,6 +21,8 @@ module lzf_macro_port
     output logic        mp_cs_pulse_ready_o,
     output logic        mp_cs_pulse_done_o,
     output sense_res_t  mp_sense_o,
+    output logic        mp_rd_stall_o,
+    output rd_slot_t    mp_rd_stall_slot_o,
     output logic        mac_cmd_valid,
     output macro_op_e   mac_cmd_op,
     output row_t        mac_cmd_row,
@@ -133,10 +135,8 @@ module lzf_macro_port
   assign sense_refs = arb_mp_sense_i.valid ? arb_mp_sense_i.refs : pv_mp_sense_i.refs;
   assign sense_tag = arb_mp_sense_i.valid ? arb_mp_sense_i.tag : pv_mp_sense_i.tag;
 
-  // mac_cmd_valid is the held command gated by mac_ready in the same cycle. This
-  // is the only path from a macro input to a macro output, one AND gate. It is
-  // needed because the macro can lower ready on its own (its reset, a cut
-  // operation), and a flop would have to decide a cycle before ready is known.
+  // Handshake on the pins. Valid and the fields stay in their flops until the
+  // macro takes them, so no macro output depends on mac_ready.
   assign cmd_issue = cmd_valid_q && mac_ready;
   assign sense_issue = cmd_issue && (cmd_op_q == MOP_SENSE);
   assign pulse_issue = cmd_issue && (cmd_op_q == MOP_PULSE);
@@ -235,7 +235,7 @@ module lzf_macro_port
       .q    (cmd_mask_q)
   );
 
-  assign mac_cmd_valid = cmd_issue;
+  assign mac_cmd_valid = cmd_valid_q;
   assign mac_cmd_op = cmd_op_q;
   assign mac_cmd_row = cmd_row_q;
   assign mac_cmd_refs = cmd_refs_q;
@@ -334,6 +334,32 @@ module lzf_macro_port
   );
 
   assign mp_sense_o = '{valid: capture_valid_q, tag: capture_tag_q, levels: capture_levels_q};
+
+  // Host sense held by mac_ready low, a cycle late, so the read front end can move
+  // the R window of that read by the stalled cycles
+  typedef struct packed {
+    logic     valid;
+    rd_slot_t slot;
+  } stall_t;
+
+  stall_t stall_q;
+  logic host_stall;
+
+  assign host_stall = cmd_valid_q && !mac_ready && (cmd_op_q == MOP_SENSE)
+      && (sense_tag_q.src == SRC_HOST);
+
+  lzf_reg #(
+      .T(stall_t)
+  ) u_stall (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (host_stall || stall_q.valid),
+      .d    ('{valid: host_stall, slot: sense_tag_q.slot}),
+      .q    (stall_q)
+  );
+
+  assign mp_rd_stall_o = stall_q.valid;
+  assign mp_rd_stall_slot_o = stall_q.slot;
 
   assign mp_idle_o = !cmd_valid_q && (wait_q == '0) && !sense_busy_q && !capture_valid_q
       && !pulse_en_q && !pulse_done_q;

@@ -19,5 +19,7 @@ bind lzf_macro_port lzf_macro_port_chk u_lzf_macro_port_chk (
     .mac_cmd_mask       (mac_cmd_mask),
     .mac_pulse_en       (mac_pulse_en),
     .mac_power_down     (mac_power_down),
-    .mac_ready          (mac_ready)
+    .mac_ready          (mac_ready),
+    .mp_rd_stall_o      (mp_rd_stall_o),
+    .mp_rd_stall_slot_o (mp_rd_stall_slot_o)
 );

@@ -21,7 +21,9 @@ module lzf_macro_port_chk
     input cell_mask_t  mac_cmd_mask,
     input logic        mac_pulse_en,
     input logic        mac_power_down,
-    input logic        mac_ready
+    input logic        mac_ready,
+    input logic        mp_rd_stall_o,
+    input rd_slot_t    mp_rd_stall_slot_o
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -42,6 +44,11 @@ module lzf_macro_port_chk
     endcase
   endfunction
 
+  // A command is taken in a cycle with valid and ready both high
+  logic issue;
+
+  assign issue = mac_cmd_valid && mac_ready;
+
   // Shadow timing of the macro
   count_t quiet_q;
   count_t width_q;
@@ -60,16 +67,16 @@ module lzf_macro_port_chk
       if (since_reset_q != '1) begin
         since_reset_q <= since_reset_q + 1'b1;
       end
-      if (mac_cmd_valid && (mac_cmd_op == MOP_SENSE)) begin
+      if (issue && (mac_cmd_op == MOP_SENSE)) begin
         quiet_q <= count_t'(cfg_i.timing.t_sense);
         sense_due_q <= count_t'(cfg_i.timing.t_sense) + 1'b1;
-      end else if (mac_cmd_valid) begin
+      end else if (issue) begin
         quiet_q <= kind_width(mac_cmd_kind) + 1'b1;
         width_q <= kind_width(mac_cmd_kind);
       end else if (quiet_q != '0) begin
         quiet_q <= quiet_q - 1'b1;
       end
-      if (!(mac_cmd_valid && (mac_cmd_op == MOP_SENSE)) && (sense_due_q != '0)) begin
+      if (!(issue && (mac_cmd_op == MOP_SENSE)) && (sense_due_q != '0)) begin
         sense_due_q <= sense_due_q - 1'b1;
       end
       pulse_run_q <= mac_pulse_en ? pulse_run_q + 1'b1 : '0;
@@ -85,13 +92,28 @@ module lzf_macro_port_chk
   assign source_taken = arb_mp_sense_i.valid || (pv_mp_sense_i.valid && mp_pv_sense_ready_o)
       || (cs_mp_pulse_i.valid && mp_cs_pulse_ready_o);
 
+  logic held_host_q;
+  rd_slot_t held_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_host_q <= 1'b0;
+      held_slot_q <= '0;
+    end else if (source_taken) begin
+      held_host_q <= (arb_mp_sense_i.valid && (arb_mp_sense_i.tag.src == SRC_HOST))
+          || (!arb_mp_sense_i.valid && pv_mp_sense_i.valid && mp_pv_sense_ready_o
+          && (pv_mp_sense_i.tag.src == SRC_HOST));
+      held_slot_q <= arb_mp_sense_i.valid ? arb_mp_sense_i.tag.slot : pv_mp_sense_i.tag.slot;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b0;
       held_op_q <= MOP_SENSE;
       held_row_q <= '0;
     end else begin
-      held_q <= source_taken || (held_q && !mac_cmd_valid);
+      held_q <= source_taken || (held_q && !issue);
       if (source_taken) begin
         held_op_q <= (cs_mp_pulse_i.valid && mp_cs_pulse_ready_o) ? MOP_PULSE : MOP_SENSE;
         if (arb_mp_sense_i.valid) begin
@@ -106,18 +128,21 @@ module lzf_macro_port_chk
   end
 
   // Pins
-  a_cmd_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid |-> mac_ready)
-  else $error("macro command while mac_ready is low");
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (mac_cmd_valid && !mac_ready) |=> mac_cmd_valid
+      && $stable(
+      {mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask}
+  ))
+  else $error("macro command valid or fields changed before mac_ready");
 
   a_cmd_from_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       mac_cmd_valid |-> held_q && (mac_cmd_op == held_op_q) && (mac_cmd_row == held_row_q))
   else $error("macro command that no source gave, or not the one it gave");
 
-  a_held_issued_first_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> (mac_cmd_valid == mac_ready))
-  else $error("held command not issued in the first cycle with mac_ready high");
+  a_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> mac_cmd_valid)
+  else $error("command taken from a source but not valid on the pins");
 
   a_held_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (held_q && !mac_ready) |=> $stable(
@@ -134,12 +159,12 @@ module lzf_macro_port_chk
   else $error("issue-ok high while a command waits for mac_ready");
 
   a_cmd_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid |-> (quiet_q == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (quiet_q == '0))
   else $error("macro command before the previous operation released the port");
 
   a_cmd_after_pwrup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mac_cmd_valid |-> (since_reset_q > count_t'(cfg_i.timing.t_pwrup)))
+      issue |-> (since_reset_q > count_t'(cfg_i.timing.t_pwrup)))
   else $error("macro command inside the power-up wait");
 
   a_no_cmd_powered_down :
@@ -149,7 +174,7 @@ module lzf_macro_port_chk
   a_pulse_after_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mac_pulse_en && (pulse_run_q == '0)) |-> $past(
-      mac_cmd_valid && (mac_cmd_op == MOP_PULSE)
+      issue && (mac_cmd_op == MOP_PULSE)
   ))
   else $error("pulse enable without a pulse command before it");
 
@@ -177,7 +202,7 @@ module lzf_macro_port_chk
   // macro holds mac_ready low then
   a_arb_sense_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arb_mp_sense_i.valid |=> (mac_cmd_valid || !mac_ready) && (mac_cmd_op == MOP_SENSE)
+      arb_mp_sense_i.valid |=> mac_cmd_valid && (mac_cmd_op == MOP_SENSE)
                              && (mac_cmd_row == $past(
       arb_mp_sense_i.row
   )))
@@ -185,7 +210,7 @@ module lzf_macro_port_chk
 
   a_issue_ok_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mp_arb_issue_ok_o ##1 arb_mp_sense_i.valid |=> (mac_cmd_valid || !mac_ready))
+      mp_arb_issue_ok_o ##1 arb_mp_sense_i.valid |=> mac_cmd_valid)
   else $error("issue-ok promise broken");
 
   a_pv_hold :
@@ -207,6 +232,15 @@ module lzf_macro_port_chk
       }
   ))
   else $error("two command sources taken in one cycle");
+
+  // Stall report toward the read front end
+  a_stall_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mac_cmd_valid && !mac_ready && (mac_cmd_op == MOP_SENSE) && held_host_q)
+      |=> mp_rd_stall_o && (mp_rd_stall_slot_o == $past(
+      held_slot_q
+  )))
+  else $error("host sense held by mac_ready low not reported");
 
   // Readies are low in reset
   always @(posedge clk) begin
