@@ -1,12 +1,10 @@
-// AXI read channels: eight read slots, line buffer lookups and R beat generation.
+// AXI read channels: eight read slots, line buffer lookups, retries and the data store.
 //
 // An AR is taken when the arbiter will grant its sense in the next cycle and its
-// line will find R free, at once when a full line buffer entry covers its line,
-// or at once as an error burst. At grant we copy whatever the line buffer holds
-// for the line, and the decoded line fills the bytes the copy does not cover.
-// R serves finished slots oldest first without letting a slot pass an older one
-// of the same ID, and the first beat of a freshly decoded line bypasses the data
-// store into the R output register.
+// line will find R free (lzf_axi_rd_pace), at once when a full line buffer entry
+// covers its line, or at once as an error burst. At grant we copy whatever the line
+// buffer holds for the line, and the decoded line fills the bytes the copy does not
+// cover. lzf_axi_rd_out turns finished slots into R beats.
 module lzf_axi_rd
   import lzf_pkg::*;
 (
@@ -46,26 +44,17 @@ module lzf_axi_rd
     input  logic     lb_rd_grant_hit_i,
     input  lb_line_t lb_rd_grant_line_i,
 
-    // Decoded lines
-    input dec_res_t dec_rd_res_i,
+    // Decoded lines, sense stalls and line changes
+    input dec_res_t    dec_rd_res_i,
+    input logic        mp_rd_stall_i,
+    input rd_slot_t    mp_rd_stall_slot_i,
+    input line_event_t pv_rd_line_event_i,
 
     output rd_event_t rd_tel_event_o,
     output logic      rd_idle_o
 );
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  localparam int unsigned WORK_W = 12;
-  localparam int unsigned WINDOW_W = 10;
-  localparam int unsigned BOOKINGS = 2;
-  localparam int unsigned BOOK_DELAY_W = 5;
-
   typedef logic [RD_SLOTS-1:0] slot_vec_t;
-  typedef logic [AXI_DATA_W-1:0] word_t;
-  typedef logic [WORK_W-1:0] work_t;
-  typedef logic [WINDOW_W-1:0] window_t;
-  typedef logic [BOOK_DELAY_W-1:0] book_delay_t;
 
   typedef enum logic [1:0] {
     RS_FREE  = 2'd0,
@@ -84,6 +73,7 @@ module lzf_axi_rd
     logic [1:0]               burst;
     logic                     err;
     ladder_step_t             step;
+    logic                     restart;
   } rd_slot_ctl_t;
 
   typedef struct packed {
@@ -99,6 +89,7 @@ module lzf_axi_rd
     rd_state_e    state;
     logic         err;
     ladder_step_t step;
+    logic         restart;
   } rd_slot_status_t;
 
   typedef struct packed {
@@ -111,24 +102,6 @@ module lzf_axi_rd
     logic     valid;
     rd_slot_t slot;
   } stage_ctl_t;
-
-  typedef struct packed {
-    logic        valid;
-    book_delay_t delay;
-    rd_slot_t    slot;
-  } book_t;
-
-  typedef struct packed {
-    logic     active;
-    rd_slot_t slot;
-  } r_lock_t;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    word_t               data;
-    logic [1:0]          resp;
-    logic                last;
-  } r_beat_t;
 
   rd_slot_ctl_t slot_q[RD_SLOTS];
   rd_slot_status_t slot_status_q[RD_SLOTS];
@@ -146,9 +119,6 @@ module lzf_axi_rd
   stage_ctl_t stage_q;
   stage_ctl_t stage_d;
   lb_line_t stage_line_q;
-  r_lock_t r_lock_q;
-  r_lock_t r_lock_d;
-  logic [7:0] r_beat_q;
   rd_event_t event_q;
   rd_event_t event_d;
   logic alive_q;
@@ -157,12 +127,9 @@ module lzf_axi_rd
   slot_vec_t slot_free;
   slot_vec_t slot_retry;
   slot_vec_t slot_blocked;
-  slot_vec_t slot_finish;
-  slot_vec_t r_ready;
-  slot_vec_t r_pick;
+  slot_vec_t slot_event;
   rd_slot_t free_idx;
   rd_slot_t retry_idx;
-  rd_slot_t r_pick_idx;
   rd_slot_t r_idx;
 
   logic ar_legal;
@@ -179,6 +146,7 @@ module lzf_axi_rd
   logic dec_host;
   logic dec_uncorr;
   logic dec_covered;
+  logic dec_restart;
   logic dec_retry;
   logic dec_fail;
   logic dec_good;
@@ -195,47 +163,15 @@ module lzf_axi_rd
 
   logic r_fire;
   logic r_last;
-  logic r_bypass;
-  logic r_err;
-  logic [LINE_OFFSET_W-1:0] r_offset;
-  logic [BEAT_BYTES-1:0] r_lanes;
-  word_t r_store_word;
-  word_t r_copy_word;
-  word_t r_dec_word;
-  word_t r_bypass_word;
-  logic [BEAT_BYTES-1:0] r_bypass_mask;
   logic r_valid;
-  r_beat_t r_beat;
-
-  logic out_valid_q;
-  r_beat_t out_q;
-  logic skid_valid_q;
-  r_beat_t skid_q;
-  logic out_take;
-  logic out_load;
-  logic skid_load;
   logic r_stage_ready;
-
-  logic dec_finish;
-  logic dec_late;
+  logic out_valid_q;
+  logic skid_valid_q;
+  logic [1:0] stage_lasts;
   logic r_room;
   logic slot_room;
-  logic [1:0] stage_lasts;
-  work_t r_work_q;
-  work_t work_base;
-  work_t work_next[2];
-  work_t ar_beats;
-  work_t late_beats;
-  work_t drop_beats;
-  window_t r_window_q;
-  window_t window_start;
-  book_t book_q[BOOKINGS];
-  book_t book_d[BOOKINGS];
-  logic [BOOKINGS-1:0] book_push;
-  logic [BOOKINGS-1:0] book_due;
-  logic [BOOKINGS-1:0] book_hit;
-  logic [BOOKINGS-1:0] book_end;
-  logic [BOOKINGS-1:0] book_drop;
+  logic [11:0] work_now;
+  logic book_lost;
 
   // Out of reset
   lzf_reg #(
@@ -254,6 +190,8 @@ module lzf_axi_rd
       slot_valid[i] = slot_q[i].state != RS_FREE;
       slot_free[i]  = slot_q[i].state == RS_FREE;
       slot_retry[i] = slot_q[i].state == RS_RETRY;
+      slot_event[i] = pv_rd_line_event_i.valid && slot_valid[i]
+          && (slot_q[i].la == pv_rd_line_event_i.la);
     end
     free_idx  = '0;
     retry_idx = '0;
@@ -276,8 +214,9 @@ module lzf_axi_rd
   assign dec_uncorr = (dec_rd_res_i.odd_status == HALF_UNCORR)
       || (dec_rd_res_i.even_status == HALF_UNCORR);
   assign dec_covered = slot_covered_q[dec_slot];
+  assign dec_restart = slot_q[dec_slot].restart || slot_event[dec_slot];
   assign dec_retry = dec_host && dec_uncorr && !dec_covered
-      && (dec_rd_res_i.tag.step < cfg_i.ladder_steps);
+      && (dec_restart ? (cfg_i.ladder_steps != '0) : (dec_rd_res_i.tag.step < cfg_i.ladder_steps));
   assign dec_fail = dec_host && dec_uncorr && !dec_covered && !dec_retry;
   assign dec_good = dec_host && (!dec_uncorr || dec_covered);
   assign dec_stage_hit = stage_q.valid && (stage_q.slot == dec_slot);
@@ -291,8 +230,7 @@ module lzf_axi_rd
   // AR acceptance
   // A slot is freed when its last beat enters the R output stage, but the master
   // counts the read as open until RLAST, so those beats keep their slots booked.
-  assign stage_lasts = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
-  assign slot_room   = ($countones(slot_free) > stage_lasts);
+  assign slot_room = ($countones(slot_free) > stage_lasts);
 
   lzf_axi_burst u_ar_burst (
       .offset_i(s_axi_araddr[LINE_OFFSET_W-1:0]),
@@ -324,7 +262,7 @@ module lzf_axi_rd
   assign rd_arb_retry_o.valid = alive_q && (|slot_retry) && !stage_q.valid;
   assign rd_arb_retry_o.slot = retry_idx;
   assign rd_arb_retry_o.la = slot_q[retry_idx].la;
-  assign rd_arb_retry_o.step = slot_q[retry_idx].step;
+  assign rd_arb_retry_o.step = slot_event[retry_idx] ? '0 : slot_q[retry_idx].step;
   assign retry_fire = rd_arb_retry_o.valid && arb_rd_retry_ack_i;
 
   // Grant cycle follows the sense handshake or the retry acknowledge
@@ -421,301 +359,85 @@ module lzf_axi_rd
       .rd_data(store_rd_data)
   );
 
-  // R slot choice
-  always_comb begin
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_finish[i]  = (dec_good || dec_fail) && (dec_slot == rd_slot_t'(i));
-      slot_blocked[i] = 1'b0;
-      for (int j = 0; j < RD_SLOTS; j++) begin
-        if (slot_valid[j] && slot_older_q[i][j] && (slot_q[j].id == slot_q[i].id)) begin
-          slot_blocked[i] = 1'b1;
-        end
-      end
-      r_ready[i] = ((slot_q[i].state == RS_DONE) || slot_finish[i]) && !slot_blocked[i];
-    end
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      r_pick[i] = r_ready[i] && !(|(r_ready & slot_older_q[i]));
-    end
-    r_pick_idx = '0;
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      if (r_pick[i]) begin
-        r_pick_idx = rd_slot_t'(i);
-      end
-    end
-  end
-
-  assign r_idx = r_lock_q.active ? r_lock_q.slot : r_pick_idx;
-
-  // R beat
-  // Every slot works out its beat offset from the shared beat count, and the slot
-  // choice only selects, because the choice settles late after a decode.
-  logic [LINE_OFFSET_W-1:0] slot_offset[RD_SLOTS];
-  logic [BEAT_BYTES-1:0] slot_lanes[RD_SLOTS];
-
-  for (genvar i = 0; i < RD_SLOTS; i++) begin : g_beat
-    lzf_axi_beat u_r_beat (
-        .start_i (slot_q[i].offset),
-        .len_i   (slot_q[i].len[LINE_OFFSET_W-1:0]),
-        .size_i  (slot_q[i].size),
-        .burst_i (slot_q[i].burst),
-        .beat_i  (r_beat_q[LINE_OFFSET_W-1:0]),
-        .offset_o(slot_offset[i]),
-        .lanes_o (slot_lanes[i])
-    );
-  end
-
-  assign r_offset = slot_offset[r_idx];
-  assign r_lanes = slot_lanes[r_idx];
-
-  assign r_bypass = slot_finish[r_idx];
-  assign r_err = slot_q[r_idx].err || (dec_fail && (dec_slot == r_idx));
-  assign r_store_word = store_rd_data[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
-  assign r_copy_word = dec_stage_hit
-      ? stage_line_q.data[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W]
-      : r_store_word;
-  assign r_dec_word = dec_rd_res_i.data[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
-  assign r_bypass_mask = dec_mask[BEAT_BYTES*r_offset[LINE_OFFSET_W-1:BEAT_W]+:BEAT_BYTES];
+  // R beats
+  slot_vec_t slot_done;
+  slot_vec_t slot_err;
+  logic [RD_SLOTS-1:0][AXI_ID_W-1:0] slot_id;
+  logic [RD_SLOTS-1:0][LINE_OFFSET_W-1:0] slot_offset;
+  logic [RD_SLOTS-1:0][7:0] slot_len;
+  logic [RD_SLOTS-1:0][1:0] slot_size;
+  logic [RD_SLOTS-1:0][1:0] slot_burst;
 
   always_comb begin
-    for (int b = 0; b < BEAT_BYTES; b++) begin
-      r_bypass_word[8*b+:8] = r_bypass_mask[b] ? r_copy_word[8*b+:8] : r_dec_word[8*b+:8];
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      slot_done[i] = slot_q[i].state == RS_DONE;
+      slot_err[i] = slot_q[i].err;
+      slot_id[i] = slot_q[i].id;
+      slot_offset[i] = slot_q[i].offset;
+      slot_len[i] = slot_q[i].len;
+      slot_size[i] = slot_q[i].size;
+      slot_burst[i] = slot_q[i].burst;
     end
   end
 
-  assign r_valid = alive_q && (r_lock_q.active || (|r_ready));
-  assign r_last = (r_beat_q == slot_q[r_idx].len);
-  assign r_beat = '{
-          id: slot_q[r_idx].id,
-          data: r_err ? '0 : (r_bypass ? r_bypass_word : r_store_word),
-          resp: r_err ? RESP_SLVERR : RESP_OKAY,
-          last: r_last
-      };
-  assign r_fire = r_valid && r_stage_ready;
-
-  // A started burst stays on its slot until its last beat fires
-  always_comb begin
-    r_lock_d = r_lock_q;
-    if (r_fire && r_last) begin
-      r_lock_d.active = 1'b0;
-    end else if (r_valid) begin
-      r_lock_d.active = 1'b1;
-      r_lock_d.slot   = r_idx;
-    end
-  end
-
-  lzf_reg #(
-      .T(r_lock_t)
-  ) u_r_lock (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (r_valid),
-      .d    (r_lock_d),
-      .q    (r_lock_q)
+  lzf_axi_rd_out u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alive_i        (alive_q),
+      .slot_valid_i   (slot_valid),
+      .slot_done_i    (slot_done),
+      .slot_err_i     (slot_err),
+      .slot_older_i   (slot_older_q),
+      .slot_id_i      (slot_id),
+      .slot_offset_i  (slot_offset),
+      .slot_len_i     (slot_len),
+      .slot_size_i    (slot_size),
+      .slot_burst_i   (slot_burst),
+      .dec_good_i     (dec_good),
+      .dec_fail_i     (dec_fail),
+      .dec_slot_i     (dec_slot),
+      .dec_mask_i     (dec_mask),
+      .dec_stage_hit_i(dec_stage_hit),
+      .dec_data_i     (dec_rd_res_i.data),
+      .stage_data_i   (stage_line_q.data),
+      .store_rd_addr_o(r_idx),
+      .store_rd_data_i(store_rd_data),
+      .r_valid_o      (r_valid),
+      .r_stage_ready_o(r_stage_ready),
+      .r_fire_o       (r_fire),
+      .r_last_o       (r_last),
+      .slot_blocked_o (slot_blocked),
+      .out_valid_o    (out_valid_q),
+      .skid_valid_o   (skid_valid_q),
+      .stage_lasts_o  (stage_lasts),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_rlast    (s_axi_rlast),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready)
   );
-
-  lzf_reg #(
-      .T(logic [7:0])
-  ) u_r_beat_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (r_fire),
-      .d    (r_last ? 8'd0 : r_beat_q + 8'd1),
-      .q    (r_beat_q)
-  );
-
-  // R output register and skid register
-  // RREADY steers only these two registers. The beat logic sees the registered
-  // skid state as its ready, so a stall reaches it one cycle late and the beat
-  // it fires in that cycle parks in the skid register.
-  assign out_take = out_valid_q && s_axi_rready;
-  assign r_stage_ready = !skid_valid_q;
-  assign out_load = (!out_valid_q || out_take) && (skid_valid_q || r_fire);
-  assign skid_load = out_valid_q && !out_take && r_fire;
-
-  lzf_reg #(
-      .T(logic)
-  ) u_out_valid (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (r_fire || out_take),
-      .d    (skid_valid_q || r_fire || (out_valid_q && !out_take)),
-      .q    (out_valid_q)
-  );
-
-  lzf_reg #(
-      .T(r_beat_t)
-  ) u_out (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (out_load),
-      .d    (skid_valid_q ? skid_q : r_beat),
-      .q    (out_q)
-  );
-
-  lzf_reg #(
-      .T(logic)
-  ) u_skid_valid (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (skid_load || out_take),
-      .d    (skid_load),
-      .q    (skid_valid_q)
-  );
-
-  lzf_reg #(
-      .T(r_beat_t)
-  ) u_skid (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (skid_load),
-      .d    (r_beat),
-      .q    (skid_q)
-  );
-
-  assign s_axi_rvalid = out_valid_q;
-  assign s_axi_rid = out_q.id;
-  assign s_axi_rdata = out_q.data;
-  assign s_axi_rresp = out_q.resp;
-  assign s_axi_rlast = out_q.last;
 
   // R room for sense ARs
-  // work_now counts the beats the beat logic still owes, including those of sensed
-  // lines booked and not yet due. window_now counts the cycles to the end of the
-  // last booked window. A sense AR books cycles tSENSE+4 to tSENSE+3+beats, and is
-  // taken only when both counts end before them, which holds for any order of
-  // service while the beat logic never idles with work ready. Reads that need no
-  // sense add their beats at once, and while a window is booked they also extend it,
-  // because they may wait for its line behind an older read of their ID. A line that
-  // misses its window (through the solver, or on a retry) has its booked beats dropped
-  // when the window comes due and adds them again when it finishes, so a corrected
-  // line is charged once.
-  // Beats held by an R stall stay in the count, so it also holds under R backpressure.
-  assign dec_finish = dec_good || dec_fail;
-  assign dec_late = dec_finish && !(|book_hit);
-  assign ar_beats = work_t'(s_axi_arlen) + work_t'(1);
-  assign late_beats = dec_late ? work_t'(slot_q[dec_slot].len) + work_t'(1) : '0;
-
-  // Booked windows on their way, each due in the cycle its line would be decoded
-  always_comb begin
-    book_push = '0;
-    for (int k = BOOKINGS - 1; k >= 0; k--) begin
-      book_due[k] = book_q[k].valid && (book_q[k].delay == '0);
-      book_hit[k] = book_q[k].valid && dec_finish && (book_q[k].slot == dec_slot);
-      book_end[k] = book_due[k] || book_hit[k];
-      if (!book_q[k].valid || book_end[k]) begin
-        book_push = '0;
-        book_push[k] = sense_fire;
-      end
-    end
-  end
-
-  always_comb begin
-    drop_beats = '0;
-    for (int k = 0; k < BOOKINGS; k++) begin
-      book_drop[k] = book_due[k] && !book_hit[k];
-      if (book_drop[k]) begin
-        drop_beats += work_t'(slot_q[book_q[k].slot].len) + work_t'(1);
-      end
-      book_d[k] = book_q[k];
-      if (book_push[k]) begin
-        book_d[k].valid = 1'b1;
-        book_d[k].delay = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
-        book_d[k].slot  = free_idx;
-      end else if (book_end[k]) begin
-        book_d[k].valid = 1'b0;
-      end else begin
-        book_d[k].delay = book_q[k].delay - book_delay_t'(1);
-      end
-    end
-  end
-
-  for (genvar k = 0; k < BOOKINGS; k++) begin : g_book
-    lzf_reg #(
-        .T(book_t)
-    ) u_book (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (book_q[k].valid || book_push[k]),
-        .d    (book_d[k]),
-        .q    (book_q[k])
-    );
-  end
-
-  // The AR handshake settles late in the cycle, after the burst checks, so the
-  // beats and the window of an accepted AR are registered as they are and enter
-  // the counts in the next cycle. The counts seen by acceptance (work_now and
-  // window_now) are therefore those of the cycle, and the handshake itself only
-  // drives flop enables.
-  typedef struct packed {
-    logic    taken;
-    logic    sense;
-    work_t   beats;
-    window_t window;
-  } ar_late_t;
-
-  ar_late_t ar_late_q;
-  work_t work_now;
-  window_t window_now;
-
-  assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
-
-  lzf_reg #(
-      .T(ar_late_t)
-  ) u_ar_late (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en(ar_fire || ar_late_q.taken),
-      .d(
-      '{
-          taken: ar_fire,
-          sense: sense_fire,
-          beats: ar_beats,
-          window: window_start + window_t'(s_axi_arlen)
-      }
-      ),
-      .q(ar_late_q)
+  lzf_axi_rd_pace u_pace (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg_i),
+      .ar_fire_i         (ar_fire),
+      .sense_fire_i      (sense_fire),
+      .ar_len_i          (s_axi_arlen),
+      .ar_slot_i         (free_idx),
+      .dec_finish_i      (dec_good || dec_fail),
+      .dec_slot_i        (dec_slot),
+      .slot_len_i        (slot_len),
+      .r_fire_i          (r_fire),
+      .skid_valid_i      (skid_valid_q),
+      .mp_rd_stall_i     (mp_rd_stall_i),
+      .mp_rd_stall_slot_i(mp_rd_stall_slot_i),
+      .r_room_o          (r_room),
+      .work_count_o      (work_now),
+      .book_lost_o       (book_lost)
   );
-
-  assign work_now = ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q;
-  always_comb begin
-    if (ar_late_q.sense) begin
-      window_now = ar_late_q.window;
-    end else if (ar_late_q.taken && (r_window_q != '0)) begin
-      window_now = r_window_q + window_t'(ar_late_q.beats);
-    end else begin
-      window_now = r_window_q;
-    end
-  end
-
-  // The beat fire settles late as well, so both sums are formed beforehand
-  assign work_base = work_now + late_beats - drop_beats;
-  assign work_next[0] = work_base;
-  assign work_next[1] = work_base - work_t'(1);
-
-  lzf_reg #(
-      .T(work_t)
-  ) u_r_work (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (ar_late_q.taken || r_fire || (late_beats != '0) || (|book_drop)),
-      .d    (r_fire ? work_next[1] : work_next[0]),
-      .q    (r_work_q)
-  );
-
-  lzf_reg #(
-      .T(window_t)
-  ) u_r_window (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (window_now != '0),
-      .d    (window_now - window_t'(1)),
-      .q    (r_window_q)
-  );
-
-  // A full skid register may stall the beat logic now, which costs a cycle. A late
-  // line finishing now is not in the count yet, so no sense AR is taken with it.
-  assign r_room = !dec_late && (window_now <= window_start)
-      && ((work_now + work_t'(skid_valid_q)) <= work_t'(window_start));
 
   // Slot updates
   // The request fields of every free slot follow the AR on the bus, so they need
@@ -738,6 +460,18 @@ module lzf_axi_rd
         slot_d[i].state = sense_fire ? RS_SENSE : RS_DONE;
         slot_d[i].err = !ar_ok;
         slot_d[i].step = '0;
+        slot_d[i].restart = 1'b0;
+        slot_en[i] = 1'b1;
+      end
+
+      // A line changed by a job restarts the ladder of every read of it whose
+      // last attempt was granted before, including one still in the decoder
+      if (slot_event[i] && (slot_q[i].state == RS_RETRY)) begin
+        slot_d[i].step = '0;
+        slot_en[i] = 1'b1;
+      end
+      if (slot_event[i] && (slot_q[i].state == RS_SENSE)) begin
+        slot_d[i].restart = 1'b1;
         slot_en[i] = 1'b1;
       end
       if (retry_fire && (retry_idx == rd_slot_t'(i))) begin
@@ -747,11 +481,12 @@ module lzf_axi_rd
       if (dec_host && (dec_slot == rd_slot_t'(i))) begin
         if (dec_retry) begin
           slot_d[i].state = RS_RETRY;
-          slot_d[i].step  = dec_rd_res_i.tag.step + 1'b1;
+          slot_d[i].step  = dec_restart ? '0 : dec_rd_res_i.tag.step + 1'b1;
         end else begin
           slot_d[i].state = RS_DONE;
           slot_d[i].err   = dec_fail;
         end
+        slot_d[i].restart = 1'b0;
         slot_en[i] = 1'b1;
       end
       if (r_fire && r_last && (r_idx == rd_slot_t'(i))) begin
@@ -806,7 +541,8 @@ module lzf_axi_rd
             size: slot_ar_q[i].size,
             burst: slot_ar_q[i].burst,
             err: slot_status_q[i].err,
-            step: slot_status_q[i].step
+            step: slot_status_q[i].step,
+            restart: slot_status_q[i].restart
         };
 
     lzf_reg #(
@@ -856,10 +592,13 @@ module lzf_axi_rd
   assign rd_idle_o = !(|slot_valid) && !stage_q.valid && !grant_q.valid && !out_valid_q
       && !skid_valid_q;
 
+  // Seen only by the bound checker
+  logic unused_observed;
+  assign unused_observed = ^{slot_blocked, r_valid, r_stage_ready, work_now, book_lost};
+
   // Exclusive access is served as a normal read and answered OKAY
   logic unused_rd;
-  assign unused_rd = ^{s_axi_arlock, s_axi_arsize[2], r_lanes, r_offset[BEAT_W-1:0],
-      dec_rd_res_i.tag.fmt, dec_rd_res_i.fmt, dec_rd_res_i.flags, dec_rd_res_i.solved,
+  assign unused_rd = ^{s_axi_arlock, s_axi_arsize[2], dec_rd_res_i.tag.fmt, dec_rd_res_i.fmt, dec_rd_res_i.flags, dec_rd_res_i.solved,
       lb_rd_acc_line_i.mask,
       cfg_i};
 

@@ -152,6 +152,8 @@ module lzf_pcmc
   logic mp_cs_pulse_ready;
   logic mp_cs_pulse_done;
   sense_res_t mp_sense;
+  logic mp_rd_stall;
+  rd_slot_t mp_rd_stall_slot;
   logic mp_idle;
 
   // Codec
@@ -275,6 +277,9 @@ module lzf_pcmc
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
       .dec_rd_res_i      (dec_res),
+      .mp_rd_stall_i     (mp_rd_stall),
+      .mp_rd_stall_slot_i(mp_rd_stall_slot),
+      .pv_rd_line_event_i(pv_line_event),
       .rd_tel_event_o    (rd_tel_event),
       .rd_idle_o         (rd_idle)
   );
@@ -423,6 +428,8 @@ module lzf_pcmc
       .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
       .mp_sense_o         (mp_sense),
+      .mp_rd_stall_o      (mp_rd_stall),
+      .mp_rd_stall_slot_o (mp_rd_stall_slot),
       .mac_cmd_valid      (mac_cmd_valid),
       .mac_cmd_op         (mac_cmd_op),
       .mac_cmd_row        (mac_cmd_row),
@@ -504,7 +511,6 @@ module lzf_pcmc
   logic unused_pending;
   assign unused_pending = ^{
       pv_job_result,
-      pv_line_event,
       pv_resid_event,
       wl_pv_spare_ptr,
       scrub_arb_patrol,

@@ -47,7 +47,9 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .skid_valid(skid_valid_q),
     .stage_lasts(stage_lasts),
     .work_count(work_now),
-    .book_lost(sense_fire && (book_push == '0))
+    .book_lost(book_lost),
+    .stall(mp_rd_stall_i),
+    .stall_slot(mp_rd_stall_slot_i)
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (

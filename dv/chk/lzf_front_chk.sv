@@ -55,7 +55,9 @@ module lzf_axi_rd_chk
     input logic                           skid_valid,
     input logic          [           1:0] stage_lasts,
     input logic          [          11:0] work_count,
-    input logic                           book_lost
+    input logic                           book_lost,
+    input logic                           stall,
+    input rd_slot_t                       stall_slot
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -88,7 +90,8 @@ module lzf_axi_rd_chk
 
   // Sensed reads whose first beat must leave exactly tSENSE+5 cycles after the AR.
   // A read loses the promise when, after its AR, a read that needs no sense is
-  // taken, a line comes back late, or R or the beat logic stalls.
+  // taken, a line comes back late, or R or the beat logic stalls. The macro holding
+  // a sense back with mac_ready low takes the promise of that read only.
   longint cycle_q;
   longint accept_q[RD_SLOTS];
   logic [RD_SLOTS-1:0] promised_q;
@@ -98,9 +101,13 @@ module lzf_axi_rd_chk
   logic [AXI_ID_W-1:0] first_id_q;
   longint first_accept_q;
 
+  // A retry that restarted its ladder senses at step 0 again, and its line is late
+  logic [RD_SLOTS-1:0] retried_q;
+
   assign disturb = (ar_fire_any && !sense_fire) || (s_axi_rvalid && !s_axi_rready)
       || (beat_valid && !beat_ready) || (dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)
-      && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0)));
+      && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0)
+      || retried_q[dec_rd_res_i.tag.slot]));
   assign dec_on_time = dec_good && !dec_rd_res_i.solved && (dec_rd_res_i.tag.step == '0)
       && promised_q[dec_rd_res_i.tag.slot] && !slot_blocked[dec_rd_res_i.tag.slot] && !disturb;
 
@@ -108,6 +115,7 @@ module lzf_axi_rd_chk
     if (!rst_n) begin
       cycle_q <= 0;
       promised_q <= '0;
+      retried_q <= '0;
       first_due_q <= 1'b0;
       first_id_q <= '0;
       first_accept_q <= 0;
@@ -115,6 +123,15 @@ module lzf_axi_rd_chk
       cycle_q <= cycle_q + 1;
       if (disturb) begin
         promised_q <= '0;
+      end else if (stall) begin
+        promised_q[stall_slot] <= 1'b0;
+      end
+      if (retry_fire) begin
+        promised_q[rd_arb_retry_o.slot] <= 1'b0;
+        retried_q[rd_arb_retry_o.slot]  <= 1'b1;
+      end
+      if (sense_fire) begin
+        retried_q[rd_arb_sense_o.slot] <= 1'b0;
       end
       if (sense_fire) begin
         accept_q[rd_arb_sense_o.slot]   <= cycle_q;

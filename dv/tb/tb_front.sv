@@ -88,6 +88,9 @@ module tb_front;
   job_done_t pv_job_done;
   logic lb_empty;
   dec_res_t dec_res;
+  logic mp_rd_stall;
+  rd_slot_t mp_rd_stall_slot;
+  line_event_t pv_line_event;
 
   // Units under test
   lzf_axi_rd u_axi_rd (
@@ -119,6 +122,9 @@ module tb_front;
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
       .dec_rd_res_i      (dec_res),
+      .mp_rd_stall_i     (mp_rd_stall),
+      .mp_rd_stall_slot_i(mp_rd_stall_slot),
+      .pv_rd_line_event_i(pv_line_event),
       .rd_tel_event_o    (rd_tel_event),
       .rd_idle_o         (rd_idle)
   );
@@ -685,6 +691,26 @@ module tb_front;
   int senses = 0;
   int jobs = 0;
 
+  // Macro stand-in holding a sense back with ready low: stall_pct percent of the
+  // senses wait 1 to stall_max cycles, reported like the port does, a cycle late
+  int stall_pct = 0;
+  int stall_max = 0;
+  int stalls = 0;
+  longint stall_from = 0;
+  longint stall_until = 0;
+  int stall_slot = 0;
+
+  assign mp_rd_stall = (cycle >= stall_from) && (cycle < stall_until);
+  assign mp_rd_stall_slot = rd_slot_t'(stall_slot);
+
+  // Lines whose rows, once programmed, decode wrongly but clean at any ladder step
+  // above 0, and senses of them that still take long in the decoder
+  bit miscorrect_line[int];
+  bit line_written[int];
+  int slow_decode[int];
+  int miscorrections = 0;
+  int restarted_retries = 0;
+
   logic macro_free;
   logic job_ready;
   logic job_due;
@@ -749,6 +775,7 @@ module tb_front;
       dec_res <= '0;
       pv_lb_fill <= '0;
       pv_job_done <= '0;
+      pv_line_event <= '0;
       seq_state <= S_IDLE;
       seq_entry <= 0;
     end else begin
@@ -758,6 +785,7 @@ module tb_front;
       // Decision
       if (arb_rd_retry_ack || read_take) begin
         grant_kind <= G_READ;
+        if (arb_rd_retry_ack && rd_arb_retry.step == '0) restarted_retries++;
         if (rd_arb_retry.valid) begin
           grant_slot <= int'(rd_arb_retry.slot);
           grant_step <= int'(rd_arb_retry.step);
@@ -780,6 +808,18 @@ module tb_front;
       // Grant of a read: the command goes out next cycle
       if (grant_kind == G_READ) begin
         int extra;
+        int stall;
+        stall = 0;
+        rng_arb = xorshift(rng_arb);
+        if (stall_pct != 0 && int'(rng_arb % 100) < stall_pct) begin
+          rng_arb = xorshift(rng_arb);
+          stall = 1 + int'(rng_arb % stall_max);
+          stalls++;
+          stall_from <= cycle + 2;
+          stall_until <= cycle + 2 + stall;
+          stall_slot <= grant_slot;
+          macro_free_at <= macro_free_at + stall;
+        end
         senses++;
         if (sense_count.exists(grant_la)) sense_count[grant_la]++;
         else sense_count[grant_la] = 1;
@@ -801,7 +841,17 @@ module tb_front;
           res.even_bits = 3'd2;
           res.solved = 1'b1;
         end
-        push_result(cycle + t_sense + 3 + extra, res);
+        if (miscorrect_line.exists(grant_la) && line_written.exists(grant_la) && grant_step > 0) begin
+          res.odd_status = HALF_CLEAN;
+          res.even_status = HALF_CLEAN;
+          res.data = ~array_line(grant_la);
+          miscorrections++;
+        end
+        if (slow_decode.exists(grant_la) && grant_step == 0) begin
+          extra = slow_decode[grant_la];
+          res.solved = 1'b1;
+        end
+        push_result(cycle + t_sense + 3 + extra + stall, res);
       end
 
       // Job start
@@ -831,6 +881,7 @@ module tb_front;
       // Sequencer
       pv_lb_fill  <= '0;
       pv_job_done <= '0;
+      pv_line_event <= '0;
       case (seq_state)
         S_FILL: begin
           if (cycle == seq_time && bad_steps.exists(seq_la)) begin
@@ -858,7 +909,11 @@ module tb_front;
           if (cycle == seq_time) begin
             if (lb_pv_line.mask != '1) fail("programmed entry is not full");
             for (int b = 0; b < 64; b++) array_byte[seq_la*64+b] = lb_pv_line.data[8*b+:8];
+            line_written[seq_la] = 1'b1;
+            if (miscorrect_line.exists(seq_la)) bad_steps.delete(seq_la);
             job_busy <= 1'b0;
+            pv_line_event.valid <= 1'b1;
+            pv_line_event.la <= la_t'(seq_la);
             rng_seq = xorshift(rng_seq);
             if (done_delay_force != 0) begin
               seq_state <= S_DONE;
@@ -1047,6 +1102,31 @@ module tb_front;
       if (util < 0.65) fail("corrected stream paced as if each line were charged twice");
     end
 
+    // The macro holds some senses back with ready low. Every read still returns its
+    // data with no beat lost or early, and the checker times the reads it did not hold.
+    for (int pass = 0; pass < 2; pass++) begin
+      int first0;
+      int stalls0;
+      t_sense = (pass == 0) ? T_SENSE : SMALL_SENSE[0];
+      cfg.timing.t_sense = 4'(t_sense);
+      stall_pct = 30;
+      stall_max = 20;
+      first0 = int'(lzf_front_chk_pkg::first_beats);
+      stalls0 = stalls;
+      for (int i = 0; i < 64; i++) begin
+        queue_read(master_rand(16), (15'h0300 + master_rand(32)) * 64, 7, 3, INCR, 0);
+        if (i % 8 == 7) queue_read(master_rand(16), 15'h0300 * 64 + 8, 0, 3, INCR, 0);
+      end
+      wait_all("stalled stream", 6000);
+      $display("stalled stream tSENSE %0d: %0d senses held, %0d clean first beats timed", t_sense,
+               stalls - stalls0, int'(lzf_front_chk_pkg::first_beats) - first0);
+      if (stalls == stalls0) fail("stalled stream: no sense was held");
+      if (int'(lzf_front_chk_pkg::first_beats) == first0) fail("stalled stream: no read timed");
+      stall_pct = 0;
+    end
+    t_sense = T_SENSE;
+    cfg.timing.t_sense = 4'(t_sense);
+
     // R1: second write to the line has its W delayed
     begin
       int s;
@@ -1189,9 +1269,37 @@ module tb_front;
     queue_read(1, 15'h0120 * 64, 7, 3, INCR, 0);
     wait_all("ladder", 2000);
 
-    // Random traffic with backpressure
+    // A program of the line completes between two attempts of a read, or while its
+    // uncorrectable sense is still in the decoder. The next attempt must start again
+    // at step 0, because a higher step miscorrects the new row in the stand-in.
+    for (int variant = 0; variant < 2; variant++) begin
+      int restarts0;
+      restarts0 = restarted_retries;
+      for (int delay = 0; delay < 14; delay++) begin
+        int la;
+        la = 15'h3100 + 16 * variant + delay;
+        bad_steps[la] = LADDER;
+        miscorrect_line[la] = 1'b1;
+        if (variant == 1) slow_decode[la] = 90;
+        prog_delay_force = 30;
+        queue_read(master_rand(16), la * 64, 7, 3, INCR, 0);
+        queue_write(master_rand(16), la * 64, 7, 3, INCR, delay, 0, 0, 1'b0);
+        wait_all("restart", 3000);
+        prog_delay_force = 0;
+        queue_read(master_rand(16), la * 64, 7, 3, INCR, 0);
+        wait_all("restart read back", 500);
+      end
+      $display("ladder restart %s: %0d retries restarted at step 0",
+               variant == 0 ? "between attempts" : "in the decoder", restarted_retries - restarts0);
+      if (restarted_retries == restarts0) fail("ladder restart: no program fell between attempts");
+    end
+    if (miscorrections != 0) fail($sformatf("%0d senses at a ladder step over a new row", miscorrections));
+
+    // Random traffic with backpressure and held senses
     rready_pct = 70;
     bready_pct = 60;
+    stall_pct = 10;
+    stall_max = 20;
     for (int n = 0; n < 1500; n++) begin
       int la;
       int size;
@@ -1241,6 +1349,7 @@ module tb_front;
       end
     end
     wait_all("random", 50000);
+    stall_pct = 0;
     $display(
         "random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d",
         rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs);

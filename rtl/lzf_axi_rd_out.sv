@@ -1,0 +1,279 @@
+// R channel of the read front end: slot choice, beat data and the output registers.
+//
+// Finished slots are served oldest first, and a slot never passes an older open
+// slot of its ID. The first beat of a line leaving the decoder bypasses the data
+// store. Every R output comes from the output register, with a skid register
+// behind it, so RREADY reaches only those two registers.
+module lzf_axi_rd_out
+  import lzf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic alive_i,
+
+    // Slots
+    input logic [RD_SLOTS-1:0]                    slot_valid_i,
+    input logic [RD_SLOTS-1:0]                    slot_done_i,
+    input logic [RD_SLOTS-1:0]                    slot_err_i,
+    input logic [RD_SLOTS-1:0][RD_SLOTS-1:0]      slot_older_i,
+    input logic [RD_SLOTS-1:0][     AXI_ID_W-1:0] slot_id_i,
+    input logic [RD_SLOTS-1:0][LINE_OFFSET_W-1:0] slot_offset_i,
+    input logic [RD_SLOTS-1:0][              7:0] slot_len_i,
+    input logic [RD_SLOTS-1:0][              1:0] slot_size_i,
+    input logic [RD_SLOTS-1:0][              1:0] slot_burst_i,
+
+    // Line leaving the decoder, its grant copy and the data store
+    input logic       dec_good_i,
+    input logic       dec_fail_i,
+    input rd_slot_t   dec_slot_i,
+    input byte_mask_t dec_mask_i,
+    input logic       dec_stage_hit_i,
+    input line_t      dec_data_i,
+    input line_t      stage_data_i,
+    output rd_slot_t  store_rd_addr_o,
+    input line_t      store_rd_data_i,
+
+    // Beat fired toward the output registers
+    output logic                r_valid_o,
+    output logic                r_stage_ready_o,
+    output logic                r_fire_o,
+    output logic                r_last_o,
+    output logic [RD_SLOTS-1:0] slot_blocked_o,
+    output logic                out_valid_o,
+    output logic                skid_valid_o,
+    output logic [         1:0] stage_lasts_o,
+
+    // AXI read data
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef logic [RD_SLOTS-1:0] slot_vec_t;
+  typedef logic [AXI_DATA_W-1:0] word_t;
+
+  typedef struct packed {
+    logic     active;
+    rd_slot_t slot;
+  } r_lock_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    word_t               data;
+    logic [1:0]          resp;
+    logic                last;
+  } r_beat_t;
+
+  r_lock_t r_lock_q;
+  r_lock_t r_lock_d;
+  logic [7:0] r_beat_q;
+  slot_vec_t slot_finish;
+  slot_vec_t slot_blocked;
+  slot_vec_t r_ready;
+  slot_vec_t r_pick;
+  rd_slot_t r_pick_idx;
+  rd_slot_t r_idx;
+
+  logic r_fire;
+  logic r_last;
+  logic r_bypass;
+  logic r_err;
+  logic r_valid;
+  logic [LINE_OFFSET_W-1:0] r_offset;
+  logic [BEAT_BYTES-1:0] r_lanes;
+  word_t r_store_word;
+  word_t r_copy_word;
+  word_t r_dec_word;
+  word_t r_bypass_word;
+  logic [BEAT_BYTES-1:0] r_bypass_mask;
+  r_beat_t r_beat;
+
+  logic out_valid_q;
+  r_beat_t out_q;
+  logic skid_valid_q;
+  r_beat_t skid_q;
+  logic out_take;
+  logic out_load;
+  logic skid_load;
+  logic r_stage_ready;
+
+  // Slot choice
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      slot_finish[i]  = (dec_good_i || dec_fail_i) && (dec_slot_i == rd_slot_t'(i));
+      slot_blocked[i] = 1'b0;
+      for (int j = 0; j < RD_SLOTS; j++) begin
+        if (slot_valid_i[j] && slot_older_i[i][j] && (slot_id_i[j] == slot_id_i[i])) begin
+          slot_blocked[i] = 1'b1;
+        end
+      end
+      r_ready[i] = (slot_done_i[i] || slot_finish[i]) && !slot_blocked[i];
+    end
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      r_pick[i] = r_ready[i] && !(|(r_ready & slot_older_i[i]));
+    end
+    r_pick_idx = '0;
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      if (r_pick[i]) begin
+        r_pick_idx = rd_slot_t'(i);
+      end
+    end
+  end
+
+  assign r_idx = r_lock_q.active ? r_lock_q.slot : r_pick_idx;
+  assign store_rd_addr_o = r_idx;
+  assign slot_blocked_o = slot_blocked;
+
+  // Beat
+  // Every slot works out its beat offset from the shared beat count, and the slot
+  // choice only selects, because the choice settles late after a decode.
+  logic [LINE_OFFSET_W-1:0] slot_offset[RD_SLOTS];
+  logic [BEAT_BYTES-1:0] slot_lanes[RD_SLOTS];
+
+  for (genvar i = 0; i < RD_SLOTS; i++) begin : g_beat
+    lzf_axi_beat u_r_beat (
+        .start_i (slot_offset_i[i]),
+        .len_i   (slot_len_i[i][LINE_OFFSET_W-1:0]),
+        .size_i  (slot_size_i[i]),
+        .burst_i (slot_burst_i[i]),
+        .beat_i  (r_beat_q[LINE_OFFSET_W-1:0]),
+        .offset_o(slot_offset[i]),
+        .lanes_o (slot_lanes[i])
+    );
+  end
+
+  assign r_offset = slot_offset[r_idx];
+  assign r_lanes = slot_lanes[r_idx];
+
+  assign r_bypass = slot_finish[r_idx];
+  assign r_err = slot_err_i[r_idx] || (dec_fail_i && (dec_slot_i == r_idx));
+  assign r_store_word = store_rd_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
+  assign r_copy_word = dec_stage_hit_i
+      ? stage_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W]
+      : r_store_word;
+  assign r_dec_word = dec_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
+  assign r_bypass_mask = dec_mask_i[BEAT_BYTES*r_offset[LINE_OFFSET_W-1:BEAT_W]+:BEAT_BYTES];
+
+  always_comb begin
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      r_bypass_word[8*b+:8] = r_bypass_mask[b] ? r_copy_word[8*b+:8] : r_dec_word[8*b+:8];
+    end
+  end
+
+  assign r_valid = alive_i && (r_lock_q.active || (|r_ready));
+  assign r_last = (r_beat_q == slot_len_i[r_idx]);
+  assign r_beat = '{
+          id: slot_id_i[r_idx],
+          data: r_err ? '0 : (r_bypass ? r_bypass_word : r_store_word),
+          resp: r_err ? RESP_SLVERR : RESP_OKAY,
+          last: r_last
+      };
+  assign r_fire = r_valid && r_stage_ready;
+
+  assign r_valid_o = r_valid;
+  assign r_stage_ready_o = r_stage_ready;
+  assign r_fire_o = r_fire;
+  assign r_last_o = r_last;
+
+  // A started burst stays on its slot until its last beat fires
+  always_comb begin
+    r_lock_d = r_lock_q;
+    if (r_fire && r_last) begin
+      r_lock_d.active = 1'b0;
+    end else if (r_valid) begin
+      r_lock_d.active = 1'b1;
+      r_lock_d.slot   = r_idx;
+    end
+  end
+
+  lzf_reg #(
+      .T(r_lock_t)
+  ) u_r_lock (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (r_valid),
+      .d    (r_lock_d),
+      .q    (r_lock_q)
+  );
+
+  lzf_reg #(
+      .T(logic [7:0])
+  ) u_r_beat_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (r_fire),
+      .d    (r_last ? 8'd0 : r_beat_q + 8'd1),
+      .q    (r_beat_q)
+  );
+
+  // Output register and skid register
+  // The beat logic sees the registered skid state as its ready, so a stall reaches
+  // it one cycle late and the beat it fires in that cycle parks in the skid register.
+  assign out_take = out_valid_q && s_axi_rready;
+  assign r_stage_ready = !skid_valid_q;
+  assign out_load = (!out_valid_q || out_take) && (skid_valid_q || r_fire);
+  assign skid_load = out_valid_q && !out_take && r_fire;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_out_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (r_fire || out_take),
+      .d    (skid_valid_q || r_fire || (out_valid_q && !out_take)),
+      .q    (out_valid_q)
+  );
+
+  lzf_reg #(
+      .T(r_beat_t)
+  ) u_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (out_load),
+      .d    (skid_valid_q ? skid_q : r_beat),
+      .q    (out_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_skid_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (skid_load || out_take),
+      .d    (skid_load),
+      .q    (skid_valid_q)
+  );
+
+  lzf_reg #(
+      .T(r_beat_t)
+  ) u_skid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (skid_load),
+      .d    (r_beat),
+      .q    (skid_q)
+  );
+
+  assign s_axi_rvalid = out_valid_q;
+  assign s_axi_rid = out_q.id;
+  assign s_axi_rdata = out_q.data;
+  assign s_axi_rresp = out_q.resp;
+  assign s_axi_rlast = out_q.last;
+
+  assign out_valid_o = out_valid_q;
+  assign skid_valid_o = skid_valid_q;
+
+  // A slot is freed when its last beat enters the output stage, but the master
+  // counts the read as open until RLAST, so those beats keep their slots booked.
+  assign stage_lasts_o = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
+
+  logic unused_out;
+  assign unused_out = ^{r_lanes, r_offset[BEAT_W-1:0]};
+
+endmodule

@@ -1,0 +1,210 @@
+// R room of the read front end: may a sense AR be taken now.
+//
+// The work count holds the beats the beat logic still owes, including those of
+// sensed lines booked and not yet decoded, and the window count holds the cycles
+// to the end of the last booked window. A sense AR books cycles tSENSE+4 to
+// tSENSE+3+beats from its handshake and is taken only when both counts end before
+// them. Each booked line is tracked to the cycle it should leave the decoder, and
+// a cycle in which the macro holds its sense back moves that cycle and the window
+// count by one.
+module lzf_axi_rd_pace
+  import lzf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg_i,
+
+    // AR handshake
+    input logic                     ar_fire_i,
+    input logic                     sense_fire_i,
+    input logic     [          7:0] ar_len_i,
+    input rd_slot_t                 ar_slot_i,
+
+    // Lines leaving the decoder and beats leaving the beat logic
+    input logic                          dec_finish_i,
+    input rd_slot_t                      dec_slot_i,
+    input logic     [RD_SLOTS-1:0][ 7:0] slot_len_i,
+    input logic                          r_fire_i,
+    input logic                          skid_valid_i,
+
+    // Host sense held by the macro
+    input logic     mp_rd_stall_i,
+    input rd_slot_t mp_rd_stall_slot_i,
+
+    output logic        r_room_o,
+    output logic [11:0] work_count_o,
+    output logic        book_lost_o
+);
+
+  localparam int unsigned WORK_W = 12;
+  localparam int unsigned WINDOW_W = 10;
+  localparam int unsigned BOOKINGS = 2;
+  localparam int unsigned BOOK_DELAY_W = 5;
+
+  typedef logic [WORK_W-1:0] work_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic [BOOK_DELAY_W-1:0] book_delay_t;
+
+  typedef struct packed {
+    logic        valid;
+    book_delay_t delay;
+    rd_slot_t    slot;
+  } book_t;
+
+  typedef struct packed {
+    logic    taken;
+    logic    sense;
+    work_t   beats;
+    window_t window;
+  } ar_late_t;
+
+  book_t book_q[BOOKINGS];
+  book_t book_d[BOOKINGS];
+  logic [BOOKINGS-1:0] book_push;
+  logic [BOOKINGS-1:0] book_due;
+  logic [BOOKINGS-1:0] book_hit;
+  logic [BOOKINGS-1:0] book_end;
+  logic [BOOKINGS-1:0] book_drop;
+  logic [BOOKINGS-1:0] book_stall;
+  logic dec_late;
+  work_t r_work_q;
+  work_t work_base;
+  work_t work_next[2];
+  work_t ar_beats;
+  work_t late_beats;
+  work_t drop_beats;
+  window_t r_window_q;
+  window_t window_start;
+  ar_late_t ar_late_q;
+  work_t work_now;
+  window_t window_now;
+
+  // Reads that need no sense add their beats at once, and while a window is booked
+  // they also extend it, because they may wait for its line behind an older read of
+  // their ID. A line that misses its window (through the solver, or on a retry) has
+  // its booked beats dropped when the window comes due and adds them again when it
+  // finishes, so a corrected line is charged once. Beats held by an R stall stay in
+  // the count, so it also holds under R backpressure.
+  assign dec_late = dec_finish_i && !(|book_hit);
+  assign ar_beats = work_t'(ar_len_i) + work_t'(1);
+  assign late_beats = dec_late ? work_t'(slot_len_i[dec_slot_i]) + work_t'(1) : '0;
+
+  // Booked windows on their way, each due in the cycle its line would be decoded
+  always_comb begin
+    book_push = '0;
+    for (int k = BOOKINGS - 1; k >= 0; k--) begin
+      book_due[k] = book_q[k].valid && (book_q[k].delay == '0);
+      book_hit[k] = book_q[k].valid && dec_finish_i && (book_q[k].slot == dec_slot_i);
+      book_end[k] = book_due[k] || book_hit[k];
+      book_stall[k] = book_q[k].valid && mp_rd_stall_i && (book_q[k].slot == mp_rd_stall_slot_i);
+      if (!book_q[k].valid || book_end[k]) begin
+        book_push = '0;
+        book_push[k] = sense_fire_i;
+      end
+    end
+  end
+
+  always_comb begin
+    drop_beats = '0;
+    for (int k = 0; k < BOOKINGS; k++) begin
+      book_drop[k] = book_due[k] && !book_hit[k];
+      if (book_drop[k]) begin
+        drop_beats += work_t'(slot_len_i[book_q[k].slot]) + work_t'(1);
+      end
+      book_d[k] = book_q[k];
+      if (book_push[k]) begin
+        book_d[k].valid = 1'b1;
+        book_d[k].delay = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
+        book_d[k].slot  = ar_slot_i;
+      end else if (book_end[k]) begin
+        book_d[k].valid = 1'b0;
+      end else if (!book_stall[k]) begin
+        book_d[k].delay = book_q[k].delay - book_delay_t'(1);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < BOOKINGS; k++) begin : g_book
+    lzf_reg #(
+        .T(book_t)
+    ) u_book (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (book_q[k].valid || book_push[k]),
+        .d    (book_d[k]),
+        .q    (book_q[k])
+    );
+  end
+
+  // The AR handshake settles late in the cycle, after the burst checks, so the
+  // beats and the window of an accepted AR are registered as they are and enter
+  // the counts in the next cycle. The counts seen by acceptance (work_now and
+  // window_now) are therefore those of the cycle, and the handshake itself only
+  // drives flop enables.
+  assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
+
+  lzf_reg #(
+      .T(ar_late_t)
+  ) u_ar_late (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(ar_fire_i || ar_late_q.taken),
+      .d(
+      '{
+          taken: ar_fire_i,
+          sense: sense_fire_i,
+          beats: ar_beats,
+          window: window_start + window_t'(ar_len_i)
+      }
+      ),
+      .q(ar_late_q)
+  );
+
+  assign work_now = ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q;
+
+  always_comb begin
+    if (ar_late_q.sense) begin
+      window_now = ar_late_q.window;
+    end else if (ar_late_q.taken && (r_window_q != '0)) begin
+      window_now = r_window_q + window_t'(ar_late_q.beats);
+    end else begin
+      window_now = r_window_q;
+    end
+  end
+
+  // The beat fire settles late as well, so both sums are formed beforehand
+  assign work_base = work_now + late_beats - drop_beats;
+  assign work_next[0] = work_base;
+  assign work_next[1] = work_base - work_t'(1);
+
+  lzf_reg #(
+      .T(work_t)
+  ) u_r_work (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ar_late_q.taken || r_fire_i || (late_beats != '0) || (|book_drop)),
+      .d    (r_fire_i ? work_next[1] : work_next[0]),
+      .q    (r_work_q)
+  );
+
+  // A held sense is the last one booked, because no read is granted while a
+  // command waits on the pins, so holding the count moves exactly its window.
+  lzf_reg #(
+      .T(window_t)
+  ) u_r_window (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (window_now != '0),
+      .d    (mp_rd_stall_i ? window_now : window_now - window_t'(1)),
+      .q    (r_window_q)
+  );
+
+  // A full skid register may stall the beat logic now, which costs a cycle. A late
+  // line finishing now is not in the count yet, so no sense AR is taken with it.
+  assign r_room_o = !dec_late && (window_now <= window_start)
+      && ((work_now + work_t'(skid_valid_i)) <= work_t'(window_start));
+
+  assign work_count_o = work_now;
+  assign book_lost_o = sense_fire_i && (book_push == '0);
+
+endmodule
