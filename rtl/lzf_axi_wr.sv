@@ -4,7 +4,8 @@
 // merges into a line buffer entry, or it is marked as an error burst when it is
 // illegal or host access is off. W beats go to the oldest slot still owed data
 // and merge into its entry, and B waits for the completion of that entry's job,
-// in AW order per ID.
+// in AW order per ID. A job that changed the map under MAP_SYNC holds its B
+// responses until the line buffer releases the entry.
 module lzf_axi_wr
   import lzf_pkg::*;
 (
@@ -47,7 +48,8 @@ module lzf_axi_wr
     output logic    [AXI_STRB_W-1:0] wr_lb_beat_strb_o,
     output logic                     wr_lb_beat_last_o,
 
-    input job_done_t job_done_i,
+    input job_done_t                  job_done_i,
+    input logic      [LB_ENTRIES-1:0] lb_wr_held_i,
 
     output logic wr_idle_o
 );
@@ -63,7 +65,8 @@ module lzf_axi_wr
     WS_OPEN = 3'd1,
     WS_DATA = 3'd2,
     WS_JOB  = 3'd3,
-    WS_RESP = 3'd4
+    WS_RESP = 3'd4,
+    WS_HOLD = 3'd5
   } wr_state_e;
 
   typedef struct packed {
@@ -110,6 +113,7 @@ module lzf_axi_wr
   slot_vec_t b_ready;
   slot_vec_t b_pick;
   slot_vec_t job_hit;
+  slot_vec_t hold_end;
   wr_slot_t free_idx;
   wr_slot_t w_idx;
   wr_slot_t b_pick_idx;
@@ -144,6 +148,7 @@ module lzf_axi_wr
       slot_resp[i] = slot_q[i].state == WS_RESP;
       job_hit[i] = job_done_i.valid && (slot_q[i].state == WS_JOB)
           && (slot_q[i].entry == job_done_i.entry);
+      hold_end[i] = (slot_q[i].state == WS_HOLD) && !lb_wr_held_i[slot_q[i].entry];
     end
   end
 
@@ -319,14 +324,17 @@ module lzf_axi_wr
         slot_d[i].state = slot_q[i].err ? WS_RESP : WS_JOB;
       end
       if (job_hit[i]) begin
-        slot_d[i].state  = WS_RESP;
+        slot_d[i].state  = job_done_i.map_hold ? WS_HOLD : WS_RESP;
         slot_d[i].slverr = job_done_i.slverr;
+      end
+      if (hold_end[i]) begin
+        slot_d[i].state = WS_RESP;
       end
       if (b_fire && (b_idx == wr_slot_t'(i))) begin
         slot_d[i].state = WS_FREE;
       end
       slot_en[i] = slot_alloc[i] || (open_fire && (open_q.slot == wr_slot_t'(i)))
-          || (w_fire && w_last && (w_idx == wr_slot_t'(i))) || job_hit[i]
+          || (w_fire && w_last && (w_idx == wr_slot_t'(i))) || job_hit[i] || hold_end[i]
           || (b_fire && (b_idx == wr_slot_t'(i)));
     end
   end
@@ -359,7 +367,7 @@ module lzf_axi_wr
   // Exclusive access is served as a normal write and answered OKAY
   logic unused_aw;
   assign unused_aw = ^{
-      s_axi_awlock, s_axi_wlast, s_axi_awsize[2], w_offset[BEAT_W-1:0], cfg_i, job_done_i.map_hold
+      s_axi_awlock, s_axi_wlast, s_axi_awsize[2], w_offset[BEAT_W-1:0], cfg_i
   };
 
 endmodule

@@ -3,12 +3,15 @@
 // An AW opens an entry for its line or merges into the one whose job has not
 // started, and its W beats merge under their strobes. An entry becomes a ready
 // program job once every write merged into it has delivered WLAST, and it stays
-// readable for the read lookups until its job completes.
+// readable for the read lookups until its job completes. A job that changed the
+// map under MAP_SYNC leaves its entry held, still readable, until MAP_ACK covers
+// that change, and the write slots keep the entry's B responses back meanwhile.
 module lzf_line_buf
   import lzf_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input cfg_t cfg_i,
 
     // Read lookups
     input  la_t      rd_lb_acc_la_i,
@@ -42,6 +45,10 @@ module lzf_line_buf
     input  lb_fill_t  pv_lb_fill_i,
     input  job_done_t job_done_i,
 
+    // Held entries
+    input  logic [ MAP_SEQ_W-1:0] wl_lb_map_seq_i,
+    output logic [LB_ENTRIES-1:0] lb_wr_held_o,
+
     output logic lb_empty_o
 );
 
@@ -56,7 +63,11 @@ module lzf_line_buf
     logic     started;
     la_t      la;
     pending_t pending;
+    logic     held;
+    logic     seq_due;
   } entry_ctl_t;
+
+  typedef logic [MAP_SEQ_W-1:0] map_seq_t;
 
   entry_ctl_t entry_ctl_q[LB_ENTRIES];
   entry_ctl_t entry_ctl_d[LB_ENTRIES];
@@ -79,6 +90,10 @@ module lzf_line_buf
   entry_vec_t start_hit;
   entry_vec_t fill_hit;
   entry_vec_t done_hit;
+  entry_vec_t done_hold;
+  entry_vec_t release_hit;
+  map_seq_t hold_seq_q[LB_ENTRIES];
+  map_seq_t ack_distance[LB_ENTRIES];
   entry_vec_t ready;
   entry_vec_t job_pick;
   entry_vec_t acc_hit;
@@ -113,7 +128,33 @@ module lzf_line_buf
       beat_last[i] = beat_hit[i] && wr_lb_beat_last_i;
       fill_hit[i] = pv_lb_fill_i.valid && (pv_lb_fill_i.entry == lb_idx_t'(i));
       done_hit[i] = job_done_i.valid && (job_done_i.entry == lb_idx_t'(i));
+      done_hold[i] = done_hit[i] && job_done_i.map_hold;
     end
+  end
+
+  // Held entries
+  // The map change of a held job is applied at the edge that ends its done cycle,
+  // so MAP_SEQ of the next cycle is its number N. The entry is released once
+  // (MAP_ACK - N) mod 65,536 is below 32,768, or when MAP_SYNC is cleared.
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      ack_distance[i] = cfg_i.map_ack - hold_seq_q[i];
+      release_hit[i] = entry_ctl_q[i].held && !entry_ctl_q[i].seq_due
+          && (!cfg_i.map_sync || !ack_distance[i][MAP_SEQ_W-1]);
+      lb_wr_held_o[i] = entry_ctl_q[i].held;
+    end
+  end
+
+  for (genvar i = 0; i < LB_ENTRIES; i++) begin : g_hold_seq
+    lzf_reg #(
+        .T(map_seq_t)
+    ) u_hold_seq (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (entry_ctl_q[i].seq_due),
+        .d    (wl_lb_map_seq_i),
+        .q    (hold_seq_q[i])
+    );
   end
 
   // Open or merge
@@ -158,6 +199,8 @@ module lzf_line_buf
         entry_ctl_d[i].started = 1'b0;
         entry_ctl_d[i].la = wr_lb_open_la_i;
         entry_ctl_d[i].pending = pending_t'(1);
+        entry_ctl_d[i].held = 1'b0;
+        entry_ctl_d[i].seq_due = 1'b0;
       end else begin
         entry_ctl_d[i].pending = entry_ctl_q[i].pending + pending_t'(open_merge[i])
             - pending_t'(beat_last[i]);
@@ -165,11 +208,14 @@ module lzf_line_buf
       if (start_hit[i]) begin
         entry_ctl_d[i].started = 1'b1;
       end
-      if (done_hit[i]) begin
-        entry_ctl_d[i].valid   = 1'b0;
-        entry_ctl_d[i].started = 1'b0;
+      if (done_hit[i] || release_hit[i]) begin
+        entry_ctl_d[i].valid   = done_hold[i];
+        entry_ctl_d[i].started = done_hold[i];
+        entry_ctl_d[i].held    = done_hold[i];
       end
-      entry_ctl_en[i] = open_new[i] || open_merge[i] || beat_last[i] || start_hit[i] || done_hit[i];
+      entry_ctl_d[i].seq_due = done_hold[i];
+      entry_ctl_en[i] = open_new[i] || open_merge[i] || beat_last[i] || start_hit[i] || done_hit[i]
+          || release_hit[i] || entry_ctl_q[i].seq_due;
     end
   end
 
@@ -326,6 +372,6 @@ module lzf_line_buf
 
   // The completion status is answered by the write slots
   logic unused_done_slverr;
-  assign unused_done_slverr = ^{job_done_i.slverr, job_done_i.map_hold};
+  assign unused_done_slverr = job_done_i.slverr;
 
 endmodule

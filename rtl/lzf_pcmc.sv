@@ -127,6 +127,7 @@ module lzf_pcmc
   lb_line_t lb_pv_line;
   lb_fill_t pv_lb_fill;
   job_done_t pv_job_done;
+  logic [LB_ENTRIES-1:0] lb_wr_held;
   logic lb_empty;
 
   // Arbiter, translation and references
@@ -316,12 +317,14 @@ module lzf_pcmc
       .wr_lb_beat_strb_o (wr_lb_beat_strb),
       .wr_lb_beat_last_o (wr_lb_beat_last),
       .job_done_i        (pv_job_done),
+      .lb_wr_held_i      (lb_wr_held),
       .wr_idle_o         (wr_idle)
   );
 
   lzf_line_buf u_line_buf (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .cfg_i             (cfg),
       .rd_lb_acc_la_i    (rd_lb_acc_la),
       .lb_rd_acc_hit_o   (lb_rd_acc_hit),
       .lb_rd_acc_line_o  (lb_rd_acc_line),
@@ -346,6 +349,8 @@ module lzf_pcmc
       .lb_pv_line_o      (lb_pv_line),
       .pv_lb_fill_i      (pv_lb_fill),
       .job_done_i        (pv_job_done),
+      .wl_lb_map_seq_i   (wl_map_seq),
+      .lb_wr_held_o      (lb_wr_held),
       .lb_empty_o        (lb_empty)
   );
 

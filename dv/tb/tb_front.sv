@@ -91,6 +91,14 @@ module tb_front;
   logic mp_rd_stall;
   rd_slot_t mp_rd_stall_slot;
   line_event_t pv_line_event;
+  logic [LB_ENTRIES-1:0] lb_wr_held;
+  logic [MAP_SEQ_W-1:0] map_seq = '0;
+  bit hold_jobs = 1'b0;
+
+  // Map changes of held jobs advance MAP_SEQ at the edge that ends their done cycle
+  always @(posedge clk) begin
+    if (rst_n && pv_job_done.valid && pv_job_done.map_hold) map_seq <= map_seq + 1'b1;
+  end
 
   // Units under test
   lzf_axi_rd u_axi_rd (
@@ -161,12 +169,14 @@ module tb_front;
       .wr_lb_beat_strb_o (wr_lb_beat_strb),
       .wr_lb_beat_last_o (wr_lb_beat_last),
       .job_done_i        (pv_job_done),
+      .lb_wr_held_i      (lb_wr_held),
       .wr_idle_o         (wr_idle)
   );
 
   lzf_line_buf u_line_buf (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .cfg_i               (cfg),
       .rd_lb_acc_la_i      (rd_lb_acc_la),
       .lb_rd_acc_hit_o     (lb_rd_acc_hit),
       .lb_rd_acc_line_o    (lb_rd_acc_line),
@@ -191,6 +201,8 @@ module tb_front;
       .lb_pv_line_o        (lb_pv_line),
       .pv_lb_fill_i        (pv_lb_fill),
       .job_done_i          (pv_job_done),
+      .wl_lb_map_seq_i     (map_seq),
+      .lb_wr_held_o        (lb_wr_held),
       .lb_empty_o          (lb_empty)
   );
 
@@ -924,6 +936,7 @@ module tb_front;
             end else begin
               pv_job_done.valid <= 1'b1;
               pv_job_done.entry <= lb_idx_t'(seq_entry);
+              pv_job_done.map_hold <= hold_jobs;
               seq_state <= S_IDLE;
             end
           end
@@ -932,6 +945,7 @@ module tb_front;
           if (cycle == seq_time) begin
             pv_job_done.valid <= 1'b1;
             pv_job_done.entry <= lb_idx_t'(seq_entry);
+            pv_job_done.map_hold <= hold_jobs;
             seq_state <= S_IDLE;
           end
         end
@@ -1294,6 +1308,49 @@ module tb_front;
       if (restarted_retries == restarts0) fail("ladder restart: no program fell between attempts");
     end
     if (miscorrections != 0) fail($sformatf("%0d senses at a ladder step over a new row", miscorrections));
+
+    // Jobs that changed the map under MAP_SYNC hold their B responses until MAP_ACK
+    // covers their change, across the wrap of MAP_SEQ. All four entries held leave
+    // reads going, held lines still hit at acceptance, and a fifth write waits.
+    begin
+      int w0;
+      int senses_before;
+      int held_lines[4] = '{15'h0c00, 15'h0c01, 15'h0c02, 15'h0c03};
+      wait_all("before hold", 2000);
+      map_seq = 16'hfffe;
+      cfg.map_ack = 16'hfffe;
+      cfg.map_sync = 1'b1;
+      hold_jobs = 1'b1;
+      w0 = wr_done;
+      for (int i = 0; i < 4; i++) queue_write(i, held_lines[i] * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      while (map_seq != 16'h0002) @(posedge clk);
+      wait_cycles(30);
+      if (wr_done != w0) fail("held B: a write answered before MAP_ACK");
+      if (lb_wr_held != 4'hf || !lb_arb_full || lb_arb_job.valid) fail("held B: entries not all held");
+      senses_before = senses;
+      @(negedge clk);
+      for (int i = 0; i < 4; i++) queue_read(4 + i, held_lines[i] * 64, 7, 3, INCR, 0);
+      queue_write(9, 15'h0c04 * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      for (int i = 0; i < 4; i++) queue_read(10 + i, (15'h0c10 + i) * 64, 7, 3, INCR, 0);
+      while (rd_done < rd_issued) @(posedge clk);
+      if (senses != senses_before + 4) fail("held B: held lines sensed, or other reads not");
+      if (wr_done != w0) fail("held B: a write answered before MAP_ACK");
+      @(negedge clk);
+      cfg.map_ack = 16'h0000;
+      wait_cycles(40);
+      if (wr_done != w0 + 2) fail($sformatf("held B: %0d writes answered for MAP_ACK 0, not 2", wr_done - w0));
+      @(negedge clk);
+      cfg.map_ack = 16'h0002;
+      while (map_seq != 16'h0003) @(posedge clk);
+      wait_cycles(30);
+      if (wr_done != w0 + 4) fail("held B: writes covered by MAP_ACK not answered");
+      @(negedge clk);
+      hold_jobs = 1'b0;
+      cfg.map_ack = 16'h0003;
+      wait_all("held B", 2000);
+      cfg.map_sync = 1'b0;
+      $display("held B: %0d writes held and released in MAP_ACK order", wr_done - w0);
+    end
 
     // Random traffic with backpressure and held senses
     rready_pct = 70;
