@@ -155,12 +155,20 @@ same cycle. The AW is registered and reaches the line buffer in the next cycle, 
 an entry for the same line whose job has not started or opens a free entry. While neither is possible
 it waits in the register.
 
-For a clean line, with no R backpressure, the first R beat of a read comes tSENSE+5 cycles after
-the AR handshake, for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
+For a clean line, with no R backpressure and with ``mac_ready`` high whenever the controller
+raises ``mac_cmd_valid``, the first R beat of a read comes tSENSE+5 cycles after the AR handshake,
+for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
 while that is at least 8, and every 8 cycles below, which keeps R busy at least 80% of the time
 (see `Targets`_). Reads that need the BCH solver take longer and can complete after later clean
 reads of other IDs. Such a late line, a line-buffer hit or an error burst can delay the first beat
 of clean reads accepted before it, but not of those accepted after it.
+
+These latency figures, and the targets that rest on them, hold only while the macro has
+``mac_ready`` high when a command is raised. When the macro holds a read's sense back, the first
+beat of that read comes later by the cycles the sense was held, and the R window of that read moves
+with it. No read is accepted while its sense could not be taken, and reads accepted later are
+paced behind the moved window, so every read still returns its data (or SLVERR) with no beat lost,
+repeated or sent early.
 
 APB4 register port
 ------------------
@@ -235,10 +243,19 @@ and never while current flows. A reset clears the request and the pulse enable a
 Macro port
 ----------
 
-The macro port drives one command at a time. A command is issued by holding ``mac_cmd_valid`` high
-for one cycle, with ``mac_cmd_op``, ``mac_cmd_row``, ``mac_cmd_refs``, ``mac_cmd_kind`` and
-``mac_cmd_mask``, and only in a cycle where ``mac_ready`` is high. ``mac_cmd_refs`` matters for
-senses and ``mac_cmd_kind`` and ``mac_cmd_mask`` for pulses.
+The macro port drives one command at a time. The controller raises ``mac_cmd_valid`` with
+``mac_cmd_op``, ``mac_cmd_row``, ``mac_cmd_refs``, ``mac_cmd_kind`` and ``mac_cmd_mask``, and the
+macro takes the command in the first cycle in which ``mac_cmd_valid`` and ``mac_ready`` are both
+high. Until then the controller keeps ``mac_cmd_valid`` high and every field unchanged, and in the
+cycle after it ``mac_cmd_valid`` is low. ``mac_cmd_refs`` matters for senses and ``mac_cmd_kind``
+and ``mac_cmd_mask`` for pulses. Every macro output of the controller comes from a flop, so no
+output depends on ``mac_ready`` in the same cycle. The timing below counts from cycle c, the cycle
+in which the command is taken.
+
+The controller raises ``mac_cmd_valid`` only when the macro will be ready by the rules below, so
+with ``mac_ready`` high at those times every command is taken in its first valid cycle. A macro
+that holds ``mac_ready`` low longer (its own reset or power-up, or a slow cycle) delays the
+command by the cycles it holds it, and everything timed from the command moves with it.
 
 Sense
   A sense command in cycle c gives valid ``mac_levels`` in cycle c+tSENSE, where tSENSE is

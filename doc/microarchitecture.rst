@@ -18,9 +18,9 @@ Units
      - Module
      - Job
    * - Read front end
-     - ``lzf_axi_rd``
+     - ``lzf_axi_rd`` with ``lzf_axi_rd_pace``, ``lzf_axi_rd_out``
      - AR acceptance, 8 read slots, line-buffer lookups at acceptance and at grant, merge of the
-       copied bytes with the decoded line, retries, R per-ID order, telemetry events
+       copied bytes with the decoded line, retries, R room, R per-ID order, telemetry events
    * - Write front end
      - ``lzf_axi_wr``
      - AW and W acceptance, 4 write slots, line-buffer open one cycle after the AW handshake, beat
@@ -91,7 +91,11 @@ IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers. The error log
 Read path
 ---------
 
-A clean read runs through these cycles, counted from the AR handshake.
+The read front end is ``lzf_axi_rd``, which holds the read slots, the AR acceptance, the grant copy,
+the data store and the retries. Two modules sit inside it: ``lzf_axi_rd_pace`` keeps the R room
+counts that decide whether a sense AR may be taken, and ``lzf_axi_rd_out`` chooses the slot that
+goes to R, builds its beats and holds the R output and skid registers. A clean read runs through
+these cycles, counted from the AR handshake.
 
 .. list-table:: Clean read, cycle by cycle
    :header-rows: 1
@@ -116,7 +120,7 @@ A clean read runs through these cycles, counted from the AR handshake.
        arbiter sends the sense command to the macro port, and the read front end copies any
        line-buffer entry for the line into the slot.
    * - 2
-     - The sense command is on the macro pins.
+     - The sense command is on the macro pins and the macro takes it, with ``mac_ready`` high.
    * - 2+tSENSE
      - The levels are valid and are captured at the end of the cycle.
    * - 3+tSENSE
@@ -129,7 +133,10 @@ A clean read runs through these cycles, counted from the AR handshake.
      - The first R beat is on the bus.
 
 The macro port accepts the next command in cycle 3+tSENSE, so the arbiter decides in cycle
-1+tSENSE for a command in cycle 3+tSENSE, and clean reads run every tSENSE+1 cycles.
+1+tSENSE for a command in cycle 3+tSENSE, and clean reads run every tSENSE+1 cycles. The port drives
+the pins from its command flops, ``mac_cmd_valid`` included, and keeps them until a cycle with
+``mac_ready`` high. While a command waits there the port withdraws its promise to the arbiter, so no
+read is granted and no sense AR is accepted.
 
 Every R output comes from a flop. The beat logic (slot choice, merge and beat select) feeds an
 output register with a skid register behind it, and its ready is the registered "skid empty", so
@@ -169,6 +176,28 @@ was charged as well).
 While a sense AR waits for R room the arbiter sees no read request, so it may give the free macro
 to a ready program job instead. Retries are not paced, because their lines are counted when they
 finish.
+
+The booked window assumes that the macro takes the sense in cycle 2. When ``mac_ready`` is low then,
+the port holds the command and reports each held cycle of a host sense to the read front end one
+cycle later (``mp_rd_stall`` with the slot). For every such cycle ``lzf_axi_rd_pace`` stops the
+tracker of that slot and the window count for one cycle, so the window starts at the same distance
+from the handshake with the macro as it would have from cycle 2. Because no read is granted while a
+command waits, the held read is always the last one booked, and moving the window count moves only
+its window. A read held for s cycles gets its first beat at tSENSE+5+s, and the reads accepted
+after it keep tSENSE+5. Without the shift the tracker would drop the held line as late and a later
+read could be booked into the cycles that the held line then takes. A held retry stops the window
+count as well, which costs at most a few cycles of acceptance.
+
+A read whose line is changed by a line job between two attempts restarts its ladder. The sequencer
+drives ``pv_line_event`` with the line in the done cycle of every job that programmed, moved or
+rewrote a line in place, and every read slot of that line whose last attempt was granted earlier is
+marked. A slot waiting for its retry has its step cleared at once, and a retry offered in that very
+cycle goes to the arbiter with step 0. A slot whose sense is still on its way notes a restart, and
+when its decode comes back uncorrectable it goes back to pending at step 0 instead of the next
+step. For example, with LADDER_STEPS at 2, a read that failed at step 0 and whose line is then
+rewritten by a host program senses the new row at step 0 again, not with the offsets of step 1,
+which could miscorrect the new content into a clean decode. A restarted read at the last step
+retries as well, so a read never ends uncorrectable on a ladder climbed over an older row.
 
 A line with a nonzero even syndrome goes through the solver and comes out later, tagged, possibly
 after later clean lines. The decoder tells the arbiter whether it has room for one more sensed line,
