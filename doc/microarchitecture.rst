@@ -24,11 +24,13 @@ Units
    * - Write front end
      - ``lzf_axi_wr``
      - AW and W acceptance, 4 write slots, line-buffer open one cycle after the AW handshake, beat
-       strobes narrowed to the address window, B per-ID order, B release on job completion
+       strobes narrowed to the address window, B per-ID order, B release on job completion or,
+       for a job that changed the map under MAP_SYNC, when the line buffer releases its entry
    * - Line buffer
      - ``lzf_line_buf``
      - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
-       ready job, full flag and the two read lookups
+       ready job, full flag and the two read lookups; entries held, still readable, until
+       MAP_ACK covers the map change of their job
    * - Age order
      - ``lzf_age_order``
      - age matrix of a slot pool, one instance each for the read slots, the write slots and the

@@ -188,7 +188,7 @@ module lzf_axi_rd
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
       slot_valid[i] = slot_q[i].state != RS_FREE;
-      slot_free[i]  = slot_q[i].state == RS_FREE;
+      slot_free[i] = slot_q[i].state == RS_FREE;
       slot_retry[i] = slot_q[i].state == RS_RETRY;
       slot_event[i] = pv_rd_line_event_i.valid && slot_valid[i]
           && (slot_q[i].la == pv_rd_line_event_i.la);

@@ -15,7 +15,7 @@ module lzf_axi_rd_out
     input logic [RD_SLOTS-1:0]                    slot_valid_i,
     input logic [RD_SLOTS-1:0]                    slot_done_i,
     input logic [RD_SLOTS-1:0]                    slot_err_i,
-    input logic [RD_SLOTS-1:0][RD_SLOTS-1:0]      slot_older_i,
+    input logic [RD_SLOTS-1:0][     RD_SLOTS-1:0] slot_older_i,
     input logic [RD_SLOTS-1:0][     AXI_ID_W-1:0] slot_id_i,
     input logic [RD_SLOTS-1:0][LINE_OFFSET_W-1:0] slot_offset_i,
     input logic [RD_SLOTS-1:0][              7:0] slot_len_i,
@@ -23,15 +23,15 @@ module lzf_axi_rd_out
     input logic [RD_SLOTS-1:0][              1:0] slot_burst_i,
 
     // Line leaving the decoder, its grant copy and the data store
-    input logic       dec_good_i,
-    input logic       dec_fail_i,
-    input rd_slot_t   dec_slot_i,
-    input byte_mask_t dec_mask_i,
-    input logic       dec_stage_hit_i,
-    input line_t      dec_data_i,
-    input line_t      stage_data_i,
-    output rd_slot_t  store_rd_addr_o,
-    input line_t      store_rd_data_i,
+    input  logic       dec_good_i,
+    input  logic       dec_fail_i,
+    input  rd_slot_t   dec_slot_i,
+    input  byte_mask_t dec_mask_i,
+    input  logic       dec_stage_hit_i,
+    input  line_t      dec_data_i,
+    input  line_t      stage_data_i,
+    output rd_slot_t   store_rd_addr_o,
+    input  line_t      store_rd_data_i,
 
     // Beat fired toward the output registers
     output logic                r_valid_o,

@@ -15,17 +15,17 @@ module lzf_axi_rd_pace
     input cfg_t cfg_i,
 
     // AR handshake
-    input logic                     ar_fire_i,
-    input logic                     sense_fire_i,
-    input logic     [          7:0] ar_len_i,
-    input rd_slot_t                 ar_slot_i,
+    input logic           ar_fire_i,
+    input logic           sense_fire_i,
+    input logic     [7:0] ar_len_i,
+    input rd_slot_t       ar_slot_i,
 
     // Lines leaving the decoder and beats leaving the beat logic
-    input logic                          dec_finish_i,
-    input rd_slot_t                      dec_slot_i,
-    input logic     [RD_SLOTS-1:0][ 7:0] slot_len_i,
-    input logic                          r_fire_i,
-    input logic                          skid_valid_i,
+    input logic                         dec_finish_i,
+    input rd_slot_t                     dec_slot_i,
+    input logic     [RD_SLOTS-1:0][7:0] slot_len_i,
+    input logic                         r_fire_i,
+    input logic                         skid_valid_i,
 
     // Host sense held by the macro
     input logic     mp_rd_stall_i,
@@ -85,17 +85,17 @@ module lzf_axi_rd_pace
   // its booked beats dropped when the window comes due and adds them again when it
   // finishes, so a corrected line is charged once. Beats held by an R stall stay in
   // the count, so it also holds under R backpressure.
-  assign dec_late = dec_finish_i && !(|book_hit);
-  assign ar_beats = work_t'(ar_len_i) + work_t'(1);
+  assign dec_late   = dec_finish_i && !(|book_hit);
+  assign ar_beats   = work_t'(ar_len_i) + work_t'(1);
   assign late_beats = dec_late ? work_t'(slot_len_i[dec_slot_i]) + work_t'(1) : '0;
 
   // Booked windows on their way, each due in the cycle its line would be decoded
   always_comb begin
     book_push = '0;
     for (int k = BOOKINGS - 1; k >= 0; k--) begin
-      book_due[k] = book_q[k].valid && (book_q[k].delay == '0);
-      book_hit[k] = book_q[k].valid && dec_finish_i && (book_q[k].slot == dec_slot_i);
-      book_end[k] = book_due[k] || book_hit[k];
+      book_due[k]   = book_q[k].valid && (book_q[k].delay == '0);
+      book_hit[k]   = book_q[k].valid && dec_finish_i && (book_q[k].slot == dec_slot_i);
+      book_end[k]   = book_due[k] || book_hit[k];
       book_stall[k] = book_q[k].valid && mp_rd_stall_i && (book_q[k].slot == mp_rd_stall_slot_i);
       if (!book_q[k].valid || book_end[k]) begin
         book_push = '0;

@@ -366,8 +366,6 @@ module lzf_axi_wr
 
   // Exclusive access is served as a normal write and answered OKAY
   logic unused_aw;
-  assign unused_aw = ^{
-      s_axi_awlock, s_axi_wlast, s_axi_awsize[2], w_offset[BEAT_W-1:0], cfg_i
-  };
+  assign unused_aw = ^{s_axi_awlock, s_axi_wlast, s_axi_awsize[2], w_offset[BEAT_W-1:0], cfg_i};
 
 endmodule

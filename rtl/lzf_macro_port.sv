@@ -343,7 +343,7 @@ module lzf_macro_port
   } stall_t;
 
   stall_t stall_q;
-  logic host_stall;
+  logic   host_stall;
 
   assign host_stall = cmd_valid_q && !mac_ready && (cmd_op_q == MOP_SENSE)
       && (sense_tag_q.src == SRC_HOST);

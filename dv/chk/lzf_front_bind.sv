@@ -98,7 +98,10 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .arb_lb_start_valid_i(arb_lb_start_valid_i),
     .arb_lb_start_entry_i(arb_lb_start_entry_i),
     .pv_lb_fill_i(pv_lb_fill_i),
-    .job_done_i(job_done_i)
+    .job_done_i(job_done_i),
+    .held({
+      entry_ctl_q[3].held, entry_ctl_q[2].held, entry_ctl_q[1].held, entry_ctl_q[0].held
+    })
 );
 
 bind lzf_age_order lzf_age_order_chk #(

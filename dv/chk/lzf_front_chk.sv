@@ -480,7 +480,8 @@ module lzf_line_buf_chk
     input logic                       arb_lb_start_valid_i,
     input lb_idx_t                    arb_lb_start_entry_i,
     input lb_fill_t                   pv_lb_fill_i,
-    input job_done_t                  job_done_i
+    input job_done_t                  job_done_i,
+    input logic      [LB_ENTRIES-1:0] held
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -532,6 +533,23 @@ module lzf_line_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lb_arb_job_o.valid |-> ready[lb_arb_job_o.entry])
   else lzf_front_chk_pkg::fail("job offered for an entry that is not ready");
+
+  // A held entry keeps its line readable and takes no job or write until released
+  a_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & ~(valid & started)) == '0)
+  else lzf_front_chk_pkg::fail("held entry not valid and started");
+
+  a_done_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_done_i.valid |-> !held[job_done_i.entry])
+  else lzf_front_chk_pkg::fail("job done for an entry that is held");
+
+  a_hold_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_done_i.valid && job_done_i.map_hold) |=> held[$past(
+      job_done_i.entry
+  )])
+  else lzf_front_chk_pkg::fail("entry of a job with map_hold not held");
 
   a_one_open_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !two_open_for_one_line(valid, started))
