@@ -254,8 +254,9 @@ in which the command is taken.
 
 The controller raises ``mac_cmd_valid`` only when the macro will be ready by the rules below, so
 with ``mac_ready`` high at those times every command is taken in its first valid cycle. A macro
-that holds ``mac_ready`` low longer (its own reset or power-up, or a slow cycle) delays the
-command by the cycles it holds it, and everything timed from the command moves with it.
+that holds ``mac_ready`` low longer (its own reset, power-up or any other ready-low window)
+delays the command by the cycles it holds it, and everything timed from the command moves with
+it.
 
 Sense
   A sense command in cycle c gives valid ``mac_levels`` in cycle c+tSENSE, where tSENSE is
