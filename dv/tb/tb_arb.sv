@@ -243,6 +243,9 @@ module tb_arb;
     endcase
   endfunction
 
+  logic mac_cmd_wait_q;
+  logic [$bits({mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask})-1:0] mac_cmd_held_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mac_pwrup_count <= 0;
@@ -255,6 +258,7 @@ module tb_arb;
       mac_first_cmd <= 0;
       mac_drop_left <= 0;
       take_cycle <= 0;
+      mac_cmd_wait_q <= 1'b0;
     end else begin
       if (mac_drop_left != 0) begin
         mac_drop_left <= mac_drop_left - 1;
@@ -271,7 +275,7 @@ module tb_arb;
           || (cs_pulse.valid && cs_pulse_ready)) begin
         take_cycle <= cycle;
       end
-      if (mac_cmd_valid && (cycle > take_cycle + 1)) begin
+      if (mac_cmd_valid && mac_ready && (cycle > take_cycle + 1)) begin
         if (mac_cmd_op == MOP_SENSE) held_senses <= held_senses + 1;
         else held_pulses <= held_pulses + 1;
       end
@@ -281,10 +285,17 @@ module tb_arb;
           mac_powered <= 1'b1;
         end
       end
-      if (mac_cmd_valid) begin
-        if (!mac_ready) begin
-          fail("macro: command while not ready");
-        end
+      // A command is taken with valid and ready; one waiting for ready holds its fields
+      if (mac_cmd_wait_q && !mac_cmd_valid) begin
+        fail("macro: command valid fell before ready");
+      end
+      if (mac_cmd_wait_q && mac_cmd_valid
+          && ({mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask} != mac_cmd_held_q)) begin
+        fail("macro: command fields changed while waiting for ready");
+      end
+      mac_cmd_wait_q <= mac_cmd_valid && !mac_ready;
+      mac_cmd_held_q <= {mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask};
+      if (mac_cmd_valid && mac_ready) begin
         if (mac_first_cmd == 0) begin
           mac_first_cmd <= cycle;
         end
@@ -485,7 +496,7 @@ module tb_arb;
 
   // Sense commands and results against the accepted reads
   always @(posedge clk) begin
-    if (rst_n && mac_cmd_valid && (mac_cmd_op == MOP_SENSE) && (expect_cmd.size() != 0)
+    if (rst_n && mac_cmd_valid && mac_ready && (mac_cmd_op == MOP_SENSE) && (expect_cmd.size() != 0)
         && (expect_cmd[0].cycle + 2 <= cycle)) begin
       expect_t  e;
       ref_set_t refs;
@@ -509,7 +520,7 @@ module tb_arb;
            ));
       void'(expect_cmd.pop_front());
     end
-    if (rst_n && mac_cmd_valid && (mac_cmd_op == MOP_SENSE)) begin
+    if (rst_n && mac_cmd_valid && mac_ready && (mac_cmd_op == MOP_SENSE)) begin
       if (pace_check && (last_sense_cycle != 0)) begin
         int unsigned gap;
         gap = cycle - last_sense_cycle;
