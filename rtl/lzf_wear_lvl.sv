@@ -106,33 +106,44 @@ module lzf_wear_lvl
           slot: wr_data[SLOT_W-1:0]
       };
 
-  // A valid retirement entry whose slot or spare another valid entry holds is
-  // refused, so the CAM stays one-hot. The register file hands us the written
-  // word from a flop after a wait state, which leaves the cycle to this compare.
+  // A valid retirement entry whose slot or spare another valid entry holds, or
+  // whose spare has not been claimed yet, is refused, and so is a SPARE_PTR
+  // that would hand out a spare a valid entry holds. The register file hands us
+  // the written word from a flop after a wait state, which leaves the cycle to
+  // these compares.
+  slot_t gap_write;
+  spare_ptr_t spare_ptr_write;
+  logic spare_ptr_conflict;
+  logic retire_refused;
+  logic spare_ptr_refused;
+
+  assign gap_write = (wr_data[SLOT_W-1:0] > slot_t'(LINES)) ? slot_t'(LINES) : wr_data[SLOT_W-1:0];
+  assign spare_ptr_write = (wr_data[SPARE_PTR_W-1:0] > spare_ptr_t'(SPARES)) ? spare_ptr_t'(SPARES)
+      : wr_data[SPARE_PTR_W-1:0];
+
   always_comb begin
     retire_conflict = 1'b0;
+    spare_ptr_conflict = 1'b0;
     for (int i = 0; i < SPARES; i++) begin
       if (retire_q[i].valid && (wr_retire != RETIRE_INDEX_W'(i))
           && ((retire_q[i].slot == wr_retire_entry.slot)
           || (retire_q[i].spare == wr_retire_entry.spare))) begin
         retire_conflict = 1'b1;
       end
+      if (retire_q[i].valid && (spare_ptr_write <= spare_ptr_t'(retire_q[i].spare))) begin
+        spare_ptr_conflict = 1'b1;
+      end
     end
   end
 
-  assign wl_reg_wr_err_o = wr_hit && (cfg_i.host_en || (is_retire(
-      wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
-  ) && wr_retire_entry.valid && retire_conflict));
+  assign retire_refused = is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB])
+      && wr_retire_entry.valid
+      && (retire_conflict || (spare_ptr_t'(wr_retire_entry.spare) >= spare_ptr_q));
+  assign spare_ptr_refused = (wr_addr == RA_SPARE_PTR) && spare_ptr_conflict;
+  assign wl_reg_wr_err_o = wr_hit && (cfg_i.host_en || retire_refused || spare_ptr_refused);
   assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
 
   // Start and gap, out-of-range writes stored as the nearest legal value
-  slot_t gap_write;
-  spare_ptr_t spare_ptr_write;
-
-  assign gap_write = (wr_data[SLOT_W-1:0] > slot_t'(LINES)) ? slot_t'(LINES) : wr_data[SLOT_W-1:0];
-  assign spare_ptr_write = (wr_data[SPARE_PTR_W-1:0] > spare_ptr_t'(SPARES)) ? spare_ptr_t'(SPARES)
-      : wr_data[SPARE_PTR_W-1:0];
-
   lzf_reg #(
       .T(la_t)
   ) u_start (

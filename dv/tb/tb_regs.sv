@@ -507,6 +507,7 @@ module tb_regs;
     apb_write(12'h10c, 32'h0);
     apb_write(12'h1fc, 32'h0000_0003);
     read_check(12'h1fc, 32'h0000_0003, "REGION31");
+    apb_write(12'h108, 32'd64);
     apb_write(12'h2fc, 32'hffff_ffff);
     read_check(12'h2fc, 32'h803f_ffff, "RETIRE63");
     busy = 1'b1;
@@ -523,6 +524,7 @@ module tb_regs;
     apb_write(12'h100, 32'h0);
     apb_write(12'h1fc, 32'h0);
     apb_write(12'h2fc, 32'h0);
+    apb_write(12'h108, 32'h0);
   endtask
 
   // Retirement entries: a valid entry may not repeat the slot or the spare of
@@ -547,6 +549,7 @@ module tb_regs;
 
   task automatic check_retire_duplicates();
     busy = 1'b0;
+    apb_write(12'h108, 32'd64);
     retire_write(0, retire_word(1, 1, 100), 0, "first entry");
     retire_write(1, retire_word(1, 2, 200), 0, "second entry");
     retire_write(2, retire_word(1, 3, 100), 1, "duplicate slot refused");
@@ -582,6 +585,67 @@ module tb_regs;
     busy = 1'b0;
 
     for (int entry = 0; entry < 64; entry++) apb_write(12'h200 + 12'(4 * entry), 32'h0);
+    apb_write(12'h108, 32'h0);
+  endtask
+
+  // Spare pointer against the table: a valid entry takes only a spare below
+  // SPARE_PTR, and SPARE_PTR never falls to or below the spare of a valid entry
+  task automatic spare_ptr_write(input logic [31:0] value, input bit refused, input string what,
+                                 input logic [3:0] strb = 4'hf);
+    logic [31:0] prior;
+    logic [31:0] expected;
+    apb_read(12'h108, prior);
+    apb_write(12'h108, value, strb, refused);
+    expected = prior;
+    for (int k = 0; k < 4; k++) begin
+      if (strb[k]) expected[8*k+:8] = value[8*k+:8];
+    end
+    expected &= 32'h7f;
+    if (expected > 64) expected = 64;
+    read_check(12'h108, refused ? prior : expected, what);
+  endtask
+
+  task automatic check_spare_ptr();
+    busy = 1'b0;
+
+    // Out of reset no spare is claimed, so no valid entry is accepted
+    retire_write(0, retire_word(1, 0, 100), 1, "spare 0 refused with SPARE_PTR 0");
+    retire_write(0, retire_word(0, 0, 100), 0, "invalid entry stored without a compare");
+
+    // The example of the specification
+    spare_ptr_write(3, 0, "SPARE_PTR 3");
+    retire_write(0, retire_word(1, 1, 100), 0, "spare 1 below SPARE_PTR 3");
+    retire_write(1, retire_word(1, 2, 100), 1, "duplicate slot refused");
+    retire_write(1, retire_word(1, 1, 200), 1, "duplicate spare refused");
+    retire_write(1, retire_word(1, 3, 200), 1, "spare at SPARE_PTR refused");
+    retire_write(1, retire_word(0, 1, 100), 0, "invalid copy of a valid entry accepted");
+    spare_ptr_write(1, 1, "SPARE_PTR at the spare of a valid entry refused");
+    spare_ptr_write(0, 1, "SPARE_PTR below the spare of a valid entry refused");
+    spare_ptr_write(2, 0, "SPARE_PTR just above the highest spare");
+    retire_write(1, retire_word(1, 2, 200), 1, "spare 2 refused with SPARE_PTR 2");
+    retire_write(0, retire_word(1, 2, 100), 1, "own entry moved to spare at SPARE_PTR refused");
+    retire_write(0, retire_word(1, 1, 100), 0, "own entry rewritten with its values");
+
+    // Spares well above, a pointer at the top and values stored clamped
+    spare_ptr_write(32'hff, 0, "SPARE_PTR 0xff stored as 64");
+    retire_write(2, retire_word(1, 63, 300), 0, "last spare with SPARE_PTR 64");
+    spare_ptr_write(63, 1, "SPARE_PTR at the last spare refused");
+    spare_ptr_write(40, 1, "SPARE_PTR below the last spare refused");
+    spare_ptr_write(32'h0000_4000, 0, "no strobe on the pointer byte changes nothing", 4'b0010);
+    spare_ptr_write(32'h0000_0010, 1, "strobed pointer below a spare refused", 4'b0001);
+
+    // An invalid entry does not hold the pointer up
+    retire_write(2, retire_word(0, 63, 300), 0, "last spare's entry cleared");
+    spare_ptr_write(2, 0, "SPARE_PTR lowered once the entry is invalid");
+    spare_ptr_write(32'h0000_0001, 1, "strobed pointer at the spare of entry 0 refused", 4'b0001);
+
+    // A refused write of any kind leaves the table as it was
+    retire_write(5, retire_word(1, 5, 500), 1, "spare above SPARE_PTR refused");
+    read_check(12'h214, 32'h0, "RETIRE5 unchanged");
+
+    retire_write(0, retire_word(0, 0, 0), 0, "entry 0 cleared");
+    retire_write(1, retire_word(0, 0, 0), 0, "entry 1 cleared");
+    spare_ptr_write(0, 0, "SPARE_PTR back to 0");
   endtask
 
   // Region program counts and ages are restored like map registers and go on
@@ -854,6 +918,7 @@ module tb_regs;
     do_reset(2);
     check_map_access();
     check_retire_duplicates();
+    check_spare_ptr();
     check_region_counters();
     check_map_hold();
     check_irq();
