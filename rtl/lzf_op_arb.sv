@@ -1,11 +1,12 @@
 // Operation arbiter: picks the next user of the macro one cycle ahead.
 //
-// In the decision cycle we choose between a read retry, a new read and the
-// oldest ready program job, and hand the chosen line to translation. In the
-// grant cycle the translated read goes to the macro port with its reference
-// codes, or the job goes to the sequencer, which then owns the macro until it
-// reports done. Read acceptance depends only on registered state, so the AR
-// handshake never waits on its own valid.
+// In the decision cycle we choose, in the grant order, between a restore or
+// gap move, a read retry, a new read, the oldest ready program job and a patrol
+// job, and hand the chosen line to translation. In the grant cycle the
+// translated read goes to the macro port with its reference codes, or the job
+// goes to the sequencer, which then owns the macro until it reports done. Read
+// acceptance depends only on registered state, so the AR handshake never waits
+// on its own valid.
 module lzf_op_arb
   import lzf_pkg::*;
 (
@@ -33,6 +34,11 @@ module lzf_op_arb
     input  logic                          mp_arb_issue_ok_i,
     output job_grant_t                    arb_pv_job_o,
     input  logic                          pv_arb_done_i,
+    input  job_grant_t                    wl_arb_maint_i,
+    input  logic                          wl_arb_rewrite_valid_i,
+    input  la_t                           wl_arb_rewrite_la_i,
+    output logic                          arb_wl_maint_start_o,
+    output logic                          arb_scrub_patrol_ack_o,
     output logic                          arb_idle_o
 );
 
@@ -41,9 +47,10 @@ module lzf_op_arb
   typedef logic [PASS_W-1:0] pass_count_t;
 
   typedef enum logic [1:0] {
-    GRANT_NONE = 2'd0,
-    GRANT_READ = 2'd1,
-    GRANT_JOB  = 2'd2
+    GRANT_NONE  = 2'd0,
+    GRANT_READ  = 2'd1,
+    GRANT_JOB   = 2'd2,
+    GRANT_MAINT = 2'd3
   } grant_kind_e;
 
   typedef struct packed {
@@ -58,13 +65,14 @@ module lzf_op_arb
   logic job_busy_q;
   pass_count_t pass_count_q;
 
-  // Maintenance sources. The restore job of an in-place rewrite and a due gap
-  // move will outrank every host read and job through maintenance_due, and a
-  // patrol job will take the macro only when nothing here has been chosen.
-  // None of these sources exists yet.
-  logic maintenance_due;
+  // Maintenance jobs. The wear leveler offers the next one with its
+  // translations, from flops. A restore or a gap move goes before every read and
+  // host job, a patrol job only when nothing else wants the macro.
+  logic maint_first;
+  logic maint_last;
 
-  assign maintenance_due = 1'b0;
+  assign maint_first = wl_arb_maint_i.valid && (wl_arb_maint_i.kind != JOB_PATROL);
+  assign maint_last = wl_arb_maint_i.valid && (wl_arb_maint_i.kind == JOB_PATROL);
 
   // Decision cycle
   logic map_hold;
@@ -78,15 +86,20 @@ module lzf_op_arb
   logic job_credit;
   logic job_decide;
 
+  // A host program of the line whose slot is being rewritten in place waits
+  // for the restore
+  logic rewrite_hold;
+  logic maint_decide;
+
   assign map_hold = cfg_i.map_sync && (wl_map_seq_i != cfg_i.map_ack);
-  assign job_ready = lb_arb_job_i.valid && !map_hold;
+  assign rewrite_hold = wl_arb_rewrite_valid_i && (lb_arb_job_i.la == wl_arb_rewrite_la_i);
+  assign job_ready = lb_arb_job_i.valid && !map_hold && !rewrite_hold;
   assign run_limit_hit = (cfg_i.read_run_limit != '0) && (pass_count_q >= cfg_i.read_run_limit);
   assign job_due = job_ready && (run_limit_hit || lb_arb_full_i);
-  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE)
-      && !maintenance_due;
+  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE);
 
   // Retries first, then new reads, each with room in the decoder
-  assign read_allowed = macro_free && dec_arb_ready_i && !job_due;
+  assign read_allowed = macro_free && dec_arb_ready_i && !job_due && !maint_first;
   assign arb_rd_retry_ack_o = read_allowed && rd_arb_retry_i.valid;
   assign arb_rd_sense_ok_o = read_allowed && !rd_arb_retry_i.valid;
   assign read_take = arb_rd_sense_ok_o && rd_arb_sense_i.valid;
@@ -94,10 +107,15 @@ module lzf_op_arb
 
   // A job whose entry needs a fill read also needs decoder room
   assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
-  assign job_decide = macro_free && job_ready && job_credit
+  assign job_decide = macro_free && job_ready && job_credit && !maint_first
       && (job_due || (!rd_arb_retry_i.valid && !rd_arb_sense_i.valid));
 
-  assign arb_wl_pre_valid_o = read_decide || job_decide;
+  // Every maintenance job senses its source first, so it needs decoder room
+  assign maint_decide = macro_free && dec_arb_ready_i
+      && (maint_first || (maint_last && !job_ready && !rd_arb_retry_i.valid
+      && !rd_arb_sense_i.valid));
+
+  assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
 
   // The AXI read is known late in the cycle, so its LA reaches the wear leveler
   // by itself and we only say whether it was picked. A job passes a retry only
@@ -130,6 +148,8 @@ module lzf_op_arb
       end
     end else if (job_decide) begin
       grant_kind_next = GRANT_JOB;
+    end else if (maint_decide) begin
+      grant_kind_next = GRANT_MAINT;
     end
   end
 
@@ -167,12 +187,16 @@ module lzf_op_arb
   );
 
   // Grant cycle. A job whose entry took a merging write after the decision is
-  // no longer the ready one, so the grant is dropped and decided again.
+  // no longer the ready one, so the grant is dropped and decided again. The
+  // same holds for a maintenance job whose pick or map changed, which the wear
+  // leveler shows by dropping its offer for a cycle.
   logic read_grant;
+  logic maint_start;
 
   assign read_grant = (grant_kind_q == GRANT_READ);
   assign job_start = (grant_kind_q == GRANT_JOB) && lb_arb_job_i.valid
       && (lb_arb_job_i.entry == grant_q.entry);
+  assign maint_start = (grant_kind_q == GRANT_MAINT) && wl_arb_maint_i.valid;
 
   assign arb_ref_region_o = wl_xlate_i.region;
   assign arb_ref_step_o = read_grant ? grant_q.step : '0;
@@ -184,7 +208,12 @@ module lzf_op_arb
           tag: '{src: SRC_HOST, slot: grant_q.slot, fmt: wl_xlate_i.fmt, step: grant_q.step}
       };
 
-  assign arb_pv_job_o = '{
+  always_comb begin
+    if (grant_kind_q == GRANT_MAINT) begin
+      arb_pv_job_o = wl_arb_maint_i;
+      arb_pv_job_o.valid = maint_start;
+    end else begin
+      arb_pv_job_o = '{
           valid: job_start,
           kind: JOB_HOST,
           entry: grant_q.entry,
@@ -194,6 +223,11 @@ module lzf_op_arb
           rewrite_all: 1'b0,
           migrating: 1'b0
       };
+    end
+  end
+
+  assign arb_wl_maint_start_o = maint_start;
+  assign arb_scrub_patrol_ack_o = maint_start && (wl_arb_maint_i.kind == JOB_PATROL);
 
   assign arb_lb_start_valid_o = job_start;
   assign arb_lb_start_entry_o = grant_q.entry;
@@ -204,8 +238,8 @@ module lzf_op_arb
   ) u_job_busy (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (job_start || pv_arb_done_i),
-      .d    (job_start),
+      .en   (job_start || maint_start || pv_arb_done_i),
+      .d    (job_start || maint_start),
       .q    (job_busy_q)
   );
 

@@ -14,6 +14,7 @@ rtl/lzf_axi_rd.sv
 rtl/lzf_axi_wr.sv
 rtl/lzf_line_buf.sv
 rtl/lzf_op_arb.sv
+rtl/lzf_maint_job.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
 rtl/lzf_macro_port.sv

@@ -194,13 +194,20 @@ module lzf_pcmc
   line_event_t scrub_tel_uncorr;
   logic scrub_tel_migrate_done;
 
+  // Maintenance jobs and the map as the scrub unit sees it
+  job_grant_t wl_arb_maint;
+  logic wl_arb_rewrite_valid;
+  la_t wl_arb_rewrite_la;
+  logic arb_wl_maint_start;
+  logic [REGIONS-1:0] wl_scrub_format;
+  logic [REGIONS-1:0] wl_scrub_migrate;
+  slot_t wl_scrub_gap;
+
   // Nets whose driving unit is not in this block yet
   assign pv_job_result = '0;
   assign pv_line_event = '0;
   assign pv_resid_event = '0;
-  assign wl_pv_spare_ptr = '0;
   assign scrub_arb_patrol = '0;
-  assign arb_scrub_patrol_ack = 1'b0;
   assign scrub_wl_region = '0;
   assign scrub_ref_age = '0;
   assign scrub_tel_uncorr = '0;
@@ -370,6 +377,11 @@ module lzf_pcmc
       .mp_arb_issue_ok_i   (mp_arb_issue_ok),
       .arb_pv_job_o        (arb_pv_job),
       .pv_arb_done_i       (pv_arb_done),
+      .wl_arb_maint_i      (wl_arb_maint),
+      .wl_arb_rewrite_valid_i(wl_arb_rewrite_valid),
+      .wl_arb_rewrite_la_i (wl_arb_rewrite_la),
+      .arb_wl_maint_start_o(arb_wl_maint_start),
+      .arb_scrub_patrol_ack_o(arb_scrub_patrol_ack),
       .arb_idle_o          (arb_idle)
   );
 
@@ -389,7 +401,18 @@ module lzf_pcmc
       .wl_reg_hit_o      (wl_reg_hit),
       .wl_reg_wr_err_o   (wl_reg_wr_err),
       .wl_map_seq_o      (wl_map_seq),
-      .wl_map_change_o   (wl_map_change)
+      .wl_map_change_o   (wl_map_change),
+      .pv_job_result_i   (pv_job_result),
+      .scrub_wl_region_i (scrub_wl_region),
+      .scrub_arb_patrol_i(scrub_arb_patrol),
+      .arb_wl_maint_start_i(arb_wl_maint_start),
+      .wl_arb_maint_o    (wl_arb_maint),
+      .wl_arb_rewrite_valid_o(wl_arb_rewrite_valid),
+      .wl_arb_rewrite_la_o(wl_arb_rewrite_la),
+      .wl_pv_spare_ptr_o (wl_pv_spare_ptr),
+      .wl_scrub_format_o (wl_scrub_format),
+      .wl_scrub_migrate_o(wl_scrub_migrate),
+      .wl_scrub_gap_o    (wl_scrub_gap)
   );
 
   // Read references
@@ -507,12 +530,13 @@ module lzf_pcmc
       pv_line_event,
       pv_resid_event,
       wl_pv_spare_ptr,
-      scrub_arb_patrol,
       arb_scrub_patrol_ack,
-      scrub_wl_region,
       scrub_ref_age,
       scrub_tel_uncorr,
-      scrub_tel_migrate_done
+      scrub_tel_migrate_done,
+      wl_scrub_format,
+      wl_scrub_migrate,
+      wl_scrub_gap
   };
 
 endmodule

@@ -2,8 +2,10 @@
 //
 // We register LA + START in the decision cycle and finish the translation in
 // the grant cycle: GAP compare and +1 give the slot, the slot picks its region,
-// and a 64-entry CAM on the slot swaps a retired slot for its spare row. The
-// map registers are written over APB only while host access is off.
+// and a 64-entry CAM on the slot swaps a retired slot for its spare row. Line
+// jobs change the map when they complete (gap move, retirement, REWRITE record),
+// the scrub unit changes region formats, and software writes the map registers
+// over APB only while host access is off.
 module lzf_wear_lvl
   import lzf_pkg::*;
 (
@@ -21,7 +23,18 @@ module lzf_wear_lvl
     output logic                     wl_reg_hit_o,
     output logic                     wl_reg_wr_err_o,
     output logic    [ MAP_SEQ_W-1:0] wl_map_seq_o,
-    output logic                     wl_map_change_o
+    output logic                     wl_map_change_o,
+    input  job_result_t              pv_job_result_i,
+    input  region_cmd_t              scrub_wl_region_i,
+    input  patrol_req_t              scrub_arb_patrol_i,
+    input  logic                     arb_wl_maint_start_i,
+    output job_grant_t               wl_arb_maint_o,
+    output logic                     wl_arb_rewrite_valid_o,
+    output la_t                      wl_arb_rewrite_la_o,
+    output logic    [     SPARE_W:0] wl_pv_spare_ptr_o,
+    output logic    [   REGIONS-1:0] wl_scrub_format_o,
+    output logic    [   REGIONS-1:0] wl_scrub_migrate_o,
+    output slot_t                    wl_scrub_gap_o
 );
 
   localparam int unsigned SPARE_PTR_W = SPARE_W + 1;
@@ -143,14 +156,60 @@ module lzf_wear_lvl
   assign wl_reg_wr_err_o = wr_hit && (cfg_i.host_en || retire_refused || spare_ptr_refused);
   assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
 
+  // Job completions. A retirement claims spares from SPARE_PTR on and retires
+  // the destination slot to the last of them: the slot's own entry when it has
+  // one, else the lowest-numbered invalid entry.
+  typedef struct packed {
+    slot_t slot;
+    la_t   la;
+  } visit_t;
+
+  job_result_t result;
+  logic result_retire;
+  logic result_move;
+  logic result_save;
+  logic result_restore;
+  logic job_map_update;
+  logic region_update;
+  spare_ptr_t claim_end;
+  spare_t claim_spare;
+  logic [SPARES-1:0] retire_valid;
+  logic [SPARES-1:0] result_hit;
+  logic [SPARES-1:0] first_free;
+  logic [SPARES-1:0] result_target;
+  retire_entry_t result_entry;
+  visit_t visit_q;
+
+  assign result = pv_job_result_i;
+  assign claim_end = spare_ptr_q + spare_ptr_t'(result.spares);
+  assign claim_spare = spare_t'(claim_end - 1'b1);
+  assign result_retire = result.valid && (result.spares != '0)
+      && (claim_end <= spare_ptr_t'(SPARES));
+  assign result_move = result.valid && (result.kind == JOB_MOVE);
+  assign result_save = result.valid && (result.kind == JOB_PATROL) && result.saved;
+  assign result_restore = result.valid && (result.kind == JOB_RESTORE);
+  assign job_map_update = result_retire || result_move || result_save || result_restore;
+  assign region_update = scrub_wl_region_i.valid;
+
+  always_comb begin
+    for (int i = 0; i < SPARES; i++) begin
+      retire_valid[i] = retire_q[i].valid;
+      result_hit[i]   = retire_q[i].valid && (retire_q[i].slot == result.slot);
+    end
+  end
+
+  assign first_free = ~retire_valid & (retire_valid + 1'b1);
+  assign result_target = (|result_hit) ? result_hit : first_free;
+  assign result_entry = '{valid: 1'b1, spare: claim_spare, slot: result.slot};
+
   // Start and gap, out-of-range writes stored as the nearest legal value
   lzf_reg #(
       .T(la_t)
   ) u_start (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (wr_allowed && (wr_addr == RA_START)),
-      .d    (wr_data[LA_W-1:0]),
+      .en   ((wr_allowed && (wr_addr == RA_START)) || (result_move && (gap_q == '0))),
+      .d    (wr_allowed ? wr_data[LA_W-1:0] : start_q + 1'b1),
       .q    (start_q)
   );
 
@@ -160,8 +219,8 @@ module lzf_wear_lvl
   ) u_gap (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (wr_allowed && (wr_addr == RA_GAP)),
-      .d    (gap_write),
+      .en   ((wr_allowed && (wr_addr == RA_GAP)) || result_move),
+      .d    (wr_allowed ? gap_write : ((gap_q == '0) ? slot_t'(LINES) : gap_q - 1'b1)),
       .q    (gap_q)
   );
 
@@ -170,8 +229,8 @@ module lzf_wear_lvl
   ) u_spare_ptr (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (wr_allowed && (wr_addr == RA_SPARE_PTR)),
-      .d    (spare_ptr_write),
+      .en   ((wr_allowed && (wr_addr == RA_SPARE_PTR)) || result_retire),
+      .d    (wr_allowed ? spare_ptr_write : claim_end),
       .q    (spare_ptr_q)
   );
 
@@ -180,54 +239,79 @@ module lzf_wear_lvl
   ) u_rewrite (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (wr_allowed && (wr_addr == RA_REWRITE)),
-      .d    ('{valid: wr_data[REWRITE_VALID_BIT], slot: wr_data[SLOT_W-1:0]}),
+      .en   ((wr_allowed && (wr_addr == RA_REWRITE)) || result_save || result_restore),
+      .d    (wr_allowed ? '{valid: wr_data[REWRITE_VALID_BIT], slot: wr_data[SLOT_W-1:0]}
+          : '{valid: result_save, slot: result_save ? visit_q.slot : rewrite_q.slot}),
       .q    (rewrite_q)
   );
 
-  // Region table
+  // Slot and line of the patrol job in flight, for its REWRITE record
+  lzf_reg #(
+      .T(visit_t)
+  ) u_visit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arb_wl_maint_start_i && (wl_arb_maint_o.kind == JOB_PATROL)),
+      .d    ('{slot: wl_arb_maint_o.src.slot, la: wl_arb_maint_o.la}),
+      .q    (visit_q)
+  );
+
+  // Region table. A migration start sets t=4 and MIGRATE together, its end
+  // clears MIGRATE.
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
+    logic apb_en;
+    logic scrub_en;
+    region_entry_t scrub_entry;
+
+    assign apb_en = wr_allowed && is_region(wr_addr[APB_ADDR_W-1:REGION_BLOCK_LSB])
+        && (wr_region == REGION_INDEX_W'(r));
+    assign scrub_en = region_update && (scrub_wl_region_i.region == region_t'(r));
+    assign scrub_entry = (scrub_wl_region_i.op == REGION_MIGRATE_START)
+        ? '{migrate: 1'b1, fmt: FMT_T4} : '{migrate: 1'b0, fmt: region_q[r].fmt};
+
     lzf_reg #(
         .T(region_entry_t)
     ) u_region (
         .clk(clk),
         .rst_n(rst_n),
-        .en(wr_allowed && is_region(
-            wr_addr[APB_ADDR_W-1:REGION_BLOCK_LSB]
-        ) && (wr_region == REGION_INDEX_W'(r))),
-        .d('{migrate: wr_data[REGION_MIGRATE_BIT], fmt: fmt_e'(wr_data[REGION_FORMAT_BIT])}),
+        .en(apb_en || scrub_en),
+        .d(apb_en ? '{migrate: wr_data[REGION_MIGRATE_BIT], fmt: fmt_e'(wr_data[REGION_FORMAT_BIT])}
+            : scrub_entry),
         .q(region_q[r])
     );
   end
 
   // Retirement table
   for (genvar e = 0; e < SPARES; e++) begin : g_retire
+    logic apb_en;
+
+    assign apb_en = wr_allowed && is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB])
+        && (wr_retire == RETIRE_INDEX_W'(e));
+
     lzf_reg #(
         .T(retire_entry_t)
     ) u_retire (
         .clk(clk),
         .rst_n(rst_n),
-        .en(wr_allowed && is_retire(
-            wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
-        ) && (wr_retire == RETIRE_INDEX_W'(e))),
-        .d(wr_retire_entry),
+        .en(apb_en || (result_retire && result_target[e])),
+        .d(apb_en ? wr_retire_entry : result_entry),
         .q(retire_q[e])
     );
   end
 
-  // Map sequence. Line jobs that move the gap or retire a slot will drive
-  // job_map_update when they complete; no such job exists yet.
-  logic job_map_update;
+  // Map sequence. A job completion is one change whatever it changed, and a
+  // region command in the same cycle is a second one.
+  typedef logic [MAP_SEQ_W-1:0] map_seq_t;
 
-  assign job_map_update = 1'b0;
+  map_seq_t save_seq_q;
 
   lzf_reg #(
-      .T(logic [MAP_SEQ_W-1:0])
+      .T(map_seq_t)
   ) u_map_seq (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (job_map_update),
-      .d    (map_seq_q + 1'b1),
+      .en   (job_map_update || region_update),
+      .d    (map_seq_q + map_seq_t'(job_map_update) + map_seq_t'(region_update)),
       .q    (map_seq_q)
   );
 
@@ -236,13 +320,154 @@ module lzf_wear_lvl
   ) u_map_change (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (job_map_update || map_change_q),
-      .d    (job_map_update),
+      .en   (job_map_update || region_update || map_change_q),
+      .d    (job_map_update || region_update),
       .q    (map_change_q)
+  );
+
+  // Number of the change that set REWRITE. A record written over APB counts as
+  // saved already.
+  lzf_reg #(
+      .T(map_seq_t)
+  ) u_save_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (result_save || (wr_allowed && (wr_addr == RA_REWRITE))),
+      .d    (result_save ? map_seq_q + 1'b1 : map_seq_q),
+      .q    (save_seq_q)
   );
 
   assign wl_map_seq_o = map_seq_q;
   assign wl_map_change_o = map_change_q;
+  assign wl_pv_spare_ptr_o = spare_ptr_q;
+  assign wl_scrub_gap_o = gap_q;
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      wl_scrub_format_o[r]  = region_q[r].fmt;
+      wl_scrub_migrate_o[r] = region_q[r].migrate;
+    end
+  end
+
+  // Gap-move count of completed host programs. With GAP_INTERVAL at 0 the
+  // count holds and no move starts.
+  typedef logic [15:0] move_count_t;
+
+  move_count_t move_count_q;
+  logic move_due_q;
+  logic host_programmed;
+  logic move_count_en;
+  logic move_count_reach;
+
+  assign host_programmed = result.valid && (result.kind == JOB_HOST) && result.programmed;
+  assign move_count_en = host_programmed && (cfg_i.gap_interval != '0);
+  assign move_count_reach = ({1'b0, move_count_q} + 17'd1) >= {1'b0, cfg_i.gap_interval};
+
+  lzf_reg #(
+      .T(move_count_t)
+  ) u_move_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (move_count_en),
+      .d    (move_count_reach ? '0 : move_count_q + 1'b1),
+      .q    (move_count_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_move_due (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((move_count_en && move_count_reach) || result_move),
+      .d    (!result_move),
+      .q    (move_due_q)
+  );
+
+  // Maintenance readiness. With MAP_SYNC a move waits for MAP_ACK like a host
+  // program, and a restore until MAP_ACK covers the change of its save.
+  logic map_hold;
+  logic save_covered;
+  logic restore_ready;
+  logic move_ready;
+  map_seq_t ack_distance;
+
+  assign map_hold = cfg_i.map_sync && (map_seq_q != cfg_i.map_ack);
+  assign ack_distance = cfg_i.map_ack - save_seq_q;
+  assign save_covered = !ack_distance[MAP_SEQ_W-1];
+  assign restore_ready = rewrite_q.valid && cfg_i.host_en && (!cfg_i.map_sync || save_covered);
+  assign move_ready = move_due_q && cfg_i.host_en && !rewrite_q.valid
+      && (cfg_i.gap_interval != '0) && !map_hold;
+
+  // Table views for the maintenance translation
+  logic map_update;
+  slot_t [SPARES-1:0] retire_slot;
+  logic [SPARES-1:0][SPARE_W-1:0] retire_spare;
+  logic [REGIONS-1:0] region_format;
+
+  assign map_update = wr_allowed || job_map_update || region_update;
+
+  always_comb begin
+    for (int i = 0; i < SPARES; i++) begin
+      retire_slot[i]  = retire_q[i].slot;
+      retire_spare[i] = retire_q[i].spare;
+    end
+    for (int r = 0; r < REGIONS; r++) begin
+      region_format[r] = region_q[r].fmt;
+    end
+  end
+
+  lzf_maint_job u_maint_job (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_en_i      (cfg_i.host_en),
+      .start_i        (start_q),
+      .gap_i          (gap_q),
+      .rewrite_valid_i(rewrite_q.valid),
+      .rewrite_slot_i (rewrite_q.slot),
+      .restore_ready_i(restore_ready),
+      .move_due_i     (move_due_q),
+      .move_ready_i   (move_ready),
+      .patrol_i       (scrub_arb_patrol_i),
+      .map_update_i   (map_update),
+      .retire_valid_i (retire_valid),
+      .retire_slot_i  (retire_slot),
+      .retire_spare_i (retire_spare),
+      .region_format_i(region_format),
+      .maint_job_o    (wl_arb_maint_o)
+  );
+
+  // Line of the REWRITE slot, which host programs must not reach before the
+  // restore. A save hands it over from the patrol grant, and after software
+  // has written the map it is worked out from the slot in the next cycle, which
+  // is before HOST_EN can be set again.
+  logic apb_update_q;
+  la_t rewrite_la_q;
+  la_t rewrite_la_apb;
+
+  assign rewrite_la_apb = la_t'(rewrite_q.slot[LA_W-1:0] - la_t'(rewrite_q.slot > gap_q)) - start_q;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_apb_update (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wr_allowed || apb_update_q),
+      .d    (wr_allowed),
+      .q    (apb_update_q)
+  );
+
+  lzf_reg #(
+      .T(la_t)
+  ) u_rewrite_la (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (result_save || apb_update_q),
+      .d    (result_save ? visit_q.la : rewrite_la_apb),
+      .q    (rewrite_la_q)
+  );
+
+  assign wl_arb_rewrite_valid_o = rewrite_q.valid;
+  assign wl_arb_rewrite_la_o = rewrite_la_q;
 
   // Decision cycle: rotate by START
   // The arbiter picks the AXI read late in the cycle, after the burst checks, so
@@ -401,9 +626,9 @@ module lzf_wear_lvl
     end
   end
 
-  // Configuration fields for other units
-  logic unused_cfg;
+  // Configuration fields for other units, and result fields for the telemetry
+  logic unused_inputs;
 
-  assign unused_cfg = ^cfg_i;
+  assign unused_inputs = ^{cfg_i, result.la, result.src_uncorr, result.write_fail};
 
 endmodule

@@ -5,6 +5,7 @@ rtl/lzf_ram.sv
 rtl/lzf_rst_sync.sv
 rtl/lzf_clk_gate.sv
 rtl/lzf_op_arb.sv
+rtl/lzf_maint_job.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
 rtl/lzf_macro_port.sv

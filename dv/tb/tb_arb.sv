@@ -81,6 +81,18 @@ module tb_arb;
   levels_t mac_levels;
   logic mac_power_down;
   logic mac_ready;
+  job_result_t job_result;
+  region_cmd_t region_cmd;
+  patrol_req_t patrol;
+  logic patrol_ack;
+  job_grant_t maint;
+  logic rewrite_valid;
+  la_t rewrite_la;
+  logic maint_start;
+  logic [SPARE_W:0] spare_ptr;
+  logic [REGIONS-1:0] scrub_format;
+  logic [REGIONS-1:0] scrub_migrate;
+  slot_t scrub_gap;
 
   lzf_op_arb u_op_arb (
       .clk                 (clk),
@@ -107,6 +119,11 @@ module tb_arb;
       .mp_arb_issue_ok_i   (issue_ok),
       .arb_pv_job_o        (pv_job),
       .pv_arb_done_i       (pv_done),
+      .wl_arb_maint_i      (maint),
+      .wl_arb_rewrite_valid_i(rewrite_valid),
+      .wl_arb_rewrite_la_i (rewrite_la),
+      .arb_wl_maint_start_o(maint_start),
+      .arb_scrub_patrol_ack_o(patrol_ack),
       .arb_idle_o          (arb_idle)
   );
 
@@ -125,7 +142,18 @@ module tb_arb;
       .wl_reg_hit_o      (wl_hit),
       .wl_reg_wr_err_o   (wl_wr_err),
       .wl_map_seq_o      (map_seq),
-      .wl_map_change_o   (map_change)
+      .wl_map_change_o   (map_change),
+      .pv_job_result_i   (job_result),
+      .scrub_wl_region_i (region_cmd),
+      .scrub_arb_patrol_i(patrol),
+      .arb_wl_maint_start_i(maint_start),
+      .wl_arb_maint_o    (maint),
+      .wl_arb_rewrite_valid_o(rewrite_valid),
+      .wl_arb_rewrite_la_o(rewrite_la),
+      .wl_pv_spare_ptr_o (spare_ptr),
+      .wl_scrub_format_o (scrub_format),
+      .wl_scrub_migrate_o(scrub_migrate),
+      .wl_scrub_gap_o    (scrub_gap)
   );
 
   lzf_read_ref u_read_ref (
@@ -562,20 +590,43 @@ module tb_arb;
   xlate_t last_job_xl;
   event job_go;
 
+  // Maintenance side of the stand-in: the grants in order, the outcome the
+  // next job reports, and the patrol request with its acknowledge
+  job_grant_t job_log[$];
+  job_grant_t job_now;
+  int unsigned maint_started;
+  int unsigned job_spares;
+  logic job_saved;
+  logic job_programmed;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pv_done <= 1'b0;
     end else if (pv_job.valid) begin
-      if (!lb_job.valid || (pv_job.entry != lb_job.entry)) begin
-        fail("job started on an entry that is not the ready one");
+      if (pv_job.kind == JOB_HOST) begin
+        if (!lb_job.valid || (pv_job.entry != lb_job.entry)) begin
+          fail("job started on an entry that is not the ready one");
+        end
+        jobs_started <= jobs_started + 1;
+        lb_job.valid <= 1'b0;
+      end else begin
+        maint_started <= maint_started + 1;
       end
-      jobs_started <= jobs_started + 1;
+      if ((pv_job.kind == JOB_PATROL) != patrol_ack) begin
+        fail("patrol acknowledge does not match the patrol grant");
+      end
+      if (patrol_ack) begin
+        patrol <= '0;
+      end
       job_start_cycle <= cycle;
       reads_at_job_start <= reads_accepted + retries_acked;
       last_job_la <= pv_job.la;
       last_job_xl <= pv_job.xl;
-      lb_job.valid <= 1'b0;
+      job_now <= pv_job;
+      job_log.push_back(pv_job);
       ->job_go;
+    end else if (patrol_ack) begin
+      fail("patrol acknowledged without a grant");
     end
   end
 
@@ -619,8 +670,22 @@ module tb_arb;
     repeat (job_hold_cycles) @(posedge clk);
     if (!rst_n) return;
     pv_done <= 1'b1;
+    job_result <= '{
+        valid: 1'b1,
+        kind: job_now.kind,
+        la: job_now.la,
+        slot: job_now.xl.slot,
+        programmed: job_programmed,
+        spares: RERUN_W'(job_spares),
+        src_uncorr: 1'b0,
+        saved: job_saved,
+        write_fail: 1'b0
+    };
     @(posedge clk);
     pv_done <= 1'b0;
+    job_result <= '0;
+    job_spares <= 0;
+    job_saved <= 1'b0;
   endtask
 
   initial begin
@@ -661,6 +726,13 @@ module tb_arb;
     dec_ready <= 1'b1;
     pv_sense <= '0;
     cs_pulse <= '0;
+    job_result <= '0;
+    region_cmd <= '0;
+    patrol <= '0;
+    job_spares <= 0;
+    job_saved <= 1'b0;
+    job_programmed <= 1'b1;
+    job_log.delete();
     pv_prog = '0;
     pv_region <= '0;
     reg_wr   = '0;
@@ -675,6 +747,7 @@ module tb_arb;
     senses_checked <= 0;
     results_checked <= 0;
     jobs_started <= 0;
+    maint_started <= 0;
     pulses_seen <= 0;
     pulse_done_seen <= 0;
     held_senses <= 0;
@@ -1075,6 +1148,17 @@ module tb_arb;
         model_retire_valid[i] = 1'b0;
         reg_write(RA_RETIRE0 + 10'(i), 32'(0), err);
       end
+      if (m == 0) begin
+        reg_write(RA_SPARE_PTR, 32'd100, err);
+        reg_read(RA_SPARE_PTR, data, hit);
+        if (!hit || data != 32'(SPARES)) fail($sformatf("SPARE_PTR 100 stored as %0d", data));
+        reg_write(RA_SPARE_PTR, 32'd17, err);
+        reg_read(RA_SPARE_PTR, data, hit);
+        if (!hit || data != 32'd17) fail("SPARE_PTR readback");
+      end
+      // every spare claimed, so any of them may take an entry
+      reg_write(RA_SPARE_PTR, 32'(SPARES), err);
+      if (err) fail("SPARE_PTR write refused");
       entries = $urandom_range(SPARES, 0);
       for (int i = 0; i < entries; i++) begin
         slot_t slot;
@@ -1099,15 +1183,10 @@ module tb_arb;
         reg_write(RA_GAP, 32'h0000_ffff, err);
         reg_read(RA_GAP, data, hit);
         if (!hit || data != 32'(LINES)) fail($sformatf("GAP 0xffff stored as %0d", data));
-        reg_write(RA_SPARE_PTR, 32'd100, err);
-        reg_read(RA_SPARE_PTR, data, hit);
-        if (!hit || data != 32'(SPARES)) fail($sformatf("SPARE_PTR 100 stored as %0d", data));
-        reg_write(RA_SPARE_PTR, 32'd17, err);
-        reg_read(RA_SPARE_PTR, data, hit);
-        if (!hit || data != 32'd17) fail("SPARE_PTR readback");
         reg_write(RA_REWRITE, 32'h8000_1234, err);
         reg_read(RA_REWRITE, data, hit);
         if (err || !hit || data != 32'h8000_1234) fail("REWRITE readback");
+        reg_write(RA_REWRITE, 32'h0000_1234, err);
         reg_write(RA_GAP, 32'(model_gap), err);
       end
       // readback

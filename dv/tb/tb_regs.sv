@@ -121,7 +121,18 @@ module tb_regs;
       .wl_reg_hit_o      (wl_reg_hit),
       .wl_reg_wr_err_o   (wl_reg_wr_err),
       .wl_map_seq_o      (),
-      .wl_map_change_o   ()
+      .wl_map_change_o   (),
+      .pv_job_result_i   ('0),
+      .scrub_wl_region_i ('0),
+      .scrub_arb_patrol_i('0),
+      .arb_wl_maint_start_i(1'b0),
+      .wl_arb_maint_o    (),
+      .wl_arb_rewrite_valid_o(),
+      .wl_arb_rewrite_la_o(),
+      .wl_pv_spare_ptr_o (),
+      .wl_scrub_format_o (),
+      .wl_scrub_migrate_o(),
+      .wl_scrub_gap_o    ()
   );
 
   lzf_read_ref u_read_ref (
