@@ -35,6 +35,7 @@ module lzf_op_arb
     output job_grant_t                    arb_pv_job_o,
     input  logic                          pv_arb_done_i,
     input  job_grant_t                    wl_arb_maint_i,
+    input  logic                          wl_arb_maint_first_i,
     input  logic                          wl_arb_rewrite_valid_i,
     input  la_t                           wl_arb_rewrite_la_i,
     output logic                          arb_wl_maint_start_o,
@@ -67,12 +68,14 @@ module lzf_op_arb
 
   // Maintenance jobs. The wear leveler offers the next one with its
   // translations, from flops. A restore or a gap move goes before every read and
-  // host job, a patrol job only when nothing else wants the macro.
+  // host job, which wait from the cycle it becomes ready, a patrol job only when
+  // nothing else wants the macro.
   logic maint_first;
   logic maint_last;
 
-  assign maint_first = wl_arb_maint_i.valid && (wl_arb_maint_i.kind != JOB_PATROL);
-  assign maint_last = wl_arb_maint_i.valid && (wl_arb_maint_i.kind == JOB_PATROL);
+  assign maint_first = wl_arb_maint_first_i;
+  assign maint_last = wl_arb_maint_i.valid && (wl_arb_maint_i.kind == JOB_PATROL)
+      && !wl_arb_maint_first_i;
 
   // Decision cycle
   logic map_hold;
@@ -111,7 +114,7 @@ module lzf_op_arb
       && (job_due || (!rd_arb_retry_i.valid && !rd_arb_sense_i.valid));
 
   // Every maintenance job senses its source first, so it needs decoder room
-  assign maint_decide = macro_free && dec_arb_ready_i
+  assign maint_decide = macro_free && dec_arb_ready_i && wl_arb_maint_i.valid
       && (maint_first || (maint_last && !job_ready && !rd_arb_retry_i.valid
       && !rd_arb_sense_i.valid));
 

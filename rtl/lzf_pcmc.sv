@@ -196,6 +196,7 @@ module lzf_pcmc
 
   // Maintenance jobs and the map as the scrub unit sees it
   job_grant_t wl_arb_maint;
+  logic wl_arb_maint_first;
   logic wl_arb_rewrite_valid;
   la_t wl_arb_rewrite_la;
   logic arb_wl_maint_start;
@@ -378,6 +379,7 @@ module lzf_pcmc
       .arb_pv_job_o        (arb_pv_job),
       .pv_arb_done_i       (pv_arb_done),
       .wl_arb_maint_i      (wl_arb_maint),
+      .wl_arb_maint_first_i(wl_arb_maint_first),
       .wl_arb_rewrite_valid_i(wl_arb_rewrite_valid),
       .wl_arb_rewrite_la_i (wl_arb_rewrite_la),
       .arb_wl_maint_start_o(arb_wl_maint_start),
@@ -407,6 +409,7 @@ module lzf_pcmc
       .scrub_arb_patrol_i(scrub_arb_patrol),
       .arb_wl_maint_start_i(arb_wl_maint_start),
       .wl_arb_maint_o    (wl_arb_maint),
+      .wl_arb_maint_first_o(wl_arb_maint_first),
       .wl_arb_rewrite_valid_o(wl_arb_rewrite_valid),
       .wl_arb_rewrite_la_o(wl_arb_rewrite_la),
       .wl_pv_spare_ptr_o (wl_pv_spare_ptr),

@@ -29,6 +29,7 @@ module lzf_wear_lvl
     input  patrol_req_t              scrub_arb_patrol_i,
     input  logic                     arb_wl_maint_start_i,
     output job_grant_t               wl_arb_maint_o,
+    output logic                     wl_arb_maint_first_o,
     output logic                     wl_arb_rewrite_valid_o,
     output la_t                      wl_arb_rewrite_la_o,
     output logic    [     SPARE_W:0] wl_pv_spare_ptr_o,
@@ -397,6 +398,10 @@ module lzf_wear_lvl
   assign restore_ready = rewrite_q.valid && cfg_i.host_en && (!cfg_i.map_sync || save_covered);
   assign move_ready = move_due_q && cfg_i.host_en && !rewrite_q.valid
       && (cfg_i.gap_interval != '0) && !map_hold;
+
+  // A ready restore or move stops reads and host programs at once, while its
+  // offer is still being built
+  assign wl_arb_maint_first_o = restore_ready || move_ready;
 
   // Table views for the maintenance translation
   logic map_update;

@@ -22,5 +22,11 @@ bind lzf_op_arb lzf_arb_chk u_lzf_arb_chk (
     .mp_arb_issue_ok_i   (mp_arb_issue_ok_i),
     .arb_pv_job_o        (arb_pv_job_o),
     .pv_arb_done_i       (pv_arb_done_i),
+    .wl_arb_maint_i      (wl_arb_maint_i),
+    .wl_arb_maint_first_i(wl_arb_maint_first_i),
+    .wl_arb_rewrite_valid_i(wl_arb_rewrite_valid_i),
+    .wl_arb_rewrite_la_i (wl_arb_rewrite_la_i),
+    .arb_wl_maint_start_o(arb_wl_maint_start_o),
+    .arb_scrub_patrol_ack_o(arb_scrub_patrol_ack_o),
     .arb_idle_o          (arb_idle_o)
 );

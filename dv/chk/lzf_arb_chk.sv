@@ -24,6 +24,12 @@ module lzf_arb_chk
     input logic                          mp_arb_issue_ok_i,
     input job_grant_t                    arb_pv_job_o,
     input logic                          pv_arb_done_i,
+    input job_grant_t                    wl_arb_maint_i,
+    input logic                          wl_arb_maint_first_i,
+    input logic                          wl_arb_rewrite_valid_i,
+    input la_t                           wl_arb_rewrite_la_i,
+    input logic                          arb_wl_maint_start_o,
+    input logic                          arb_scrub_patrol_ack_o,
     input logic                          arb_idle_o
 );
 
@@ -46,9 +52,29 @@ module lzf_arb_chk
 
   assign read_take = rd_arb_sense_i.valid && arb_rd_sense_ok_o;
   assign retry_take = arb_rd_retry_ack_o;
-  assign job_take = arb_wl_pre_valid_o && !read_take && !retry_take;
+  logic other_take;
+  logic maint_first;
+  logic maint_turn;
+  logic host_turn;
+  logic host_start;
+  logic rewrite_hold;
+
+  assign other_take = arb_wl_pre_valid_o && !read_take && !retry_take;
   assign map_hold = cfg_i.map_sync && (wl_map_seq_i != cfg_i.map_ack);
-  assign job_ready = lb_arb_job_i.valid && !map_hold;
+  assign rewrite_hold = wl_arb_rewrite_valid_i && (lb_arb_job_i.la == wl_arb_rewrite_la_i);
+  assign job_ready = lb_arb_job_i.valid && !map_hold && !rewrite_hold;
+  assign maint_first = wl_arb_maint_first_i;
+  assign host_turn = job_ready && !maint_first
+      && (job_due || (!rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
+  assign maint_turn = wl_arb_maint_i.valid && dec_arb_ready_i
+      && (maint_first || (!job_ready && !rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
+
+  a_maint_first_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wl_arb_maint_i.valid && (wl_arb_maint_i.kind != JOB_PATROL)) |-> wl_arb_maint_first_i)
+  else $error("restore or move offered while not ready");
+  assign job_take = other_take && host_turn;
+  assign host_start = arb_pv_job_o.valid && (arb_pv_job_o.kind == JOB_HOST);
   assign job_due = job_ready && (lb_arb_full_i || ((cfg_i.read_run_limit != '0)
       && (passed_q >= cfg_i.read_run_limit)));
 
@@ -63,7 +89,7 @@ module lzf_arb_chk
       end else if (pv_arb_done_i) begin
         held_q <= 1'b0;
       end
-      if (arb_pv_job_o.valid) begin
+      if (host_start) begin
         passed_q <= '0;
       end else if ((read_take || retry_take) && job_ready && (passed_q != '1)) begin
         passed_q <= passed_q + 1'b1;
@@ -126,9 +152,18 @@ module lzf_arb_chk
   else $error("read granted past a due job");
 
   a_job_needs_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_take |-> job_ready && (job_due || (!rd_arb_sense_i.valid && !rd_arb_retry_i.valid)))
+  assert property (@(posedge clk) disable iff (!rst_n) other_take |-> host_turn || maint_turn)
   else $error("job chosen out of turn");
+
+  a_maint_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_first |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o && !job_take)
+  else $error("read or host job granted past a due restore or gap move");
+
+  a_rewrite_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (host_start && wl_arb_rewrite_valid_i) |-> (arb_pv_job_o.la != wl_arb_rewrite_la_i))
+  else $error("host program of the line being rewritten in place");
 
   a_held_job_not_started :
   assert property (@(posedge clk) disable iff (!rst_n) job_take |-> !map_hold)
@@ -138,7 +173,7 @@ module lzf_arb_chk
   // marks it as picked
   a_job_pre_la :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_take |-> !arb_wl_pre_host_o && (arb_wl_pre_la_o == lb_arb_job_i.la))
+      (job_take && !maint_turn) |-> !arb_wl_pre_host_o && (arb_wl_pre_la_o == lb_arb_job_i.la))
   else $error("job translated with the wrong line");
 
   a_read_pre_la :
@@ -162,11 +197,34 @@ module lzf_arb_chk
 
   a_job_start_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (arb_lb_start_valid_o == arb_pv_job_o.valid)
-      && (!arb_pv_job_o.valid || ((arb_lb_start_entry_o == arb_pv_job_o.entry)
-                                  && (arb_pv_job_o.kind == JOB_HOST)
-                                  && (arb_pv_job_o.xl == wl_xlate_i))))
+      (arb_lb_start_valid_o == host_start)
+      && (!host_start || ((arb_lb_start_entry_o == arb_pv_job_o.entry)
+                          && (arb_pv_job_o.xl == wl_xlate_i))))
   else $error("job grant and line-buffer start disagree");
+
+  // A maintenance grant is the wear leveler's offer as it stands
+  job_grant_t maint_offer;
+
+  always_comb begin
+    maint_offer = wl_arb_maint_i;
+    maint_offer.valid = 1'b1;
+  end
+
+  a_maint_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_pv_job_o.valid && !host_start) |-> wl_arb_maint_i.valid && (arb_pv_job_o == maint_offer)
+                                               && arb_wl_maint_start_o)
+  else $error("maintenance grant differs from the offer");
+
+  a_maint_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_wl_maint_start_o |-> arb_pv_job_o.valid && !host_start)
+  else $error("maintenance start without its grant");
+
+  a_patrol_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_scrub_patrol_ack_o == (arb_pv_job_o.valid && (arb_pv_job_o.kind == JOB_PATROL)))
+  else $error("patrol acknowledge without a patrol grant, or missing");
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) held_q |-> !arb_idle_o)
@@ -190,6 +248,8 @@ module lzf_arb_chk
         arb_mp_sense_o.valid,
         arb_pv_job_o.valid,
         arb_lb_start_valid_o,
+        arb_wl_maint_start_o,
+        arb_scrub_patrol_ack_o,
         arb_idle_o
       }
   ))

@@ -86,6 +86,7 @@ module tb_arb;
   patrol_req_t patrol;
   logic patrol_ack;
   job_grant_t maint;
+  logic maint_first;
   logic rewrite_valid;
   la_t rewrite_la;
   logic maint_start;
@@ -120,6 +121,7 @@ module tb_arb;
       .arb_pv_job_o        (pv_job),
       .pv_arb_done_i       (pv_done),
       .wl_arb_maint_i      (maint),
+      .wl_arb_maint_first_i(maint_first),
       .wl_arb_rewrite_valid_i(rewrite_valid),
       .wl_arb_rewrite_la_i (rewrite_la),
       .arb_wl_maint_start_o(maint_start),
@@ -148,6 +150,7 @@ module tb_arb;
       .scrub_arb_patrol_i(patrol),
       .arb_wl_maint_start_i(maint_start),
       .wl_arb_maint_o    (maint),
+      .wl_arb_maint_first_o(maint_first),
       .wl_arb_rewrite_valid_o(rewrite_valid),
       .wl_arb_rewrite_la_o(rewrite_la),
       .wl_pv_spare_ptr_o (spare_ptr),
@@ -366,10 +369,18 @@ module tb_arb;
   fmt_e model_fmt[REGIONS];
   int unsigned model_age[REGIONS];
   int unsigned model_pcount[REGIONS];
+  int unsigned model_spare_ptr;
+  logic model_rewrite_valid;
+  slot_t model_rewrite_slot;
+  int unsigned model_seq;
 
   function automatic void model_reset();
     model_start = '0;
     model_gap   = slot_t'(GAP_RESET);
+    model_spare_ptr = 0;
+    model_rewrite_valid = 1'b0;
+    model_rewrite_slot = '0;
+    model_seq = 0;
     for (int i = 0; i < SPARES; i++) begin
       model_retire_valid[i] = 1'b0;
       model_retire_slot[i]  = '0;
@@ -404,6 +415,75 @@ module tb_arb;
     end
     return slot;
   endfunction
+
+  function automatic row_t model_slot_row(slot_t slot);
+    for (int i = 0; i < SPARES; i++) begin
+      if (model_retire_valid[i] && (model_retire_slot[i] == slot)) begin
+        return row_t'(SPARE_BASE + model_retire_spare[i]);
+      end
+    end
+    return slot;
+  endfunction
+
+  function automatic region_t model_slot_region(slot_t slot);
+    return (slot >= slot_t'(LINES)) ? region_t'(REGIONS - 1) : region_t'(slot >> REGION_SHIFT);
+  endfunction
+
+  function automatic la_t model_slot_la(slot_t slot);
+    return la_t'((int'(slot) - ((slot > model_gap) ? 1 : 0) - int'(model_start) + 2 * LINES)
+                 % LINES);
+  endfunction
+
+  // Map changes of a job completion, as the specification gives them
+  always @(posedge clk) begin
+    if (rst_n && job_result.valid) begin
+      logic changed;
+      changed = 1'b0;
+      if (job_result.spares != 0) begin
+        int entry;
+        entry = -1;
+        for (int i = 0; i < SPARES; i++) begin
+          if (model_retire_valid[i] && (model_retire_slot[i] == job_result.slot)) entry = i;
+        end
+        if (entry < 0) begin
+          for (int i = 0; i < SPARES; i++) begin
+            if (!model_retire_valid[i]) begin
+              entry = i;
+              break;
+            end
+          end
+        end
+        model_retire_valid[entry] = 1'b1;
+        model_retire_slot[entry] = job_result.slot;
+        model_retire_spare[entry] = SPARE_W'(model_spare_ptr + job_result.spares - 1);
+        model_spare_ptr += job_result.spares;
+        changed = 1'b1;
+      end
+      if (job_result.kind == JOB_MOVE) begin
+        if (model_gap == 0) begin
+          model_gap = slot_t'(LINES);
+          model_start = la_t'(model_start + 1);
+        end else begin
+          model_gap = model_gap - 1;
+        end
+        changed = 1'b1;
+      end
+      if ((job_result.kind == JOB_PATROL) && job_result.saved) begin
+        model_rewrite_valid = 1'b1;
+        model_rewrite_slot = job_now.src.slot;
+        changed = 1'b1;
+      end
+      if (job_result.kind == JOB_RESTORE) begin
+        model_rewrite_valid = 1'b0;
+        changed = 1'b1;
+      end
+      if (changed) model_seq++;
+    end
+    if (rst_n && region_cmd.valid) begin
+      if (region_cmd.op == REGION_MIGRATE_START) model_fmt[region_cmd.region] = FMT_T4;
+      model_seq++;
+    end
+  end
 
   function automatic int unsigned bucket_of(longint unsigned value, longint unsigned t0,
                                             longint unsigned t1, longint unsigned t2);
@@ -595,6 +675,7 @@ module tb_arb;
   job_grant_t job_log[$];
   job_grant_t job_now;
   int unsigned maint_started;
+  int unsigned reads_at_done;
   int unsigned job_spares;
   logic job_saved;
   logic job_programmed;
@@ -670,6 +751,7 @@ module tb_arb;
     repeat (job_hold_cycles) @(posedge clk);
     if (!rst_n) return;
     pv_done <= 1'b1;
+    reads_at_done = reads_accepted + retries_acked;
     job_result <= '{
         valid: 1'b1,
         kind: job_now.kind,
@@ -768,6 +850,8 @@ module tb_arb;
     while (((reads_left != 0) || rd_sense.valid || rd_retry.valid || (expect_cmd.size() != 0) ||
             (expect_res.size() != 0) || !arb_idle || !mp_idle) && (cycle < limit));
     if (cycle >= limit) begin
+      $display("DEBUG reads_left %0d rd %b retry %b cmd %0d res %0d arb_idle %b mp_idle %b sense_ok %b maint %b first %b job %b busy %b",
+        reads_left, rd_sense.valid, rd_retry.valid, expect_cmd.size(), expect_res.size(), arb_idle, mp_idle, sense_ok, maint.valid, maint_first, lb_job.valid, u_op_arb.job_busy_q);
       fail("timeout waiting for idle");
     end
   endtask
@@ -1343,6 +1427,389 @@ module tb_arb;
              data);
   endtask
 
+
+  // Maintenance jobs
+
+  // Stops the read stream away from the clock edge, where the driver counts it down
+  task automatic stop_reads();
+    @(negedge clk);
+    reads_left <= 0;
+  endtask
+
+  task automatic map_setup(la_t start, slot_t gap);
+    logic err;
+    cfg.host_en = 1'b0;
+    @(posedge clk);
+    model_start = start;
+    model_gap = gap;
+    reg_write(RA_START, 32'(start), err);
+    if (err) fail("START write refused");
+    reg_write(RA_GAP, 32'(gap), err);
+    if (err) fail("GAP write refused");
+  endtask
+
+  task automatic retire_setup(int entry, slot_t slot, int spare);
+    logic err;
+    model_retire_valid[entry] = 1'b1;
+    model_retire_slot[entry] = slot;
+    model_retire_spare[entry] = SPARE_W'(spare);
+    reg_write(RA_RETIRE0 + 10'(entry), {1'b1, 9'b0, SPARE_W'(spare), slot}, err);
+    if (err) fail("retirement write refused");
+  endtask
+
+  task automatic host_job(lb_idx_t entry, la_t la);
+    int unsigned jobs_before;
+    jobs_before = jobs_started;
+    lb_job <= '{valid: 1'b1, entry: entry, la: la, partial: 1'b0};
+    do @(posedge clk); while (jobs_started == jobs_before);
+    do @(posedge clk); while (!pv_done);
+    @(posedge clk);
+  endtask
+
+  task automatic wait_jobs(int unsigned count);
+    int unsigned limit;
+    limit = cycle + TIMEOUT;
+    while ((job_log.size() < count) && (cycle < limit)) @(posedge clk);
+    if (job_log.size() < count) fail($sformatf("%0d jobs granted, %0d expected", job_log.size(),
+                                               count));
+    do @(posedge clk); while (!arb_idle && (cycle < limit));
+  endtask
+
+  function automatic void check_xlate(string what, xlate_t xl, slot_t slot, fmt_e fmt);
+    if ((xl.slot != slot) || (xl.row != model_slot_row(slot))
+        || (xl.region != model_slot_region(slot)) || (xl.fmt != fmt)) begin
+      fail($sformatf("%s: %p, expected slot %0d row %0d region %0d fmt %0d", what, xl, slot,
+                     model_slot_row(slot), model_slot_region(slot), fmt));
+    end
+  endfunction
+
+  function automatic void check_move(job_grant_t job);
+    slot_t src;
+    src = (model_gap == 0) ? slot_t'(LINES) : model_gap - 1'b1;
+    if (job.kind != JOB_MOVE) begin
+      fail($sformatf("job %s granted where a gap move is due", job.kind.name()));
+      return;
+    end
+    check_xlate("move source", job.src, src, model_fmt[model_slot_region(src)]);
+    check_xlate("move destination", job.xl, model_gap, model_fmt[model_slot_region(model_gap)]);
+    if (job.la != model_slot_la(src)) begin
+      fail($sformatf("move of line %0d, expected %0d", job.la, model_slot_la(src)));
+    end
+  endfunction
+
+  // Gap moves every GAP_INTERVAL host programs, through the wrap of GAP at 0,
+  // ahead of a saturating read stream, with retired source and destination
+  // slots and reads checked against the moved map throughout
+  task automatic test_gap_moves(int unsigned moves);
+    int unsigned interval;
+    logic [31:0] data;
+    logic hit;
+    logic err;
+    int unsigned programs;
+    interval = 2;
+    cfg = default_cfg();
+    cfg.gap_interval = 16'(interval);
+    apply_reset();
+    wait_up();
+    map_setup(la_t'($urandom), slot_t'(moves / 2));
+    reg_write(RA_SPARE_PTR, 32'd10, err);
+    model_spare_ptr = 10;
+    retire_setup(0, slot_t'(0), 3);
+    retire_setup(1, slot_t'(LINES), 7);
+    retire_setup(2, slot_t'(moves / 2 - 1), 9);
+    reg_write(RA_REGION0 + 10'(REGIONS - 1), 32'd1, err);
+    model_fmt[REGIONS-1] = FMT_T4;
+    cfg.host_en = 1'b1;
+    reads_left <= 100000;
+    programs = 0;
+    for (int m = 0; m < moves; m++) begin
+      int unsigned seq_before;
+      int unsigned reads_before;
+      for (int k = 0; k < interval; k++) begin
+        host_job(lb_idx_t'(programs), la_t'($urandom));
+        programs++;
+      end
+      reads_before = reads_at_done;
+      seq_before = model_seq;
+      do @(posedge clk); while (maint_started != m + 1);
+      check_move(job_now);
+      if (reads_at_job_start != reads_before) begin
+        fail($sformatf("%0d reads passed a due gap move", reads_at_job_start - reads_before));
+      end
+      do @(posedge clk); while (!pv_done);
+      repeat (2) @(posedge clk);
+      if (map_seq != 16'(model_seq) || model_seq != seq_before + 1) begin
+        fail($sformatf("MAP_SEQ %0d after a move, expected %0d", map_seq, model_seq));
+      end
+    end
+    repeat (100) @(posedge clk);
+    stop_reads();
+    wait_idle();
+    reg_read(RA_GAP, data, hit);
+    if (data != 32'(model_gap)) fail($sformatf("GAP %0d, expected %0d", data, model_gap));
+    reg_read(RA_START, data, hit);
+    if (data != 32'(model_start)) fail($sformatf("START %0d, expected %0d", data, model_start));
+    if (maint_started != moves) fail($sformatf("%0d moves for %0d due", maint_started, moves));
+
+    // GAP_INTERVAL 0 holds the count: no move however many programs complete
+    cfg.gap_interval = '0;
+    stop_reads();
+    for (int k = 0; k < 5; k++) host_job(lb_idx_t'(k), la_t'($urandom));
+    repeat (20) @(posedge clk);
+    if (maint_started != moves) fail("gap move with GAP_INTERVAL 0");
+    $display("gap moves: %0d moves after %0d programs, GAP %0d START %0d, none at interval 0",
+             maint_started, programs, model_gap, model_start);
+  endtask
+
+  // Retirements of completed programs: a new slot takes the lowest free entry,
+  // a slot retired again keeps its entry and gets the last spare claimed
+  task automatic test_retire_jobs();
+    logic [31:0] data;
+    logic hit;
+    logic err;
+    slot_t slot;
+    la_t la;
+    cfg = default_cfg();
+    cfg.gap_interval = '0;
+    apply_reset();
+    wait_up();
+    map_setup(la_t'(1000), slot_t'(5000));
+    reg_write(RA_SPARE_PTR, 32'd4, err);
+    model_spare_ptr = 4;
+    retire_setup(0, slot_t'(77), 0);
+    retire_setup(2, slot_t'(78), 3);
+    cfg.host_en = 1'b1;
+    la = la_t'(4321);
+    slot = model_slot(la);
+    job_spares <= 1;
+    host_job(2'd0, la);
+    reg_read(RA_RETIRE0 + 10'd1, data, hit);
+    if (data != {1'b1, 9'b0, 6'd4, slot}) fail($sformatf("first retirement in RETIRE1: %h", data));
+    reg_read(RA_SPARE_PTR, data, hit);
+    if (data != 32'd5) fail($sformatf("SPARE_PTR %0d after one spare", data));
+    job_spares <= 2;
+    host_job(2'd1, la);
+    reg_read(RA_RETIRE0 + 10'd1, data, hit);
+    if (data != {1'b1, 9'b0, 6'd6, slot}) fail($sformatf("second retirement in RETIRE1: %h", data));
+    reg_read(RA_RETIRE0 + 10'd3, data, hit);
+    if (data != '0) fail("second retirement of a slot took a new entry");
+    reg_read(RA_SPARE_PTR, data, hit);
+    if (data != 32'd7) fail($sformatf("SPARE_PTR %0d after three spares", data));
+    host_job(2'd2, la);
+    if (map_seq != 16'd2 || model_seq != 2) fail($sformatf("MAP_SEQ %0d after two retirements",
+                                                           map_seq));
+    if (spare_ptr != 7) fail("spare pointer toward the sequencer");
+    read_la_use_fixed <= 1'b1;
+    read_la_fixed <= la;
+    reads_left <= 3;
+    wait_idle();
+    read_la_use_fixed <= 1'b0;
+    $display("retire jobs: slot %0d in entry 1 at spare 4, then 6, SPARE_PTR 7, MAP_SEQ %0d",
+             slot, map_seq);
+  endtask
+
+  // A patrol visit takes the macro only when nothing else wants it, saves into
+  // the gap row, and its restore then goes first
+  task automatic test_patrol_restore();
+    slot_t visit;
+    la_t visit_la;
+    logic [31:0] data;
+    logic hit;
+    logic err;
+    int unsigned reads_before;
+    cfg = default_cfg();
+    cfg.gap_interval = '0;
+    apply_reset();
+    wait_up();
+    map_setup(la_t'(321), slot_t'(9000));
+    visit = slot_t'(2050);
+    reg_write(RA_SPARE_PTR, 32'd12, err);
+    model_spare_ptr = 12;
+    retire_setup(5, visit, 11);
+    retire_setup(6, slot_t'(9000), 2);
+    reg_write(RA_REGION0 + 10'd2, 32'd1, err);
+    model_fmt[2] = FMT_T4;
+    visit_la = model_slot_la(visit);
+    cfg.host_en = 1'b1;
+
+    // held back by reads and a ready host job
+    reads_left <= 200;
+    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b1, migrating: 1'b0};
+    repeat (300) @(posedge clk);
+    if (maint_started != 0) fail("patrol job granted ahead of reads");
+    lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(17), partial: 1'b0};
+    do @(posedge clk); while (reads_left != 0);
+    wait_jobs(2);
+    if (job_log[0].kind != JOB_HOST || job_log[1].kind != JOB_PATROL) begin
+      fail("patrol job not after the reads and the host job");
+    end
+    check_xlate("patrol source", job_log[1].src, visit, FMT_T4);
+    check_xlate("patrol destination", job_log[1].xl, model_gap, FMT_T4);
+    if (job_log[1].la != visit_la || !job_log[1].rewrite_all || job_log[1].migrating) begin
+      fail("patrol grant line or flags");
+    end
+    if (patrol.valid) fail("patrol request not acknowledged");
+
+    // a visit that saves: the restore follows ahead of reads and a host job
+    job_saved <= 1'b1;
+    reads_left <= 100000;
+    repeat (50) @(posedge clk);
+    patrol <= '{valid: 1'b1, slot: slot_t'(100), rewrite_all: 1'b0, migrating: 1'b1};
+    stop_reads();
+    wait_jobs(3);
+    lb_job <= '{valid: 1'b1, entry: 2'd2, la: la_t'(18), partial: 1'b0};
+    reads_left <= 100000;
+    do @(posedge clk); while (maint_started != 3);
+    reads_before = reads_at_done;
+    if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
+    if (reads_at_job_start != reads_before) fail("reads passed a ready restore");
+    check_xlate("restore source", job_now.src, model_gap, model_fmt[model_slot_region(model_gap)]);
+    check_xlate("restore destination", job_now.xl, slot_t'(100), FMT_T2);
+    if (job_now.la != model_slot_la(slot_t'(100))) fail("restore line");
+    reg_read(RA_REWRITE, data, hit);
+    if (data != {1'b1, 15'b0, 16'd100}) fail($sformatf("REWRITE %h after the save", data));
+    do @(posedge clk); while (!pv_done);
+    repeat (2) @(posedge clk);
+    reg_read(RA_REWRITE, data, hit);
+    if (data != 32'd100) fail($sformatf("REWRITE %h after the restore", data));
+    if (map_seq != 16'd2) fail($sformatf("MAP_SEQ %0d after save and restore", map_seq));
+    stop_reads();
+    wait_idle();
+    $display("patrol and restore: patrol last, restore first, MAP_SEQ %0d", map_seq);
+  endtask
+
+  // A restored REWRITE record holds host programs of its line; HOST_EN then
+  // makes the restore the first job. With MAP_SYNC the restore of a save waits
+  // for MAP_ACK while reads go on.
+  task automatic test_rewrite_hold();
+    la_t held_la;
+    logic err;
+    int unsigned reads_before;
+    cfg = default_cfg();
+    cfg.gap_interval = '0;
+    apply_reset();
+    wait_up();
+    map_setup(la_t'(50), slot_t'(300));
+    reg_write(RA_REWRITE, {1'b1, 15'b0, 16'd700}, err);
+    model_rewrite_valid = 1'b1;
+    model_rewrite_slot = slot_t'(700);
+    held_la = model_slot_la(slot_t'(700));
+    repeat (2) @(posedge clk);
+    lb_job <= '{valid: 1'b1, entry: 2'd0, la: held_la, partial: 1'b0};
+    repeat (50) @(posedge clk);
+    if (jobs_started != 0) fail("host program of the REWRITE line started");
+    lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(held_la + 1), partial: 1'b0};
+    repeat (50) @(posedge clk);
+    if (jobs_started != 1 || maint_started != 0) fail("other host program or a restore");
+    lb_job <= '{valid: 1'b1, entry: 2'd0, la: held_la, partial: 1'b0};
+    cfg.host_en = 1'b1;
+    wait_jobs(3);
+    if (job_log[1].kind != JOB_RESTORE || job_log[2].kind != JOB_HOST) begin
+      fail("restore not first after HOST_EN");
+    end
+
+    // save with MAP_SYNC: the restore waits for MAP_ACK, reads do not
+    cfg.map_sync = 1'b1;
+    cfg.map_ack = 16'(map_seq);
+    patrol <= '{valid: 1'b1, slot: slot_t'(800), rewrite_all: 1'b0, migrating: 1'b0};
+    job_saved <= 1'b1;
+    wait_jobs(4);
+    reads_left <= 100000;
+    repeat (200) @(posedge clk);
+    if (maint_started != 2) fail("restore before MAP_ACK covered its save");
+    reads_before = reads_accepted;
+    if (reads_before < 10) fail("reads stopped behind a held restore");
+    cfg.map_ack = 16'(map_seq);
+    repeat (30) @(posedge clk);
+    if (maint_started != 3 || job_now.kind != JOB_RESTORE) fail("restore after MAP_ACK");
+    stop_reads();
+    wait_idle();
+    $display("rewrite hold: line %0d held, restore first after HOST_EN, and after MAP_ACK",
+             held_la);
+  endtask
+
+  // Moves and patrols wait while REWRITE is valid; a due move stops patrols;
+  // with MAP_SYNC a due move waits for MAP_ACK
+  task automatic test_maint_blocking();
+    logic err;
+    cfg = default_cfg();
+    cfg.gap_interval = 16'd1;
+    apply_reset();
+    wait_up();
+    map_setup(la_t'(9), slot_t'(40));
+    reg_write(RA_REWRITE, {1'b1, 15'b0, 16'd20}, err);
+    repeat (2) @(posedge clk);
+    cfg.map_sync = 1'b1;
+    cfg.map_ack = 16'd0;
+    host_job(2'd0, la_t'(3));
+    patrol <= '{valid: 1'b1, slot: slot_t'(5), rewrite_all: 1'b0, migrating: 1'b0};
+    repeat (40) @(posedge clk);
+    if (maint_started != 0) fail("maintenance job with HOST_EN clear");
+    cfg.host_en = 1'b1;
+    wait_jobs(2);
+    if (job_log[1].kind != JOB_RESTORE) fail("restore not first");
+    // the restore made MAP_SEQ 1: the due move waits for MAP_ACK and stops the patrol
+    reads_left <= 100000;
+    repeat (60) @(posedge clk);
+    if (maint_started != 1) fail("move or patrol while MAP_SYNC holds a due move");
+    if (reads_accepted < 4) fail("reads stopped behind a held move");
+    stop_reads();
+    cfg.map_ack = 16'(map_seq);
+    wait_jobs(4);
+    if (job_log[2].kind != JOB_MOVE) fail("move not after MAP_ACK");
+    if (job_log[3].kind != JOB_PATROL) fail("patrol not after the move");
+    wait_idle();
+    $display("maintenance blocking: restore, move, patrol in order, each on its condition");
+  endtask
+
+  // Region commands of the scrub unit
+  task automatic test_region_cmds();
+    logic [31:0] data;
+    logic hit;
+    cfg = default_cfg();
+    apply_reset();
+    wait_up();
+    @(negedge clk);
+    region_cmd = '{valid: 1'b1, region: region_t'(5), op: REGION_MIGRATE_START};
+    @(negedge clk);
+    region_cmd = '0;
+    repeat (2) @(posedge clk);
+    reg_read(RA_REGION0 + 10'd5, data, hit);
+    if (data != 32'd3 || !scrub_format[5] || !scrub_migrate[5] || map_seq != 16'd1) begin
+      fail($sformatf("migration start: REGION5 %h, MAP_SEQ %0d", data, map_seq));
+    end
+    @(negedge clk);
+    region_cmd = '{valid: 1'b1, region: region_t'(5), op: REGION_MIGRATE_DONE};
+    @(negedge clk);
+    region_cmd = '0;
+    repeat (2) @(posedge clk);
+    reg_read(RA_REGION0 + 10'd5, data, hit);
+    if (data != 32'd1 || !scrub_format[5] || scrub_migrate[5] || map_seq != 16'd2) begin
+      fail($sformatf("migration done: REGION5 %h, MAP_SEQ %0d", data, map_seq));
+    end
+    if (scrub_gap != slot_t'(GAP_RESET)) fail("GAP toward the scrub unit");
+    $display("region commands: t=4 and MIGRATE set, MIGRATE cleared, MAP_SEQ %0d", map_seq);
+  endtask
+
+  // A read that arrives while a patrol job runs goes next, before another patrol
+  task automatic test_patrol_read_wait();
+    int unsigned reads_before;
+    cfg = default_cfg();
+    apply_reset();
+    wait_up();
+    cfg.host_en = 1'b1;
+    job_senses <= 3;
+    patrol <= '{valid: 1'b1, slot: slot_t'(10), rewrite_all: 1'b0, migrating: 1'b0};
+    do @(posedge clk); while (maint_started != 1);
+    reads_left <= 1;
+    repeat (3) @(posedge clk);
+    patrol <= '{valid: 1'b1, slot: slot_t'(11), rewrite_all: 1'b0, migrating: 1'b0};
+    do @(posedge clk); while (maint_started != 2);
+    if (reads_at_job_start != 1) fail("read waited for more than the patrol job");
+    wait_idle();
+    $display("patrol read wait: read granted between two patrol jobs");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1367,6 +1834,13 @@ module tb_arb;
     test_ready_drops(400, 3);
     test_translation(24, 40);
     test_references();
+    test_region_cmds();
+    test_retire_jobs();
+    test_gap_moves(6);
+    test_patrol_restore();
+    test_rewrite_hold();
+    test_maint_blocking();
+    test_patrol_read_wait();
     if (errors == 0) begin
       $display("PASS tb_arb: %0d cycles", cycle);
       $finish;

@@ -127,6 +127,7 @@ module tb_regs;
       .scrub_arb_patrol_i('0),
       .arb_wl_maint_start_i(1'b0),
       .wl_arb_maint_o    (),
+      .wl_arb_maint_first_o(),
       .wl_arb_rewrite_valid_o(),
       .wl_arb_rewrite_la_o(),
       .wl_pv_spare_ptr_o (),
