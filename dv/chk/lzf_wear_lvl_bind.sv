@@ -9,5 +9,18 @@ bind lzf_wear_lvl lzf_wear_lvl_chk u_lzf_wear_lvl_chk (
     .rd_wl_host_la_i   (rd_wl_host_la_i),
     .wl_xlate_o        (wl_xlate_o),
     .reg_unit_wr_i     (reg_unit_wr_i),
-    .wl_reg_wr_err_o   (wl_reg_wr_err_o)
+    .wl_reg_wr_err_o   (wl_reg_wr_err_o),
+    .wl_map_seq_o      (wl_map_seq_o),
+    .pv_job_result_i   (pv_job_result_i),
+    .scrub_wl_region_i (scrub_wl_region_i),
+    .arb_wl_maint_start_i(arb_wl_maint_start_i),
+    .wl_arb_maint_o    (wl_arb_maint_o),
+    .wl_pv_spare_ptr_o (wl_pv_spare_ptr_o),
+    .start_dut         (start_q),
+    .gap_dut           (gap_q),
+    .rewrite_valid_dut (rewrite_q.valid),
+    .rewrite_slot_dut  (rewrite_q.slot),
+    .retire_valid      (retire_valid),
+    .retire_slot       (retire_slot),
+    .retire_spare      (retire_spare)
 );
