@@ -421,6 +421,13 @@ map change. No gap move starts while HOST_EN is clear or a REWRITE record is val
 decided in the cycle in which a move completes, so every later translation uses the new START and
 GAP.
 
+The count advances with every host program job that completes and programmed its row, so a fill
+read that failed does not count. When it reaches GAP_INTERVAL it restarts at 0 and one move becomes
+due. A move that is due waits, and stays due, while GAP_INTERVAL is 0. With MAP_SYNC set a due move
+waits, like a host program, until MAP_ACK equals MAP_SEQ, and reads go on meanwhile. While a move
+is due no patrol job starts. The move takes the macro within three cycles of the completion that
+made it due, before any read or host program.
+
 Retirement
 ~~~~~~~~~~
 
@@ -450,6 +457,13 @@ is refused.
 The retirements of line jobs are not compared. They cannot create a duplicate, because a slot that
 has an entry keeps it and a new spare comes from SPARE_PTR, which only increments, and the APB
 rules above keep SPARE_PTR above every spare of a valid entry.
+
+A job that claimed k spares (``spares`` of its result, 1 or 2) writes spare SPARE_PTR + k - 1 into
+the entry of its destination slot and advances SPARE_PTR by k. For example, with SPARE_PTR = 4 and
+no entry for slot 900, a host program of slot 900 that reran twice stores {VALID, SPARE 5, SLOT 900}
+in the lowest-numbered invalid entry and leaves SPARE_PTR at 6. The destination slot is the slot
+the job programmed: the line's slot for a host program, the gap slot for a move or a patrol save,
+and the REWRITE slot for a restore.
 
 Reads and references
 --------------------
@@ -611,6 +625,11 @@ write:
 
 STATUS.MAP_HOLD reads 1 while MAP_SYNC is set and MAP_ACK differs from MAP_SEQ.
 
+A region command of the scrub unit that falls in the done cycle of a job is a change of its own,
+so MAP_SEQ then advances by two. A REWRITE record written over APB counts as saved, and its change
+number is the MAP_SEQ value at the write. After a reset that is 0, which the reset MAP_ACK already
+covers, so the restore does not wait for MAP_ACK.
+
 Software saves the map on each MAP_CHANGE interrupt: it reads MAP_SEQ (N), reads START, GAP,
 SPARE_PTR, REWRITE, REGION0 to REGION31, the valid RETIREn entries, PCOUNT0 to PCOUNT31 and AGE0 to
 AGE31, stores them in non-volatile memory, reads MAP_SEQ again and, if it is still N, writes N to
@@ -747,8 +766,15 @@ When the macro is free it is granted in this order:
 3. The oldest ready host program job.
 4. A patrol job (scrub, refresh save or migration save).
 
-A held program (MAP_SYNC, MAP_ACK behind MAP_SEQ) is not ready in any of these rules. A read is
-granted only when the decoder has room for its result, so a sensed line is never lost.
+A held program (MAP_SYNC, MAP_ACK behind MAP_SEQ) is not ready in any of these rules, and neither
+is a program of the line in slot REWRITE.SLOT while REWRITE.VALID is set. A read is
+granted only when the decoder has room for its result, and so is every maintenance job, because
+each senses its source first. A sensed line is therefore never lost.
+
+A patrol job starts only with HOST_EN set, REWRITE.VALID clear and no move due. A patrol request
+for the slot that is currently the gap (which a move can bring about while the request waits) is
+not granted until GAP has moved on. A read that arrives while a patrol job runs is granted when it
+completes, unless that patrol saved its line, in which case the restore goes first.
 
 Errors
 ------

@@ -36,10 +36,12 @@ Units
    * - Operation arbiter
      - ``lzf_op_arb``
      - grant of the macro one cycle ahead, pre-translation request, reference selection, sense
-       command for reads, job grant to the sequencer
+       command for reads, host and maintenance job grants to the sequencer, patrol acknowledge
    * - Wear leveler
-     - ``lzf_wear_lvl``
-     - START, GAP, SPARE_PTR, region and retirement tables, MAP_SEQ, translation
+     - ``lzf_wear_lvl`` with ``lzf_maint_job``
+     - START, GAP, SPARE_PTR, REWRITE, region and retirement tables, MAP_SEQ, translation, map
+       changes of job completions and region commands, gap-move count, the next maintenance job
+       with its two translations
    * - Read references
      - ``lzf_read_ref``
      - region program counts and ages, buckets, per-region reference codes, ladder offsets
@@ -181,10 +183,48 @@ Grant order
 When the macro is free the arbiter grants, in order: a pending restore job or gap move, a pending
 retry, a new read, the oldest ready program job, and a patrol job. A new read yields to a ready
 program job after READ_RUN_LIMIT reads have passed it, or when the line buffer is full. A program
-job held by MAP_SYNC is not ready in any of these rules. A job grant takes two cycles like a read:
+job held by MAP_SYNC is not ready in any of these rules, and neither is the program of the line
+whose slot is being rewritten in place (its LA is compared with the LA of the REWRITE slot, which
+the wear leveler keeps in a register). A job grant takes two cycles like a read:
 the job's LA is pre-translated in cycle 0, and in cycle 1 the job, with its translation, goes to the
 sequencer and the line-buffer entry stops merging. The macro then belongs to the sequencer until it
 reports the job done, after the last command has finished on the port.
+
+Maintenance grants
+~~~~~~~~~~~~~~~~~~
+
+A maintenance job needs two translations, and neither comes from an LA that arrives late in the
+cycle, so the wear leveler works them out ahead of time in ``lzf_maint_job`` and offers the job to
+the arbiter from flops. The host read path (LA + START registered in the decision cycle, GAP compare
+and CAM in the grant cycle) is left as it was.
+
+.. list-table:: Maintenance offer
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Action
+   * - c
+     - The pick changes (a restore or move became ready, a patrol request arrived) or the map
+       changed. The pick is registered: kind, source slot and destination slot.
+   * - c+1
+     - Both slots go through their own copy of the retirement CAM, their regions and the format
+       are looked up, and the LA is worked out from its slot (one less past the gap, minus START).
+       The result is registered as a complete ``job_grant_t``.
+   * - c+2
+     - The offer is valid, as long as nothing changed in c+1.
+
+The offer drops for two cycles after every change, so the arbiter never decides on a stale one, and
+a change in the decision cycle drops it in the grant cycle, where the grant is then dropped as it is
+for a host job whose entry stopped being ready. A restore or move stops reads and host programs
+from the cycle it becomes ready (``wl_arb_maint_first``, from flops), while its offer is still
+being built, so at most three cycles of the free macro are lost per such job. The patrol visit
+carries its request's slot into the REWRITE record through a register loaded at the grant, so the
+sequencer's result only needs the destination slot.
+
+The gap-move count, MAP_SEQ and the REWRITE record change in the done cycle of a job, together
+with the retirement of the destination slot: the slot's own entry when it has one, else the
+lowest-numbered invalid entry, found with a priority mask (``~valid & (valid + 1)``).
 
 Line jobs
 ---------

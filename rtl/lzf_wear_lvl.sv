@@ -199,18 +199,36 @@ module lzf_wear_lvl
     end
   end
 
-  assign first_free = ~retire_valid & (retire_valid + 1'b1);
+  // Lowest invalid entry: invalid, with every entry below it valid
+  logic [SPARES:0] valid_below;
+
+  assign valid_below[0] = 1'b1;
+
+  for (genvar e = 0; e < SPARES; e++) begin : g_first_free
+    assign valid_below[e+1] = valid_below[e] && retire_valid[e];
+    assign first_free[e] = valid_below[e] && !retire_valid[e];
+  end
   assign result_target = (|result_hit) ? result_hit : first_free;
   assign result_entry = '{valid: 1'b1, spare: claim_spare, slot: result.slot};
 
   // Start and gap, out-of-range writes stored as the nearest legal value
+  logic start_write;
+  logic gap_apb_write;
+  logic spare_ptr_apb_write;
+  logic rewrite_write;
+
+  assign start_write = wr_allowed && (wr_addr == RA_START);
+  assign gap_apb_write = wr_allowed && (wr_addr == RA_GAP);
+  assign spare_ptr_apb_write = wr_allowed && (wr_addr == RA_SPARE_PTR);
+  assign rewrite_write = wr_allowed && (wr_addr == RA_REWRITE);
+
   lzf_reg #(
       .T(la_t)
   ) u_start (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((wr_allowed && (wr_addr == RA_START)) || (result_move && (gap_q == '0))),
-      .d    (wr_allowed ? wr_data[LA_W-1:0] : start_q + 1'b1),
+      .en   (start_write || (result_move && (gap_q == '0))),
+      .d    (start_write ? wr_data[LA_W-1:0] : start_q + 1'b1),
       .q    (start_q)
   );
 
@@ -220,8 +238,8 @@ module lzf_wear_lvl
   ) u_gap (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((wr_allowed && (wr_addr == RA_GAP)) || result_move),
-      .d    (wr_allowed ? gap_write : ((gap_q == '0) ? slot_t'(LINES) : gap_q - 1'b1)),
+      .en   (gap_apb_write || result_move),
+      .d    (gap_apb_write ? gap_write : ((gap_q == '0) ? slot_t'(LINES) : gap_q - 1'b1)),
       .q    (gap_q)
   );
 
@@ -230,8 +248,8 @@ module lzf_wear_lvl
   ) u_spare_ptr (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((wr_allowed && (wr_addr == RA_SPARE_PTR)) || result_retire),
-      .d    (wr_allowed ? spare_ptr_write : claim_end),
+      .en   (spare_ptr_apb_write || result_retire),
+      .d    (spare_ptr_apb_write ? spare_ptr_write : claim_end),
       .q    (spare_ptr_q)
   );
 
@@ -240,8 +258,8 @@ module lzf_wear_lvl
   ) u_rewrite (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((wr_allowed && (wr_addr == RA_REWRITE)) || result_save || result_restore),
-      .d    (wr_allowed ? '{valid: wr_data[REWRITE_VALID_BIT], slot: wr_data[SLOT_W-1:0]}
+      .en   (rewrite_write || result_save || result_restore),
+      .d    (rewrite_write ? '{valid: wr_data[REWRITE_VALID_BIT], slot: wr_data[SLOT_W-1:0]}
           : '{valid: result_save, slot: result_save ? visit_q.slot : rewrite_q.slot}),
       .q    (rewrite_q)
   );
@@ -333,7 +351,7 @@ module lzf_wear_lvl
   ) u_save_seq (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (result_save || (wr_allowed && (wr_addr == RA_REWRITE))),
+      .en   (result_save || rewrite_write),
       .d    (result_save ? map_seq_q + 1'b1 : map_seq_q),
       .q    (save_seq_q)
   );

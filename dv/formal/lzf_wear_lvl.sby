@@ -13,12 +13,13 @@ table: smtbmc yices
 map: smtbmc bitwuzla
 
 [script]
-table: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=1 lzf_pkg.sv lzf_reg.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
-map: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=0 lzf_pkg.sv lzf_reg.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
+table: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=1 lzf_pkg.sv lzf_reg.sv lzf_maint_job.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
+map: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=0 lzf_pkg.sv lzf_reg.sv lzf_maint_job.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
 prep -top lzf_wear_lvl_formal
 
 [files]
 ../../rtl/lzf_pkg.sv
 ../../rtl/lzf_reg.sv
+../../rtl/lzf_maint_job.sv
 ../../rtl/lzf_wear_lvl.sv
 lzf_wear_lvl_formal.sv

@@ -1,8 +1,8 @@
 // Formal harness of the translation: two logical lines never share a row
 //
-// Two copies of the wear leveler take the same register writes, so they hold the same map, and
-// each translates its own symbolic line in the same cycles, offered on both of its LA inputs. Software writes are free, except that a
-// valid retirement entry never repeats the slot or the spare of another valid entry.
+// Two copies of the wear leveler take the same register writes and the same job completions, so
+// they hold the same map, and each translates its own symbolic line in the same cycles, offered
+// on both of its LA inputs. Software writes and job completions are free.
 module lzf_wear_lvl_formal
   import lzf_pkg::*;
 #(
@@ -17,7 +17,11 @@ module lzf_wear_lvl_formal
     input logic                           pre_host_free,
     input logic    [          2*LA_W-1:0] lines_free,
     input logic    [      APB_ADDR_W-1:2] rd_addr_free,
-    input logic    [2*RETIRE_INDEX_W-1:0] pair_free
+    input logic    [2*RETIRE_INDEX_W-1:0] pair_free,
+    input job_result_t                    result_free,
+    input region_cmd_t                    region_free,
+    input patrol_req_t                    patrol_free,
+    input logic                           maint_start_free
 );
 
   localparam int unsigned RETIRE_VALID_BIT = 31;
@@ -50,12 +54,23 @@ module lzf_wear_lvl_formal
     end
   end
 
-  // Configuration: only HOST_EN matters here
+  // Configuration: only HOST_EN and the gap interval matter here
   cfg_t cfg;
 
   always_comb begin
     cfg = '0;
     cfg.host_en = host_en_free;
+    cfg.gap_interval = 16'd1;
+  end
+
+  // A job completion never meets a decision (the arbiter decides nothing while a job holds the
+  // macro) or a map register write (which the register file refuses while a job keeps BUSY set)
+  always_comb begin
+    assume (result_free.spares <= RERUN_W'(RERUNS_MAX));
+    if (result_free.valid) begin
+      assume (!pre_valid_free);
+      assume (!wr_free.write);
+    end
   end
 
   // Two translators on one write stream. The first one reads GAP back on its register port.
@@ -87,7 +102,19 @@ module lzf_wear_lvl_formal
       .wl_reg_hit_o      (hit_a),
       .wl_reg_wr_err_o   (wr_err_a),
       .wl_map_seq_o      (map_seq_a),
-      .wl_map_change_o   (map_change_a)
+      .wl_map_change_o   (map_change_a),
+      .pv_job_result_i   (result_free),
+      .scrub_wl_region_i (region_free),
+      .scrub_arb_patrol_i(patrol_free),
+      .arb_wl_maint_start_i(maint_start_free),
+      .wl_arb_maint_o    (),
+      .wl_arb_maint_first_o(),
+      .wl_arb_rewrite_valid_o(),
+      .wl_arb_rewrite_la_o(),
+      .wl_pv_spare_ptr_o (),
+      .wl_scrub_format_o (),
+      .wl_scrub_migrate_o(),
+      .wl_scrub_gap_o    ()
   );
 
   lzf_wear_lvl u_dut_b (
@@ -105,34 +132,20 @@ module lzf_wear_lvl_formal
       .wl_reg_hit_o      (hit_b),
       .wl_reg_wr_err_o   (wr_err_b),
       .wl_map_seq_o      (map_seq_b),
-      .wl_map_change_o   (map_change_b)
+      .wl_map_change_o   (map_change_b),
+      .pv_job_result_i   (result_free),
+      .scrub_wl_region_i (region_free),
+      .scrub_arb_patrol_i(patrol_free),
+      .arb_wl_maint_start_i(maint_start_free),
+      .wl_arb_maint_o    (),
+      .wl_arb_maint_first_o(),
+      .wl_arb_rewrite_valid_o(),
+      .wl_arb_rewrite_la_o(),
+      .wl_pv_spare_ptr_o (),
+      .wl_scrub_format_o (),
+      .wl_scrub_migrate_o(),
+      .wl_scrub_gap_o    ()
   );
-
-  // Legal retirement writes: a valid entry takes a slot and a spare that no other valid entry
-  // holds. Rewriting an entry in place with its own slot and a new spare is legal.
-  logic retire_write;
-  logic [RETIRE_INDEX_W-1:0] write_index;
-  logic write_valid;
-  logic [SPARE_W-1:0] write_spare;
-  slot_t write_slot;
-
-  assign retire_write = wr_free.write && (wr_free.addr[APB_ADDR_W-1:2+RETIRE_INDEX_W]
-      == RA_RETIRE0[APB_ADDR_W-1:2+RETIRE_INDEX_W]);
-  assign write_index = wr_free.addr[2+:RETIRE_INDEX_W];
-  assign write_valid = wr_free.wdata[RETIRE_VALID_BIT];
-  assign write_spare = wr_free.wdata[RETIRE_SPARE_LSB+:SPARE_W];
-  assign write_slot = wr_free.wdata[SLOT_W-1:0];
-
-  always_comb begin
-    if (retire_write && write_valid) begin
-      for (int e = 0; e < SPARES; e++) begin
-        if (RETIRE_INDEX_W'(e) != write_index && u_dut_a.retire_q[e].valid) begin
-          assume (u_dut_a.retire_q[e].slot != write_slot);
-          assume (u_dut_a.retire_q[e].spare != write_spare);
-        end
-      end
-    end
-  end
 
   // Grant cycle follows a pre-translate
   logic grant_q = 1'b0;
@@ -191,6 +204,15 @@ module lzf_wear_lvl_formal
         assert (u_dut_a.retire_q[entry_e].slot != u_dut_a.retire_q[entry_f].slot);
         assert (u_dut_a.retire_q[entry_e].spare != u_dut_a.retire_q[entry_f].spare);
       end
+      if (rst_n && u_dut_a.retire_q[entry_e].valid) begin
+        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_e].spare) < u_dut_a.spare_ptr_q);
+      end
+      if (rst_n && u_dut_a.retire_q[entry_f].valid) begin
+        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_f].spare) < u_dut_a.spare_ptr_q);
+      end
+      if (rst_n) begin
+        assert (u_dut_a.spare_ptr_q <= (SPARE_W + 1)'(SPARES));
+      end
     end
   end else begin : g_map
     // Instances of the table invariant for the two slots being translated: each slot hits at most
@@ -224,6 +246,43 @@ module lzf_wear_lvl_formal
         if (hits_a != '0 && hits_b != '0 && index_a != index_b) begin
           assume (u_dut_a.retire_q[index_a].spare != u_dut_a.retire_q[index_b].spare);
         end
+      end
+    end
+  end
+
+  // Slot of a line by the start-gap rule, from the map registers
+  function automatic slot_t slot_rule(la_t la, la_t start, slot_t gap);
+    la_t base;
+    base = la + start;
+    return {1'b0, base} + slot_t'({1'b0, base} >= gap);
+  endfunction
+
+  // The translated slot follows the rule when START and GAP held still from the decision to the
+  // grant, and a gap move carries the line of its source slot to the old gap slot while every
+  // other line keeps its slot
+  la_t start_prev_q;
+  slot_t gap_prev_q;
+  logic move_prev_q = 1'b0;
+
+  always @(posedge clk) begin
+    start_prev_q <= u_dut_a.start_q;
+    gap_prev_q <= u_dut_a.gap_q;
+    move_prev_q <= rst_n && result_free.valid && (result_free.kind == JOB_MOVE)
+        && !(wr_free.write && !wr_err_a);
+  end
+
+  always @(posedge clk) begin
+    if (!TABLE_PROOF && rst_n && grant_q && (start_prev_q == u_dut_a.start_q)
+        && (gap_prev_q == u_dut_a.gap_q)) begin
+      assert (xlate_a.slot == slot_rule(line_a, u_dut_a.start_q, u_dut_a.gap_q));
+    end
+    if (!TABLE_PROOF && rst_n && move_prev_q) begin
+      if (slot_rule(line_a, start_prev_q, gap_prev_q)
+          == ((gap_prev_q == '0) ? slot_t'(LINES) : gap_prev_q - 1'b1)) begin
+        assert (slot_rule(line_a, u_dut_a.start_q, u_dut_a.gap_q) == gap_prev_q);
+      end else begin
+        assert (slot_rule(line_a, u_dut_a.start_q, u_dut_a.gap_q)
+            == slot_rule(line_a, start_prev_q, gap_prev_q));
       end
     end
   end
