@@ -95,12 +95,18 @@ any value.
 Wear leveler
 ------------
 
-Two copies of the wear leveler take the same register writes, so they hold the same map. Each
-translates its own symbolic line (two constants LA1 and LA2, LA1 different from LA2) through the
-pre-translate and grant ports, in the same cycles. HOST_EN and the writes are free. A write to
-START or GAP may carry any value (GAP is stored clamped). Retirement entries can be written and
-rewritten in place, valid or not. The first copy reads GAP back through its register port, so the
-gap slot is known without looking inside.
+Two copies of the wear leveler take the same register writes and the same job completions, so
+they hold the same map. Each translates its own symbolic line (two constants LA1 and LA2, LA1
+different from LA2) through the pre-translate and grant ports, in the same cycles. HOST_EN, the
+register writes, the job completions, the region commands, the patrol request and the maintenance
+start are free inputs. A write to START or GAP may carry any value (GAP is stored clamped), and
+retirement entries and SPARE_PTR may be written with any value, valid or not, which the RTL accepts
+or refuses by its own rules. A job completion may be of any kind with any destination slot and 0
+to 2 spares, so every sequence of gap moves (through the wrap of GAP at 0), retirements,
+re-retirements of a slot, REWRITE records and region commands is covered. The proof runs at the
+full size of 32,769 slots and 64 spares, because the two symbolic lines and the symbolic pair of
+entries keep it small. The first copy reads GAP back through its register port, so the gap slot
+is known without looking inside.
 
 .. table:: Wear leveler properties
 
@@ -113,27 +119,32 @@ gap slot is known without looking inside.
    Retired rows                 A retired slot goes to a spare row (32,769 and up), any other slot to
                                 the row of its own number
    Region                       The region is slot[14:10], and slot 32,768 is in region 31
-   Table                        No two valid retirement entries hold the same slot or the same spare
+   Start-gap rule               The slot is (LA + START) mod 32,768, plus one at or past GAP, when
+                                START and GAP did not change between the decision and the grant
+   Move                         A gap move takes the line of its source slot (GAP-1, or 32,768 from
+                                GAP 0) to the old gap slot, and every other line keeps its slot
+   Table                        No two valid retirement entries hold the same slot or the same spare,
+                                every valid spare is below SPARE_PTR, and SPARE_PTR is at most 64
    ===========================  ======================================================================
 
 The proof is split in two. The table task proves the table invariant for a symbolic pair of
-entries, which holds for every pair because the pair is arbitrary. The map task then assumes the
-instances of that invariant it needs (the slot of each line hits at most one entry, and the two
-entries hit hold different spares) and proves the rest. This keeps the map proof linear in the
+entries, which holds for every pair because the pair is arbitrary. It needs no assumption on
+software, because the RTL refuses a retirement entry that repeats a valid slot or spare or whose
+spare is not below SPARE_PTR, and a SPARE_PTR at or below a valid spare. The map task then assumes
+the instances of that invariant it needs (the slot of each line hits at most one entry, and the
+two entries hit hold different spares) and proves the rest. This keeps the map proof linear in the
 table size. Its induction also uses three lemmas: GAP reads back at most 32,768, the two copies
 hold equal START, GAP and table, and after a pre-translate the two registered sums differ by
-LA1 - LA2.
+LA1 - LA2. Both tasks are unbounded proofs by k-induction of depth 2.
 
 Assumptions
 -----------
 
 We assume only what the specification asks of the environment:
 
-* Software never writes a valid retirement entry whose slot or spare is held by another valid
-  entry. Rewriting an entry with its own slot and a new spare is allowed, as the hardware does on
-  a second retirement. The RTL does not refuse such a write, and two entries for one slot make the
-  translation undefined (the spares are ORed), so the specification must state this rule for
-  software when it restores the table.
+* A job completion never falls in the cycle of a decision (the arbiter decides nothing while a job
+  holds the macro) or of a map register write (the register file refuses map writes while a job
+  keeps BUSY set). A job claims at most two spares.
 * Weights are nonzero. With a weight of zero the scheduler uses one, so with MAX_REQUEST at zero
   it would ask for one unit, above MAX_REQUEST. The specification gives no range for the weights.
 * Reset is applied in the first cycle only. Reset in mid-phase is left to simulation.
@@ -173,9 +184,10 @@ Left out
 
 * Reset during a phase or between a pre-translate and its grant.
 * The sum over several controllers. The proofs cover one controller against its own grant.
-* Gap moves and hardware retirements, which the wear leveler does not make yet. When they are
-  added, the same harness must include the job completions that change the map.
-* The format and MAP_SEQ outputs of the wear leveler.
+* The format and MAP_SEQ outputs of the wear leveler, and the maintenance offer. These are checked
+  in simulation only (``a_map_seq``, ``a_maint_offer``).
+* Whether the moved line's data really sit in the destination row. That is the sequencer's copy,
+  which the top-level tests check.
 
 A fault planted in the translation (the gap compare taking ``>`` in place of ``>=``) makes the map
 task fail.
@@ -213,7 +225,10 @@ group accounting invariants also run in simulation, in ``lzf_cur_chk``.
    Row range                    ``lzf_wear_lvl_chk.a_row_range``
    Gap                          ``lzf_wear_lvl_chk.a_xlate_inverse``
    Retired rows, region         ``lzf_wear_lvl_chk.a_xlate_model``
-   Table                        ``lzf_wear_lvl_chk.a_cam_unique``
+   Start-gap rule               ``lzf_wear_lvl_chk.a_xlate_model``, ``a_map_model``
+   Move                         ``lzf_wear_lvl_chk.a_move_lands``, ``a_map_model``
+   Table                        ``lzf_wear_lvl_chk.a_table_unique``, ``a_cam_unique``,
+                                ``a_table_model``
    ===========================  =====================================================
 
 The simulation assertions count units in flight from the cycle a pulse is accepted to its done

@@ -115,8 +115,8 @@ module lzf_op_arb
 
   // Every maintenance job senses its source first, so it needs decoder room
   assign maint_decide = macro_free && dec_arb_ready_i && wl_arb_maint_i.valid
-      && (maint_first || (maint_last && !job_ready && !rd_arb_retry_i.valid
-      && !rd_arb_sense_i.valid));
+      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL))
+      || (maint_last && !job_ready && !rd_arb_retry_i.valid && !rd_arb_sense_i.valid));
 
   assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
 

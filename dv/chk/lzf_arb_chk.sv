@@ -67,7 +67,9 @@ module lzf_arb_chk
   assign host_turn = job_ready && !maint_first
       && (job_due || (!rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
   assign maint_turn = wl_arb_maint_i.valid && dec_arb_ready_i
-      && (maint_first || (!job_ready && !rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
+      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL))
+      || (!maint_first && (wl_arb_maint_i.kind == JOB_PATROL) && !job_ready
+      && !rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
 
   a_maint_first_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
