@@ -301,6 +301,7 @@ module lzf_wear_lvl_formal
       end
       assert (u_dut_a.start_q == u_dut_b.start_q);
       assert (u_dut_a.gap_q == u_dut_b.gap_q);
+      assert (u_dut_a.spare_ptr_q == u_dut_b.spare_ptr_q);
       for (int e = 0; e < SPARES; e++) begin
         assert (u_dut_a.retire_q[e] == u_dut_b.retire_q[e]);
       end
