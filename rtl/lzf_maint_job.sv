@@ -9,23 +9,23 @@
 module lzf_maint_job
   import lzf_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 host_en_i,
-    input  la_t                                  start_i,
-    input  slot_t                                gap_i,
-    input  logic                                 rewrite_valid_i,
-    input  slot_t                                rewrite_slot_i,
-    input  logic                                 restore_ready_i,
-    input  logic                                 move_due_i,
-    input  logic                                 move_ready_i,
-    input  patrol_req_t                          patrol_i,
-    input  logic                                 map_update_i,
-    input  logic        [ SPARES-1:0]            retire_valid_i,
-    input  slot_t       [ SPARES-1:0]            retire_slot_i,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   host_en_i,
+    input  la_t                                    start_i,
+    input  slot_t                                  gap_i,
+    input  logic                                   rewrite_valid_i,
+    input  slot_t                                  rewrite_slot_i,
+    input  logic                                   restore_ready_i,
+    input  logic                                   move_due_i,
+    input  logic                                   move_ready_i,
+    input  patrol_req_t                            patrol_i,
+    input  logic                                   map_update_i,
+    input  logic        [ SPARES-1:0]              retire_valid_i,
+    input  slot_t       [ SPARES-1:0]              retire_slot_i,
     input  logic        [ SPARES-1:0][SPARE_W-1:0] retire_spare_i,
-    input  logic        [REGIONS-1:0]            region_format_i,
-    output job_grant_t                           maint_job_o
+    input  logic        [REGIONS-1:0]              region_format_i,
+    output job_grant_t                             maint_job_o
 );
 
   localparam region_t LAST_REGION = region_t'(REGIONS - 1);
@@ -133,15 +133,14 @@ module lzf_maint_job
     return slot[SLOT_W-1] ? LAST_REGION : slot[REGION_SHIFT+:REGION_W];
   endfunction
 
-  function automatic xlate_t xlate_of(slot_t slot, logic [SPARES-1:0] valid,
-                                      slot_t [SPARES-1:0] slots,
-                                      logic [SPARES-1:0][SPARE_W-1:0] spares,
-                                      logic [REGIONS-1:0] formats);
+  function automatic xlate_t xlate_of(
+      slot_t slot, logic [SPARES-1:0] valid, slot_t [SPARES-1:0] slots,
+      logic [SPARES-1:0][SPARE_W-1:0] spares, logic [REGIONS-1:0] formats);
     logic hit;
     logic [SPARE_W-1:0] spare;
     region_t region;
 
-    hit = 1'b0;
+    hit   = 1'b0;
     spare = '0;
     for (int i = 0; i < SPARES; i++) begin
       if (valid[i] && (slots[i] == slot)) begin
@@ -150,13 +149,15 @@ module lzf_maint_job
       end
     end
     region = region_of(slot);
-    return '{
+    return
+    '{
         slot: slot,
         row: hit ? SPARE_ROW_BASE + row_t'(spare) : row_t'(slot),
         region: region,
         fmt: fmt_e'(formats[region]),
         retired: hit
-    };
+    }
+    ;
   endfunction
 
   // The line held in a slot: one less past the gap, rotated back by START

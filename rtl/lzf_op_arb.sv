@@ -229,11 +229,11 @@ module lzf_op_arb
     end
   end
 
-  assign arb_wl_maint_start_o = maint_start;
+  assign arb_wl_maint_start_o   = maint_start;
   assign arb_scrub_patrol_ack_o = maint_start && (wl_arb_maint_i.kind == JOB_PATROL);
 
-  assign arb_lb_start_valid_o = job_start;
-  assign arb_lb_start_entry_o = grant_q.entry;
+  assign arb_lb_start_valid_o   = job_start;
+  assign arb_lb_start_entry_o   = grant_q.entry;
 
   // The sequencer owns the macro from job start to its done pulse
   lzf_reg #(

@@ -9,33 +9,33 @@
 module lzf_wear_lvl
   import lzf_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  cfg_t                     cfg_i,
-    input  logic                     arb_wl_pre_valid_i,
-    input  la_t                      arb_wl_pre_la_i,
-    input  logic                     arb_wl_pre_host_i,
-    input  la_t                      rd_wl_host_la_i,
-    output xlate_t                   wl_xlate_o,
-    input  map_wr_t                  reg_unit_wr_i,
-    input  logic    [APB_ADDR_W-1:2] reg_unit_addr_i,
-    output logic    [APB_DATA_W-1:0] wl_reg_rdata_o,
-    output logic                     wl_reg_hit_o,
-    output logic                     wl_reg_wr_err_o,
-    output logic    [ MAP_SEQ_W-1:0] wl_map_seq_o,
-    output logic                     wl_map_change_o,
-    input  job_result_t              pv_job_result_i,
-    input  region_cmd_t              scrub_wl_region_i,
-    input  patrol_req_t              scrub_arb_patrol_i,
-    input  logic                     arb_wl_maint_start_i,
-    output job_grant_t               wl_arb_maint_o,
-    output logic                     wl_arb_maint_first_o,
-    output logic                     wl_arb_rewrite_valid_o,
-    output la_t                      wl_arb_rewrite_la_o,
-    output logic    [     SPARE_W:0] wl_pv_spare_ptr_o,
-    output logic    [   REGIONS-1:0] wl_scrub_format_o,
-    output logic    [   REGIONS-1:0] wl_scrub_migrate_o,
-    output slot_t                    wl_scrub_gap_o
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  cfg_t                         cfg_i,
+    input  logic                         arb_wl_pre_valid_i,
+    input  la_t                          arb_wl_pre_la_i,
+    input  logic                         arb_wl_pre_host_i,
+    input  la_t                          rd_wl_host_la_i,
+    output xlate_t                       wl_xlate_o,
+    input  map_wr_t                      reg_unit_wr_i,
+    input  logic        [APB_ADDR_W-1:2] reg_unit_addr_i,
+    output logic        [APB_DATA_W-1:0] wl_reg_rdata_o,
+    output logic                         wl_reg_hit_o,
+    output logic                         wl_reg_wr_err_o,
+    output logic        [ MAP_SEQ_W-1:0] wl_map_seq_o,
+    output logic                         wl_map_change_o,
+    input  job_result_t                  pv_job_result_i,
+    input  region_cmd_t                  scrub_wl_region_i,
+    input  patrol_req_t                  scrub_arb_patrol_i,
+    input  logic                         arb_wl_maint_start_i,
+    output job_grant_t                   wl_arb_maint_o,
+    output logic                         wl_arb_maint_first_o,
+    output logic                         wl_arb_rewrite_valid_o,
+    output la_t                          wl_arb_rewrite_la_o,
+    output logic        [     SPARE_W:0] wl_pv_spare_ptr_o,
+    output logic        [   REGIONS-1:0] wl_scrub_format_o,
+    output logic        [   REGIONS-1:0] wl_scrub_migrate_o,
+    output slot_t                        wl_scrub_gap_o
 );
 
   localparam int unsigned SPARE_PTR_W = SPARE_W + 1;
@@ -150,9 +150,10 @@ module lzf_wear_lvl
     end
   end
 
-  assign retire_refused = is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB])
-      && wr_retire_entry.valid
-      && (retire_conflict || (spare_ptr_t'(wr_retire_entry.spare) >= spare_ptr_q));
+  assign retire_refused = is_retire(
+      wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
+  ) && wr_retire_entry.valid &&
+      (retire_conflict || (spare_ptr_t'(wr_retire_entry.spare) >= spare_ptr_q));
   assign spare_ptr_refused = (wr_addr == RA_SPARE_PTR) && spare_ptr_conflict;
   assign wl_reg_wr_err_o = wr_hit && (cfg_i.host_en || retire_refused || spare_ptr_refused);
   assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
@@ -200,14 +201,12 @@ module lzf_wear_lvl
   end
 
   // Lowest invalid entry: invalid, with every entry below it valid
-  logic [SPARES:0] valid_below;
+  logic [SPARES-1:0] valid_below;
 
   assign valid_below[0] = 1'b1;
+  assign valid_below[SPARES-1:1] = valid_below[SPARES-2:0] & retire_valid[SPARES-2:0];
+  assign first_free = valid_below & ~retire_valid;
 
-  for (genvar e = 0; e < SPARES; e++) begin : g_first_free
-    assign valid_below[e+1] = valid_below[e] && retire_valid[e];
-    assign first_free[e] = valid_below[e] && !retire_valid[e];
-  end
   assign result_target = (|result_hit) ? result_hit : first_free;
   assign result_entry = '{valid: 1'b1, spare: claim_spare, slot: result.slot};
 
@@ -256,12 +255,15 @@ module lzf_wear_lvl
   lzf_reg #(
       .T(rewrite_t)
   ) u_rewrite (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .en   (rewrite_write || result_save || result_restore),
-      .d    (rewrite_write ? '{valid: wr_data[REWRITE_VALID_BIT], slot: wr_data[SLOT_W-1:0]}
-          : '{valid: result_save, slot: result_save ? visit_q.slot : rewrite_q.slot}),
-      .q    (rewrite_q)
+      .en(rewrite_write || result_save || result_restore),
+      .d(rewrite_write ?
+      '{valid: wr_data[REWRITE_VALID_BIT], slot: wr_data[SLOT_W-1:0]}
+      :
+      '{valid: result_save, slot: result_save ? visit_q.slot : rewrite_q.slot}
+      ),
+      .q(rewrite_q)
   );
 
   // Slot and line of the patrol job in flight, for its REWRITE record
@@ -282,11 +284,13 @@ module lzf_wear_lvl
     logic scrub_en;
     region_entry_t scrub_entry;
 
-    assign apb_en = wr_allowed && is_region(wr_addr[APB_ADDR_W-1:REGION_BLOCK_LSB])
-        && (wr_region == REGION_INDEX_W'(r));
+    assign apb_en = wr_allowed && is_region(
+        wr_addr[APB_ADDR_W-1:REGION_BLOCK_LSB]
+    ) && (wr_region == REGION_INDEX_W'(r));
     assign scrub_en = region_update && (scrub_wl_region_i.region == region_t'(r));
-    assign scrub_entry = (scrub_wl_region_i.op == REGION_MIGRATE_START)
-        ? '{migrate: 1'b1, fmt: FMT_T4} : '{migrate: 1'b0, fmt: region_q[r].fmt};
+    assign scrub_entry = (scrub_wl_region_i.op == REGION_MIGRATE_START) ?
+        '{migrate: 1'b1, fmt: FMT_T4} :
+        '{migrate: 1'b0, fmt: region_q[r].fmt};
 
     lzf_reg #(
         .T(region_entry_t)
@@ -294,8 +298,9 @@ module lzf_wear_lvl
         .clk(clk),
         .rst_n(rst_n),
         .en(apb_en || scrub_en),
-        .d(apb_en ? '{migrate: wr_data[REGION_MIGRATE_BIT], fmt: fmt_e'(wr_data[REGION_FORMAT_BIT])}
-            : scrub_entry),
+        .d(apb_en ?
+        '{migrate: wr_data[REGION_MIGRATE_BIT], fmt: fmt_e'(wr_data[REGION_FORMAT_BIT])}
+        : scrub_entry),
         .q(region_q[r])
     );
   end
@@ -304,8 +309,9 @@ module lzf_wear_lvl
   for (genvar e = 0; e < SPARES; e++) begin : g_retire
     logic apb_en;
 
-    assign apb_en = wr_allowed && is_retire(wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB])
-        && (wr_retire == RETIRE_INDEX_W'(e));
+    assign apb_en = wr_allowed && is_retire(
+        wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
+    ) && (wr_retire == RETIRE_INDEX_W'(e));
 
     lzf_reg #(
         .T(retire_entry_t)
@@ -464,8 +470,8 @@ module lzf_wear_lvl
   // has written the map it is worked out from the slot in the next cycle, which
   // is before HOST_EN can be set again.
   logic apb_update_q;
-  la_t rewrite_la_q;
-  la_t rewrite_la_apb;
+  la_t  rewrite_la_q;
+  la_t  rewrite_la_apb;
 
   assign rewrite_la_apb = la_t'(rewrite_q.slot[LA_W-1:0] - la_t'(rewrite_q.slot > gap_q)) - start_q;
 

@@ -2,29 +2,29 @@
 module lzf_wear_lvl_chk
   import lzf_pkg::*;
 (
-    input logic    clk,
-    input logic    rst_n,
-    input cfg_t    cfg_i,
-    input logic    arb_wl_pre_valid_i,
-    input la_t     arb_wl_pre_la_i,
-    input logic    arb_wl_pre_host_i,
-    input la_t     rd_wl_host_la_i,
-    input xlate_t  wl_xlate_o,
-    input map_wr_t reg_unit_wr_i,
-    input logic    wl_reg_wr_err_o,
-    input logic    [MAP_SEQ_W-1:0] wl_map_seq_o,
-    input job_result_t pv_job_result_i,
-    input region_cmd_t scrub_wl_region_i,
-    input logic arb_wl_maint_start_i,
-    input job_grant_t wl_arb_maint_o,
-    input logic [SPARE_W:0] wl_pv_spare_ptr_o,
-    input la_t start_dut,
-    input slot_t gap_dut,
-    input logic rewrite_valid_dut,
-    input slot_t rewrite_slot_dut,
-    input logic [SPARES-1:0] retire_valid,
-    input slot_t [SPARES-1:0] retire_slot,
-    input logic [SPARES-1:0][SPARE_W-1:0] retire_spare
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input cfg_t                                     cfg_i,
+    input logic                                     arb_wl_pre_valid_i,
+    input la_t                                      arb_wl_pre_la_i,
+    input logic                                     arb_wl_pre_host_i,
+    input la_t                                      rd_wl_host_la_i,
+    input xlate_t                                   wl_xlate_o,
+    input map_wr_t                                  reg_unit_wr_i,
+    input logic                                     wl_reg_wr_err_o,
+    input logic        [MAP_SEQ_W-1:0]              wl_map_seq_o,
+    input job_result_t                              pv_job_result_i,
+    input region_cmd_t                              scrub_wl_region_i,
+    input logic                                     arb_wl_maint_start_i,
+    input job_grant_t                               wl_arb_maint_o,
+    input logic        [    SPARE_W:0]              wl_pv_spare_ptr_o,
+    input la_t                                      start_dut,
+    input slot_t                                    gap_dut,
+    input logic                                     rewrite_valid_dut,
+    input slot_t                                    rewrite_slot_dut,
+    input logic        [   SPARES-1:0]              retire_valid,
+    input slot_t       [   SPARES-1:0]              retire_slot,
+    input logic        [   SPARES-1:0][SPARE_W-1:0] retire_spare
 );
 
   localparam int unsigned VERSION_W = 32;
@@ -80,8 +80,8 @@ module lzf_wear_lvl_chk
   end
 
   // A moved line must sit in the old gap slot once the move has completed
-  logic move_lost_q;
-  la_t moved_la_q;
+  logic  move_lost_q;
+  la_t   moved_la_q;
   slot_t moved_slot_q;
 
   function automatic slot_t slot_of(la_t la, la_t start, slot_t gap);
@@ -148,7 +148,7 @@ module lzf_wear_lvl_chk
             if (!retire_valid_q[i]) entry = i;
           end
           retire_valid_q[entry] <= 1'b1;
-          retire_slot_q[entry]  <= pv_job_result_i.slot;
+          retire_slot_q[entry] <= pv_job_result_i.slot;
           retire_spare_q[entry] <= SPARE_W'(spare_ptr_q + pv_job_result_i.spares - 1'b1);
           spare_ptr_q <= spare_ptr_q + pv_job_result_i.spares;
           job_change = 1'b1;
@@ -164,8 +164,9 @@ module lzf_wear_lvl_chk
           start_q <= start_next;
           moved_la_q <= started_q.la;
           moved_slot_q <= gap_q;
-          move_lost_q <= (started_q.kind == JOB_MOVE)
-              && (slot_of(started_q.la, start_next, gap_next) != gap_q);
+          move_lost_q <= (started_q.kind == JOB_MOVE) && (slot_of(
+              started_q.la, start_next, gap_next
+          ) != gap_q);
           job_change = 1'b1;
         end
         if ((pv_job_result_i.kind == JOB_PATROL) && pv_job_result_i.saved) begin
@@ -263,9 +264,9 @@ module lzf_wear_lvl_chk
   endfunction
 
   function automatic logic offer_ok(job_grant_t job);
-    slot_t src;
-    slot_t dst;
-    slot_t line;
+    slot_t   src;
+    slot_t   dst;
+    slot_t   line;
     region_t fmt_region;
     case (job.kind)
       JOB_RESTORE: begin
@@ -285,12 +286,18 @@ module lzf_wear_lvl_chk
     line = (job.kind == JOB_RESTORE) ? dst : src;
     fmt_region = (job.kind == JOB_PATROL) ? shadow_region(src) : shadow_region(dst);
     return (job.src.slot == src) && (job.xl.slot == dst) && (src != gap_q || job.kind == JOB_RESTORE)
-        && (job.src.row == shadow_row(src)) && (job.xl.row == shadow_row(dst))
-        && (job.src.region == shadow_region(src)) && (job.xl.region == shadow_region(dst))
-        && (job.xl.fmt == fmt_e'(format_q[fmt_region]))
-        && (slot_of(job.la, start_q, gap_q) == line)
-        && ((job.kind != JOB_RESTORE) || rewrite_valid_q)
-        && ((job.kind == JOB_PATROL) || (!job.rewrite_all && !job.migrating));
+        && (job.src.row == shadow_row(
+        src
+    )) && (job.xl.row == shadow_row(
+        dst
+    )) && (job.src.region == shadow_region(
+        src
+    )) && (job.xl.region == shadow_region(
+        dst
+    )) && (job.xl.fmt == fmt_e'(format_q[fmt_region])) && (slot_of(
+        job.la, start_q, gap_q
+    ) == line) && ((job.kind != JOB_RESTORE) || rewrite_valid_q) &&
+        ((job.kind == JOB_PATROL) || (!job.rewrite_all && !job.migrating));
   endfunction
 
   logic offer_good;
@@ -298,8 +305,7 @@ module lzf_wear_lvl_chk
   always_comb offer_good = offer_ok(wl_arb_maint_o);
 
   a_maint_offer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wl_arb_maint_o.valid |-> offer_good)
+  assert property (@(posedge clk) disable iff (!rst_n) wl_arb_maint_o.valid |-> offer_good)
   else $error("maintenance offer %p differs from the map", wl_arb_maint_o);
 
   // Map writes only with host access off, and the CAM stays one-to-one
