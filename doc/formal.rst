@@ -3,9 +3,9 @@ Formal proofs
 
 Two units carry invariants that random simulation reaches only by luck: the current scheduler,
 which must never let more current flow than the budget arbiter granted, and the wear leveler,
-whose map from logical lines to rows must stay one-to-one whatever software loads into it. We
-prove both with SymbiYosys, on the unit RTL as it is, with a harness around each unit that plays
-its environment. ``make formal`` runs every proof through ``dv/formal/run.sh``, which fails unless
+whose map from logical lines to rows must stay one-to-one whatever software loads into it and
+whatever gap moves and retirements the line jobs make. We prove both with SymbiYosys, on the unit
+RTL as it is, with a harness around each unit that plays its environment. ``make formal`` runs every proof through ``dv/formal/run.sh``, which fails unless
 every task ends in PASS. A bounded or undecided result is reported as such and never counts as a
 proof.
 
