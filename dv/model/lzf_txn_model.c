@@ -122,6 +122,14 @@ static void define_reg(int addr, enum reg_kind kind, uint32_t mask, uint32_t res
   reg_defs[addr / 4].reset = reset;
 }
 
+// Residual log and totals, read as live values
+static void define_residual_regs(void) {
+  define_reg(0x418, REG_RO_LIVE, 0x10fu, 0);
+  define_reg(0x41c, REG_RO_LIVE, 0xffff7fffu, 0);
+  define_reg(0x420, REG_RO_LIVE, 0xffffffffu, 0);
+  define_reg(0x424, REG_RO_LIVE, 0xffffffffu, 0);
+}
+
 static void define_regs(void) {
   const uint32_t ref_mask = 0x3f3f3fu;
   memset(reg_defs, 0, sizeof reg_defs);
@@ -167,6 +175,7 @@ static void define_regs(void) {
   for (int k = 0; k < 4; k++) define_reg(0x400 + 4 * k, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x410, REG_RO_LIVE, 0x10fu, 0);
   define_reg(0x414, REG_RO_LIVE, 0x1fffffu, 0);
+  define_residual_regs();
 }
 
 static void reset_regs(instance_t *instance) {
@@ -221,6 +230,22 @@ static int retire_duplicate(const uint32_t *regs, int entry, uint32_t value) {
   return 0;
 }
 
+// SPARE_PTR stays above the spare of every valid entry: a valid entry with a
+// spare at or above SPARE_PTR, or a SPARE_PTR at or below a valid entry's
+// spare, is refused
+static int spare_ptr_refused(const uint32_t *regs, int word, uint32_t value) {
+  if (word == REG_SPARE_PTR / 4) {
+    for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
+      uint32_t entry = regs[REG_RETIRE0 / 4 + k];
+      if ((entry >> 31) && (value & 0x7fu) <= ((entry >> 16) & 0x3fu)) return 1;
+    }
+    return 0;
+  }
+  if (word >= REG_RETIRE0 / 4 && word < REG_RETIRE0 / 4 + LZF_TXN_RETIRE_ENTRIES)
+    return (value >> 31) && ((value >> 16) & 0x3fu) >= (regs[REG_SPARE_PTR / 4] & 0x7fu);
+  return 0;
+}
+
 int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
   instance_t *instance = &instances[inst];
   int word = (addr & (REG_SPACE - 1)) / 4;
@@ -249,6 +274,7 @@ int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
   if (word >= REG_RETIRE0 / 4 && word < REG_RETIRE0 / 4 + LZF_TXN_RETIRE_ENTRIES &&
       retire_duplicate(instance->regs, word - REG_RETIRE0 / 4, value))
     return 1;
+  if ((def->kind == REG_MAP) && spare_ptr_refused(instance->regs, word, value)) return 1;
   instance->regs[word] = value;
   clamp_fields(instance->regs, word * 4);
   return 0;

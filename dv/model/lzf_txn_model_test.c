@@ -67,7 +67,13 @@ static void test_registers(void) {
   CHECK(lzf_txn_apb_write(0, 0x104, 100, 0x3) == 0);
   CHECK(lzf_txn_translate(0, 0, &row, &region, &fmt) == 0 && row == 5);
   CHECK(lzf_txn_translate(0, 95, &row, &region, &fmt) == 0 && row == 101);
+  CHECK(lzf_txn_apb_write(0, 0x200, (int)(0x80000000u | (3u << 16) | 101u), 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x108, 5, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x200, (int)(0x80000000u | (5u << 16) | 101u), 0xf) == 1);
   CHECK(lzf_txn_apb_write(0, 0x200, (int)(0x80000000u | (3u << 16) | 101u), 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x108, 3, 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x108, 4, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x108, 5, 0xf) == 0);
   CHECK(lzf_txn_translate(0, 95, &row, &region, &fmt) == 1 && row == 32772 && region == 0);
   CHECK(lzf_txn_apb_write(0, 0x204, (int)(0x80000000u | (4u << 16) | 101u), 0xf) == 1);
   CHECK(lzf_txn_apb_write(0, 0x204, (int)(0x80000000u | (3u << 16) | 102u), 0xf) == 1);

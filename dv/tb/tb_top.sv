@@ -622,6 +622,7 @@ module tb_top;
               report_error($sformatf("instance %0d: line 0x%04x stored with flags 0x%02x", inst, la,
                                      flags));
             end
+            flip_scan_check(inst, la, row, fmt, expected, known, flags);
           end
         end
         la = lzf_txn_next_line(inst, la);

@@ -249,6 +249,7 @@ task automatic set_test_map(input int inst);
   write_reg(inst, REG_START, 'h123);
   write_reg(inst, REG_GAP, 20000);
   write_reg(inst, REG_REGION0 + 4 * 2, 1);
+  write_reg(inst, REG_SPARE_PTR, 4);
   write_reg(inst, REG_RETIRE0 + 4 * 5, 32'h8000_0000 | (3 << 16) | 'h40);
 endtask
 
@@ -2168,7 +2169,8 @@ task automatic set_random_map(input int inst);
     if (!(la inside {traffic_lines[inst]})) traffic_lines[inst].push_back(la);
   end
 
-  // Two of them retired to spares
+  // Two of them retired to spares, below SPARE_PTR
+  write_reg(inst, REG_SPARE_PTR, 64);
   for (int k = 3; k < 5; k++) begin
     void'(lzf_txn_translate(inst, traffic_lines[inst][k], row, region, fmt));
     write_reg(inst, REG_RETIRE0 + 4 * (10 + k), 32'h8000_0000 | (spare << 16) | row);
