@@ -388,6 +388,7 @@ typedef struct {
   int flags;
   int odd_bits;
   int even_bits;
+  int ties;
 } flip_program_t;
 
 cell_mask_t flip_forced[INSTANCES][int];
@@ -511,6 +512,7 @@ task automatic flip_write(input int inst, input int la);
     job.flags = flags;
     job.odd_bits = odd_bits;
     job.even_bits = even_bits;
+    job.ties = ties;
     flip_pending[inst].push_back(job);
     flip_open[inst][la] = 1'b1;
     if (odd_bits + even_bits > 0) begin
@@ -521,8 +523,6 @@ task automatic flip_write(input int inst, input int la);
       entry.even_bits = even_bits;
       flip_resid_expected[inst].push_back(entry);
     end
-    if (flags != 0) flip_flipped[inst]++;
-    if (ties != 0) flip_tied[inst]++;
     return;
   end
 endtask
@@ -538,6 +538,8 @@ function automatic void flip_collect(input int inst);
       flip_total_even[inst] += job.even_bits;
       flip_programs[inst]++;
       if (job.odd_bits + job.even_bits > 0) flip_residual_programs[inst]++;
+      if (job.flags != 0) flip_flipped[inst]++;
+      if (job.ties != 0) flip_tied[inst]++;
     end
     flip_open[inst][job.la] = 1'b0;
     flip_pending[inst].delete(k);
@@ -840,6 +842,7 @@ task automatic exhausted_case(input int la, input int row, input int expected_re
   end else begin
     expect_read(txn, data, what);
   end
+  write_reg(0, REG_IRQ_STATUS, 'h1ff);
 endtask
 
 task automatic test_retire_spares_exhausted();
