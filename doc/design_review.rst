@@ -83,9 +83,11 @@ also on the known-issues list.
      - medium
      - SPARE_PTR claims each spare once, a job reruns at most twice, and a slot's entry is replaced
        in place.
-     - the retirement job is not built (retire_spare_fail is planned in the test plan). A RETIREn
-       write over APB that would give a slot or spare a second entry is refused (tb_regs), and
-       write_fail checks that a program over the limit with no spare left claims none
+     - retire_rerun_twice (stuck cells in the first spare, so SPARE_PTR advances twice and a
+       third spare is never pulsed; a retired slot whose spare fails keeps its entry, replaced in
+       place), retire_spare, retire_spares_exhausted and spare_ptr_restore_refused (APB writes that
+       would repeat a slot or spare, or put a spare at or above SPARE_PTR, are refused). These
+       tests are on the known-issues list until retirement lands
    * - R10
      - One uncorrectable line keeps its region from being marked refreshed, so the region is
        refreshed forever, and the age computed from an epoch stamp wraps to zero.
@@ -147,7 +149,9 @@ also on the known-issues list.
      - high
      - With MAP_SYNC set, the B responses of a host job that changed the map wait until MAP_ACK
        covers the change, and the line-buffer entry stays readable until then.
-     - not yet covered
+     - retire_b_hold (no B until MAP_ACK covers the change, reads of the line return the new data
+       meanwhile) and retire_reset (after a reset the saved retirement holds its line, the
+       unsaved one is made again). Both are on the known-issues list until retirement lands
    * - S5
      - Verify with a single set of references accepts a cell just inside its level, where a
        normal read with slightly different thresholds returns the neighbouring level.

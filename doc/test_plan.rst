@@ -50,8 +50,9 @@ Registers
 The model holds the register map of the specification. APB reads of configuration and map
 registers are compared with the last value written (with out-of-range values clamped as the
 field table says), PSLVERR is expected for unmapped addresses, read-only registers, map writes
-while ``HOST_EN`` is set and valid RETIREn entries that repeat the slot or spare of another valid
-entry, and ``PRDATA`` must be zero outside read accesses. A map write while ``STATUS.BUSY`` is set is
+while ``HOST_EN`` is set, valid RETIREn entries that repeat the slot or spare of another valid
+entry or whose spare is not below ``SPARE_PTR``, and ``SPARE_PTR`` values at or below the spare of a
+valid entry, and ``PRDATA`` must be zero outside read accesses. A map write while ``STATUS.BUSY`` is set is
 expected to fail where the test says the block is busy. Status, counters and
 other registers the hardware changes are read but not compared.
 
@@ -80,8 +81,10 @@ End of test
 After the traffic the testbench waits until ``STATUS.BUSY`` clears on both controllers, then reads
 every line the test touched straight out of the macro model at its translated row, decodes it with
 the reference decoder and compares it with the model's expected content. The line must not be
-uncorrectable, its format bit must match its region, its flags must be clear (no stuck cells are
-injected in these tests), and no two lines may share a row. If the hardware changed the map
+uncorrectable, its format bit must match its region, its flags must be clear in the tests that
+inject no stuck cells, and no two lines may share a row. On a row where a test has injected stuck
+cells the flags must be those that the flip rule gives for the line's data (see `Flip engine and
+retirement tests`_). If the hardware changed the map
 (``MAP_SEQ`` nonzero), the live map registers are used.
 
 Tests
@@ -438,6 +441,96 @@ references. A retry may sense a row that a program has just written, and a code 
 margin then reads many cells wrong, which the code can miscorrect into OKAY with wrong data (the
 reference decoder does the same).
 
+Flip engine and retirement tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests put stuck cells into rows through the macro model (``set_stuck``) and check steps 7 to
+9 of a host program, the residual log and retirement. The flags that a program must end with come
+from our own flip model (``dv/model/lzf_flip_model.c``), which applies the rule of the
+specification to the line's data and the injected stuck levels: the first write is encoded with
+all flags clear, every cell that is not stuck reaches its target, subblock j is flipped when more
+of its off-target stuck cells have a wrong even bit than would have one with the subblock
+inverted, and the residual counts are taken against the line encoded with the flags, leaving out
+pad bits. A stuck cell at its target is invisible to the first write and counts only if the flip
+changes its target. A stuck cell whose level is the inverse of its target has a wrong odd bit and
+a right even bit, which no flip helps, so the retirement tests use it for residuals over
+``RETIRE_ODD``.
+
+.. list-table:: Flip engine and retirement tests
+   :header-rows: 1
+   :widths: 18 42 30 10
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+     - Review
+   * - flip_visible_invisible
+     - on each controller (t=2, and t=4 on the second), a preloaded line rewritten with new data
+       that equal the old inside one subblock, which holds one stuck cell with a wrong even bit
+       and one stuck at its target
+     - the row decodes with that subblock's flag, the data and one corrected even bit; every good
+       cell of the subblock was pulsed (only the second write does that); one residual log entry
+       (line, flips, odd 0, even 1), ``RESID_TOTAL_*`` 0 and 1, RESIDUAL alone, ``irq`` until the
+       W1C; later reads of every kind return the data
+     -
+   * - flip_random
+     - twelve lines per controller, nine on rows with random stuck cells (one to four in some
+       subblocks, every level, up to two data cells whose odd bit the data leave free, one among
+       the flag, format, check and pad cells), in t=2 and t=4 regions, ``RETIRE_ODD`` 1 and
+       ``RETIRE_EVEN`` 4; 300 random requests each, one write open per line, data drawn until
+       the program stays within the code
+     - every write OKAY; the residual log is popped every 150 cycles and each entry matches the
+       oldest expected program of its line; totals and the RESIDUAL cause at the end; flags of
+       every stuck row in the scan
+     -
+   * - retire_spare
+     - one stuck cell with a wrong odd bit, over ``RETIRE_ODD`` 0, with every spare free
+     - ``MAP_SEQ`` and RETIRE0 unchanged while the rerun pulses spare 0; B OKAY; then
+       ``SPARE_PTR`` 1, ``MAP_SEQ`` 1, RETIRE0 {VALID, spare 0, slot}, MAP_CHANGE and RETIRE;
+       reads sense the spare and not the slot; a second write programs the spare with no new
+       retirement
+     - R9
+   * - retire_rerun_twice
+     - stuck cells in the slot and in spare 0; then a second line with stuck cells in its slot and
+       in spares 2 and 3; then the first line again with a stuck cell in its spare
+     - spare 1 holds the first line (``SPARE_PTR`` 2, one map change); the second ends over the
+       limit after two reruns, retired to spare 3 with WRITE_FAIL and B OKAY, spare 4 never
+       pulsed; the first line's entry is replaced in place by spare 4, no new entry
+     - R9
+   * - retire_spares_exhausted
+     - the map of a used macro restored (``SPARE_PTR`` 64, 64 entries); programs with one and two
+       wrong odd bits, two and three even residual bits at t=2, and one on a retired slot whose
+       spare fails; then entries 10 and 63 cleared and ``SPARE_PTR`` 63, and a program that fails
+       in its slot and in spare 63
+     - WRITE_FAIL and RESIDUAL, B SLVERR only past the code, no spare claimed and the table
+       unchanged; ``SPARE_PTR`` 62 refused; the last program ends over the limit on spare 63,
+       written to RETIRE10 (the lowest invalid entry), ``SPARE_PTR`` 64
+     - R9
+   * - retire_b_hold
+     - ``MAP_SYNC`` set; a write that retires its slot, reads of it and of another line, a write
+       to a third line, ``MAP_ACK`` 0x8001 (which does not cover change 1), then the map saved and
+       ``MAP_ACK`` 1
+     - ``MAP_HOLD``; no B and no pulse of the third line's program until ``MAP_ACK`` covers the
+       change; reads return the new data during the hold; both B OKAY after it
+     - S4
+   * - retire_reset
+     - ``MAP_SYNC`` set; one retirement saved and acknowledged, a second one not, then a reset and
+       the saved map restored (``SPARE_PTR`` first)
+     - the acknowledged line reads its data from its spare; the second line, never acknowledged,
+       retires again to the same spare on its next write, into RETIRE1
+     - S4, R9
+   * - spare_ptr_restore_refused
+     - APB writes of RETIREn and ``SPARE_PTR`` in both orders, with strobes, with ``HOST_EN`` set,
+       and a save, reset and restore
+     - the refusals of the Retirement section with PSLVERR and the table unchanged, the restore
+       accepted, and the line of a restored entry read from its spare
+     - R9
+
+The residual log is checked exactly where only one program ran on the line. The specification
+does not say whether a pass that ends over the limit and reruns on a spare logs an entry of its
+own, so the retirement tests accept entries of the retired line only, and check that RESIDUAL is
+set exactly when the log holds one.
+
 Cover points
 ------------
 
@@ -611,7 +704,7 @@ During the soak itself no failure was traced to the design.
 Not covered
 -----------
 
-These parts of the specification have no top-level test yet: retirement and spares (R9), the
+These parts of the specification have no top-level test yet: the
 patrol, refresh, migration and in-place rewrite (R10, S1, S6), a retry that succeeds at a later
 ladder step, power states, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
 the other tests write the map only when the block is idle.
@@ -641,20 +734,9 @@ is written when the part lands.
        the macro (count the commands). After the map is restored and HOST_EN set, slot 100 reads
        the newer version. Clearing HOST_EN while a job runs: map writes get PSLVERR until BUSY
        clears.
-   * - retire_b_hold
-     - S4
-     - MAP_SYNC set. A host write whose program leaves more even residuals than RETIRE_EVEN retires
-       its slot to a spare. Its B response waits until MAP_ACK covers the change (MAP_SEQ seen
-       before and after), and a read of the line meanwhile returns the new data from the line
-       buffer. A reset before MAP_ACK loses no acknowledged write.
    * - rewrite_reset
      - S6
      - A migration or refresh of slot S is interrupted by a reset after its SET phase. REWRITE
        holds S with VALID set. After software restores the map with that record and sets HOST_EN,
        the block copies the line back from the gap row before any other job, and S reads the data
        acknowledged before the rewrite began.
-   * - retire_spare_fail
-     - R9
-     - Stuck cells in the first spare so that the rerun on it also fails: the job claims the next
-       spare (SPARE_PTR advances twice), never reuses a spare, and a second retirement of the
-       same slot replaces its entry in place.
