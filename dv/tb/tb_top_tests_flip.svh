@@ -343,6 +343,7 @@ task automatic flip_visible_invisible(input int inst, input int la, input int su
                            what, entries.size(), entries.size() ? resid_text(entries[0]) : "none",
                            la, flags));
   end
+  expect_reg(inst, REG_RESID_POP, -1, 0, {what, ": RESID_POP of the empty log"});
   expect_reg(inst, REG_RESID_TOTAL_ODD, -1, 0, {what, ": RESID_TOTAL_ODD"});
   expect_reg(inst, REG_RESID_TOTAL_EVEN, -1, 1, {what, ": RESID_TOTAL_EVEN"});
   expect_reg(inst, REG_IRQ_STATUS, 'h1ff, 1 << IRQ_RESIDUAL, {what, ": RESIDUAL alone"});
@@ -664,21 +665,41 @@ task automatic test_flip_random();
   join
 endtask
 
-// Residual log of a retirement: every entry names the line, and RESIDUAL is
-// set exactly when there is one. Whether the passes before a rerun log an
-// entry each is left open here.
-task automatic resid_of_line(input int inst, input int la, input string what);
+// Residual log of a job: one entry when its last program, on the row given,
+// ended with residual stuck cells, none otherwise. RESIDUAL follows the
+// entry, and the totals add the counts of every entry so far.
+longint resid_sum_odd[INSTANCES];
+longint resid_sum_even[INSTANCES];
+
+task automatic expect_resid(input int inst, input int la, input int row, input line_t data,
+                            input int fmt, input string what);
   resid_entry_t entries[$];
+  resid_entry_t want;
   int causes;
+  int ties;
+  want.la = la;
+  flip_expect(inst, row, data, fmt, want.flags, want.odd_bits, want.even_bits, ties);
   read_reg(inst, REG_IRQ_STATUS, causes);
   resid_drain(inst, entries);
-  foreach (entries[k]) begin
-    if (entries[k].la != la) report_error($sformatf("%s: residual log entry %s", what, resid_text(entries[k])));
+  if (want.odd_bits + want.even_bits == 0) begin
+    if (entries.size() != 0) begin
+      report_error($sformatf("%s: residual log entry %s after a last program with none", what,
+                             resid_text(entries[0])));
+    end
+  end else if (entries.size() != 1 || !resid_equal(entries[0], want)) begin
+    report_error($sformatf("%s: %0d residual log entries, first %s, expected %s", what,
+                           entries.size(), entries.size() ? resid_text(entries[0]) : "none",
+                           resid_text(want)));
   end
-  if (((causes >> IRQ_RESIDUAL) & 1) != (entries.size() != 0)) begin
-    report_error($sformatf("%s: RESIDUAL cause %0d with %0d residual log entries", what,
-                           (causes >> IRQ_RESIDUAL) & 1, entries.size()));
+  if (((causes >> IRQ_RESIDUAL) & 1) != (want.odd_bits + want.even_bits != 0)) begin
+    report_error($sformatf("%s: RESIDUAL cause %0d, expected %0d", what,
+                           (causes >> IRQ_RESIDUAL) & 1, want.odd_bits + want.even_bits != 0));
   end
+  resid_sum_odd[inst] += want.odd_bits;
+  resid_sum_even[inst] += want.even_bits;
+  expect_reg(inst, REG_RESID_TOTAL_ODD, -1, int'(resid_sum_odd[inst]), {what, ": RESID_TOTAL_ODD"});
+  expect_reg(inst, REG_RESID_TOTAL_EVEN, -1, int'(resid_sum_even[inst]),
+             {what, ": RESID_TOTAL_EVEN"});
 endtask
 
 // retire_spare: one stuck cell with a wrong odd bit is over RETIRE_ODD 0, so
@@ -719,7 +740,7 @@ task automatic test_retire_spare();
              {what, ": MAP_CHANGE and RETIRE"});
   if (irq[0] !== 1'b1) report_error({what, ": irq low with causes enabled"});
   expect_spare_pulses(0, '{0}, what);
-  resid_of_line(0, la, what);
+  expect_resid(0, la, spare_row, data, 0, what);
   write_reg(0, REG_IRQ_STATUS, 'h1ff);
 
   // Later reads of the line sense the spare
@@ -768,7 +789,7 @@ task automatic test_retire_rerun_twice();
   expect_retire(0, 1, 0, what);
   expect_reg(0, REG_IRQ_STATUS, 'hff, (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE), {what, ": causes"});
   expect_spare_pulses(0, '{0, 1}, what);
-  resid_of_line(0, la_a, what);
+  expect_resid(0, la_a, SPARE_BASE + 1, data_a, 0, what);
   write_reg(0, REG_IRQ_STATUS, 'h1ff);
   read_expect(0, 1, la_a, data_a, what);
 
@@ -784,9 +805,8 @@ task automatic test_retire_rerun_twice();
   expect_retire(0, 1, retire_value(3, la_b), what);
   expect_reg(0, REG_IRQ_STATUS, 'hff,
              (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE) | (1 << IRQ_WRITE_FAIL), {what, ": causes"});
-  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_RESIDUAL, 1 << IRQ_RESIDUAL, {what, ": RESIDUAL"});
   expect_spare_pulses(0, '{0, 1, 2, 3}, what);
-  resid_of_line(0, la_b, what);
+  expect_resid(0, la_b, SPARE_BASE + 3, data_b, 0, what);
   write_reg(0, REG_IRQ_STATUS, 'h1ff);
   read_expect(0, 3, la_b, data_b, what);
 
@@ -801,7 +821,7 @@ task automatic test_retire_rerun_twice();
   expect_retire(0, 2, 0, what);
   expect_reg(0, REG_IRQ_STATUS, 'hff, (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE), {what, ": causes"});
   expect_spare_pulses(0, '{0, 1, 2, 3, 4}, what);
-  resid_of_line(0, la_a, what);
+  expect_resid(0, la_a, SPARE_BASE + 4, data_a2, 0, what);
   write_reg(0, REG_IRQ_STATUS, 'h1ff);
   read_expect(0, 5, la_a, data_a2, what);
   read_expect(0, 6, la_b, data_b, what);
@@ -819,7 +839,7 @@ task automatic exhausted_case(input int la, input int row, input int expected_re
   wait_write(0, txn, expected_resp, what);
   wait_quiet(0);
   expect_reg(0, REG_IRQ_STATUS, 'hff, 1 << IRQ_WRITE_FAIL, {what, ": WRITE_FAIL alone"});
-  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_RESIDUAL, 1 << IRQ_RESIDUAL, {what, ": RESIDUAL"});
+  expect_resid(0, la, row, data, 0, what);
   expect_reg(0, REG_SPARE_PTR, -1, 64, {what, ": SPARE_PTR"});
   expect_reg(0, REG_MAP_SEQ, -1, 0, {what, ": MAP_SEQ"});
   write_reg(0, REG_IRQ_STATUS, 'h1ff);
@@ -849,7 +869,6 @@ task automatic test_retire_spares_exhausted();
   int retired_base = 'h2000;
   line_t data;
   lzf_axi_txn txn;
-  resid_entry_t entries[$];
   int spare_pulses = 0;
   string what;
 
@@ -880,8 +899,6 @@ task automatic test_retire_spares_exhausted();
   for (int k = 0; k < 64; k++) begin
     expect_reg(0, REG_RETIRE0 + 4 * k, -1, retire_value(k, retired_base + k), "table after the failed programs");
   end
-  resid_drain(0, entries);
-  if (entries.size() != 5) report_error($sformatf("%0d residual log entries for 5 programs", entries.size()));
 
   // One spare freed: entries 10 and 63 cleared, SPARE_PTR 63
   what = "last spare fails too";
@@ -903,6 +920,7 @@ task automatic test_retire_spares_exhausted();
   expect_retire(0, 63, 0, what);
   expect_reg(0, REG_IRQ_STATUS, 'hff,
              (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE) | (1 << IRQ_WRITE_FAIL), {what, ": causes"});
+  expect_resid(0, 'h560, SPARE_BASE + 63, data, 0, what);
   read_expect(0, 3, 'h560, data, what);
 endtask
 
@@ -973,6 +991,7 @@ task automatic test_retire_b_hold();
   wait_quiet(0);
   expect_reg(0, REG_STATUS, STATUS_MAP_HOLD, 0, {what, ": MAP_HOLD after MAP_ACK"});
   expect_map(0, 1, 1, what);
+  expect_resid(0, la_a, SPARE_BASE, data_a, 0, what);
   read_expect(0, 11, la_a, data_a, {what, ": read after the release"});
   read_expect(0, 12, la_c, data_c, {what, ": read of the held program's line"});
 endtask
