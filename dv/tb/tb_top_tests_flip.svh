@@ -25,6 +25,7 @@ int flip_flag_checks;
 
 function automatic void flip_stick(input int inst, input int row, input int cell_index,
                                    input int level);
+  if (level < 0 || level > 3) report_error($sformatf("stuck level %0d out of range", level));
   if (inst == 0) g_inst[0].u_macro.set_stuck(row, cell_index, level);
   else g_inst[1].u_macro.set_stuck(row, cell_index, level);
   if (!flip_stuck_mask[inst].exists(row)) begin
@@ -195,7 +196,7 @@ function automatic void stick_wrong_odd(input int inst, input int row, input lin
   lzf_ref_encode(data, 8'h00, 1'(fmt), target);
   for (int k = 0; k < count; k++) begin
     do cell_index = $urandom % DATA_CELLS; while (flip_is_stuck(inst, row, cell_index));
-    flip_stick(inst, row, cell_index, int'(~target[2*cell_index+:2]));
+    flip_stick(inst, row, cell_index, int'(target[2*cell_index+:2] ^ 2'b11));
   end
 endfunction
 
