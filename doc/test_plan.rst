@@ -526,10 +526,10 @@ a right even bit, which no flip helps, so the retirement tests use it for residu
        accepted, and the line of a restored entry read from its spare
      - R9
 
-The residual log is checked exactly where only one program ran on the line. The specification
-does not say whether a pass that ends over the limit and reruns on a spare logs an entry of its
-own, so the retirement tests accept entries of the retired line only, and check that RESIDUAL is
-set exactly when the log holds one.
+A job puts one entry into the residual log when its last program ended with residual stuck
+cells, so a job that reruns on a clean spare logs nothing. Every retirement test checks the log,
+the RESIDUAL cause and ``RESID_TOTAL_*`` after each job, with the counts our flip model gives for
+the last program's row.
 
 Cover points
 ------------
