@@ -127,6 +127,7 @@ module lzf_pcmc
   lb_line_t lb_pv_line;
   lb_fill_t pv_lb_fill;
   job_done_t pv_job_done;
+  logic [LB_ENTRIES-1:0] lb_wr_held;
   logic lb_empty;
 
   // Arbiter, translation and references
@@ -152,6 +153,8 @@ module lzf_pcmc
   logic mp_cs_pulse_ready;
   logic mp_cs_pulse_done;
   sense_res_t mp_sense;
+  logic mp_rd_stall;
+  rd_slot_t mp_rd_stall_slot;
   logic mp_idle;
 
   // Codec
@@ -274,6 +277,9 @@ module lzf_pcmc
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
       .dec_rd_res_i      (dec_res),
+      .mp_rd_stall_i     (mp_rd_stall),
+      .mp_rd_stall_slot_i(mp_rd_stall_slot),
+      .pv_rd_line_event_i(pv_line_event),
       .rd_tel_event_o    (rd_tel_event),
       .rd_idle_o         (rd_idle)
   );
@@ -310,12 +316,14 @@ module lzf_pcmc
       .wr_lb_beat_strb_o (wr_lb_beat_strb),
       .wr_lb_beat_last_o (wr_lb_beat_last),
       .job_done_i        (pv_job_done),
+      .lb_wr_held_i      (lb_wr_held),
       .wr_idle_o         (wr_idle)
   );
 
   lzf_line_buf u_line_buf (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .cfg_i             (cfg),
       .rd_lb_acc_la_i    (rd_lb_acc_la),
       .lb_rd_acc_hit_o   (lb_rd_acc_hit),
       .lb_rd_acc_line_o  (lb_rd_acc_line),
@@ -340,6 +348,8 @@ module lzf_pcmc
       .lb_pv_line_o      (lb_pv_line),
       .pv_lb_fill_i      (pv_lb_fill),
       .job_done_i        (pv_job_done),
+      .wl_lb_map_seq_i   (wl_map_seq),
+      .lb_wr_held_o      (lb_wr_held),
       .lb_empty_o        (lb_empty)
   );
 
@@ -422,6 +432,8 @@ module lzf_pcmc
       .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
       .mp_sense_o         (mp_sense),
+      .mp_rd_stall_o      (mp_rd_stall),
+      .mp_rd_stall_slot_o (mp_rd_stall_slot),
       .mac_cmd_valid      (mac_cmd_valid),
       .mac_cmd_op         (mac_cmd_op),
       .mac_cmd_row        (mac_cmd_row),
@@ -507,7 +519,6 @@ module lzf_pcmc
   logic unused_pending;
   assign unused_pending = ^{
       pv_job_result,
-      pv_line_event,
       pv_resid_event,
       scrub_arb_patrol,
       arb_scrub_patrol_ack,
