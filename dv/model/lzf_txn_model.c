@@ -122,14 +122,6 @@ static void define_reg(int addr, enum reg_kind kind, uint32_t mask, uint32_t res
   reg_defs[addr / 4].reset = reset;
 }
 
-// Residual log and totals, read as live values
-static void define_residual_regs(void) {
-  define_reg(0x418, REG_RO_LIVE, 0x10fu, 0);
-  define_reg(0x41c, REG_RO_LIVE, 0xffff7fffu, 0);
-  define_reg(0x420, REG_RO_LIVE, 0xffffffffu, 0);
-  define_reg(0x424, REG_RO_LIVE, 0xffffffffu, 0);
-}
-
 static void define_regs(void) {
   const uint32_t ref_mask = 0x3f3f3fu;
   memset(reg_defs, 0, sizeof reg_defs);
@@ -175,7 +167,10 @@ static void define_regs(void) {
   for (int k = 0; k < 4; k++) define_reg(0x400 + 4 * k, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x410, REG_RO_LIVE, 0x10fu, 0);
   define_reg(0x414, REG_RO_LIVE, 0x1fffffu, 0);
-  define_residual_regs();
+  define_reg(0x418, REG_RO_LIVE, 0x10fu, 0);
+  define_reg(0x41c, REG_RO_LIVE, 0xffff7fffu, 0);
+  define_reg(0x420, REG_RO_LIVE, 0xffffffffu, 0);
+  define_reg(0x424, REG_RO_LIVE, 0xffffffffu, 0);
 }
 
 static void reset_regs(instance_t *instance) {
