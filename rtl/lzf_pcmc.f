@@ -6,7 +6,10 @@ rtl/lzf_ram.sv
 rtl/lzf_fifo.sv
 rtl/lzf_rst_sync.sv
 rtl/lzf_clk_gate.sv
+rtl/lzf_regs_cfg.sv
 rtl/lzf_regs.sv
+rtl/lzf_telemetry.sv
+rtl/lzf_pwr_mgr.sv
 rtl/lzf_age_order.sv
 rtl/lzf_axi_burst.sv
 rtl/lzf_axi_beat.sv

@@ -193,6 +193,33 @@ module lzf_pcmc
   age_set_t scrub_ref_age;
   line_event_t scrub_tel_uncorr;
   logic scrub_tel_migrate_done;
+  logic scrub_pwr_due;
+  logic scrub_pwr_idle;
+
+  // Telemetry side door
+  logic reg_tel_read;
+  logic reg_tel_write;
+  logic [APB_ADDR_W-1:2] reg_tel_addr;
+  logic [IRQ_W-1:0] reg_tel_wdata;
+  logic [IRQ_W-1:0] reg_tel_wmask;
+  logic [APB_DATA_W-1:0] tel_reg_rdata;
+  logic tel_reg_hit;
+  logic tel_reg_read_only;
+
+  // Power manager and gated clocks
+  logic pwr_front_clk_en;
+  logic pwr_port_clk_en;
+  logic pwr_dec_clk_en;
+  logic pwr_job_clk_en;
+  logic pwr_host_open;
+  logic pwr_mp_ready;
+  logic clk_front;
+  logic clk_port;
+  logic clk_dec;
+  logic clk_job;
+  logic rd_arready;
+  logic wr_awready;
+  logic mp_power_down;
 
   // Nets whose driving unit is not in this block yet
   assign pv_job_result = '0;
@@ -205,6 +232,8 @@ module lzf_pcmc
   assign scrub_ref_age = '0;
   assign scrub_tel_uncorr = '0;
   assign scrub_tel_migrate_done = 1'b0;
+  assign scrub_pwr_due = 1'b0;
+  assign scrub_pwr_idle = 1'b1;
 
   // Reset
   lzf_rst_sync u_rst_sync (
@@ -236,18 +265,113 @@ module lzf_pcmc
       .ref_reg_rdata_i  (ref_reg_rdata),
       .ref_reg_hit_i    (ref_reg_hit),
       .ref_reg_wr_err_i (ref_reg_wr_err),
+      .reg_tel_read_o   (reg_tel_read),
+      .reg_tel_write_o  (reg_tel_write),
+      .reg_tel_addr_o   (reg_tel_addr),
+      .reg_tel_wdata_o  (reg_tel_wdata),
+      .reg_tel_wmask_o  (reg_tel_wmask),
+      .tel_reg_rdata_i  (tel_reg_rdata),
+      .tel_reg_hit_i    (tel_reg_hit),
+      .tel_reg_read_only_i(tel_reg_read_only),
       .wl_map_seq_i     (wl_map_seq),
-      .wl_map_change_i  (wl_map_change),
-      .rd_tel_event_i   (rd_tel_event),
-      .pv_fill_fail_i   (pv_fill_fail),
-      .pv_write_fail_i  (pv_write_fail),
-      .busy_i           (~(rd_idle & wr_idle & lb_empty & arb_idle & mp_idle & dec_idle & pv_idle & cs_idle)),
-      .irq_o            (irq)
+      .busy_i           (~(rd_idle & wr_idle & lb_empty & arb_idle & mp_idle & dec_idle & pv_idle & cs_idle))
   );
+
+  // Telemetry
+  lzf_telemetry u_telemetry (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .reg_tel_read_i          (reg_tel_read),
+      .reg_tel_write_i         (reg_tel_write),
+      .reg_tel_addr_i          (reg_tel_addr),
+      .reg_tel_wdata_i         (reg_tel_wdata),
+      .reg_tel_wmask_i         (reg_tel_wmask),
+      .tel_reg_rdata_o         (tel_reg_rdata),
+      .tel_reg_hit_o           (tel_reg_hit),
+      .tel_reg_read_only_o     (tel_reg_read_only),
+      .wl_map_change_i         (wl_map_change),
+      .rd_tel_event_i          (rd_tel_event),
+      .pv_fill_fail_i          (pv_fill_fail),
+      .pv_write_fail_i         (pv_write_fail),
+      .pv_job_result_i         (pv_job_result),
+      .pv_resid_event_i        (pv_resid_event),
+      .scrub_tel_uncorr_i      (scrub_tel_uncorr),
+      .scrub_tel_migrate_done_i(scrub_tel_migrate_done),
+      .irq_o                   (irq)
+  );
+
+  // Power manager
+  lzf_pwr_mgr u_pwr_mgr (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .cfg_i               (cfg),
+      .s_axi_arvalid_i     (s_axi_arvalid),
+      .s_axi_awvalid_i     (s_axi_awvalid),
+      .s_axi_wvalid_i      (s_axi_wvalid),
+      .rd_idle_i           (rd_idle),
+      .wr_idle_i           (wr_idle),
+      .lb_empty_i          (lb_empty),
+      .arb_idle_i          (arb_idle),
+      .mp_idle_i           (mp_idle),
+      .dec_idle_i          (dec_idle),
+      .pv_idle_i           (pv_idle),
+      .cs_idle_i           (cs_idle),
+      .cur_req_units_i     (cur_req_units),
+      .cur_grant_units_i   (cur_grant_units),
+      .scrub_pwr_idle_i    (scrub_pwr_idle),
+      .scrub_pwr_due_i     (scrub_pwr_due),
+      .arb_mp_sense_valid_i(arb_mp_sense.valid),
+      .pv_mp_sense_valid_i (pv_mp_sense.valid),
+      .cs_mp_pulse_valid_i (cs_mp_pulse.valid),
+      .mp_arb_issue_ok_i   (mp_arb_issue_ok),
+      .mp_sense_valid_i    (mp_sense.valid),
+      .arb_pv_job_valid_i  (arb_pv_job.valid),
+      .pwr_front_clk_en_o  (pwr_front_clk_en),
+      .pwr_port_clk_en_o   (pwr_port_clk_en),
+      .pwr_dec_clk_en_o    (pwr_dec_clk_en),
+      .pwr_job_clk_en_o    (pwr_job_clk_en),
+      .pwr_host_open_o     (pwr_host_open),
+      .pwr_mp_ready_o      (pwr_mp_ready),
+      .mac_ready_i         (mac_ready),
+      .mac_power_down      (mac_power_down)
+  );
+
+  // Clock gates, one per unit group
+  lzf_clk_gate u_gate_front (
+      .clk      (clk),
+      .en       (pwr_front_clk_en),
+      .test_en  (1'b0),
+      .clk_gated(clk_front)
+  );
+
+  lzf_clk_gate u_gate_port (
+      .clk      (clk),
+      .en       (pwr_port_clk_en),
+      .test_en  (1'b0),
+      .clk_gated(clk_port)
+  );
+
+  lzf_clk_gate u_gate_dec (
+      .clk      (clk),
+      .en       (pwr_dec_clk_en),
+      .test_en  (1'b0),
+      .clk_gated(clk_dec)
+  );
+
+  lzf_clk_gate u_gate_job (
+      .clk      (clk),
+      .en       (pwr_job_clk_en),
+      .test_en  (1'b0),
+      .clk_gated(clk_job)
+  );
+
+  // No AXI address handshake while the block sleeps
+  assign s_axi_arready = rd_arready & pwr_host_open;
+  assign s_axi_awready = wr_awready & pwr_host_open;
 
   // Host front end
   lzf_axi_rd u_axi_rd (
-      .clk               (clk),
+      .clk               (clk_front),
       .rst_n             (rst_sync_n),
       .cfg_i             (cfg),
       .s_axi_arid        (s_axi_arid),
@@ -256,8 +380,8 @@ module lzf_pcmc
       .s_axi_arsize      (s_axi_arsize),
       .s_axi_arburst     (s_axi_arburst),
       .s_axi_arlock      (s_axi_arlock),
-      .s_axi_arvalid     (s_axi_arvalid),
-      .s_axi_arready     (s_axi_arready),
+      .s_axi_arvalid     (s_axi_arvalid & pwr_host_open),
+      .s_axi_arready     (rd_arready),
       .s_axi_rid         (s_axi_rid),
       .s_axi_rdata       (s_axi_rdata),
       .s_axi_rresp       (s_axi_rresp),
@@ -280,7 +404,7 @@ module lzf_pcmc
   );
 
   lzf_axi_wr u_axi_wr (
-      .clk               (clk),
+      .clk               (clk_front),
       .rst_n             (rst_sync_n),
       .cfg_i             (cfg),
       .s_axi_awid        (s_axi_awid),
@@ -289,8 +413,8 @@ module lzf_pcmc
       .s_axi_awsize      (s_axi_awsize),
       .s_axi_awburst     (s_axi_awburst),
       .s_axi_awlock      (s_axi_awlock),
-      .s_axi_awvalid     (s_axi_awvalid),
-      .s_axi_awready     (s_axi_awready),
+      .s_axi_awvalid     (s_axi_awvalid & pwr_host_open),
+      .s_axi_awready     (wr_awready),
       .s_axi_wdata       (s_axi_wdata),
       .s_axi_wstrb       (s_axi_wstrb),
       .s_axi_wlast       (s_axi_wlast),
@@ -315,7 +439,7 @@ module lzf_pcmc
   );
 
   lzf_line_buf u_line_buf (
-      .clk               (clk),
+      .clk               (clk_front),
       .rst_n             (rst_sync_n),
       .rd_lb_acc_la_i    (rd_lb_acc_la),
       .lb_rd_acc_hit_o   (lb_rd_acc_hit),
@@ -412,7 +536,7 @@ module lzf_pcmc
 
   // Macro port
   lzf_macro_port u_macro_port (
-      .clk                (clk),
+      .clk                (clk_port),
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
       .arb_mp_sense_i     (arb_mp_sense),
@@ -431,21 +555,21 @@ module lzf_pcmc
       .mac_cmd_mask       (mac_cmd_mask),
       .mac_pulse_en       (mac_pulse_en),
       .mac_levels         (mac_levels),
-      .mac_power_down     (mac_power_down),
-      .mac_ready          (mac_ready),
+      .mac_power_down     (mp_power_down),
+      .mac_ready          (mac_ready & pwr_mp_ready),
       .mp_idle_o          (mp_idle)
   );
 
   // Line codec
   lzf_line_enc u_line_enc (
-      .clk      (clk),
+      .clk      (clk_job),
       .rst_n    (rst_sync_n),
       .enc_req_i(pv_enc_req),
       .enc_res_o(enc_pv_res)
   );
 
   lzf_line_dec u_line_dec (
-      .clk            (clk),
+      .clk            (clk_dec),
       .rst_n          (rst_sync_n),
       .mp_sense_i     (mp_sense),
       .dec_arb_ready_o(dec_arb_ready),
@@ -455,7 +579,7 @@ module lzf_pcmc
 
   // Program-and-verify sequencer
   lzf_pv_seq u_pv_seq (
-      .clk                (clk),
+      .clk                (clk_job),
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
       .arb_pv_job_i       (arb_pv_job),
@@ -482,7 +606,7 @@ module lzf_pcmc
 
   // Current scheduler
   lzf_cur_sched u_cur_sched (
-      .clk                (clk),
+      .clk                (clk_job),
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
       .pv_cs_phase_i      (pv_cs_phase),
@@ -500,19 +624,19 @@ module lzf_pcmc
   logic unused_axi_attr;
   assign unused_axi_attr = ^{s_axi_awcache, s_axi_awprot, s_axi_arcache, s_axi_arprot};
 
+  // The power manager drives the macro's power-down, so the port's own output is left unread
+  logic unused_mp_power_down;
+  assign unused_mp_power_down = mp_power_down;
+
   // Nets whose reading unit is not in this block yet
   logic unused_pending;
   assign unused_pending = ^{
-      pv_job_result,
       pv_line_event,
-      pv_resid_event,
       wl_pv_spare_ptr,
       scrub_arb_patrol,
       arb_scrub_patrol_ack,
       scrub_wl_region,
-      scrub_ref_age,
-      scrub_tel_uncorr,
-      scrub_tel_migrate_done
+      scrub_ref_age
   };
 
 endmodule

@@ -12,6 +12,8 @@ dv/chk/lzf_pv_chk.sv
 dv/chk/lzf_ram_chk.sv
 dv/chk/lzf_reg_chk.sv
 dv/chk/lzf_regs_chk.sv
+dv/chk/lzf_telemetry_chk.sv
+dv/chk/lzf_pwr_mgr_chk.sv
 dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_wear_lvl_chk.sv
 dv/chk/lzf_arb_bind.sv
@@ -23,4 +25,6 @@ dv/chk/lzf_macro_port_bind.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_pv_bind.sv
 dv/chk/lzf_regs_bind.sv
+dv/chk/lzf_telemetry_bind.sv
+dv/chk/lzf_pwr_mgr_bind.sv
 dv/chk/lzf_wear_lvl_bind.sv

@@ -15,6 +15,10 @@ package lzf_act_pkg;
   string declared_paths[$];
   int unsigned declared_widths[$];
 
+  // Controllers whose power manager counts every flop bit on the free clock.
+  // Behind a clock gate a flop sees no edge, so it counts as inactive there.
+  string ticker_prefixes[$];
+
   function automatic void declare(input string path, input int unsigned bits);
     declared_paths.push_back(path);
     declared_widths.push_back(bits);
@@ -25,6 +29,44 @@ package lzf_act_pkg;
     if (en) begin
       active_bits += bits;
     end
+  endfunction
+
+  function automatic void add_active(input int unsigned bits, input bit en);
+    if (en) begin
+      active_bits += bits;
+    end
+  endfunction
+
+  function automatic void declare_ticker(input string prefix);
+    ticker_prefixes.push_back(prefix);
+  endfunction
+
+  function automatic bit starts_with(input string path, input string prefix);
+    return (path.len() >= prefix.len()) && (path.substr(0, prefix.len() - 1) == prefix);
+  endfunction
+
+  function automatic bit under_ticker(input string path);
+    foreach (ticker_prefixes[k]) begin
+      if (starts_with(path, ticker_prefixes[k])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Bits in scope below one controller, all of which one free-clock edge counts
+  function automatic longint unsigned prefix_bits(input string prefix);
+    longint unsigned bits = 0;
+    foreach (declared_paths[k]) begin
+      if (starts_with(declared_paths[k], prefix) && in_scope(declared_paths[k])) begin
+        bits += declared_widths[k];
+      end
+    end
+    return bits;
+  endfunction
+
+  function automatic void tick(input longint unsigned bits);
+    total_bits += bits;
   endfunction
 
   function automatic void start(input string under = "");

@@ -15,6 +15,7 @@ module lzf_reg_chk #(
   string path;
   int unsigned seen_generation = 0;
   bit in_scope = 1'b0;
+  bit ticked = 1'b0;
 
   initial begin
     path = $sformatf("%m");
@@ -26,8 +27,12 @@ module lzf_reg_chk #(
       if (seen_generation != lzf_act_pkg::generation) begin
         seen_generation = lzf_act_pkg::generation;
         in_scope = lzf_act_pkg::in_scope(path);
+        ticked = lzf_act_pkg::under_ticker(path);
       end
-      if (in_scope) begin
+      // Under a power manager the free clock counts our bits; we add only the enabled ones
+      if (in_scope && ticked) begin
+        lzf_act_pkg::add_active(BITS, en);
+      end else if (in_scope) begin
         lzf_act_pkg::add(BITS, en);
       end
     end

@@ -17,14 +17,6 @@ bind lzf_regs lzf_regs_chk u_lzf_regs_chk (
     .wl_reg_hit_i   (wl_reg_hit_i),
     .ref_reg_rdata_i(ref_reg_rdata_i),
     .ref_reg_hit_i  (ref_reg_hit_i),
-    .wl_map_change_i(wl_map_change_i),
-    .rd_tel_event_i (rd_tel_event_i),
-    .pv_fill_fail_i (pv_fill_fail_i),
-    .pv_write_fail_i(pv_write_fail_i),
-    .busy_i         (busy_i),
-    .irq_o          (irq_o),
-    .irq_status_q   (irq_status_q),
-    .irq_enable_q   (irq_enable_q),
-    .counter_q      (counter_q),
-    .log_drop_s0    (log_drop_s0)
+    .tel_reg_hit_i  (tel_reg_hit_i),
+    .busy_i         (busy_i)
 );

@@ -1,4 +1,4 @@
-// Checker bound to lzf_regs: APB protocol, reset values, interrupt causes and unit side doors
+// Checker bound to lzf_regs: APB protocol, reset values and unit side doors
 module lzf_regs_chk
   import lzf_pkg::*;
 (
@@ -19,16 +19,8 @@ module lzf_regs_chk
     input logic                             wl_reg_hit_i,
     input logic      [APB_DATA_W-1:0]       ref_reg_rdata_i,
     input logic                             ref_reg_hit_i,
-    input logic                             wl_map_change_i,
-    input rd_event_t                        rd_tel_event_i,
-    input logic                             pv_fill_fail_i,
-    input logic                             pv_write_fail_i,
-    input logic                             busy_i,
-    input logic                             irq_o,
-    input logic      [     IRQ_W-1:0]       irq_status_q,
-    input logic      [     IRQ_W-1:0]       irq_enable_q,
-    input logic      [           3:0][31:0] counter_q,
-    input logic                             log_drop_s0
+    input logic                             tel_reg_hit_i,
+    input logic                             busy_i
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -79,24 +71,8 @@ module lzf_regs_chk
   endfunction
 
   logic access;
-  logic [IRQ_W-1:0] irq_clear;
-  logic [IRQ_W-1:0] irq_set;
 
   assign access = psel && penable && pready;
-
-  always_comb begin
-    irq_clear = '0;
-    if (access && pwrite && (paddr[APB_ADDR_W-1:2] == RA_IRQ_STATUS)) begin
-      for (int i = 0; i < IRQ_W; i++) irq_clear[i] = pwdata[i] & pstrb[i/8];
-    end
-    irq_set = '0;
-    irq_set[IRQ_MAP_CHANGE] = wl_map_change_i;
-    irq_set[IRQ_UNCORR_READ] = rd_tel_event_i.valid &&
-        ((rd_tel_event_i.odd_status == HALF_UNCORR) || (rd_tel_event_i.even_status == HALF_UNCORR));
-    irq_set[IRQ_FILL_FAIL] = pv_fill_fail_i;
-    irq_set[IRQ_WRITE_FAIL] = pv_write_fail_i;
-    irq_set[IRQ_LOG_OVERFLOW] = log_drop_s0;
-  end
 
   // APB sequencing, as seen from the master
   a_penable_with_psel :
@@ -147,50 +123,16 @@ module lzf_regs_chk
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {pready, pslverr, irq_o}
+      {pready, pslverr}
   ) && (!(access && !pwrite) || !$isunknown(
       prdata
   )))
-  else $error("APB response or irq unknown");
+  else $error("APB response unknown");
 
   // Reset values
   a_cfg_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> (cfg_o == cfg_reset()))
   else $error("configuration differs from its reset values");
-
-  a_status_reset :
-  assert property (@(posedge clk) $rose(
-      rst_n
-  ) |-> (irq_status_q == '0) && (irq_enable_q == '0) && !irq_o && (counter_q == '0))
-  else $error("interrupt or counter state differs from its reset values");
-
-  // Interrupt causes are sticky and write-one-to-clear, and a new event wins over a clear
-  a_irq_status_w1c :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> (irq_status_q == (($past(
-      irq_status_q
-  ) & ~$past(
-      irq_clear
-  )) | $past(
-      irq_set
-  ))))
-  else $error("IRQ_STATUS did not follow set and write-one-to-clear");
-
-  a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_o == |(irq_status_q & irq_enable_q))
-  else $error("irq differs from IRQ_STATUS and IRQ_ENABLE");
-
-  // Counters only count up
-  for (genvar i = 0; i < 4; i++) begin : g_counter
-    a_counter_monotonic :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) |-> (counter_q[i] >= $past(
-        counter_q[i]
-    )))
-    else $error("error counter %0d went down", i);
-  end
 
   // Side doors toward the units
   logic [APB_ADDR_W-1:2] word_addr;
@@ -205,7 +147,8 @@ module lzf_regs_chk
   assign ref_range = word_addr inside {[RA_PCOUNT0 : RA_AGE0 + 10'd31]};
 
   a_unit_hits_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wl_reg_hit_i && ref_reg_hit_i))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({wl_reg_hit_i, ref_reg_hit_i, tel_reg_hit_i}))
   else $error("two units claim one register address");
 
   a_map_hit_range :
