@@ -4,7 +4,9 @@ rtl/lzf_fifo.sv
 rtl/lzf_ram.sv
 rtl/lzf_rst_sync.sv
 rtl/lzf_clk_gate.sv
+rtl/lzf_regs_cfg.sv
 rtl/lzf_regs.sv
+rtl/lzf_telemetry.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
 dv/chk/lzf_act_pkg.sv
@@ -15,7 +17,9 @@ dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_regs_chk.sv
+dv/chk/lzf_telemetry_chk.sv
 dv/chk/lzf_regs_bind.sv
+dv/chk/lzf_telemetry_bind.sv
 dv/chk/lzf_wear_lvl_chk.sv
 dv/chk/lzf_wear_lvl_bind.sv
 dv/tb/tb_regs.sv

@@ -56,6 +56,18 @@ module tb_regs;
   logic pv_write_fail = 1'b0;
   logic busy = 1'b0;
   logic irq;
+  job_result_t pv_job_result = '0;
+  resid_event_t pv_resid_event = '0;
+  line_event_t scrub_tel_uncorr = '0;
+  logic scrub_tel_migrate_done = 1'b0;
+  logic reg_tel_read;
+  logic reg_tel_write;
+  logic [11:2] reg_tel_addr;
+  logic [IRQ_W-1:0] reg_tel_wdata;
+  logic [IRQ_W-1:0] reg_tel_wmask;
+  logic [31:0] tel_reg_rdata;
+  logic tel_reg_hit;
+  logic tel_reg_read_only;
 
   int errors = 0;
 
@@ -95,13 +107,39 @@ module tb_regs;
       .ref_reg_rdata_i(ref_reg_rdata),
       .ref_reg_hit_i  (ref_reg_hit),
       .ref_reg_wr_err_i(ref_reg_wr_err),
+      .reg_tel_read_o (reg_tel_read),
+      .reg_tel_write_o(reg_tel_write),
+      .reg_tel_addr_o (reg_tel_addr),
+      .reg_tel_wdata_o(reg_tel_wdata),
+      .reg_tel_wmask_o(reg_tel_wmask),
+      .tel_reg_rdata_i(tel_reg_rdata),
+      .tel_reg_hit_i  (tel_reg_hit),
+      .tel_reg_read_only_i(tel_reg_read_only),
       .wl_map_seq_i   (wl_map_seq),
-      .wl_map_change_i(wl_map_change),
-      .rd_tel_event_i (rd_tel_event),
-      .pv_fill_fail_i (pv_fill_fail),
-      .pv_write_fail_i(pv_write_fail),
-      .busy_i         (busy),
-      .irq_o          (irq)
+      .busy_i         (busy)
+  );
+
+  // Counters, logs and interrupt causes
+  lzf_telemetry u_telemetry (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .reg_tel_read_i          (reg_tel_read),
+      .reg_tel_write_i         (reg_tel_write),
+      .reg_tel_addr_i          (reg_tel_addr),
+      .reg_tel_wdata_i         (reg_tel_wdata),
+      .reg_tel_wmask_i         (reg_tel_wmask),
+      .tel_reg_rdata_o         (tel_reg_rdata),
+      .tel_reg_hit_o           (tel_reg_hit),
+      .tel_reg_read_only_o     (tel_reg_read_only),
+      .wl_map_change_i         (wl_map_change),
+      .rd_tel_event_i          (rd_tel_event),
+      .pv_fill_fail_i          (pv_fill_fail),
+      .pv_write_fail_i         (pv_write_fail),
+      .pv_job_result_i         (pv_job_result),
+      .pv_resid_event_i        (pv_resid_event),
+      .scrub_tel_uncorr_i      (scrub_tel_uncorr),
+      .scrub_tel_migrate_done_i(scrub_tel_migrate_done),
+      .irq_o                   (irq)
   );
 
   // The units that hold the map registers and the region counters. MAP_SEQ
@@ -316,6 +354,10 @@ module tb_regs;
     add_row("CNT_UNCORR_EVEN", 12'h40c, ACC_RO, 32'h0, 32'h0);
     add_row("LOG_STATUS", 12'h410, ACC_RO, 32'h0, 32'h0);
     add_row("LOG_POP", 12'h414, ACC_RO, 32'h0, 32'h0);
+    add_row("RESID_STATUS", 12'h418, ACC_RO, 32'h0, 32'h0);
+    add_row("RESID_POP", 12'h41c, ACC_RO, 32'h0, 32'h0);
+    add_row("RESID_TOTAL_ODD", 12'h420, ACC_RO, 32'h0, 32'h0);
+    add_row("RESID_TOTAL_EVEN", 12'h424, ACC_RO, 32'h0, 32'h0);
   endfunction
 
   // Value a register reads after a full-word write, with the clamps of the legal ranges
@@ -402,7 +444,7 @@ module tb_regs;
         12'h0fc,
         12'h110,
         12'h17c,
-        12'h418,
+        12'h428,
         12'h500,
         12'hffc
     };
@@ -745,6 +787,126 @@ module tb_regs;
     apb_read(12'h414, data);
   endtask
 
+  // Residual events, job results and patrol reports are held for one rising edge
+  task automatic resid_event(input logic [14:0] la, input int odd, input int even,
+                             input logic [7:0] flips);
+    @(negedge clk);
+    pv_resid_event = '{
+        valid: 1'b1,
+        la: la,
+        odd_count: RESID_W'(odd),
+        even_count: RESID_W'(even),
+        flips: flips
+    };
+    @(negedge clk);
+    pv_resid_event = '0;
+  endtask
+
+  function automatic logic [31:0] resid_word(input logic [14:0] la, input int odd, input int even,
+                                             input logic [7:0] flips);
+    return {4'((even > 15) ? 15 : even), 4'((odd > 15) ? 15 : odd), flips, 1'b0, la};
+  endfunction
+
+  task automatic check_residual_log();
+    logic [31:0] words[$];
+    int total_odd = 0;
+    int total_even = 0;
+    int odd;
+    int even;
+    read_check(12'h418, 32'h0, "RESID_STATUS empty");
+    read_check(12'h41c, 32'h0, "RESID_POP empty");
+    resid_event(15'h7fff, 1, 2, 8'h81);
+    words.push_back(resid_word(15'h7fff, 1, 2, 8'h81));
+    total_odd += 1;
+    total_even += 2;
+    // Counts above 15 saturate in the entry, not in the totals
+    resid_event(15'h0123, 300, 17, 8'h00);
+    words.push_back(resid_word(15'h0123, 300, 17, 8'h00));
+    total_odd += 300;
+    total_even += 17;
+    resid_event(15'h0042, 0, 511, 8'hff);
+    words.push_back(resid_word(15'h0042, 0, 511, 8'hff));
+    total_even += 511;
+    read_check(12'h418, 32'h0000_0003, "RESID_STATUS three entries");
+    read_check(12'h00c, 32'h0000_0100, "IRQ RESIDUAL");
+    read_check(12'h420, 32'(total_odd), "RESID_TOTAL_ODD");
+    read_check(12'h424, 32'(total_even), "RESID_TOTAL_EVEN");
+    foreach (words[i]) read_check(12'h41c, words[i], "RESID_POP order and format");
+    read_check(12'h418, 32'h0, "RESID_STATUS drained");
+    // Nine entries overflow the log of eight; the dropped one still counts in the totals
+    words.delete();
+    for (int i = 0; i < 9; i++) begin
+      odd = $urandom_range(0, 20);
+      even = $urandom_range(0, 20);
+      resid_event(15'(i * 1000 + 7), odd, even, 8'(i));
+      words.push_back(resid_word(15'(i * 1000 + 7), odd, even, 8'(i)));
+      total_odd += odd;
+      total_even += even;
+    end
+    read_check(12'h418, 32'h0000_0108, "RESID_STATUS full with overflow");
+    read_check(12'h420, 32'(total_odd), "RESID_TOTAL_ODD with a dropped entry");
+    read_check(12'h424, 32'(total_even), "RESID_TOTAL_EVEN with a dropped entry");
+    for (int i = 0; i < 7; i++) read_check(12'h41c, words[i], "RESID_POP after overflow");
+    read_check(12'h418, 32'h0000_0101, "RESID_STATUS overflow kept");
+    read_check(12'h41c, words[7], "RESID_POP last");
+    read_check(12'h418, 32'h0, "RESID_STATUS overflow cleared by drain");
+    apb_write(12'h41c, 32'h0, 4'hf, 1'b1);
+    apb_write(12'h420, 32'h0, 4'hf, 1'b1);
+    apb_write(12'h00c, 32'h0000_01ff);
+  endtask
+
+  task automatic check_new_causes();
+    logic [31:0] data;
+    // RETIRE only for a job that claimed spares
+    @(negedge clk);
+    pv_job_result = '0;
+    pv_job_result.valid = 1'b1;
+    pv_job_result.programmed = 1'b1;
+    @(negedge clk);
+    pv_job_result = '0;
+    read_check(12'h00c, 32'h0, "no RETIRE without spares");
+    @(negedge clk);
+    pv_job_result.valid = 1'b1;
+    pv_job_result.spares = 2'd1;
+    @(negedge clk);
+    pv_job_result = '0;
+    read_check(12'h00c, 32'h0000_0008, "IRQ RETIRE");
+    pulse(scrub_tel_migrate_done);
+    read_check(12'h00c, 32'h0000_0088, "IRQ MIGRATE_DONE");
+    // A patrol address meeting a host address is logged after it
+    @(negedge clk);
+    scrub_tel_uncorr = '{valid: 1'b1, la: 15'h1234};
+    rd_tel_event = '{
+        valid: 1'b1,
+        addr: 21'h00_0a47,
+        odd_status: HALF_UNCORR,
+        even_status: HALF_CLEAN,
+        even_bits: 3'd0
+    };
+    @(negedge clk);
+    scrub_tel_uncorr = '0;
+    rd_tel_event = '0;
+    read_check(12'h00c, 32'h0000_00ca, "IRQ SCRUB_UNCORR and UNCORR_READ");
+    read_check(12'h410, 32'h0000_0002, "LOG_STATUS host and patrol entries");
+    read_check(12'h414, 32'h0000_0a40, "LOG_POP host address first");
+    read_check(12'h414, 32'({15'h1234, 6'd0}), "LOG_POP patrol address");
+    @(negedge clk);
+    scrub_tel_uncorr = '{valid: 1'b1, la: 15'h7fff};
+    @(negedge clk);
+    scrub_tel_uncorr = '0;
+    read_check(12'h414, 32'h001f_ffc0, "LOG_POP lone patrol address");
+    read_check(12'h410, 32'h0, "LOG_STATUS empty after patrol entries");
+    apb_write(12'h010, 32'h0000_0100);
+    if (irq !== 1'b0) fail("irq with RESIDUAL enabled and not pending");
+    resid_event(15'h0001, 1, 0, 8'h00);
+    if (irq !== 1'b1) fail("irq after a residual event with RESIDUAL enabled");
+    apb_write(12'h00c, 32'h0000_01ff);
+    if (irq !== 1'b0) fail("irq after clearing every cause");
+    apb_write(12'h010, 32'h0);
+    apb_read(12'h41c, data);
+    check_equal("RESID_POP of the last event", data, resid_word(15'h0001, 1, 0, 8'h00));
+  endtask
+
   // An access held in setup across reset completes only once the file is out of reset
   task automatic check_reset_protocol();
     logic [31:0] data;
@@ -858,6 +1020,8 @@ module tb_regs;
     check_map_hold();
     check_irq();
     check_counters_and_log();
+    check_residual_log();
+    check_new_causes();
     check_reset_protocol();
     check_reset_mid_traffic();
     check_first_cycle();
