@@ -274,6 +274,28 @@
 #define LZF_PCMC_LOG_POP_ADDR_MASK              0x001FFFFFu
 #define LZF_PCMC_LOG_DEPTH                      8u
 
+/* Residual log: RESID_STATUS, RESID_POP and the residual totals */
+#define LZF_PCMC_RESID_STATUS_OFFSET            0x418u
+#define LZF_PCMC_RESID_STATUS_RESET             0x00000000u
+#define LZF_PCMC_RESID_STATUS_COUNT_SHIFT       0u
+#define LZF_PCMC_RESID_STATUS_COUNT_MASK        0x0000000Fu
+#define LZF_PCMC_RESID_STATUS_OVERFLOW_SHIFT    8u
+#define LZF_PCMC_RESID_STATUS_OVERFLOW_MASK     0x00000100u
+#define LZF_PCMC_RESID_POP_OFFSET               0x41Cu
+#define LZF_PCMC_RESID_POP_RESET                0x00000000u
+#define LZF_PCMC_RESID_POP_LA_SHIFT             0u
+#define LZF_PCMC_RESID_POP_LA_MASK              0x00007FFFu
+#define LZF_PCMC_RESID_POP_FLIPS_SHIFT          16u
+#define LZF_PCMC_RESID_POP_FLIPS_MASK           0x00FF0000u
+#define LZF_PCMC_RESID_POP_ODD_SHIFT            24u
+#define LZF_PCMC_RESID_POP_ODD_MASK             0x0F000000u
+#define LZF_PCMC_RESID_POP_EVEN_SHIFT           28u
+#define LZF_PCMC_RESID_POP_EVEN_MASK            0xF0000000u
+#define LZF_PCMC_RESID_DEPTH                    8u
+#define LZF_PCMC_RESID_TOTAL_ODD_OFFSET         0x420u
+#define LZF_PCMC_RESID_TOTAL_EVEN_OFFSET        0x424u
+#define LZF_PCMC_RESID_TOTAL_RESET              0x00000000u
+
 /* Field helpers */
 #define LZF_PCMC_FIELD_GET(value, mask, shift)  (((value) & (mask)) >> (shift))
 #define LZF_PCMC_FIELD_PREP(field, mask, shift) (((unsigned)(field) << (shift)) & (mask))

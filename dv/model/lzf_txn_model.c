@@ -167,6 +167,10 @@ static void define_regs(void) {
   for (int k = 0; k < 4; k++) define_reg(0x400 + 4 * k, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x410, REG_RO_LIVE, 0x10fu, 0);
   define_reg(0x414, REG_RO_LIVE, 0x1fffffu, 0);
+  define_reg(0x418, REG_RO_LIVE, 0x10fu, 0);
+  define_reg(0x41c, REG_RO_LIVE, 0xffff7fffu, 0);
+  define_reg(0x420, REG_RO_LIVE, 0xffffffffu, 0);
+  define_reg(0x424, REG_RO_LIVE, 0xffffffffu, 0);
 }
 
 static void reset_regs(instance_t *instance) {

@@ -40,6 +40,12 @@ int main(void)
     expect("AGE0 offset", LZF_PCMC_AGE_OFFSET(0), 0x380u);
     expect("CNT_UNCORR_EVEN offset", LZF_PCMC_CNT_UNCORR_EVEN_OFFSET, 0x40Cu);
     expect("LOG_POP offset", LZF_PCMC_LOG_POP_OFFSET, 0x414u);
+    expect("RESID_STATUS offset", LZF_PCMC_RESID_STATUS_OFFSET, 0x418u);
+    expect("RESID_POP offset", LZF_PCMC_RESID_POP_OFFSET, 0x41Cu);
+    expect("RESID_POP FLIPS mask", LZF_PCMC_RESID_POP_FLIPS_MASK, 0xFFu << 16);
+    expect("RESID_POP EVEN shift", LZF_PCMC_RESID_POP_EVEN_SHIFT, 28u);
+    expect("RESID_TOTAL_EVEN offset", LZF_PCMC_RESID_TOTAL_EVEN_OFFSET, 0x424u);
+    expect("RESIDUAL irq", LZF_PCMC_IRQ_RESIDUAL_MASK, 1u << 8);
     expect("LOG_OVERFLOW irq", LZF_PCMC_IRQ_LOG_OVERFLOW_MASK, 1u << 5);
     expect("ID reset", LZF_PCMC_ID_RESET, 0x4C5A4601u);
 
