@@ -207,7 +207,7 @@ and a clear of the same bit meet in one cycle, the bit stays set.
    5    LOG_OVERFLOW  an uncorrectable read address was dropped because the error log was full
    6    SCRUB_UNCORR  a patrol read was uncorrectable after the retry ladder
    7    MIGRATE_DONE  a region finished its migration to t=4
-   8    RESIDUAL      a program ended with residual stuck cells (an entry went into the residual log)
+   8    RESIDUAL      a program ended with residual stuck cells (see the residual log under `Telemetry`_)
    ===  ============  ================================================================================================
 
 Programming-current port
@@ -665,27 +665,95 @@ Because the format is read back from every line, a region may hold lines of both
 Power states
 ------------
 
+The block saves power in two ways. In every state the units that have no work have their clock
+stopped by a clock gate, and with ``CTRL.SLEEP_EN`` set the whole block goes to sleep after a
+quiet spell, optionally with the macro powered down.
+
 .. table:: Power states
 
-   ===========  =========================================================================================  ===================  =================================================  ====================================================
-   State        Clocks                                                                                     Macro                Entered                                            Left
-   ===========  =========================================================================================  ===================  =================================================  ====================================================
-   Run          idle units gated                                                                           powered              reset, wake-up                                     sleep entry
-   Light sleep  every unit gated but the register file, request detection and the epoch and idle counters  powered              SLEEP_EN set, quiet block, SLEEP_IDLE idle cycles  wake-up condition
-   Power-down   as light sleep                                                                             mac_power_down high  as light sleep, with PD_EN set                     wake-up condition, then T_PWRUP cycles and mac_ready
-   ===========  =========================================================================================  ===================  =================================================  ====================================================
+   ===========  ===========================================  ===================  ==========================================================  =====================================
+   State        Clocks                                       Macro                Entered                                                     Left
+   ===========  ===========================================  ===================  ==========================================================  =====================================
+   Run          each group gated while it has no work        powered              reset, end of a wake-up                                     sleep entry
+   Light sleep  every group gated, free-clock units running  powered              SLEEP_EN set, max(SLEEP_IDLE, 1) quiet cycles, PD_EN clear  a wake-up condition, or PD_EN set
+   Power-down   as light sleep                               mac_power_down high  as light sleep with PD_EN set, or PD_EN set in light sleep  a wake-up condition, or PD_EN cleared
+   Wake-up      as in Run                                    powering up          leaving power-down                                          T_PWRUP cycles and mac_ready high
+   ===========  ===========================================  ===================  ==========================================================  =====================================
 
-Entry to light sleep or power-down waits for a quiet block: no AXI transaction outstanding, an
-empty line buffer, no line job, no current units held, and the patrol between lines. A sleep that
-becomes due while a program-and-verify job runs therefore waits for the job to complete and for
-SLEEP_IDLE further idle cycles.
+Clock gating
+~~~~~~~~~~~~
 
-The block wakes up when AR or AW is valid, when the patrol is due (the idle count reaches
-SCRUB_IDLE with the patrol enabled), or when software clears SLEEP_EN. No AXI handshake happens
-while the block sleeps, so a request waits with its ready low until the block is awake. From
-power-down the first macro command comes no earlier than T_PWRUP cycles after ``mac_power_down``
-falls, and only with ``mac_ready`` high. The APB port works in every state, and the region ages
-keep advancing.
+The units are clocked in groups. A gated group gets a clock edge in every cycle in which it has
+work, and in the cycle after. Every gate is also open in the first three cycles after reset.
+
+.. table:: Clock groups
+
+   ==========  ===================================================  ==========================================================================================================
+   Group       Units                                                Clock enabled in a cycle with
+   ==========  ===================================================  ==========================================================================================================
+   Front end   ``lzf_axi_rd``, ``lzf_axi_wr``, ``lzf_line_buf``     AR, AW or W valid while the port is open, a read or write slot in use, a line-buffer entry
+   Macro port  ``lzf_macro_port``                                   a command offered to the port, a command, sense or pulse in progress, the port's power-up wait after reset
+   Decoder     ``lzf_line_dec``                                     a captured sense, a line in the decoder
+   Line jobs   ``lzf_pv_seq``, ``lzf_line_enc``, ``lzf_cur_sched``  a job grant, a job in progress, a nonzero current request or grant
+   Free clock  ``lzf_regs``, ``lzf_telemetry``, ``lzf_pwr_mgr``,    every cycle
+               ``lzf_op_arb``, ``lzf_wear_lvl``, ``lzf_read_ref``
+   ==========  ===================================================  ==========================================================================================================
+
+The register file, the telemetry, the request detection in the power manager, the map registers,
+and the epoch and age counters of the read references stay on the free clock, so APB accesses,
+interrupts and ageing never wait for a gate. The operation arbiter stays there too, because it
+sees every request for the macro (reads, host programs, gap moves, patrol jobs) and decides one
+cycle ahead.
+
+Gating costs no cycle. The enable of a group is formed in the same cycle as the request that gives
+the group work, and the gate's latch passes it on to the rising edge that ends that cycle, so the
+edge that takes the request also clocks the group. For example, an AR that arrives while the front
+end is gated raises the front end's enable in its own cycle, the handshake happens at the end of
+that cycle as in an ungated block, and the first R beat of a clean read still comes tSENSE + 4
+cycles after the handshake. Seen from the ports, the block in Run behaves exactly as if it had no
+gates.
+
+For the idle-activity target a flop whose clock is gated in a cycle counts as a flop whose enable
+is low in that cycle, so the share is taken per cycle of ``clk`` over every ``lzf_reg`` bit.
+
+Sleep and power-down
+~~~~~~~~~~~~~~~~~~~~
+
+A cycle is *quiet* when SLEEP_EN is set and, in that cycle, AR and AW are not valid, no AXI
+transaction is outstanding, the line buffer is empty, no line job is granted or running, the
+macro port and the decoder are idle, the current request and grant are zero, and the patrol is
+between lines and not due. The block leaves Run at the end of the max(SLEEP_IDLE, 1)-th
+consecutive quiet cycle. With SLEEP_IDLE = 256 and a block that falls quiet in cycle q, cycle
+q + 255 is the 256th quiet cycle and the block sleeps from cycle q + 256. Any cycle that is not
+quiet starts the count again, so a sleep that becomes due while a program-and-verify job runs
+waits for the job to complete and then for SLEEP_IDLE quiet cycles.
+
+With PD_EN clear the block enters light sleep. With PD_EN set it enters power-down, and
+``mac_power_down`` is high from the first sleeping cycle. Setting PD_EN in light sleep moves the
+block to power-down in the next cycle.
+
+While the block sleeps, ``s_axi_arready`` and ``s_axi_awready`` are low, so no AXI handshake
+happens and a request waits with its valid high. W has no address to follow and R and B have
+nothing to return. The APB port works as in Run, map registers included, and the region ages
+keep advancing. Interrupt causes are set and ``irq`` follows them as in Run.
+
+Wake-up
+~~~~~~~
+
+Light sleep ends at the end of a cycle in which AR or AW is valid, the patrol is due (its idle
+count has reached SCRUB_IDLE with the patrol enabled), or SLEEP_EN is clear. The block is in Run
+from the next cycle, so an AR whose valid rises in sleeping cycle w can be taken in cycle w + 1,
+and the first R beat of a clean read comes in cycle w + tSENSE + 5, one cycle later than in Run.
+
+Power-down ends in the same way, and also when PD_EN is cleared. ``mac_power_down`` falls in the
+next cycle, f = w + 1. The block stays closed to AXI and sends the macro no command until it is
+in Run, which it enters at the end of the first cycle that is at least T_PWRUP cycles after f
+with ``mac_ready`` high, so no earlier than cycle f + T_PWRUP + 1. An AR whose valid rises in
+cycle w therefore gives its first R beat of a clean read no earlier than cycle
+w + T_PWRUP + tSENSE + 6 (cycle w + 30 at the reset values).
+
+A reset in any state returns the block to Run with ``mac_power_down`` low, and the macro port
+waits T_PWRUP cycles and ``mac_ready`` before its first command, as after every reset.
 
 Telemetry
 ---------
@@ -699,10 +767,25 @@ all come from its line-buffer copy completes with OKAY even when its sense is un
 still counts, logs its line address and sets UNCORR_READ, because the array line is bad.
 
 The error log is a FIFO of 8 line addresses (bits 5:0 zero) of uncorrectable host and patrol reads,
-oldest first. LOG_STATUS.COUNT gives the number of entries. Reading LOG_POP returns the oldest
+oldest first. A patrol read logs its logical line shifted left by 6. When a host address and a
+patrol address arrive in the same cycle, the host address is logged first and the patrol address
+one cycle later. LOG_STATUS.COUNT gives the number of entries. Reading LOG_POP returns the oldest
 address and removes it, and reads 0 with no effect when the log is empty. An address that arrives
 while the log holds 8 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW cause.
 OVERFLOW clears when the read of LOG_POP that empties the log removes its last entry.
+
+The residual log is a FIFO of 8 entries, one for every program that ended with residual stuck
+cells. An entry holds the logical line, the flip flags the line was written with, and the
+residual stuck odd and even bits, each saturating at 15 (see RESID_POP). RESID_STATUS, RESID_POP
+and the overflow behave as LOG_STATUS and LOG_POP, without an interrupt cause for the overflow.
+Every such program sets the RESIDUAL cause, also when its entry is dropped. RESID_TOTAL_ODD and
+RESID_TOTAL_EVEN add the full residual counts of every such program, dropped entries included,
+and saturate at 2^32 - 1. For example, a program of line 0x0123 with flags 0x81 that ends with
+1 stuck odd bit and 17 stuck even bits reads from RESID_POP as 0xF1810123 and adds 1 and 17 to
+the totals.
+
+The RETIRE cause is set by a job that claimed at least one spare, SCRUB_UNCORR by each
+uncorrectable patrol read, and MIGRATE_DONE by each region that completes its migration.
 
 Ordering
 --------

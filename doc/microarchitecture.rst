@@ -61,32 +61,83 @@ Units
      - ``lzf_cur_sched``
      - current request and grant, packing of pulse groups within the grant
    * - Register file
-     - ``lzf_regs``
-     - APB slave, configuration flops, interrupt causes, error counters and log
+     - ``lzf_regs`` with ``lzf_regs_cfg``
+     - APB slave, wait state, side doors to the units, configuration flops
+   * - Telemetry
+     - ``lzf_telemetry``
+     - error counters, error-address log, residual log and totals, interrupt causes and ``irq``
+   * - Power manager
+     - ``lzf_pwr_mgr`` with four ``lzf_clk_gate``
+     - clock enables of the unit groups, light sleep, macro power-down and power-up wait
 
 Register file
 -------------
 
-``lzf_regs`` keeps every configuration register in flops and drives them to the units as one
-packed ``cfg_t``. The map registers live in ``lzf_wear_lvl`` and the region counters in
-``lzf_read_ref``. The register file forwards the word address of every APB cycle
-(``reg_unit_addr_o``), and each unit answers with its combinational read data and a hit for its
-own addresses. A write to a unit register gets one wait state. In the setup phase the hit pulls
-``pready`` low for the first access cycle, in which the register file merges the write data under
-PSTRB with the unit's read data and stores the word in a flop. In the second access cycle it raises
-the write strobe of ``reg_unit_wr_o`` with that word, so a unit writes whole words and its checks
-start at a flop. The wear leveler compares the word with the 64 retirement entries in that cycle
-and answers a duplicate, like a write while ``HOST_EN`` is set, with its write error. The read
-references refuse writes while ``HOST_EN`` is set in the same way. Their write strobe is decoded
-from PADDR late in the cycle, so they register an accepted counter write and apply it one cycle
-later, before the next APB access can read it. A count in that cycle is added to the written
-value, and the sweep reads a write that has not landed yet, so the counters and the codes follow
-the write in the same cycles as if it had landed at once. The register file itself refuses
-unit writes while the block is busy, and then does not raise the write strobe.
+``lzf_regs`` decodes the APB bus and answers from four places. The configuration registers sit
+in ``lzf_regs_cfg``, which keeps them in flops and drives them to the units as one packed
+``cfg_t``. The map registers live in ``lzf_wear_lvl``, the region counters in ``lzf_read_ref`` and
+the telemetry registers in ``lzf_telemetry``. ID, STATUS and MAP_SEQ are read-only words that the
+bus decode forms itself.
 
-The interrupt line is a flop whose next value is computed from the next values of IRQ_STATUS and
-IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers. The error log is an
-``lzf_fifo`` of 8 line addresses.
+The register file forwards the word address of every APB cycle (``reg_unit_addr_o``), and each
+unit answers with its combinational read data and a hit for its own addresses. A write to a unit
+register gets one wait state. In the setup phase the hit pulls ``pready`` low for the first
+access cycle, in which the register file merges the write data under PSTRB with the unit's read
+data and stores the word in a flop. In the second access cycle it raises the write strobe of
+``reg_unit_wr_o`` with that word, so a unit writes whole words and its checks start at a flop.
+The wear leveler compares the word with the 64 retirement entries in that cycle and answers a
+duplicate, like a write while ``HOST_EN`` is set, with its write error. The read references
+refuse writes while ``HOST_EN`` is set in the same way. Their write strobe is decoded from PADDR
+late in the cycle, so they register an accepted counter write and apply it one cycle later,
+before the next APB access can read it. A count in that cycle is added to the written value, and
+the sweep reads a write that has not landed yet, so the counters and the codes follow the write
+in the same cycles as if it had landed at once. The register file itself refuses unit writes
+while the block is busy, and then does not raise the write strobe.
+
+The telemetry side door is narrower and has no wait state. The register file passes the access
+strobes, the word address and the low IRQ_W bits of the write data with their strobe mask, and
+the telemetry answers in the same cycle with its read data, a hit, and whether the register is
+read-only. A read of LOG_POP or RESID_POP pops its FIFO with the access strobe.
+
+Telemetry
+---------
+
+The telemetry unit counts read events into the four error counters and pushes line addresses into
+the error log, an ``lzf_fifo`` of 8. A patrol report that meets a host report in one cycle waits
+in a one-entry register and is pushed in the next cycle without a host push. Patrol reports come
+one per patrol job, so that register never has to hold two. Residual events push a formatted
+RESID_POP word into a second ``lzf_fifo`` of 8 and add their full counts into two saturating
+totals. The interrupt line is a flop whose next value is computed from the next values of
+IRQ_STATUS and IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers.
+
+Power manager
+-------------
+
+``lzf_pwr_mgr`` runs on the free clock and drives the enables of four ``lzf_clk_gate``
+instances in ``lzf_pcmc``: front end, macro port, decoder and line jobs. The gate latches its
+enable while the clock is low and ANDs it with the clock, so an enable formed in cycle c gates
+the rising edge at the end of cycle c. Each group's enable is the OR of the requests that reach
+the group in this cycle (AR and AW valid for the front end, a command offered to the macro port,
+a captured sense for the decoder, a job grant for the sequencer) and the group's own idle
+outputs, plus the same term registered, which gives the group one more edge after its work ends.
+The first three cycles after reset are clocked everywhere, so that start-up flags such as the
+front end's ``alive_q`` are set. The macro port also stays clocked while its issue-ok is low,
+which covers its power-up wait after reset.
+
+The sleep state machine has four states (Run, light sleep, power-down, wake-up). The quiet
+count is an ``lzf_reg`` that counts only while SLEEP_EN is set and stops at SLEEP_IDLE, so in a
+long idle spell it makes no flop activity. In sleep the power manager closes the host port by
+masking AR and AW valid into the front end and ARREADY and AWREADY out of it, in ``lzf_pcmc``.
+
+The macro's power-down is driven from the power manager's own flop. The macro port keeps its
+power-down logic with the request tied off, and its ``mac_power_down`` output is left unread.
+During power-down and the wake-up wait the power manager holds the macro port's view of
+``mac_ready`` low (``mac_ready & pwr_mp_ready``), so the port issues no command before T_PWRUP
+cycles have passed and the macro is ready. The port already waits for ``mac_ready`` with its
+command held, so this needs no change inside it.
+
+Synthesis maps ``lzf_clk_gate`` to the PDK's integrated clock gate, and the synthesis lint reads
+the wrapper as a black box, because its latch is the only intended one.
 
 Read path
 ---------
