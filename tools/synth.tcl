@@ -14,7 +14,9 @@ file mkdir $out_dir
 set cell_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 set slow_lib $cell_dir/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
-# Cells the layout platform keeps out of logic
+# Cells the layout platform keeps out of logic. The integrated clock gate stays
+# barred, so synthesis builds none of its own; the instances of the clock-gate
+# wrapper are kept, with one OUT-012 warning.
 set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
 # Sources from the file list, one path a line
@@ -24,6 +26,10 @@ foreach line [split [read $list_channel] "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
     continue
+  }
+  # The clock-gate wrapper becomes the PDK's integrated gate
+  if {[file tail $line] eq "lzf_clk_gate.sv"} {
+    set line [file join [file dirname [info script]] lzf_clk_gate_sg13g2.sv]
   }
   lappend sources $line
 }
