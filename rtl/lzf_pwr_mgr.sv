@@ -181,11 +181,11 @@ module lzf_pwr_mgr
       .q    (power_down_q)
   );
 
-  assign mac_power_down = power_down_q;
+  assign mac_power_down  = power_down_q;
   assign pwr_host_open_o = host_open_s0;
 
   // The macro port sees the macro ready only while it is powered and past its power-up time
-  assign pwr_mp_ready_o = (state_q == PWR_RUN) || (state_q == PWR_SLEEP);
+  assign pwr_mp_ready_o  = (state_q == PWR_RUN) || (state_q == PWR_SLEEP);
 
   // Every gate stays open for the first cycles after reset, so that the
   // units' own start-up flops are set before any gate closes.

@@ -94,7 +94,7 @@ module lzf_regs
 
   // Configuration registers
   word_t cfg_rdata_s0;
-  logic cfg_hit_s0;
+  logic  cfg_hit_s0;
 
   lzf_regs_cfg u_cfg (
       .clk           (clk),
@@ -109,18 +109,18 @@ module lzf_regs
   );
 
   // Telemetry registers
-  assign reg_tel_read_o = access_read_s0;
+  assign reg_tel_read_o  = access_read_s0;
   assign reg_tel_write_o = access_write_s0;
-  assign reg_tel_addr_o = access_addr_s0;
+  assign reg_tel_addr_o  = access_addr_s0;
   assign reg_tel_wdata_o = pwdata[IRQ_W-1:0];
   assign reg_tel_wmask_o = strobe_mask_s0[IRQ_W-1:0];
 
   // Read-only status
-  logic hit_id;
-  logic hit_status;
-  logic hit_map_seq;
-  logic hit_status_ro;
-  logic map_hold_s0;
+  logic  hit_id;
+  logic  hit_status;
+  logic  hit_map_seq;
+  logic  hit_status_ro;
+  logic  map_hold_s0;
   word_t status_rdata_s0;
 
   assign hit_id = (access_addr_s0 == RA_ID);

@@ -308,7 +308,7 @@ module lzf_regs_cfg
 
   // Write data merged under PSTRB with the current value
   word_t local_wdata_s0;
-  logic local_write_s0;
+  logic  local_write_s0;
 
   assign local_wdata_s0 = (wdata_i & strobe_mask_s0) | (local_rdata_s0 & ~strobe_mask_s0);
   assign local_write_s0 = access_write_i & hit_o;

@@ -258,7 +258,7 @@ module lzf_telemetry
   counter_t [RESID_TOTALS-1:0] total_add;
   logic [RESID_TOTALS-1:0][COUNTER_W:0] total_sum;
 
-  assign total_add[TOTAL_ODD] = counter_t'(pv_resid_event_i.odd_count);
+  assign total_add[TOTAL_ODD]  = counter_t'(pv_resid_event_i.odd_count);
   assign total_add[TOTAL_EVEN] = counter_t'(pv_resid_event_i.even_count);
 
   for (genvar index = 0; index < RESID_TOTALS; index++) begin : g_total

@@ -24,8 +24,11 @@ module lzf_pwr_mgr_chk
 
   // The host port closes only on a quiet block
   a_close_when_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(pwr_host_open_o) |-> $past(quiet_s0 && cfg_i.sleep_en))
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      pwr_host_open_o
+  ) |-> $past(
+      quiet_s0 && cfg_i.sleep_en
+  ))
   else $error("host port closed on a block that was not quiet");
 
   // A request, a due patrol or a cleared SLEEP_EN leaves light sleep in the next cycle
@@ -86,8 +89,8 @@ module lzf_pwr_mgr_chk
 
   initial begin
     int dots;
-    path = $sformatf("%m");
-    dots = 0;
+    path   = $sformatf("%m");
+    dots   = 0;
     prefix = "";
     for (int k = path.len() - 1; k >= 0; k--) begin
       if (path[k] == ".") begin

@@ -2,27 +2,27 @@
 module lzf_telemetry_chk
   import lzf_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             reg_tel_write_i,
-    input logic         [APB_ADDR_W-1:2]    reg_tel_addr_i,
-    input logic         [     IRQ_W-1:0]    reg_tel_wdata_i,
-    input logic         [     IRQ_W-1:0]    reg_tel_wmask_i,
-    input logic                             wl_map_change_i,
-    input rd_event_t                        rd_tel_event_i,
-    input logic                             pv_fill_fail_i,
-    input logic                             pv_write_fail_i,
-    input job_result_t                      pv_job_result_i,
-    input resid_event_t                     pv_resid_event_i,
-    input line_event_t                      scrub_tel_uncorr_i,
-    input logic                             scrub_tel_migrate_done_i,
-    input logic                             irq_o,
-    input logic         [     IRQ_W-1:0]    irq_status_q,
-    input logic         [     IRQ_W-1:0]    irq_enable_q,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                reg_tel_write_i,
+    input logic         [APB_ADDR_W-1:2]       reg_tel_addr_i,
+    input logic         [     IRQ_W-1:0]       reg_tel_wdata_i,
+    input logic         [     IRQ_W-1:0]       reg_tel_wmask_i,
+    input logic                                wl_map_change_i,
+    input rd_event_t                           rd_tel_event_i,
+    input logic                                pv_fill_fail_i,
+    input logic                                pv_write_fail_i,
+    input job_result_t                         pv_job_result_i,
+    input resid_event_t                        pv_resid_event_i,
+    input line_event_t                         scrub_tel_uncorr_i,
+    input logic                                scrub_tel_migrate_done_i,
+    input logic                                irq_o,
+    input logic         [     IRQ_W-1:0]       irq_status_q,
+    input logic         [     IRQ_W-1:0]       irq_enable_q,
     input logic         [           3:0][31:0] counter_q,
     input logic         [           1:0][31:0] total_q,
-    input logic                             log_drop_s0,
-    input line_event_t                      patrol_q
+    input logic                                log_drop_s0,
+    input line_event_t                         patrol_q
 );
 
   logic [IRQ_W-1:0] irq_clear;

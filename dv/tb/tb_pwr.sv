@@ -94,8 +94,9 @@ module tb_pwr;
   task automatic expect_state(input string what, input bit open, input bit down);
     #4;
     if (host_open !== open || power_down !== down) begin
-      fail($sformatf("%s: host open %b power-down %b, expected %b %b", what, host_open, power_down,
-                     open, down));
+      fail($sformatf(
+           "%s: host open %b power-down %b, expected %b %b", what, host_open, power_down, open, down
+           ));
     end
   endtask
 
@@ -132,16 +133,16 @@ module tb_pwr;
     if (!dec_en) fail("decoder gated with a captured sense");
     step();
     sense_valid = 1'b0;
-    job_valid = 1'b1;
+    job_valid   = 1'b1;
     #1;
     if (!job_en) fail("sequencer gated with a job grant");
     step();
     job_valid = 1'b0;
-    pv_idle = 1'b0;
+    pv_idle   = 1'b0;
     step(5);
     #1;
     if (!job_en) fail("sequencer gated during a job");
-    pv_idle = 1'b1;
+    pv_idle  = 1'b1;
     issue_ok = 1'b0;
     #1;
     if (!port_en) fail("macro port gated while not up");
@@ -152,7 +153,7 @@ module tb_pwr;
   task automatic check_sleep_entry();
     int count;
     cfg.sleep_idle = 16'd5;
-    cfg.sleep_en = 1'b1;
+    cfg.sleep_en   = 1'b1;
     cycles_to_close(count);
     if (count > 7) fail($sformatf("light sleep after %0d cycles, SLEEP_IDLE 5", count));
     expect_state("light sleep", 1'b0, 1'b0);
@@ -178,7 +179,7 @@ module tb_pwr;
     step(20);
     expect_state("awake while units are held", 1'b1, 1'b0);
     grant_units = '0;
-    scrub_idle = 1'b0;
+    scrub_idle  = 1'b0;
     step(20);
     expect_state("awake while the patrol is inside a line", 1'b1, 1'b0);
     scrub_idle = 1'b1;
@@ -216,7 +217,7 @@ module tb_pwr;
     if (mp_ready) fail("macro port sees ready while powered down");
     // Wake with the macro slow to come ready
     mac_ready = 1'b0;
-    arvalid = 1'b1;
+    arvalid   = 1'b1;
     step();
     expect_state("power-down released", 1'b0, 1'b0);
     low_cycles = 1;
@@ -243,7 +244,7 @@ module tb_pwr;
     end
     // The fall is in the first counted cycle, so Run starts T_PWRUP + 1 cycles after it
     if (low_cycles != 12) fail($sformatf("awake in counted cycle %0d, expected 12", low_cycles));
-    awvalid = 1'b0;
+    awvalid   = 1'b0;
     // PD_EN set in light sleep, then cleared in power-down
     cfg.pd_en = 1'b0;
     step(7);
