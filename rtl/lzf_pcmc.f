@@ -16,6 +16,7 @@ rtl/lzf_line_buf.sv
 rtl/lzf_op_arb.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
+rtl/lzf_scrub.sv
 rtl/lzf_macro_port.sv
 rtl/lzf_line_enc.sv
 rtl/lzf_dec_front.sv

@@ -194,17 +194,26 @@ module lzf_pcmc
   line_event_t scrub_tel_uncorr;
   logic scrub_tel_migrate_done;
 
+  // Patrol inputs and power hints
+  logic scrub_busy;
+  slot_t wl_scrub_gap;
+  logic [REGIONS-1:0] wl_scrub_region_fmt;
+  logic [REGIONS-1:0] wl_scrub_region_migrate;
+  logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket;
+  logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket;
+  logic ref_scrub_epoch;
+  logic scrub_pwr_due;
+  logic scrub_pwr_idle;
+
   // Nets whose driving unit is not in this block yet
   assign pv_job_result = '0;
   assign pv_line_event = '0;
   assign pv_resid_event = '0;
   assign wl_pv_spare_ptr = '0;
-  assign scrub_arb_patrol = '0;
   assign arb_scrub_patrol_ack = 1'b0;
-  assign scrub_wl_region = '0;
-  assign scrub_ref_age = '0;
-  assign scrub_tel_uncorr = '0;
-  assign scrub_tel_migrate_done = 1'b0;
+  assign wl_scrub_gap = slot_t'(GAP_RESET);
+  assign wl_scrub_region_fmt = '0;
+  assign wl_scrub_region_migrate = '0;
 
   // Reset
   lzf_rst_sync u_rst_sync (
@@ -403,11 +412,44 @@ module lzf_pcmc
       .pv_ref_region_i (pv_ref_region),
       .ref_pv_codes_o  (ref_pv_codes),
       .pv_ref_prog_i   (pv_ref_prog),
+      .scrub_ref_age_i (scrub_ref_age),
+      .ref_scrub_age_bucket_o(ref_scrub_age_bucket),
+      .ref_scrub_wear_bucket_o(ref_scrub_wear_bucket),
+      .ref_scrub_epoch_o(ref_scrub_epoch),
       .reg_unit_wr_i   (reg_unit_wr),
       .reg_unit_addr_i (reg_unit_addr),
       .ref_reg_rdata_o (ref_reg_rdata),
       .ref_reg_hit_o   (ref_reg_hit),
       .ref_reg_wr_err_o(ref_reg_wr_err)
+  );
+
+  // Patrol, refresh and migration. It stays on the free-running clock, because
+  // its idle count and the epoch steps it follows must advance in sleep.
+  assign scrub_busy = ~(rd_idle & wr_idle & lb_empty & arb_idle & mp_idle & dec_idle & pv_idle
+      & cs_idle);
+
+  lzf_scrub u_scrub (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .cfg_i                    (cfg),
+      .busy_i                   (scrub_busy),
+      .s_axi_arvalid_i          (s_axi_arvalid),
+      .s_axi_awvalid_i          (s_axi_awvalid),
+      .wl_scrub_gap_i           (wl_scrub_gap),
+      .wl_scrub_region_fmt_i    (wl_scrub_region_fmt),
+      .wl_scrub_region_migrate_i(wl_scrub_region_migrate),
+      .ref_scrub_age_bucket_i   (ref_scrub_age_bucket),
+      .ref_scrub_wear_bucket_i  (ref_scrub_wear_bucket),
+      .ref_scrub_epoch_i        (ref_scrub_epoch),
+      .scrub_arb_patrol_o       (scrub_arb_patrol),
+      .arb_scrub_patrol_ack_i   (arb_scrub_patrol_ack),
+      .pv_job_result_i          (pv_job_result),
+      .scrub_wl_region_o        (scrub_wl_region),
+      .scrub_ref_age_o          (scrub_ref_age),
+      .scrub_tel_uncorr_o       (scrub_tel_uncorr),
+      .scrub_tel_migrate_done_o (scrub_tel_migrate_done),
+      .scrub_pwr_due_o          (scrub_pwr_due),
+      .scrub_pwr_idle_o         (scrub_pwr_idle)
   );
 
   // Macro port
@@ -503,16 +545,15 @@ module lzf_pcmc
   // Nets whose reading unit is not in this block yet
   logic unused_pending;
   assign unused_pending = ^{
-      pv_job_result,
       pv_line_event,
       pv_resid_event,
       wl_pv_spare_ptr,
       scrub_arb_patrol,
-      arb_scrub_patrol_ack,
       scrub_wl_region,
-      scrub_ref_age,
       scrub_tel_uncorr,
-      scrub_tel_migrate_done
+      scrub_tel_migrate_done,
+      scrub_pwr_due,
+      scrub_pwr_idle
   };
 
 endmodule

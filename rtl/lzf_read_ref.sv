@@ -17,6 +17,10 @@ module lzf_read_ref
     input  region_t                        pv_ref_region_i,
     output ref_set_t                       ref_pv_codes_o,
     input  region_event_t                  pv_ref_prog_i,
+    input  age_set_t                       scrub_ref_age_i = '0,
+    output logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket_o,
+    output logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket_o,
+    output logic                           ref_scrub_epoch_o,
     input  map_wr_t                        reg_unit_wr_i,
     input  logic          [APB_ADDR_W-1:2] reg_unit_addr_i,
     output logic          [APB_DATA_W-1:0] ref_reg_rdata_o,
@@ -25,7 +29,7 @@ module lzf_read_ref
 );
 
   localparam int unsigned EPOCH_W = 32;
-  localparam int unsigned BUCKET_W = 2;
+  localparam int unsigned BUCKET_W = $clog2(BUCKETS);
   localparam int unsigned THRESHOLDS = 3;
   localparam int unsigned REGION_INDEX_W = 5;
   localparam int unsigned COUNTER_SEL_BIT = 5;
@@ -59,6 +63,8 @@ module lzf_read_ref
 
   assign epoch_last = (epoch_t'(1) << cfg_i.epoch_shift) - 1'b1;
   assign epoch_tick = (epoch_q >= epoch_last);
+
+  assign ref_scrub_epoch_o = epoch_tick;
 
   lzf_reg #(
       .T(epoch_t)
@@ -130,23 +136,44 @@ module lzf_read_ref
   assign pcount_restore = counter_wr_q.data;
   assign pcount_restore_next = (pcount_restore == PCOUNT_MAX) ? PCOUNT_MAX : pcount_restore + 1'b1;
 
-  // Region counters; a restore wins over a count in the cycle it is accepted
+  // Age written by the patrol at the end of a rewrite-all pass. A step in the
+  // landing cycle is added, as for a restore.
+  age_t scrub_age_next;
+
+  assign scrub_age_next = (epoch_tick && (scrub_ref_age_i.age != AGE_MAX))
+      ? scrub_ref_age_i.age + 1'b1 : scrub_ref_age_i.age;
+
+  // Region counters; a restore wins over a patrol write and a count in the
+  // cycle it lands
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
     logic prog_hit;
+    logic scrub_hit;
+    age_t age_next;
 
     assign prog_hit = pv_ref_prog_i.valid && (pv_ref_prog_i.region == region_t'(r));
+    assign scrub_hit = scrub_ref_age_i.valid && (scrub_ref_age_i.region == region_t'(r));
     assign age_write[r] = counter_wr_q.valid && counter_wr_q.age_sel
         && (counter_wr_q.region == REGION_INDEX_W'(r));
     assign pcount_write[r] = counter_wr_q.valid && !counter_wr_q.age_sel
         && (counter_wr_q.region == REGION_INDEX_W'(r));
+
+    always_comb begin
+      if (age_write[r]) begin
+        age_next = epoch_tick ? age_restore_next : age_restore;
+      end else if (scrub_hit) begin
+        age_next = scrub_age_next;
+      end else begin
+        age_next = age_q[r] + 1'b1;
+      end
+    end
 
     lzf_reg #(
         .T(age_t)
     ) u_age (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (age_write[r] || (epoch_tick && (age_q[r] != AGE_MAX))),
-        .d    (age_write[r] ? (epoch_tick ? age_restore_next : age_restore) : age_q[r] + 1'b1),
+        .en   (age_write[r] || scrub_hit || (epoch_tick && (age_q[r] != AGE_MAX))),
+        .d    (age_next),
         .q    (age_q[r])
     );
 
@@ -219,6 +246,35 @@ module lzf_read_ref
       ),
       .q(sweep_q)
   );
+
+  // Buckets of every region for the patrol
+  for (genvar r = 0; r < REGIONS; r++) begin : g_buckets
+    logic bucket_en;
+
+    assign bucket_en = (sweep_q.region == region_t'(r))
+        && ((ref_scrub_age_bucket_o[r] != sweep_q.age_bucket)
+            || (ref_scrub_wear_bucket_o[r] != sweep_q.wear_bucket));
+
+    lzf_reg #(
+        .T(bucket_t)
+    ) u_age_bucket (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (bucket_en),
+        .d    (sweep_q.age_bucket),
+        .q    (ref_scrub_age_bucket_o[r])
+    );
+
+    lzf_reg #(
+        .T(bucket_t)
+    ) u_wear_bucket (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (bucket_en),
+        .d    (sweep_q.wear_bucket),
+        .q    (ref_scrub_wear_bucket_o[r])
+    );
+  end
 
   // Sweep, second stage: table entry into the region's codes
   ref_set_t sweep_codes;
