@@ -11,7 +11,7 @@ PYTHON ?= python3
 VENV := $(BUILD)/venv
 
 # Unit testbenches: name, top module, file list
-UNIT_TESTS := regs codec front arb pv models
+UNIT_TESTS := regs codec front arb pv models scrub
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
 # holds itself to a run-time limit.

@@ -14,6 +14,7 @@ dv/chk/lzf_reg_chk.sv
 dv/chk/lzf_regs_chk.sv
 dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_wear_lvl_chk.sv
+dv/chk/lzf_scrub_chk.sv
 dv/chk/lzf_arb_bind.sv
 dv/chk/lzf_codec_bind.sv
 dv/chk/lzf_cur_bind.sv
@@ -24,3 +25,4 @@ dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_pv_bind.sv
 dv/chk/lzf_regs_bind.sv
 dv/chk/lzf_wear_lvl_bind.sv
+dv/chk/lzf_scrub_bind.sv
