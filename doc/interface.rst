@@ -633,13 +633,29 @@ Scrub, refresh and migration
 ----------------------------
 
 The patrol visits every slot except the gap slot, in increasing slot order, and starts again at
-slot 0 after the last. Each visit reaches the slot's row through the translation, so a retired slot
-is visited at its spare. The patrol runs only while HOST_EN is set and SCRUB_PAUSE is clear, and
-only when the block has been idle for SCRUB_IDLE cycles. The idle count is the number of
-consecutive cycles with STATUS.BUSY clear and no AR or AW valid, and each patrol job restarts it,
-so the patrol takes one line every SCRUB_IDLE idle cycles.
+slot 0 after slot 32,768. Each visit reaches the slot's row through the translation, so a retired
+slot is visited at its spare. When the slot that the patrol is about to visit is the gap, or
+becomes the gap through a gap move before its visit has started, the patrol skips it and goes on
+with the next slot. A gap move that passes the patrol can therefore make it skip a line or visit
+one twice in a lap.
 
-A visit senses the row with the region's references and the ladder, then:
+Pacing
+~~~~~~
+
+The patrol runs only while HOST_EN is set and SCRUB_PAUSE is clear, and only when the block has
+been idle for SCRUB_IDLE cycles. The idle count is the number of consecutive cycles with STATUS.BUSY
+clear and no AR or AW valid. It stays at zero while the patrol is off and restarts at zero when a
+patrol job starts, so the patrol takes one line every SCRUB_IDLE idle cycles. The patrol asks for
+the macro in the cycle after the idle count has reached SCRUB_IDLE, and its job starts when the
+macro is granted to it, last in the grant order (see `Grant order`_). A request that is still
+waiting when SCRUB_PAUSE is set or HOST_EN is cleared is withdrawn and comes again after SCRUB_IDLE
+further idle cycles. A patrol job that has started always completes. With SCRUB_IDLE at 0 the
+patrol takes the macro whenever nothing else is waiting for it.
+
+Visits
+~~~~~~
+
+A visit is one patrol job. It senses the row with the region's references and the ladder, then:
 
 * If the read is uncorrectable, the line is left as it is, its line address goes into the error
   log and the SCRUB_UNCORR cause is set. The line counts as visited.
@@ -648,19 +664,58 @@ A visit senses the row with the region's references and the ladder, then:
   REFRESH_BITS, with REFRESH_BITS of 0 turning this rule off, when the visit belongs to a
   rewrite-all pass of its region, or when the region is migrating and the line is at t=2.
 
-A region's age describes its oldest data, and host writes do not lower it. When the patrol reaches
-the first slot of a region whose age bucket is at least REFRESH_AGE, that pass over the region is a
-rewrite-all pass, and every line of the region is rewritten. When the pass ends, at the region's
-last slot, the region's age is set to the number of epochs elapsed since the pass began. Other
-passes leave the age unchanged.
+The patrol goes on to the next slot when the visit's job completes. A refresh is the visit's job
+(the save) followed by the restore job, which takes the macro before anything else.
 
-A region is migrated to t=4 when its wear bucket reaches MIGRATE_WEAR while its format is t=2, or
-when software names it by writing REGIONn.FORMAT = 1 and REGIONn.MIGRATE = 1 (with HOST_EN clear).
-The hardware sets both bits in one map change. New programs in the region use t=4 at once, and the
-patrol rewrites each line that it finds at t=2. At the end of the first complete pass over the
-region that began with MIGRATE set, the block clears MIGRATE (a map change) and sets the
-MIGRATE_DONE cause. An uncorrectable line stays at t=2 and does not hold the migration back.
-Because the format is read back from every line, a region may hold lines of both formats.
+Region passes and ages
+~~~~~~~~~~~~~~~~~~~~~~
+
+A pass over a region runs from the region's first visited slot (its first slot, or the next one
+when the first is the gap) to its last slot. Slot 32,768 belongs to region 31, so the pass over
+region 31 ends after slot 32,768. A pass counts only when it is complete: a pass during which
+HOST_EN is cleared does not count, because software may have rewritten the map, and the region's
+next pass counts again. SCRUB_PAUSE only delays a pass.
+
+A region's age describes its oldest data, and host writes do not lower it. When the first visit of
+a pass over a region is requested while the region's age bucket is at least REFRESH_AGE, the pass
+is a rewrite-all pass, and every line of the region is rewritten. When a rewrite-all pass ends
+complete, the region's age is set to the number of epoch steps since the pass began, saturating at
+0xFFFF. The pass begins in the cycle in which its first visit's job starts, and the steps counted
+are those after that cycle up to the cycle in which the age is written. The new age reads from
+AGEn from the second cycle after the job of the region's last visit completes (or after the
+patrol skips the region's last slot, when that is the gap), and advances from there with every
+epoch step. Other passes leave the age unchanged. For example, with EPOCH_SHIFT 20 a rewrite-all
+pass that takes 3.5 epochs sets the age to 3 or 4, and the region's age bucket falls back to 0
+with the reset thresholds.
+
+Migration
+~~~~~~~~~
+
+A region is migrated to t=4 when its wear bucket reaches MIGRATE_WEAR while its format is t=2 and
+MIGRATE is clear, or when software names it by writing REGIONn.FORMAT = 1 and REGIONn.MIGRATE = 1
+(with HOST_EN clear). The hardware sets both bits in one map change, only while HOST_EN is set,
+whether or not the patrol is paused. Regions worn at the same time start one after the other,
+lowest region first. New programs in the region use t=4 at once, and the patrol rewrites each line
+that it finds at t=2. A visit is migrating when the region's MIGRATE bit is set as the visit is
+requested. At the end of the first complete pass over the region that began with MIGRATE set, the
+block clears MIGRATE (a map change) and sets the MIGRATE_DONE cause. A migration that starts in the
+middle of a pass over its region therefore ends at the end of the next pass. An uncorrectable line
+stays at t=2 and does not hold the migration back. Because the format is read back from every line,
+a region may hold lines of both formats.
+
+Host latency during the patrol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The patrol runs only in idle windows, but a host request can arrive while a patrol job holds the
+macro. A read that needs a sense then waits with ARREADY low until the job completes, and no
+longer, because reads come before the patrol in the grant order. A visit that does not rewrite its
+line is one sensing line job: one sense per ladder step and the decode of each. With LADDER_STEPS
+at 0, an AR whose ARVALID rises while such a visit holds the macro is accepted at most tSENSE+56
+cycles after ARVALID rises (64 cycles at tSENSE 8), and the first R beat of a clean line with R
+free follows tSENSE+5 cycles after the handshake. Each ladder step that the visit climbs can add
+tSENSE+56 cycles. A visit that saves its line programs the gap row, and its restore job then takes
+the macro ahead of the read, so such an AR waits for two program jobs, whose length depends on the
+verify limits (PV_LIMITS) and on the current grant. No cycle bound is given for that case.
 
 Power states
 ------------

@@ -335,3 +335,112 @@ The scrub unit asks for a patrol visit with ``scrub_arb_patrol``, held until
 for region format changes with ``scrub_wl_region``, writes region ages through ``scrub_ref_age``,
 and reports uncorrectable visits and finished migrations to the telemetry with
 ``scrub_tel_uncorr`` and ``scrub_tel_migrate_done``.
+
+Patrol
+------
+
+``lzf_scrub`` holds the patrol's position (the slot register), the idle count, the state of the
+pass over the current region and the region command port. It sits on the free-running clock,
+because its idle count decides when the block must wake, and it follows the epoch steps of the read
+references, which keep counting in sleep. Every output except the request's valid comes from a flop.
+
+The patrol has three states. In *waiting* it counts idle cycles. When the count has reached
+SCRUB_IDLE and the current slot is not the gap, it registers the visit's flags and moves to
+*requested*, where ``scrub_arb_patrol`` is valid. The arbiter's ack moves it to *running*, and
+the ``JOB_PATROL`` result in ``pv_job_result`` moves it back to waiting with the next slot. The
+idle count restarts at the ack and rests at zero while the patrol is off, so a paused patrol
+toggles no flop. A slot that is the gap is stepped over in one cycle, in waiting or requested.
+
+.. list-table:: Ports of lzf_scrub beyond clock, reset and configuration
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``busy_i``
+     - in
+     - STATUS.BUSY, the same expression that the register file reads
+   * - ``s_axi_arvalid_i``, ``s_axi_awvalid_i``
+     - in
+     - the AXI address valids, straight from the ports
+   * - ``wl_scrub_gap_i``
+     - in
+     - GAP
+   * - ``wl_scrub_region_fmt_i``, ``wl_scrub_region_migrate_i``
+     - in
+     - FORMAT and MIGRATE of every region
+   * - ``ref_scrub_age_bucket_i``, ``ref_scrub_wear_bucket_i``
+     - in
+     - registered age and wear bucket of every region
+   * - ``ref_scrub_epoch_i``
+     - in
+     - the cycle of an epoch step
+   * - ``scrub_arb_patrol_o``, ``arb_scrub_patrol_ack_i``
+     - out, in
+     - visit request {valid, slot, rewrite_all, migrating} and its ack at job start
+   * - ``pv_job_result_i``
+     - in
+     - job outcome, of which the patrol reads the ``JOB_PATROL`` results (``src_uncorr``, ``la``)
+   * - ``scrub_wl_region_o``
+     - out
+     - region command {valid, region, op}, one cycle
+   * - ``scrub_ref_age_o``
+     - out
+     - age write {valid, region, age} at the end of a rewrite-all pass, one cycle
+   * - ``scrub_tel_uncorr_o``
+     - out
+     - uncorrectable visit {valid, la}, one cycle, for the error log and SCRUB_UNCORR
+   * - ``scrub_tel_migrate_done_o``
+     - out
+     - MIGRATE_DONE cause, in the cycle of the REGION_MIGRATE_DONE command
+   * - ``scrub_pwr_due_o``
+     - out
+     - the idle count has reached SCRUB_IDLE with the patrol enabled
+   * - ``scrub_pwr_idle_o``
+     - out
+     - the patrol is between lines: no visit requested or running
+
+The request's valid is the requested state qualified by the patrol's enable and by a compare of
+the slot with GAP, so the request drops in the cycle in which SCRUB_PAUSE is set, HOST_EN is cleared
+or a gap move makes its slot the gap. This is the one exception to holding a request until its
+ack. The arbiter may have picked the visit one cycle ahead, so we take an ack that comes after the
+request dropped as the start of that visit, with the slot and flags still in their registers. A gap
+move cannot race an ack, because the move holds the macro and no grant is decided in the cycle in
+which it completes. The slot therefore only changes while no ack can be on its way.
+
+Region passes
+~~~~~~~~~~~~~
+
+The pass register holds four flags and an epoch count. *fresh* is set when the patrol enters a
+region (out of reset it stands at slot 0, so region 0 is fresh) and cleared when the first visit
+in the region starts. That start makes the pass *active* and copies the visit's ``rewrite_all``
+and ``migrating`` flags, which were taken from the region's age bucket and MIGRATE bit when the
+request was raised. Later visits of an active pass inherit ``rewrite_all``. Clearing HOST_EN clears
+*active*, so the rest of the region is visited without rewrite-all and the pass ends without
+effect. The epoch count runs only in an active rewrite-all pass, and saturates.
+
+A pass ends when the slot register steps out of the region, after a result or a gap skip. For
+slot 32,768 the next slot is 0, and the region function maps 32,768 to region 31. An active
+rewrite-all pass then registers the age write with the count plus a step in that cycle, and
+``lzf_read_ref`` adds a step in the landing cycle, so the age equals the steps since the first
+visit started. An active pass that began migrating, in a region whose MIGRATE is still set, leaves
+a done request for the command port.
+
+Region commands
+~~~~~~~~~~~~~~~
+
+One command is outstanding at a time. A done request goes first, otherwise the lowest region that
+is worn to MIGRATE_WEAR, at t=2 and not migrating, found by a priority encoder over the 32 flops of
+the region bits and buckets. After a command we wait until the wear leveler's region bits show it
+(FORMAT and MIGRATE set after a start, MIGRATE clear after a done) before the next, so a region
+that still looks worn is not started twice. Clearing HOST_EN drops both the wait and a done
+request that has not gone out. The wear leveler takes each command in its valid cycle.
+
+Read references for the patrol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep of ``lzf_read_ref`` already computes the buckets of one region per cycle. It also stores
+them in two bucket registers per region, enabled only when they change, which the patrol reads. The
+epoch step is exported as it is. The patrol's age write takes the age register of its region. A
+counter restore over APB landing in the same cycle wins over it, and it wins over the epoch step.
