@@ -367,7 +367,7 @@ toggles no flop. A slot that is the gap is stepped over in one cycle, in waiting
    * - ``wl_scrub_gap_i``
      - in
      - GAP
-   * - ``wl_scrub_region_fmt_i``, ``wl_scrub_region_migrate_i``
+   * - ``wl_scrub_format_i``, ``wl_scrub_migrate_i``
      - in
      - FORMAT and MIGRATE of every region
    * - ``ref_scrub_age_bucket_i``, ``ref_scrub_wear_bucket_i``

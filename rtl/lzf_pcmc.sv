@@ -197,8 +197,8 @@ module lzf_pcmc
   // Patrol inputs and power hints
   logic scrub_busy;
   slot_t wl_scrub_gap;
-  logic [REGIONS-1:0] wl_scrub_region_fmt;
-  logic [REGIONS-1:0] wl_scrub_region_migrate;
+  logic [REGIONS-1:0] wl_scrub_format;
+  logic [REGIONS-1:0] wl_scrub_migrate;
   logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket;
   logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket;
   logic ref_scrub_epoch;
@@ -212,8 +212,8 @@ module lzf_pcmc
   assign wl_pv_spare_ptr = '0;
   assign arb_scrub_patrol_ack = 1'b0;
   assign wl_scrub_gap = slot_t'(GAP_RESET);
-  assign wl_scrub_region_fmt = '0;
-  assign wl_scrub_region_migrate = '0;
+  assign wl_scrub_format = '0;
+  assign wl_scrub_migrate = '0;
 
   // Reset
   lzf_rst_sync u_rst_sync (
@@ -436,8 +436,8 @@ module lzf_pcmc
       .s_axi_arvalid_i          (s_axi_arvalid),
       .s_axi_awvalid_i          (s_axi_awvalid),
       .wl_scrub_gap_i           (wl_scrub_gap),
-      .wl_scrub_region_fmt_i    (wl_scrub_region_fmt),
-      .wl_scrub_region_migrate_i(wl_scrub_region_migrate),
+      .wl_scrub_format_i    (wl_scrub_format),
+      .wl_scrub_migrate_i(wl_scrub_migrate),
       .ref_scrub_age_bucket_i   (ref_scrub_age_bucket),
       .ref_scrub_wear_bucket_i  (ref_scrub_wear_bucket),
       .ref_scrub_epoch_i        (ref_scrub_epoch),

@@ -16,8 +16,8 @@ module lzf_scrub
     input  logic                                  s_axi_arvalid_i,
     input  logic                                  s_axi_awvalid_i,
     input  slot_t                                 wl_scrub_gap_i,
-    input  logic        [REGIONS-1:0]             wl_scrub_region_fmt_i,
-    input  logic        [REGIONS-1:0]             wl_scrub_region_migrate_i,
+    input  logic        [REGIONS-1:0]             wl_scrub_format_i,
+    input  logic        [REGIONS-1:0]             wl_scrub_migrate_i,
     input  logic        [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket_i,
     input  logic        [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket_i,
     input  logic                                  ref_scrub_epoch_i,
@@ -198,7 +198,7 @@ module lzf_scrub
   assign visit_next = '{
           rewrite_all: pass_q.fresh ? (age_bucket_now >= cfg_i.refresh_age)
               : (pass_q.active && pass_q.rewrite_all),
-          migrating: wl_scrub_region_migrate_i[slot_region_now]
+          migrating: wl_scrub_migrate_i[slot_region_now]
       };
 
   lzf_reg #(
@@ -294,7 +294,7 @@ module lzf_scrub
   logic done_due;
   logic done_issue;
 
-  assign done_due = pass_ends && pass_q.migrating && wl_scrub_region_migrate_i[slot_region_now];
+  assign done_due = pass_ends && pass_q.migrating && wl_scrub_migrate_i[slot_region_now];
 
   lzf_reg #(
       .T(done_req_t)
@@ -313,7 +313,7 @@ module lzf_scrub
 
   for (genvar r = 0; r < REGIONS; r++) begin : g_candidate
     assign start_candidate[r] = (ref_scrub_wear_bucket_i[r] >= cfg_i.migrate_wear)
-        && (wl_scrub_region_fmt_i[r] == FMT_T2) && !wl_scrub_region_migrate_i[r];
+        && (wl_scrub_format_i[r] == FMT_T2) && !wl_scrub_migrate_i[r];
   end
 
   assign start_any = |start_candidate;
@@ -335,8 +335,8 @@ module lzf_scrub
   region_cmd_t cmd_next;
 
   assign cmd_seen = cmd_wait_q.valid && ((cmd_wait_q.op == REGION_MIGRATE_START)
-      ? (wl_scrub_region_fmt_i[cmd_wait_q.region] && wl_scrub_region_migrate_i[cmd_wait_q.region])
-      : !wl_scrub_region_migrate_i[cmd_wait_q.region]);
+      ? (wl_scrub_format_i[cmd_wait_q.region] && wl_scrub_migrate_i[cmd_wait_q.region])
+      : !wl_scrub_migrate_i[cmd_wait_q.region]);
   assign cmd_free = cfg_i.host_en && !cmd_wait_q.valid;
   assign done_issue = cmd_free && done_req_q.valid;
   assign start_issue = cmd_free && !done_req_q.valid && start_any;
