@@ -710,12 +710,15 @@ The patrol runs only in idle windows, but a host request can arrive while a patr
 macro. A read that needs a sense then waits with ARREADY low until the job completes, and no
 longer, because reads come before the patrol in the grant order. A visit that does not rewrite its
 line is one sensing line job: one sense per ladder step and the decode of each. With LADDER_STEPS
-at 0, an AR whose ARVALID rises while such a visit holds the macro is accepted at most tSENSE+56
-cycles after ARVALID rises (64 cycles at tSENSE 8), and the first R beat of a clean line with R
-free follows tSENSE+5 cycles after the handshake. Each ladder step that the visit climbs can add
-tSENSE+56 cycles. A visit that saves its line programs the gap row, and its restore job then takes
-the macro ahead of the read, so such an AR waits for two program jobs, whose length depends on the
-verify limits (PV_LIMITS) and on the current grant. No cycle bound is given for that case.
+at 0, an AR whose ARVALID rises while such a visit holds the macro is accepted at most tSENSE+40
+cycles after ARVALID rises when the visited line is at t=2, and tSENSE+56 cycles when it is at t=4
+(48 and 64 cycles at tSENSE 8). These are the corrected-read budgets of `Targets`_ plus the two
+grant cycles of the visit and two cycles for its completion and the read's decision. The first R
+beat of a clean line with R free then follows tSENSE+5 cycles after the handshake. Each ladder
+step that the visit climbs can add as much again. A visit that saves its line programs the gap
+row, and its restore job then takes the macro ahead of the read, so such an AR waits for two
+program jobs, whose length depends on the verify limits (PV_LIMITS) and on the current grant. No
+cycle bound is given for that case.
 
 Power states
 ------------

@@ -203,6 +203,7 @@ module tb_scrub;
   logic job_saved;
   int unsigned wl_delay;
   region_cmd_t wl_cmd;
+  int unsigned stand_epoch_count;
   bit host_activity;
   bit moves_on;
   int unsigned uncorr_percent;
@@ -227,6 +228,7 @@ module tb_scrub;
       restore_left = 0;
       wl_delay = 0;
       wl_cmd = '0;
+      stand_epoch_count = 0;
     end else begin
       patrol_ack <= 1'b0;
       result <= '0;
@@ -270,7 +272,14 @@ module tb_scrub;
           ack_armed = 1'b0;
         end
       end else if (job_left > 0) begin
-        job_left--;
+        // The last visit of the first rewrite-all region completes in the cycle of an epoch
+        // step, and the age write of the last region lands in one. Both steps count.
+        if (!((job_left == 1) && (job_slot == slot_t'(((REGION_OLD + 1) << REGION_SHIFT) - 1))
+              && (stand_epoch_count != (1 << EPOCH_SHIFT) - 2))
+            && !((job_left == 1) && (job_slot == slot_t'(LAST_SLOT))
+              && (stand_epoch_count != (1 << EPOCH_SHIFT) - 3))) begin
+          job_left--;
+        end
         if (job_left == 0) begin
           result <= '{
               valid: 1'b1,
@@ -304,6 +313,8 @@ module tb_scrub;
         end
       end
 
+      stand_epoch_count = (stand_epoch_count == (1 << EPOCH_SHIFT) - 1) ? 0
+          : stand_epoch_count + 1;
       busy <= (host_burst > 0) || (move_busy > 0) || (job_left > 0) || (restore_left > 0)
           || patrol_ack;
       arvalid <= (host_burst > 0) && ($urandom_range(0, 3) == 0);
