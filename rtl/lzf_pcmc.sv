@@ -403,24 +403,24 @@ module lzf_pcmc
 
   // Read references
   lzf_read_ref u_read_ref (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .cfg_i           (cfg),
-      .arb_ref_region_i(arb_ref_region),
-      .arb_ref_step_i  (arb_ref_step),
-      .ref_arb_codes_o (ref_arb_codes),
-      .pv_ref_region_i (pv_ref_region),
-      .ref_pv_codes_o  (ref_pv_codes),
-      .pv_ref_prog_i   (pv_ref_prog),
-      .scrub_ref_age_i (scrub_ref_age),
-      .ref_scrub_age_bucket_o(ref_scrub_age_bucket),
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .cfg_i                  (cfg),
+      .arb_ref_region_i       (arb_ref_region),
+      .arb_ref_step_i         (arb_ref_step),
+      .ref_arb_codes_o        (ref_arb_codes),
+      .pv_ref_region_i        (pv_ref_region),
+      .ref_pv_codes_o         (ref_pv_codes),
+      .pv_ref_prog_i          (pv_ref_prog),
+      .scrub_ref_age_i        (scrub_ref_age),
+      .ref_scrub_age_bucket_o (ref_scrub_age_bucket),
       .ref_scrub_wear_bucket_o(ref_scrub_wear_bucket),
-      .ref_scrub_epoch_o(ref_scrub_epoch),
-      .reg_unit_wr_i   (reg_unit_wr),
-      .reg_unit_addr_i (reg_unit_addr),
-      .ref_reg_rdata_o (ref_reg_rdata),
-      .ref_reg_hit_o   (ref_reg_hit),
-      .ref_reg_wr_err_o(ref_reg_wr_err)
+      .ref_scrub_epoch_o      (ref_scrub_epoch),
+      .reg_unit_wr_i          (reg_unit_wr),
+      .reg_unit_addr_i        (reg_unit_addr),
+      .ref_reg_rdata_o        (ref_reg_rdata),
+      .ref_reg_hit_o          (ref_reg_hit),
+      .ref_reg_wr_err_o       (ref_reg_wr_err)
   );
 
   // Patrol, refresh and migration. It stays on the free-running clock, because

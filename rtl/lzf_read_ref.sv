@@ -8,24 +8,24 @@
 module lzf_read_ref
   import lzf_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  cfg_t                           cfg_i,
-    input  region_t                        arb_ref_region_i,
-    input  ladder_step_t                   arb_ref_step_i,
-    output ref_set_t                       ref_arb_codes_o,
-    input  region_t                        pv_ref_region_i,
-    output ref_set_t                       ref_pv_codes_o,
-    input  region_event_t                  pv_ref_prog_i,
-    input  age_set_t                       scrub_ref_age_i = '0,
-    output logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket_o,
-    output logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket_o,
-    output logic                           ref_scrub_epoch_o,
-    input  map_wr_t                        reg_unit_wr_i,
-    input  logic          [APB_ADDR_W-1:2] reg_unit_addr_i,
-    output logic          [APB_DATA_W-1:0] ref_reg_rdata_o,
-    output logic                           ref_reg_hit_o,
-    output logic                           ref_reg_wr_err_o
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  cfg_t                                                cfg_i,
+    input  region_t                                             arb_ref_region_i,
+    input  ladder_step_t                                        arb_ref_step_i,
+    output ref_set_t                                            ref_arb_codes_o,
+    input  region_t                                             pv_ref_region_i,
+    output ref_set_t                                            ref_pv_codes_o,
+    input  region_event_t                                       pv_ref_prog_i,
+    input  age_set_t                                            scrub_ref_age_i = '0,
+    output logic          [   REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket_o,
+    output logic          [   REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket_o,
+    output logic                                                ref_scrub_epoch_o,
+    input  map_wr_t                                             reg_unit_wr_i,
+    input  logic          [APB_ADDR_W-1:2]                      reg_unit_addr_i,
+    output logic          [APB_DATA_W-1:0]                      ref_reg_rdata_o,
+    output logic                                                ref_reg_hit_o,
+    output logic                                                ref_reg_wr_err_o
 );
 
   localparam int unsigned EPOCH_W = 32;

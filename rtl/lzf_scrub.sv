@@ -9,27 +9,27 @@
 module lzf_scrub
   import lzf_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  cfg_t                                  cfg_i,
-    input  logic                                  busy_i,
-    input  logic                                  s_axi_arvalid_i,
-    input  logic                                  s_axi_awvalid_i,
-    input  slot_t                                 wl_scrub_gap_i,
-    input  logic        [REGIONS-1:0]             wl_scrub_format_i,
-    input  logic        [REGIONS-1:0]             wl_scrub_migrate_i,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  cfg_t                                           cfg_i,
+    input  logic                                           busy_i,
+    input  logic                                           s_axi_arvalid_i,
+    input  logic                                           s_axi_awvalid_i,
+    input  slot_t                                          wl_scrub_gap_i,
+    input  logic        [REGIONS-1:0]                      wl_scrub_format_i,
+    input  logic        [REGIONS-1:0]                      wl_scrub_migrate_i,
     input  logic        [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket_i,
     input  logic        [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket_i,
-    input  logic                                  ref_scrub_epoch_i,
-    output patrol_req_t                           scrub_arb_patrol_o,
-    input  logic                                  arb_scrub_patrol_ack_i,
-    input  job_result_t                           pv_job_result_i,
-    output region_cmd_t                           scrub_wl_region_o,
-    output age_set_t                              scrub_ref_age_o,
-    output line_event_t                           scrub_tel_uncorr_o,
-    output logic                                  scrub_tel_migrate_done_o,
-    output logic                                  scrub_pwr_due_o,
-    output logic                                  scrub_pwr_idle_o
+    input  logic                                           ref_scrub_epoch_i,
+    output patrol_req_t                                    scrub_arb_patrol_o,
+    input  logic                                           arb_scrub_patrol_ack_i,
+    input  job_result_t                                    pv_job_result_i,
+    output region_cmd_t                                    scrub_wl_region_o,
+    output age_set_t                                       scrub_ref_age_o,
+    output line_event_t                                    scrub_tel_uncorr_o,
+    output logic                                           scrub_tel_migrate_done_o,
+    output logic                                           scrub_pwr_due_o,
+    output logic                                           scrub_pwr_idle_o
 );
 
   localparam int unsigned IDLE_W = 16;
@@ -191,13 +191,15 @@ module lzf_scrub
 
   // Visit fields, taken when the visit is offered. The first visit of a region
   // decides from the region's age bucket whether the pass rewrites every line.
-  visit_t visit_next;
+  visit_t  visit_next;
   bucket_t age_bucket_now;
+  logic    rewrite_all_next;
 
   assign age_bucket_now = ref_scrub_age_bucket_i[slot_region_now];
+  assign rewrite_all_next = pass_q.fresh ? (age_bucket_now >= cfg_i.refresh_age)
+      : (pass_q.active && pass_q.rewrite_all);
   assign visit_next = '{
-          rewrite_all: pass_q.fresh ? (age_bucket_now >= cfg_i.refresh_age)
-              : (pass_q.active && pass_q.rewrite_all),
+          rewrite_all: rewrite_all_next,
           migrating: wl_scrub_migrate_i[slot_region_now]
       };
 
@@ -221,8 +223,8 @@ module lzf_scrub
   // Region pass. It counts only when it starts at the region's first visited
   // slot, and clearing HOST_EN spoils it, because software may rewrite the map.
   pass_t pass_next;
-  logic pass_ends;
-  logic pass_tick;
+  logic  pass_ends;
+  logic  pass_tick;
 
   assign pass_ends = advance && region_ends && pass_q.active;
   assign pass_tick = ref_scrub_epoch_i && pass_q.active && pass_q.rewrite_all
@@ -238,7 +240,7 @@ module lzf_scrub
       pass_next.epochs = '0;
     end else if (advance && region_ends) begin
       pass_next.active = 1'b0;
-      pass_next.fresh = 1'b1;
+      pass_next.fresh  = 1'b1;
     end else if (pass_tick) begin
       pass_next.epochs = pass_q.epochs + 1'b1;
     end

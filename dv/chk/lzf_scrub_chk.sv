@@ -29,7 +29,7 @@ module lzf_scrub_chk
   logic offered_before_q;
 
   assign patrol_enabled = cfg_i.host_en && !cfg_i.scrub_pause;
-  assign patrol_result = pv_job_result_i.valid && (pv_job_result_i.kind == JOB_PATROL);
+  assign patrol_result  = pv_job_result_i.valid && (pv_job_result_i.kind == JOB_PATROL);
 
   // Visit in flight, from the ack to its result
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,7 +60,9 @@ module lzf_scrub_chk
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
     (scrub_arb_patrol_o.valid && !arb_scrub_patrol_ack_i)
-    |=> (!scrub_arb_patrol_o.valid || $stable(scrub_arb_patrol_o)))
+    |=> (!scrub_arb_patrol_o.valid || $stable(
+      scrub_arb_patrol_o
+  )))
   else $error("patrol request fields changed before its ack");
 
   a_req_slot_range :
@@ -110,7 +112,9 @@ module lzf_scrub_chk
   a_region_start_host_en :
   assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
     (scrub_wl_region_o.valid && (scrub_wl_region_o.op == REGION_MIGRATE_START))
-    |-> $past(cfg_i.host_en))
+    |-> $past(
+      cfg_i.host_en
+  ))
   else $error("migration started while host access was off");
 
   a_age_pulse :

@@ -72,27 +72,27 @@ module tb_scrub;
   ref_set_t pv_codes;
 
   lzf_scrub u_scrub (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .cfg_i                    (cfg),
-      .busy_i                   (busy),
-      .s_axi_arvalid_i          (arvalid),
-      .s_axi_awvalid_i          (awvalid),
-      .wl_scrub_gap_i           (gap),
-      .wl_scrub_format_i    (region_fmt),
-      .wl_scrub_migrate_i(region_migrate),
-      .ref_scrub_age_bucket_i   (age_bucket),
-      .ref_scrub_wear_bucket_i  (wear_bucket),
-      .ref_scrub_epoch_i        (epoch),
-      .scrub_arb_patrol_o       (patrol),
-      .arb_scrub_patrol_ack_i   (patrol_ack),
-      .pv_job_result_i          (result),
-      .scrub_wl_region_o        (region_cmd),
-      .scrub_ref_age_o          (age_set),
-      .scrub_tel_uncorr_o       (uncorr),
-      .scrub_tel_migrate_done_o (migrate_done),
-      .scrub_pwr_due_o          (pwr_due),
-      .scrub_pwr_idle_o         (pwr_idle)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_i                   (cfg),
+      .busy_i                  (busy),
+      .s_axi_arvalid_i         (arvalid),
+      .s_axi_awvalid_i         (awvalid),
+      .wl_scrub_gap_i          (gap),
+      .wl_scrub_format_i       (region_fmt),
+      .wl_scrub_migrate_i      (region_migrate),
+      .ref_scrub_age_bucket_i  (age_bucket),
+      .ref_scrub_wear_bucket_i (wear_bucket),
+      .ref_scrub_epoch_i       (epoch),
+      .scrub_arb_patrol_o      (patrol),
+      .arb_scrub_patrol_ack_i  (patrol_ack),
+      .pv_job_result_i         (result),
+      .scrub_wl_region_o       (region_cmd),
+      .scrub_ref_age_o         (age_set),
+      .scrub_tel_uncorr_o      (uncorr),
+      .scrub_tel_migrate_done_o(migrate_done),
+      .scrub_pwr_due_o         (pwr_due),
+      .scrub_pwr_idle_o        (pwr_idle)
   );
 
   lzf_read_ref u_read_ref (
@@ -237,7 +237,9 @@ module tb_scrub;
       if (host_burst > 0) begin
         host_burst--;
       end else if (host_activity && (job_left == 0) && (restore_left == 0) && !patrol_ack
-                   && ($urandom_range(0, 199) == 0)) begin
+                   && ($urandom_range(
+              0, 199
+          ) == 0)) begin
         host_burst = $urandom_range(1, 40);
       end
       if (move_busy > 0) begin
@@ -246,7 +248,9 @@ module tb_scrub;
           gap <= (gap == 0) ? slot_t'(LAST_SLOT) : gap - 1'b1;
         end
       end else if (moves_on && (host_burst > 0) && (job_left == 0) && !patrol_ack
-                   && ($urandom_range(0, 99) == 0)) begin
+                   && ($urandom_range(
+              0, 99
+          ) == 0)) begin
         move_busy = $urandom_range(3, 12);
       end
 
@@ -263,8 +267,8 @@ module tb_scrub;
             job_slot = patrol.slot;
             job_left = $urandom_range(1, 6);
             job_uncorr = ($urandom_range(0, 99) < uncorr_percent);
-            job_saved = !job_uncorr && (patrol.rewrite_all || patrol.migrating
-                || ($urandom_range(0, 9) == 0));
+            job_saved = !job_uncorr &&
+                (patrol.rewrite_all || patrol.migrating || ($urandom_range(0, 9) == 0));
           end else begin
             ack_delay--;
           end
@@ -313,8 +317,7 @@ module tb_scrub;
         end
       end
 
-      stand_epoch_count = (stand_epoch_count == (1 << EPOCH_SHIFT) - 1) ? 0
-          : stand_epoch_count + 1;
+      stand_epoch_count = (stand_epoch_count == (1 << EPOCH_SHIFT) - 1) ? 0 : stand_epoch_count + 1;
       busy <= (host_burst > 0) || (move_busy > 0) || (job_left > 0) || (restore_left > 0)
           || patrol_ack;
       arvalid <= (host_burst > 0) && ($urandom_range(0, 3) == 0);
@@ -336,7 +339,7 @@ module tb_scrub;
         if (wl_delay != 0) begin
           fail("region command while the last one has not landed");
         end
-        wl_cmd = region_cmd;
+        wl_cmd   = region_cmd;
         wl_delay = $urandom_range(1, 3);
       end
     end
@@ -382,8 +385,11 @@ module tb_scrub;
         end
         if (!offered_q) begin
           if (model_idle_before < cfg.scrub_idle) begin
-            fail($sformatf("patrol request after %0d idle cycles, SCRUB_IDLE %0d",
-                           model_idle_before, cfg.scrub_idle));
+            fail($sformatf(
+                 "patrol request after %0d idle cycles, SCRUB_IDLE %0d",
+                 model_idle_before,
+                 cfg.scrub_idle
+                 ));
           end
           pacing_checks++;
         end
@@ -396,25 +402,35 @@ module tb_scrub;
       end
       if (pwr_idle ? (visit_open || patrol.valid) : !(visit_open || patrol.valid || offered_q))
           begin
-        fail($sformatf("between-lines hint %0b, visit open %0b, request %0b", pwr_idle,
-                       visit_open, patrol.valid));
+        fail($sformatf(
+             "between-lines hint %0b, visit open %0b, request %0b",
+             pwr_idle,
+             visit_open,
+             patrol.valid
+             ));
       end
 
       // Flags of a request raised in the cycle before
       if (patrol.valid && !offered_q) begin
         if (patrol.rewrite_all != expect_rewrite_all) begin
-          fail($sformatf("slot %0d rewrite_all %0b, expected %0b", model_slot,
-                         patrol.rewrite_all, expect_rewrite_all));
+          fail($sformatf(
+               "slot %0d rewrite_all %0b, expected %0b",
+               model_slot,
+               patrol.rewrite_all,
+               expect_rewrite_all
+               ));
         end
         if (patrol.migrating != expect_migrating) begin
-          fail($sformatf("slot %0d migrating %0b, expected %0b", model_slot, patrol.migrating,
-                         expect_migrating));
+          fail(
+              $sformatf(
+              "slot %0d migrating %0b, expected %0b", model_slot, patrol.migrating, expect_migrating
+              ));
         end
       end
       r = region_of(model_slot);
-      expect_rewrite_all = model_fresh ? (bucket_of(
-          model_age[r], cfg.age_thresh[0], cfg.age_thresh[1], cfg.age_thresh[2]
-      ) >= cfg.refresh_age) : (model_active && model_rewrite_all);
+      expect_rewrite_all = model_fresh ?
+          (bucket_of(model_age[r], cfg.age_thresh[0], cfg.age_thresh[1], cfg.age_thresh[2]) >=
+           cfg.refresh_age) : (model_active && model_rewrite_all);
       expect_migrating = region_migrate[r];
       model_idle_before = model_idle;
 
@@ -480,8 +496,8 @@ module tb_scrub;
         if (uncorr_wanted == 0) begin
           fail("uncorrectable patrol event without an uncorrectable visit");
         end else if (uncorr.la != uncorr_la_wanted) begin
-          fail($sformatf("uncorrectable patrol event for LA %0h, expected %0h", uncorr.la,
-                         uncorr_la_wanted));
+          fail($sformatf(
+               "uncorrectable patrol event for LA %0h, expected %0h", uncorr.la, uncorr_la_wanted));
         end
         uncorr_wanted = 0;
       end else if (uncorr_wanted != 0) begin
@@ -513,8 +529,9 @@ module tb_scrub;
           if ((region_fmt[r] != FMT_T2) || region_migrate[r]) begin
             fail($sformatf("migration of region %0d started twice", r));
           end
-          if (bucket_of(model_pcount[r], cfg.wear_thresh[0], cfg.wear_thresh[1],
-                        cfg.wear_thresh[2]) < cfg.migrate_wear) begin
+          if (bucket_of(
+                  model_pcount[r], cfg.wear_thresh[0], cfg.wear_thresh[1], cfg.wear_thresh[2]
+              ) < cfg.migrate_wear) begin
             fail($sformatf("migration of region %0d started below MIGRATE_WEAR", r));
           end
         end
@@ -528,9 +545,9 @@ module tb_scrub;
             done_deadline[i]--;
           end
         end
-        if (cfg.host_en && (region_fmt[i] == FMT_T2) && !region_migrate[i]
-            && (bucket_of(model_pcount[i], cfg.wear_thresh[0], cfg.wear_thresh[1],
-                          cfg.wear_thresh[2]) >= cfg.migrate_wear)) begin
+        if (cfg.host_en && (region_fmt[i] == FMT_T2) && !region_migrate[i] && (bucket_of(
+                model_pcount[i], cfg.wear_thresh[0], cfg.wear_thresh[1], cfg.wear_thresh[2]
+            ) >= cfg.migrate_wear)) begin
           start_wanted_since[i]++;
           if (start_wanted_since[i] == 100) begin
             fail($sformatf("region %0d worn to MIGRATE_WEAR but not migrated", i));
@@ -569,13 +586,13 @@ module tb_scrub;
           model_age[r] = int'(model_pass_epochs);
         end
         if (model_migrating && region_migrate[r]) begin
-          done_wanted[r] = 1'b1;
+          done_wanted[r]   = 1'b1;
           done_deadline[r] = 40;
           done_expected[r]++;
         end
       end
       model_active = 1'b0;
-      model_fresh = 1'b1;
+      model_fresh  = 1'b1;
     end
   endtask
 
@@ -604,8 +621,8 @@ module tb_scrub;
       reg_addr = RA_AGE0 + 10'(r);
       #1;
       if (ref_rdata[AGE_W-1:0] != AGE_W'(model_age[r])) begin
-        fail($sformatf("%s: region %0d age %0d, expected %0d", where, r, ref_rdata[AGE_W-1:0],
-                       model_age[r]));
+        fail($sformatf(
+             "%s: region %0d age %0d, expected %0d", where, r, ref_rdata[AGE_W-1:0], model_age[r]));
       end
     end
   endtask
@@ -681,8 +698,8 @@ module tb_scrub;
     // Idle pacing against host traffic and gap moves
     @(negedge clk);
     cfg.scrub_pause = 1'b0;
-    cfg.scrub_idle = 16'd40;
-    host_activity = 1'b1;
+    cfg.scrub_idle  = 16'd40;
+    host_activity   = 1'b1;
     while (visits < 300) @(posedge clk);
     check_ages("after the paced visits");
 
@@ -731,22 +748,31 @@ module tb_scrub;
     if (start_count[REGION_LATE] != 1) fail("late region: migration not started once");
     for (int r = 0; r < REGIONS; r++) begin
       if (done_count[r] != done_expected[r]) begin
-        fail($sformatf("region %0d: %0d migrations ended, expected %0d", r, done_count[r],
-                       done_expected[r]));
+        fail($sformatf(
+             "region %0d: %0d migrations ended, expected %0d", r, done_count[r], done_expected[r]));
       end
     end
     if (model_age[REGION_OLD] >= 'h400 || model_age[REGION_LAST] >= 'h400
         || model_age[REGION_GAP_FIRST] >= 'h400 || model_age[REGION_GAP_LAST] >= 'h400) begin
-      fail($sformatf("a rewrite-all pass left its region old: %0d %0d %0d %0d",
-                     model_age[REGION_OLD], model_age[REGION_LAST], model_age[REGION_GAP_FIRST],
-                     model_age[REGION_GAP_LAST]));
+      fail($sformatf(
+           "a rewrite-all pass left its region old: %0d %0d %0d %0d",
+           model_age[REGION_OLD],
+           model_age[REGION_LAST],
+           model_age[REGION_GAP_FIRST],
+           model_age[REGION_GAP_LAST]
+           ));
     end
     if (model_age[REGION_SPOILED] < 'h600) fail("a spoiled pass rewrote its region's age");
     if (pacing_checks < 300 || uncorr_visits == 0 || saves == 0 || skips == 0
         || age_writes < 4 || rewrite_visits == 0 || migrating_visits == 0) begin
       fail($sformatf(
            "too little seen: %0d requests, %0d uncorrectable, %0d saves, %0d gap skips, %0d age writes",
-           pacing_checks, uncorr_visits, saves, skips, age_writes));
+           pacing_checks,
+           uncorr_visits,
+           saves,
+           skips,
+           age_writes
+           ));
     end
 
     $display("visits %0d in %0d laps, rewrite-all %0d, migrating %0d, uncorrectable %0d, saves %0d",
