@@ -342,7 +342,8 @@ Patrol
 ``lzf_scrub`` holds the patrol's position (the slot register), the idle count, the state of the
 pass over the current region and the region command port. It sits on the free-running clock,
 because its idle count decides when the block must wake, and it follows the epoch steps of the read
-references, which keep counting in sleep. Every output except the request's valid comes from a flop.
+references, which keep counting in sleep. Its outputs are decoded from its own flops and the configuration,
+except the request's valid, which also compares the slot with GAP.
 
 The patrol has three states. In *waiting* it counts idle cycles. When the count has reached
 SCRUB_IDLE and the current slot is not the gap, it registers the visit's flags and moves to
