@@ -206,10 +206,9 @@ module lzf_pcmc
   logic scrub_pwr_idle;
 
   // Nets whose driving unit is not in this block yet
-  assign pv_job_result = '0;
-  assign pv_line_event = '0;
-  assign pv_resid_event = '0;
-  assign wl_pv_spare_ptr = '0;
+  // No spare is offered until the wear leveler drives its SPARE_PTR here, because nothing would
+  // record a retirement and the map would keep pointing at the old row
+  assign wl_pv_spare_ptr = (SPARE_W + 1)'(SPARES);
   assign arb_scrub_patrol_ack = 1'b0;
   assign wl_scrub_gap = slot_t'(GAP_RESET);
   assign wl_scrub_format = '0;
@@ -501,6 +500,7 @@ module lzf_pcmc
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
       .arb_pv_job_i       (arb_pv_job),
+      .wl_pv_spare_ptr_i  (wl_pv_spare_ptr),
       .pv_arb_done_o      (pv_arb_done),
       .pv_lb_rd_entry_o   (pv_lb_rd_entry),
       .lb_pv_line_i       (lb_pv_line),
@@ -519,6 +519,9 @@ module lzf_pcmc
       .cs_pv_phase_done_i (cs_pv_phase_done),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
+      .pv_job_result_o    (pv_job_result),
+      .pv_line_event_o    (pv_line_event),
+      .pv_resid_event_o   (pv_resid_event),
       .pv_idle_o          (pv_idle)
   );
 
@@ -547,7 +550,6 @@ module lzf_pcmc
   assign unused_pending = ^{
       pv_line_event,
       pv_resid_event,
-      wl_pv_spare_ptr,
       scrub_arb_patrol,
       scrub_wl_region,
       scrub_tel_uncorr,
