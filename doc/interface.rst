@@ -674,8 +674,8 @@ the macro in the cycle after the idle count has reached SCRUB_IDLE, and its job 
 macro is granted to it, last in the grant order (see `Grant order`_). A request that is still
 waiting when SCRUB_PAUSE is set or HOST_EN is cleared is withdrawn and comes again after SCRUB_IDLE
 further idle cycles. A patrol job that has started always completes, and so does one whose grant
-was already decided when the request was withdrawn, which starts at most two cycles later. With SCRUB_IDLE at 0 the
-patrol takes the macro whenever nothing else is waiting for it.
+was already decided when the request was withdrawn, which starts at most two cycles later. With
+SCRUB_IDLE at 0 the patrol takes the macro whenever nothing else is waiting for it.
 
 Visits
 ~~~~~~
