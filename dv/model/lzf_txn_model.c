@@ -736,3 +736,66 @@ int lzf_txn_line_expect(int inst, int la, svBitVecVal *data, svBitVecVal *known,
   }
   return any_value ? LZF_LINE_KNOWN : LZF_LINE_UNKNOWN;
 }
+
+// Maintenance: gap moves, the map bijection and the patrol order
+
+static int map_reg(int inst, int addr) { return (int)instances[inst].regs[addr / 4]; }
+
+// One gap move as the specification gives it: GAP-1 to GAP and GAP down by
+// one, or from GAP 0 slot 32,768 to slot 0, GAP to 32,768 and START up by one
+void lzf_txn_gap_move(int inst) {
+  uint32_t *regs = instances[inst].regs;
+  if (regs[REG_GAP / 4] > 0) {
+    regs[REG_GAP / 4] -= 1;
+  } else {
+    regs[REG_GAP / 4] = LZF_TXN_GAP_RESET;
+    regs[REG_START / 4] = (regs[REG_START / 4] + 1) % LZF_TXN_LINES;
+  }
+}
+
+// Row of a slot through the retirement table
+int lzf_txn_slot_row(int inst, int slot) {
+  for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
+    uint32_t entry = instances[inst].regs[REG_RETIRE0 / 4 + k];
+    if ((entry >> 31) && (int)(entry & 0xffffu) == slot)
+      return LZF_TXN_SPARE_BASE + (int)((entry >> 16) & 0x3fu);
+  }
+  return slot;
+}
+
+// Logical line held by a slot, or -1 for the gap slot
+int lzf_txn_slot_la(int inst, int slot) {
+  int gap = map_reg(inst, REG_GAP);
+  int base;
+  if (slot == gap) return -1;
+  base = slot > gap ? slot - 1 : slot;
+  return (base - map_reg(inst, REG_START) + LZF_TXN_LINES) % LZF_TXN_LINES;
+}
+
+// Next slot the patrol visits after slot (-1 for the first of a pass): in
+// increasing order, the gap slot left out; -1 past the last
+int lzf_txn_patrol_next(int inst, int slot) {
+  int gap = map_reg(inst, REG_GAP);
+  for (int next = slot + 1; next < LZF_TXN_SLOTS; next++)
+    if (next != gap) return next;
+  return -1;
+}
+
+// Every logical line on its own row, none on the gap row, every row in
+// range; 0 when the map is a bijection, else 1 with the message set
+int lzf_txn_map_check(int inst) {
+  static int owner[LZF_TXN_SLOTS + 64];
+  int gap_row = lzf_txn_slot_row(inst, map_reg(inst, REG_GAP));
+  int row, region, fmt;
+  for (int k = 0; k < LZF_TXN_SLOTS + 64; k++) owner[k] = -1;
+  for (int la = 0; la < LZF_TXN_LINES; la++) {
+    lzf_txn_translate(inst, la, &row, &region, &fmt);
+    if (row < 0 || row >= LZF_TXN_SLOTS + 64)
+      return fail("line 0x%04x translates to row %d, outside the macro", la, row);
+    if (row == gap_row) return fail("line 0x%04x translates to the gap row %d", la, row);
+    if (owner[row] >= 0)
+      return fail("lines 0x%04x and 0x%04x translate to row %d", owner[row], la, row);
+    owner[row] = la;
+  }
+  return 0;
+}

@@ -78,6 +78,15 @@ int lzf_txn_line_expect(int inst, int la, svBitVecVal *data, svBitVecVal *known,
 // 1 reads accepted while a write to their line was open
 int lzf_txn_cover(int which);
 
+// Maintenance: a gap move applied to the model's START and GAP, the row of a
+// slot, the line a slot holds (-1 for the gap), the patrol order and the
+// bijection check of the map (0 when it holds)
+void lzf_txn_gap_move(int inst);
+int lzf_txn_slot_row(int inst, int slot);
+int lzf_txn_slot_la(int inst, int slot);
+int lzf_txn_patrol_next(int inst, int slot);
+int lzf_txn_map_check(int inst);
+
 // Text of the last mismatch
 const char *lzf_txn_message(void);
 

@@ -149,6 +149,22 @@ package lzf_txn_model_pkg;
 
   import "DPI-C" function int lzf_txn_cover(input int which);
 
+  // Maintenance
+  import "DPI-C" function void lzf_txn_gap_move(input int inst);
+  import "DPI-C" function int lzf_txn_slot_row(
+    input int inst,
+    input int slot
+  );
+  import "DPI-C" function int lzf_txn_slot_la(
+    input int inst,
+    input int slot
+  );
+  import "DPI-C" function int lzf_txn_patrol_next(
+    input int inst,
+    input int slot
+  );
+  import "DPI-C" function int lzf_txn_map_check(input int inst);
+
   import "DPI-C" function string lzf_txn_message();
 
 endpackage

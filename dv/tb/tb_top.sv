@@ -630,6 +630,52 @@ module tb_top;
     end
   endtask
 
+  // Map scan during a test: the model's map is a bijection (checked over
+  // every logical line), and every line the test touched decodes at its row
+  // to its expected data. The caller keeps the model's map equal to the
+  // block's, by prediction or by adopting the live registers.
+  task automatic scan_map(input int inst, input string what);
+    int la;
+    int row;
+    int region;
+    int fmt;
+    int state;
+    int odd_status;
+    int even_status;
+    int even_bits;
+    bit decoded_fmt;
+    bit [7:0] flags;
+    bit [511:0] expected;
+    bit [63:0] known;
+    bit [511:0] data;
+    if (lzf_txn_map_check(inst) != 0) begin
+      report_error($sformatf("instance %0d: %s: map is not a bijection: %s", inst, what,
+                             lzf_txn_message()));
+    end
+    la = lzf_txn_next_line(inst, -1);
+    while (la >= 0) begin
+      state = lzf_txn_line_expect(inst, la, expected, known, fmt);
+      void'(lzf_txn_translate(inst, la, row, region, fmt));
+      if (state == LINE_KNOWN) begin
+        lzf_ref_decode(mac_peek(inst, row), 1'(fmt), data, odd_status, even_status, even_bits,
+                       decoded_fmt, flags);
+        if (odd_status == REF_UNCORR || even_status == REF_UNCORR) begin
+          report_error($sformatf("instance %0d: %s: line 0x%04x at row %0d is uncorrectable", inst,
+                                 what, la, row));
+        end else begin
+          for (int k = 0; k < LINE_BYTES; k++) begin
+            if (known[k] && data[8*k+:8] != expected[8*k+:8]) begin
+              report_error($sformatf("instance %0d: %s: line 0x%04x at row %0d byte %0d is 0x%02x, expected 0x%02x",
+                                     inst, what, la, row, k, data[8*k+:8], expected[8*k+:8]));
+              break;
+            end
+          end
+        end
+      end
+      la = lzf_txn_next_line(inst, la);
+    end
+  endtask
+
   `include "tb_top_tests.svh"
   `include "tb_top_tests_flip.svh"
   `include "tb_top_tests_maint.svh"

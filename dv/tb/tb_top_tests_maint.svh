@@ -1,8 +1,673 @@
 // Top-level gap move, scrub, refresh and migration tests, included in tb_top
 
+localparam int MAINT_REG_SCRUB = 'h038;
+localparam int MAINT_REG_EPOCH = 'h040;
+localparam int MAINT_REG_AGE_THRESH0 = 'h044;
+localparam int MAINT_REG_WEAR_THRESH0 = 'h050;
+localparam int MAINT_REG_PCOUNT0 = 'h300;
+localparam int MAINT_REG_AGE0 = 'h380;
+localparam int MAINT_REG_TIMING1 = 'h024;
+localparam int MAINT_LIMIT = 40000;
+
+// Macro commands taken (valid and ready), logged while enabled
+typedef struct {
+  longint unsigned cycle;
+  bit pulse;
+  int row;
+  ref_set_t refs;
+} maint_cmd_t;
+
+maint_cmd_t maint_log[INSTANCES][$];
+bit maint_log_on[INSTANCES];
+
+always @(posedge clk) begin
+  for (int i = 0; i < INSTANCES; i++) begin
+    if (maint_log_on[i] && mac_cmd_valid[i] === 1'b1 && mac_ready[i] === 1'b1) begin
+      maint_cmd_t entry;
+      entry.cycle = cycle;
+      entry.pulse = mac_cmd_op[i] == MOP_PULSE;
+      entry.row = int'(mac_cmd_row[i]);
+      entry.refs = mac_cmd_refs[i];
+      maint_log[i].push_back(entry);
+    end
+  end
+end
+
+// Common steps
+
+task automatic maint_ctrl(input int inst, input bit host_en, input bit pause);
+  write_reg(inst, REG_CTRL, (host_en ? CTRL_HOST_EN : 0) | (map_sync[inst] ? CTRL_MAP_SYNC : 0) |
+            (pause ? CTRL_SCRUB_PAUSE : 0));
+endtask
+
+// MAP_SEQ reaches target within limit cycles; 0 if not
+task automatic wait_map_seq(input int inst, input int target, input string what,
+                            output bit reached, input int limit = MAINT_LIMIT);
+  int seq;
+  longint unsigned since = cycle;
+  reached = 1'b0;
+  do begin
+    read_reg(inst, REG_MAP_SEQ, seq);
+    if (seq == target) begin
+      reached = 1'b1;
+      return;
+    end
+  end while (cycle - since < limit);
+  report_error($sformatf("instance %0d: %s: MAP_SEQ reads %0d after %0d cycles, expected %0d", inst,
+                         what, seq, limit, target));
+endtask
+
+// START and GAP read over APB against the model's map
+task automatic expect_map(input int inst, input string what);
+  int value;
+  int mask;
+  void'(lzf_txn_apb_read(inst, REG_START, value, mask));
+  expect_reg(inst, REG_START, -1, value, {what, ": START"});
+  void'(lzf_txn_apb_read(inst, REG_GAP, value, mask));
+  expect_reg(inst, REG_GAP, -1, value, {what, ": GAP"});
+endtask
+
+function automatic int model_reg(input int inst, input int addr);
+  int value;
+  int mask;
+  void'(lzf_txn_apb_read(inst, addr, value, mask));
+  return value;
+endfunction
+
+// A pulse taken on a row; 0 if none came within limit cycles
+task automatic wait_pulse_on(input int inst, input int row, output bit seen,
+                             input int limit = MAINT_LIMIT);
+  int from = maint_log[inst].size();
+  longint unsigned since = cycle;
+  seen = 1'b0;
+  while (cycle - since < limit) begin
+    for (int k = from; k < maint_log[inst].size(); k++) begin
+      if (maint_log[inst][k].pulse && maint_log[inst][k].row == row) begin
+        seen = 1'b1;
+        return;
+      end
+    end
+    from = maint_log[inst].size();
+    @(posedge clk);
+  end
+endtask
+
+// Levels of a line encoded with the reference encoder, a few data cells
+// flipped: odd cells in both bits, even cells in the even bit only
+function automatic levels_t damaged_levels(input line_t data, input bit fmt, input int odd_cells,
+                                           input int even_cells);
+  levels_t levels;
+  int used[int];
+  int cell_index;
+  lzf_ref_encode(data, 8'h00, fmt, levels);
+  for (int k = 0; k < odd_cells + even_cells; k++) begin
+    do cell_index = $urandom % DATA_CELLS; while (used.exists(cell_index));
+    used[cell_index] = 1;
+    if (k < odd_cells) levels[2*cell_index+:2] = ~levels[2*cell_index+:2];
+    else levels[2*cell_index] = ~levels[2*cell_index];
+  end
+  return levels;
+endfunction
+
+// Decode of a row with the reference decoder
+function automatic void row_decode(input int inst, input int row, input bit region_fmt,
+                                   output line_t data, output int odd_status,
+                                   output int even_status, output int even_bits,
+                                   output bit fmt);
+  bit [7:0] flags;
+  lzf_ref_decode(mac_peek(inst, row), region_fmt, data, odd_status, even_status, even_bits, fmt,
+                 flags);
+endfunction
+
+// Gap moves
+
+// Set the map with host access off, then bring up with moves every
+// interval programs
+task automatic move_setup(input int inst, input int start, input int gap, input int interval);
+  write_reg(inst, REG_START, start);
+  write_reg(inst, REG_GAP, gap);
+  gap_interval[inst] = interval;
+endtask
+
+// One whole-line write, its B and the move that it makes due, checked
+// against the model's prediction
+task automatic write_and_move(input int inst, input int la, input line_t data, input int seq,
+                              input string what, output bit moved);
+  lzf_axi_txn txn;
+  txn = write_line(inst, seq % IDS, la, data);
+  axi[inst].wait_txn(txn, MAINT_LIMIT);
+  if (!txn.done || txn.bresp != RESP_OKAY) begin
+    report_error($sformatf("instance %0d: %s: write of line 0x%04x not OKAY", inst, what, la));
+  end
+  wait_map_seq(inst, seq + 1, what, moved);
+  if (!moved) return;
+  wait_quiet(inst);
+  lzf_txn_gap_move(inst);
+  expect_map(inst, what);
+endtask
+
+// gap_move_walk: a move after every program, from GAP 4 through the wrap at
+// GAP 0 (START 32,767 to 0) and on down from 32,768. After each move START
+// and GAP match the model, the move pulsed only the old gap row, and the
+// map scan finds every tracked line at its row and no line on the gap row.
+task automatic test_gap_move_walk();
+  int moves = 12;
+  int lines[$];
+  int la;
+  int gap_row;
+  int from;
+  bit moved;
+  string what;
+  void'($value$plusargs("MOVES=%d", moves));
+  move_setup(0, LINES - 1, 4, 1);
+  for (int slot = 0; slot < LINES + 1; slot++) begin
+    if (slot == 12) slot = LINES - 16;
+    la = lzf_txn_slot_la(0, slot);
+    if (la < 0) continue;
+    lines.push_back(la);
+    preload_line(0, la, random_line());
+  end
+  bring_up(0);
+  write_reg(0, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  scan_map(0, "before the first move");
+  maint_log_on[0] = 1'b1;
+  for (int k = 0; k < moves; k++) begin
+    int gap = model_reg(0, REG_GAP);
+    int source_slot = gap > 0 ? gap - 1 : LINES;
+    what = $sformatf("move %0d from GAP %0d", k + 1, gap);
+    gap_row = lzf_txn_slot_row(0, gap);
+    la = k % 3 == 0 ? lzf_txn_slot_la(0, source_slot) : lines[$urandom%lines.size()];
+    from = maint_log[0].size();
+    write_and_move(0, la, random_line(), k, what, moved);
+    if (!moved) return;
+    expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE, 1 << IRQ_MAP_CHANGE, {what, ": MAP_CHANGE"});
+    if (irq[0] !== 1'b1) report_error($sformatf("%s: irq low with MAP_CHANGE set", what));
+    write_reg(0, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
+
+    // The host program pulses the line's old row, the move only the gap row
+    for (int c = from; c < maint_log[0].size(); c++) begin
+      if (maint_log[0][c].pulse && maint_log[0][c].row != gap_row &&
+          maint_log[0][c].row != lzf_txn_slot_row(0, source_slot) &&
+          maint_log[0][c].row != line_row(0, la)) begin
+        report_error($sformatf("%s: pulse on row %0d, outside the line and the gap row %0d", what,
+                               maint_log[0][c].row, gap_row));
+        break;
+      end
+    end
+    scan_map(0, what);
+  end
+  $display("gap_move_walk: %0d moves, START %0d GAP %0d", moves, model_reg(0, REG_START),
+           model_reg(0, REG_GAP));
+endtask
+
+// move_off: GAP_INTERVAL 0 makes no move and keeps the program count, which
+// goes on when the interval is set again
+task automatic test_move_off();
+  int la_set[$] = '{'h40, 'h41, 'h42, 'h43};
+  lzf_axi_txn txn;
+  bit moved;
+  move_setup(0, 77, 9000, 5);
+  foreach (la_set[k]) preload_line(0, la_set[k], random_line());
+  bring_up(0);
+  for (int k = 0; k < 3; k++) begin
+    txn = write_line(0, k, la_set[k % 4], random_line());
+    axi[0].wait_txn(txn);
+  end
+  wait_quiet(0);
+  expect_reg(0, REG_MAP_SEQ, -1, 0, "three programs at GAP_INTERVAL 5");
+  write_reg(0, REG_WEAR, 0);
+  for (int k = 0; k < 12; k++) begin
+    txn = write_line(0, k, la_set[k % 4], random_line());
+    axi[0].wait_txn(txn);
+  end
+  wait_quiet(0);
+  wait_cycles(200);
+  expect_reg(0, REG_MAP_SEQ, -1, 0, "twelve programs at GAP_INTERVAL 0");
+  expect_map(0, "GAP_INTERVAL 0");
+
+  // Two more programs complete the count of five
+  write_reg(0, REG_WEAR, 5);
+  txn = write_line(0, 1, la_set[1], random_line());
+  axi[0].wait_txn(txn);
+  wait_quiet(0);
+  wait_cycles(200);
+  expect_reg(0, REG_MAP_SEQ, -1, 0, "fourth program after GAP_INTERVAL 0");
+  txn = write_line(0, 2, la_set[2], random_line());
+  axi[0].wait_txn(txn);
+  wait_map_seq(0, 1, "fifth program", moved);
+  if (!moved) return;
+  wait_quiet(0);
+  lzf_txn_gap_move(0);
+  expect_map(0, "after the fifth program");
+  scan_map(0, "after the move");
+endtask
+
+// write_to_moving_line: a host write to the line of slot GAP-1 arrives
+// while the move copies it, waits, and is programmed at the line's new
+// slot (the old gap). Round 0 writes the whole line, round 1 half of it,
+// so that its fill read must use the new slot too. The write's own program
+// makes the next move due, which may pulse the line's old row only after
+// the write's B.
+task automatic test_write_to_moving_line();
+  int gap = 200;
+  int la;
+  int la_other = 'h50;
+  int new_row;
+  int old_row;
+  int seq = 0;
+  int from;
+  bit seen;
+  bit moved;
+  line_t data;
+  line_t expected;
+  lzf_axi_txn trigger;
+  lzf_axi_txn write;
+  longint unsigned beats[$];
+  bit [7:0] strobes[$];
+
+  move_setup(0, 0, gap, 1);
+  for (int slot = gap - 6; slot <= gap + 2; slot++) begin
+    if (lzf_txn_slot_la(0, slot) >= 0) preload_line(0, lzf_txn_slot_la(0, slot), random_line());
+  end
+  preload_line(0, la_other, random_line());
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+
+  for (int round = 0; round < 2; round++) begin
+    gap = model_reg(0, REG_GAP);
+    la = lzf_txn_slot_la(0, gap - 1);
+    old_row = lzf_txn_slot_row(0, gap - 1);
+    new_row = lzf_txn_slot_row(0, gap);
+
+    // The trigger's program makes the move due; the write goes in at the
+    // move's first pulse on the gap row
+    trigger = write_line(0, 0, la_other, random_line());
+    wait_pulse_on(0, new_row, seen);
+    if (!seen) begin
+      report_error($sformatf("round %0d: no move pulse on gap row %0d", round, new_row));
+      return;
+    end
+    from = maint_log[0].size();
+    data = random_line();
+    expected = data;
+    beats.delete();
+    strobes.delete();
+    if (round == 0) begin
+      write = write_line(0, 1, la, data);
+    end else begin
+      expected = model_line(0, la);
+      for (int beat = 0; beat < BEATS / 2; beat++) begin
+        beats.push_back(data[64*beat+:64]);
+        strobes.push_back(8'hff);
+        expected[64*beat+:64] = data[64*beat+:64];
+      end
+      write = axi[0].write(1, la * 64, BEATS / 2 - 1, 3, BURST_INCR, beats, strobes);
+    end
+    axi[0].wait_txn(write, MAINT_LIMIT);
+    if (!write.done || write.bresp != RESP_OKAY) begin
+      report_error($sformatf("round %0d: write to the moving line 0x%04x not OKAY", round, la));
+    end
+
+    // Up to the B: pulses on the new row only (the move, then the write)
+    for (int c = from; c < maint_log[0].size(); c++) begin
+      if (maint_log[0][c].cycle * CLK_PERIOD * 1000 > write.done_ps) break;
+      if (maint_log[0][c].pulse && maint_log[0][c].row != new_row) begin
+        report_error($sformatf("round %0d: pulse on row %0d before the B of the write to line 0x%04x, expected only row %0d",
+                               round, maint_log[0][c].row, la, new_row));
+        break;
+      end
+    end
+
+    // Two moves: the trigger's and the write's
+    seq += 2;
+    wait_map_seq(0, seq, $sformatf("round %0d", round), moved);
+    if (!moved) return;
+    wait_quiet(0);
+    lzf_txn_gap_move(0);
+    lzf_txn_gap_move(0);
+    expect_map(0, $sformatf("round %0d", round));
+    if (line_row(0, la) != new_row) begin
+      report_error($sformatf("round %0d: line 0x%04x translates to row %0d, expected %0d", round, la,
+                             line_row(0, la), new_row));
+    end
+    begin
+      line_t decoded;
+      int odd_status;
+      int even_status;
+      int even_bits;
+      bit fmt;
+      row_decode(0, new_row, 1'b0, decoded, odd_status, even_status, even_bits, fmt);
+      if (odd_status == REF_UNCORR || even_status == REF_UNCORR || decoded != expected) begin
+        report_error($sformatf("round %0d: row %0d does not hold the write to line 0x%04x", round,
+                               new_row, la));
+      end
+    end
+    scan_map(0, $sformatf("round %0d", round));
+  end
+endtask
+
+// read_during_move: reads of the moving line run before and after the move.
+// Each read returns the last acknowledged data (scoreboard), no read sense
+// reaches the destination row before the move's last command on it, and
+// none reaches the source row after it.
+bit maint_reader_stop;
+
+task automatic move_reader(input int inst, input int la);
+  lzf_axi_txn txn;
+  int id = 0;
+  while (!maint_reader_stop) begin
+    while (axi[inst].outstanding >= 3 && !maint_reader_stop) @(posedge clk);
+    if (maint_reader_stop) break;
+    if ($urandom % 4 == 0) txn = random_read(inst, id, la, 1'b0);
+    else txn = read_line(inst, id, la);
+    id = (id + 1) % 4;
+    wait_cycles($urandom % 8);
+  end
+endtask
+
+task automatic test_read_during_move();
+  int gap = 300;
+  int la;
+  int la_other = 'h60;
+  int source_row;
+  int dest_row;
+  int senses_before = 0;
+  int senses_after = 0;
+  longint unsigned move_end = 0;
+  lzf_axi_txn txn;
+  bit moved;
+
+  move_setup(0, 0, gap, 1);
+  la = lzf_txn_slot_la(0, gap - 1);
+  source_row = lzf_txn_slot_row(0, gap - 1);
+  dest_row = lzf_txn_slot_row(0, gap);
+  preload_line(0, la, random_line());
+  preload_line(0, la_other, random_line());
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+
+  fork
+    move_reader(0, la);
+    begin
+      wait_cycles(200);
+      txn = write_line(0, 4, la_other, random_line());
+      axi[0].wait_txn(txn, MAINT_LIMIT);
+      wait_map_seq(0, 1, "read_during_move", moved);
+      wait_cycles(400);
+      maint_reader_stop = 1'b1;
+    end
+  join
+  axi[0].wait_idle();
+  wait_quiet(0);
+  if (!moved) return;
+  lzf_txn_gap_move(0);
+  expect_map(0, "after the move");
+
+  // The move's last command on the destination row ends it
+  foreach (maint_log[0][c]) begin
+    if (maint_log[0][c].row == dest_row && (maint_log[0][c].pulse || maint_log[0][c].refs != READ_REFS)) begin
+      move_end = maint_log[0][c].cycle;
+    end
+  end
+  foreach (maint_log[0][c]) begin
+    if (maint_log[0][c].pulse || maint_log[0][c].refs != READ_REFS) continue;
+    if (maint_log[0][c].row == dest_row) begin
+      if (maint_log[0][c].cycle < move_end) begin
+        report_error($sformatf("read sense of row %0d at cycle %0d, before the move into it ended at %0d",
+                               dest_row, maint_log[0][c].cycle, move_end));
+      end else senses_after++;
+    end
+    if (maint_log[0][c].row == source_row) begin
+      if (maint_log[0][c].cycle > move_end) begin
+        report_error($sformatf("read sense of the old row %0d at cycle %0d, after the move ended at %0d",
+                               source_row, maint_log[0][c].cycle, move_end));
+      end else senses_before++;
+    end
+  end
+  $display("read_during_move: %0d read senses of the old row, %0d of the new row, move ended at %0d",
+           senses_before, senses_after, move_end);
+  if (move_end == 0 || senses_before < 2 || senses_after == 0) begin
+    report_error("read_during_move: reads did not fall on both sides of the move");
+  end
+  scan_map(0, "after the move");
+endtask
+
+// move_uncorrectable_source: the line of slot GAP-1 has two odd-bit errors.
+// The move senses it with the ladder (two steps), copies its sensed levels
+// unchanged, and the line stays uncorrectable: no log entry and no cause
+// but MAP_CHANGE from the move, SLVERR for a host read afterwards, OKAY
+// and good data once it is written whole.
+task automatic test_move_uncorrectable_source();
+  int gap = 400;
+  int la;
+  int la_other = 'h70;
+  int source_row;
+  int dest_row;
+  int differ = 0;
+  int source_senses = 0;
+  levels_t source_levels;
+  levels_t copied;
+  line_t data;
+  lzf_axi_txn txn;
+  bit moved;
+
+  move_setup(0, 0, gap, 1);
+  write_reg(0, REG_LADDER_STEPS, 2);
+  write_reg(0, REG_LADDER0, (6'd1 << 16) | (6'd1 << 8));
+  write_reg(0, REG_LADDER0 + 4, (6'h3f << 16) | (6'h3f << 8));
+  la = lzf_txn_slot_la(0, gap - 1);
+  source_row = lzf_txn_slot_row(0, gap - 1);
+  dest_row = lzf_txn_slot_row(0, gap);
+  data = random_line();
+  mac_poke(0, source_row, damaged_levels(data, 1'b0, 2, 0));
+  lzf_txn_mark_bad(0, la, now_ps());
+  source_levels = mac_peek(0, source_row);
+  preload_line(0, la_other, random_line());
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+
+  txn = write_line(0, 0, la_other, random_line());
+  axi[0].wait_txn(txn, MAINT_LIMIT);
+  wait_map_seq(0, 1, "move of an uncorrectable line", moved);
+  if (!moved) return;
+  wait_quiet(0);
+  lzf_txn_gap_move(0);
+  expect_map(0, "after the move");
+
+  foreach (maint_log[0][c]) begin
+    if (!maint_log[0][c].pulse && maint_log[0][c].row == source_row) source_senses++;
+  end
+  if (source_senses != 3) begin
+    report_error($sformatf("source row sensed %0d times, expected 3 (ladder steps 0 to 2)",
+                           source_senses));
+  end
+  copied = mac_peek(0, dest_row);
+  for (int cell_index = 0; cell_index < CELLS; cell_index++) begin
+    if (copied[2*cell_index+:2] != source_levels[2*cell_index+:2]) differ++;
+  end
+  if (differ != 0) begin
+    report_error($sformatf("row %0d differs from the sensed source in %0d cells", dest_row, differ));
+  end
+  expect_reg(0, REG_IRQ_STATUS, -1, 1 << IRQ_MAP_CHANGE, "causes after the move");
+  expect_reg(0, REG_LOG_STATUS, 'hf, 0, "error log after the move");
+
+  txn = read_line(0, 1, la);
+  axi[0].wait_txn(txn);
+  check_all_slverr(txn);
+  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_UNCORR_READ, 1 << IRQ_UNCORR_READ, "host read");
+
+  txn = write_line(0, 2, la, random_line());
+  axi[0].wait_txn(txn, MAINT_LIMIT);
+  if (txn.bresp != RESP_OKAY) report_error("whole-line write of the bad line not OKAY");
+  wait_map_seq(0, 2, "second move", moved);
+  if (!moved) return;
+  wait_quiet(0);
+  lzf_txn_gap_move(0);
+  txn = read_line(0, 3, la);
+  axi[0].wait_txn(txn);
+  scan_map(0, "after the rewrite");
+endtask
+
+// move_map_sync: with MAP_SYNC set a move holds host programs until
+// MAP_ACK; meanwhile the interrupt handler's APB reads of the map and AXI
+// reads of the macro go on, and no second move happens
+task automatic test_move_map_sync();
+  int gap = 500;
+  int la_a = 'h80;
+  int la_b = 'h81;
+  int la_c = 'h82;
+  int code[$];
+  int seq;
+  int pulses;
+  longint latency;
+  lzf_axi_txn txn;
+  lzf_axi_txn write_b;
+  lzf_axi_txn write_c;
+  lzf_axi_txn reads[$];
+  bit moved;
+
+  map_sync[0] = 1'b1;
+  move_setup(0, 0, gap, 1);
+  preload_line(0, la_a, random_line());
+  preload_line(0, la_b, random_line());
+  preload_line(0, la_c, random_line());
+  for (int k = 0; k < 12; k++) begin
+    code.push_back('h1000 + 7 * k);
+    preload_line(0, code[k], random_line());
+  end
+  write_reg(0, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  bring_up(0);
+
+  txn = write_line(0, 0, la_a, random_line());
+  axi[0].wait_txn(txn, MAINT_LIMIT);
+  if (txn.bresp != RESP_OKAY) report_error("first write not OKAY");
+  wait_map_seq(0, 1, "move after the first program", moved);
+  if (!moved) return;
+  lzf_txn_gap_move(0);
+  wait_cycles(4);
+  if (irq[0] !== 1'b1) report_error("irq low after the move");
+  expect_reg(0, REG_STATUS, 'h2, 'h2, "MAP_HOLD after the move");
+
+  // Held: a whole-line and a half-line write
+  pulses = pulse_commands[0];
+  write_b = write_line(0, 1, la_b, random_line());
+  begin
+    longint unsigned beats[$];
+    bit [7:0] strobes[$];
+    for (int beat = 0; beat < 4; beat++) begin
+      beats.push_back({$urandom, $urandom});
+      strobes.push_back(8'hff);
+    end
+    write_c = axi[0].write(2, la_c * 64, 3, 3, BURST_INCR, beats, strobes);
+  end
+
+  // The handler: map registers over APB, code fetched from the macro
+  for (int round = 0; round < 3; round++) begin
+    int value;
+    read_reg(0, REG_MAP_SEQ, seq);
+    if (seq != 1) report_error($sformatf("MAP_SEQ %0d while held, expected 1", seq));
+    expect_map(0, "handler read");
+    read_reg(0, REG_SPARE_PTR, value);
+    read_reg(0, REG_REWRITE, value);
+    for (int k = 0; k < 4; k++) read_reg(0, REG_REGION0 + 4 * k, value);
+    for (int k = 0; k < 12; k++) begin
+      txn = read_line(0, 3 + k % 4, code[k]);
+      axi[0].wait_txn(txn, 2000);
+      latency = (txn.first_beat_ps - txn.start_ps) / longint'(CLK_PERIOD * 1000.0);
+      if (txn.done && latency > t_sense + 5) begin
+        report_error($sformatf("handler read of line 0x%04x: first beat %0d cycles after AR, limit %0d",
+                               code[k], latency, t_sense + 5));
+      end
+      reads.push_back(txn);
+    end
+  end
+  if (write_b.done || write_c.done) report_error("a held write got its B before MAP_ACK");
+  if (pulse_commands[0] != pulses) begin
+    report_error($sformatf("%0d pulses while host programs are held", pulse_commands[0] - pulses));
+  end
+  foreach (reads[k]) begin
+    if (!reads[k].done) report_error($sformatf("handler read %0d did not complete while held", k));
+  end
+
+  // Acknowledge: B's program, its move, then C is held again
+  write_reg(0, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
+  write_reg(0, REG_MAP_ACK, 1);
+  axi[0].wait_txn(write_b, MAINT_LIMIT);
+  if (write_b.bresp != RESP_OKAY) report_error("write B not OKAY after MAP_ACK");
+  wait_map_seq(0, 2, "move after write B", moved);
+  if (!moved) return;
+  lzf_txn_gap_move(0);
+  wait_cycles(1000);
+  if (write_c.done) report_error("write C got its B before the second MAP_ACK");
+  expect_reg(0, REG_STATUS, 'h2, 'h2, "MAP_HOLD after the second move");
+  expect_map(0, "second move");
+  write_reg(0, REG_MAP_ACK, 2);
+  axi[0].wait_txn(write_c, MAINT_LIMIT);
+  if (write_c.bresp != RESP_OKAY) report_error("write C not OKAY after MAP_ACK");
+  wait_map_seq(0, 3, "move after write C", moved);
+  if (!moved) return;
+  lzf_txn_gap_move(0);
+  write_reg(0, REG_MAP_ACK, 3);
+  wait_quiet(0);
+  expect_map(0, "third move");
+  scan_map(0, "after the third move");
+endtask
+
+// rand_map_moves: rand_map's random map and traffic with a move every few
+// programs; software keeps its copy of the map from the interrupt
+task automatic test_rand_map_moves();
+  int ops = 300;
+  void'($value$plusargs("OPS=%d", ops));
+  for (int i = 0; i < INSTANCES; i++) begin
+    set_random_map(i);
+    gap_interval[i] = 2 + $urandom % 3;
+    write_reg(i, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+    bring_up(i);
+    axi[i].r_ready_percent = 70;
+    axi[i].b_ready_percent = 70;
+  end
+  for (int phase = 0; phase < 2; phase++) begin
+    if (phase == 1) begin
+      for (int i = 0; i < INSTANCES; i++) begin
+        wait_quiet(i);
+        host_enable(i, 1'b0);
+        wait_quiet(i);
+        save_map(i);
+        for (int k = 0; k < 32; k++) write_reg(i, REG_REGION0 + 4 * k, $urandom % 2);
+        host_enable(i, 1'b1);
+      end
+    end
+    fork
+      traffic(0, ops);
+      traffic(1, ops);
+    join
+  end
+  for (int i = 0; i < INSTANCES; i++) begin
+    lzf_axi_txn txn;
+    int seq;
+    axi[i].wait_idle();
+    foreach (traffic_lines[i][k]) txn = write_line(i, k, traffic_lines[i][k], random_line());
+    foreach (traffic_lines[i][k]) txn = read_line(i, k, traffic_lines[i][k]);
+    axi[i].wait_idle();
+    wait_quiet(i);
+    read_reg(i, REG_MAP_SEQ, seq);
+    $display("rand_map_moves: instance %0d, %0d map changes", i, seq);
+    if (seq == 0) report_error($sformatf("instance %0d: no move in random traffic", i));
+    save_map(i);
+    scan_map(i, "end of traffic");
+  end
+endtask
+
 task automatic run_maint_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "gap_move_walk": test_gap_move_walk();
+    "move_off": test_move_off();
+    "write_to_moving_line": test_write_to_moving_line();
+    "read_during_move": test_read_during_move();
+    "move_uncorrectable_source": test_move_uncorrectable_source();
+    "move_map_sync": test_move_map_sync();
+    "rand_map_moves": test_rand_map_moves();
     default: found = 1'b0;
   endcase
 endtask
