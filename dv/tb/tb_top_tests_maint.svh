@@ -658,6 +658,169 @@ task automatic test_rand_map_moves();
   end
 endtask
 
+// Scrub, refresh and migration
+
+localparam int MAINT_GAP_ROW = LINES;
+
+task automatic scrub_config(input int inst, input int idle, input int refresh_bits,
+                            input int refresh_age = 3, input int migrate_wear = 3);
+  write_reg(inst, MAINT_REG_SCRUB, (migrate_wear << 24) | (refresh_age << 20) |
+            (refresh_bits << 16) | idle);
+endtask
+
+// Patrol visits in the log from index from: senses with the read references
+// of rows below limit_row, the gap row left out (the restore job reads it)
+function automatic void patrol_visits(input int inst, input int from, input int limit_row,
+                                      output int rows[$], output longint unsigned cycles[$]);
+  rows.delete();
+  cycles.delete();
+  for (int c = from; c < maint_log[inst].size(); c++) begin
+    if (maint_log[inst][c].pulse || maint_log[inst][c].refs != READ_REFS) continue;
+    if (maint_log[inst][c].row == lzf_txn_slot_row(inst, model_reg(inst, REG_GAP))) continue;
+    if (maint_log[inst][c].row >= limit_row && maint_log[inst][c].row < SPARE_BASE) continue;
+    rows.push_back(maint_log[inst][c].row);
+    cycles.push_back(maint_log[inst][c].cycle);
+  end
+endfunction
+
+// Wait until the patrol has sensed the row of a slot at or past slot, or
+// has made count visits; 0 if not within limit cycles
+task automatic wait_patrol_past(input int inst, input int slot, output bit reached,
+                                input int limit = 400000);
+  longint unsigned since = cycle;
+  int from = 0;
+  reached = 1'b0;
+  while (cycle - since < limit) begin
+    for (int c = from; c < maint_log[inst].size(); c++) begin
+      if (!maint_log[inst][c].pulse && maint_log[inst][c].refs == READ_REFS &&
+          maint_log[inst][c].row >= slot && maint_log[inst][c].row < MAINT_GAP_ROW) begin
+        reached = 1'b1;
+        return;
+      end
+    end
+    from = maint_log[inst].size();
+    wait_cycles(16);
+  end
+  report_error($sformatf("instance %0d: the patrol did not reach slot %0d in %0d cycles", inst,
+                         slot, limit));
+endtask
+
+// Pause the patrol and let a pending restore finish: REWRITE.VALID and
+// STATUS.BUSY clear
+task automatic scrub_settle(input int inst);
+  int value;
+  longint unsigned since = cycle;
+  maint_ctrl(inst, 1'b1, 1'b1);
+  do begin
+    read_reg(inst, REG_REWRITE, value);
+    if (value >= 0) break;
+    wait_cycles(20);
+  end while (cycle - since < MAINT_LIMIT);
+  if (value < 0) report_error($sformatf("instance %0d: REWRITE.VALID stays set", inst));
+  wait_quiet(inst);
+endtask
+
+// A preloaded line with odd_cells odd and even_cells even bit errors in its
+// row, which the model still knows as its data
+task automatic damaged_line(input int inst, input int la, input int odd_cells, input int even_cells);
+  line_t data = random_line();
+  bit fmt = 1'(line_fmt(inst, la));
+  mac_poke(inst, line_row(inst, la), damaged_levels(data, fmt, odd_cells, even_cells));
+  lzf_txn_preload(inst, la, data, fmt, now_ps());
+  if (odd_cells > 1) lzf_txn_mark_bad(inst, la, now_ps());
+endtask
+
+function automatic int corrected_bits(input int inst, input int row, input bit region_fmt,
+                                      output bit uncorr, output bit fmt);
+  line_t data;
+  int odd_status;
+  int even_status;
+  int even_bits;
+  row_decode(inst, row, region_fmt, data, odd_status, even_status, even_bits, fmt);
+  uncorr = odd_status == REF_UNCORR || even_status == REF_UNCORR;
+  return (odd_status == REF_CORR ? 1 : 0) + (even_status == REF_CORR ? even_bits : 0);
+endfunction
+
+// scrub_patrol: with START 100, GAP 5 and slots 3, 9 and 200 retired, the
+// patrol senses slot after slot in increasing order from slot 0, the gap
+// slot left out and retired slots at their spares, with SCRUB_IDLE idle
+// cycles before each visit. Nothing is rewritten, counted or changed in the
+// map, and SCRUB_PAUSE stops it. +FULL_PASS follows a whole pass back to
+// slot 0 (about 33,000 visits).
+task automatic test_scrub_patrol();
+  int visits = 300;
+  int idle = 3;
+  int rows[$];
+  longint unsigned cycles[$];
+  int slot = -1;
+  int expected_row;
+  int paused_at;
+  bit reached;
+  bit full = $test$plusargs("FULL_PASS");
+  int sense = full ? 2 : t_sense;
+  if (full) visits = LINES + 2;
+
+  write_reg(0, REG_START, 100);
+  write_reg(0, REG_GAP, 5);
+  write_reg(0, REG_SPARE_PTR, 12);
+  write_reg(0, REG_RETIRE0, 32'h8000_0000 | (7 << 16) | 3);
+  write_reg(0, REG_RETIRE0 + 4, 32'h8000_0000 | (2 << 16) | 9);
+  write_reg(0, REG_RETIRE0 + 8, 32'h8000_0000 | (11 << 16) | 200);
+  scrub_config(0, idle, 0);
+  if (full) set_timing(0, sense, 4, 24, 8);
+  for (int k = 0; k < 12; k++) begin
+    if (lzf_txn_slot_la(0, k) >= 0) preload_line(0, lzf_txn_slot_la(0, k), random_line());
+  end
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+
+  begin
+    longint unsigned since = cycle;
+    do begin
+      wait_cycles(200);
+      patrol_visits(0, 0, SPARE_BASE, rows, cycles);
+    end while (rows.size() < visits && cycle - since < (full ? 3_000_000 : 40000));
+  end
+  maint_ctrl(0, 1'b1, 1'b1);
+  wait_cycles(100);
+  patrol_visits(0, 0, SPARE_BASE, rows, cycles);
+  paused_at = rows.size();
+  if (rows.size() < visits) begin
+    report_error($sformatf("the patrol made %0d visits, expected %0d", rows.size(), visits));
+  end
+
+  // Order, gap, spares, idle spacing
+  foreach (rows[k]) begin
+    slot = lzf_txn_patrol_next(0, slot);
+    if (slot < 0) slot = lzf_txn_patrol_next(0, -1);
+    expected_row = lzf_txn_slot_row(0, slot);
+    if (rows[k] != expected_row) begin
+      report_error($sformatf("patrol visit %0d sensed row %0d, expected row %0d (slot %0d)", k,
+                             rows[k], expected_row, slot));
+      break;
+    end
+    if (k > 0 && cycles[k] - cycles[k-1] < idle + sense + 1) begin
+      report_error($sformatf("patrol visit %0d came %0d cycles after the one before, with SCRUB_IDLE %0d",
+                             k, cycles[k] - cycles[k-1], idle));
+      break;
+    end
+  end
+  if (full && rows.size() > LINES && rows[LINES] != 0) begin
+    report_error("the patrol did not start again at slot 0 after the last slot");
+  end
+  $display("scrub_patrol: %0d visits, last row %0d", rows.size(), rows.size() ? rows[$] : -1);
+
+  wait_cycles(2000);
+  patrol_visits(0, 0, SPARE_BASE, rows, cycles);
+  if (rows.size() != paused_at) begin
+    report_error($sformatf("%0d patrol visits with SCRUB_PAUSE set", rows.size() - paused_at));
+  end
+  if (pulse_commands[0] != 0) report_error($sformatf("%0d pulses by the patrol", pulse_commands[0]));
+  expect_reg(0, REG_MAP_SEQ, -1, 0, "MAP_SEQ after the patrol");
+  expect_counters(0, 0, 0, 0, "patrol reads are not counted");
+endtask
+
 task automatic run_maint_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -668,6 +831,7 @@ task automatic run_maint_test(input string name, output bit found);
     "move_uncorrectable_source": test_move_uncorrectable_source();
     "move_map_sync": test_move_map_sync();
     "rand_map_moves": test_rand_map_moves();
+    "scrub_patrol": test_scrub_patrol();
     default: found = 1'b0;
   endcase
 endtask
