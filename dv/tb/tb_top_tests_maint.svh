@@ -821,6 +821,150 @@ task automatic test_scrub_patrol();
   expect_counters(0, 0, 0, 0, "patrol reads are not counted");
 endtask
 
+// Refresh of slot S seen in the log from index from: after the patrol's
+// sense of S, pulses or verify senses on the gap row (save), a read of the
+// gap row (restore) and then commands on row S; 0 if S was left alone
+function automatic bit refresh_seen(input int inst, input int from, input int row, input int gap_row,
+                                   output bit in_order);
+  int step = 0;
+  bit touched = 1'b0;
+  for (int c = from; c < maint_log[inst].size(); c++) begin
+    maint_cmd_t entry = maint_log[inst][c];
+    bit job_command = entry.pulse || entry.refs != READ_REFS;
+    if (entry.row == row && job_command) touched = 1'b1;
+    case (step)
+      0: if (entry.row == row && !job_command) step = 1;
+      1: if (entry.row == gap_row && job_command) step = 2;
+      2: if (entry.row == gap_row && !job_command) step = 3;
+      3: if (entry.row == row && job_command) step = 4;
+      default: ;
+    endcase
+  end
+  in_order = step == 4;
+  return touched;
+endfunction
+
+// scrub_refresh_bits: REFRESH_BITS 2. Lines with 1 odd and 1 even error
+// and with 2 even errors are rewritten in place through the gap row (save,
+// REWRITE set, restore, REWRITE clear: two map changes each) and read
+// clean afterwards. Lines with one corrected bit are left alone.
+task automatic test_scrub_refresh_bits();
+  int refresh_slots[$] = '{2, 6};
+  int leave_slots[$] = '{4, 10};
+  int errors_of[int];
+  bit reached;
+  bit uncorr;
+  bit fmt;
+  bit in_order;
+  int value;
+  lzf_axi_txn txn;
+
+  scrub_config(0, 4, 2);
+  for (int slot = 1; slot < 12; slot++) preload_line(0, slot, random_line());
+  damaged_line(0, 2, 1, 1);
+  damaged_line(0, 6, 0, 2);
+  damaged_line(0, 4, 0, 1);
+  damaged_line(0, 10, 1, 0);
+  lzf_txn_map_hw_changed(0);
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+  wait_patrol_past(0, 14, reached, 40000);
+  scrub_settle(0);
+  if (!reached) return;
+
+  expect_reg(0, REG_MAP_SEQ, -1, 4, "two refreshes, two map changes each");
+  expect_reg(0, REG_REWRITE, 32'h8000_0000, 0, "REWRITE.VALID after the refreshes");
+  expect_reg(0, REG_IRQ_STATUS, -1, 1 << IRQ_MAP_CHANGE, "causes after the refreshes");
+  expect_map(0, "refreshes leave START and GAP");
+  foreach (refresh_slots[k]) begin
+    if (!refresh_seen(0, 0, refresh_slots[k], MAINT_GAP_ROW, in_order) || !in_order) begin
+      report_error($sformatf("slot %0d: no save to the gap row and restore in that order",
+                             refresh_slots[k]));
+    end
+    if (corrected_bits(0, refresh_slots[k], 1'b0, uncorr, fmt) != 0 || uncorr) begin
+      report_error($sformatf("slot %0d does not read clean after its refresh", refresh_slots[k]));
+    end
+  end
+  foreach (leave_slots[k]) begin
+    if (refresh_seen(0, 0, leave_slots[k], MAINT_GAP_ROW, in_order)) begin
+      report_error($sformatf("slot %0d with one corrected bit was rewritten", leave_slots[k]));
+    end
+    if (corrected_bits(0, leave_slots[k], 1'b0, uncorr, fmt) != 1) begin
+      report_error($sformatf("slot %0d lost its corrected bit without a refresh", leave_slots[k]));
+    end
+  end
+  foreach (maint_log[0][c]) begin
+    if (maint_log[0][c].pulse && !(maint_log[0][c].row inside {2, 6, MAINT_GAP_ROW})) begin
+      report_error($sformatf("pulse on row %0d", maint_log[0][c].row));
+      break;
+    end
+  end
+  for (int slot = 1; slot < 12; slot++) txn = read_line(0, slot % 4, slot);
+  axi[0].wait_idle();
+endtask
+
+// scrub_uncorr: a line with two odd errors at slot 3 is sensed by the patrol
+// with the ladder (two steps), logged, left as it is and counted as visited:
+// the patrol goes on and refreshes slot 5. SCRUB_UNCORR and irq, no error
+// counter, no UNCORR_READ; a host read of the line still gets SLVERR.
+task automatic test_scrub_uncorr();
+  levels_t bad_levels;
+  int bad_senses = 0;
+  int value;
+  bit reached;
+  bit in_order;
+  lzf_axi_txn txn;
+
+  scrub_config(0, 4, 1);
+  write_reg(0, REG_LADDER_STEPS, 2);
+  write_reg(0, REG_LADDER0, (6'd1 << 16) | (6'd1 << 8));
+  write_reg(0, REG_LADDER0 + 4, (6'h3f << 16) | (6'h3f << 8));
+  write_reg(0, REG_IRQ_ENABLE, 1 << IRQ_SCRUB_UNCORR);
+  for (int slot = 1; slot < 8; slot++) preload_line(0, slot, random_line());
+  damaged_line(0, 3, 2, 0);
+  damaged_line(0, 5, 0, 1);
+  bad_levels = mac_peek(0, 3);
+  lzf_txn_map_hw_changed(0);
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+  wait_patrol_past(0, 8, reached, 40000);
+  scrub_settle(0);
+  if (!reached) return;
+
+  foreach (maint_log[0][c]) begin
+    if (maint_log[0][c].row == 3) begin
+      if (maint_log[0][c].pulse) begin
+        report_error("pulse on the row of the uncorrectable line");
+        break;
+      end
+      bad_senses++;
+    end
+  end
+  if (bad_senses != 3) begin
+    report_error($sformatf("uncorrectable row sensed %0d times by the patrol, expected 3 (ladder steps 0 to 2)",
+                           bad_senses));
+  end
+  if (mac_peek(0, 3) != bad_levels) report_error("the uncorrectable line was changed");
+  if (!refresh_seen(0, 0, 5, MAINT_GAP_ROW, in_order) || !in_order) begin
+    report_error("the patrol did not go on to refresh slot 5 after the uncorrectable line");
+  end
+  expect_reg(0, REG_IRQ_STATUS, (1 << IRQ_SCRUB_UNCORR) | (1 << IRQ_UNCORR_READ),
+             1 << IRQ_SCRUB_UNCORR, "SCRUB_UNCORR alone");
+  if (irq[0] !== 1'b1) report_error("irq low with SCRUB_UNCORR set and enabled");
+  expect_reg(0, REG_LOG_STATUS, 'h10f, 1, "one logged address");
+  expect_reg(0, REG_LOG_POP, -1, 3 * 64, "logged address of slot 3");
+  expect_counters(0, 0, 0, 0, "patrol reads are not counted");
+  expect_reg(0, REG_MAP_SEQ, -1, 2, "one refresh");
+
+  txn = read_line(0, 1, 3);
+  axi[0].wait_txn(txn);
+  check_all_slverr(txn);
+  for (int slot = 1; slot < 8; slot++) if (slot != 3) txn = read_line(0, slot % 4, slot);
+  axi[0].wait_idle();
+endtask
+
 task automatic run_maint_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -832,6 +976,8 @@ task automatic run_maint_test(input string name, output bit found);
     "move_map_sync": test_move_map_sync();
     "rand_map_moves": test_rand_map_moves();
     "scrub_patrol": test_scrub_patrol();
+    "scrub_refresh_bits": test_scrub_refresh_bits();
+    "scrub_uncorr": test_scrub_uncorr();
     default: found = 1'b0;
   endcase
 endtask
