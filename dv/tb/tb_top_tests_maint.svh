@@ -700,6 +700,9 @@ task automatic wait_patrol_past(input int inst, input int slot, output bit reach
     end
     from = maint_log[inst].size();
     wait_cycles(16);
+
+    // A patrol that never starts fails early
+    if (cycle - since > 40000 && maint_log[inst].size() == 0) break;
   end
   report_error($sformatf("instance %0d: the patrol did not reach slot %0d in %0d cycles", inst,
                          slot, limit));
@@ -965,6 +968,292 @@ task automatic test_scrub_uncorr();
   axi[0].wait_idle();
 endtask
 
+// Rows that a line job wrote or verified (a pulse or a sense with other than
+// the read references) in the log from index from
+function automatic void job_rows(input int inst, input int from, output bit rows[int]);
+  rows.delete();
+  for (int c = from; c < maint_log[inst].size(); c++) begin
+    if (maint_log[inst][c].pulse || maint_log[inst][c].refs != READ_REFS) begin
+      rows[maint_log[inst][c].row] = 1'b1;
+    end
+  end
+endfunction
+
+// First cell at level 10 among the data cells of a line's encoding
+function automatic int level10_cell(input line_t data, input bit fmt);
+  levels_t levels;
+  lzf_ref_encode(data, 8'h00, fmt, levels);
+  for (int cell_index = 0; cell_index < DATA_CELLS; cell_index++) begin
+    if (levels[2*cell_index+:2] == 2'b10) return cell_index;
+  end
+  return 0;
+endfunction
+
+// A line stored at a given format, whatever its region's format
+function automatic void preload_fmt(input int inst, input int la, input line_t data, input bit fmt);
+  levels_t levels;
+  lzf_ref_encode(data, 8'h00, fmt, levels);
+  mac_poke(inst, line_row(inst, la), levels);
+  lzf_txn_preload(inst, la, data, fmt, now_ps());
+endfunction
+
+function automatic int row_format(input int inst, input int row, input bit region_fmt);
+  bit uncorr;
+  bit fmt;
+  void'(corrected_bits(inst, row, region_fmt, uncorr, fmt));
+  return uncorr ? -1 : int'(fmt);
+endfunction
+
+// scrub_age_refresh: region 0 starts in age bucket 3 (REFRESH_AGE 3), so
+// the patrol's pass over it rewrites every line but one that is
+// uncorrectable, and at the end of the pass its age is the epochs since the
+// pass began. Region 1 in bucket 2 is visited without a rewrite and keeps
+// its age, and region 2's age saturates at 0xFFFF. The data lines of both
+// regions are 50 s old under a drift coefficient of exactly 0.11: their
+// level-10 cells still read right but lie outside the verify band, so a
+// rewrite pulses them back to a fresh resistance and a visit does not.
+localparam int AGE_SHIFT = 12;
+
+task automatic test_scrub_age_refresh();
+  int data_slots[$] = '{10, 11, 12, 13, 1030, 1031, 1032, 1033};
+  int level10[int];
+  int bad_slot = 20;
+  int value;
+  int expected_age;
+  longint unsigned set_cycle;
+  longint unsigned pass_start = 0;
+  bit reached;
+  bit rewritten[int];
+  lzf_axi_txn txn;
+
+  g_inst[0].u_macro.set_drift(0.11, 0.0, 1.0);
+  write_reg(0, MAINT_REG_EPOCH, AGE_SHIFT);
+  write_reg(0, MAINT_REG_AGE_THRESH0, 16);
+  write_reg(0, MAINT_REG_AGE_THRESH0 + 4, 32);
+  write_reg(0, MAINT_REG_AGE_THRESH0 + 8, 200);
+  scrub_config(0, 2, 0, 3, 3);
+  foreach (data_slots[k]) begin
+    line_t data = random_line();
+    preload_line(0, data_slots[k], data);
+    level10[data_slots[k]] = level10_cell(data, 1'b0);
+    g_inst[0].u_macro.set_age(data_slots[k], 50.0);
+  end
+  damaged_line(0, bad_slot, 2, 0);
+  write_reg(0, MAINT_REG_AGE0, 250);
+  write_reg(0, MAINT_REG_AGE0 + 4, 40);
+  write_reg(0, MAINT_REG_AGE0 + 8, 'hfffe);
+  set_cycle = cycle;
+  lzf_txn_map_hw_changed(0);
+  foreach (data_slots[k]) begin
+    if (g_inst[0].u_macro.peek_resistance(data_slots[k], level10[data_slots[k]]) <
+        g_inst[0].u_macro.threshold(21)) begin
+      report_error($sformatf("slot %0d: aged level-10 cell inside the verify band before the pass",
+                             data_slots[k]));
+    end
+  end
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+  wait_patrol_past(0, 1100, reached, 800000);
+  scrub_settle(0);
+  if (!reached) return;
+
+  foreach (maint_log[0][c]) begin
+    if (!maint_log[0][c].pulse && maint_log[0][c].row == 0) begin
+      pass_start = maint_log[0][c].cycle;
+      break;
+    end
+  end
+  job_rows(0, 0, rewritten);
+  for (int slot = 0; slot < 1100; slot++) begin
+    bit expected = slot < 1024 && slot != bad_slot;
+    if (rewritten.exists(slot) != expected) begin
+      report_error($sformatf("slot %0d %s rewritten", slot, expected ? "not" : "was"));
+    end
+  end
+  expect_reg(0, REG_MAP_SEQ, -1, 2 * 1023, "1,023 rewrites of region 0, two map changes each");
+  foreach (data_slots[k]) begin
+    real resistance = g_inst[0].u_macro.peek_resistance(data_slots[k], level10[data_slots[k]]);
+    if ((data_slots[k] < 1024) != (resistance < g_inst[0].u_macro.threshold(21))) begin
+      report_error($sformatf("slot %0d: level-10 cell at %0.0f ohm after the pass", data_slots[k],
+                             resistance));
+    end
+  end
+
+  // Ages: region 0 restarted at the pass, region 1 on from 40, region 2 saturated
+  read_reg(0, MAINT_REG_AGE0, value);
+  expected_age = (cycle - pass_start) >> AGE_SHIFT;
+  if (value < expected_age - 1 || value > expected_age + 1) begin
+    report_error($sformatf("AGE0 %0d after the rewrite-all pass, expected %0d (epochs since the pass began)",
+                           value, expected_age));
+  end
+  read_reg(0, MAINT_REG_AGE0 + 4, value);
+  expected_age = 40 + ((cycle - set_cycle) >> AGE_SHIFT);
+  if (value < expected_age - 1 || value > expected_age + 1) begin
+    report_error($sformatf("AGE1 %0d after a pass without rewrite, expected %0d", value, expected_age));
+  end
+  expect_reg(0, MAINT_REG_AGE0 + 8, -1, 'hffff, "AGE2 saturates");
+  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_SCRUB_UNCORR, 1 << IRQ_SCRUB_UNCORR, "bad line in the pass");
+
+  foreach (data_slots[k]) txn = read_line(0, k % 4, data_slots[k]);
+  txn = read_line(0, 0, bad_slot);
+  axi[0].wait_idle();
+  check_all_slverr(txn);
+endtask
+
+// migrate_mixed: region 0 named for migration. Midway through the patrol's
+// pass the host reads every line (both formats), writes one t=2 line whole
+// and one in part (its fill read decodes t=2) and one migrated line in part:
+// all three are programmed at t=4 at once, while a line the patrol has not
+// reached is still t=2. The pass then completes: MIGRATE clears, one map
+// change, MIGRATE_DONE, every line at t=4 except an uncorrectable one,
+// left as it was.
+task automatic test_migrate_mixed();
+  int data_slots[$] = '{4, 5, 6, 7, 8, 10, 11, 12, 13, 14, 15, 40};
+  int bad_slot = 9;
+  int written[$] = '{12, 14, 5};
+  int last_visit = 0;
+  int seq;
+  levels_t bad_levels;
+  bit reached;
+  lzf_axi_txn txn;
+  lzf_axi_txn writes[$];
+
+  scrub_config(0, 2, 0);
+  write_reg(0, REG_REGION0, 3);
+  foreach (data_slots[k]) preload_fmt(0, data_slots[k], random_line(), 1'b0);
+  mac_poke(0, bad_slot, damaged_levels(random_line(), 1'b0, 2, 0));
+  lzf_txn_mark_bad(0, bad_slot, now_ps());
+  bad_levels = mac_peek(0, bad_slot);
+  lzf_txn_map_hw_changed(0);
+  bring_up(0);
+  write_reg(0, REG_IRQ_ENABLE, 1 << IRQ_MIGRATE_DONE);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+  wait_patrol_past(0, 8, reached, 40000);
+  if (!reached) return;
+
+  // Host traffic mid-migration
+  foreach (data_slots[k]) txn = read_line(0, k % 4, data_slots[k]);
+  txn = read_line(0, 0, bad_slot);
+  writes.push_back(write_line(0, 4, 12, random_line()));
+  foreach (written[k]) begin
+    if (k == 0) continue;
+    writes.push_back(random_write(0, 4 + k, written[k], 1'b0));
+  end
+  foreach (data_slots[k]) txn = read_line(0, k % 4, data_slots[k]);
+  axi[0].wait_idle();
+  foreach (maint_log[0][c]) begin
+    if (!maint_log[0][c].pulse && maint_log[0][c].refs == READ_REFS && maint_log[0][c].row < 40 &&
+        maint_log[0][c].row > last_visit) begin
+      last_visit = maint_log[0][c].row;
+    end
+  end
+  foreach (written[k]) begin
+    if (row_format(0, written[k], 1'b1) != 1) begin
+      report_error($sformatf("slot %0d written during the migration not stored at t=4", written[k]));
+    end
+  end
+  if (row_format(0, 40, 1'b1) != 0) begin
+    report_error("slot 40, not yet reached by the patrol, is no longer at t=2");
+  end
+
+  wait_patrol_past(0, 1030, reached, 800000);
+  scrub_settle(0);
+  if (!reached) return;
+  expect_reg(0, REG_REGION0, 3, 1, "REGION0 after the migration");
+  expect_reg(0, REG_REGION0 + 4, 3, 0, "REGION1 untouched");
+  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_MIGRATE_DONE, 1 << IRQ_MIGRATE_DONE, "MIGRATE_DONE");
+  if (irq[0] !== 1'b1) report_error("irq low with MIGRATE_DONE set and enabled");
+  read_reg(0, REG_MAP_SEQ, seq);
+  if (seq % 2 != 1 || seq < 2 * 1020 + 1 || seq > 2 * 1023 + 1) begin
+    report_error($sformatf("MAP_SEQ %0d after migrating region 0, expected two per rewritten line and one for MIGRATE",
+                           seq));
+  end
+  foreach (data_slots[k]) begin
+    if (row_format(0, data_slots[k], 1'b1) != 1) begin
+      report_error($sformatf("slot %0d not at t=4 after the migration", data_slots[k]));
+    end
+  end
+  foreach (written[k]) begin
+    if (row_format(0, written[k], 1'b1) != 1) begin
+      report_error($sformatf("slot %0d not at t=4 after the migration", written[k]));
+    end
+  end
+  for (int slot = 100; slot < 1024; slot += 307) begin
+    if (row_format(0, slot, 1'b1) != 1) report_error($sformatf("slot %0d not migrated", slot));
+  end
+  if (row_format(0, 1030, 1'b0) != 0) report_error("slot 1030 in region 1 changed format");
+  if (mac_peek(0, bad_slot) != bad_levels) report_error("the uncorrectable line was rewritten");
+  foreach (data_slots[k]) txn = read_line(0, k % 4, data_slots[k]);
+  txn = read_line(0, 0, bad_slot);
+  axi[0].wait_idle();
+  check_all_slverr(txn);
+  $display("migrate_mixed: host traffic after the patrol's visit of slot %0d, MAP_SEQ %0d", last_visit,
+           seq);
+endtask
+
+// migrate_by_wear: WEAR_THRESH0 4 and MIGRATE_WEAR 1. Region 1 holds three
+// programs; the fourth puts it in wear bucket 1, and the block sets FORMAT
+// and MIGRATE in one map change while the patrol is still in region 0. The
+// next program in region 1 is at t=4, the patrol migrates the rest, and the
+// region ends at t=4 with MIGRATE clear and MIGRATE_DONE.
+task automatic test_migrate_by_wear();
+  int value;
+  int seq;
+  longint unsigned since;
+  bit reached;
+  lzf_axi_txn txn;
+
+  scrub_config(0, 2, 0, 3, 1);
+  write_reg(0, MAINT_REG_WEAR_THRESH0, 4);
+  write_reg(0, MAINT_REG_WEAR_THRESH0 + 4, 'h10_0000);
+  write_reg(0, MAINT_REG_WEAR_THRESH0 + 8, 'h20_0000);
+  write_reg(0, MAINT_REG_PCOUNT0 + 4, 3);
+  preload_line(0, 1030, random_line());
+  preload_line(0, 1031, random_line());
+  preload_line(0, 100, random_line());
+  lzf_txn_map_hw_changed(0);
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+
+  txn = write_line(0, 0, 1030, random_line());
+  axi[0].wait_txn(txn, MAINT_LIMIT);
+  since = cycle;
+  do begin
+    read_reg(0, REG_REGION0 + 4, value);
+  end while ((value & 3) != 3 && cycle - since < 2000);
+  if ((value & 3) != 3) begin
+    report_error($sformatf("REGION1 reads %0d after its fourth program, expected FORMAT and MIGRATE",
+                           value));
+    return;
+  end
+  expect_reg(0, REG_MAP_SEQ, -1, 1, "one map change starts the migration");
+  expect_reg(0, MAINT_REG_PCOUNT0 + 4, -1, 4, "PCOUNT1");
+  expect_reg(0, REG_REGION0, 3, 0, "REGION0 untouched");
+  txn = write_line(0, 1, 1031, random_line());
+  axi[0].wait_txn(txn, MAINT_LIMIT);
+  if (row_format(0, 1031, 1'b1) != 1) report_error("program in the migrating region not at t=4");
+
+  wait_patrol_past(0, 2050, reached, 1_000_000);
+  scrub_settle(0);
+  if (!reached) return;
+  expect_reg(0, REG_REGION0 + 4, 3, 1, "REGION1 after the migration");
+  expect_reg(0, REG_IRQ_STATUS, 1 << IRQ_MIGRATE_DONE, 1 << IRQ_MIGRATE_DONE, "MIGRATE_DONE");
+  expect_reg(0, REG_MAP_SEQ, -1, 1 + 2 * 1023 + 1,
+             "start, 1,023 rewrites (slot 1031 was already at t=4) and the end");
+  for (int slot = 1024; slot < 2048; slot += 341) begin
+    if (row_format(0, slot, 1'b1) != 1) report_error($sformatf("slot %0d not migrated", slot));
+  end
+  if (row_format(0, 1030, 1'b1) != 1) report_error("slot 1030 not migrated");
+  if (row_format(0, 100, 1'b0) != 0) report_error("slot 100 in region 0 changed format");
+  txn = read_line(0, 0, 1030);
+  txn = read_line(0, 1, 1031);
+  txn = read_line(0, 2, 100);
+  axi[0].wait_idle();
+endtask
+
 task automatic run_maint_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -978,6 +1267,9 @@ task automatic run_maint_test(input string name, output bit found);
     "scrub_patrol": test_scrub_patrol();
     "scrub_refresh_bits": test_scrub_refresh_bits();
     "scrub_uncorr": test_scrub_uncorr();
+    "scrub_age_refresh": test_scrub_age_refresh();
+    "migrate_mixed": test_migrate_mixed();
+    "migrate_by_wear": test_migrate_by_wear();
     default: found = 1'b0;
   endcase
 endtask
