@@ -1254,6 +1254,383 @@ task automatic test_migrate_by_wear();
   axi[0].wait_idle();
 endtask
 
+// Reset of instance 0 with the macro's check of cut pulses relaxed
+task automatic maint_reset(input int inst);
+  set_abort_allowed(inst, 1'b1);
+  reset_assert(inst);
+  wait_cycles(6);
+  reset_release(inst);
+  wait_cycles(4);
+  set_abort_allowed(inst, 1'b0);
+endtask
+
+// After a reset: the saved map written back with host access off, then
+// HOST_EN with MAP_SYNC and the patrol paused. The restore job of the saved
+// REWRITE record must come before any other use of the macro, so a host
+// read is offered at once and the first command must read the gap row.
+task automatic restore_and_rewrite(input int inst, input int slot, input int read_la,
+                                   input string what);
+  int from;
+  bit done;
+  lzf_axi_txn txn;
+  restore_map(inst);
+  lzf_txn_map_hw_changed(inst);
+  write_reg(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  scrub_config(inst, 4, 2);
+  from = maint_log[inst].size();
+  bring_up(inst);
+  txn = read_line(inst, 1, read_la);
+  wait_map_seq(inst, 1, {what, ": restore job after the reset"}, done);
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  if (maint_log[inst].size() <= from || maint_log[inst][from].pulse ||
+      maint_log[inst][from].row != MAINT_GAP_ROW) begin
+    report_error($sformatf("%s: the first command after HOST_EN is not a sense of the gap row", what));
+  end
+  expect_reg(inst, REG_REWRITE, 32'h8000_0000, 0, {what, ": REWRITE.VALID after the restore"});
+  write_reg(inst, REG_MAP_ACK, 1);
+endtask
+
+// rewrite_reset: MAP_SYNC set, REFRESH_BITS 2. The save job of slot 3 sets
+// REWRITE; software saves the map but has not acknowledged it, so the
+// restore waits, and a reset comes. Restored with the record, the block
+// copies the line back first. Then slot 6 is saved, acknowledged, and reset
+// in the first pulse of its restore; the restored record brings it back
+// again. No acknowledged line is lost and both rows read clean.
+task automatic test_rewrite_reset();
+  bit reached;
+  bit seen;
+  bit uncorr;
+  bit fmt;
+  int from;
+  lzf_axi_txn txn;
+
+  map_sync[0] = 1'b1;
+  scrub_config(0, 4, 2);
+  for (int slot = 1; slot < 10; slot++) preload_line(0, slot, random_line());
+  damaged_line(0, 3, 1, 1);
+  damaged_line(0, 6, 1, 1);
+  lzf_txn_map_hw_changed(0);
+  write_reg(0, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+
+  // Reset between the save and the restore
+  wait_map_seq(0, 1, "save job of slot 3", reached);
+  if (!reached) return;
+  maint_ctrl(0, 1'b1, 1'b1);
+  expect_reg(0, REG_REWRITE, -1, 32'h8000_0003, "REWRITE after the save job of slot 3");
+  expect_reg(0, REG_STATUS, 'h2, 'h2, "MAP_HOLD after the save job");
+  from = maint_log[0].size();
+  wait_cycles(600);
+  for (int c = from; c < maint_log[0].size(); c++) begin
+    if (maint_log[0][c].row == 3 && maint_log[0][c].pulse) begin
+      report_error("slot 3 pulsed before MAP_ACK covered its save");
+      break;
+    end
+  end
+  save_map(0);
+  maint_reset(0);
+  restore_and_rewrite(0, 3, 5, "reset between save and restore");
+  if (corrected_bits(0, 3, 1'b0, uncorr, fmt) != 0 || uncorr) begin
+    report_error("slot 3 does not read clean after its restore");
+  end
+  txn = read_line(0, 2, 3);
+  axi[0].wait_idle();
+
+  // Reset in the first pulse of the restore of slot 6
+  maint_ctrl(0, 1'b1, 1'b0);
+  wait_map_seq(0, 2, "save job of slot 6", reached);
+  if (!reached) return;
+  maint_ctrl(0, 1'b1, 1'b1);
+  expect_reg(0, REG_REWRITE, -1, 32'h8000_0006, "REWRITE after the save job of slot 6");
+  save_map(0);
+  write_reg(0, REG_MAP_ACK, 2);
+  wait_pulse_on(0, 6, seen, 4000);
+  if (!seen) begin
+    report_error("no restore pulse on slot 6 after MAP_ACK");
+    return;
+  end
+  maint_reset(0);
+  restore_and_rewrite(0, 6, 2, "reset during the restore");
+  if (corrected_bits(0, 6, 1'b0, uncorr, fmt) != 0 || uncorr) begin
+    report_error("slot 6 does not read clean after its restore");
+  end
+  for (int slot = 1; slot < 10; slot++) txn = read_line(0, slot % 4, slot);
+  axi[0].wait_idle();
+endtask
+
+// write_during_rewrite: a whole-line write to slot 3 arrives while its save
+// job programs the gap row (MAP_SYNC clear), and a half-line write to slot
+// 200 arrives between its save and its restore (MAP_SYNC set, so the
+// restore waits for MAP_ACK). Each write waits, is programmed after the
+// restore, gets B OKAY and its row holds the new data clean.
+task automatic test_write_during_rewrite();
+  line_t data;
+  line_t expected;
+  bit seen;
+  bit reached;
+  int from;
+  int seq;
+  lzf_axi_txn write;
+  lzf_axi_txn txn;
+  longint unsigned beats[$];
+  bit [7:0] strobes[$];
+
+  scrub_config(0, 4, 2);
+  for (int slot = 1; slot < 6; slot++) preload_line(0, slot, random_line());
+  preload_line(0, 200, random_line());
+  damaged_line(0, 3, 1, 1);
+  damaged_line(0, 200, 0, 2);
+  lzf_txn_map_hw_changed(0);
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+
+  wait_pulse_on(0, MAINT_GAP_ROW, seen);
+  if (!seen) begin
+    report_error("no save job of slot 3");
+    return;
+  end
+  data = random_line();
+  write = write_line(0, 0, 3, data);
+  txn = read_line(0, 1, 3);
+  map_sync[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+  axi[0].wait_txn(write, MAINT_LIMIT);
+  if (!write.done || write.bresp != RESP_OKAY) report_error("write during the save not OKAY");
+  read_reg(0, REG_MAP_SEQ, seq);
+  if (seq < 2) report_error($sformatf("B of the write to slot 3 with MAP_SEQ %0d, before the restore", seq));
+  write_reg(0, REG_MAP_ACK, 2);
+  expected = data;
+
+  // Between save and restore of slot 200
+  wait_map_seq(0, 3, "save job of slot 200", reached, 200000);
+  if (!reached) return;
+  expect_reg(0, REG_REWRITE, -1, 32'h8000_00c8, "REWRITE after the save of slot 200");
+  data = random_line();
+  expected = model_line(0, 200);
+  for (int beat = 0; beat < 4; beat++) begin
+    beats.push_back(data[64*beat+:64]);
+    strobes.push_back(8'hff);
+    expected[64*beat+:64] = data[64*beat+:64];
+  end
+  from = maint_log[0].size();
+  write = axi[0].write(2, 200 * 64, 3, 3, BURST_INCR, beats, strobes);
+  txn = read_line(0, 3, 200);
+  wait_cycles(600);
+  if (write.done) report_error("write to slot 200 acknowledged before the restore");
+  for (int c = from; c < maint_log[0].size(); c++) begin
+    if (maint_log[0][c].row == 200 && maint_log[0][c].pulse) begin
+      report_error("slot 200 pulsed before MAP_ACK");
+      break;
+    end
+  end
+  write_reg(0, REG_MAP_ACK, 3);
+  axi[0].wait_txn(write, MAINT_LIMIT);
+  if (!write.done || write.bresp != RESP_OKAY) report_error("write between save and restore not OKAY");
+  wait_map_seq(0, 4, "restore of slot 200", reached);
+  write_reg(0, REG_MAP_ACK, 4);
+  scrub_settle(0);
+  begin
+    line_t decoded;
+    int odd_status;
+    int even_status;
+    int even_bits;
+    bit fmt;
+    row_decode(0, 200, 1'b0, decoded, odd_status, even_status, even_bits, fmt);
+    if (decoded != expected || odd_status != REF_CLEAN || even_status != REF_CLEAN) begin
+      report_error("slot 200 does not hold the merged write clean");
+    end
+    row_decode(0, 3, 1'b0, decoded, odd_status, even_status, even_bits, fmt);
+    if (decoded != model_line(0, 3) || odd_status != REF_CLEAN || even_status != REF_CLEAN) begin
+      report_error("slot 3 does not hold the write clean");
+    end
+  end
+  txn = read_line(0, 0, 3);
+  txn = read_line(0, 1, 200);
+  axi[0].wait_idle();
+endtask
+
+// scrub_host_en_clear: slot 100 is retired to spare 0, which holds a newer
+// version than row 100. After a reset the fresh map has no retirement, and
+// with HOST_EN clear, the patrol unpaused and REFRESH_BITS 2 nothing touches
+// the macro. Restored, slot 100 reads the newer version. Then HOST_EN is
+// cleared while a save job runs: map writes are refused while BUSY is set,
+// the job completes, no restore starts until HOST_EN is set again, and the
+// restore then runs first.
+task automatic test_scrub_host_en_clear();
+  int commands;
+  int value;
+  bit seen;
+  bit done;
+  levels_t levels;
+  lzf_axi_txn txn;
+
+  write_reg(0, REG_SPARE_PTR, 1);
+  write_reg(0, REG_RETIRE0, 32'h8000_0000 | 100);
+  lzf_ref_encode(random_line(), 8'h00, 1'b0, levels);
+  mac_poke(0, 100, levels);
+  preload_line(0, 100, random_line());
+  for (int slot = 30; slot < 45; slot++) preload_line(0, slot, random_line());
+  damaged_line(0, 40, 1, 1);
+  save_map(0);
+  bring_up(0);
+  txn = read_line(0, 0, 100);
+  axi[0].wait_idle();
+  wait_quiet(0);
+
+  maint_reset(0);
+  scrub_config(0, 2, 2);
+  maint_ctrl(0, 1'b0, 1'b0);
+  commands = all_commands[0];
+  wait_cycles(4000);
+  if (all_commands[0] != commands) begin
+    report_error($sformatf("%0d macro commands with HOST_EN clear and the patrol unpaused",
+                           all_commands[0] - commands));
+  end
+  restore_map(0);
+  maint_log_on[0] = 1'b1;
+  bring_up(0);
+  txn = read_line(0, 0, 100);
+  axi[0].wait_idle();
+  maint_ctrl(0, 1'b1, 1'b0);
+
+  // HOST_EN cleared in the save job of slot 40
+  wait_pulse_on(0, MAINT_GAP_ROW, seen);
+  if (!seen) begin
+    report_error("no save job of slot 40");
+    return;
+  end
+  maint_ctrl(0, 1'b0, 1'b0);
+  read_reg(0, REG_STATUS, value);
+  if ((value & 1) != 0) begin
+    lzf_txn_set_busy(0, 1);
+    write_reg(0, REG_START, 0);
+    cover_hit("maint.map_write_while_busy");
+  end
+  wait_quiet(0);
+  lzf_txn_set_busy(0, 0);
+  lzf_txn_map_hw_changed(0);
+  expect_reg(0, REG_REWRITE, -1, 32'h8000_0028, "REWRITE after the save job of slot 40");
+  commands = all_commands[0];
+  wait_cycles(2000);
+  if (all_commands[0] != commands) begin
+    report_error($sformatf("%0d macro commands after HOST_EN cleared", all_commands[0] - commands));
+  end
+  write_reg(0, REG_START, 0);
+  write_reg(0, REG_REWRITE, 32'h8000_0028);
+  maint_ctrl(0, 1'b1, 1'b1);
+  wait_map_seq(0, 2, "restore of slot 40", done);
+  scrub_settle(0);
+  for (int slot = 30; slot < 45; slot++) txn = read_line(0, slot % 4, slot);
+  txn = read_line(0, 0, 100);
+  axi[0].wait_idle();
+endtask
+
+// scrub_host_latency: reads of clean lines at random times while the patrol
+// runs with SCRUB_IDLE 4. A read offered during a patrol sense waits for
+// that visit only: it is accepted within tSENSE+1 cycles of the visit's
+// sense plus the decode budget of a corrected read (tSENSE+36 less the
+// tSENSE+5 of a clean one), and its first beat comes within tSENSE+5 of
+// the handshake like any clean read.
+task automatic test_scrub_host_latency();
+  int lines[$];
+  int during = 0;
+  longint worst_wait = 0;
+  longint wait_cycles_ar;
+  longint latency;
+  longint unsigned offered;
+  longint offered_ps;
+  int bound = (t_sense + 1) + (36 - 5);
+  lzf_axi_txn txn;
+
+  scrub_config(0, 4, 0);
+  for (int k = 0; k < 16; k++) begin
+    lines.push_back('h2000 + 5 * k);
+    preload_line(0, lines[k], random_line());
+  end
+  bring_up(0);
+  maint_log_on[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
+  wait_cycles(300);
+  for (int n = 0; n < 200; n++) begin
+    bit in_visit = 1'b0;
+    wait_cycles($urandom % 24);
+    offered = cycle;
+    offered_ps = now_ps();
+    for (int c = maint_log[0].size() - 1; c >= 0 && c >= maint_log[0].size() - 4; c--) begin
+      if (!maint_log[0][c].pulse && maint_log[0][c].row < 'h2000 &&
+          maint_log[0][c].cycle + t_sense >= offered) begin
+        in_visit = 1'b1;
+      end
+    end
+    txn = read_line(0, n % 4, lines[n%16]);
+    axi[0].wait_txn(txn, 4000);
+    if (!txn.done) return;
+    wait_cycles_ar = (txn.start_ps - offered_ps) / longint'(CLK_PERIOD * 1000.0);
+    latency = (txn.first_beat_ps - txn.start_ps) / longint'(CLK_PERIOD * 1000.0);
+    if (latency > t_sense + 5) begin
+      report_error($sformatf("read %0d: first beat %0d cycles after AR, limit %0d", n, latency,
+                             t_sense + 5));
+    end
+    if (wait_cycles_ar > bound) begin
+      report_error($sformatf("read %0d: AR waited %0d cycles%s, bound %0d", n, wait_cycles_ar,
+                             in_visit ? " behind a patrol sense" : "", bound));
+    end
+    if (in_visit) begin
+      during++;
+      if (wait_cycles_ar > worst_wait) worst_wait = wait_cycles_ar;
+    end
+  end
+  $display("scrub_host_latency: %0d reads offered during a patrol sense, longest AR wait %0d cycles",
+           during, worst_wait);
+  if (during < 10) report_error($sformatf("only %0d reads met a patrol sense", during));
+  scrub_settle(0);
+endtask
+
+// rand_scrub: rand_traffic on both controllers with the patrol running
+// (SCRUB_IDLE 8, REFRESH_BITS 1), two lines of each set made correctable
+// before the traffic, and idle windows between bursts of requests
+task automatic test_rand_scrub();
+  int ops = 400;
+  void'($value$plusargs("OPS=%d", ops));
+  for (int i = 0; i < INSTANCES; i++) begin
+    scrub_config(i, 8, 1);
+    make_line_set(i, 6);
+    damaged_line(i, traffic_lines[i][0], 0, 1);
+    damaged_line(i, traffic_lines[i][4], 1, 0);
+    lzf_txn_map_hw_changed(i);
+    bring_up(i);
+    maint_ctrl(i, 1'b1, 1'b0);
+    axi[i].r_ready_percent = 60;
+    axi[i].b_ready_percent = 60;
+    axi[i].ar_gap = 2;
+    axi[i].aw_gap = 2;
+  end
+  wait_cycles(1500);
+  fork
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      traffic(0, ops / 4);
+      axi[0].wait_idle();
+      wait_cycles(300 + $urandom % 300);
+    end
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      traffic(1, ops / 4);
+      axi[1].wait_idle();
+      wait_cycles(300 + $urandom % 300);
+    end
+  join
+  for (int i = 0; i < INSTANCES; i++) begin
+    int seq;
+    scrub_settle(i);
+    read_reg(i, REG_MAP_SEQ, seq);
+    $display("rand_scrub: instance %0d, %0d map changes", i, seq);
+    if (seq < 2) report_error($sformatf("instance %0d: no refresh during the traffic", i));
+  end
+endtask
+
 task automatic run_maint_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1270,6 +1647,11 @@ task automatic run_maint_test(input string name, output bit found);
     "scrub_age_refresh": test_scrub_age_refresh();
     "migrate_mixed": test_migrate_mixed();
     "migrate_by_wear": test_migrate_by_wear();
+    "rewrite_reset": test_rewrite_reset();
+    "write_during_rewrite": test_write_during_rewrite();
+    "scrub_host_en_clear": test_scrub_host_en_clear();
+    "scrub_host_latency": test_scrub_host_latency();
+    "rand_scrub": test_rand_scrub();
     default: found = 1'b0;
   endcase
 endtask
