@@ -61,7 +61,8 @@ also on the known-issues list.
      - HOST_EN resets to clear and requests get SLVERR until software restores the map. MAP_SEQ,
        the map-change interrupt, and MAP_SYNC with MAP_ACK let software keep its copy current.
      - reset_mid_traffic (SLVERR in the first cycle after reset, data back after the map is
-       restored); reset_after_move is in the list but fails, because gap moves are not built
+       restored), reset_after_move (resets after moves with MAP_SYNC and a software copy of the
+       map), gap_move_walk and move_map_sync; these three fail until gap moves land
    * - R7
      - One controller is reset in the middle of a RESET pulse. The arbiter gives its units to the
        sibling while the first macro still draws current, so the budget is exceeded.
@@ -92,7 +93,9 @@ also on the known-issues list.
      - medium
      - Uncorrectable lines count as visited, region ages saturate, and a migration completes with
        the bad line left at t=2.
-     - not yet covered (scrub tests)
+     - scrub_uncorr (logged, left, the patrol goes on), scrub_age_refresh (a rewrite-all pass
+       completes past an uncorrectable line and AGE2 saturates at 0xFFFF), migrate_mixed (the
+       migration completes with the bad line left at t=2); they fail until the patrol lands
    * - R11
      - At a raw bit error rate of 1.55e-3 about 35% of lines need the solver. A corrected read
        nine cycles behind another waits for its Chien search and misses tSENSE+36 at t=2, and
@@ -126,7 +129,8 @@ also on the known-issues list.
      - A region's age describes its oldest data. When its age bucket reaches REFRESH_AGE the next
        pass rewrites every line of the region, and at the end of that pass the age is set to the
        time since the pass began. Other passes leave the age alone.
-     - not yet covered (scrub tests)
+     - scrub_age_refresh (a region in bucket 3 is rewritten whole and its age restarts, a region in
+       bucket 2 keeps its age); it fails until the patrol lands
    * - S2
      - A program held for MAP_ACK still counts as ready, so READ_RUN_LIMIT or the full-buffer rule
        stops reads, and the interrupt handler that would write MAP_ACK cannot be fetched from
@@ -140,7 +144,9 @@ also on the known-issues list.
      - high
      - No scrub, refresh, migration or move job starts while HOST_EN is clear, and map registers
        can be written only when no job is running (BUSY clear).
-     - tb_regs (map writes refused while BUSY or HOST_EN is set); job gating not yet covered
+     - tb_regs (map writes refused while BUSY or HOST_EN is set); scrub_host_en_clear (no macro
+       command with HOST_EN clear and the patrol unpaused after a reset, a map write refused during
+       a save job, no restore until HOST_EN is set), which fails until the patrol lands
    * - S4
      - A write whose program retires its row is acknowledged before software has saved the new
        retirement entry. A reset then brings back the old map and the acknowledged write is lost.
@@ -163,4 +169,5 @@ also on the known-issues list.
      - The line is first copied to the gap row and the slot is recorded in REWRITE (a map change
        that software saves). Only then is the slot rewritten in place, and after a reset the
        restored record makes the block copy the line back before anything else.
-     - not yet covered
+     - rewrite_reset (reset between save and restore, and in the restore), write_during_rewrite,
+       scrub_refresh_bits (save and restore order); they fail until in-place rewrites land

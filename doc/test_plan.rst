@@ -438,6 +438,139 @@ references. A retry may sense a row that a program has just written, and a code 
 margin then reads many cells wrong, which the code can miscorrect into OKAY with wrong data (the
 reference decoder does the same).
 
+Gap moves and maintenance
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive the wear leveler's gap moves, the patrol, refreshes, in-place rewrites and
+migrations. Where a test can tell when the hardware changed the map (a directed move after a
+write, with ``MAP_SEQ`` polled), the reference model applies the move itself
+(``lzf_txn_gap_move``), so the START and GAP that software reads are compared with the
+specification's rule and not with the block. ``scan_map`` then checks the bijection of the model's
+map over all 32,768 logical lines (``lzf_txn_map_check``: every line on its own row, none on the
+gap row) and decodes every line the test touched at its row. The testbench logs every macro
+command taken (valid and ready), and the checks on rows and order read that log. A patrol visit is
+a sense with the read references (every ``REF_TABLE`` entry is at its reset value), a job command
+is a pulse or a sense with other references, and a refresh of slot S shows as the patrol's sense of
+S, a save (job commands on the gap row), the restore's read of the gap row and job commands on S.
+
+.. list-table:: Gap move and maintenance tests
+   :header-rows: 1
+   :widths: 18 42 30 10
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+     - Review
+   * - gap_move_walk
+     - START 32,767, GAP 4, ``GAP_INTERVAL`` 1, lines on slots 0 to 11 and 32,752 to 32,768;
+       twelve whole-line writes (every third to the next line to move), each followed by its move,
+       through the wrap at GAP 0 (START to 0) and on from GAP 32,768 (``+MOVES=n`` for more)
+     - after each move ``MAP_SEQ`` one up, START and GAP as the model predicts, MAP_CHANGE and
+       ``irq``, no pulse outside the written line's row and the old gap row, map scan
+     - R6
+   * - move_off
+     - ``GAP_INTERVAL`` 5, three programs, then 0 and twelve programs, then 5 again and two
+       programs
+     - no move at interval 0, and the count kept: the move comes with the fifth counted program
+     -
+   * - write_to_moving_line
+     - ``GAP_INTERVAL`` 1; a write to another line makes the move of slot GAP-1 due, and at the
+       move's first pulse a whole-line (then a half-line) write to the moving line
+     - before its B only the new row is pulsed, B OKAY, the line translates to the old gap row,
+       which decodes to the new (merged) data
+     -
+   * - read_during_move
+     - reads of the line of slot GAP-1 offered continuously, up to three open, while a write makes
+       its move due
+     - no read sense of the new row before the move's last command there and none of the old row
+       after it, reads on both sides, data by the scoreboard
+     -
+   * - move_uncorrectable_source
+     - the line of slot GAP-1 has two odd-bit errors, a two-step ladder, a write makes its move due
+     - three senses of the source, the new row holds exactly the sensed levels, no log entry and no
+       cause but MAP_CHANGE, SLVERR on a host read, OKAY and good data after a whole-line write
+     -
+   * - move_map_sync
+     - ``MAP_SYNC``, ``GAP_INTERVAL`` 1; after the first move a whole-line and a half-line write,
+       while a handler reads the map over APB and 36 lines over AXI; then ``MAP_ACK`` twice
+     - ``MAP_HOLD``, no pulse and no B while held, handler reads within tSENSE+5, no second move
+       before the acknowledge, then one move after each program
+     - S2
+   * - rand_map_moves
+     - rand_map with ``GAP_INTERVAL`` 2 to 4 and software's copy of the map taken before the
+       region formats change
+     - at least one move, map scan through the live map
+     -
+   * - scrub_patrol
+     - START 100, GAP 5, slots 3, 9 and 200 retired, ``SCRUB_IDLE`` 3, no refresh; 300 visits,
+       then ``SCRUB_PAUSE``. ``+FULL_PASS`` follows a whole pass (tSENSE 2)
+     - visits in slot order from slot 0, the gap left out, retired slots at their spares, at least
+       SCRUB_IDLE + tSENSE + 1 cycles apart, none while paused, no pulse, no counter, no map change;
+       with ``+FULL_PASS`` the pass starts again at slot 0
+     -
+   * - scrub_refresh_bits
+     - ``REFRESH_BITS`` 2; lines with one odd and one even error, two even errors, one even error
+       and one odd error
+     - the first two saved to the gap row and restored in that order, two map changes each, read
+       clean afterwards; the others untouched and still corrected; START and GAP unchanged
+     - S6
+   * - scrub_uncorr
+     - a line with two odd errors at slot 3, one even error at slot 5, ``REFRESH_BITS`` 1, a
+       two-step ladder
+     - three senses and no pulse at slot 3, levels unchanged, SCRUB_UNCORR alone and ``irq``, the
+       line address logged, no error counter, slot 5 refreshed after it, SLVERR for a host read
+     - R10
+   * - scrub_age_refresh
+     - ``EPOCH_SHIFT`` 12, AGE_THRESH 16, 32 and 200; AGE0 250, AGE1 40, AGE2 0xFFFE; data lines
+       in regions 0 and 1 aged 50 s under a drift coefficient of exactly 0.11 (level 10 outside the
+       verify band, inside the read band); an uncorrectable line in region 0
+     - every slot of region 0 but the bad one rewritten and nothing in region 1, 2,046 map changes,
+       aged cells fresh in region 0 and still drifted in region 1, AGE0 equal to the epochs since the
+       pass began, AGE1 counting on from 40, AGE2 at 0xFFFF, SCRUB_UNCORR
+     - S1, R10
+   * - scrub_host_en_clear
+     - slot 100 retired to spare 0, which holds a newer version than row 100; reset; 4,000 cycles
+       with ``HOST_EN`` clear and the patrol unpaused; restore; ``HOST_EN`` cleared during the save
+       job of a refresh
+     - no macro command while clear, the newer version read back, a map write refused while BUSY,
+       REWRITE set by the finished save, no restore until ``HOST_EN`` is set, then the restore
+     - S3
+   * - scrub_host_latency
+     - 200 reads of clean lines at random times while the patrol runs (``SCRUB_IDLE`` 4)
+     - first beat within tSENSE+5 of the handshake; AR accepted within 40 cycles, also behind a
+       patrol sense (at least 10 such reads)
+     -
+   * - migrate_mixed
+     - region 0 named for migration; lines at t=2 and an uncorrectable line; midway through the
+       pass the host reads every line, writes one whole and two in part
+     - the written lines at t=4 at once and a line not yet reached still at t=2; at the end
+       MIGRATE clear, MIGRATE_DONE and ``irq``, every line at t=4 but the bad one, left as it was,
+       map changes odd and two per rewritten line
+     - R10
+   * - migrate_by_wear
+     - ``MIGRATE_WEAR`` 1, WEAR_THRESH0 0x1000, PCOUNT1 0xFFF; one program in region 1 while the
+       patrol is in region 0
+     - REGION1 set to FORMAT and MIGRATE in one map change, the next program at t=4, the region
+       migrated by the patrol (2,048 map changes in all), region 0 untouched
+     -
+   * - rewrite_reset
+     - ``MAP_SYNC``, ``REFRESH_BITS`` 2; reset after the save of slot 3 before ``MAP_ACK``; reset in
+       the first pulse of the restore of slot 6 after ``MAP_ACK``; the saved map restored each time
+     - no pulse on slot 3 before the acknowledge; after each restore the first command reads the gap
+       row, REWRITE clears, both rows read clean and every line reads back
+     - S6
+   * - write_during_rewrite
+     - a whole-line write to slot 3 during its save (no ``MAP_SYNC``), a half-line write to slot
+       200 between its save and its restore (``MAP_SYNC``)
+     - B after the restore (``MAP_SEQ`` 2), no pulse on slot 200 before ``MAP_ACK``, both rows hold
+       the new data clean
+     - S6
+   * - rand_scrub
+     - rand_traffic on both controllers with the patrol running (``SCRUB_IDLE`` 8,
+       ``REFRESH_BITS`` 1), two correctable lines per set, idle gaps between bursts
+     - at least one refresh per controller
+     -
+
 Cover points
 ------------
 
@@ -611,10 +744,13 @@ During the soak itself no failure was traced to the design.
 Not covered
 -----------
 
-These parts of the specification have no top-level test yet: retirement and spares (R9), the
-patrol, refresh, migration and in-place rewrite (R10, S1, S6), a retry that succeeds at a later
-ladder step, power states, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
-the other tests write the map only when the block is idle.
+These parts of the specification have no top-level test yet: retirement and spares (R9), a retry
+that succeeds at a later ladder step, power states, and the error-rate run at t=4. The model knows
+``STATUS.BUSY`` only where a test tells it (map_busy, scrub_host_en_clear), so the other tests
+write the map only when the block is idle. The maintenance tests do not cover a gap move whose
+program retires the gap slot, a patrol visit of a retired slot that needs a refresh, a migration
+named while the patrol is inside the region, or a rewrite-all pass that meets a line needing a
+migration in the same visit.
 
 Planned tests for parts not yet built
 -------------------------------------
@@ -628,31 +764,12 @@ is written when the part lands.
    * - Test
      - Review
      - Stimulus and expected outcome
-   * - scrub_age_refresh
-     - S1
-     - REFRESH_AGE at bucket 3. A region whose age reaches bucket 3 gets a patrol pass that
-       rewrites every line, and at the end of that pass its age equals the time since the pass
-       began. A pass over a region in bucket 1 with no line at REFRESH_BITS rewrites nothing and
-       leaves the age unchanged, so the age keeps growing until the rewrite pass.
-   * - scrub_host_en_clear
-     - S3
-     - Slot 100 retired to spare row 32,769 with a newer version there, then a reset. With HOST_EN
-       clear and the host idle past SCRUB_IDLE, no patrol, refresh, migration or move job touches
-       the macro (count the commands). After the map is restored and HOST_EN set, slot 100 reads
-       the newer version. Clearing HOST_EN while a job runs: map writes get PSLVERR until BUSY
-       clears.
    * - retire_b_hold
      - S4
      - MAP_SYNC set. A host write whose program leaves more even residuals than RETIRE_EVEN retires
        its slot to a spare. Its B response waits until MAP_ACK covers the change (MAP_SEQ seen
        before and after), and a read of the line meanwhile returns the new data from the line
        buffer. A reset before MAP_ACK loses no acknowledged write.
-   * - rewrite_reset
-     - S6
-     - A migration or refresh of slot S is interrupted by a reset after its SET phase. REWRITE
-       holds S with VALID set. After software restores the map with that record and sets HOST_EN,
-       the block copies the line back from the gap row before any other job, and S reads the data
-       acknowledged before the rewrite began.
    * - retire_spare_fail
      - R9
      - Stuck cells in the first spare so that the rerun on it also fails: the job claims the next

@@ -155,6 +155,7 @@ task automatic test_gap_move_walk();
   int lines[$];
   int la;
   int gap_row;
+  int line_old_row;
   int from;
   bit moved;
   string what;
@@ -177,6 +178,7 @@ task automatic test_gap_move_walk();
     what = $sformatf("move %0d from GAP %0d", k + 1, gap);
     gap_row = lzf_txn_slot_row(0, gap);
     la = k % 3 == 0 ? lzf_txn_slot_la(0, source_slot) : lines[$urandom%lines.size()];
+    line_old_row = line_row(0, la);
     from = maint_log[0].size();
     write_and_move(0, la, random_line(), k, what, moved);
     if (!moved) return;
@@ -187,8 +189,7 @@ task automatic test_gap_move_walk();
     // The host program pulses the line's old row, the move only the gap row
     for (int c = from; c < maint_log[0].size(); c++) begin
       if (maint_log[0][c].pulse && maint_log[0][c].row != gap_row &&
-          maint_log[0][c].row != lzf_txn_slot_row(0, source_slot) &&
-          maint_log[0][c].row != line_row(0, la)) begin
+          maint_log[0][c].row != line_old_row) begin
         report_error($sformatf("%s: pulse on row %0d, outside the line and the gap row %0d", what,
                                maint_log[0][c].row, gap_row));
         break;
@@ -1193,8 +1194,8 @@ task automatic test_migrate_mixed();
            seq);
 endtask
 
-// migrate_by_wear: WEAR_THRESH0 4 and MIGRATE_WEAR 1. Region 1 holds three
-// programs; the fourth puts it in wear bucket 1, and the block sets FORMAT
+// migrate_by_wear: WEAR_THRESH0 0x1000 and MIGRATE_WEAR 1. Region 1 holds
+// 0xFFF programs; the next puts it in wear bucket 1, and the block sets FORMAT
 // and MIGRATE in one map change while the patrol is still in region 0. The
 // next program in region 1 is at t=4, the patrol migrates the rest, and the
 // region ends at t=4 with MIGRATE clear and MIGRATE_DONE.
@@ -1205,11 +1206,13 @@ task automatic test_migrate_by_wear();
   bit reached;
   lzf_axi_txn txn;
 
+  // The saves of the migration program the gap row, in region 31, so the
+  // threshold stays above the 1,024 programs that region 31 will get
   scrub_config(0, 2, 0, 3, 1);
-  write_reg(0, MAINT_REG_WEAR_THRESH0, 4);
+  write_reg(0, MAINT_REG_WEAR_THRESH0, 'h1000);
   write_reg(0, MAINT_REG_WEAR_THRESH0 + 4, 'h10_0000);
   write_reg(0, MAINT_REG_WEAR_THRESH0 + 8, 'h20_0000);
-  write_reg(0, MAINT_REG_PCOUNT0 + 4, 3);
+  write_reg(0, MAINT_REG_PCOUNT0 + 4, 'hfff);
   preload_line(0, 1030, random_line());
   preload_line(0, 1031, random_line());
   preload_line(0, 100, random_line());
@@ -1225,12 +1228,12 @@ task automatic test_migrate_by_wear();
     read_reg(0, REG_REGION0 + 4, value);
   end while ((value & 3) != 3 && cycle - since < 2000);
   if ((value & 3) != 3) begin
-    report_error($sformatf("REGION1 reads %0d after its fourth program, expected FORMAT and MIGRATE",
+    report_error($sformatf("REGION1 reads %0d after the program that reached WEAR_THRESH0, expected FORMAT and MIGRATE",
                            value));
     return;
   end
   expect_reg(0, REG_MAP_SEQ, -1, 1, "one map change starts the migration");
-  expect_reg(0, MAINT_REG_PCOUNT0 + 4, -1, 4, "PCOUNT1");
+  expect_reg(0, MAINT_REG_PCOUNT0 + 4, -1, 'h1000, "PCOUNT1");
   expect_reg(0, REG_REGION0, 3, 0, "REGION0 untouched");
   txn = write_line(0, 1, 1031, random_line());
   axi[0].wait_txn(txn, MAINT_LIMIT);
@@ -1396,14 +1399,18 @@ task automatic test_write_during_rewrite();
   data = random_line();
   write = write_line(0, 0, 3, data);
   txn = read_line(0, 1, 3);
-  map_sync[0] = 1'b1;
-  maint_ctrl(0, 1'b1, 1'b0);
   axi[0].wait_txn(write, MAINT_LIMIT);
   if (!write.done || write.bresp != RESP_OKAY) report_error("write during the save not OKAY");
   read_reg(0, REG_MAP_SEQ, seq);
-  if (seq < 2) report_error($sformatf("B of the write to slot 3 with MAP_SEQ %0d, before the restore", seq));
-  write_reg(0, REG_MAP_ACK, 2);
-  expected = data;
+  if (seq != 2) begin
+    report_error($sformatf("B of the write to slot 3 with MAP_SEQ %0d, expected 2 (after the restore)",
+                           seq));
+  end
+
+  // The patrol needs about 200 visits to reach slot 200, time enough to set MAP_SYNC
+  write_reg(0, REG_MAP_ACK, seq);
+  map_sync[0] = 1'b1;
+  maint_ctrl(0, 1'b1, 1'b0);
 
   // Between save and restore of slot 200
   wait_map_seq(0, 3, "save job of slot 200", reached, 200000);
