@@ -509,9 +509,10 @@ task automatic test_move_uncorrectable_source();
   scan_map(0, "after the rewrite");
 endtask
 
-// move_map_sync: with MAP_SYNC set a move holds host programs until
-// MAP_ACK; meanwhile the interrupt handler's APB reads of the map and AXI
-// reads of the macro go on, and no second move happens
+// move_map_sync: with MAP_SYNC set a due move waits while MAP_ACK differs
+// from MAP_SEQ, and a move holds host programs until MAP_ACK; meanwhile the
+// interrupt handler's APB reads of the map and AXI reads of the macro go on,
+// and no second move happens
 task automatic test_move_map_sync();
   int gap = 500;
   int la_a = 'h80;
@@ -526,6 +527,7 @@ task automatic test_move_map_sync();
   lzf_axi_txn write_c;
   lzf_axi_txn reads[$];
   bit moved;
+  bit seen;
 
   map_sync[0] = 1'b1;
   move_setup(0, 0, gap, 1);
@@ -539,9 +541,28 @@ task automatic test_move_map_sync();
   write_reg(0, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
   bring_up(0);
 
+  // The move that the first program makes due waits while MAP_ACK, written
+  // one ahead during that program, differs from MAP_SEQ; reads go on
+  maint_log_on[0] = 1'b1;
   txn = write_line(0, 0, la_a, random_line());
+  wait_pulse_on(0, line_row(0, la_a), seen);
+  write_reg(0, REG_MAP_ACK, 1);
   axi[0].wait_txn(txn, MAINT_LIMIT);
   if (txn.bresp != RESP_OKAY) report_error("first write not OKAY");
+  pulses = pulse_commands[0];
+  for (int k = 0; k < 12; k++) begin
+    lzf_axi_txn read = read_line(0, 3 + k % 4, code[k]);
+    axi[0].wait_txn(read, 2000);
+    latency = (read.first_beat_ps - read.start_ps) / longint'(CLK_PERIOD * 1000.0);
+    if (!read.done || latency > t_sense + 5) begin
+      report_error($sformatf("read of line 0x%04x while the move waits: first beat %0d cycles after AR",
+                             code[k], latency));
+    end
+  end
+  wait_cycles(500);
+  expect_reg(0, REG_MAP_SEQ, -1, 0, "due move waits for MAP_ACK");
+  if (pulse_commands[0] != pulses) report_error("a pulse while the due move waits for MAP_ACK");
+  write_reg(0, REG_MAP_ACK, 0);
   wait_map_seq(0, 1, "move after the first program", moved);
   if (!moved) return;
   lzf_txn_gap_move(0);
@@ -1537,11 +1558,11 @@ task automatic test_scrub_host_en_clear();
 endtask
 
 // scrub_host_latency: reads of clean lines at random times while the patrol
-// runs with SCRUB_IDLE 4. A read offered during a patrol sense waits for
-// that visit only: it is accepted within tSENSE+1 cycles of the visit's
-// sense plus the decode budget of a corrected read (tSENSE+36 less the
-// tSENSE+5 of a clean one), and its first beat comes within tSENSE+5 of
-// the handshake like any clean read.
+// runs with SCRUB_IDLE 4 over clean lines, no ladder and no refresh. A read
+// offered while a visit holds the macro waits for that visit only: its AR
+// is accepted within tSENSE+56 cycles of ARVALID (the specification's bound
+// for a visit that does not rewrite), and its first beat comes within
+// tSENSE+5 of the handshake like any clean read.
 task automatic test_scrub_host_latency();
   int lines[$];
   int during = 0;
@@ -1550,7 +1571,7 @@ task automatic test_scrub_host_latency();
   longint latency;
   longint unsigned offered;
   longint offered_ps;
-  int bound = (t_sense + 1) + (36 - 5);
+  int bound = t_sense + 56;
   lzf_axi_txn txn;
 
   scrub_config(0, 4, 0);
@@ -1576,7 +1597,8 @@ task automatic test_scrub_host_latency();
     txn = read_line(0, n % 4, lines[n%16]);
     axi[0].wait_txn(txn, 4000);
     if (!txn.done) return;
-    wait_cycles_ar = (txn.start_ps - offered_ps) / longint'(CLK_PERIOD * 1000.0);
+    // ARVALID rises at the edge after the request is queued
+    wait_cycles_ar = (txn.start_ps - offered_ps) / longint'(CLK_PERIOD * 1000.0) - 1;
     latency = (txn.first_beat_ps - txn.start_ps) / longint'(CLK_PERIOD * 1000.0);
     if (latency > t_sense + 5) begin
       report_error($sformatf("read %0d: first beat %0d cycles after AR, limit %0d", n, latency,
