@@ -211,10 +211,48 @@ static void test_data(void) {
   CHECK(lzf_txn_r(read, 2110, 5, 2, 1) == 1);
 }
 
+// Gap moves, the map bijection and the patrol order
+static void test_maintenance(void) {
+  int row, region, fmt;
+
+  lzf_txn_init();
+  CHECK(lzf_txn_apb_write(0, 0x100, 32767, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x104, 1, 0xf) == 0);
+  CHECK(lzf_txn_map_check(0) == 0);
+  CHECK(lzf_txn_slot_la(0, 1) == -1);
+  CHECK(lzf_txn_slot_la(0, 0) == 1);
+  CHECK(lzf_txn_slot_la(0, 32768) == 0);
+  lzf_txn_gap_move(0);
+  CHECK(lzf_txn_apb_read(0, 0x104, &row, &region) == 0 && row == 0);
+  CHECK(lzf_txn_translate(0, 1, &row, &region, &fmt) == 0 && row == 1);
+  CHECK(lzf_txn_map_check(0) == 0);
+  lzf_txn_gap_move(0);
+  CHECK(lzf_txn_apb_read(0, 0x104, &row, &region) == 0 && row == 32768);
+  CHECK(lzf_txn_apb_read(0, 0x100, &row, &region) == 0 && row == 0);
+  CHECK(lzf_txn_translate(0, 0, &row, &region, &fmt) == 0 && row == 0);
+  CHECK(lzf_txn_translate(0, 32767, &row, &region, &fmt) == 0 && row == 32767 && region == 31);
+  CHECK(lzf_txn_map_check(0) == 0);
+
+  // A retired slot is patrolled at its spare; a retirement onto the gap
+  // row's slot is still a bijection, a duplicate spare is not
+  CHECK(lzf_txn_apb_write(0, 0x104, 5, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x108, 8, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x200, (int)(0x80000000u | (7u << 16) | 3u), 0xf) == 0);
+  CHECK(lzf_txn_slot_row(0, 3) == 32776);
+  CHECK(lzf_txn_patrol_next(0, -1) == 0);
+  CHECK(lzf_txn_patrol_next(0, 4) == 6);
+  CHECK(lzf_txn_patrol_next(0, 32767) == 32768);
+  CHECK(lzf_txn_patrol_next(0, 32768) == -1);
+  CHECK(lzf_txn_map_check(0) == 0);
+  lzf_txn_map_adopt(0, 0x204, (int)(0x80000000u | (7u << 16) | 9u));
+  CHECK(lzf_txn_map_check(0) == 1);
+}
+
 int main(void) {
   test_bursts();
   test_registers();
   test_data();
+  test_maintenance();
   printf("%s: transaction model self-check, %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures != 0;
 }
