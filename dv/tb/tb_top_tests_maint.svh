@@ -691,14 +691,17 @@ task automatic scrub_config(input int inst, input int idle, input int refresh_bi
 endtask
 
 // Patrol visits in the log from index from: senses with the read references
-// of rows below limit_row, the gap row left out (the restore job reads it)
+// of rows below limit_row, the gap row left out where a restore job reads it
 function automatic void patrol_visits(input int inst, input int from, input int limit_row,
-                                      output int rows[$], output longint unsigned cycles[$]);
+                                      output int rows[$], output longint unsigned cycles[$],
+                                      input bit skip_gap = 1'b1);
   rows.delete();
   cycles.delete();
   for (int c = from; c < maint_log[inst].size(); c++) begin
     if (maint_log[inst][c].pulse || maint_log[inst][c].refs != READ_REFS) continue;
-    if (maint_log[inst][c].row == lzf_txn_slot_row(inst, model_reg(inst, REG_GAP))) continue;
+    if (skip_gap && maint_log[inst][c].row == lzf_txn_slot_row(inst, model_reg(inst, REG_GAP))) begin
+      continue;
+    end
     if (maint_log[inst][c].row >= limit_row && maint_log[inst][c].row < SPARE_BASE) continue;
     rows.push_back(maint_log[inst][c].row);
     cycles.push_back(maint_log[inst][c].cycle);
@@ -804,12 +807,12 @@ task automatic test_scrub_patrol();
     longint unsigned since = cycle;
     do begin
       wait_cycles(200);
-      patrol_visits(0, 0, SPARE_BASE, rows, cycles);
+      patrol_visits(0, 0, SPARE_BASE, rows, cycles, 1'b0);
     end while (rows.size() < visits && cycle - since < (full ? 3_000_000 : 40000));
   end
   maint_ctrl(0, 1'b1, 1'b1);
   wait_cycles(100);
-  patrol_visits(0, 0, SPARE_BASE, rows, cycles);
+  patrol_visits(0, 0, SPARE_BASE, rows, cycles, 1'b0);
   paused_at = rows.size();
   if (rows.size() < visits) begin
     report_error($sformatf("the patrol made %0d visits, expected %0d", rows.size(), visits));
@@ -837,7 +840,7 @@ task automatic test_scrub_patrol();
   $display("scrub_patrol: %0d visits, last row %0d", rows.size(), rows.size() ? rows[$] : -1);
 
   wait_cycles(2000);
-  patrol_visits(0, 0, SPARE_BASE, rows, cycles);
+  patrol_visits(0, 0, SPARE_BASE, rows, cycles, 1'b0);
   if (rows.size() != paused_at) begin
     report_error($sformatf("%0d patrol visits with SCRUB_PAUSE set", rows.size() - paused_at));
   end
