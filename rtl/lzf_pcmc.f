@@ -10,6 +10,8 @@ rtl/lzf_regs.sv
 rtl/lzf_age_order.sv
 rtl/lzf_axi_burst.sv
 rtl/lzf_axi_beat.sv
+rtl/lzf_axi_rd_pace.sv
+rtl/lzf_axi_rd_out.sv
 rtl/lzf_axi_rd.sv
 rtl/lzf_axi_wr.sv
 rtl/lzf_line_buf.sv
@@ -24,6 +26,8 @@ rtl/lzf_bch_chien.sv
 rtl/lzf_line_dec.sv
 rtl/lzf_pv_popcount.sv
 rtl/lzf_pv_ladder.sv
+rtl/lzf_flip_eng.sv
+rtl/lzf_pv_job.sv
 rtl/lzf_pv_seq.sv
 rtl/lzf_cur_sched.sv
 rtl/lzf_pcmc.sv
