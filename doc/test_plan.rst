@@ -523,7 +523,8 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
    * - scrub_age_refresh
      - ``EPOCH_SHIFT`` 12, AGE_THRESH 16, 32 and 200; AGE0 250, AGE1 40, AGE2 0xFFFE; data lines
        in regions 0 and 1 aged 50 s under a drift coefficient of exactly 0.11 (level 10 outside the
-       verify band, inside the read band); an uncorrectable line in region 0
+       verify band, inside the read band), model time running at 20 us a cycle; an uncorrectable
+       line in region 0
      - every slot of region 0 but the bad one rewritten and nothing in region 1, 2,046 map changes,
        aged cells fresh in region 0 and still drifted in region 1, AGE0 equal to the epochs since the
        pass began, AGE1 counting on from 40, AGE2 at 0xFFFF, SCRUB_UNCORR

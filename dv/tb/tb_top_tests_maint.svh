@@ -1034,9 +1034,10 @@ endfunction
 // uncorrectable, and at the end of the pass its age is the epochs since the
 // pass began. Region 1 in bucket 2 is visited without a rewrite and keeps
 // its age, and region 2's age saturates at 0xFFFF. The data lines of both
-// regions are 50 s old under a drift coefficient of exactly 0.11: their
-// level-10 cells still read right but lie outside the verify band, so a
-// rewrite pulses them back to a fresh resistance and a visit does not.
+// regions are 50 s old under a drift coefficient of exactly 0.11, and the
+// macro's time runs on: their level-10 cells still read right but lie
+// outside the verify band, so a rewrite pulses them back to a fresh
+// resistance and a visit does not.
 localparam int AGE_SHIFT = 12;
 
 task automatic test_scrub_age_refresh();
@@ -1051,7 +1052,11 @@ task automatic test_scrub_age_refresh();
   bit rewritten[int];
   lzf_axi_txn txn;
 
+  // Model time runs at 20 us a cycle, so a refreshed cell stays inside the
+  // verify band (below 20 s) and an old one inside the read band (below
+  // 100 s) over a million cycles
   g_inst[0].u_macro.set_drift(0.11, 0.0, 1.0);
+  g_inst[0].u_macro.set_time_scale(2.0e-5);
   write_reg(0, MAINT_REG_EPOCH, AGE_SHIFT);
   write_reg(0, MAINT_REG_AGE_THRESH0, 16);
   write_reg(0, MAINT_REG_AGE_THRESH0 + 4, 32);
@@ -1124,6 +1129,7 @@ task automatic test_scrub_age_refresh();
   txn = read_line(0, 0, bad_slot);
   axi[0].wait_idle();
   check_all_slverr(txn);
+  g_inst[0].u_macro.set_time_scale(0.0);
 endtask
 
 // migrate_mixed: region 0 named for migration. Midway through the patrol's
