@@ -58,7 +58,7 @@ task automatic wait_map_seq(input int inst, input int target, input string what,
 endtask
 
 // START and GAP read over APB against the model's map
-task automatic expect_map(input int inst, input string what);
+task automatic expect_start_gap(input int inst, input string what);
   int value;
   int mask;
   void'(lzf_txn_apb_read(inst, REG_START, value, mask));
@@ -143,7 +143,7 @@ task automatic write_and_move(input int inst, input int la, input line_t data, i
   if (!moved) return;
   wait_quiet(inst);
   lzf_txn_gap_move(inst);
-  expect_map(inst, what);
+  expect_start_gap(inst, what);
 endtask
 
 // gap_move_walk: a move after every program, from GAP 4 through the wrap at
@@ -224,7 +224,7 @@ task automatic test_move_off();
   wait_quiet(0);
   wait_cycles(200);
   expect_reg(0, REG_MAP_SEQ, -1, 0, "twelve programs at GAP_INTERVAL 0");
-  expect_map(0, "GAP_INTERVAL 0");
+  expect_start_gap(0, "GAP_INTERVAL 0");
 
   // Two more programs complete the count of five
   write_reg(0, REG_WEAR, 5);
@@ -239,7 +239,7 @@ task automatic test_move_off();
   if (!moved) return;
   wait_quiet(0);
   lzf_txn_gap_move(0);
-  expect_map(0, "after the fifth program");
+  expect_start_gap(0, "after the fifth program");
   scan_map(0, "after the move");
 endtask
 
@@ -326,7 +326,7 @@ task automatic test_write_to_moving_line();
     wait_quiet(0);
     lzf_txn_gap_move(0);
     lzf_txn_gap_move(0);
-    expect_map(0, $sformatf("round %0d", round));
+    expect_start_gap(0, $sformatf("round %0d", round));
     if (line_row(0, la) != new_row) begin
       report_error($sformatf("round %0d: line 0x%04x translates to row %0d, expected %0d", round, la,
                              line_row(0, la), new_row));
@@ -402,7 +402,7 @@ task automatic test_read_during_move();
   wait_quiet(0);
   if (!moved) return;
   lzf_txn_gap_move(0);
-  expect_map(0, "after the move");
+  expect_start_gap(0, "after the move");
 
   // The move's last command on the destination row ends it
   foreach (maint_log[0][c]) begin
@@ -473,7 +473,7 @@ task automatic test_move_uncorrectable_source();
   if (!moved) return;
   wait_quiet(0);
   lzf_txn_gap_move(0);
-  expect_map(0, "after the move");
+  expect_start_gap(0, "after the move");
 
   foreach (maint_log[0][c]) begin
     if (!maint_log[0][c].pulse && maint_log[0][c].row == source_row) source_senses++;
@@ -588,7 +588,7 @@ task automatic test_move_map_sync();
     int value;
     read_reg(0, REG_MAP_SEQ, seq);
     if (seq != 1) report_error($sformatf("MAP_SEQ %0d while held, expected 1", seq));
-    expect_map(0, "handler read");
+    expect_start_gap(0, "handler read");
     read_reg(0, REG_SPARE_PTR, value);
     read_reg(0, REG_REWRITE, value);
     for (int k = 0; k < 4; k++) read_reg(0, REG_REGION0 + 4 * k, value);
@@ -622,7 +622,7 @@ task automatic test_move_map_sync();
   wait_cycles(1000);
   if (write_c.done) report_error("write C got its B before the second MAP_ACK");
   expect_reg(0, REG_STATUS, 'h2, 'h2, "MAP_HOLD after the second move");
-  expect_map(0, "second move");
+  expect_start_gap(0, "second move");
   write_reg(0, REG_MAP_ACK, 2);
   axi[0].wait_txn(write_c, MAINT_LIMIT);
   if (write_c.bresp != RESP_OKAY) report_error("write C not OKAY after MAP_ACK");
@@ -631,7 +631,7 @@ task automatic test_move_map_sync();
   lzf_txn_gap_move(0);
   write_reg(0, REG_MAP_ACK, 3);
   wait_quiet(0);
-  expect_map(0, "third move");
+  expect_start_gap(0, "third move");
   scan_map(0, "after the third move");
 endtask
 
@@ -904,7 +904,7 @@ task automatic test_scrub_refresh_bits();
   expect_reg(0, REG_MAP_SEQ, -1, 4, "two refreshes, two map changes each");
   expect_reg(0, REG_REWRITE, 32'h8000_0000, 0, "REWRITE.VALID after the refreshes");
   expect_reg(0, REG_IRQ_STATUS, -1, 1 << IRQ_MAP_CHANGE, "causes after the refreshes");
-  expect_map(0, "refreshes leave START and GAP");
+  expect_start_gap(0, "refreshes leave START and GAP");
   foreach (refresh_slots[k]) begin
     if (!refresh_seen(0, 0, refresh_slots[k], MAINT_GAP_ROW, in_order) || !in_order) begin
       report_error($sformatf("slot %0d: no save to the gap row and restore in that order",
