@@ -62,7 +62,7 @@ also on the known-issues list.
        the map-change interrupt, and MAP_SYNC with MAP_ACK let software keep its copy current.
      - reset_mid_traffic (SLVERR in the first cycle after reset, data back after the map is
        restored), reset_after_move (resets after moves with MAP_SYNC and a software copy of the
-       map), gap_move_walk and move_map_sync; these three fail until gap moves land
+       map), gap_move_walk and move_map_sync
    * - R7
      - One controller is reset in the middle of a RESET pulse. The arbiter gives its units to the
        sibling while the first macro still draws current, so the budget is exceeded.

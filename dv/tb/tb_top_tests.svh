@@ -389,6 +389,11 @@ task automatic test_reset_mid_traffic(input bit moves, input bit random_map = 1'
           reset_during_traffic(0);
         end
       join
+
+      // With MAP_SYNC a move after the keeper stops would hold the open
+      // writes for good, so the keeper runs until the traffic has drained
+      axi[0].wait_idle();
+      axi[1].wait_idle();
       keeper_stop = 1'b1;
     end
   join
