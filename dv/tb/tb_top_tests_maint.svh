@@ -1464,11 +1464,14 @@ task automatic test_write_during_rewrite();
       break;
     end
   end
+  // The restore's clear of REWRITE is a map change too, which holds the
+  // program until it is acknowledged
   write_reg(0, REG_MAP_ACK, 3);
+  wait_map_seq(0, 4, "restore of slot 200", reached);
+  if (write.done) report_error("write to slot 200 acknowledged before the restore's map change was");
+  write_reg(0, REG_MAP_ACK, 4);
   axi[0].wait_txn(write, MAINT_LIMIT);
   if (!write.done || write.bresp != RESP_OKAY) report_error("write between save and restore not OKAY");
-  wait_map_seq(0, 4, "restore of slot 200", reached);
-  write_reg(0, REG_MAP_ACK, 4);
   scrub_settle(0);
   begin
     line_t decoded;
