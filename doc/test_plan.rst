@@ -811,6 +811,19 @@ on seeds that are not in the CI list. ``rand_traffic`` also ran with ``+OPS=3000
      - 2 to 16, 101 and 102 with ``+OPS=600``
      - 17 of 17
      -
+   * - gap_move_walk, move_off, write_to_moving_line, read_during_move,
+       move_uncorrectable_source, move_map_sync
+     - 1 to 5, and gap_move_walk 7 with ``+MOVES=40``
+     - 31 of 31
+     -
+   * - reset_after_move
+     - 1 and 2 (after the change of case 5)
+     - 2 of 2
+     -
+   * - rand_map_moves
+     - 1 to 4
+     - 3 of 4
+     - seed 1 (case 4)
 
 Cases found:
 
@@ -832,6 +845,17 @@ Cases found:
    behind an older sensed read of ID 0 and sent its two beats into the new read's window. The
    specification lets a line-buffer hit delay only reads accepted before it, so this was a design
    fault. A read without a sense taken while a window is booked now extends the booking.
+
+#. rand_map_moves seed 1 fires the arbiter checker's assertion ``a_maint_first_offer`` ("restore or
+   move offered while not ready") at cycle 40,766 of instance 1. The host program of row 16,579 had
+   just completed (B of ID 8), and its gap move had sensed its source, row 8,773, in the cycle
+   before. The data and the map scan are right. The specification gives the move the first grant
+   after the program that made it due, so the offer itself is expected, and the fault lies between
+   the wear leveler and the arbiter or in the checker. It is open and on the known-issues list.
+#. reset_after_move failed at first with ten writes of instance 1 open at the end. The map keeper
+   stopped as soon as the traffic tasks had issued their requests, and a move after that held the
+   open writes under ``MAP_SYNC`` for good. The test was at fault, and the keeper now runs until the
+   traffic has drained.
 
 During the soak itself no failure was traced to the design.
 
