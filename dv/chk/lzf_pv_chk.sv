@@ -381,6 +381,19 @@ module lzf_pv_chk
   c_fill_fail :
   cover property (@(posedge clk) disable iff (!rst_n) pv_fill_fail_o);
 
+  c_second_write :
+  cover property (@(posedge clk) disable iff (!rst_n) pv_enc_req_o.valid && pv_enc_req_o.flags != '0);
+
+  c_rerun_on_spare :
+  cover property (@(posedge clk) disable iff (!rst_n) target_ready && row_q != job.xl.row);
+
+  c_residual_event :
+  cover property (@(posedge clk) disable iff (!rst_n) pv_resid_event_o.valid);
+
+  c_sensed_levels_programmed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pv_job_result_o.valid && pv_job_result_o.src_uncorr && pv_job_result_o.programmed);
+
   c_fill_retry :
   cover property (@(posedge clk) disable iff (!rst_n) pv_lb_fill_o.valid && fill_step != '0);
 
