@@ -9,37 +9,37 @@
 module lzf_pv_job
   import lzf_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  cfg_t               cfg_i,
-    input  job_grant_t         arb_pv_job_i,
-    input  logic [SPARE_W:0]   wl_pv_spare_ptr_i,
-    output logic               job_seq_host_o,
-    output lb_idx_t            job_seq_entry_o,
-    output fmt_e               job_seq_fmt_o,
-    output row_t               job_seq_source_row_o,
-    output fmt_e               job_seq_source_fmt_o,
-    output row_t               job_seq_row_o,
-    output region_t            pv_ref_region_o,
-    input  logic               seq_job_source_done_i,
-    input  logic               seq_job_source_uncorr_i,
-    input  dec_res_t           dec_pv_res_i,
-    output logic               job_seq_program_o,
-    output logic               job_seq_raw_o,
-    input  logic               seq_job_program_end_i,
-    input  logic [RESID_W-1:0] seq_job_odd_count_i,
-    input  logic [RESID_W-1:0] seq_job_even_count_i,
-    input  flags_t             seq_job_flags_i,
-    output logic               job_seq_rerun_o,
-    output logic               job_seq_done_o,
-    output logic               pv_arb_done_o,
-    output job_done_t          pv_job_done_o,
-    output job_result_t        pv_job_result_o,
-    output line_event_t        pv_line_event_o,
-    output resid_event_t       pv_resid_event_o,
-    output region_event_t      pv_ref_prog_o,
-    output logic               pv_fill_fail_o,
-    output logic               pv_write_fail_o
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  cfg_t                        cfg_i,
+    input  job_grant_t                  arb_pv_job_i,
+    input  logic          [  SPARE_W:0] wl_pv_spare_ptr_i,
+    output logic                        job_seq_host_o,
+    output lb_idx_t                     job_seq_entry_o,
+    output fmt_e                        job_seq_fmt_o,
+    output row_t                        job_seq_source_row_o,
+    output fmt_e                        job_seq_source_fmt_o,
+    output row_t                        job_seq_row_o,
+    output region_t                     pv_ref_region_o,
+    input  logic                        seq_job_source_done_i,
+    input  logic                        seq_job_source_uncorr_i,
+    input  dec_res_t                    dec_pv_res_i,
+    output logic                        job_seq_program_o,
+    output logic                        job_seq_raw_o,
+    input  logic                        seq_job_program_end_i,
+    input  logic          [RESID_W-1:0] seq_job_odd_count_i,
+    input  logic          [RESID_W-1:0] seq_job_even_count_i,
+    input  flags_t                      seq_job_flags_i,
+    output logic                        job_seq_rerun_o,
+    output logic                        job_seq_done_o,
+    output logic                        pv_arb_done_o,
+    output job_done_t                   pv_job_done_o,
+    output job_result_t                 pv_job_result_o,
+    output line_event_t                 pv_line_event_o,
+    output resid_event_t                pv_resid_event_o,
+    output region_event_t               pv_ref_prog_o,
+    output logic                        pv_fill_fail_o,
+    output logic                        pv_write_fail_o
 );
 
   localparam int unsigned ODD_LIMIT = 1;
@@ -90,7 +90,7 @@ module lzf_pv_job
   always_comb begin
     job_seq_raw_o = 1'b0;
     unique case (job_q.kind)
-      JOB_HOST: job_seq_program_o = !seq_job_source_uncorr_i;
+      JOB_HOST:   job_seq_program_o = !seq_job_source_uncorr_i;
       JOB_PATROL: job_seq_program_o = !seq_job_source_uncorr_i && patrol_rewrite;
       default: begin
         job_seq_program_o = 1'b1;
@@ -112,9 +112,9 @@ module lzf_pv_job
   );
 
   // Residual judgement of one program
-  logic beyond_code;
-  logic over_limit;
-  logic spare_left;
+  logic   beyond_code;
+  logic   over_limit;
+  logic   spare_left;
   rerun_t reruns_q;
 
   assign beyond_code = (seq_job_odd_count_i > resid_t'(ODD_LIMIT))
@@ -240,7 +240,10 @@ module lzf_pv_job
           la: job_q.la
       };
   assign pv_resid_event_o = resid_q;
-  assign pv_ref_prog_o = '{valid: outcome_q.done && outcome_q.programmed, region: job_q.xl.region};
+  assign pv_ref_prog_o = '{
+          valid: outcome_q.done && outcome_q.programmed,
+          region: job_q.xl.region
+      };
   assign pv_fill_fail_o = outcome_q.done && outcome_q.fill_fail;
   assign pv_write_fail_o = outcome_q.done && outcome_q.write_fail;
 

@@ -10,33 +10,33 @@
 module lzf_pv_seq
   import lzf_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  cfg_t          cfg_i,
-    input  job_grant_t    arb_pv_job_i,
-    input  logic [SPARE_W:0] wl_pv_spare_ptr_i,
-    output logic          pv_arb_done_o,
-    output lb_idx_t       pv_lb_rd_entry_o,
-    input  lb_line_t      lb_pv_line_i,
-    output lb_fill_t      pv_lb_fill_o,
-    output job_done_t     pv_job_done_o,
-    output enc_req_t      pv_enc_req_o,
-    input  enc_res_t      enc_pv_res_i,
-    output sense_cmd_t    pv_mp_sense_o,
-    input  logic          mp_pv_sense_ready_i,
-    input  sense_res_t    mp_sense_i,
-    input  dec_res_t      dec_pv_res_i,
-    output region_t       pv_ref_region_o,
-    input  ref_set_t      ref_pv_codes_i,
-    output region_event_t pv_ref_prog_o,
-    output pulse_cmd_t    pv_cs_phase_o,
-    input  logic          cs_pv_phase_done_i,
-    output logic          pv_fill_fail_o,
-    output logic          pv_write_fail_o,
-    output job_result_t   pv_job_result_o,
-    output line_event_t   pv_line_event_o,
-    output resid_event_t  pv_resid_event_o,
-    output logic          pv_idle_o
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  cfg_t                      cfg_i,
+    input  job_grant_t                arb_pv_job_i,
+    input  logic          [SPARE_W:0] wl_pv_spare_ptr_i,
+    output logic                      pv_arb_done_o,
+    output lb_idx_t                   pv_lb_rd_entry_o,
+    input  lb_line_t                  lb_pv_line_i,
+    output lb_fill_t                  pv_lb_fill_o,
+    output job_done_t                 pv_job_done_o,
+    output enc_req_t                  pv_enc_req_o,
+    input  enc_res_t                  enc_pv_res_i,
+    output sense_cmd_t                pv_mp_sense_o,
+    input  logic                      mp_pv_sense_ready_i,
+    input  sense_res_t                mp_sense_i,
+    input  dec_res_t                  dec_pv_res_i,
+    output region_t                   pv_ref_region_o,
+    input  ref_set_t                  ref_pv_codes_i,
+    output region_event_t             pv_ref_prog_o,
+    output pulse_cmd_t                pv_cs_phase_o,
+    input  logic                      cs_pv_phase_done_i,
+    output logic                      pv_fill_fail_o,
+    output logic                      pv_write_fail_o,
+    output job_result_t               pv_job_result_o,
+    output line_event_t               pv_line_event_o,
+    output resid_event_t              pv_resid_event_o,
+    output logic                      pv_idle_o
 );
 
   localparam int unsigned COUNT_W = $clog2(CELLS + 1);
@@ -196,7 +196,7 @@ module lzf_pv_seq
 
   // Source line: a host entry merged with its fill read, or the decoded source of a maintenance job
   line_t fill_merged;
-  logic line_load;
+  logic  line_load;
 
   always_comb begin
     for (int k = 0; k < LINE_BYTES; k++) begin
@@ -621,7 +621,7 @@ module lzf_pv_seq
   // write that flips nothing, or after a write of sensed levels, which is never flipped
   assign program_end = flip_wait ? (flip_valid && (flip_flags == '0)) : count_valid;
 
-  assign pv_idle_o = (state_q == PV_IDLE) && !job_done;
+  assign pv_idle_o   = (state_q == PV_IDLE) && !job_done;
 
   // Job steps
   always_comb begin

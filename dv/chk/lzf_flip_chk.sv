@@ -40,7 +40,8 @@ module lzf_flip_chk
   flags_t expected_q;
 
   always @(posedge clk) begin
-    if (pv_flip_start_i) expected_q <= rule_flags(pv_flip_target_i, pv_flip_verify_lo_i, pv_flip_verify_hi_i);
+    if (pv_flip_start_i)
+      expected_q <= rule_flags(pv_flip_target_i, pv_flip_verify_lo_i, pv_flip_verify_hi_i);
   end
 
   a_flip_latency :
