@@ -47,7 +47,9 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .skid_valid(skid_valid_q),
     .stage_lasts(stage_lasts),
     .work_count(work_now),
-    .book_lost(sense_fire && (book_push == '0))
+    .book_lost(book_lost),
+    .stall(mp_rd_stall_i),
+    .stall_slot(mp_rd_stall_slot_i)
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
@@ -96,7 +98,10 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .arb_lb_start_valid_i(arb_lb_start_valid_i),
     .arb_lb_start_entry_i(arb_lb_start_entry_i),
     .pv_lb_fill_i(pv_lb_fill_i),
-    .job_done_i(job_done_i)
+    .job_done_i(job_done_i),
+    .held({
+      entry_ctl_q[3].held, entry_ctl_q[2].held, entry_ctl_q[1].held, entry_ctl_q[0].held
+    })
 );
 
 bind lzf_age_order lzf_age_order_chk #(
