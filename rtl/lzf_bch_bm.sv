@@ -5,12 +5,17 @@
 // is S1 itself, so we load it with the syndromes and skip that cycle (3 or 7
 // cycles in all). A root search unit can take the locator straight from the
 // last update cycle, otherwise it is held here.
+//
+// The datapath loads on syn_early_i, which the wrapper raises for every decoded
+// line before its zero check settles, and only syn_valid_i starts a run. An
+// early load of a clean line therefore changes registers that nothing reads.
 module lzf_bch_bm
   import lzf_pkg::*;
   import lzf_bch_pkg::*;
 (
     input  logic     clk,
     input  logic     rst_n,
+    input  logic     syn_early_i,
     input  logic     syn_valid_i,
     input  bch_syn_t syn_i,
     output logic     syn_ready_o,
@@ -27,6 +32,7 @@ module lzf_bch_bm
   typedef logic [ITER_W-1:0] iter_t;
 
   logic load;
+  logic load_data;
   logic run_q;
   logic done_q;
   logic phase_q;
@@ -59,6 +65,7 @@ module lzf_bch_bm
 
   assign syn_ready_o = (!run_q && !done_q) || ((done_q || finish) && loc_take_i);
   assign load = syn_valid_i && syn_ready_o;
+  assign load_data = syn_early_i && syn_ready_o;
   assign last_iter = (iter_q == (t4_q ? iter_t'(BCH_T_MAX - 1) : iter_t'(BCH_T_MAX / 2 - 1)));
   assign finish = run_q && phase_q && last_iter;
 
@@ -97,7 +104,7 @@ module lzf_bch_bm
     phase_d = !phase_q;
     iter_d = iter_q;
 
-    if (load) begin
+    if (load_data) begin
       lambda_d = '0;
       lambda_d[0] = gf_t'(1);
       b_d = '0;
@@ -161,7 +168,7 @@ module lzf_bch_bm
   ) u_phase (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | run_q),
+      .en   (load_data | run_q),
       .d    (phase_d),
       .q    (phase_q)
   );
@@ -171,7 +178,7 @@ module lzf_bch_bm
   ) u_iter (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | run_q),
+      .en   (load_data | run_q),
       .d    (iter_d),
       .q    (iter_q)
   );
@@ -181,20 +188,20 @@ module lzf_bch_bm
   ) u_line (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load),
+      .en   (load_data),
       .d    ({syn_i.t4, syn_i.seq}),
       .q    ({t4_q, seq_q})
   );
 
   // Datapath
-  assign delta_d = load ? syn_i.s1 : delta;
+  assign delta_d = load_data ? syn_i.s1 : delta;
 
   lzf_reg #(
       .T(gf_t[WINDOW-1:0])
   ) u_window (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | (run_q & phase_q)),
+      .en   (load_data | (run_q & phase_q)),
       .d    (window_d),
       .q    (window_q)
   );
@@ -204,7 +211,7 @@ module lzf_bch_bm
   ) u_delta (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | (run_q & !phase_q)),
+      .en   (load_data | (run_q & !phase_q)),
       .d    (delta_d),
       .q    (delta_q)
   );
@@ -214,7 +221,7 @@ module lzf_bch_bm
   ) u_lambda (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | (run_q & phase_q)),
+      .en   (load_data | (run_q & phase_q)),
       .d    (lambda_d),
       .q    (lambda_q)
   );
@@ -224,7 +231,7 @@ module lzf_bch_bm
   ) u_b (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | (run_q & phase_q)),
+      .en   (load_data | (run_q & phase_q)),
       .d    (b_d),
       .q    (b_q)
   );
@@ -234,7 +241,7 @@ module lzf_bch_bm
   ) u_gamma (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | (run_q & phase_q)),
+      .en   (load_data | (run_q & phase_q)),
       .d    (gamma_d),
       .q    (gamma_q)
   );
@@ -244,7 +251,7 @@ module lzf_bch_bm
   ) u_len (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load | (run_q & phase_q)),
+      .en   (load_data | (run_q & phase_q)),
       .d    (len_d),
       .q    (len_q)
   );

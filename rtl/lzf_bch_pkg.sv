@@ -29,6 +29,15 @@ package lzf_bch_pkg;
     gf_t  s1;
   } bch_syn_t;
 
+  // Odd syndromes of the low cells and of the high cells. A t=4 line adds the
+  // two parts, a t=2 line has no high cells and stops at S3.
+  typedef struct packed {
+    logic                t4;
+    seq_t                seq;
+    gf_t [BCH_T_MAX-1:0] high;
+    gf_t [BCH_T_MAX-1:0] low;
+  } bch_syn_parts_t;
+
   // Error locator from Berlekamp-Massey
   typedef struct packed {
     logic                t4;
@@ -75,6 +84,27 @@ package lzf_bch_pkg;
 
   function automatic gf_t gf_square(input gf_t a);
     return gf_mul(a, a);
+  endfunction
+
+  function automatic bch_syn_t bch_syn_join(input bch_syn_parts_t parts);
+    gf_t [BCH_T_MAX-1:0] syn;
+    bch_syn_t joined;
+    for (int s = 0; s < BCH_T_MAX; s++) begin
+      if (parts.t4) begin
+        syn[s] = parts.low[s] ^ parts.high[s];
+      end else if (s < BCH_T_MAX / 2) begin
+        syn[s] = parts.low[s];
+      end else begin
+        syn[s] = '0;
+      end
+    end
+    joined.t4  = parts.t4;
+    joined.seq = parts.seq;
+    joined.s1  = syn[0];
+    joined.s3  = syn[1];
+    joined.s5  = syn[2];
+    joined.s7  = syn[3];
+    return joined;
   endfunction
 
 endpackage

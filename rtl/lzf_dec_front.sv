@@ -3,15 +3,18 @@
 // register presents the levels. A line whose combined syndromes are zero is
 // finished here (unflipped and unmapped), any other line goes to the solver
 // with its syndromes while the wrapper keeps the decoded line beside it.
+// The format comes late, out of the SEC-DED correction, so the syndromes leave
+// in two parts and the zero check is made for both formats before it selects.
 module lzf_dec_front
   import lzf_pkg::*;
   import lzf_bch_pkg::*;
   import lzf_codec_tables_pkg::*;
 (
-    input  sense_res_t mp_sense_i,
-    output dec_res_t   front_res_o,
-    output logic       front_solve_o,
-    output bch_syn_t   front_syn_o
+    input  sense_res_t     mp_sense_i,
+    output dec_res_t       front_res_o,
+    output logic           front_decode_o,
+    output logic           front_solve_o,
+    output bch_syn_parts_t front_syn_o
 );
 
   logic decode;
@@ -25,7 +28,8 @@ module lzf_dec_front
   fmt_e fmt;
   logic [SYN_COUNT-1:0][GF_M-1:0] syn_low;
   logic [SYN_COUNT-1:0][GF_M-1:0] syn_high;
-  logic [SYN_COUNT-1:0][GF_M-1:0] syn;
+  logic zero_t2;
+  logic zero_t4;
   logic even_zero;
   line_t data;
 
@@ -67,7 +71,7 @@ module lzf_dec_front
   assign flags = odd_fixed[ODD_FLAG_CELL+:FLAGS];
   assign fmt   = (odd_status == HALF_UNCORR) ? mp_sense_i.tag.fmt : fmt_e'(odd_fixed[ODD_FMT_CELL]);
 
-  // Even syndromes in two parts, joined by the format
+  // Even syndromes of the low and the high cells
   always_comb begin
     for (int s = 0; s < SYN_COUNT; s++) begin
       for (int b = 0; b < GF_M; b++) begin
@@ -77,19 +81,21 @@ module lzf_dec_front
     end
   end
 
+  // Zero check for either format
   always_comb begin
+    zero_t2 = 1'b1;
+    zero_t4 = 1'b1;
     for (int s = 0; s < SYN_COUNT; s++) begin
-      if (fmt == FMT_T4) begin
-        syn[s] = syn_low[s] ^ syn_high[s];
-      end else if (s < SYN_COUNT / 2) begin
-        syn[s] = syn_low[s];
-      end else begin
-        syn[s] = '0;
+      if (s < SYN_COUNT / 2 && syn_low[s] != '0) begin
+        zero_t2 = 1'b0;
+      end
+      if ((syn_low[s] ^ syn_high[s]) != '0) begin
+        zero_t4 = 1'b0;
       end
     end
   end
 
-  assign even_zero = (syn == '0);
+  assign even_zero = (fmt == FMT_T4) ? zero_t4 : zero_t2;
 
   // Unflip and unmap
   always_comb begin
@@ -111,15 +117,16 @@ module lzf_dec_front
     front_res_o.data        = data;
   end
 
-  assign front_solve_o = decode && !even_zero;
+  assign front_decode_o = decode;
+  assign front_solve_o  = decode && !even_zero;
 
   always_comb begin
     front_syn_o.t4  = (fmt == FMT_T4);
     front_syn_o.seq = '0;
-    front_syn_o.s1  = syn[0];
-    front_syn_o.s3  = syn[1];
-    front_syn_o.s5  = syn[2];
-    front_syn_o.s7  = syn[3];
+    for (int s = 0; s < SYN_COUNT; s++) begin
+      front_syn_o.low[s]  = syn_low[s];
+      front_syn_o.high[s] = syn_high[s];
+    end
   end
 
 endmodule

@@ -3,6 +3,9 @@
 // units, which take locators in turn. The decoded line waits in a context
 // FIFO until its root search ends. Clean and corrected results share one
 // output register, with a one-line holding register for the cycle they meet.
+// Syndromes that cannot enter Berlekamp-Massey at once wait one cycle in a
+// stage register before they are queued, so the zero check, which waits on the
+// SEC-DED correction for the format, reaches only a few valid flops.
 module lzf_line_dec
   import lzf_pkg::*;
   import lzf_bch_pkg::*;
@@ -21,19 +24,26 @@ module lzf_line_dec
   typedef logic [COUNT_W-1:0] count_t;
 
   dec_res_t front_res;
+  logic front_decode;
   logic front_solve;
-  bch_syn_t front_syn;
+  bch_syn_parts_t front_syn;
   seq_t seq_q;
 
   dec_ctx_t ctx_push;
   dec_ctx_t ctx_head;
   count_t ctx_count;
-  bch_syn_t syn_push;
+  bch_syn_parts_t syn_push;
+  logic stage_valid_q;
+  bch_syn_parts_t stage_q;
+  logic stage_take;
+  logic syn_push_valid;
   logic syn_valid;
-  bch_syn_t syn_head;
+  bch_syn_parts_t syn_head;
   logic syn_pop;
   logic bm_ready;
+  logic bm_early;
   logic bm_valid;
+  bch_syn_parts_t bm_parts;
   bch_syn_t bm_syn;
   logic syn_bypass;
 
@@ -68,10 +78,11 @@ module lzf_line_dec
 
   // Front
   lzf_dec_front u_front (
-      .mp_sense_i   (mp_sense_i),
-      .front_res_o  (front_res),
-      .front_solve_o(front_solve),
-      .front_syn_o  (front_syn)
+      .mp_sense_i    (mp_sense_i),
+      .front_res_o   (front_res),
+      .front_decode_o(front_decode),
+      .front_solve_o (front_solve),
+      .front_syn_o   (front_syn)
   );
 
   // Solver line numbers, used to match each search result with its line
@@ -112,31 +123,71 @@ module lzf_line_dec
       .count     (ctx_count)
   );
 
+  // Stage in front of the queue
+  // The stage loads on every decoded line, and only its valid flop waits for
+  // the zero check. A staged line enters the solver or the queue in the next
+  // cycle, and the queue has room because every staged line holds a context.
+  assign syn_bypass = front_solve && !syn_valid && !stage_valid_q && bm_ready;
+  assign stage_take = stage_valid_q && !syn_valid && bm_ready;
+  assign syn_push_valid = stage_valid_q && !stage_take;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_stage_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (front_decode | stage_valid_q),
+      .d    (front_solve & !syn_bypass),
+      .q    (stage_valid_q)
+  );
+
+  lzf_reg #(
+      .T(bch_syn_parts_t)
+  ) u_stage (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (front_decode),
+      .d    (syn_push),
+      .q    (stage_q)
+  );
+
   // Syndromes waiting for Berlekamp-Massey
   lzf_fifo #(
-      .T    (bch_syn_t),
+      .T    (bch_syn_parts_t),
       .DEPTH(SOLVER_LINES)
   ) u_syn_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(front_solve & !syn_bypass),
+      .push_valid(syn_push_valid),
       .push_ready(syn_push_ready),
-      .push_data (syn_push),
+      .push_data (stage_q),
       .pop_valid (syn_valid),
       .pop_ready (syn_pop),
       .pop_data  (syn_head),
       .count     (syn_count)
   );
 
-  // Solver, entered directly when nothing waits
-  assign syn_bypass = front_solve && !syn_valid && bm_ready;
-  assign bm_valid = syn_valid || front_solve;
-  assign bm_syn = syn_valid ? syn_head : syn_push;
-  assign syn_pop = syn_valid && bm_ready;
+  // Solver, oldest line first: queue, then stage, then the front directly
+  assign bm_valid = syn_valid || stage_valid_q || front_solve;
+  assign bm_early = syn_valid || stage_valid_q || front_decode;
+  assign syn_pop  = syn_valid && bm_ready;
+
+  always_comb begin
+    if (syn_valid) begin
+      bm_parts = syn_head;
+    end else if (stage_valid_q) begin
+      bm_parts = stage_q;
+    end else begin
+      bm_parts = syn_push;
+    end
+  end
+
+  assign bm_syn = bch_syn_join(bm_parts);
 
   lzf_bch_bm u_bm (
       .clk        (clk),
       .rst_n      (rst_n),
+      .syn_early_i(bm_early),
       .syn_valid_i(bm_valid),
       .syn_i      (bm_syn),
       .syn_ready_o(bm_ready),

@@ -17,10 +17,13 @@ module lzf_codec_chk
     input logic                     ctx_push_ready,
     input logic                     syn_push_ready,
     input logic                     syn_bypass,
+    input logic                     stage_valid_q,
+    input logic                     syn_push_valid,
     input logic                     ctx_valid,
     input seq_t                     ctx_head_seq,
     input logic       [COUNT_W-1:0] ctx_count,
     input logic       [COUNT_W-1:0] syn_count,
+    input logic                     bm_early,
     input logic                     bm_valid,
     input logic                     bm_ready,
     input logic                     bm_t4,
@@ -87,18 +90,35 @@ module lzf_codec_chk
   end
 
   a_syn_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      front_solve |-> (syn_push_ready || syn_bypass))
+  assert property (@(posedge clk) disable iff (!rst_n) syn_push_valid |-> syn_push_ready)
   else begin
     failures++;
-    $error("solver line with the syndrome FIFO full");
+    $error("staged line with the syndrome FIFO full");
   end
 
   a_syn_behind_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) syn_count <= ctx_count)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (syn_count + COUNT_W'(stage_valid_q)) <= ctx_count)
   else begin
     failures++;
     $error("more syndromes than waiting lines");
+  end
+
+  // A solver line either enters BM from the front or waits one cycle in the stage
+  a_stage_or_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n) front_solve |=> (stage_valid_q != $past(
+      syn_bypass
+  )))
+  else begin
+    failures++;
+    $error("solver line neither staged nor taken by BM");
+  end
+
+  a_bm_early :
+  assert property (@(posedge clk) disable iff (!rst_n) bm_valid |-> bm_early)
+  else begin
+    failures++;
+    $error("BM offered a line without its early load");
   end
 
   a_one_path :
