@@ -109,13 +109,15 @@ module lzf_axi_wr
   slot_vec_t slot_resp;
   slot_vec_t slot_blocked;
   slot_vec_t slot_alloc;
-  slot_vec_t w_pick;
+  slot_vec_t data_next;
+  slot_vec_t w_pick_next;
   slot_vec_t b_ready;
   slot_vec_t b_pick;
   slot_vec_t job_hit;
   slot_vec_t hold_end;
   wr_slot_t free_idx;
   wr_slot_t w_idx;
+  wr_slot_t w_idx_next;
   wr_slot_t b_pick_idx;
   wr_slot_t b_idx;
   logic aw_legal;
@@ -209,17 +211,38 @@ module lzf_axi_wr
   end
 
   // W goes to the oldest slot still owed data
+  // The pick is made for the next cycle from the slots' next states and
+  // registered, so the beat decode and the line buffer's strobe merge start at
+  // a flop. A slot allocated in this cycle is younger than every other, and its
+  // row of the age matrix is not written yet.
   always_comb begin
     for (int i = 0; i < WR_SLOTS; i++) begin
-      w_pick[i] = slot_data[i] && !(|(slot_data & slot_older_q[i]));
+      data_next[i] = (slot_d[i].state == WS_DATA);
     end
-    w_idx = '0;
     for (int i = 0; i < WR_SLOTS; i++) begin
-      if (w_pick[i]) begin
-        w_idx = wr_slot_t'(i);
+      if (slot_alloc[i]) begin
+        w_pick_next[i] = data_next[i] && !(|(data_next & ~slot_alloc));
+      end else begin
+        w_pick_next[i] = data_next[i] && !(|(data_next & ~slot_alloc & slot_older_q[i]));
+      end
+    end
+    w_idx_next = '0;
+    for (int i = 0; i < WR_SLOTS; i++) begin
+      if (w_pick_next[i]) begin
+        w_idx_next = wr_slot_t'(i);
       end
     end
   end
+
+  lzf_reg #(
+      .T(wr_slot_t)
+  ) u_w_slot (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((w_fire && w_last) || aw_fire || open_fire),
+      .d    (w_idx_next),
+      .q    (w_idx)
+  );
 
   assign s_axi_wready = alive_q && (|slot_data);
   assign w_fire = s_axi_wvalid && s_axi_wready;
