@@ -38,12 +38,12 @@ module lzf_line_dec
   logic stage_take;
   logic syn_push_valid;
   logic syn_valid;
-  bch_syn_parts_t syn_head;
+  bch_syn_t syn_head;
   logic syn_pop;
   logic bm_ready;
   logic bm_early;
   logic bm_valid;
-  bch_syn_parts_t bm_parts;
+  bch_syn_t stage_syn;
   bch_syn_t bm_syn;
   logic syn_bypass;
 
@@ -151,16 +151,18 @@ module lzf_line_dec
       .q    (stage_q)
   );
 
+  assign stage_syn = bch_syn_join(stage_q);
+
   // Syndromes waiting for Berlekamp-Massey
   lzf_fifo #(
-      .T    (bch_syn_parts_t),
+      .T    (bch_syn_t),
       .DEPTH(SOLVER_LINES)
   ) u_syn_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(syn_push_valid),
       .push_ready(syn_push_ready),
-      .push_data (stage_q),
+      .push_data (stage_syn),
       .pop_valid (syn_valid),
       .pop_ready (syn_pop),
       .pop_data  (syn_head),
@@ -174,15 +176,13 @@ module lzf_line_dec
 
   always_comb begin
     if (syn_valid) begin
-      bm_parts = syn_head;
+      bm_syn = syn_head;
     end else if (stage_valid_q) begin
-      bm_parts = stage_q;
+      bm_syn = stage_syn;
     end else begin
-      bm_parts = syn_push;
+      bm_syn = bch_syn_join(syn_push);
     end
   end
-
-  assign bm_syn = bch_syn_join(bm_parts);
 
   lzf_bch_bm u_bm (
       .clk        (clk),
