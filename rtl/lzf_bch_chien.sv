@@ -45,7 +45,7 @@ module lzf_bch_chien
   gf_t lambda0_q;
   gf_t [TERMS-1:0] term_q;
   len_t count_q;
-  logic [COUNT_W-1:0] step_roots_q;
+  len_t step_roots_q;
   logic [DATA_CELLS-1:0] flip_q;
 
   step_t last_step;
@@ -92,7 +92,7 @@ module lzf_bch_chien
   // Roots of a step are added in the next step, so the adder starts at flops.
   // At step s the count holds steps 0 to s-2 and step_roots_q step s-1. Roots
   // never exceed the locator degree, so the sum stays small.
-  assign count_d = (step_q == '0) ? len_t'(0) : count_q + len_t'(step_roots_q);
+  assign count_d = (step_q == '0) ? len_t'(0) : count_q + step_roots_q;
 
   always_comb begin
     for (int k = 0; k < TERMS; k++) begin
@@ -162,12 +162,12 @@ module lzf_bch_chien
   );
 
   lzf_reg #(
-      .T(logic [COUNT_W-1:0])
+      .T(len_t)
   ) u_step_roots (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (busy_q),
-      .d    (root_count),
+      .d    (len_t'(root_count)),
       .q    (step_roots_q)
   );
 
@@ -200,7 +200,7 @@ module lzf_bch_chien
     end
   end
 
-  assign missing = len_q - count_q - len_t'(step_roots_q);
+  assign missing = len_q - count_q - step_roots_q;
   assign limit   = t4_q ? len_t'(BCH_T_MAX) : len_t'(BCH_T_MAX / 2);
 
   always_comb begin
