@@ -95,7 +95,10 @@ module lzf_line_buf
   map_seq_t hold_seq_q[LB_ENTRIES];
   map_seq_t ack_distance[LB_ENTRIES];
   entry_vec_t ready;
-  entry_vec_t job_pick;
+  entry_vec_t candidate;
+  entry_vec_t candidate_older[LB_ENTRIES];
+  entry_vec_t first_pick;
+  entry_vec_t second_pick;
   entry_vec_t acc_hit;
   entry_vec_t acc_pick;
   entry_vec_t entry_full;
@@ -106,6 +109,9 @@ module lzf_line_buf
   logic open_has_match;
   lb_idx_t open_match_idx;
   lb_idx_t open_free_idx;
+  lb_idx_t first_idx;
+  lb_idx_t second_idx;
+  logic first_merge;
   lb_idx_t job_idx;
 
   // Out of reset
@@ -295,29 +301,43 @@ module lzf_line_buf
   // An entry taking a merge in this cycle is not offered. The arbiter starts a job
   // only while its entry is still the offer, so a write that merges between the
   // decision and the start cancels the start instead of losing its beats.
+  // The merge is known only after the opening AW's line is compared, late in the
+  // cycle, so the two oldest candidates and their lines are picked from flops and
+  // the merge only chooses between them. At most one unstarted entry holds a line.
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
       ready[i] = valid[i] && !entry_ctl_q[i].started && (entry_ctl_q[i].pending == '0)
           && !open_merge[i];
+      candidate[i] = valid[i] && !entry_ctl_q[i].started && (entry_ctl_q[i].pending == '0);
     end
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      job_pick[i] = ready[i] && !(|(ready & entry_older_q[i]));
+      candidate_older[i] = candidate & entry_older_q[i];
+      first_pick[i] = candidate[i] && (candidate_older[i] == '0);
+      second_pick[i] = candidate[i] && (candidate_older[i] != '0)
+          && ((candidate_older[i] & (candidate_older[i] - 1'b1)) == '0);
     end
   end
 
   always_comb begin
-    job_idx = '0;
+    first_idx  = '0;
+    second_idx = '0;
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      if (job_pick[i]) begin
-        job_idx = lb_idx_t'(i);
+      if (first_pick[i]) begin
+        first_idx = lb_idx_t'(i);
+      end
+      if (second_pick[i]) begin
+        second_idx = lb_idx_t'(i);
       end
     end
   end
 
+  assign first_merge = |(first_pick & open_merge);
+  assign job_idx = first_merge ? second_idx : first_idx;
+
   assign lb_arb_job_o.valid = |ready;
   assign lb_arb_job_o.entry = job_idx;
-  assign lb_arb_job_o.la = entry_ctl_q[job_idx].la;
-  assign lb_arb_job_o.partial = !(&entry_mask_q[job_idx]);
+  assign lb_arb_job_o.la = first_merge ? entry_ctl_q[second_idx].la : entry_ctl_q[first_idx].la;
+  assign lb_arb_job_o.partial = first_merge ? !entry_full[second_idx] : !entry_full[first_idx];
   assign lb_arb_full_o = &valid;
   assign lb_empty_o = !(|valid);
 
