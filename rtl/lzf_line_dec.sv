@@ -172,7 +172,6 @@ module lzf_line_dec
   // Solver, oldest line first: queue, then stage, then the front directly
   assign bm_valid = syn_valid || stage_valid_q || front_solve;
   assign bm_early = syn_valid || stage_valid_q || front_decode;
-  assign syn_pop  = syn_valid && bm_ready;
 
   always_comb begin
     if (syn_valid) begin
@@ -183,6 +182,8 @@ module lzf_line_dec
       bm_syn = bch_syn_join(syn_push);
     end
   end
+
+  assign syn_pop = syn_valid && bm_ready;
 
   lzf_bch_bm u_bm (
       .clk        (clk),
