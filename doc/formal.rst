@@ -160,8 +160,8 @@ Results
    ===============  ========================  ===============  =======================  ==========
    Task             Properties                Engine           Result                   Time
    ===============  ========================  ===============  =======================  ==========
-   wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    2 s
-   wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    47 s
+   wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    10 s
+   wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    119 s
    cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    276 s
                     and invariants
    cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29      179 s
@@ -169,7 +169,7 @@ Results
    ===============  ========================  ===============  =======================  ==========
 
 Run times are wall-clock times with one task at a time. The wear leveler times are from a later
-run that shared the machine with other jobs, in which the scheduler tasks took 304 s and 402 s, so
+run that shared the machine with other jobs, in which the scheduler tasks took 731 s and 771 s, so
 they are upper figures. The cover task shows that the assumptions leave the interesting runs
 possible: a phase that is reported done after at least two pulses, one of whose groups ended
 inside a chunk.
@@ -190,7 +190,13 @@ Left out
   which the top-level tests check.
 
 A fault planted in the translation (the gap compare taking ``>`` in place of ``>=``) makes the map
-task fail.
+task fail. A retirement that stores spare SPARE_PTR + k in place of SPARE_PTR + k - 1 leaves the
+table task unproven: its induction step fails on the spare-below-SPARE_PTR assertion.
+
+The lowest invalid entry was first written as ``~valid & (valid + 1)``. With that form the table
+task's induction produced a step in which two entries took the same retirement, which the
+expression cannot give, so it was rewritten as a prefix chain of the valid bits and the task
+proves. We did not find out which step of the flow mistranslated it.
 
 Properties in simulation
 ------------------------
