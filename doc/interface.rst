@@ -155,12 +155,20 @@ same cycle. The AW is registered and reaches the line buffer in the next cycle, 
 an entry for the same line whose job has not started or opens a free entry. While neither is possible
 it waits in the register.
 
-For a clean line, with no R backpressure, the first R beat of a read comes tSENSE+5 cycles after
-the AR handshake, for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
+For a clean line, with no R backpressure and with ``mac_ready`` high whenever the controller
+raises ``mac_cmd_valid``, the first R beat of a read comes tSENSE+5 cycles after the AR handshake,
+for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
 while that is at least 8, and every 8 cycles below, which keeps R busy at least 80% of the time
 (see `Targets`_). Reads that need the BCH solver take longer and can complete after later clean
 reads of other IDs. Such a late line, a line-buffer hit or an error burst can delay the first beat
 of clean reads accepted before it, but not of those accepted after it.
+
+These latency figures, and the targets that rest on them, hold only while the macro has
+``mac_ready`` high when a command is raised. When the macro holds a read's sense back, the first
+beat of that read comes later by the cycles the sense was held, and the R window of that read moves
+with it. No read is accepted while its sense could not be taken, and reads accepted later are
+paced behind the moved window, so every read still returns its data (or SLVERR) with no beat lost,
+repeated or sent early.
 
 APB4 register port
 ------------------
@@ -235,10 +243,20 @@ and never while current flows. A reset clears the request and the pulse enable a
 Macro port
 ----------
 
-The macro port drives one command at a time. A command is issued by holding ``mac_cmd_valid`` high
-for one cycle, with ``mac_cmd_op``, ``mac_cmd_row``, ``mac_cmd_refs``, ``mac_cmd_kind`` and
-``mac_cmd_mask``, and only in a cycle where ``mac_ready`` is high. ``mac_cmd_refs`` matters for
-senses and ``mac_cmd_kind`` and ``mac_cmd_mask`` for pulses.
+The macro port drives one command at a time. The controller raises ``mac_cmd_valid`` with
+``mac_cmd_op``, ``mac_cmd_row``, ``mac_cmd_refs``, ``mac_cmd_kind`` and ``mac_cmd_mask``, and the
+macro takes the command in the first cycle in which ``mac_cmd_valid`` and ``mac_ready`` are both
+high. Until then the controller keeps ``mac_cmd_valid`` high and every field unchanged, and in the
+cycle after it ``mac_cmd_valid`` is low. ``mac_cmd_refs`` matters for senses and ``mac_cmd_kind``
+and ``mac_cmd_mask`` for pulses. Every macro output of the controller comes from a flop, so no
+output depends on ``mac_ready`` in the same cycle. The timing below counts from cycle c, the cycle
+in which the command is taken.
+
+The controller raises ``mac_cmd_valid`` only when the macro will be ready by the rules below, so
+with ``mac_ready`` high at those times every command is taken in its first valid cycle. A macro
+that holds ``mac_ready`` low longer (its own reset, power-up or any other ready-low window)
+delays the command by the cycles it holds it, and everything timed from the command moves with
+it.
 
 Sense
   A sense command in cycle c gives valid ``mac_levels`` in cycle c+tSENSE, where tSENSE is
@@ -516,19 +534,25 @@ one host program job. The job runs these steps:
 6. Partial-SET steps. Cells whose target is an intermediate level and which still read at a higher
    resistance get a partial-SET step and a verify, for up to PSET_MAX steps. A cell that overshoots
    to a lower resistance than its target goes back through one RESET pulse.
-7. Subblock flip. Cells still off target are stuck. Subblock j is flipped when, among its stuck
-   cells, more have a wrong even bit than would have a wrong even bit after inverting the
-   subblock. If any flag is set the line is encoded again with those flags and a second
-   differential write (steps 4 to 6) runs from the levels of the last verify. There is no third
-   write.
-8. Residual check. The residual stuck cells are counted per half: a stuck cell counts for the odd
-   half when its odd bit is wrong and for the even half when its even bit is wrong, and pad bits
-   do not count. The count is over the retirement limit when the odd count exceeds
-   PV_LIMITS.RETIRE_ODD or the even count exceeds PV_LIMITS.RETIRE_EVEN. Then, if a spare is left
-   and fewer than two reruns were used, the job retires the slot and reruns on the spare (see
-   `Retirement`_). Otherwise the job completes. It sets the WRITE_FAIL cause when it was over the
+7. Subblock flip. Cells still off target on either verify sense are stuck, and a stuck cell is
+   judged by the sense that differs from its target. Subblock j (cells 32j to 32j+31) is flipped
+   when, among its stuck cells, more have a wrong even bit than would have a wrong even bit after
+   inverting the subblock (the new target of a cell holding data bits (odd, even) is the Gray
+   level of (odd, not even)). A cell stuck at its old target is not stuck here, and after the flip
+   it stays as a residual stuck cell. If any flag is set the line is encoded again with those
+   flags and a second differential write (steps 4 to 6, without a new pre-read) runs from the
+   levels of the last verify, so a cell already at its new target is never pulsed. There is no
+   third write.
+8. Residual check. The residual stuck cells of the last verify are counted per half: a stuck cell
+   counts for the odd half when its odd bit is wrong (cells 0 to 274) and for the even half when
+   its even bit is wrong (cells 0 to 273 at t=2, 0 to 291 at t=4), so pad bits do not count. The
+   count is over the retirement limit when the odd count exceeds PV_LIMITS.RETIRE_ODD or the even
+   count exceeds PV_LIMITS.RETIRE_EVEN. Then, if a spare is left and fewer than two reruns were
+   used, the job reruns steps 2 to 8 on the spare (see `Retirement`_), with the same line and no
+   new source read. Otherwise the job completes. It sets the WRITE_FAIL cause when it was over the
    limit, and its writes get B SLVERR when the residual exceeds what the code corrects (more than
-   one odd bit, or more than t even bits), else OKAY.
+   one odd bit, or more than t even bits), else OKAY. A job whose last program ended with residual
+   stuck cells puts one entry into the residual log, with the counts and flags of that program.
 9. Completion. The region's program count is incremented, the gap-move count advances, the line
    buffer entry is freed and the B responses of every write merged into the entry are released
    (subject to MAP_SYNC, see `Map persistence`_).

@@ -127,6 +127,7 @@ module lzf_pcmc
   lb_line_t lb_pv_line;
   lb_fill_t pv_lb_fill;
   job_done_t pv_job_done;
+  logic [LB_ENTRIES-1:0] lb_wr_held;
   logic lb_empty;
 
   // Arbiter, translation and references
@@ -152,6 +153,8 @@ module lzf_pcmc
   logic mp_cs_pulse_ready;
   logic mp_cs_pulse_done;
   sense_res_t mp_sense;
+  logic mp_rd_stall;
+  rd_slot_t mp_rd_stall_slot;
   logic mp_idle;
 
   // Codec
@@ -205,9 +208,6 @@ module lzf_pcmc
   slot_t wl_scrub_gap;
 
   // Nets whose driving unit is not in this block yet
-  assign pv_job_result = '0;
-  assign pv_line_event = '0;
-  assign pv_resid_event = '0;
   assign scrub_arb_patrol = '0;
   assign scrub_wl_region = '0;
   assign scrub_ref_age = '0;
@@ -283,6 +283,9 @@ module lzf_pcmc
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
       .dec_rd_res_i      (dec_res),
+      .mp_rd_stall_i     (mp_rd_stall),
+      .mp_rd_stall_slot_i(mp_rd_stall_slot),
+      .pv_rd_line_event_i(pv_line_event),
       .rd_tel_event_o    (rd_tel_event),
       .rd_idle_o         (rd_idle)
   );
@@ -319,12 +322,14 @@ module lzf_pcmc
       .wr_lb_beat_strb_o (wr_lb_beat_strb),
       .wr_lb_beat_last_o (wr_lb_beat_last),
       .job_done_i        (pv_job_done),
+      .lb_wr_held_i      (lb_wr_held),
       .wr_idle_o         (wr_idle)
   );
 
   lzf_line_buf u_line_buf (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .cfg_i             (cfg),
       .rd_lb_acc_la_i    (rd_lb_acc_la),
       .lb_rd_acc_hit_o   (lb_rd_acc_hit),
       .lb_rd_acc_line_o  (lb_rd_acc_line),
@@ -349,6 +354,8 @@ module lzf_pcmc
       .lb_pv_line_o      (lb_pv_line),
       .pv_lb_fill_i      (pv_lb_fill),
       .job_done_i        (pv_job_done),
+      .wl_lb_map_seq_i   (wl_map_seq),
+      .lb_wr_held_o      (lb_wr_held),
       .lb_empty_o        (lb_empty)
   );
 
@@ -449,6 +456,8 @@ module lzf_pcmc
       .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
       .mp_sense_o         (mp_sense),
+      .mp_rd_stall_o      (mp_rd_stall),
+      .mp_rd_stall_slot_o (mp_rd_stall_slot),
       .mac_cmd_valid      (mac_cmd_valid),
       .mac_cmd_op         (mac_cmd_op),
       .mac_cmd_row        (mac_cmd_row),
@@ -485,6 +494,7 @@ module lzf_pcmc
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
       .arb_pv_job_i       (arb_pv_job),
+      .wl_pv_spare_ptr_i  (wl_pv_spare_ptr),
       .pv_arb_done_o      (pv_arb_done),
       .pv_lb_rd_entry_o   (pv_lb_rd_entry),
       .lb_pv_line_i       (lb_pv_line),
@@ -503,6 +513,9 @@ module lzf_pcmc
       .cs_pv_phase_done_i (cs_pv_phase_done),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
+      .pv_job_result_o    (pv_job_result),
+      .pv_line_event_o    (pv_line_event),
+      .pv_resid_event_o   (pv_resid_event),
       .pv_idle_o          (pv_idle)
   );
 
@@ -529,10 +542,7 @@ module lzf_pcmc
   // Nets whose reading unit is not in this block yet
   logic unused_pending;
   assign unused_pending = ^{
-      pv_job_result,
-      pv_line_event,
       pv_resid_event,
-      wl_pv_spare_ptr,
       arb_scrub_patrol_ack,
       scrub_ref_age,
       scrub_tel_uncorr,
