@@ -13,6 +13,8 @@ dv/chk/lzf_flip_chk.sv
 dv/chk/lzf_ram_chk.sv
 dv/chk/lzf_reg_chk.sv
 dv/chk/lzf_regs_chk.sv
+dv/chk/lzf_telemetry_chk.sv
+dv/chk/lzf_pwr_mgr_chk.sv
 dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_wear_lvl_chk.sv
 dv/chk/lzf_arb_bind.sv
@@ -24,4 +26,6 @@ dv/chk/lzf_macro_port_bind.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_pv_bind.sv
 dv/chk/lzf_regs_bind.sv
+dv/chk/lzf_telemetry_bind.sv
+dv/chk/lzf_pwr_mgr_bind.sv
 dv/chk/lzf_wear_lvl_bind.sv
