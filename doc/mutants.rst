@@ -21,10 +21,12 @@ add rows, and a row leaves the table only when it does not build or its line is 
 Units and rows
 --------------
 
-The 15 units of the architecture each get two rows. Eleven have RTL and 22 rows. The subblock
-flip engine, scrub and refresh, the power manager and telemetry have no RTL yet and so no rows.
-The telemetry counters, interrupt causes and error log currently sit in the register file and are
-covered by its rows.
+The 15 units of the architecture each get two rows, 30 in all, and every unit now has RTL and
+its rows in CI. The telemetry counters, causes and logs moved from the register file into their
+own unit after the register file's rows were drawn, so row 24 of the register file names a line
+that now sits in ``lzf_telemetry.sv``. A row names the test that must catch it, which is the
+unit's test target unless the row says otherwise (row 33, a spare-pointer check of the wear
+leveler, is caught by the register testbench, which holds the wear leveler's register port).
 
 Rows that left the table:
 
@@ -43,6 +45,11 @@ Rows that left the table:
      - Its line (the write-error sum) now names the reference unit's own write error, since the
        region program counts and ages became writable map registers. Row 24 was drawn in its
        place (``draw.sh regs lzf-regs-2 control``).
+   * - 12
+     - wear leveler
+     - Its line (the constant that held the map still before line jobs could change it) went
+       when job completions began to change the map. Row 33 was drawn in its place
+       (``draw.sh wear_lvl lzf-wear_lvl-2 data``).
 
 Results
 -------
