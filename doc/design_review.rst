@@ -97,7 +97,7 @@ also on the known-issues list.
        the bad line left at t=2.
      - scrub_uncorr (logged, left, the patrol goes on), scrub_age_refresh (a rewrite-all pass
        completes past an uncorrectable line and AGE2 saturates at 0xFFFF), migrate_mixed (the
-       migration completes with the bad line left at t=2); they fail until the patrol lands
+       migration completes with the bad line left at t=2)
    * - R11
      - At a raw bit error rate of 1.55e-3 about 35% of lines need the solver. A corrected read
        nine cycles behind another waits for its Chien search and misses tSENSE+36 at t=2, and
@@ -132,7 +132,7 @@ also on the known-issues list.
        pass rewrites every line of the region, and at the end of that pass the age is set to the
        time since the pass began. Other passes leave the age alone.
      - scrub_age_refresh (a region in bucket 3 is rewritten whole and its age restarts, a region in
-       bucket 2 keeps its age); it fails until the patrol lands
+       bucket 2 keeps its age)
    * - S2
      - A program held for MAP_ACK still counts as ready, so READ_RUN_LIMIT or the full-buffer rule
        stops reads, and the interrupt handler that would write MAP_ACK cannot be fetched from
@@ -148,7 +148,7 @@ also on the known-issues list.
        can be written only when no job is running (BUSY clear).
      - tb_regs (map writes refused while BUSY or HOST_EN is set); scrub_host_en_clear (no macro
        command with HOST_EN clear and the patrol unpaused after a reset, a map write refused during
-       a save job, no restore until HOST_EN is set), which fails until the patrol lands
+       a save job, no restore until HOST_EN is set)
    * - S4
      - A write whose program retires its row is acknowledged before software has saved the new
        retirement entry. A reset then brings back the old map and the acknowledged write is lost.
@@ -174,4 +174,4 @@ also on the known-issues list.
        that software saves). Only then is the slot rewritten in place, and after a reset the
        restored record makes the block copy the line back before anything else.
      - rewrite_reset (reset between save and restore, and in the restore), write_during_rewrite,
-       scrub_refresh_bits (save and restore order); they fail until in-place rewrites land
+       scrub_refresh_bits (save and restore order)

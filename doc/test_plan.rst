@@ -824,6 +824,13 @@ on seeds that are not in the CI list. ``rand_traffic`` also ran with ``+OPS=3000
      - 1 to 4
      - 3 of 4
      - seed 1 (case 4)
+   * - scrub_patrol, scrub_refresh_bits, scrub_uncorr, scrub_age_refresh, scrub_host_en_clear,
+       scrub_host_latency, migrate_mixed, migrate_by_wear, rewrite_reset, write_during_rewrite,
+       rand_scrub
+     - 1 to 3 (write_during_rewrite after the change of case 6), and scrub_patrol 9 with
+       ``+FULL_PASS``
+     - 34 of 34
+     -
 
 Cases found:
 
@@ -856,6 +863,10 @@ Cases found:
    stopped as soon as the traffic tasks had issued their requests, and a move after that held the
    open writes under ``MAP_SYNC`` for good. The test was at fault, and the keeper now runs until the
    traffic has drained.
+#. write_during_rewrite at first held its half-line write for good. It acknowledged the save job's
+   map change and waited for the write's B before acknowledging the restore's, but the restore's
+   clear of REWRITE is a map change too, and under ``MAP_SYNC`` it holds the program until
+   ``MAP_ACK`` covers it. The test was at fault, and it now acknowledges the restore first.
 
 During the soak itself no failure was traced to the design.
 
