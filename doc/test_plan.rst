@@ -631,8 +631,8 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
      - S3
    * - scrub_host_latency
      - 200 reads of clean lines at random times while the patrol runs (``SCRUB_IDLE`` 4)
-     - first beat within tSENSE+5 of the handshake; AR accepted within 40 cycles, also behind a
-       patrol sense (at least 10 such reads)
+     - first beat within tSENSE+5 of the handshake; AR accepted within tSENSE+40 cycles of
+       ARVALID, also behind a patrol visit of a t=2 line (at least 10 such reads)
      -
    * - migrate_mixed
      - region 0 named for migration; lines at t=2 and an uncorrectable line; midway through the

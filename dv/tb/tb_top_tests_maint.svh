@@ -1572,9 +1572,9 @@ endtask
 // scrub_host_latency: reads of clean lines at random times while the patrol
 // runs with SCRUB_IDLE 4 over clean lines, no ladder and no refresh. A read
 // offered while a visit holds the macro waits for that visit only: its AR
-// is accepted within tSENSE+56 cycles of ARVALID (the specification's bound
-// for a visit that does not rewrite), and its first beat comes within
-// tSENSE+5 of the handshake like any clean read.
+// is accepted within tSENSE+40 cycles of ARVALID (the specification's bound
+// for a visit of a t=2 line that does not rewrite), and its first beat
+// comes within tSENSE+5 of the handshake like any clean read.
 task automatic test_scrub_host_latency();
   int lines[$];
   int during = 0;
@@ -1583,7 +1583,7 @@ task automatic test_scrub_host_latency();
   longint latency;
   longint unsigned offered;
   longint offered_ps;
-  int bound = t_sense + 56;
+  int bound = t_sense + 40;
   lzf_axi_txn txn;
 
   scrub_config(0, 4, 0);
