@@ -50,6 +50,13 @@ Rows that left the table:
      - Its line (the constant that held the map still before line jobs could change it) went
        when job completions began to change the map. Row 33 was drawn in its place
        (``draw.sh wear_lvl lzf-wear_lvl-2 data``).
+   * - 3, 4
+     - operation arbiter
+     - Their lines (the free-macro condition and the picked job's LA) were rewritten when the
+       arbiter learned the maintenance grants. Rows 34 and 35 were drawn in their place. Every
+       statement of the new arbiter mentions control state, so the data draw found no line and
+       both new rows are control rows (``draw.sh op_arb lzf-op_arb-2 control`` and
+       ``draw.sh op_arb lzf-op_arb-3 control``).
 
 Results
 -------
