@@ -433,8 +433,8 @@ first priority for the macro once the host program that made it due has complete
 GAP greater than 0 copies slot GAP-1 to slot GAP and then decrements GAP. A move with GAP equal to
 0 copies slot 32,768 to slot 0, sets GAP to 32,768 and increments START (mod 32,768). The copy
 senses and decodes the source with the retry ladder and programs the destination, encoded in the
-destination region's format. A source that stays uncorrectable is copied as its sensed levels,
-not re-encoded, so it stays detectably bad. GAP and START change when the move completes, in one
+destination region's format. A source that stays uncorrectable is copied as the levels sensed at
+its last ladder step, not re-encoded, so it stays detectably bad. GAP and START change when the move completes, in one
 map change. No gap move starts while HOST_EN is clear or a REWRITE record is valid. No grant is
 decided in the cycle in which a move completes, so every later translation uses the new START and
 GAP.
@@ -602,7 +602,12 @@ The restore job becomes ready when the save job completes, and with MAP_SYNC set
 MAP_ACK covers the save job's map change, so that software has saved the REWRITE record before any
 pulse reaches slot S. It then has the first priority for the macro, ahead of host programs and gap
 moves. A host write to the line of slot S that arrives in between waits in the line buffer and is
-programmed after the restore job.
+programmed after the restore job. SCRUB_PAUSE stops new patrol visits but not a pending restore
+job, which runs whenever HOST_EN is set. The restore clears REWRITE.VALID and leaves
+REWRITE.SLOT as it was.
+
+Every program of a row counts for the region of the slot it programs, and a save programs the gap
+row, so each save advances the program count (PCOUNTn) of the gap slot's region by one.
 
 After a reset, software restores the map including REWRITE. When HOST_EN is set while
 REWRITE.VALID is set, the block runs the restore job before any other use of the macro, which
@@ -676,7 +681,7 @@ Scrub, refresh and migration
 ----------------------------
 
 The patrol visits every slot except the gap slot, in increasing slot order, and starts again at
-slot 0 after slot 32,768. Each visit reaches the slot's row through the translation, so a retired
+slot 0 after slot 32,768. After a reset it starts at slot 0. Each visit reaches the slot's row through the translation, so a retired
 slot is visited at its spare. When the slot that the patrol is about to visit is the gap, or
 becomes the gap through a gap move before its visit has started, the patrol skips it and goes on
 with the next slot. A gap move that passes the patrol can therefore make it skip a line or visit
