@@ -161,6 +161,14 @@ module lzf_macro_model
   int unsigned stall_left = 0;
   int unsigned stall_windows = 0;
 
+  // Power-up: ready returns pwrup_ready cycles after power-down falls (-1 follows t_pwrup), and
+  // the first command after the fall is checked against t_pwrup on its own, so that a test can
+  // give ready back early and still catch a controller that does not count T_PWRUP
+  int pwrup_ready = -1;
+  bit pwrup_pending = 1'b0;
+  longint unsigned pwrup_fall_cycle = 0;
+  int unsigned pwrup_gap = 0;
+
   // Statistics
   int unsigned error_count = 0;
   int unsigned aborted_count = 0;
@@ -303,6 +311,15 @@ module lzf_macro_model
     return stall_windows;
   endfunction
 
+  function automatic void set_pwrup_ready(input int cycles);
+    pwrup_ready = cycles;
+  endfunction
+
+  // Cycles from the last fall of power-down to the first command after it
+  function automatic int unsigned last_pwrup_gap();
+    return pwrup_gap;
+  endfunction
+
   initial begin
     string stall_arg;
     int unsigned percent;
@@ -401,6 +418,7 @@ module lzf_macro_model
       width_flagged <= 1'b0;
       stall_left <= 0;
       cmd_waiting <= 1'b0;
+      pwrup_pending <= 1'b0;
     end else begin
       // Ready-low windows
       if (stall_left != 0) stall_left <= stall_left - 1;
@@ -424,8 +442,13 @@ module lzf_macro_model
       down_q <= (mac_power_down === 1'b1);
       if (mac_power_down === 1'b1 && state != ST_IDLE)
         protocol_error("power-down during an operation");
-      if (mac_power_down !== 1'b1 && down_q) pwrup_left <= (t_pwrup == 0) ? 0 : t_pwrup - 1;
-      else if (pwrup_left != 0) pwrup_left <= pwrup_left - 1;
+      if (mac_power_down !== 1'b1 && down_q) begin
+        int unsigned ready_after;
+        ready_after = (pwrup_ready < 0) ? t_pwrup : pwrup_ready;
+        pwrup_left <= (ready_after == 0) ? 0 : ready_after - 1;
+        pwrup_pending <= 1'b1;
+        pwrup_fall_cycle <= cycle_count;
+      end else if (pwrup_left != 0) pwrup_left <= pwrup_left - 1;
 
       // Operation in progress
       case (state)
@@ -457,6 +480,11 @@ module lzf_macro_model
       endcase
 
       // New command
+      if (mac_cmd_valid === 1'b1 && mac_ready && mac_power_down !== 1'b1 && !down_q && pwrup_pending)
+      begin
+        pwrup_pending <= 1'b0;
+        pwrup_gap <= int'(cycle_count - pwrup_fall_cycle);
+      end
       if (mac_cmd_valid !== 1'b0) begin
         if (mac_cmd_valid !== 1'b1) protocol_error("command valid unknown");
         else if (mac_power_down === 1'b1 || down_q) protocol_error("command while powered down");
