@@ -21,7 +21,7 @@ ci:
 	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-py elab model clean \
+.PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -68,6 +68,10 @@ test-units: $(addprefix test-,$(UNIT_TESTS))
 # The error-rate test judges its counts with SciPy from the same environment
 test-top: $(VENV)/done
 	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/top_tests.txt
+
+# More seeds of the random, race and power tests, outside CI, three at a time
+test-long: $(VENV)/done
+	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/long_tests.txt 3
 
 # Deliberate test bugs of the units whose tests pass
 mutants:

@@ -168,7 +168,13 @@ and counted but does not fail the test, which is how the self-test proves that e
 * ``mac_pulse_en`` not raised in the cycle after a pulse command;
 * ``mac_pulse_en`` held longer than the width of the kind (T_RESET, T_SET, T_PSET);
 * ``mac_pulse_en`` held for fewer cycles than the minimum of the kind;
-* ``mac_power_down`` raised while a sense or pulse is in progress.
+* ``mac_power_down`` raised while a sense or pulse is in progress;
+* the first command after ``mac_power_down`` falls, taken fewer than T_PWRUP cycles after the
+  fall.
+
+Ready comes back T_PWRUP cycles after power-down falls, so the last check fires only when a test
+gives ready back earlier with ``set_pwrup_ready``, which is how it proves that the controller
+counts T_PWRUP itself rather than only waiting for ready.
 
 A reset of the controller in mid-pulse drops the pulse enable early, which is a legal event for
 the controller but breaks the minimum width. A test that does this calls
@@ -222,6 +228,8 @@ means every row where noted.
    ``set_timing(sense, pwrup, reset_width, set_width, pset_width)``  follow TIMING0 and TIMING1
    ``set_min_widths(reset_width, set_width, pset_width)``            minimum pulse widths
    ``set_weights(reset_weight, set_weight, pset_weight)``            follow CUR_WEIGHT
+   ``set_pwrup_ready(int cycles)``                                   ready returns this long after power-down falls, -1 for T_PWRUP
+   ``int unsigned last_pwrup_gap()``                                 cycles from the last power-down fall to the next command
    ``set_expect_errors(bit on)``                                     count violations instead of failing
    ``set_abort_allowed(bit on)``                                     accept pulses cut short by a reset
    ``int unsigned errors()``                                         violations seen

@@ -438,6 +438,106 @@ references. A retry may sense a row that a program has just written, and a code 
 margin then reads many cells wrong, which the code can miscorrect into OKAY with wrong data (the
 reference decoder does the same).
 
+Retry races and macro stalls
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take the rule of the ordering table for a retry across a program, and a macro that
+holds ``mac_ready`` low while it is idle. Both controllers run the same stimulus on their own
+lines.
+
+.. list-table:: Retry race and macro stall tests
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - retry_race
+     - 4 to 8 ladder steps whose codes lie past VERIFY_LO or VERIFY_HI (r1 19 or 20 with r2 27
+       to 37, or r1 24 to 26 with r2 43 to 52) but between the level means, so a preloaded line
+       reads the same at every step; per round an odd-uncorrectable line, a read of it, and a
+       whole-line write issued 0 to 24 x (steps + 1) cycles after the read's first sense
+     - the codes of every sense of the row by the read follow the ladder, and the first sense
+       after a program of the row completed is at step 0; an OKAY read returns the new line;
+       rounds with a program between two attempts are counted, and a run with none fails
+   * - rand_mac_ready
+     - three phases of 250 random requests per controller with 8% error bursts, lines made
+       clean, correctable or odd-uncorrectable before each phase, two ladder steps inside the
+       verify references; both macro models open ready-low windows of 0 to 20 cycles in 3% to
+       17% of their idle cycles (``+MAC_READY_STALL`` overrides)
+     - no transaction open for 20,000 cycles without a completion; a command that waits for
+       ``mac_ready`` keeps ``mac_cmd_valid`` and its fields until it is taken (checked at the pins
+       in every test, and by the macro model)
+
+The ladder codes of retry_race are chosen so that only a fresh row misreads. A preloaded cell
+sits at the mean of its level, and every code lies between two means, so the old line shows the
+same two odd errors at every step. A programmed cell is spread inside its verify band, and codes
+past the band cut through it: r1 at 24 to 26 reads a few percent to a third of the level-01
+cells as 10 (odd bit), and r2 at 43 to 52 reads part of the RESET cells as 01 (even bit). An
+odd half with three or more such errors is miscorrected about half the time. On a design that
+keeps the ladder step across the program, seed 1 shows both the stale step and OKAY reads with
+wrong data.
+
+Power states
+~~~~~~~~~~~~
+
+Light sleep is not visible at the pins, so the tests that need to know when the block sleeps set
+PD_EN and take the rise of ``mac_power_down`` as the entry. A port monitor follows, in every test,
+the open AXI transactions and the last busy cycle (AR or AW valid, a transaction open, a macro
+command, a pulse or a current request) and checks:
+
+* ``mac_power_down`` rises only with no transaction open, no request and no pulse, and at least
+  SLEEP_IDLE cycles after the last busy cycle;
+* while it is high there is no macro command, no pulse and no AR, AW or W handshake;
+* the first command taken after it falls (also by a reset) comes at least T_PWRUP cycles later,
+  with ``mac_ready`` high, and the macro model checks the same against its own T_PWRUP even when
+  the test gives ready back early (``set_pwrup_ready``);
+* it falls in the instant of a reset.
+
+.. list-table:: Power state tests
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - sleep_during_verify
+     - a whole-line write; SLEEP_EN and PD_EN set at the first verify sense after its first
+       pulses; SLEEP_IDLE 48, 16, 200 and 100; then a read of the line
+     - power-down after the B response, within SLEEP_IDLE plus 8 cycles of the last busy cycle;
+       the read wakes the block and returns the new line
+   * - sleep_wake_ar, sleep_wake_aw
+     - SLEEP_IDLE 32; light sleep and power-down in turn, T_PWRUP 16, 40, 5 and 24 with the
+       macro ready after 16, 3, 30 and 24 cycles; a read (or a write, with W early at times)
+       0 to 40 cycles after the entry
+     - no AR (AW) handshake in the first cycle of ARVALID (AWVALID); for reads the first beat
+       within tSENSE+5 of the handshake; wake and response times are printed
+   * - power_down_pwrup
+     - SLEEP_IDLE 20, PD_EN; T_PWRUP 16, 60, 2, 0 and 33 with the macro ready after 16, 4, 25, 6
+       and 33 cycles; 20 to 220 quiet cycles powered down, then a wake by AR, by AW or by
+       clearing SLEEP_EN
+     - power-down stays high while nothing happens, falls after SLEEP_EN is cleared, and the
+       first command waits for both T_PWRUP and ready
+   * - sleep_patrol_wake
+     - patrol on, SCRUB_IDLE 400, SLEEP_IDLE 40, PD_EN, no traffic for 3,200 cycles
+     - at least three power-downs each ended by a patrol command within 200 cycles of the fall
+   * - sleep_apb
+     - EPOCH_SHIFT 6, powered down; 20 rounds of register reads and writes (a refused START
+       write among them), then 20 epochs asleep
+     - no wake, every read and every non-map write done in its first access cycle, AGE0 to
+       AGE3 advance by the elapsed epochs within one
+   * - reset_in_sleep
+     - each controller reset in light sleep and while powered down, with a non-default map
+     - as reset_mid_traffic: an AR and an AW valid in the first cycle after the reset get
+       SLVERR, the map is restored and every line reads back
+   * - idle_activity
+     - (above) rerun as the clock gates land
+     -
+
+The power manager and the patrol are being built, so these tests are in
+``dv/tb/known_failing.txt`` until they land. ``make test-long`` runs more seeds of the tests
+of this section and of the retry and stall tests (``dv/tb/long_tests.txt``), three at a time.
+
 Cover points
 ------------
 
@@ -613,7 +713,7 @@ Not covered
 
 These parts of the specification have no top-level test yet: retirement and spares (R9), the
 patrol, refresh, migration and in-place rewrite (R10, S1, S6), a retry that succeeds at a later
-ladder step, power states, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
+ladder step, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where a test tells it (map_busy), so
 the other tests write the map only when the block is idle.
 
 Planned tests for parts not yet built

@@ -25,6 +25,7 @@ longint unsigned pwr_last_command[INSTANCES];
 longint unsigned pwr_last_verify[INSTANCES];
 int pwr_last_verify_row[INSTANCES] = '{-1, -1};
 int unsigned pwr_commands_down[INSTANCES];
+longint unsigned pwr_ctrl_written[INSTANCES];
 
 // Handshake timing of the next AR or AW after a probe is armed: first cycle of the valid, the
 // handshake, and the first R beat or the B response
@@ -208,6 +209,7 @@ task automatic pwr_set_ctrl(input int inst, input bit sleep, input bit power_dow
   write_reg(inst, REG_CTRL, CTRL_HOST_EN | (map_sync[inst] ? CTRL_MAP_SYNC : 0) |
             (scrub_pause ? CTRL_SCRUB_PAUSE : 0) | (sleep ? PWR_CTRL_SLEEP_EN : 0) |
             (power_down ? PWR_CTRL_PD_EN : 0));
+  pwr_ctrl_written[inst] = cycle;
 endtask
 
 task automatic pwr_set_sleep_idle(input int inst, input int cycles);
@@ -243,10 +245,12 @@ task automatic pwr_wait_down(input int inst, input int limit, input string what,
   end
 endtask
 
-// Light sleep cannot be seen at the pins without power-down, so we wait past SLEEP_IDLE with the
-// block left alone
+// Light sleep cannot be seen at the pins without power-down, so we wait past SLEEP_IDLE idle
+// cycles counted from the later of the last activity and the CTRL write
 task automatic pwr_wait_light_sleep(input int inst);
-  while (cycle < pwr_last_busy[inst] + pwr_sleep_idle[inst] + 2 * PWR_ENTRY_SLACK) @(posedge clk);
+  longint unsigned from;
+  from = pwr_last_busy[inst] > pwr_ctrl_written[inst] ? pwr_last_busy[inst] : pwr_ctrl_written[inst];
+  while (cycle < from + pwr_sleep_idle[inst] + 2 * PWR_ENTRY_SLACK) @(posedge clk);
 endtask
 
 function automatic int pwr_line(input int inst, input int k);
@@ -439,7 +443,6 @@ task automatic pwrup_instance(input int inst);
     pwr_set_pwrup(inst, pwrups[round/3], readies[round/3]);
     pwr_set_ctrl(inst, 1'b1, 1'b1);
     pwr_wait_down(inst, 1000, "power_down_pwrup", seen);
-    if (!seen) continue;
 
     // Nothing wakes a quiet block
     idle = 20 + $urandom % 200;
@@ -568,7 +571,6 @@ task automatic sleep_apb_instance(input int inst);
   pwr_set_sleep_idle(inst, 24);
   pwr_set_ctrl(inst, 1'b1, 1'b1);
   pwr_wait_down(inst, 1000, "sleep_apb", seen);
-  if (!seen) return;
   falls = pwr_down_falls[inst];
   pwr_apb_check[inst] = 1'b1;
   read_before = cycle;
@@ -590,7 +592,7 @@ task automatic sleep_apb_instance(input int inst);
   read_after = cycle;
   for (int r = 0; r < 4; r++) read_reg(inst, REG_AGE0 + 4 * r, ages_after[r]);
   pwr_apb_check[inst] = 1'b0;
-  if (pwr_down_falls[inst] != falls || mac_power_down[inst] !== 1'b1) begin
+  if (seen && (pwr_down_falls[inst] != falls || mac_power_down[inst] !== 1'b1)) begin
     report_error($sformatf("instance %0d: sleep_apb: register accesses woke the block", inst));
   end
   for (int r = 0; r < 4; r++) begin
