@@ -86,27 +86,34 @@ task automatic retry_race_instance(input int inst, input int rounds);
   ref_set_t refs[$];
   string text = "";
   write_reg(inst, REG_LADDER_STEPS, steps);
+  // Every step gets its own codes, so a sense tells its step
+  refs.push_back(READ_REFS);
   for (int k = 0; k < steps; k++) begin
     int codes[3];
     int step_offsets[3];
-    codes[0] = 17 + $urandom % 2;
-    if ($urandom % 10 < 7) begin
-      // Above VERIFY_HI (r1 23, r2 42), below the means of levels 01 and 00
-      codes[1] = 24 + $urandom % 3;
-      codes[2] = 43 + $urandom % 10;
-    end else begin
-      // Below VERIFY_LO (r1 21, r2 38), above the means of levels 10 and 01
-      codes[1] = 19 + $urandom % 2;
-      codes[2] = 27 + $urandom % 11;
-    end
+    ref_set_t step_refs;
+    do begin
+      codes[0] = 17 + $urandom % 2;
+      if ($urandom % 10 < 7) begin
+        // Above VERIFY_HI (r1 23, r2 42), below the means of levels 01 and 00
+        codes[1] = 24 + $urandom % 3;
+        codes[2] = 43 + $urandom % 10;
+      end else begin
+        // Below VERIFY_LO (r1 21, r2 38), above the means of levels 10 and 01
+        codes[1] = 19 + $urandom % 2;
+        codes[2] = 27 + $urandom % 11;
+      end
+      step_refs = '{r2: 6'(codes[2]), r1: 6'(codes[1]), r0: 6'(codes[0])};
+    end while (step_refs inside {refs});
     step_offsets[0] = codes[0] - int'(READ_REFS.r0);
     step_offsets[1] = codes[1] - int'(READ_REFS.r1);
     step_offsets[2] = codes[2] - int'(READ_REFS.r2);
     offsets.push_back(step_offsets);
+    refs.push_back(step_refs);
     write_reg(inst, REG_LADDER0 + 4 * k, rty_ladder_word(step_offsets));
   end
   for (int k = 0; k <= steps; k++) begin
-    refs.push_back(rty_step_refs(READ_REFS, offsets, k));
+    if (refs[k] != rty_step_refs(READ_REFS, offsets, k)) report_error("retry_race: ladder codes");
     text = {text, " ", refs_text(refs[k])};
   end
   $display("retry_race: instance %0d: %0d steps, codes%s", inst, steps, text);
