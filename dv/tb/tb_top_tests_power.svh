@@ -272,6 +272,7 @@ task automatic pwr_check_ar_wake(input int inst, input lzf_axi_txn txn, input st
   int wake;
   int first_beat;
   axi[inst].wait_txn(txn, 20000);
+  @(posedge clk);
   if (pwr_ar_probe[inst].state != 3) begin
     report_error($sformatf("instance %0d: %s: the read did not complete", inst, what));
     return;
@@ -378,6 +379,8 @@ task automatic sleep_wake_instance(input int inst, input bit by_write);
       txn = write_line(inst, round, la, data);
       txn.w_early = $urandom % 2;
       axi[inst].wait_txn(txn, 20000);
+      // The probe samples the same edge as the bus model
+      @(posedge clk);
       if (pwr_aw_probe[inst].state != 3) begin
         report_error($sformatf("instance %0d: %s: the write did not complete", inst, what));
       end else begin
