@@ -510,14 +510,17 @@ command, a pulse or a current request) and checks:
      - SLEEP_IDLE 32; light sleep and power-down in turn, T_PWRUP 16, 40, 5 and 24 with the
        macro ready after 16, 3, 30 and 24 cycles; a read (or a write, with W early at times)
        0 to 40 cycles after the entry
-     - no AR (AW) handshake in the first cycle of ARVALID (AWVALID); for reads the first beat
-       within tSENSE+5 of the handshake; wake and response times are printed
+     - no AR (AW) handshake in the first cycle of ARVALID (AWVALID); power-down falls in the
+       cycle after the valid rises; for reads the first beat within tSENSE+5 of the handshake,
+       and within tSENSE+5 of the valid from light sleep or max(T_PWRUP, macro ready) + tSENSE + 6
+       from power-down; wake and response times are printed
    * - power_down_pwrup
-     - SLEEP_IDLE 20, PD_EN; T_PWRUP 16, 60, 2, 0 and 33 with the macro ready after 16, 4, 25, 6
-       and 33 cycles; 20 to 220 quiet cycles powered down, then a wake by AR, by AW or by
-       clearing SLEEP_EN
-     - power-down stays high while nothing happens, falls after SLEEP_EN is cleared, and the
-       first command waits for both T_PWRUP and ready
+     - SLEEP_IDLE 20, PD_EN set from Run or in light sleep; T_PWRUP 16, 60, 2, 0 and 33 with the
+       macro ready after 16, 4, 25, 6 and 33 cycles; 20 to 220 quiet cycles powered down, then a
+       wake by AR, by AW, by clearing SLEEP_EN or by clearing PD_EN
+     - power-down within 3 cycles of PD_EN set in light sleep, high while nothing happens, low
+       within 3 cycles of SLEEP_EN or PD_EN cleared and not again; the first command waits for
+       both T_PWRUP and ready
    * - sleep_patrol_wake
      - patrol on, SCRUB_IDLE 400, SLEEP_IDLE 40, PD_EN, no traffic for 3,200 cycles
      - at least three power-downs each ended by a patrol command within 200 cycles of the fall

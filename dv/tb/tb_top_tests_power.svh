@@ -266,9 +266,35 @@ task automatic pwr_lines(input int inst, input int count);
   end
 endtask
 
+// Wake-up timing: with the valid rising in sleeping cycle w, power-down falls in w+1, and the
+// first beat of a clean read comes by w+tSENSE+5 from light sleep and by
+// w+max(T_PWRUP, macro ready)+tSENSE+6 from power-down
+task automatic pwr_check_wake_timing(input int inst, input longint unsigned valid_at,
+                                     input longint unsigned beat_at, input bit power_down,
+                                     input int ready_after, input string what);
+  int limit;
+  if (power_down) begin
+    if (pwr_down_fall[inst] <= valid_at) begin
+      report_error($sformatf("instance %0d: %s: power-down did not fall after the valid rose", inst, what));
+    end else if (pwr_down_fall[inst] != valid_at + 1) begin
+      report_error($sformatf("instance %0d: %s: power-down fell %0d cycles after the valid rose, expected 1",
+                             inst, what, longint'(pwr_down_fall[inst]) - longint'(valid_at)));
+    end
+  end
+  if (beat_at == 0) return;
+  limit = power_down ? (ready_after > int'(pwr_t_pwrup[inst]) ? ready_after : int'(pwr_t_pwrup[inst])) +
+                       t_sense + 6 : t_sense + 5;
+  if (int'(beat_at - valid_at) > limit) begin
+    report_error($sformatf("instance %0d: %s: first R beat %0d cycles after ARVALID rose in %s, limit %0d",
+                           inst, what, beat_at - valid_at, power_down ? "power-down" : "light sleep",
+                           limit));
+  end
+endtask
+
 // Checks of one wake by an AR: no handshake in the first cycle of ARVALID while asleep, first
 // beat within tSENSE+5 of the handshake
-task automatic pwr_check_ar_wake(input int inst, input lzf_axi_txn txn, input string what);
+task automatic pwr_check_ar_wake(input int inst, input lzf_axi_txn txn, input string what,
+                                 input bit power_down = 1'b0, input int ready_after = 0);
   int wake;
   int first_beat;
   axi[inst].wait_txn(txn, 20000);
@@ -289,6 +315,8 @@ task automatic pwr_check_ar_wake(input int inst, input lzf_axi_txn txn, input st
     report_error($sformatf("instance %0d: %s: first R beat %0d cycles after the AR handshake, limit %0d",
                            inst, what, first_beat, t_sense + 5));
   end
+  pwr_check_wake_timing(inst, pwr_ar_probe[inst].valid_at, pwr_ar_probe[inst].response_at,
+                        power_down, ready_after, what);
   expect_read(txn, model_line(inst, txn.addr / 64), what);
 endtask
 
@@ -337,7 +365,7 @@ task automatic sleep_verify_instance(input int inst);
     if (write.bresp != RESP_OKAY) report_error("sleep_during_verify: write not OKAY");
     pwr_ar_probe[inst] = '{armed: 1'b1, default: 0};
     read = read_line(inst, 4 + round, la);
-    pwr_check_ar_wake(inst, read, "sleep_during_verify");
+    pwr_check_ar_wake(inst, read, "sleep_during_verify", 1'b1, pwr_t_pwrup[inst]);
     expect_read(read, data, "sleep_during_verify, read after the wake");
     pwr_set_ctrl(inst, 1'b0, 1'b0);
     wait_quiet(inst);
@@ -392,6 +420,7 @@ task automatic sleep_wake_instance(input int inst, input bit by_write);
           report_error($sformatf("instance %0d: %s: AW taken in the first cycle of AWVALID while asleep",
                                  inst, what));
         end
+        pwr_check_wake_timing(inst, pwr_aw_probe[inst].valid_at, 0, power_down, 0, what);
       end
       if (txn.bresp != RESP_OKAY) report_error($sformatf("instance %0d: %s: B not OKAY", inst, what));
       txn = read_line(inst, 8, la);
@@ -400,7 +429,8 @@ task automatic sleep_wake_instance(input int inst, input bit by_write);
     end else begin
       pwr_ar_probe[inst] = '{armed: 1'b1, default: 0};
       txn = read_line(inst, round, la);
-      pwr_check_ar_wake(inst, txn, what);
+      pwr_check_ar_wake(inst, txn, what, power_down,
+                        readies[round/2] < 0 ? pwrups[round/2] : readies[round/2]);
     end
     if (power_down && pwr_up_gaps[inst].size() != 0) begin
       $display("%s: instance %0d round %0d: first command %0d cycles after power-down fell (T_PWRUP %0d, macro ready after %0d)",
@@ -429,22 +459,39 @@ task automatic test_sleep_wake(input bit by_write);
   end
 endtask
 
-// power_down_pwrup: PD_EN, wakes by AR, AW and by clearing SLEEP_EN, with T_PWRUP of 0 to 60
-// and macros that come up before or after it; power-down stays high while nothing happens
+// power_down_pwrup: PD_EN, entered from Run or by setting PD_EN in light sleep; wakes by AR,
+// by AW, by clearing SLEEP_EN and by clearing PD_EN, with T_PWRUP of 0 to 60 and macros that come
+// up before or after it; power-down stays high while nothing happens
 task automatic pwrup_instance(input int inst);
   int pwrups[5] = '{PWR_T_PWRUP_RESET, 60, 2, 0, 33};
   int readies[5] = '{-1, 4, 25, 6, -1};
   pwr_set_sleep_idle(inst, 20);
-  for (int round = 0; round < 15; round++) begin
-    int kind = round % 3;
+  for (int round = 0; round < 20; round++) begin
+    int kind = round % 4;
     int la = traffic_lines[inst][round % traffic_lines[inst].size()];
+    int ready_after = readies[round/4] < 0 ? pwrups[round/4] : readies[round/4];
     int falls;
     int gaps;
     int idle;
     bit seen;
     lzf_axi_txn txn;
-    pwr_set_pwrup(inst, pwrups[round/3], readies[round/3]);
-    pwr_set_ctrl(inst, 1'b1, 1'b1);
+    pwr_set_pwrup(inst, pwrups[round/4], readies[round/4]);
+    if ($urandom % 2 == 0) begin
+      pwr_set_ctrl(inst, 1'b1, 1'b1);
+    end else begin
+      // Light sleep first; setting PD_EN then powers the macro down in the next cycle
+      pwr_set_ctrl(inst, 1'b1, 1'b0);
+      pwr_wait_light_sleep(inst);
+      if (mac_power_down[inst] !== 1'b0) begin
+        report_error($sformatf("instance %0d: power_down_pwrup: power-down with PD_EN clear", inst));
+      end
+      pwr_set_ctrl(inst, 1'b1, 1'b1);
+      wait_cycles(3);
+      if (mac_power_down[inst] !== 1'b1) begin
+        report_error($sformatf("instance %0d: power_down_pwrup: PD_EN set in light sleep, no power-down 3 cycles later",
+                               inst));
+      end
+    end
     pwr_wait_down(inst, 1000, "power_down_pwrup", seen);
 
     // Nothing wakes a quiet block
@@ -457,34 +504,46 @@ task automatic pwrup_instance(input int inst);
     gaps = pwr_up_gaps[inst].size();
     case (kind)
       0: begin
+        pwr_ar_probe[inst] = '{armed: 1'b1, default: 0};
         txn = read_line(inst, round, la);
-        axi[inst].wait_txn(txn, 20000);
-        expect_read(txn, model_line(inst, la), "power_down_pwrup, read");
+        pwr_check_ar_wake(inst, txn, "power_down_pwrup, read", 1'b1, ready_after);
       end
       1: begin
         line_t data = random_line();
+        pwr_aw_probe[inst] = '{armed: 1'b1, default: 0};
         txn = write_line(inst, round, la, data);
         axi[inst].wait_txn(txn, 20000);
+        @(posedge clk);
+        pwr_check_wake_timing(inst, pwr_aw_probe[inst].valid_at, 0, 1'b1, 0, "power_down_pwrup, write");
         if (txn.bresp != RESP_OKAY) report_error("power_down_pwrup: write not OKAY");
       end
       default: begin
-        pwr_set_ctrl(inst, 1'b0, 1'b1);
-        wait_cycles(5 + $urandom % 40);
+        // Clearing SLEEP_EN, or PD_EN, ends power-down; with PD_EN cleared the block goes back to
+        // light sleep once it has powered up and been quiet again
+        if (kind == 2) pwr_set_ctrl(inst, 1'b0, 1'b1);
+        else pwr_set_ctrl(inst, 1'b1, 1'b0);
+        wait_cycles(3);
         if (mac_power_down[inst] !== 1'b0) begin
-          report_error($sformatf("instance %0d: power_down_pwrup: power-down high after SLEEP_EN cleared", inst));
+          report_error($sformatf("instance %0d: power_down_pwrup: power-down high 3 cycles after %s was cleared",
+                                 inst, kind == 2 ? "SLEEP_EN" : "PD_EN"));
         end
+        wait_cycles(ready_after + $urandom % 40);
+        if (kind == 3) pwr_wait_light_sleep(inst);
         txn = read_line(inst, round, la);
         axi[inst].wait_txn(txn, 20000);
-        expect_read(txn, model_line(inst, la), "power_down_pwrup, read after SLEEP_EN cleared");
+        expect_read(txn, model_line(inst, la), "power_down_pwrup, read after the clear");
+        if (mac_power_down[inst] !== 1'b0) begin
+          report_error($sformatf("instance %0d: power_down_pwrup: power-down again with %s clear", inst,
+                                 kind == 2 ? "SLEEP_EN" : "PD_EN"));
+        end
       end
     endcase
     if (pwr_up_gaps[inst].size() == gaps) begin
       report_error($sformatf("instance %0d: power_down_pwrup: no command after the power-up", inst));
     end else begin
       $display("power_down_pwrup: instance %0d round %0d wake %0d: first command %0d cycles after power-down fell (T_PWRUP %0d, macro ready after %0d)",
-               inst, round, kind, pwr_up_gaps[inst][$], pwrups[round/3],
-               readies[round/3] < 0 ? pwrups[round/3] : readies[round/3]);
-      if (readies[round/3] >= 0 && pwr_up_gaps[inst][$] < readies[round/3]) begin
+               inst, round, kind, pwr_up_gaps[inst][$], pwrups[round/4], ready_after);
+      if (pwr_up_gaps[inst][$] < ready_after) begin
         report_error($sformatf("instance %0d: power_down_pwrup: command before the macro was ready", inst));
       end
     end

@@ -7,6 +7,7 @@ int unsigned rty_held_cycles[INSTANCES];
 
 for (genvar i = 0; i < INSTANCES; i++) begin : g_retry_hold
   logic waiting_q;
+  logic taken_q;
   logic [$bits(macro_op_e)+$bits(row_t)+$bits(ref_set_t)+$bits(pulse_kind_e)+CELLS-1:0] fields_q;
   always @(posedge clk) begin
     logic [$bits(macro_op_e)+$bits(row_t)+$bits(ref_set_t)+$bits(pulse_kind_e)+CELLS-1:0] fields;
@@ -24,6 +25,11 @@ for (genvar i = 0; i < INSTANCES; i++) begin : g_retry_hold
         waiting_q !== 1'b1) begin
       rty_held_commands[i]++;
     end
+    // Valid is low in the cycle after a command is taken
+    if (rst_n[i] === 1'b1 && taken_q === 1'b1 && mac_cmd_valid[i] !== 1'b0) begin
+      report_error($sformatf("instance %0d: mac_cmd_valid high in the cycle after a command was taken", i));
+    end
+    taken_q <= rst_n[i] === 1'b1 && mac_cmd_valid[i] === 1'b1 && mac_ready[i] === 1'b1;
     waiting_q <= rst_n[i] === 1'b1 && mac_cmd_valid[i] === 1'b1 && mac_ready[i] !== 1'b1;
     fields_q <= fields;
   end
