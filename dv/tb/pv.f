@@ -14,6 +14,8 @@ rtl/lzf_line_dec.sv
 rtl/lzf_macro_port.sv
 rtl/lzf_pv_popcount.sv
 rtl/lzf_pv_ladder.sv
+rtl/lzf_flip_eng.sv
+rtl/lzf_pv_job.sv
 rtl/lzf_pv_seq.sv
 rtl/lzf_cur_sched.sv
 dv/model/lzf_ref_codec_pkg.sv
@@ -31,6 +33,7 @@ dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_pv_chk.sv
+dv/chk/lzf_flip_chk.sv
 dv/chk/lzf_pv_bind.sv
 dv/chk/lzf_cur_chk.sv
 dv/chk/lzf_cur_bind.sv
