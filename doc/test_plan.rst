@@ -474,9 +474,9 @@ sits at the mean of its level, and every code lies between two means, so the old
 same two odd errors at every step. A programmed cell is spread inside its verify band, and codes
 past the band cut through it: r1 at 24 to 26 reads a few percent to a third of the level-01
 cells as 10 (odd bit), and r2 at 43 to 52 reads part of the RESET cells as 01 (even bit). An
-odd half with three or more such errors is miscorrected about half the time. On a design that
-keeps the ladder step across the program, seed 1 shows both the stale step and OKAY reads with
-wrong data.
+odd half with three or more such errors is miscorrected about half the time. On the RTL before the
+restart was built, which keeps the ladder step across the program, seeds 1 to 25 all showed the
+stale step, 4 to 13 times per seed, and 18 of them also OKAY reads with wrong data.
 
 Power states
 ~~~~~~~~~~~~
