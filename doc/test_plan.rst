@@ -476,7 +476,7 @@ past the band cut through it: r1 at 24 to 26 reads a few percent to a third of t
 cells as 10 (odd bit), and r2 at 43 to 52 reads part of the RESET cells as 01 (even bit). An
 odd half with three or more such errors is miscorrected about half the time. On the RTL before the
 restart was built, which keeps the ladder step across the program, seeds 1 to 25 all showed the
-stale step, 4 to 13 times per seed, and 18 of them also OKAY reads with wrong data.
+stale step, 5 to 13 times per seed, and 17 of them also OKAY reads with wrong data.
 
 Power states
 ~~~~~~~~~~~~
