@@ -18,17 +18,19 @@ Units
      - Module
      - Job
    * - Read front end
-     - ``lzf_axi_rd``
+     - ``lzf_axi_rd`` with ``lzf_axi_rd_pace``, ``lzf_axi_rd_out``
      - AR acceptance, 8 read slots, line-buffer lookups at acceptance and at grant, merge of the
-       copied bytes with the decoded line, retries, R per-ID order, telemetry events
+       copied bytes with the decoded line, retries, R room, R per-ID order, telemetry events
    * - Write front end
      - ``lzf_axi_wr``
      - AW and W acceptance, 4 write slots, line-buffer open one cycle after the AW handshake, beat
-       strobes narrowed to the address window, B per-ID order, B release on job completion
+       strobes narrowed to the address window, B per-ID order, B release on job completion or,
+       for a job that changed the map under MAP_SYNC, when the line buffer releases its entry
    * - Line buffer
      - ``lzf_line_buf``
      - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
-       ready job, full flag and the two read lookups
+       ready job, full flag and the two read lookups; entries held, still readable, until
+       MAP_ACK covers the map change of their job
    * - Age order
      - ``lzf_age_order``
      - age matrix of a slot pool, one instance each for the read slots, the write slots and the
@@ -36,10 +38,12 @@ Units
    * - Operation arbiter
      - ``lzf_op_arb``
      - grant of the macro one cycle ahead, pre-translation request, reference selection, sense
-       command for reads, job grant to the sequencer
+       command for reads, host and maintenance job grants to the sequencer, patrol acknowledge
    * - Wear leveler
-     - ``lzf_wear_lvl``
-     - START, GAP, SPARE_PTR, region and retirement tables, MAP_SEQ, translation
+     - ``lzf_wear_lvl`` with ``lzf_maint_job``
+     - START, GAP, SPARE_PTR, REWRITE, region and retirement tables, MAP_SEQ, translation, map
+       changes of job completions and region commands, gap-move count, the next maintenance job
+       with its two translations
    * - Read references
      - ``lzf_read_ref``
      - region program counts and ages, buckets, per-region reference codes, ladder offsets
@@ -91,7 +95,11 @@ IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers. The error log
 Read path
 ---------
 
-A clean read runs through these cycles, counted from the AR handshake.
+The read front end is ``lzf_axi_rd``, which holds the read slots, the AR acceptance, the grant copy,
+the data store and the retries. Two modules sit inside it: ``lzf_axi_rd_pace`` keeps the R room
+counts that decide whether a sense AR may be taken, and ``lzf_axi_rd_out`` chooses the slot that
+goes to R, builds its beats and holds the R output and skid registers. A clean read runs through
+these cycles, counted from the AR handshake.
 
 .. list-table:: Clean read, cycle by cycle
    :header-rows: 1
@@ -116,7 +124,7 @@ A clean read runs through these cycles, counted from the AR handshake.
        arbiter sends the sense command to the macro port, and the read front end copies any
        line-buffer entry for the line into the slot.
    * - 2
-     - The sense command is on the macro pins.
+     - The sense command is on the macro pins and the macro takes it, with ``mac_ready`` high.
    * - 2+tSENSE
      - The levels are valid and are captured at the end of the cycle.
    * - 3+tSENSE
@@ -129,7 +137,10 @@ A clean read runs through these cycles, counted from the AR handshake.
      - The first R beat is on the bus.
 
 The macro port accepts the next command in cycle 3+tSENSE, so the arbiter decides in cycle
-1+tSENSE for a command in cycle 3+tSENSE, and clean reads run every tSENSE+1 cycles.
+1+tSENSE for a command in cycle 3+tSENSE, and clean reads run every tSENSE+1 cycles. The port drives
+the pins from its command flops, ``mac_cmd_valid`` included, and keeps them until a cycle with
+``mac_ready`` high. While a command waits there the port withdraws its promise to the arbiter, so no
+read is granted and no sense AR is accepted.
 
 Every R output comes from a flop. The beat logic (slot choice, merge and beat select) feeds an
 output register with a skid register behind it, and its ready is the registered "skid empty", so
@@ -170,6 +181,28 @@ While a sense AR waits for R room the arbiter sees no read request, so it may gi
 to a ready program job instead. Retries are not paced, because their lines are counted when they
 finish.
 
+The booked window assumes that the macro takes the sense in cycle 2. When ``mac_ready`` is low then,
+the port holds the command and reports each held cycle of a host sense to the read front end one
+cycle later (``mp_rd_stall`` with the slot). For every such cycle ``lzf_axi_rd_pace`` stops the
+tracker of that slot and the window count for one cycle, so the window starts at the same distance
+from the handshake with the macro as it would have from cycle 2. Because no read is granted while a
+command waits, the held read is always the last one booked, and moving the window count moves only
+its window. A read held for s cycles gets its first beat at tSENSE+5+s, and the reads accepted
+after it keep tSENSE+5. Without the shift the tracker would drop the held line as late and a later
+read could be booked into the cycles that the held line then takes. A held retry stops the window
+count as well, which costs at most a few cycles of acceptance.
+
+A read whose line is changed by a line job between two attempts restarts its ladder. The sequencer
+drives ``pv_line_event`` with the line in the done cycle of every job that programmed, moved or
+rewrote a line in place, and every read slot of that line whose last attempt was granted earlier is
+marked. A slot waiting for its retry has its step cleared at once, and a retry offered in that very
+cycle goes to the arbiter with step 0. A slot whose sense is still on its way notes a restart, and
+when its decode comes back uncorrectable it goes back to pending at step 0 instead of the next
+step. For example, with LADDER_STEPS at 2, a read that failed at step 0 and whose line is then
+rewritten by a host program senses the new row at step 0 again, not with the offsets of step 1,
+which could miscorrect the new content into a clean decode. A restarted read at the last step
+retries as well, so a read never ends uncorrectable on a ladder climbed over an older row.
+
 A line with a nonzero even syndrome goes through the solver and comes out later, tagged, possibly
 after later clean lines. The decoder tells the arbiter whether it has room for one more sensed line,
 and the arbiter grants no read, retry or job source read without it. Results are pushed without
@@ -181,10 +214,48 @@ Grant order
 When the macro is free the arbiter grants, in order: a pending restore job or gap move, a pending
 retry, a new read, the oldest ready program job, and a patrol job. A new read yields to a ready
 program job after READ_RUN_LIMIT reads have passed it, or when the line buffer is full. A program
-job held by MAP_SYNC is not ready in any of these rules. A job grant takes two cycles like a read:
+job held by MAP_SYNC is not ready in any of these rules, and neither is the program of the line
+whose slot is being rewritten in place (its LA is compared with the LA of the REWRITE slot, which
+the wear leveler keeps in a register). A job grant takes two cycles like a read:
 the job's LA is pre-translated in cycle 0, and in cycle 1 the job, with its translation, goes to the
 sequencer and the line-buffer entry stops merging. The macro then belongs to the sequencer until it
 reports the job done, after the last command has finished on the port.
+
+Maintenance grants
+~~~~~~~~~~~~~~~~~~
+
+A maintenance job needs two translations, and neither comes from an LA that arrives late in the
+cycle, so the wear leveler works them out ahead of time in ``lzf_maint_job`` and offers the job to
+the arbiter from flops. The host read path (LA + START registered in the decision cycle, GAP compare
+and CAM in the grant cycle) is left as it was.
+
+.. list-table:: Maintenance offer
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Action
+   * - c
+     - The pick changes (a restore or move became ready, a patrol request arrived) or the map
+       changed. The pick is registered: kind, source slot and destination slot.
+   * - c+1
+     - Both slots go through their own copy of the retirement CAM, their regions and the format
+       are looked up, and the LA is worked out from its slot (one less past the gap, minus START).
+       The result is registered as a complete ``job_grant_t``.
+   * - c+2
+     - The offer is valid, as long as nothing changed in c+1.
+
+The offer drops for two cycles after every change, so the arbiter never decides on a stale one, and
+a change in the decision cycle drops it in the grant cycle, where the grant is then dropped as it is
+for a host job whose entry stopped being ready. A restore or move stops reads and host programs
+from the cycle it becomes ready (``wl_arb_maint_first``, from flops), while its offer is still
+being built, so at most three cycles of the free macro are lost per such job. The patrol visit
+carries its request's slot into the REWRITE record through a register loaded at the grant, so the
+sequencer's result only needs the destination slot.
+
+The gap-move count, MAP_SEQ and the REWRITE record change in the done cycle of a job, together
+with the retirement of the destination slot: the slot's own entry when it has one, else the
+lowest-numbered invalid entry, found with a priority mask (``~valid & (valid + 1)``).
 
 Line jobs
 ---------

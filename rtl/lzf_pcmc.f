@@ -10,10 +10,13 @@ rtl/lzf_regs.sv
 rtl/lzf_age_order.sv
 rtl/lzf_axi_burst.sv
 rtl/lzf_axi_beat.sv
+rtl/lzf_axi_rd_pace.sv
+rtl/lzf_axi_rd_out.sv
 rtl/lzf_axi_rd.sv
 rtl/lzf_axi_wr.sv
 rtl/lzf_line_buf.sv
 rtl/lzf_op_arb.sv
+rtl/lzf_maint_job.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
 rtl/lzf_macro_port.sv

@@ -127,6 +127,7 @@ module lzf_pcmc
   lb_line_t lb_pv_line;
   lb_fill_t pv_lb_fill;
   job_done_t pv_job_done;
+  logic [LB_ENTRIES-1:0] lb_wr_held;
   logic lb_empty;
 
   // Arbiter, translation and references
@@ -152,6 +153,8 @@ module lzf_pcmc
   logic mp_cs_pulse_ready;
   logic mp_cs_pulse_done;
   sense_res_t mp_sense;
+  logic mp_rd_stall;
+  rd_slot_t mp_rd_stall_slot;
   logic mp_idle;
 
   // Codec
@@ -194,12 +197,18 @@ module lzf_pcmc
   line_event_t scrub_tel_uncorr;
   logic scrub_tel_migrate_done;
 
+  // Maintenance jobs and the map as the scrub unit sees it
+  job_grant_t wl_arb_maint;
+  logic wl_arb_maint_first;
+  logic wl_arb_rewrite_valid;
+  la_t wl_arb_rewrite_la;
+  logic arb_wl_maint_start;
+  logic [REGIONS-1:0] wl_scrub_format;
+  logic [REGIONS-1:0] wl_scrub_migrate;
+  slot_t wl_scrub_gap;
+
   // Nets whose driving unit is not in this block yet
-  // No spare is offered until the wear leveler drives its SPARE_PTR here, because nothing would
-  // record a retirement and the map would keep pointing at the old row
-  assign wl_pv_spare_ptr = (SPARE_W + 1)'(SPARES);
   assign scrub_arb_patrol = '0;
-  assign arb_scrub_patrol_ack = 1'b0;
   assign scrub_wl_region = '0;
   assign scrub_ref_age = '0;
   assign scrub_tel_uncorr = '0;
@@ -274,6 +283,9 @@ module lzf_pcmc
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
       .dec_rd_res_i      (dec_res),
+      .mp_rd_stall_i     (mp_rd_stall),
+      .mp_rd_stall_slot_i(mp_rd_stall_slot),
+      .pv_rd_line_event_i(pv_line_event),
       .rd_tel_event_o    (rd_tel_event),
       .rd_idle_o         (rd_idle)
   );
@@ -310,12 +322,14 @@ module lzf_pcmc
       .wr_lb_beat_strb_o (wr_lb_beat_strb),
       .wr_lb_beat_last_o (wr_lb_beat_last),
       .job_done_i        (pv_job_done),
+      .lb_wr_held_i      (lb_wr_held),
       .wr_idle_o         (wr_idle)
   );
 
   lzf_line_buf u_line_buf (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .cfg_i             (cfg),
       .rd_lb_acc_la_i    (rd_lb_acc_la),
       .lb_rd_acc_hit_o   (lb_rd_acc_hit),
       .lb_rd_acc_line_o  (lb_rd_acc_line),
@@ -340,6 +354,8 @@ module lzf_pcmc
       .lb_pv_line_o      (lb_pv_line),
       .pv_lb_fill_i      (pv_lb_fill),
       .job_done_i        (pv_job_done),
+      .wl_lb_map_seq_i   (wl_map_seq),
+      .lb_wr_held_o      (lb_wr_held),
       .lb_empty_o        (lb_empty)
   );
 
@@ -369,6 +385,12 @@ module lzf_pcmc
       .mp_arb_issue_ok_i   (mp_arb_issue_ok),
       .arb_pv_job_o        (arb_pv_job),
       .pv_arb_done_i       (pv_arb_done),
+      .wl_arb_maint_i      (wl_arb_maint),
+      .wl_arb_maint_first_i(wl_arb_maint_first),
+      .wl_arb_rewrite_valid_i(wl_arb_rewrite_valid),
+      .wl_arb_rewrite_la_i (wl_arb_rewrite_la),
+      .arb_wl_maint_start_o(arb_wl_maint_start),
+      .arb_scrub_patrol_ack_o(arb_scrub_patrol_ack),
       .arb_idle_o          (arb_idle)
   );
 
@@ -388,7 +410,19 @@ module lzf_pcmc
       .wl_reg_hit_o      (wl_reg_hit),
       .wl_reg_wr_err_o   (wl_reg_wr_err),
       .wl_map_seq_o      (wl_map_seq),
-      .wl_map_change_o   (wl_map_change)
+      .wl_map_change_o   (wl_map_change),
+      .pv_job_result_i   (pv_job_result),
+      .scrub_wl_region_i (scrub_wl_region),
+      .scrub_arb_patrol_i(scrub_arb_patrol),
+      .arb_wl_maint_start_i(arb_wl_maint_start),
+      .wl_arb_maint_o    (wl_arb_maint),
+      .wl_arb_maint_first_o(wl_arb_maint_first),
+      .wl_arb_rewrite_valid_o(wl_arb_rewrite_valid),
+      .wl_arb_rewrite_la_o(wl_arb_rewrite_la),
+      .wl_pv_spare_ptr_o (wl_pv_spare_ptr),
+      .wl_scrub_format_o (wl_scrub_format),
+      .wl_scrub_migrate_o(wl_scrub_migrate),
+      .wl_scrub_gap_o    (wl_scrub_gap)
   );
 
   // Read references
@@ -422,6 +456,8 @@ module lzf_pcmc
       .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
       .mp_sense_o         (mp_sense),
+      .mp_rd_stall_o      (mp_rd_stall),
+      .mp_rd_stall_slot_o (mp_rd_stall_slot),
       .mac_cmd_valid      (mac_cmd_valid),
       .mac_cmd_op         (mac_cmd_op),
       .mac_cmd_row        (mac_cmd_row),
@@ -506,15 +542,14 @@ module lzf_pcmc
   // Nets whose reading unit is not in this block yet
   logic unused_pending;
   assign unused_pending = ^{
-      pv_job_result,
-      pv_line_event,
       pv_resid_event,
-      scrub_arb_patrol,
       arb_scrub_patrol_ack,
-      scrub_wl_region,
       scrub_ref_age,
       scrub_tel_uncorr,
-      scrub_tel_migrate_done
+      scrub_tel_migrate_done,
+      wl_scrub_format,
+      wl_scrub_migrate,
+      wl_scrub_gap
   };
 
 endmodule

@@ -167,6 +167,10 @@ static void define_regs(void) {
   for (int k = 0; k < 4; k++) define_reg(0x400 + 4 * k, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x410, REG_RO_LIVE, 0x10fu, 0);
   define_reg(0x414, REG_RO_LIVE, 0x1fffffu, 0);
+  define_reg(0x418, REG_RO_LIVE, 0x10fu, 0);
+  define_reg(0x41c, REG_RO_LIVE, 0xffff7fffu, 0);
+  define_reg(0x420, REG_RO_LIVE, 0xffffffffu, 0);
+  define_reg(0x424, REG_RO_LIVE, 0xffffffffu, 0);
 }
 
 static void reset_regs(instance_t *instance) {
@@ -221,6 +225,22 @@ static int retire_duplicate(const uint32_t *regs, int entry, uint32_t value) {
   return 0;
 }
 
+// SPARE_PTR stays above the spare of every valid entry: a valid entry with a
+// spare at or above SPARE_PTR, or a SPARE_PTR at or below a valid entry's
+// spare, is refused
+static int spare_ptr_refused(const uint32_t *regs, int word, uint32_t value) {
+  if (word == REG_SPARE_PTR / 4) {
+    for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
+      uint32_t entry = regs[REG_RETIRE0 / 4 + k];
+      if ((entry >> 31) && (value & 0x7fu) <= ((entry >> 16) & 0x3fu)) return 1;
+    }
+    return 0;
+  }
+  if (word >= REG_RETIRE0 / 4 && word < REG_RETIRE0 / 4 + LZF_TXN_RETIRE_ENTRIES)
+    return (value >> 31) && ((value >> 16) & 0x3fu) >= (regs[REG_SPARE_PTR / 4] & 0x7fu);
+  return 0;
+}
+
 int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
   instance_t *instance = &instances[inst];
   int word = (addr & (REG_SPACE - 1)) / 4;
@@ -249,6 +269,7 @@ int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
   if (word >= REG_RETIRE0 / 4 && word < REG_RETIRE0 / 4 + LZF_TXN_RETIRE_ENTRIES &&
       retire_duplicate(instance->regs, word - REG_RETIRE0 / 4, value))
     return 1;
+  if ((def->kind == REG_MAP) && spare_ptr_refused(instance->regs, word, value)) return 1;
   instance->regs[word] = value;
   clamp_fields(instance->regs, word * 4);
   return 0;
