@@ -164,7 +164,8 @@ task automatic retry_race_instance(input int inst, input int rounds);
       end
       if (programmed && read_senses > 0) begin
         raced = 1'b1;
-        if (expected_step != 0) begin
+        expected_step = 0;
+        if (event_seen.refs != refs[0]) begin
           int kept = -1;
           foreach (refs[k]) if (refs[k] == event_seen.refs && kept < 0) kept = k;
           rty_stale[inst]++;
