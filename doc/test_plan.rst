@@ -559,8 +559,9 @@ lines.
        verify references; both macro models open ready-low windows of 0 to 20 cycles in 3% to
        17% of their idle cycles (``+MAC_READY_STALL`` overrides)
      - no transaction open for 20,000 cycles without a completion; a command that waits for
-       ``mac_ready`` keeps ``mac_cmd_valid`` and its fields until it is taken (checked at the pins
-       in every test, and by the macro model)
+       ``mac_ready`` keeps ``mac_cmd_valid`` and its fields until it is taken, and valid is low in
+       the cycle after (checked at the pins in every test, and by the macro model); a run in which
+       no command waited fails
 
 The ladder codes of retry_race are chosen so that only a fresh row misreads. A preloaded cell
 sits at the mean of its level, and every code lies between two means, so the old line shows the
@@ -569,7 +570,8 @@ past the band cut through it: r1 at 24 to 26 reads a few percent to a third of t
 cells as 10 (odd bit), and r2 at 43 to 52 reads part of the RESET cells as 01 (even bit). An
 odd half with three or more such errors is miscorrected about half the time. On the RTL before the
 restart was built, which keeps the ladder step across the program, seeds 1 to 25 all showed the
-stale step, 5 to 13 times per seed, and 17 of them also OKAY reads with wrong data.
+stale step, 5 to 13 times per seed, and 17 of them also OKAY reads with wrong data. With the
+restart, the same seeds pass.
 
 Power states
 ~~~~~~~~~~~~
@@ -630,8 +632,9 @@ command, a pulse or a current request) and checks:
      - (above) rerun as the clock gates land
      -
 
-The power manager and the patrol are being built, so these tests are in
-``dv/tb/known_failing.txt`` until they land. ``make test-long`` runs more seeds of the tests
+The power manager and the patrol are being built, so the power tests are in
+``dv/tb/known_failing.txt`` until they land. The wake-up timing checked above follows the power
+manager's draft of the Power states section. ``make test-long`` runs more seeds of the tests
 of this section and of the retry and stall tests (``dv/tb/long_tests.txt``), three at a time.
 
 Cover points

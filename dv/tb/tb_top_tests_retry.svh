@@ -306,7 +306,9 @@ task automatic test_rand_mac_ready();
     $display("rand_mac_ready: instance %0d: %0d ready-low windows, %0d commands held for ready over %0d cycles, %0d reads (%0d SLVERR)",
              i, windows, rty_held_commands[i], rty_held_cycles[i], axi[i].read_count,
              axi[i].slverr_reads);
-    if (windows == 0) report_error($sformatf("instance %0d: rand_mac_ready: no ready-low window", i));
+    if (windows == 0 || rty_held_commands[i] == 0) begin
+      report_error($sformatf("instance %0d: rand_mac_ready: no command waited for ready", i));
+    end
   end
   $display("rand_mac_ready: %0d clean, %0d correctable and %0d uncorrectable line phases", kinds[0],
            kinds[1], kinds[2]);
