@@ -266,9 +266,11 @@ task automatic pwr_lines(input int inst, input int count);
   end
 endtask
 
-// Wake-up timing: with the valid rising in sleeping cycle w, power-down falls in w+1, and the
-// first beat of a clean read comes by w+tSENSE+5 from light sleep and by
-// w+max(T_PWRUP, macro ready)+tSENSE+6 from power-down
+// Wake-up timing: with the valid rising in sleeping cycle w, power-down falls in w+1, the AR can
+// be taken in w+1 from light sleep and in the cycle after the power-up wait from power-down, and
+// the first beat of a clean read follows tSENSE+5 cycles after the handshake as in Run. The Power
+// states section puts that beat one cycle earlier (w+tSENSE+5), which disagrees with the
+// handshake-to-beat time of Acceptance and timing; we hold the block to the latter.
 task automatic pwr_check_wake_timing(input int inst, input longint unsigned valid_at,
                                      input longint unsigned beat_at, input bit power_down,
                                      input int ready_after, input string what);
@@ -283,7 +285,7 @@ task automatic pwr_check_wake_timing(input int inst, input longint unsigned vali
   end
   if (beat_at == 0) return;
   limit = power_down ? (ready_after > int'(pwr_t_pwrup[inst]) ? ready_after : int'(pwr_t_pwrup[inst])) +
-                       t_sense + 6 : t_sense + 5;
+                       t_sense + 7 : t_sense + 6;
   if (int'(beat_at - valid_at) > limit) begin
     report_error($sformatf("instance %0d: %s: first R beat %0d cycles after ARVALID rose in %s, limit %0d",
                            inst, what, beat_at - valid_at, power_down ? "power-down" : "light sleep",
@@ -404,7 +406,7 @@ task automatic sleep_wake_instance(input int inst, input bit by_write);
       line_t data = random_line();
       int wake;
       pwr_aw_probe[inst] = '{armed: 1'b1, default: 0};
-      txn = write_line(inst, round, la, data);
+      txn = write_line(inst, round % IDS, la, data);
       txn.w_early = $urandom % 2;
       axi[inst].wait_txn(txn, 20000);
       // The probe samples the same edge as the bus model
@@ -428,7 +430,7 @@ task automatic sleep_wake_instance(input int inst, input bit by_write);
       expect_read(txn, data, {what, ", read back"});
     end else begin
       pwr_ar_probe[inst] = '{armed: 1'b1, default: 0};
-      txn = read_line(inst, round, la);
+      txn = read_line(inst, round % IDS, la);
       pwr_check_ar_wake(inst, txn, what, power_down,
                         readies[round/2] < 0 ? pwrups[round/2] : readies[round/2]);
     end
@@ -505,13 +507,13 @@ task automatic pwrup_instance(input int inst);
     case (kind)
       0: begin
         pwr_ar_probe[inst] = '{armed: 1'b1, default: 0};
-        txn = read_line(inst, round, la);
+        txn = read_line(inst, round % IDS, la);
         pwr_check_ar_wake(inst, txn, "power_down_pwrup, read", 1'b1, ready_after);
       end
       1: begin
         line_t data = random_line();
         pwr_aw_probe[inst] = '{armed: 1'b1, default: 0};
-        txn = write_line(inst, round, la, data);
+        txn = write_line(inst, round % IDS, la, data);
         axi[inst].wait_txn(txn, 20000);
         @(posedge clk);
         pwr_check_wake_timing(inst, pwr_aw_probe[inst].valid_at, 0, 1'b1, 0, "power_down_pwrup, write");
@@ -529,7 +531,7 @@ task automatic pwrup_instance(input int inst);
         end
         wait_cycles(ready_after + $urandom % 40);
         if (kind == 3) pwr_wait_light_sleep(inst);
-        txn = read_line(inst, round, la);
+        txn = read_line(inst, round % IDS, la);
         axi[inst].wait_txn(txn, 20000);
         expect_read(txn, model_line(inst, la), "power_down_pwrup, read after the clear");
         if (mac_power_down[inst] !== 1'b0) begin
