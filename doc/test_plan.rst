@@ -607,7 +607,7 @@ command, a pulse or a current request) and checks:
        0 to 40 cycles after the entry
      - no AR (AW) handshake in the first cycle of ARVALID (AWVALID); power-down falls in the
        cycle after the valid rises; for reads the first beat within tSENSE+5 of the handshake,
-       and within tSENSE+5 of the valid from light sleep or max(T_PWRUP, macro ready) + tSENSE + 6
+       and within tSENSE+6 of the valid from light sleep or max(T_PWRUP, macro ready) + tSENSE + 7
        from power-down; wake and response times are printed
    * - power_down_pwrup
      - SLEEP_IDLE 20, PD_EN set from Run or in light sleep; T_PWRUP 16, 60, 2, 0 and 33 with the
@@ -632,9 +632,10 @@ command, a pulse or a current request) and checks:
      - (above) rerun as the clock gates land
      -
 
-The power manager and the patrol are being built, so the power tests are in
-``dv/tb/known_failing.txt`` until they land. The wake-up timing checked above follows the power
-manager's draft of the Power states section. ``make test-long`` runs more seeds of the tests
+sleep_patrol_wake stays in ``dv/tb/known_failing.txt`` until the patrol lands. The Power states
+section puts the first beat after a wake from light sleep in cycle w + tSENSE + 5, one cycle
+before the handshake-to-beat time of Acceptance and timing allows (handshake in w + 1, beat
+tSENSE + 5 later); the tests hold the block to the latter. ``make test-long`` runs more seeds of the tests
 of this section and of the retry and stall tests (``dv/tb/long_tests.txt``), three at a time.
 
 Cover points

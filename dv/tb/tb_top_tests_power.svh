@@ -239,6 +239,8 @@ task automatic pwr_wait_down(input int inst, input int limit, input string what,
     waited++;
   end
   seen = mac_power_down[inst] === 1'b1;
+  // The monitor samples the same edge
+  @(posedge clk);
   if (!seen) begin
     report_error($sformatf("instance %0d: %s: no power-down within %0d cycles (SLEEP_IDLE %0d)", inst,
                            what, limit, pwr_sleep_idle[inst]));
