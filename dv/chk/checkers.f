@@ -17,6 +17,7 @@ dv/chk/lzf_telemetry_chk.sv
 dv/chk/lzf_pwr_mgr_chk.sv
 dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_wear_lvl_chk.sv
+dv/chk/lzf_scrub_chk.sv
 dv/chk/lzf_arb_bind.sv
 dv/chk/lzf_codec_bind.sv
 dv/chk/lzf_cur_bind.sv
@@ -29,3 +30,4 @@ dv/chk/lzf_regs_bind.sv
 dv/chk/lzf_telemetry_bind.sv
 dv/chk/lzf_pwr_mgr_bind.sv
 dv/chk/lzf_wear_lvl_bind.sv
+dv/chk/lzf_scrub_bind.sv
