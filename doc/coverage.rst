@@ -4,7 +4,10 @@ Code coverage
 Line and branch coverage of the design is measured with Verilator, because the team's simulator
 counts neither. The top-level testbench and the unit testbenches are built a second time with
 coverage counters in the RTL, every test of the coverage lists is run once, and the data of all
-runs is merged with ``verilator_coverage``. The figures below were measured by ``make coverage``.
+runs is merged with ``verilator_coverage``. The figures below were measured by ``make coverage``
+on the RTL before the flip engine, the maintenance jobs, the patrol, the power manager and the
+telemetry unit landed. They have not been measured again since, so they describe that earlier
+RTL and say nothing of the new units.
 
 Build
 -----
