@@ -350,6 +350,96 @@ count lies outside. ``+LINES=n`` runs fewer lines, with the range computed the s
 full run takes about 230,000 cycles, well under a minute on the simulator, so CI runs all 20,000
 lines.
 
+Flip engine and retirement tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests put stuck cells into rows through the macro model (``set_stuck``) and check steps 7 to
+9 of a host program, the residual log and retirement. The flags that a program must end with come
+from our own flip model (``dv/model/lzf_flip_model.c``), which applies the rule of the
+specification to the line's data and the injected stuck levels: the first write is encoded with
+all flags clear, every cell that is not stuck reaches its target, subblock j is flipped when more
+of its off-target stuck cells have a wrong even bit than would have one with the subblock
+inverted, and the residual counts are taken against the line encoded with the flags, leaving out
+pad bits. A stuck cell at its target is invisible to the first write and counts only if the flip
+changes its target. A stuck cell whose level is the inverse of its target has a wrong odd bit and
+a right even bit, which no flip helps, so the retirement tests use it for residuals over
+``RETIRE_ODD``.
+
+.. list-table:: Flip engine and retirement tests
+   :header-rows: 1
+   :widths: 18 42 30 10
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+     - Review
+   * - flip_visible_invisible
+     - on each controller (t=2, and t=4 on the second), a preloaded line rewritten with new data
+       that equal the old inside one subblock, which holds one stuck cell with a wrong even bit
+       and one stuck at its target
+     - the row decodes with that subblock's flag, the data and one corrected even bit; every good
+       cell of the subblock was pulsed (only the second write does that); one residual log entry
+       (line, flips, odd 0, even 1), ``RESID_TOTAL_*`` 0 and 1, RESIDUAL alone, ``irq`` until the
+       W1C; later reads of every kind return the data
+     -
+   * - flip_random
+     - twelve lines per controller, nine on rows with random stuck cells (one to four in some
+       subblocks, every level, up to two data cells whose odd bit the data leave free, one among
+       the flag, format, check and pad cells), in t=2 and t=4 regions, ``RETIRE_ODD`` 1 and
+       ``RETIRE_EVEN`` 4; 300 random requests each, one write open per line, data drawn until
+       the program stays within the code
+     - every write OKAY; the residual log is popped every 150 cycles and each entry matches the
+       oldest expected program of its line; totals and the RESIDUAL cause at the end; flags of
+       every stuck row in the scan
+     -
+   * - retire_spare
+     - one stuck cell with a wrong odd bit, over ``RETIRE_ODD`` 0, with every spare free
+     - ``MAP_SEQ`` and RETIRE0 unchanged while the rerun pulses spare 0; B OKAY; then
+       ``SPARE_PTR`` 1, ``MAP_SEQ`` 1, RETIRE0 {VALID, spare 0, slot}, MAP_CHANGE and RETIRE;
+       reads sense the spare and not the slot; a second write programs the spare with no new
+       retirement
+     - R9
+   * - retire_rerun_twice
+     - stuck cells in the slot and in spare 0; then a second line with stuck cells in its slot and
+       in spares 2 and 3; then the first line again with a stuck cell in its spare
+     - spare 1 holds the first line (``SPARE_PTR`` 2, one map change); the second ends over the
+       limit after two reruns, retired to spare 3 with WRITE_FAIL and B OKAY, spare 4 never
+       pulsed; the first line's entry is replaced in place by spare 4, no new entry
+     - R9
+   * - retire_spares_exhausted
+     - the map of a used macro restored (``SPARE_PTR`` 64, 64 entries); programs with one and two
+       wrong odd bits, two and three even residual bits at t=2, and one on a retired slot whose
+       spare fails; then entries 10 and 63 cleared and ``SPARE_PTR`` 63, and a program that fails
+       in its slot and in spare 63
+     - WRITE_FAIL and RESIDUAL, B SLVERR only past the code, no spare claimed and the table
+       unchanged; ``SPARE_PTR`` 62 refused; the last program ends over the limit on spare 63,
+       written to RETIRE10 (the lowest invalid entry), ``SPARE_PTR`` 64
+     - R9
+   * - retire_b_hold
+     - ``MAP_SYNC`` set; a write that retires its slot, reads of it and of another line, a write
+       to a third line, ``MAP_ACK`` 0x8001 (which does not cover change 1), then the map saved and
+       ``MAP_ACK`` 1
+     - ``MAP_HOLD``; no B and no pulse of the third line's program until ``MAP_ACK`` covers the
+       change; reads return the new data during the hold; both B OKAY after it
+     - S4
+   * - retire_reset
+     - ``MAP_SYNC`` set; one retirement saved and acknowledged, a second one not, then a reset and
+       the saved map restored (``SPARE_PTR`` first)
+     - the acknowledged line reads its data from its spare; the second line, never acknowledged,
+       retires again to the same spare on its next write, into RETIRE1
+     - S4, R9
+   * - spare_ptr_restore_refused
+     - APB writes of RETIREn and ``SPARE_PTR`` in both orders, with strobes, with ``HOST_EN`` set,
+       and a save, reset and restore
+     - the refusals of the Retirement section with PSLVERR and the table unchanged, the restore
+       accepted, and the line of a restored entry read from its spare
+     - R9
+
+A job puts one entry into the residual log when its last program ended with residual stuck
+cells, so a job that reruns on a clean spare logs nothing. Every retirement test checks the log,
+the RESIDUAL cause and ``RESID_TOTAL_*`` after each job, with the counts our flip model gives for
+the last program's row.
+
 Ordering and stress tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -440,96 +530,6 @@ The ladder steps of rand_damage and the retry tests keep their codes between the
 references. A retry may sense a row that a program has just written, and a code past the verify
 margin then reads many cells wrong, which the code can miscorrect into OKAY with wrong data (the
 reference decoder does the same).
-
-Flip engine and retirement tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These tests put stuck cells into rows through the macro model (``set_stuck``) and check steps 7 to
-9 of a host program, the residual log and retirement. The flags that a program must end with come
-from our own flip model (``dv/model/lzf_flip_model.c``), which applies the rule of the
-specification to the line's data and the injected stuck levels: the first write is encoded with
-all flags clear, every cell that is not stuck reaches its target, subblock j is flipped when more
-of its off-target stuck cells have a wrong even bit than would have one with the subblock
-inverted, and the residual counts are taken against the line encoded with the flags, leaving out
-pad bits. A stuck cell at its target is invisible to the first write and counts only if the flip
-changes its target. A stuck cell whose level is the inverse of its target has a wrong odd bit and
-a right even bit, which no flip helps, so the retirement tests use it for residuals over
-``RETIRE_ODD``.
-
-.. list-table:: Flip engine and retirement tests
-   :header-rows: 1
-   :widths: 18 42 30 10
-
-   * - Test
-     - Stimulus
-     - Checks beyond the scoreboard
-     - Review
-   * - flip_visible_invisible
-     - on each controller (t=2, and t=4 on the second), a preloaded line rewritten with new data
-       that equal the old inside one subblock, which holds one stuck cell with a wrong even bit
-       and one stuck at its target
-     - the row decodes with that subblock's flag, the data and one corrected even bit; every good
-       cell of the subblock was pulsed (only the second write does that); one residual log entry
-       (line, flips, odd 0, even 1), ``RESID_TOTAL_*`` 0 and 1, RESIDUAL alone, ``irq`` until the
-       W1C; later reads of every kind return the data
-     -
-   * - flip_random
-     - twelve lines per controller, nine on rows with random stuck cells (one to four in some
-       subblocks, every level, up to two data cells whose odd bit the data leave free, one among
-       the flag, format, check and pad cells), in t=2 and t=4 regions, ``RETIRE_ODD`` 1 and
-       ``RETIRE_EVEN`` 4; 300 random requests each, one write open per line, data drawn until
-       the program stays within the code
-     - every write OKAY; the residual log is popped every 150 cycles and each entry matches the
-       oldest expected program of its line; totals and the RESIDUAL cause at the end; flags of
-       every stuck row in the scan
-     -
-   * - retire_spare
-     - one stuck cell with a wrong odd bit, over ``RETIRE_ODD`` 0, with every spare free
-     - ``MAP_SEQ`` and RETIRE0 unchanged while the rerun pulses spare 0; B OKAY; then
-       ``SPARE_PTR`` 1, ``MAP_SEQ`` 1, RETIRE0 {VALID, spare 0, slot}, MAP_CHANGE and RETIRE;
-       reads sense the spare and not the slot; a second write programs the spare with no new
-       retirement
-     - R9
-   * - retire_rerun_twice
-     - stuck cells in the slot and in spare 0; then a second line with stuck cells in its slot and
-       in spares 2 and 3; then the first line again with a stuck cell in its spare
-     - spare 1 holds the first line (``SPARE_PTR`` 2, one map change); the second ends over the
-       limit after two reruns, retired to spare 3 with WRITE_FAIL and B OKAY, spare 4 never
-       pulsed; the first line's entry is replaced in place by spare 4, no new entry
-     - R9
-   * - retire_spares_exhausted
-     - the map of a used macro restored (``SPARE_PTR`` 64, 64 entries); programs with one and two
-       wrong odd bits, two and three even residual bits at t=2, and one on a retired slot whose
-       spare fails; then entries 10 and 63 cleared and ``SPARE_PTR`` 63, and a program that fails
-       in its slot and in spare 63
-     - WRITE_FAIL and RESIDUAL, B SLVERR only past the code, no spare claimed and the table
-       unchanged; ``SPARE_PTR`` 62 refused; the last program ends over the limit on spare 63,
-       written to RETIRE10 (the lowest invalid entry), ``SPARE_PTR`` 64
-     - R9
-   * - retire_b_hold
-     - ``MAP_SYNC`` set; a write that retires its slot, reads of it and of another line, a write
-       to a third line, ``MAP_ACK`` 0x8001 (which does not cover change 1), then the map saved and
-       ``MAP_ACK`` 1
-     - ``MAP_HOLD``; no B and no pulse of the third line's program until ``MAP_ACK`` covers the
-       change; reads return the new data during the hold; both B OKAY after it
-     - S4
-   * - retire_reset
-     - ``MAP_SYNC`` set; one retirement saved and acknowledged, a second one not, then a reset and
-       the saved map restored (``SPARE_PTR`` first)
-     - the acknowledged line reads its data from its spare; the second line, never acknowledged,
-       retires again to the same spare on its next write, into RETIRE1
-     - S4, R9
-   * - spare_ptr_restore_refused
-     - APB writes of RETIREn and ``SPARE_PTR`` in both orders, with strobes, with ``HOST_EN`` set,
-       and a save, reset and restore
-     - the refusals of the Retirement section with PSLVERR and the table unchanged, the restore
-       accepted, and the line of a restored entry read from its spare
-     - R9
-
-A job puts one entry into the residual log when its last program ended with residual stuck
-cells, so a job that reruns on a clean spare logs nothing. Every retirement test checks the log,
-the RESIDUAL cause and ``RESID_TOTAL_*`` after each job, with the counts our flip model gives for
-the last program's row.
 
 Cover points
 ------------
