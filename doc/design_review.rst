@@ -86,8 +86,7 @@ also on the known-issues list.
      - retire_rerun_twice (stuck cells in the first spare, so SPARE_PTR advances twice and a
        third spare is never pulsed; a retired slot whose spare fails keeps its entry, replaced in
        place), retire_spare, retire_spares_exhausted and spare_ptr_restore_refused (APB writes that
-       would repeat a slot or spare, or put a spare at or above SPARE_PTR, are refused). These
-       tests are on the known-issues list until retirement lands
+       would repeat a slot or spare, or put a spare at or above SPARE_PTR, are refused)
    * - R10
      - One uncorrectable line keeps its region from being marked refreshed, so the region is
        refreshed forever, and the age computed from an epoch stamp wraps to zero.
@@ -151,7 +150,7 @@ also on the known-issues list.
        covers the change, and the line-buffer entry stays readable until then.
      - retire_b_hold (no B until MAP_ACK covers the change, reads of the line return the new data
        meanwhile) and retire_reset (after a reset the saved retirement holds its line, the
-       unsaved one is made again). Both are on the known-issues list until retirement lands
+       unsaved one is made again)
    * - S5
      - Verify with a single set of references accepts a cell just inside its level, where a
        normal read with slightly different thresholds returns the neighbouring level.

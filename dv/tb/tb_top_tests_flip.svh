@@ -134,8 +134,10 @@ function automatic string resid_text(input resid_entry_t entry);
                    entry.odd_bits, entry.even_bits);
 endfunction
 
-// Pops every entry of the residual log
-task automatic resid_drain(input int inst, output resid_entry_t entries[$]);
+// Pops every entry of the residual log. During traffic a new entry can come
+// in after the last pop, so the log is checked empty only when quiet.
+task automatic resid_drain(input int inst, output resid_entry_t entries[$],
+                           input bit quiet = 1'b1);
   int status;
   int value;
   entries.delete();
@@ -145,7 +147,9 @@ task automatic resid_drain(input int inst, output resid_entry_t entries[$]);
     read_reg(inst, REG_RESID_POP, value);
     entries.push_back(resid_unpack(value));
   end
-  expect_reg(inst, REG_RESID_STATUS, 'h10f, 0, "residual log empty after its entries were popped");
+  if (quiet) begin
+    expect_reg(inst, REG_RESID_STATUS, 'h10f, 0, "residual log empty after its entries were popped");
+  end
 endtask
 
 // Checks that need the RTL's map registers after a hardware change
@@ -549,10 +553,10 @@ function automatic void flip_collect(input int inst);
 endfunction
 
 // Each popped entry is the oldest expected one of its line
-task automatic flip_match_resid(input int inst);
+task automatic flip_match_resid(input int inst, input bit quiet);
   resid_entry_t entries[$];
   bit found;
-  resid_drain(inst, entries);
+  resid_drain(inst, entries, quiet);
   foreach (entries[k]) begin
     found = 1'b0;
     foreach (flip_resid_expected[inst][m]) begin
@@ -577,7 +581,7 @@ endtask
 task automatic flip_resid_poller(input int inst);
   while (!flip_stop[inst]) begin
     wait_cycles(150);
-    flip_match_resid(inst);
+    flip_match_resid(inst, 1'b0);
   end
 endtask
 
@@ -635,7 +639,7 @@ task automatic flip_random_instance(input int inst, input int ops);
   join
   flip_collect(inst);
   wait_quiet(inst);
-  flip_match_resid(inst);
+  flip_match_resid(inst, 1'b1);
 
   foreach (flip_resid_expected[inst][m]) begin
     report_error($sformatf("instance %0d: no residual log entry for %s", inst,
