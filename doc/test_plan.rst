@@ -440,6 +440,11 @@ cells, so a job that reruns on a clean spare logs nothing. Every retirement test
 the RESIDUAL cause and ``RESID_TOTAL_*`` after each job, with the counts our flip model gives for
 the last program's row.
 
+These tests leave out a residual log that overflows, counts that saturate at 15, programs past
+what the code corrects under random traffic (flip_random draws its data so that every program
+stays within the code), retirement under random traffic, and stuck cells in rows that a gap move,
+refresh or migration programs, including a move that retires the gap slot.
+
 Ordering and stress tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
