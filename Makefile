@@ -11,7 +11,7 @@ PYTHON ?= python3
 VENV := $(BUILD)/venv
 
 # Unit testbenches: name, top module, file list
-UNIT_TESTS := regs codec front arb pv models pwr
+UNIT_TESTS := regs codec front arb pv models pwr scrub
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
 # holds itself to a run-time limit. Sign-off (signoff-ci), coverage and the proofs join it once

@@ -234,14 +234,15 @@ module lzf_pcmc
   logic [REGIONS-1:0] wl_scrub_migrate;
   slot_t wl_scrub_gap;
 
-  // Nets whose driving unit is not in this block yet
-  assign scrub_arb_patrol = '0;
-  assign scrub_wl_region = '0;
-  assign scrub_ref_age = '0;
-  assign scrub_tel_uncorr = '0;
-  assign scrub_tel_migrate_done = 1'b0;
-  assign scrub_pwr_due = 1'b0;
-  assign scrub_pwr_idle = 1'b1;
+  // Patrol inputs
+  logic block_busy;
+  logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket;
+  logic [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_wear_bucket;
+  logic ref_scrub_epoch;
+
+  // STATUS.BUSY: a transaction, entry, job or command in flight
+  assign block_busy = ~(rd_idle & wr_idle & lb_empty & arb_idle & mp_idle & dec_idle & pv_idle
+      & cs_idle);
 
   // Reset
   lzf_rst_sync u_rst_sync (
@@ -282,7 +283,7 @@ module lzf_pcmc
       .tel_reg_hit_i      (tel_reg_hit),
       .tel_reg_read_only_i(tel_reg_read_only),
       .wl_map_seq_i       (wl_map_seq),
-      .busy_i             (~(rd_idle & wr_idle & lb_empty & arb_idle & mp_idle & dec_idle & pv_idle & cs_idle))
+      .busy_i             (block_busy)
   );
 
   // Telemetry
@@ -551,20 +552,51 @@ module lzf_pcmc
 
   // Read references
   lzf_read_ref u_read_ref (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .cfg_i           (cfg),
-      .arb_ref_region_i(arb_ref_region),
-      .arb_ref_step_i  (arb_ref_step),
-      .ref_arb_codes_o (ref_arb_codes),
-      .pv_ref_region_i (pv_ref_region),
-      .ref_pv_codes_o  (ref_pv_codes),
-      .pv_ref_prog_i   (pv_ref_prog),
-      .reg_unit_wr_i   (reg_unit_wr),
-      .reg_unit_addr_i (reg_unit_addr),
-      .ref_reg_rdata_o (ref_reg_rdata),
-      .ref_reg_hit_o   (ref_reg_hit),
-      .ref_reg_wr_err_o(ref_reg_wr_err)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .cfg_i                  (cfg),
+      .arb_ref_region_i       (arb_ref_region),
+      .arb_ref_step_i         (arb_ref_step),
+      .ref_arb_codes_o        (ref_arb_codes),
+      .pv_ref_region_i        (pv_ref_region),
+      .ref_pv_codes_o         (ref_pv_codes),
+      .pv_ref_prog_i          (pv_ref_prog),
+      .scrub_ref_age_i        (scrub_ref_age),
+      .ref_scrub_age_bucket_o (ref_scrub_age_bucket),
+      .ref_scrub_wear_bucket_o(ref_scrub_wear_bucket),
+      .ref_scrub_epoch_o      (ref_scrub_epoch),
+      .reg_unit_wr_i          (reg_unit_wr),
+      .reg_unit_addr_i        (reg_unit_addr),
+      .ref_reg_rdata_o        (ref_reg_rdata),
+      .ref_reg_hit_o          (ref_reg_hit),
+      .ref_reg_wr_err_o       (ref_reg_wr_err)
+  );
+
+  // Patrol, refresh and migration. It stays on the free-running clock, because
+  // its idle count and the epoch steps it follows must advance in sleep.
+
+  lzf_scrub u_scrub (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .cfg_i                    (cfg),
+      .busy_i                   (block_busy),
+      .s_axi_arvalid_i          (s_axi_arvalid),
+      .s_axi_awvalid_i          (s_axi_awvalid),
+      .wl_scrub_gap_i           (wl_scrub_gap),
+      .wl_scrub_format_i    (wl_scrub_format),
+      .wl_scrub_migrate_i(wl_scrub_migrate),
+      .ref_scrub_age_bucket_i   (ref_scrub_age_bucket),
+      .ref_scrub_wear_bucket_i  (ref_scrub_wear_bucket),
+      .ref_scrub_epoch_i        (ref_scrub_epoch),
+      .scrub_arb_patrol_o       (scrub_arb_patrol),
+      .arb_scrub_patrol_ack_i   (arb_scrub_patrol_ack),
+      .pv_job_result_i          (pv_job_result),
+      .scrub_wl_region_o        (scrub_wl_region),
+      .scrub_ref_age_o          (scrub_ref_age),
+      .scrub_tel_uncorr_o       (scrub_tel_uncorr),
+      .scrub_tel_migrate_done_o (scrub_tel_migrate_done),
+      .scrub_pwr_due_o          (scrub_pwr_due),
+      .scrub_pwr_idle_o         (scrub_pwr_idle)
   );
 
   // Macro port
@@ -666,15 +698,5 @@ module lzf_pcmc
   // The power manager drives the macro's power-down, so the port's own output is left unread
   logic unused_mp_power_down;
   assign unused_mp_power_down = mp_power_down;
-
-  // Nets whose reading unit is not in this block yet
-  logic unused_pending;
-  assign unused_pending = ^{
-      arb_scrub_patrol_ack,
-      scrub_ref_age,
-      wl_scrub_format,
-      wl_scrub_migrate,
-      wl_scrub_gap
-  };
 
 endmodule
