@@ -445,6 +445,10 @@ what the code corrects under random traffic (flip_random draws its data so that 
 stays within the code), retirement under random traffic, and stuck cells in rows that a gap move,
 refresh or migration programs, including a move that retires the gap slot.
 
+On the simulator, outside the CI list, flip_random passed seeds 3 to 8, flip_visible_invisible
+seeds 2 to 5 and each retirement test seeds 2 and 3 (22 runs). Before the design had the feature,
+each of these tests failed.
+
 Ordering and stress tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
