@@ -882,14 +882,14 @@ while the log holds 8 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVE
 OVERFLOW clears when the read of LOG_POP that empties the log removes its last entry.
 
 The residual log is a FIFO of 8 entries, one for every line job whose last program ended with
-residual stuck cells (a job that reran on a spare logs its last program only). An entry holds the logical line, the flip flags the line was written with, and the
-residual stuck odd and even bits, each saturating at 15 (see RESID_POP). RESID_STATUS, RESID_POP
-and the overflow behave as LOG_STATUS and LOG_POP, without an interrupt cause for the overflow.
-Every such job sets the RESIDUAL cause, also when its entry is dropped. RESID_TOTAL_ODD and
-RESID_TOTAL_EVEN add the full residual counts of every such job, dropped entries included,
-and saturate at 2^32 - 1. For example, a program of line 0x0123 with flags 0x81 that ends with
-1 stuck odd bit and 17 stuck even bits reads from RESID_POP as 0xF1810123 and adds 1 and 17 to
-the totals.
+residual stuck cells (a job that reran on a spare logs its last program only). An entry holds the
+logical line, the flip flags the line was written with, and the residual stuck odd and even bits,
+each saturating at 15 (see RESID_POP). RESID_STATUS, RESID_POP and the overflow behave as
+LOG_STATUS and LOG_POP, without an interrupt cause for the overflow. Every such job sets the
+RESIDUAL cause, also when its entry is dropped. RESID_TOTAL_ODD and RESID_TOTAL_EVEN add the full
+residual counts of every such job, dropped entries included, and saturate at 2^32 - 1. For example,
+a program of line 0x0123 with flags 0x81 that ends with 1 stuck odd bit and 17 stuck even bits
+reads from RESID_POP as 0xF1810123 and adds 1 and 17 to the totals.
 
 The RETIRE cause is set by a job that claimed at least one spare, SCRUB_UNCORR by each
 uncorrectable patrol read, and MIGRATE_DONE by each region that completes its migration.
