@@ -973,10 +973,10 @@ Cases found:
    move offered while not ready") at cycle 40,766 of instance 1. The host program of row 16,579 had
    just completed (B of ID 8), and its gap move had sensed its source, row 8,773, in the cycle
    before. The data and the map scan are right. The specification gives the move the first grant
-   after the program that made it due, so the offer itself is expected. The checker was at fault: a
-   configuration write (here HOST_EN) ends the move's readiness at once, while its registered offer
-   falls one cycle later, and the arbiter does not take an offer that is not first. The assertion
-   now allows that one cycle, and rand_map_moves passes.
+   after the program that made it due, so the offer itself is expected. The checker was at fault:
+   the move's readiness is combinational (MAP_SYNC hold, HOST_EN, GAP_INTERVAL), so it can end in
+   one cycle while the registered offer falls in the next, and the arbiter does not take an offer
+   that is not first. The assertion now allows that one cycle, and rand_map_moves passes.
 #. reset_after_move failed at first with ten writes of instance 1 open at the end. The map keeper
    stopped as soon as the traffic tasks had issued their requests, and a move after that held the
    open writes under ``MAP_SYNC`` for good. The test was at fault, and the keeper now runs until the

@@ -71,9 +71,9 @@ module lzf_arb_chk
       || (!maint_first && (wl_arb_maint_i.kind == JOB_PATROL) && !job_ready
       && !rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
 
-  // A configuration write (HOST_EN, MAP_SYNC, MAP_ACK, GAP_INTERVAL) can end the readiness of a
-  // restore or move at once, while its registered offer falls one cycle later. The arbiter does
-  // not take it in that cycle, because a restore or move goes only while it is first.
+  // The readiness of a restore or move (MAP_SYNC hold, HOST_EN, GAP_INTERVAL) can end in one
+  // cycle while its registered offer falls in the next. The arbiter does not take it in that
+  // cycle, because a restore or move goes only while it is first.
   a_maint_first_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wl_arb_maint_i.valid && (wl_arb_maint_i.kind != JOB_PATROL) && !wl_arb_maint_first_i)
