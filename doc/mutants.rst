@@ -61,7 +61,9 @@ Rows that left the table:
 Results
 -------
 
-Every row in CI is killed by its unit test (``make mutants``). One sequencer mutant (row 20,
+Every row in CI is killed by its unit test (``make mutants``): 30 of 30 in the run of the
+table as it stands, with the rows of the flip engine, the patrol, the power manager and the
+telemetry unit in it. One sequencer mutant (row 20,
 counting the even bit of cell 274 as a residual at t=2) survived its first run and was killed
 after a directed case was added to ``dv/tb/tb_pv.sv`` (two data cells and cell 274 stuck with a
 wrong even bit at t=2, which the code still corrects).

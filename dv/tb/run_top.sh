@@ -60,7 +60,7 @@ if [ "$engine" = verilator ]; then
     run_opts="+verilator+coverage+file+$out/coverage.dat"
   fi
   obj=$build/top/verilator/obj$(echo "$key" | cksum | cut -d' ' -f1)
-  sources=$(cat "$rtl_list" "$chk_list" | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f; echo dv/tb/*.svh $c_sources dv/model/*.h)
+  sources=$(cat "$rtl_list" "$chk_list" | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f; echo dv/tb/*.svh dv/tb/verilator_tb.mk $c_sources dv/model/*.h)
   [ "${COVERAGE:-0}" = 1 ] && sources="$sources dv/cov/coverage.vlt"
   mkdir -p "$obj"
   exec 9> "$obj.lock"
@@ -73,7 +73,8 @@ if [ "$engine" = verilator ]; then
   if [ $stale -eq 1 ]; then
     build_start=$SECONDS
     verilator --binary --timing --assert -j $jobs -Wno-fatal -Wno-lint -Wno-style -O2 --x-initial unique \
-      --top-module tb_top -Mdir "$obj" -CFLAGS "$c_opt -I$root/dv/model" $flags \
+      --top-module tb_top -Mdir "$obj" -CFLAGS "-I$root/dv/model" $flags \
+      -MAKEFLAGS "OPT_FAST=$c_opt OPT_SLOW=-O0 OPT_GLOBAL=$c_opt -f $root/dv/tb/verilator_tb.mk" \
       -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources > "$out/build.log" 2>&1 || {
       tail -n 30 "$out/build.log"
       echo "FAIL: $test_name seed $seed (build)"
