@@ -28,7 +28,6 @@ module lzf_maint_job
     output job_grant_t                             maint_job_o
 );
 
-  localparam region_t LAST_REGION = region_t'(REGIONS - 1);
   localparam row_t SPARE_ROW_BASE = row_t'(SPARE_BASE);
   localparam slot_t LAST_SLOT = slot_t'(LINES);
 
@@ -129,10 +128,6 @@ module lzf_maint_job
   );
 
   // Translation of the two slots
-  function automatic region_t region_of(slot_t slot);
-    return slot[SLOT_W-1] ? LAST_REGION : slot[REGION_SHIFT+:REGION_W];
-  endfunction
-
   function automatic xlate_t xlate_of(
       slot_t slot, logic [SPARES-1:0] valid, slot_t [SPARES-1:0] slots,
       logic [SPARES-1:0][SPARE_W-1:0] spares, logic [REGIONS-1:0] formats);
@@ -148,7 +143,7 @@ module lzf_maint_job
         spare |= spares[i];
       end
     end
-    region = region_of(slot);
+    region = slot_region(slot);
     return
     '{
         slot: slot,

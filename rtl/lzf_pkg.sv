@@ -481,6 +481,11 @@ package lzf_pkg;
     return sum[REF_W-1:0];
   endfunction
 
+  // Region of a start-gap slot: slot[15:10], with slot 32,768 in the last region
+  function automatic region_t slot_region(slot_t slot);
+    return slot[SLOT_W-1] ? region_t'(REGIONS - 1) : slot[REGION_SHIFT+:REGION_W];
+  endfunction
+
   function automatic ref_set_t ladder_refs(ref_set_t base, ref_offset_t offset);
     return
     '{

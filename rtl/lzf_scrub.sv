@@ -34,7 +34,6 @@ module lzf_scrub
 
   localparam int unsigned IDLE_W = 16;
   localparam slot_t LAST_SLOT = slot_t'(LINES);
-  localparam region_t LAST_REGION = region_t'(REGIONS - 1);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   typedef logic [IDLE_W-1:0] idle_t;
@@ -75,10 +74,6 @@ module lzf_scrub
       migrating: 1'b0,
       epochs: '0
   };
-
-  function automatic region_t slot_region(slot_t slot);
-    return (slot == LAST_SLOT) ? LAST_REGION : slot[REGION_SHIFT+:REGION_W];
-  endfunction
 
   patrol_state_e state_q;
   slot_t slot_q;
