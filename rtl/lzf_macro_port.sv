@@ -6,13 +6,15 @@
 // wait counter started by that handshake keeps the next command out of the flop
 // until the macro will be ready again by the tSENSE and pulse-width rules, so
 // back-to-back senses run every tSENSE+1 cycles. Levels are captured at the end
-// of cycle c+tSENSE and broadcast the cycle after.
+// of cycle c+tSENSE and broadcast the cycle after. Every source waits while the
+// power manager reports the macro unusable.
 module lzf_macro_port
   import lzf_pkg::*;
 (
     input  logic        clk,
     input  logic        rst_n,
     input  cfg_t        cfg_i,
+    input  logic        pwr_mp_usable_i,
     input  sense_cmd_t  arb_mp_sense_i,
     output logic        mp_arb_issue_ok_o,
     input  sense_cmd_t  pv_mp_sense_i,
@@ -31,7 +33,6 @@ module lzf_macro_port
     output cell_mask_t  mac_cmd_mask,
     output logic        mac_pulse_en,
     input  levels_t     mac_levels,
-    output logic        mac_power_down,
     input  logic        mac_ready,
     output logic        mp_idle_o
 );
@@ -40,9 +41,6 @@ module lzf_macro_port
 
   typedef logic [WIDTH_W-1:0] width_t;
 
-  logic power_down_q;
-  logic up_q;
-  width_t pwrup_count_q;
   width_t wait_q;
   logic cmd_valid_q;
   macro_op_e cmd_op_q;
@@ -58,49 +56,6 @@ module lzf_macro_port
   logic capture_valid_q;
   sense_tag_t capture_tag_q;
   levels_t capture_levels_q;
-
-  // Power. The power manager will drive pwr_power_down_req; until it exists
-  // the macro stays powered.
-  logic pwr_power_down_req;
-
-  assign pwr_power_down_req = 1'b0;
-
-  lzf_reg #(
-      .T(logic)
-  ) u_power_down (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (pwr_power_down_req != power_down_q),
-      .d    (pwr_power_down_req),
-      .q    (power_down_q)
-  );
-
-  assign mac_power_down = power_down_q;
-
-  // Power-up wait after reset or power-down, then the macro's own ready
-  logic pwrup_done;
-
-  assign pwrup_done = (pwrup_count_q >= cfg_i.timing.t_pwrup);
-
-  lzf_reg #(
-      .T(width_t)
-  ) u_pwrup_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (power_down_q || !pwrup_done),
-      .d    (power_down_q ? '0 : pwrup_count_q + 1'b1),
-      .q    (pwrup_count_q)
-  );
-
-  lzf_reg #(
-      .T(logic)
-  ) u_up (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (1'b1),
-      .d    (!power_down_q && (up_q || (pwrup_done && mac_ready))),
-      .q    (up_q)
-  );
 
   // Source selection, arbiter first
   logic load_ok;
@@ -120,9 +75,11 @@ module lzf_macro_port
   // The flop is loaded a cycle before the pins show the command, so the issue-ok
   // promise to the arbiter is made from the predicted timing. It is withdrawn
   // while a command waits in the flop, so a grant is never stacked behind a
-  // command that the macro has not taken.
-  assign load_ok = up_q && !cmd_valid_q && (wait_q == '0);
-  assign mp_arb_issue_ok_o = up_q && !cmd_valid_q && (wait_q <= width_t'(1));
+  // command that the macro has not taken. The macro may raise mac_ready before
+  // its power-up time is over, so we load nothing until the power manager
+  // reports it usable.
+  assign load_ok = pwr_mp_usable_i && !cmd_valid_q && (wait_q == '0);
+  assign mp_arb_issue_ok_o = pwr_mp_usable_i && !cmd_valid_q && (wait_q <= width_t'(1));
   assign mp_pv_sense_ready_o = load_ok && !arb_mp_sense_i.valid;
   assign mp_cs_pulse_ready_o = load_ok && !arb_mp_sense_i.valid && !pv_mp_sense_i.valid;
 

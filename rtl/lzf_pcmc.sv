@@ -147,11 +147,6 @@ module lzf_pcmc
   // Macro port
   sense_cmd_t arb_mp_sense;
   logic mp_arb_issue_ok;
-  logic mp_arb_issue_ok_port;
-  logic mp_pv_sense_ready_port;
-  logic mp_cs_pulse_ready_port;
-  sense_cmd_t pv_mp_sense_open;
-  pulse_cmd_t cs_mp_pulse_open;
   sense_cmd_t pv_mp_sense;
   logic mp_pv_sense_ready;
   pulse_cmd_t cs_mp_pulse;
@@ -220,14 +215,13 @@ module lzf_pcmc
   logic pwr_dec_clk_en;
   logic pwr_job_clk_en;
   logic pwr_host_open;
-  logic pwr_mp_ready;
+  logic pwr_mp_usable;
   logic clk_front;
   logic clk_port;
   logic clk_dec;
   logic clk_job;
   logic rd_arready;
   logic wr_awready;
-  logic mp_power_down;
 
   // Maintenance jobs and the map as the scrub unit sees it
   job_grant_t wl_arb_maint;
@@ -337,7 +331,6 @@ module lzf_pcmc
       .arb_mp_sense_valid_i(arb_mp_sense.valid),
       .pv_mp_sense_valid_i (pv_mp_sense.valid),
       .cs_mp_pulse_valid_i (cs_mp_pulse.valid),
-      .mp_arb_issue_ok_i   (mp_arb_issue_ok_port),
       .mp_sense_valid_i    (mp_sense.valid),
       .arb_pv_job_valid_i  (arb_pv_job.valid),
       .pwr_front_clk_en_o  (pwr_front_clk_en),
@@ -345,7 +338,7 @@ module lzf_pcmc
       .pwr_dec_clk_en_o    (pwr_dec_clk_en),
       .pwr_job_clk_en_o    (pwr_job_clk_en),
       .pwr_host_open_o     (pwr_host_open),
-      .pwr_mp_ready_o      (pwr_mp_ready),
+      .pwr_mp_usable_o     (pwr_mp_usable),
       .mac_ready_i         (mac_ready),
       .mac_power_down      (mac_power_down)
   );
@@ -604,31 +597,18 @@ module lzf_pcmc
       .scrub_pwr_idle_o         (scrub_pwr_idle)
   );
 
-  // Macro port. While the power manager waits for T_PWRUP after a power-down, no
-  // command may reach the port: the macro can raise its ready before the wait
-  // ends, and a command loaded then would be taken early. So the grant promise and
-  // the sequencer's handshakes are closed together until the wait is over.
-  always_comb begin
-    pv_mp_sense_open = pv_mp_sense;
-    pv_mp_sense_open.valid = pv_mp_sense.valid & pwr_mp_ready;
-    cs_mp_pulse_open = cs_mp_pulse;
-    cs_mp_pulse_open.valid = cs_mp_pulse.valid & pwr_mp_ready;
-  end
-
-  assign mp_arb_issue_ok = mp_arb_issue_ok_port & pwr_mp_ready;
-  assign mp_pv_sense_ready = mp_pv_sense_ready_port & pwr_mp_ready;
-  assign mp_cs_pulse_ready = mp_cs_pulse_ready_port & pwr_mp_ready;
-
+  // Macro port
   lzf_macro_port u_macro_port (
       .clk                (clk_port),
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
+      .pwr_mp_usable_i    (pwr_mp_usable),
       .arb_mp_sense_i     (arb_mp_sense),
-      .mp_arb_issue_ok_o  (mp_arb_issue_ok_port),
-      .pv_mp_sense_i      (pv_mp_sense_open),
-      .mp_pv_sense_ready_o(mp_pv_sense_ready_port),
-      .cs_mp_pulse_i      (cs_mp_pulse_open),
-      .mp_cs_pulse_ready_o(mp_cs_pulse_ready_port),
+      .mp_arb_issue_ok_o  (mp_arb_issue_ok),
+      .pv_mp_sense_i      (pv_mp_sense),
+      .mp_pv_sense_ready_o(mp_pv_sense_ready),
+      .cs_mp_pulse_i      (cs_mp_pulse),
+      .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
       .mp_sense_o         (mp_sense),
       .mp_rd_stall_o      (mp_rd_stall),
@@ -641,8 +621,7 @@ module lzf_pcmc
       .mac_cmd_mask       (mac_cmd_mask),
       .mac_pulse_en       (mac_pulse_en),
       .mac_levels         (mac_levels),
-      .mac_power_down     (mp_power_down),
-      .mac_ready          (mac_ready & pwr_mp_ready),
+      .mac_ready          (mac_ready),
       .mp_idle_o          (mp_idle)
   );
 
@@ -713,9 +692,5 @@ module lzf_pcmc
   // Unused AXI attributes: cache and protection carry no meaning for this memory
   logic unused_axi_attr;
   assign unused_axi_attr = ^{s_axi_awcache, s_axi_awprot, s_axi_arcache, s_axi_arprot};
-
-  // The power manager drives the macro's power-down, so the port's own output is left unread
-  logic unused_mp_power_down;
-  assign unused_mp_power_down = mp_power_down;
 
 endmodule

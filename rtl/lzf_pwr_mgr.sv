@@ -6,6 +6,8 @@
 // count quiet cycles and, after SLEEP_IDLE of them, close the host port and
 // enter light sleep, or power-down with PD_EN. A request, a due patrol or a
 // cleared SLEEP_EN wakes the block, after the macro's power-up time if it was down.
+// The macro port gets commands only while we report the macro usable, which is
+// from the power-up time and mac_ready after a reset or a power-down.
 module lzf_pwr_mgr
   import lzf_pkg::*;
 (
@@ -36,7 +38,6 @@ module lzf_pwr_mgr
     input logic arb_mp_sense_valid_i,
     input logic pv_mp_sense_valid_i,
     input logic cs_mp_pulse_valid_i,
-    input logic mp_arb_issue_ok_i,
     input logic mp_sense_valid_i,
     input logic arb_pv_job_valid_i,
 
@@ -48,7 +49,7 @@ module lzf_pwr_mgr
 
     // Host port and macro
     output logic pwr_host_open_o,
-    output logic pwr_mp_ready_o,
+    output logic pwr_mp_usable_o,
     input  logic mac_ready_i,
     output logic mac_power_down
 );
@@ -78,6 +79,7 @@ module lzf_pwr_mgr
   warm_t warm_q;
   logic [GROUPS-1:0] work_q;
   logic power_down_q;
+  logic usable_q;
 
   // Quiet block and wake-up
   logic host_open_s0;
@@ -117,7 +119,11 @@ module lzf_pwr_mgr
       .q    (idle_count_q)
   );
 
-  // Power-up wait, counted from the first cycle with mac_power_down low
+  // Power-up wait, counted from the first cycle with mac_power_down low after a
+  // reset or a power-down, until the macro is usable
+  logic pwrup_wait_s0;
+
+  assign pwrup_wait_s0 = !usable_q && !power_down_q;
   assign pwrup_done_s0 = (pwrup_count_q >= cfg_i.timing.t_pwrup);
 
   lzf_reg #(
@@ -125,8 +131,8 @@ module lzf_pwr_mgr
   ) u_pwrup_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((state_q == PWR_WAKE) ? !pwrup_done_s0 : (pwrup_count_q != '0)),
-      .d    ((state_q == PWR_WAKE) ? pwrup_count_q + 1'b1 : '0),
+      .en   (pwrup_wait_s0 ? !pwrup_done_s0 : (pwrup_count_q != '0)),
+      .d    (pwrup_wait_s0 ? pwrup_count_q + 1'b1 : '0),
       .q    (pwrup_count_q)
   );
 
@@ -184,8 +190,24 @@ module lzf_pwr_mgr
   assign mac_power_down  = power_down_q;
   assign pwr_host_open_o = host_open_s0;
 
-  // The macro port sees the macro ready only while it is powered and past its power-up time
-  assign pwr_mp_ready_o  = (state_q == PWR_RUN) || (state_q == PWR_SLEEP);
+  // Macro usable. It falls as power-down starts and rises with the move from
+  // wake-up to Run, or in Run or light sleep once the wait after a reset is over.
+  logic usable_d;
+
+  assign usable_d = (state_d != PWR_DOWN) && (state_d != PWR_WAKE)
+      && (usable_q || (pwrup_done_s0 && mac_ready_i));
+
+  lzf_reg #(
+      .T(logic)
+  ) u_usable (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (usable_d != usable_q),
+      .d    (usable_d),
+      .q    (usable_q)
+  );
+
+  assign pwr_mp_usable_o = usable_q;
 
   // Every gate stays open for the first cycles after reset, so that the
   // units' own start-up flops are set before any gate closes.
@@ -206,7 +228,7 @@ module lzf_pwr_mgr
   assign work_s0[GROUP_FRONT] = (host_open_s0 & (host_request_s0 | s_axi_wvalid_i)) | !rd_idle_i |
       !wr_idle_i | !lb_empty_i;
   assign work_s0[GROUP_PORT] = arb_mp_sense_valid_i | pv_mp_sense_valid_i | cs_mp_pulse_valid_i |
-      !mp_idle_i | !mp_arb_issue_ok_i;
+      !mp_idle_i;
   assign work_s0[GROUP_DEC] = mp_sense_valid_i | !dec_idle_i;
   assign work_s0[GROUP_JOB] = arb_pv_job_valid_i | !pv_idle_i | !cs_idle_i |
       (cur_req_units_i != '0) | (cur_grant_units_i != '0);

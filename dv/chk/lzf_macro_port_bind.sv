@@ -3,6 +3,7 @@ bind lzf_macro_port lzf_macro_port_chk u_lzf_macro_port_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .cfg_i              (cfg_i),
+    .pwr_mp_usable_i    (pwr_mp_usable_i),
     .arb_mp_sense_i     (arb_mp_sense_i),
     .mp_arb_issue_ok_o  (mp_arb_issue_ok_o),
     .pv_mp_sense_i      (pv_mp_sense_i),
@@ -18,7 +19,6 @@ bind lzf_macro_port lzf_macro_port_chk u_lzf_macro_port_chk (
     .mac_cmd_kind       (mac_cmd_kind),
     .mac_cmd_mask       (mac_cmd_mask),
     .mac_pulse_en       (mac_pulse_en),
-    .mac_power_down     (mac_power_down),
     .mac_ready          (mac_ready),
     .mp_rd_stall_o      (mp_rd_stall_o),
     .mp_rd_stall_slot_o (mp_rd_stall_slot_o)

@@ -5,6 +5,7 @@ module lzf_macro_port_chk
     input logic        clk,
     input logic        rst_n,
     input cfg_t        cfg_i,
+    input logic        pwr_mp_usable_i,
     input sense_cmd_t  arb_mp_sense_i,
     input logic        mp_arb_issue_ok_o,
     input sense_cmd_t  pv_mp_sense_i,
@@ -20,7 +21,6 @@ module lzf_macro_port_chk
     input pulse_kind_e mac_cmd_kind,
     input cell_mask_t  mac_cmd_mask,
     input logic        mac_pulse_en,
-    input logic        mac_power_down,
     input logic        mac_ready,
     input logic        mp_rd_stall_o,
     input rd_slot_t    mp_rd_stall_slot_o
@@ -167,9 +167,21 @@ module lzf_macro_port_chk
       issue |-> (since_reset_q > count_t'(cfg_i.timing.t_pwrup)))
   else $error("macro command inside the power-up wait");
 
-  a_no_cmd_powered_down :
-  assert property (@(posedge clk) disable iff (!rst_n) mac_power_down |-> !mac_cmd_valid)
-  else $error("macro command while powered down");
+  // Macro not usable: powered down, or inside its power-up wait even when it
+  // already shows mac_ready
+  a_closed_unusable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pwr_mp_usable_i |-> !mp_arb_issue_ok_o && !mp_pv_sense_ready_o && !mp_cs_pulse_ready_o)
+  else $error("macro port open to a source while the macro is not usable");
+
+  a_no_cmd_unusable :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_mp_usable_i |-> !mac_cmd_valid)
+  else $error("macro command while the macro is not usable");
+
+  a_no_load_unusable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pwr_mp_usable_i |-> !source_taken)
+  else $error("command taken from a source while the macro is not usable");
 
   a_pulse_after_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,7 +269,7 @@ module lzf_macro_port_chk
       {
         mac_cmd_valid,
         mac_pulse_en,
-        mac_power_down,
+        pwr_mp_usable_i,
         mp_arb_issue_ok_o,
         mp_pv_sense_ready_o,
         mp_cs_pulse_ready_o,

@@ -10,7 +10,8 @@ module lzf_pwr_mgr_chk
     input logic quiet_s0,
     input logic scrub_pwr_due_i,
     input logic pwr_host_open_o,
-    input logic pwr_mp_ready_o,
+    input logic pwr_mp_usable_o,
+    input logic mac_ready_i,
     input logic mac_power_down,
     input logic arb_mp_sense_valid_i,
     input logic pv_mp_sense_valid_i,
@@ -34,15 +35,15 @@ module lzf_pwr_mgr_chk
   // A request, a due patrol or a cleared SLEEP_EN leaves light sleep in the next cycle
   a_wake_from_sleep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!pwr_host_open_o && !mac_power_down && pwr_mp_ready_o &&
+      (!pwr_host_open_o && !mac_power_down && pwr_mp_usable_o &&
        (s_axi_arvalid_i || s_axi_awvalid_i || scrub_pwr_due_i || !cfg_i.sleep_en)) |=>
       pwr_host_open_o)
   else $error("light sleep not left on a wake-up condition");
 
-  // Powered down only while asleep, and the macro sees no ready while down
+  // Powered down only while asleep, and never usable while down
   a_down_asleep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mac_power_down |-> (!pwr_host_open_o && !pwr_mp_ready_o))
+      mac_power_down |-> (!pwr_host_open_o && !pwr_mp_usable_o))
   else $error("macro powered down while the block is awake");
 
   // Work toward a gated group opens its clock in the same cycle
@@ -59,27 +60,34 @@ module lzf_pwr_mgr_chk
   assert property (@(posedge clk) disable iff (!rst_n) arb_pv_job_valid_i |-> pwr_job_clk_en_o)
   else $error("job grant toward the sequencer with its clock gated");
 
-  // The macro sees ready no earlier than T_PWRUP cycles after power-down falls
-  int unsigned since_fall = 0;
-  bit up_seen = 1'b1;
+  // Cycles since reset or since mac_power_down was last high, saturating. It is
+  // zero in the first cycle with power-down low.
+  localparam int unsigned SINCE_W = 10;
 
-  always @(posedge clk) begin
+  logic [SINCE_W-1:0] since_up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      up_seen = 1'b1;
+      since_up_q <= '0;
     end else if (mac_power_down) begin
-      up_seen = 1'b0;
-      since_fall = 0;
-    end else if (!up_seen) begin
-      if (pwr_mp_ready_o) begin
-        if (since_fall < cfg_i.timing.t_pwrup) begin
-          $error("macro ready passed %0d cycles after power-down fell, T_PWRUP %0d", since_fall,
-                 cfg_i.timing.t_pwrup);
-        end
-        up_seen = 1'b1;
-      end
-      since_fall++;
+      since_up_q <= '0;
+    end else if (since_up_q != '1) begin
+      since_up_q <= since_up_q + 1'b1;
     end
   end
+
+  // The macro becomes usable no earlier than T_PWRUP cycles after reset or after
+  // power-down falls, and only after a cycle with mac_ready high, also when the
+  // macro raises mac_ready before the wait is over
+  a_usable_after_pwrup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(pwr_mp_usable_o) |-> (since_up_q > SINCE_W'(cfg_i.timing.t_pwrup)) && $past(mac_ready_i))
+  else $error("macro usable before T_PWRUP cycles and mac_ready");
+
+  a_usable_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(pwr_mp_usable_o) |-> mac_power_down)
+  else $error("macro usable fell without a power-down");
 
   // Activity count: every flop bit of this controller counts on each free-clock edge
   string path;

@@ -145,10 +145,28 @@ module tb_pv_real
       .dec_idle_o     (dec_idle)
   );
 
+  // Power manager's wait after reset: the port may use the macro from the cycle
+  // after the first one that is T_PWRUP cycles past reset with mac_ready high
+  int unsigned pwrup_count;
+  logic mp_usable;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwrup_count <= 0;
+      mp_usable <= 1'b0;
+    end else if (!mp_usable) begin
+      mp_usable <= (pwrup_count >= cfg.timing.t_pwrup) && mac_ready;
+      pwrup_count <= pwrup_count + 1;
+    end
+  end
+
+  assign mac_power_down = 1'b0;
+
   lzf_macro_port u_macro_port (
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg_i              (cfg),
+      .pwr_mp_usable_i    (mp_usable),
       .arb_mp_sense_i     ('0),
       .mp_arb_issue_ok_o  (mp_arb_issue_ok),
       .pv_mp_sense_i      (pv_mp_sense),
@@ -165,7 +183,6 @@ module tb_pv_real
       .mac_cmd_mask       (mac_cmd_mask),
       .mac_pulse_en       (mac_pulse_en),
       .mac_levels         (mac_levels),
-      .mac_power_down     (mac_power_down),
       .mac_ready          (mac_ready),
       .mp_idle_o          (mp_idle)
   );

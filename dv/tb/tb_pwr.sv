@@ -27,7 +27,6 @@ module tb_pwr;
   logic arb_mp_sense_valid = 1'b0;
   logic pv_mp_sense_valid = 1'b0;
   logic cs_mp_pulse_valid = 1'b0;
-  logic issue_ok = 1'b1;
   logic sense_valid = 1'b0;
   logic job_valid = 1'b0;
   logic mac_ready = 1'b1;
@@ -37,7 +36,7 @@ module tb_pwr;
   logic dec_en;
   logic job_en;
   logic host_open;
-  logic mp_ready;
+  logic mp_usable;
   logic power_down;
 
   int errors = 0;
@@ -68,7 +67,6 @@ module tb_pwr;
       .arb_mp_sense_valid_i(arb_mp_sense_valid),
       .pv_mp_sense_valid_i (pv_mp_sense_valid),
       .cs_mp_pulse_valid_i (cs_mp_pulse_valid),
-      .mp_arb_issue_ok_i   (issue_ok),
       .mp_sense_valid_i    (sense_valid),
       .arb_pv_job_valid_i  (job_valid),
       .pwr_front_clk_en_o  (front_en),
@@ -76,7 +74,7 @@ module tb_pwr;
       .pwr_dec_clk_en_o    (dec_en),
       .pwr_job_clk_en_o    (job_en),
       .pwr_host_open_o     (host_open),
-      .pwr_mp_ready_o      (mp_ready),
+      .pwr_mp_usable_o     (mp_usable),
       .mac_ready_i         (mac_ready),
       .mac_power_down      (power_down)
   );
@@ -142,11 +140,7 @@ module tb_pwr;
     step(5);
     #1;
     if (!job_en) fail("sequencer gated during a job");
-    pv_idle  = 1'b1;
-    issue_ok = 1'b0;
-    #1;
-    if (!port_en) fail("macro port gated while not up");
-    issue_ok = 1'b1;
+    pv_idle = 1'b1;
     step(3);
   endtask
 
@@ -214,7 +208,7 @@ module tb_pwr;
     cfg.sleep_en = 1'b1;
     step(7);
     expect_state("powered down", 1'b0, 1'b1);
-    if (mp_ready) fail("macro port sees ready while powered down");
+    if (mp_usable) fail("macro usable while powered down");
     // Wake with the macro slow to come ready
     mac_ready = 1'b0;
     arvalid   = 1'b1;
@@ -237,7 +231,7 @@ module tb_pwr;
     low_cycles = 1;
     #4;
     while (!host_open && low_cycles < 100) begin
-      if (mp_ready) fail("macro port sees ready before the power-up wait ends");
+      if (mp_usable) fail("macro usable before the power-up wait ends");
       step();
       #4;
       low_cycles++;
@@ -270,6 +264,39 @@ module tb_pwr;
     cfg.pd_en = 1'b0;
   endtask
 
+  // Edges after a reset release until the macro is usable
+  task automatic edges_to_usable(output int edges, input int ready_edge);
+    edges = 0;
+    while (mp_usable !== 1'b1 && edges < 1000) begin
+      @(posedge clk);
+      #1;
+      edges++;
+      if (edges == ready_edge) mac_ready = 1'b1;
+      if (edges == 10 && port_en) fail("macro port clocked during the power-up wait");
+    end
+  endtask
+
+  task automatic check_reset_wait();
+    int edges;
+    cfg.timing.t_pwrup = 8'd16;
+    // Macro ready at once: usable after the edge that ends cycle T_PWRUP
+    mac_ready = 1'b1;
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    if (mp_usable) fail("macro usable right after reset");
+    edges_to_usable(edges, 0);
+    if (edges != 17) fail($sformatf("usable %0d edges after reset, expected 17", edges));
+    // Macro slow to come ready: usable on the first edge that sees mac_ready
+    mac_ready = 1'b0;
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    edges_to_usable(edges, 24);
+    if (edges != 25) fail($sformatf("usable %0d edges after reset, expected 25", edges));
+    step(3);
+  endtask
+
   initial begin
     cfg.sleep_idle = 16'd256;
     cfg.timing.t_pwrup = 8'd16;
@@ -281,6 +308,7 @@ module tb_pwr;
     check_gates();
     check_sleep_entry();
     check_power_down();
+    check_reset_wait();
     step(5);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_pwr: %0d errors", errors);
