@@ -54,7 +54,6 @@ module lzf_macro_port_chk
   count_t width_q;
   count_t pulse_run_q;
   count_t sense_due_q;
-  count_t since_reset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,11 +61,7 @@ module lzf_macro_port_chk
       width_q <= '0;
       pulse_run_q <= '0;
       sense_due_q <= '0;
-      since_reset_q <= '0;
     end else begin
-      if (since_reset_q != '1) begin
-        since_reset_q <= since_reset_q + 1'b1;
-      end
       if (issue && (mac_cmd_op == MOP_SENSE)) begin
         quiet_q <= count_t'(cfg_i.timing.t_sense);
         sense_due_q <= count_t'(cfg_i.timing.t_sense) + 1'b1;
@@ -161,11 +156,6 @@ module lzf_macro_port_chk
   a_cmd_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> (quiet_q == '0))
   else $error("macro command before the previous operation released the port");
-
-  a_cmd_after_pwrup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> (since_reset_q > count_t'(cfg_i.timing.t_pwrup)))
-  else $error("macro command inside the power-up wait");
 
   // Macro not usable: powered down, or inside its power-up wait even when it
   // already shows mac_ready
