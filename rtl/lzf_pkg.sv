@@ -401,6 +401,7 @@ package lzf_pkg;
     logic [2:0]                         refresh_bits;
     logic [1:0]                         refresh_age;
     logic [1:0]                         migrate_wear;
+    logic                               migrate_off;
     logic [15:0]                        sleep_idle;
     logic [4:0]                         epoch_shift;
     logic [2:0][AGE_W-1:0]              age_thresh;

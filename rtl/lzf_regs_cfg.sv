@@ -51,7 +51,7 @@ module lzf_regs_cfg
     logic [15:0] scrub_idle;
     logic [2:0]  refresh_bits;
     logic [1:0]  refresh_age;
-    logic [1:0]  migrate_wear;
+    logic [2:0]  migrate_wear;
   } scrub_reg_t;
 
   // Reset values
@@ -83,7 +83,7 @@ module lzf_regs_cfg
       scrub_idle: 16'd1024,
       refresh_bits: 3'd2,
       refresh_age: 2'd3,
-      migrate_wear: 2'd3
+      migrate_wear: 3'd3
   };
   localparam logic [15:0] SLEEP_RESET = 16'd256;
   localparam logic [4:0] EPOCH_RESET = 5'd20;
@@ -163,7 +163,7 @@ module lzf_regs_cfg
 
   function automatic word_t scrub_to_word(scrub_reg_t scrub);
     return {
-      6'd0, scrub.migrate_wear, 2'd0, scrub.refresh_age, 1'b0, scrub.refresh_bits, scrub.scrub_idle
+      5'd0, scrub.migrate_wear, 2'd0, scrub.refresh_age, 1'b0, scrub.refresh_bits, scrub.scrub_idle
     };
   endfunction
 
@@ -173,7 +173,7 @@ module lzf_regs_cfg
         scrub_idle: word[15:0],
         refresh_bits: word[18:16],
         refresh_age: word[21:20],
-        migrate_wear: word[25:24]
+        migrate_wear: word[26:24]
     }
     ;
   endfunction
@@ -544,7 +544,9 @@ module lzf_regs_cfg
     cfg_o.scrub_idle = scrub_q.scrub_idle;
     cfg_o.refresh_bits = scrub_q.refresh_bits;
     cfg_o.refresh_age = scrub_q.refresh_age;
-    cfg_o.migrate_wear = scrub_q.migrate_wear;
+    // MIGRATE_WEAR above the last wear bucket: no hardware migration
+    cfg_o.migrate_wear = scrub_q.migrate_wear[1:0];
+    cfg_o.migrate_off = scrub_q.migrate_wear[2];
     cfg_o.sleep_idle = sleep_q;
     cfg_o.epoch_shift = epoch_q;
     cfg_o.age_thresh = age_thresh_q;

@@ -5,7 +5,8 @@
 // SCRUB_IDLE cycles. A region pass that starts at its first visited slot with
 // an old enough age is a rewrite-all pass and rewrites the region's age when it
 // ends, and a pass that starts with MIGRATE set ends the region's migration.
-// Regions worn past MIGRATE_WEAR are handed to the wear leveler for migration.
+// Regions worn past MIGRATE_WEAR are handed to the wear leveler for migration,
+// unless software has turned that off.
 module lzf_scrub
   import lzf_pkg::*;
 (
@@ -310,7 +311,7 @@ module lzf_scrub
 
   for (genvar r = 0; r < REGIONS; r++) begin : g_candidate
     assign start_candidate[r] = (ref_scrub_wear_bucket_i[r] >= cfg_i.migrate_wear)
-        && (wl_scrub_format_i[r] == FMT_T2) && !wl_scrub_migrate_i[r];
+        && !cfg_i.migrate_off && (wl_scrub_format_i[r] == FMT_T2) && !wl_scrub_migrate_i[r];
   end
 
   assign start_any = |start_candidate;

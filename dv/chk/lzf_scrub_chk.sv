@@ -117,6 +117,14 @@ module lzf_scrub_chk
   ))
   else $error("migration started while host access was off");
 
+  a_region_start_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
+    (scrub_wl_region_o.valid && (scrub_wl_region_o.op == REGION_MIGRATE_START))
+    |-> $past(
+      !cfg_i.migrate_off
+  ))
+  else $error("migration started while MIGRATE_WEAR turned it off");
+
   a_age_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
     scrub_ref_age_o.valid |=> !scrub_ref_age_o.valid)

@@ -341,7 +341,7 @@ module tb_regs;
     add_row("CUR_WEIGHT", 12'h02c, ACC_RW, 32'h8001_0204, 32'hffff_ffff);
     add_row("ARB", 12'h030, ACC_RW, 32'h0000_0008, 32'h0000_00ff);
     add_row("WEAR", 12'h034, ACC_RW, 32'h0000_0064, 32'h0000_ffff);
-    add_row("SCRUB", 12'h038, ACC_RW, 32'h0332_0400, 32'h0337_ffff);
+    add_row("SCRUB", 12'h038, ACC_RW, 32'h0332_0400, 32'h0737_ffff);
     add_row("SLEEP", 12'h03c, ACC_RW, 32'h0000_0100, 32'h0000_ffff);
     add_row("EPOCH", 12'h040, ACC_RW, 32'h0000_0014, 32'h0000_001f);
     add_row("AGE_THRESH0", 12'h044, ACC_RW, 32'h0000_0010, 32'h0000_ffff);
@@ -417,6 +417,7 @@ module tb_regs;
     if (cfg.verify_lo.r0 !== 6'd16 || cfg.verify_hi.r2 !== 6'd42) fail("cfg verify after reset");
     if (cfg.current.max_request !== 8'd128 || cfg.current.reset_weight !== 8'd4)
       fail("cfg current after reset");
+    if (cfg.migrate_wear !== 2'd3 || cfg.migrate_off !== 1'b0) fail("cfg migration after reset");
   endtask
 
   // Every RW register takes ones and zeros in its implemented bits only
@@ -518,8 +519,22 @@ module tb_regs;
     if (cfg.gap_interval !== 16'h1357) fail("cfg WEAR");
     apb_write(12'h038, 32'h0231_5555);
     if (cfg.scrub_idle !== 16'h5555 || cfg.refresh_bits !== 3'd1 || cfg.refresh_age !== 2'd3 ||
-        cfg.migrate_wear !== 2'd2)
+        cfg.migrate_wear !== 2'd2 || cfg.migrate_off !== 1'b0)
       fail("cfg SCRUB");
+    // MIGRATE_WEAR 4 to 7 turns hardware migration off and reads back as written
+    for (int wear = 4; wear < 8; wear++) begin
+      apb_write(12'h038, 32'h0032_0400 | (32'(wear) << 24));
+      if (cfg.migrate_off !== 1'b1 || cfg.migrate_wear !== 2'(wear))
+        fail($sformatf("cfg SCRUB MIGRATE_WEAR %0d", wear));
+      read_check(12'h038, 32'h0032_0400 | (32'(wear) << 24), $sformatf("SCRUB MIGRATE_WEAR %0d",
+                 wear));
+    end
+    apb_write(12'h038, 32'h0332_0400);
+    if (cfg.migrate_off !== 1'b0 || cfg.migrate_wear !== 2'd3) fail("cfg SCRUB MIGRATE_WEAR 3");
+    // Byte 3 alone reaches the field
+    apb_write(12'h038, 32'h0400_0000, 4'b1000);
+    if (cfg.migrate_off !== 1'b1 || cfg.scrub_idle !== 16'h0400) fail("cfg SCRUB byte 3");
+    apb_write(12'h038, 32'h0231_5555);
     apb_write(12'h03c, 32'h0000_2468);
     if (cfg.sleep_idle !== 16'h2468) fail("cfg SLEEP");
     apb_write(12'h040, 32'h0000_0007);

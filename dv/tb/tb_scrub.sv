@@ -170,6 +170,7 @@ module tb_scrub;
   longint unsigned model_pass_epochs;
   bit visit_open;
   bit host_en_q;
+  bit migrate_off_q;
   int unsigned model_idle;
   bit offered_q;
   int unsigned visits;
@@ -361,6 +362,7 @@ module tb_scrub;
       model_idle = 0;
       offered_q = 1'b0;
       host_en_q = 1'b0;
+      migrate_off_q = 1'b0;
     end else begin
       bit patrol_enabled;
       bit tick;
@@ -526,6 +528,9 @@ module tb_scrub;
           if (!host_en_q) begin
             fail($sformatf("migration of region %0d started with HOST_EN clear", r));
           end
+          if (migrate_off_q) begin
+            fail($sformatf("migration of region %0d started with migration off", r));
+          end
           if ((region_fmt[r] != FMT_T2) || region_migrate[r]) begin
             fail($sformatf("migration of region %0d started twice", r));
           end
@@ -545,7 +550,8 @@ module tb_scrub;
             done_deadline[i]--;
           end
         end
-        if (cfg.host_en && (region_fmt[i] == FMT_T2) && !region_migrate[i] && (bucket_of(
+        if (cfg.host_en && !cfg.migrate_off && (region_fmt[i] == FMT_T2) && !region_migrate[i]
+            && (bucket_of(
                 model_pcount[i], cfg.wear_thresh[0], cfg.wear_thresh[1], cfg.wear_thresh[2]
             ) >= cfg.migrate_wear)) begin
           start_wanted_since[i]++;
@@ -565,6 +571,7 @@ module tb_scrub;
       end
       offered_q = patrol.valid;
       host_en_q = cfg.host_en;
+      migrate_off_q = cfg.migrate_off;
     end
   end
 
@@ -687,13 +694,25 @@ module tb_scrub;
     end
     check_ages("after restore");
 
-    // Host access on, patrol paused: the worn region starts its migration
+    // Host access on with migration off: the worn region stays at t=2
     @(negedge clk);
     cfg.scrub_pause = 1'b1;
+    cfg.migrate_off = 1'b1;
     cfg.host_en = 1'b1;
+    repeat (200) @(posedge clk);
+    if (start_count[REGION_WORN] != 0) fail("worn region migrated with migration off");
+
+    // Migration on, patrol paused: the worn region starts its migration
+    @(negedge clk);
+    cfg.migrate_off = 1'b0;
     repeat (200) @(posedge clk);
     if (visits != 0) fail("patrol while paused");
     if (start_count[REGION_WORN] != 1) fail("worn region not migrated");
+
+    // Migration off again: the worn and the named region still end their migrations in
+    // the first lap
+    @(negedge clk);
+    cfg.migrate_off = 1'b1;
 
     // Idle pacing against host traffic and gap moves
     @(negedge clk);
@@ -710,6 +729,11 @@ module tb_scrub;
     wait_slot((REGION_GAP_FIRST + 1) << REGION_SHIFT, 0);
     moves_on = 1'b1;
     wait_slot((REGION_LATE << REGION_SHIFT) + 300, 0);
+    if (done_count[REGION_WORN] != 1 || done_count[REGION_NAMED] != 1) begin
+      fail("a migration in progress did not end with migration off");
+    end
+    @(negedge clk);
+    cfg.migrate_off = 1'b0;
     program_event(REGION_LATE);
     wait_slot((REGION_SPOILED << REGION_SHIFT) + 500, 0);
     @(negedge clk);
