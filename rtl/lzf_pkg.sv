@@ -433,6 +433,7 @@ package lzf_pkg;
   localparam logic [APB_ADDR_W-1:2] RA_IRQ_ENABLE = 10'h004;
   localparam logic [APB_ADDR_W-1:2] RA_MAP_SEQ = 10'h005;
   localparam logic [APB_ADDR_W-1:2] RA_MAP_ACK = 10'h006;
+  localparam logic [APB_ADDR_W-1:2] RA_VERSION = 10'h007;
   localparam logic [APB_ADDR_W-1:2] RA_TIMING0 = 10'h008;
   localparam logic [APB_ADDR_W-1:2] RA_TIMING1 = 10'h009;
   localparam logic [APB_ADDR_W-1:2] RA_PV_LIMITS = 10'h00a;
@@ -469,6 +470,10 @@ package lzf_pkg;
   localparam logic [APB_ADDR_W-1:2] RA_RESID_TOTAL_EVEN = 10'h109;
 
   localparam logic [31:0] LZF_ID_VALUE = 32'h4c5a_4601;
+
+  // Release in VERSION
+  localparam logic [7:0] LZF_VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] LZF_VERSION_MINOR = 8'd0;
 
   // Ladder step references: each code moved by its signed offset, saturating at 0 and 63
   function automatic ref_code_t ladder_code(ref_code_t code, logic signed [REF_W-1:0] delta);

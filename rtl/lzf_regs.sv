@@ -117,6 +117,7 @@ module lzf_regs
 
   // Read-only status
   logic  hit_id;
+  logic  hit_version;
   logic  hit_status;
   logic  hit_map_seq;
   logic  hit_status_ro;
@@ -124,15 +125,17 @@ module lzf_regs
   word_t status_rdata_s0;
 
   assign hit_id = (access_addr_s0 == RA_ID);
+  assign hit_version = (access_addr_s0 == RA_VERSION);
   assign hit_status = (access_addr_s0 == RA_STATUS);
   assign hit_map_seq = (access_addr_s0 == RA_MAP_SEQ);
-  assign hit_status_ro = hit_id | hit_status | hit_map_seq;
+  assign hit_status_ro = hit_id | hit_version | hit_status | hit_map_seq;
   assign map_hold_s0 = cfg_o.map_sync && (cfg_o.map_ack != wl_map_seq_i);
 
   always_comb begin
     status_rdata_s0 = '0;
     unique case (1'b1)
       hit_id: status_rdata_s0 = LZF_ID_VALUE;
+      hit_version: status_rdata_s0 = word_t'({LZF_VERSION_MAJOR, LZF_VERSION_MINOR});
       hit_status: status_rdata_s0 = word_t'({map_hold_s0, busy_i});
       hit_map_seq: status_rdata_s0 = word_t'(wl_map_seq_i);
       default: status_rdata_s0 = '0;

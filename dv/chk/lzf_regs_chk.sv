@@ -146,6 +146,23 @@ module lzf_regs_chk
       (word_addr inside {[RA_RETIRE0 : RA_RETIRE0 + 10'd63]});
   assign ref_range = word_addr inside {[RA_PCOUNT0 : RA_AGE0 + 10'd31]};
 
+  // Identification and status words
+  a_id_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (access && !pwrite && (word_addr == RA_ID)) |-> (prdata == LZF_ID_VALUE) && !pslverr)
+  else $error("ID read differs from its constant");
+
+  a_version_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (access && !pwrite && (word_addr == RA_VERSION)) |->
+      (prdata == {16'd0, LZF_VERSION_MAJOR, LZF_VERSION_MINOR}) && !pslverr)
+  else $error("VERSION read differs from its constant");
+
+  a_read_only_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (access && pwrite && (word_addr inside {RA_ID, RA_VERSION, RA_STATUS, RA_MAP_SEQ})) |-> pslverr)
+  else $error("write to a read-only register without PSLVERR");
+
   a_unit_hits_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({wl_reg_hit_i, ref_reg_hit_i, tel_reg_hit_i}))
