@@ -274,9 +274,16 @@ Pulse
 
 Power-down
   While ``mac_power_down`` is high the macro is powered down, keeps its contents and holds
-  ``mac_ready`` low. After ``mac_power_down`` falls the controller waits at least
-  ``TIMING0.T_PWRUP`` cycles and for ``mac_ready`` before its first command. ``mac_ready`` is also
-  low during the macro's own reset or power-up.
+  ``mac_ready`` low. ``mac_ready`` is also low during the macro's own reset or power-up.
+
+Power-up wait
+  Let f be the first cycle with ``mac_power_down`` low after a power-down, or the first cycle
+  after the block leaves reset, and let u be the first cycle at or after f + T_PWRUP in which
+  ``mac_ready`` is high (T_PWRUP is ``TIMING0.T_PWRUP``). ``mac_cmd_valid`` is low in every cycle
+  from f to u + 1, so the first command comes no earlier than cycle u + 2, and never earlier than
+  f + T_PWRUP + 2. This holds also when the macro raises ``mac_ready`` before f + T_PWRUP: a
+  cycle with ``mac_ready`` high inside the wait does not end it. For example, with T_PWRUP 16
+  and a macro that is ready again at f + 3, the first command comes no earlier than f + 18.
 
 Levels and reference codes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -752,6 +759,14 @@ middle of a pass over its region therefore ends at the end of the next pass. An 
 stays at t=2 and does not hold the migration back. Because the format is read back from every line,
 a region may hold lines of both formats.
 
+MIGRATE_WEAR values 4 to 7 turn hardware-started migration off, because no wear bucket reaches
+them. A region then stays at t=2 however far it is worn, and its program count and wear bucket
+keep counting. The setting changes nothing else. A migration that is already in progress
+(MIGRATE set) runs to the end of its pass, and a region that software names as above is migrated
+as usual. When MIGRATE_WEAR is lowered to 3 or less again, every t=2 region worn to it starts,
+as if it had just reached it. The reset value of 3 migrates a region when its program count
+reaches WEAR_THRESH2.
+
 Host latency during the patrol
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -799,7 +814,7 @@ work, and in the cycle after. Every gate is also open in the first three cycles 
    Group       Units                                                Clock enabled in a cycle with
    ==========  ===================================================  ==========================================================================================================
    Front end   ``lzf_axi_rd``, ``lzf_axi_wr``, ``lzf_line_buf``     AR, AW or W valid while the port is open, a read or write slot in use, a line-buffer entry
-   Macro port  ``lzf_macro_port``                                   a command offered to the port, a command, sense or pulse in progress, the port's power-up wait after reset
+   Macro port  ``lzf_macro_port``                                   a command offered to the port, a command, sense or pulse in progress
    Decoder     ``lzf_line_dec``                                     a captured sense, a line in the decoder
    Line jobs   ``lzf_pv_seq``, ``lzf_line_enc``, ``lzf_cur_sched``  a job grant, a job in progress, a nonzero current request or grant
    Free clock  ``lzf_regs``, ``lzf_telemetry``, ``lzf_pwr_mgr``,    every cycle
@@ -859,8 +874,8 @@ with ``mac_ready`` high, so no earlier than cycle f + T_PWRUP + 1. An AR whose v
 cycle w therefore gives its first R beat of a clean read no earlier than cycle
 w + T_PWRUP + tSENSE + 6 (cycle w + 30 at the reset values).
 
-A reset in any state returns the block to Run with ``mac_power_down`` low, and the macro port
-waits T_PWRUP cycles and ``mac_ready`` before its first command, as after every reset.
+A reset in any state returns the block to Run with ``mac_power_down`` low, and the first command
+to the macro follows the power-up wait of `Macro port`_, as after every reset.
 
 Telemetry
 ---------
@@ -991,6 +1006,7 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x010           IRQ_ENABLE         RW      0x00000000              interrupt enables
    0x014           MAP_SEQ            RO      0x00000000              map change count
    0x018           MAP_ACK            RW      0x00000000              map change acknowledge
+   0x01C           VERSION            RO      0x00000100              release of the block
    0x020           TIMING0            RW      0x00001008              sense and power-up times
    0x024           TIMING1            RW      0x00081804              pulse widths
    0x028           PV_LIMITS          RW      0x00010844              verify rounds and retirement limits
@@ -1034,7 +1050,9 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    ================================  =====  ==============  ======  ======================  ================================================================================================================================
    Register                          Bits   Field           Access  Reset                   Meaning
    ================================  =====  ==============  ======  ======================  ================================================================================================================================
-   ID                                31:0   ID              RO      0x4C5A4601              identifies the block and its version
+   ID                                31:0   ID              RO      0x4C5A4601              identifies the block
+   VERSION                           7:0    MINOR           RO      0                       minor release number
+   VERSION                           15:8   MAJOR           RO      1                       major release number
    CTRL                              0      HOST_EN         RW      0                       AXI requests are served (clear: every request gets SLVERR and no maintenance job starts)
    CTRL                              1      MAP_SYNC        RW      0                       hold host programs and B responses for MAP_ACK
    CTRL                              2      SCRUB_PAUSE     RW      1                       patrol stopped
@@ -1065,7 +1083,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    SCRUB                             15:0   SCRUB_IDLE      RW      1024                    idle cycles before each patrol job
    SCRUB                             18:16  REFRESH_BITS    RW      2                       corrected bits that make a patrol refresh a line, 0 for never
    SCRUB                             21:20  REFRESH_AGE     RW      3                       age bucket that starts a rewrite-all pass
-   SCRUB                             25:24  MIGRATE_WEAR    RW      3                       wear bucket that starts a migration to t=4
+   SCRUB                             26:24  MIGRATE_WEAR    RW      3                       wear bucket that starts a migration to t=4, 4 to 7 for never
    SLEEP                             15:0   SLEEP_IDLE      RW      256                     idle cycles before light sleep
    EPOCH                             4:0    EPOCH_SHIFT     RW      20                      ages advance every 2^EPOCH_SHIFT cycles
    AGE_THRESHn                       15:0   THRESH          RW      0x10, 0x100, 0x1000     age bucket = number of thresholds at most the age

@@ -49,7 +49,7 @@ Units
      - region program counts and ages, buckets, per-region reference codes, ladder offsets
    * - Macro port
      - ``lzf_macro_port``
-     - command timing, pulse enable, sense capture and broadcast, power-down
+     - command timing, pulse enable, sense capture and broadcast
    * - Encoder
      - ``lzf_line_enc``
      - flip, Gray map, SEC-DED and BCH check bits, one cycle
@@ -80,8 +80,10 @@ Register file
 ``lzf_regs`` decodes the APB bus and answers from four places. The configuration registers sit
 in ``lzf_regs_cfg``, which keeps them in flops and drives them to the units as one packed
 ``cfg_t``. The map registers live in ``lzf_wear_lvl``, the region counters in ``lzf_read_ref`` and
-the telemetry registers in ``lzf_telemetry``. ID, STATUS and MAP_SEQ are read-only words that the
-bus decode forms itself.
+the telemetry registers in ``lzf_telemetry``. ID, VERSION, STATUS and MAP_SEQ are read-only words
+that the bus decode forms itself. The ID and release constants are in ``lzf_pkg``
+(``LZF_ID_VALUE``, ``LZF_VERSION_MAJOR``, ``LZF_VERSION_MINOR``), so a release changes only
+those lines.
 
 The register file forwards the word address of every APB cycle (``reg_unit_addr_o``), and each
 unit answers with its combinational read data and a hit for its own addresses. A write to a unit
@@ -125,20 +127,28 @@ the group in this cycle (AR and AW valid for the front end, a command offered to
 a captured sense for the decoder, a job grant for the sequencer) and the group's own idle
 outputs, plus the same term registered, which gives the group one more edge after its work ends.
 The first three cycles after reset are clocked everywhere, so that start-up flags such as the
-front end's ``alive_q`` are set. The macro port also stays clocked while its issue-ok is low,
-which covers its power-up wait after reset.
+front end's ``alive_q`` are set. The macro port has no state of its own during the power-up
+wait, so its clock stays gated then.
 
 The sleep state machine has four states (Run, light sleep, power-down, wake-up). The quiet
 count is an ``lzf_reg`` that counts only while SLEEP_EN is set and stops at SLEEP_IDLE, so in a
 long idle spell it makes no flop activity. In sleep the power manager closes the host port by
 masking AR and AW valid into the front end and ARREADY and AWREADY out of it, in ``lzf_pcmc``.
 
-The macro's power-down is driven from the power manager's own flop. The macro port keeps its
-power-down logic with the request tied off, and its ``mac_power_down`` output is left unread.
-During power-down and the wake-up wait the power manager holds the macro port's view of
-``mac_ready`` low (``mac_ready & pwr_mp_ready``), so the port issues no command before T_PWRUP
-cycles have passed and the macro is ready. The port already waits for ``mac_ready`` with its
-command held, so this needs no change inside it.
+The power manager alone drives ``mac_power_down`` and counts the power-up wait, and tells the
+macro port with one signal, ``pwr_mp_usable``, whether it may use the macro. The flag is cleared
+by reset and by the entry into power-down. An 8-bit counter runs while the flag is low and the
+macro is powered, from zero in the first cycle after reset or after ``mac_power_down`` falls, and
+the flag rises at the end of the first cycle in which the counter has reached T_PWRUP and
+``mac_ready`` is high. After a power-down this is the same edge that moves the state machine from
+wake-up to Run. The counter clears itself once the flag is up, so it is quiet in Run.
+
+While the flag is low the macro port withdraws its issue-ok promise and its sense and pulse
+readies, so no source hands it a command. We need this because the macro may raise ``mac_ready``
+before T_PWRUP cycles are over, and a command loaded then would be taken early. The port's own
+handshake with the macro is unchanged. The block enters power-down only when it is quiet, so the
+command flop is empty when the flag falls, and the port's checker asserts that no command is on
+the pins while the flag is low. ``lzf_pcmc`` only connects the two units.
 
 Synthesis maps ``lzf_clk_gate`` to the PDK's integrated clock gate, and the synthesis lint reads
 the wrapper as a black box, because its latch is the only intended one.
@@ -645,7 +655,8 @@ Region commands
 
 One command is outstanding at a time. A done request goes first, otherwise the lowest region that
 is worn to MIGRATE_WEAR, at t=2 and not migrating, found by a priority encoder over the 32 flops of
-the region bits and buckets. After a command we wait until the wear leveler's region bits show it
+the region bits and buckets. The register file passes MIGRATE_WEAR as its two low bits and a
+``migrate_off`` flag from bit 2, which blocks every start, so values 4 to 7 mean never. After a command we wait until the wear leveler's region bits show it
 (FORMAT and MIGRATE set after a start, MIGRATE clear after a done) before the next, so a region
 that still looks worn is not started twice. Clearing HOST_EN drops both the wait and a done
 request that has not gone out. The wear leveler takes each command in its valid cycle.

@@ -63,6 +63,14 @@
 #define LZF_PCMC_MAP_ACK_ACK_SHIFT              0u
 #define LZF_PCMC_MAP_ACK_ACK_MASK               0x0000FFFFu
 
+/* VERSION */
+#define LZF_PCMC_VERSION_OFFSET                 0x01Cu
+#define LZF_PCMC_VERSION_RESET                  0x00000100u
+#define LZF_PCMC_VERSION_MINOR_SHIFT            0u
+#define LZF_PCMC_VERSION_MINOR_MASK             0x000000FFu
+#define LZF_PCMC_VERSION_MAJOR_SHIFT            8u
+#define LZF_PCMC_VERSION_MAJOR_MASK             0x0000FF00u
+
 /* TIMING0 */
 #define LZF_PCMC_TIMING0_OFFSET                 0x020u
 #define LZF_PCMC_TIMING0_RESET                  0x00001008u
@@ -129,7 +137,9 @@
 #define LZF_PCMC_SCRUB_REFRESH_AGE_SHIFT        20u
 #define LZF_PCMC_SCRUB_REFRESH_AGE_MASK         0x00300000u
 #define LZF_PCMC_SCRUB_MIGRATE_WEAR_SHIFT       24u
-#define LZF_PCMC_SCRUB_MIGRATE_WEAR_MASK        0x03000000u
+#define LZF_PCMC_SCRUB_MIGRATE_WEAR_MASK        0x07000000u
+/* MIGRATE_WEAR values from this one up start no migration */
+#define LZF_PCMC_SCRUB_MIGRATE_WEAR_NEVER       4u
 
 /* SLEEP */
 #define LZF_PCMC_SLEEP_OFFSET                   0x03Cu
