@@ -169,8 +169,7 @@ module lzf_macro_port_chk
   else $error("macro command while the macro is not usable");
 
   a_no_load_unusable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !pwr_mp_usable_i |-> !source_taken)
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_mp_usable_i |-> !source_taken)
   else $error("command taken from a source while the macro is not usable");
 
   a_pulse_after_cmd :

@@ -80,13 +80,15 @@ module lzf_pwr_mgr_chk
   // power-down falls, and only after a cycle with mac_ready high, also when the
   // macro raises mac_ready before the wait is over
   a_usable_after_pwrup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(pwr_mp_usable_o) |-> (since_up_q > SINCE_W'(cfg_i.timing.t_pwrup)) && $past(mac_ready_i))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pwr_mp_usable_o
+  ) |-> (since_up_q > SINCE_W'(cfg_i.timing.t_pwrup)) && $past(
+      mac_ready_i
+  ))
   else $error("macro usable before T_PWRUP cycles and mac_ready");
 
   a_usable_stays :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(pwr_mp_usable_o) |-> mac_power_down)
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(pwr_mp_usable_o) |-> mac_power_down)
   else $error("macro usable fell without a power-down");
 
   // Activity count: every flop bit of this controller counts on each free-clock edge

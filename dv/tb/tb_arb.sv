@@ -184,9 +184,9 @@ module tb_arb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwrup_count <= 0;
-      mp_usable <= 1'b0;
+      mp_usable   <= 1'b0;
     end else if (!mp_usable) begin
-      mp_usable <= (pwrup_count >= cfg.timing.t_pwrup) && mac_ready;
+      mp_usable   <= (pwrup_count >= cfg.timing.t_pwrup) && mac_ready;
       pwrup_count <= pwrup_count + 1;
     end
   end

@@ -526,8 +526,8 @@ module tb_regs;
       apb_write(12'h038, 32'h0032_0400 | (32'(wear) << 24));
       if (cfg.migrate_off !== 1'b1 || cfg.migrate_wear !== 2'(wear))
         fail($sformatf("cfg SCRUB MIGRATE_WEAR %0d", wear));
-      read_check(12'h038, 32'h0032_0400 | (32'(wear) << 24), $sformatf("SCRUB MIGRATE_WEAR %0d",
-                 wear));
+      read_check(12'h038, 32'h0032_0400 | (32'(wear) << 24), $sformatf(
+                 "SCRUB MIGRATE_WEAR %0d", wear));
     end
     apb_write(12'h038, 32'h0332_0400);
     if (cfg.migrate_off !== 1'b0 || cfg.migrate_wear !== 2'd3) fail("cfg SCRUB MIGRATE_WEAR 3");
