@@ -31,6 +31,7 @@
 #define REG_AGE0 0x380
 #define REG_SPACE 0x1000
 #define ID_VALUE 0x4c5a4601u
+#define VERSION_VALUE 0x00000100u
 
 // Map registers that the block also counts on its own (program counts and
 // ages) are written like map registers and read as live values
@@ -132,13 +133,14 @@ static void define_regs(void) {
   define_reg(0x010, REG_RW, 0x1ffu, 0);
   define_reg(0x014, REG_RO_LIVE, 0xffffu, 0);
   define_reg(0x018, REG_RW, 0xffffu, 0);
+  define_reg(0x01c, REG_RO_CONST, 0xffffffffu, VERSION_VALUE);
   define_reg(0x020, REG_RW, 0xff0fu, 0x1008u);
   define_reg(0x024, REG_RW, 0xffffffu, 0x081804u);
   define_reg(0x028, REG_RW, 0x77fffu, 0x10844u);
   define_reg(0x02c, REG_RW, 0xffffffffu, 0x80010204u);
   define_reg(0x030, REG_RW, 0xffu, 0x08u);
   define_reg(0x034, REG_RW, 0xffffu, 100u);
-  define_reg(0x038, REG_RW, 0x0337ffffu, 0x03320400u);
+  define_reg(0x038, REG_RW, 0x0737ffffu, 0x03320400u);
   define_reg(0x03c, REG_RW, 0xffffu, 256u);
   define_reg(0x040, REG_RW, 0x1fu, 20u);
   define_reg(0x044, REG_RW, 0xffffu, 0x0010u);

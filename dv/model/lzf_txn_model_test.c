@@ -54,7 +54,9 @@ static void test_registers(void) {
 
   lzf_txn_init();
   CHECK(lzf_txn_apb_read(0, 0x000, &data, &mask) == 0 && data == 0x4c5a4601 && mask == -1);
-  CHECK(lzf_txn_apb_read(0, 0x01c, &data, &mask) == 1 && data == 0);
+  CHECK(lzf_txn_apb_read(0, 0x01c, &data, &mask) == 0 && data == 0x100 && mask == -1);
+  CHECK(lzf_txn_apb_write(0, 0x01c, 0x200, 0xf) == 1);
+  CHECK(lzf_txn_apb_read(0, 0x06c, &data, &mask) == 1 && data == 0);
   CHECK(lzf_txn_apb_write(0, 0x000, 1, 0xf) == 1);
   CHECK(lzf_txn_apb_read(0, 0x004, &data, &mask) == 0 && data == 0x04);
   CHECK(lzf_txn_apb_write(0, 0x100, 5, 0xf) == 0);

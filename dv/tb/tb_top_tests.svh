@@ -3022,7 +3022,7 @@ endtask
 localparam int WEIGHTS_BUDGET = 24;
 localparam int REG_SCRUB = 'h038;
 localparam int REG_SLEEP = 'h03c;
-localparam int REG_UNMAPPED = 'h01c;
+localparam int REG_UNMAPPED = 'h06c;
 
 int weights_max_request[INSTANCES];
 ref_set_t weights_verify[INSTANCES][2];
