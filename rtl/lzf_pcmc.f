@@ -11,6 +11,7 @@ rtl/lzf_regs.sv
 rtl/lzf_telemetry.sv
 rtl/lzf_pwr_mgr.sv
 rtl/lzf_age_order.sv
+rtl/lzf_oldest_pick.sv
 rtl/lzf_axi_burst.sv
 rtl/lzf_axi_beat.sv
 rtl/lzf_axi_rd_pace.sv

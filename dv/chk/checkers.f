@@ -4,6 +4,7 @@ dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_codec_chk.sv
 dv/chk/lzf_cur_chk.sv
 dv/chk/lzf_fifo_chk.sv
+dv/chk/lzf_oldest_pick_chk.sv
 dv/chk/lzf_formal_props_chk.sv
 dv/chk/lzf_front_chk.sv
 dv/chk/lzf_line_enc_chk.sv

@@ -41,3 +41,28 @@ bind lzf_clk_gate lzf_clk_gate_chk u_lzf_clk_gate_chk (
     .en     (en),
     .test_en(test_en)
 );
+
+bind lzf_oldest_pick lzf_oldest_pick_chk #(
+    .ENTRIES(ENTRIES),
+    .ID_W   (ID_W),
+    .IDX_W  (IDX_W)
+) u_lzf_oldest_pick_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid_i     (valid_i),
+    .id_i        (id_i),
+    .ready_i     (ready_i),
+    .older_o     (older_o),
+    .blocked_o   (blocked_o),
+    .late_valid_i(late_valid_i),
+    .late_idx_i  (late_idx_i),
+    .enable_i    (enable_i),
+    .fire_i      (fire_i),
+    .last_i      (last_i),
+    .valid_o     (valid_o),
+    .idx_o       (idx_o),
+    .early_idx_o (early_idx_o),
+    .late_pick_o (late_pick_o),
+    .hold_active (hold_q.active),
+    .hold_idx    (hold_q.idx)
+);
