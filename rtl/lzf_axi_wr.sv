@@ -82,11 +82,6 @@ module lzf_axi_wr
   } wr_slot_ctl_t;
 
   typedef struct packed {
-    logic     active;
-    wr_slot_t slot;
-  } b_lock_t;
-
-  typedef struct packed {
     logic     valid;
     wr_slot_t slot;
     la_t      la;
@@ -96,9 +91,8 @@ module lzf_axi_wr
   wr_slot_ctl_t slot_d[WR_SLOTS];
   logic slot_en[WR_SLOTS];
   logic [WR_SLOTS-1:0][WR_SLOTS-1:0] slot_older_q;
+  logic [WR_SLOTS-1:0][AXI_ID_W-1:0] slot_id;
   logic [7:0] w_beat_q;
-  b_lock_t b_lock_q;
-  b_lock_t b_lock_d;
   open_t open_q;
   open_t open_d;
   logic alive_q;
@@ -107,19 +101,19 @@ module lzf_axi_wr
   slot_vec_t slot_free;
   slot_vec_t slot_data;
   slot_vec_t slot_resp;
-  slot_vec_t slot_blocked;
   slot_vec_t slot_alloc;
   slot_vec_t data_next;
   slot_vec_t w_pick_next;
-  slot_vec_t b_ready;
-  slot_vec_t b_pick;
+  slot_vec_t slot_blocked;
   slot_vec_t job_hit;
   slot_vec_t hold_end;
   wr_slot_t free_idx;
   wr_slot_t w_idx;
   wr_slot_t w_idx_next;
-  wr_slot_t b_pick_idx;
   wr_slot_t b_idx;
+  wr_slot_t b_early_idx;
+  logic b_late_ok;
+  logic b_late_pick;
   logic aw_legal;
   logic aw_ok;
   logic aw_fire;
@@ -277,53 +271,40 @@ module lzf_axi_wr
   );
 
   // B in AW order per ID
+  // A stalled response is held on the same slot until it is taken
   always_comb begin
     for (int i = 0; i < WR_SLOTS; i++) begin
-      slot_blocked[i] = 1'b0;
-      for (int j = 0; j < WR_SLOTS; j++) begin
-        if (slot_valid[j] && slot_older_q[i][j] && (slot_q[j].id == slot_q[i].id)) begin
-          slot_blocked[i] = 1'b1;
-        end
-      end
-      b_ready[i] = slot_resp[i] && !slot_blocked[i];
-    end
-    for (int i = 0; i < WR_SLOTS; i++) begin
-      b_pick[i] = b_ready[i] && !(|(b_ready & slot_older_q[i]));
-    end
-    b_pick_idx = '0;
-    for (int i = 0; i < WR_SLOTS; i++) begin
-      if (b_pick[i]) begin
-        b_pick_idx = wr_slot_t'(i);
-      end
+      slot_id[i] = slot_q[i].id;
     end
   end
 
-  assign b_idx = b_lock_q.active ? b_lock_q.slot : b_pick_idx;
-  assign s_axi_bvalid = alive_q && (b_lock_q.active || (|b_ready));
+  lzf_oldest_pick #(
+      .ENTRIES(WR_SLOTS),
+      .ID_W   (AXI_ID_W)
+  ) u_b_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid_i     (slot_valid),
+      .take_i      (slot_alloc),
+      .id_i        (slot_id),
+      .ready_i     (slot_resp),
+      .older_o     (slot_older_q),
+      .blocked_o   (slot_blocked),
+      .late_valid_i(1'b0),
+      .late_idx_i  ('0),
+      .enable_i    (alive_q),
+      .fire_i      (b_fire),
+      .last_i      (1'b1),
+      .valid_o     (s_axi_bvalid),
+      .idx_o       (b_idx),
+      .early_idx_o (b_early_idx),
+      .late_ok_o   (b_late_ok),
+      .late_pick_o (b_late_pick)
+  );
+
   assign s_axi_bid = slot_q[b_idx].id;
   assign s_axi_bresp = slot_q[b_idx].slverr ? RESP_SLVERR : RESP_OKAY;
   assign b_fire = s_axi_bvalid && s_axi_bready;
-
-  // A stalled response is held on the same slot until it is taken
-  always_comb begin
-    b_lock_d = b_lock_q;
-    if (b_fire) begin
-      b_lock_d.active = 1'b0;
-    end else if (s_axi_bvalid) begin
-      b_lock_d.active = 1'b1;
-      b_lock_d.slot   = b_idx;
-    end
-  end
-
-  lzf_reg #(
-      .T(b_lock_t)
-  ) u_b_lock (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (s_axi_bvalid),
-      .d    (b_lock_d),
-      .q    (b_lock_q)
-  );
 
   // Slot updates
   always_comb begin
@@ -362,17 +343,6 @@ module lzf_axi_wr
     end
   end
 
-  // Age order: bit j of slot_older_q[i] means slot j was taken before slot i
-  lzf_age_order #(
-      .ENTRIES(WR_SLOTS)
-  ) u_age (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid_i(slot_valid),
-      .take_i (slot_alloc),
-      .older_o(slot_older_q)
-  );
-
   for (genvar i = 0; i < WR_SLOTS; i++) begin : g_slot
     lzf_reg #(
         .T(wr_slot_ctl_t)
@@ -386,6 +356,10 @@ module lzf_axi_wr
   end
 
   assign wr_idle_o = !(|slot_valid);
+
+  // B has no late candidate
+  logic unused_b;
+  assign unused_b = ^{slot_blocked, b_early_idx, b_late_ok, b_late_pick};
 
   // Exclusive access is served as a normal write and answered OKAY
   logic unused_aw;
