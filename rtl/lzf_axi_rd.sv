@@ -109,7 +109,6 @@ module lzf_axi_rd
   rd_slot_ar_t slot_ar_q[RD_SLOTS];
   rd_slot_ar_t slot_ar_d;
   logic slot_en[RD_SLOTS];
-  logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_q;
   slot_vec_t slot_take;
   byte_mask_t slot_mask_q[RD_SLOTS];
   slot_vec_t slot_covered_q;
@@ -131,6 +130,7 @@ module lzf_axi_rd
   rd_slot_t free_idx;
   rd_slot_t retry_idx;
   rd_slot_t r_idx;
+  rd_slot_t store_rd_addr;
 
   logic ar_legal;
   logic ar_ok;
@@ -355,7 +355,7 @@ module lzf_axi_rd
       .wr_en  (store_wr_en & {LINE_BYTES{store_wr_any}}),
       .wr_addr(store_wr_addr),
       .wr_data(store_wr_data),
-      .rd_addr(r_idx),
+      .rd_addr(store_rd_addr),
       .rd_data(store_rd_data)
   );
 
@@ -387,7 +387,7 @@ module lzf_axi_rd
       .slot_valid_i   (slot_valid),
       .slot_done_i    (slot_done),
       .slot_err_i     (slot_err),
-      .slot_older_i   (slot_older_q),
+      .slot_take_i    (slot_take),
       .slot_id_i      (slot_id),
       .slot_offset_i  (slot_offset),
       .slot_len_i     (slot_len),
@@ -400,12 +400,13 @@ module lzf_axi_rd
       .dec_stage_hit_i(dec_stage_hit),
       .dec_data_i     (dec_rd_res_i.data),
       .stage_data_i   (stage_line_q.data),
-      .store_rd_addr_o(r_idx),
+      .store_rd_addr_o(store_rd_addr),
       .store_rd_data_i(store_rd_data),
       .r_valid_o      (r_valid),
       .r_stage_ready_o(r_stage_ready),
       .r_fire_o       (r_fire),
       .r_last_o       (r_last),
+      .r_slot_o       (r_idx),
       .slot_blocked_o (slot_blocked),
       .out_valid_o    (out_valid_q),
       .skid_valid_o   (skid_valid_q),
@@ -496,18 +497,8 @@ module lzf_axi_rd
     end
   end
 
-  // Age order: bit j of slot_older_q[i] means slot j was taken before slot i
+  // Slot taken by the AR, for the age order of the R pick
   assign slot_take = slot_vec_t'(ar_fire) << free_idx;
-
-  lzf_age_order #(
-      .ENTRIES(RD_SLOTS)
-  ) u_age (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid_i(slot_valid),
-      .take_i (slot_take),
-      .older_o(slot_older_q)
-  );
 
   for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));

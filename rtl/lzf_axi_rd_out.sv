@@ -15,7 +15,7 @@ module lzf_axi_rd_out
     input logic [RD_SLOTS-1:0]                    slot_valid_i,
     input logic [RD_SLOTS-1:0]                    slot_done_i,
     input logic [RD_SLOTS-1:0]                    slot_err_i,
-    input logic [RD_SLOTS-1:0][     RD_SLOTS-1:0] slot_older_i,
+    input logic [RD_SLOTS-1:0]                    slot_take_i,
     input logic [RD_SLOTS-1:0][     AXI_ID_W-1:0] slot_id_i,
     input logic [RD_SLOTS-1:0][LINE_OFFSET_W-1:0] slot_offset_i,
     input logic [RD_SLOTS-1:0][              7:0] slot_len_i,
@@ -34,14 +34,15 @@ module lzf_axi_rd_out
     input  line_t      store_rd_data_i,
 
     // Beat fired toward the output registers
-    output logic                r_valid_o,
-    output logic                r_stage_ready_o,
-    output logic                r_fire_o,
-    output logic                r_last_o,
-    output logic [RD_SLOTS-1:0] slot_blocked_o,
-    output logic                out_valid_o,
-    output logic                skid_valid_o,
-    output logic [         1:0] stage_lasts_o,
+    output logic                    r_valid_o,
+    output logic                    r_stage_ready_o,
+    output logic                    r_fire_o,
+    output logic                    r_last_o,
+    output rd_slot_t                r_slot_o,
+    output logic     [RD_SLOTS-1:0] slot_blocked_o,
+    output logic                    out_valid_o,
+    output logic                    skid_valid_o,
+    output logic     [         1:0] stage_lasts_o,
 
     // AXI read data
     output logic [  AXI_ID_W-1:0] s_axi_rid,
@@ -59,30 +60,24 @@ module lzf_axi_rd_out
   typedef logic [AXI_DATA_W-1:0] word_t;
 
   typedef struct packed {
-    logic     active;
-    rd_slot_t slot;
-  } r_lock_t;
-
-  typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     word_t               data;
     logic [1:0]          resp;
     logic                last;
   } r_beat_t;
 
-  r_lock_t r_lock_q;
-  r_lock_t r_lock_d;
   logic [7:0] r_beat_q;
-  slot_vec_t slot_finish;
-  slot_vec_t slot_blocked;
-  slot_vec_t r_ready;
-  slot_vec_t r_pick;
-  rd_slot_t r_pick_idx;
+  logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older;
+  slot_vec_t slot_last;
   rd_slot_t r_idx;
+  rd_slot_t r_early_idx;
+  rd_slot_t r_read_idx;
+  logic dec_finish;
+  logic dec_ok;
+  logic dec_pick;
 
   logic r_fire;
   logic r_last;
-  logic r_bypass;
   logic r_err;
   logic r_valid;
   logic [LINE_OFFSET_W-1:0] r_offset;
@@ -104,35 +99,42 @@ module lzf_axi_rd_out
   logic r_stage_ready;
 
   // Slot choice
-  always_comb begin
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_finish[i]  = (dec_good_i || dec_fail_i) && (dec_slot_i == rd_slot_t'(i));
-      slot_blocked[i] = 1'b0;
-      for (int j = 0; j < RD_SLOTS; j++) begin
-        if (slot_valid_i[j] && slot_older_i[i][j] && (slot_id_i[j] == slot_id_i[i])) begin
-          slot_blocked[i] = 1'b1;
-        end
-      end
-      r_ready[i] = (slot_done_i[i] || slot_finish[i]) && !slot_blocked[i];
-    end
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      r_pick[i] = r_ready[i] && !(|(r_ready & slot_older_i[i]));
-    end
-    r_pick_idx = '0;
-    for (int i = 0; i < RD_SLOTS; i++) begin
-      if (r_pick[i]) begin
-        r_pick_idx = rd_slot_t'(i);
-      end
-    end
-  end
+  // The line leaving the decoder is the late candidate, because whether it finishes
+  // is known only after the retry decision. The store is read at the decoded slot
+  // when that slot wins with a good line, so the read address never waits for the
+  // retry decision. A failed line sends zeros and needs no store data.
+  assign dec_finish = dec_good_i || dec_fail_i;
 
-  assign r_idx = r_lock_q.active ? r_lock_q.slot : r_pick_idx;
-  assign store_rd_addr_o = r_idx;
-  assign slot_blocked_o = slot_blocked;
+  lzf_oldest_pick #(
+      .ENTRIES(RD_SLOTS),
+      .ID_W   (AXI_ID_W)
+  ) u_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid_i     (slot_valid_i),
+      .take_i      (slot_take_i),
+      .id_i        (slot_id_i),
+      .ready_i     (slot_done_i),
+      .older_o     (slot_older),
+      .blocked_o   (slot_blocked_o),
+      .late_valid_i(dec_finish),
+      .late_idx_i  (dec_slot_i),
+      .enable_i    (alive_i),
+      .fire_i      (r_fire),
+      .last_i      (r_last),
+      .valid_o     (r_valid),
+      .idx_o       (r_idx),
+      .early_idx_o (r_early_idx),
+      .late_ok_o   (dec_ok),
+      .late_pick_o (dec_pick)
+  );
+
+  assign r_read_idx = (dec_good_i && dec_ok) ? dec_slot_i : r_early_idx;
+  assign store_rd_addr_o = r_read_idx;
 
   // Beat
-  // Every slot works out its beat offset from the shared beat count, and the slot
-  // choice only selects, because the choice settles late after a decode.
+  // Every slot works out its beat offset and last flag from the shared beat count,
+  // and the slot choice only selects, because the choice settles late after a decode.
   logic [LINE_OFFSET_W-1:0] slot_offset[RD_SLOTS];
   logic [BEAT_BYTES-1:0] slot_lanes[RD_SLOTS];
 
@@ -146,13 +148,15 @@ module lzf_axi_rd_out
         .offset_o(slot_offset[i]),
         .lanes_o (slot_lanes[i])
     );
+
+    assign slot_last[i] = (r_beat_q == slot_len_i[i]);
   end
 
-  assign r_offset = slot_offset[r_idx];
-  assign r_lanes = slot_lanes[r_idx];
+  // The data path follows the read address, and the late pick only selects at its end
+  assign r_offset = slot_offset[r_read_idx];
+  assign r_lanes = slot_lanes[r_read_idx];
 
-  assign r_bypass = slot_finish[r_idx];
-  assign r_err = slot_err_i[r_idx] || (dec_fail_i && (dec_slot_i == r_idx));
+  assign r_err = dec_pick ? (slot_err_i[dec_slot_i] || dec_fail_i) : slot_err_i[r_early_idx];
   assign r_store_word = store_rd_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
   assign r_copy_word = dec_stage_hit_i
       ? stage_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W]
@@ -166,11 +170,10 @@ module lzf_axi_rd_out
     end
   end
 
-  assign r_valid = alive_i && (r_lock_q.active || (|r_ready));
-  assign r_last = (r_beat_q == slot_len_i[r_idx]);
+  assign r_last = dec_pick ? slot_last[dec_slot_i] : slot_last[r_early_idx];
   assign r_beat = '{
-          id: slot_id_i[r_idx],
-          data: r_err ? '0 : (r_bypass ? r_bypass_word : r_store_word),
+          id: dec_pick ? slot_id_i[dec_slot_i] : slot_id_i[r_early_idx],
+          data: r_err ? '0 : (dec_pick ? r_bypass_word : r_store_word),
           resp: r_err ? RESP_SLVERR : RESP_OKAY,
           last: r_last
       };
@@ -180,27 +183,7 @@ module lzf_axi_rd_out
   assign r_stage_ready_o = r_stage_ready;
   assign r_fire_o = r_fire;
   assign r_last_o = r_last;
-
-  // A started burst stays on its slot until its last beat fires
-  always_comb begin
-    r_lock_d = r_lock_q;
-    if (r_fire && r_last) begin
-      r_lock_d.active = 1'b0;
-    end else if (r_valid) begin
-      r_lock_d.active = 1'b1;
-      r_lock_d.slot   = r_idx;
-    end
-  end
-
-  lzf_reg #(
-      .T(r_lock_t)
-  ) u_r_lock (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (r_valid),
-      .d    (r_lock_d),
-      .q    (r_lock_q)
-  );
+  assign r_slot_o = r_idx;
 
   lzf_reg #(
       .T(logic [7:0])
@@ -274,6 +257,6 @@ module lzf_axi_rd_out
   assign stage_lasts_o = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
 
   logic unused_out;
-  assign unused_out = ^{r_lanes, r_offset[BEAT_W-1:0]};
+  assign unused_out = ^{r_lanes, r_offset[BEAT_W-1:0], slot_older};
 
 endmodule
