@@ -388,6 +388,7 @@ module lzf_axi_rd
       .slot_done_i    (slot_done),
       .slot_err_i     (slot_err),
       .slot_take_i    (slot_take),
+      .take_id_i      (s_axi_arid),
       .slot_id_i      (slot_id),
       .slot_offset_i  (slot_offset),
       .slot_len_i     (slot_len),

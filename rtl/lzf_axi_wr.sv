@@ -286,6 +286,7 @@ module lzf_axi_wr
       .rst_n       (rst_n),
       .valid_i     (slot_valid),
       .take_i      (slot_alloc),
+      .take_id_i   (s_axi_awid),
       .id_i        (slot_id),
       .ready_i     (slot_resp),
       .older_o     (slot_older_q),

@@ -14,6 +14,7 @@ module lzf_oldest_pick #(
     // Slot pool
     input  logic [ENTRIES-1:0]              valid_i,
     input  logic [ENTRIES-1:0]              take_i,
+    input  logic [   ID_W-1:0]              take_id_i,
     input  logic [ENTRIES-1:0][   ID_W-1:0] id_i,
     input  logic [ENTRIES-1:0]              ready_i,
     output logic [ENTRIES-1:0][ENTRIES-1:0] older_o,
@@ -44,6 +45,8 @@ module lzf_oldest_pick #(
 
   hold_t hold_q;
   hold_t hold_d;
+  entry_vec_t take_match;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_same_id;
   entry_vec_t eligible;
   entry_vec_t pick;
   entry_idx_t pick_idx;
@@ -61,14 +64,28 @@ module lzf_oldest_pick #(
   );
 
   // Per-ID order
+  // A second age matrix keeps only the older slots that had the taken slot's ID at
+  // take, so the blocking test needs no ID compare. A slot's ID does not change while
+  // it is open, and its stale bits are masked by valid_i like those of the age order.
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      take_match[j] = valid_i[j] && (id_i[j] == take_id_i);
+    end
+  end
+
+  lzf_age_order #(
+      .ENTRIES(ENTRIES)
+  ) u_same_id (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(take_match),
+      .take_i (take_i),
+      .older_o(older_same_id)
+  );
+
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      blocked_o[i] = 1'b0;
-      for (int j = 0; j < ENTRIES; j++) begin
-        if (valid_i[j] && older_o[i][j] && (id_i[j] == id_i[i])) begin
-          blocked_o[i] = 1'b1;
-        end
-      end
+      blocked_o[i] = |(older_same_id[i] & valid_i);
     end
   end
 
