@@ -93,6 +93,11 @@ module lzf_axi_rd
   } rd_slot_status_t;
 
   typedef struct packed {
+    logic open;
+    logic done;
+  } rd_slot_pick_t;
+
+  typedef struct packed {
     logic     valid;
     rd_slot_t slot;
     la_t      la;
@@ -106,6 +111,7 @@ module lzf_axi_rd
   rd_slot_ctl_t slot_q[RD_SLOTS];
   rd_slot_status_t slot_status_q[RD_SLOTS];
   rd_slot_status_t slot_d[RD_SLOTS];
+  rd_slot_pick_t slot_pick_q[RD_SLOTS];
   rd_slot_ar_t slot_ar_q[RD_SLOTS];
   rd_slot_ar_t slot_ar_d;
   logic slot_en[RD_SLOTS];
@@ -360,6 +366,7 @@ module lzf_axi_rd
   );
 
   // R beats
+  slot_vec_t slot_open;
   slot_vec_t slot_done;
   slot_vec_t slot_err;
   logic [RD_SLOTS-1:0][AXI_ID_W-1:0] slot_id;
@@ -370,7 +377,8 @@ module lzf_axi_rd
 
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_done[i] = slot_q[i].state == RS_DONE;
+      slot_open[i] = slot_pick_q[i].open;
+      slot_done[i] = slot_pick_q[i].done;
       slot_err[i] = slot_q[i].err;
       slot_id[i] = slot_q[i].id;
       slot_offset[i] = slot_q[i].offset;
@@ -384,7 +392,7 @@ module lzf_axi_rd
       .clk            (clk),
       .rst_n          (rst_n),
       .alive_i        (alive_q),
-      .slot_valid_i   (slot_valid),
+      .slot_valid_i   (slot_open),
       .slot_done_i    (slot_done),
       .slot_err_i     (slot_err),
       .slot_take_i    (slot_take),
@@ -522,6 +530,18 @@ module lzf_axi_rd
         .en   (slot_free[i] && s_axi_arvalid),
         .d    (slot_ar_d),
         .q    (slot_ar_q[i])
+    );
+
+    // A copy of the open and done states for the R pick, which keeps the state decode
+    // and its fanout off the path to the store address
+    lzf_reg #(
+        .T(rd_slot_pick_t)
+    ) u_slot_pick (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_en[i]),
+        .d    ('{open: slot_d[i].state != RS_FREE, done: slot_d[i].state == RS_DONE}),
+        .q    (slot_pick_q[i])
     );
 
     assign slot_q[i] = '{

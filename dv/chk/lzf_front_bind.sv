@@ -30,6 +30,18 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
       slot_q[1].state == RS_SENSE,
       slot_q[0].state == RS_SENSE
     }),
+    .slot_done_state({
+      slot_q[7].state == RS_DONE,
+      slot_q[6].state == RS_DONE,
+      slot_q[5].state == RS_DONE,
+      slot_q[4].state == RS_DONE,
+      slot_q[3].state == RS_DONE,
+      slot_q[2].state == RS_DONE,
+      slot_q[1].state == RS_DONE,
+      slot_q[0].state == RS_DONE
+    }),
+    .slot_pick_open(slot_open),
+    .slot_pick_done(slot_done),
     .sense_fire(sense_fire),
     .retry_fire(retry_fire),
     .hit_fire(hit_fire),

@@ -38,6 +38,9 @@ module lzf_axi_rd_chk
     input logic          [  RD_SLOTS-1:0] slot_free,
     input logic          [  RD_SLOTS-1:0] slot_retry,
     input logic          [  RD_SLOTS-1:0] slot_sense,
+    input logic          [  RD_SLOTS-1:0] slot_done_state,
+    input logic          [  RD_SLOTS-1:0] slot_pick_open,
+    input logic          [  RD_SLOTS-1:0] slot_pick_done,
     input logic                           sense_fire,
     input logic                           retry_fire,
     input logic                           hit_fire,
@@ -274,6 +277,12 @@ module lzf_axi_rd_chk
   a_arready_slot :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_arready |-> (|slot_free))
   else lzf_front_chk_pkg::fail("ARREADY with no free read slot");
+
+  // The R pick reads its own copy of the open and done states
+  a_pick_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_pick_open == slot_valid) && (slot_pick_done == slot_done_state))
+  else lzf_front_chk_pkg::fail("R pick copy of the slot states differs from the states");
 
   // Arbiter and decoder side
   a_sense_slot_free :
