@@ -201,6 +201,21 @@ stays empty, and bursts follow each other without a gap. A read slot is freed wh
 enters the output stage, but the master still counts the read as open until RLAST, so an RLAST
 waiting in either register keeps a slot booked and no more than 8 reads are ever open.
 
+R and B are chosen by one module, ``lzf_oldest_pick``, with one instance in ``lzf_axi_rd_out`` and
+one in ``lzf_axi_wr``. It holds the age matrix of its slot pool (``lzf_age_order``) and a second
+one that keeps, for every slot, the older slots that had its ID when it was taken. A slot is blocked
+while one of those is still open, so no ID is compared on the way to the choice. The oldest ready
+slot that is not blocked wins, and the choice then holds on its slot until the last beat of the R
+burst, or the B response, is taken. The write front end also orders W by the pick's age matrix.
+
+For R the line leaving the decoder is a late candidate, because whether it finishes is known only
+after the retry decision. Whether it would win is known early, so the data store is read at the
+decoded slot when its line is good and it wins, and otherwise at the held or the oldest finished
+slot. The retry decision then only selects at the end of the beat logic. A failed line needs no
+store data, because its beats carry zeros. The pick also reads its own registered copy of the open
+and done slot states, which keeps the state decode off the path to the store address. None of this
+costs a cycle, and a clean read still has its first beat at tSENSE+5.
+
 A 64-byte read needs 8 R cycles, so below tSENSE 7 the macro delivers lines faster than R can send
 them. To keep the first beat at tSENSE+5 for every read, ``lzf_axi_rd`` offers a sense AR to the
 arbiter (and accepts it) only when R will be free for it in cycle 4+tSENSE. It keeps two counts.
