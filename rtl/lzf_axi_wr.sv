@@ -271,7 +271,8 @@ module lzf_axi_wr
   );
 
   // B in AW order per ID
-  // A stalled response is held on the same slot until it is taken
+  // A stalled response is held on the same slot until it is taken. The age matrix of
+  // this pick also orders W above.
   always_comb begin
     for (int i = 0; i < WR_SLOTS; i++) begin
       slot_id[i] = slot_q[i].id;
