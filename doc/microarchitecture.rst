@@ -18,23 +18,30 @@ Units
      - Module
      - Job
    * - Read front end
-     - ``lzf_axi_rd`` with ``lzf_axi_rd_pace``, ``lzf_axi_rd_out``
-     - AR acceptance, 8 read slots, line-buffer lookups at acceptance and at grant, merge of the
-       copied bytes with the decoded line, retries, R room, R per-ID order, telemetry events
+     - ``lzf_axi_rd`` with ``lzf_axi_rd_pace``, ``lzf_axi_rd_out``, ``lzf_axi_burst``,
+       ``lzf_axi_beat``
+     - AR acceptance and burst legality, 8 read slots, line-buffer lookups at acceptance and at
+       grant, merge of the copied bytes with the decoded line, retries, R room, beat lanes, R
+       per-ID order, telemetry events
    * - Write front end
-     - ``lzf_axi_wr``
+     - ``lzf_axi_wr`` with ``lzf_axi_burst``, ``lzf_axi_beat``
      - AW and W acceptance, 4 write slots, line-buffer open one cycle after the AW handshake, beat
        strobes narrowed to the address window, B per-ID order, B release on job completion or,
        for a job that changed the map under MAP_SYNC, when the line buffer releases its entry
+   * - Oldest-ready pick
+     - ``lzf_oldest_pick``
+     - choice of the next R burst or B response: oldest ready slot whose ID no older open slot
+       holds, held until the last transfer, with the decoded line as a late candidate for R; one
+       instance in ``lzf_axi_rd_out`` and one in ``lzf_axi_wr``
+   * - Age order
+     - ``lzf_age_order``
+     - age matrix of a slot pool, two in each oldest-ready pick (every slot, and the older slots
+       of the same ID) and one for the line-buffer entries
    * - Line buffer
      - ``lzf_line_buf``
      - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
        ready job, full flag and the two read lookups; entries held, still readable, until
        MAP_ACK covers the map change of their job
-   * - Age order
-     - ``lzf_age_order``
-     - age matrix of a slot pool, one instance each for the read slots, the write slots and the
-       line-buffer entries
    * - Operation arbiter
      - ``lzf_op_arb``
      - grant of the macro one cycle ahead, pre-translation request, reference selection, sense
@@ -47,9 +54,14 @@ Units
    * - Read references
      - ``lzf_read_ref``
      - region program counts and ages, buckets, per-region reference codes, ladder offsets
+   * - Patrol
+     - ``lzf_scrub``
+     - patrol position and idle count, visit requests, region passes and their ages, migration
+       starts and ends, uncorrectable patrol reports
    * - Macro port
      - ``lzf_macro_port``
-     - command timing, pulse enable, sense capture and broadcast
+     - command timing, pulse enable, sense capture and broadcast; takes no command while the
+       power manager marks the macro unusable
    * - Encoder
      - ``lzf_line_enc``
      - flip, Gray map, SEC-DED and BCH check bits, one cycle
@@ -58,11 +70,13 @@ Units
      - syndromes, zero bypass, SEC-DED correction, BCH solver with two Chien units, unflip and
        unmap
    * - Sequencer
-     - ``lzf_pv_seq`` with ``lzf_pv_ladder``, ``lzf_pv_popcount``
-     - line jobs: fill read through the retry ladder, encode, pre-read, SET, RESET and partial-SET phases with verify,
-       flip, retirement
+     - ``lzf_pv_seq`` with ``lzf_pv_job``, ``lzf_pv_ladder``, ``lzf_pv_popcount``,
+       ``lzf_flip_eng``
+     - line jobs: fill read through the retry ladder, encode, pre-read, SET, RESET and
+       partial-SET phases with verify, flip choice, residual count, retirement and reruns, job
+       results
    * - Current scheduler
-     - ``lzf_cur_sched``
+     - ``lzf_cur_sched`` with ``lzf_pv_popcount``
      - current request and grant, packing of pulse groups within the grant
    * - Register file
      - ``lzf_regs`` with ``lzf_regs_cfg``
@@ -72,7 +86,11 @@ Units
      - error counters, error-address log, residual log and totals, interrupt causes and ``irq``
    * - Power manager
      - ``lzf_pwr_mgr`` with four ``lzf_clk_gate``
-     - clock enables of the unit groups, light sleep, macro power-down and power-up wait
+     - clock enables of the unit groups, light sleep, macro power-down, power-up wait and the
+       usable flag of the macro port
+   * - Wrappers
+     - ``lzf_reg``, ``lzf_ram``, ``lzf_fifo``, ``lzf_clk_gate``, ``lzf_rst_sync``
+     - flop with enable and reset value, flop-array RAM, FIFO, clock gate, reset synchronizer
 
 Register file
 -------------
