@@ -187,7 +187,8 @@ a write with no strobe set changes nothing. ``prdata`` is zero except during a r
 * a write to a read-only register,
 * a write to a map register while ``CTRL.HOST_EN`` is set or ``STATUS.BUSY`` is set,
 * a write to ``RETIREn`` that would leave the entry valid with the SLOT or the SPARE of another
-  valid entry (see `Retirement`_).
+  valid entry, or with a SPARE at or above ``SPARE_PTR`` (see `Retirement`_),
+* a write to ``SPARE_PTR`` at or below the SPARE of a valid ``RETIREn`` entry.
 
 A write that gets ``pslverr`` has no effect. Writing a value outside a field's legal range stores
 the nearest legal value, as listed with the field. Reading ``LOG_POP`` removes the oldest entry
@@ -818,7 +819,8 @@ work, and in the cycle after. Every gate is also open in the first three cycles 
    Decoder     ``lzf_line_dec``                                     a captured sense, a line in the decoder
    Line jobs   ``lzf_pv_seq``, ``lzf_line_enc``, ``lzf_cur_sched``  a job grant, a job in progress, a nonzero current request or grant
    Free clock  ``lzf_regs``, ``lzf_telemetry``, ``lzf_pwr_mgr``,    every cycle
-               ``lzf_op_arb``, ``lzf_wear_lvl``, ``lzf_read_ref``
+               ``lzf_op_arb``, ``lzf_wear_lvl``, ``lzf_read_ref``,
+               ``lzf_scrub``
    ==========  ===================================================  ==========================================================================================================
 
 The register file, the telemetry, the request detection in the power manager, the map registers,
@@ -973,9 +975,11 @@ Errors
    AXI request while HOST_EN is clear                              SLVERR (every R beat, or B)                               no macro access
    FIXED burst, size above 3, longer than the line or crossing it  SLVERR, zero read data                                    no macro access, W data dropped
    Read uncorrectable after the ladder                             SLVERR and zero data on every beat                        UNCORR_READ cause, line address logged, counters
+   Read uncorrectable, every byte from its line-buffer copy        OKAY, data of the copy                                    UNCORR_READ cause, line address logged, counters
    Fill read uncorrectable for a partial write                     B SLVERR for every write in the entry                     line unchanged, FILL_FAIL cause
    Residual stuck cells over the limit, spare left                 none visible, job reruns on the spare (at most twice)     retirement, RETIRE and MAP_CHANGE causes
-   Over the limit, no spare left or reruns used up                 B OKAY if the residual is within the code, else B SLVERR  WRITE_FAIL cause
+   Over the limit, no spare left or reruns used up                 B OKAY if the residual is within the code, else B SLVERR  WRITE_FAIL and RESIDUAL causes, residual log entry
+   Residual beyond the code but within the limits                  B SLVERR                                                  RESIDUAL cause, residual log entry
    Gap-move source uncorrectable                                   none                                                      copied as sensed levels, stays uncorrectable
    Patrol read uncorrectable                                       none                                                      line left unchanged, SCRUB_UNCORR cause, line address logged
    Error log full                                                  none                                                      address dropped, LOG_STATUS.OVERFLOW, LOG_OVERFLOW cause
@@ -1067,16 +1071,16 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    TIMING0                           3:0    T_SENSE         RW      8                       sense latency in cycles, 2 to 15 (0 and 1 are stored as 2)
    TIMING0                           15:8   T_PWRUP         RW      16                      cycles from power-down release to the first command
    TIMING1                           7:0    T_RESET         RW      4                       RESET pulse width in cycles, 1 to 255 (0 is stored as 1)
-   TIMING1                           15:8   T_SET           RW      24                      SET ramp width, 1 to 255
-   TIMING1                           23:16  T_PSET          RW      8                       partial-SET step width, 1 to 255
+   TIMING1                           15:8   T_SET           RW      24                      SET ramp width, 1 to 255 (0 is stored as 1)
+   TIMING1                           23:16  T_PSET          RW      8                       partial-SET step width, 1 to 255 (0 is stored as 1)
    PV_LIMITS                         3:0    SET_MAX         RW      4                       SET rounds per phase
    PV_LIMITS                         7:4    RESET_MAX       RW      4                       RESET rounds per phase
    PV_LIMITS                         11:8   PSET_MAX        RW      8                       partial-SET steps per phase
    PV_LIMITS                         14:12  RETIRE_ODD      RW      0                       odd residual stuck bits allowed without retirement
    PV_LIMITS                         18:16  RETIRE_EVEN     RW      1                       even residual stuck bits allowed without retirement
-   CUR_WEIGHT                        7:0    RESET_WEIGHT    RW      4                       units per cell in a RESET pulse, 1 to 255
-   CUR_WEIGHT                        15:8   SET_WEIGHT      RW      2                       units per cell in a SET ramp, 1 to 255
-   CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step, 1 to 255
+   CUR_WEIGHT                        7:0    RESET_WEIGHT    RW      4                       units per cell in a RESET pulse, 1 to 255 (0 is stored as 1)
+   CUR_WEIGHT                        15:8   SET_WEIGHT      RW      2                       units per cell in a SET ramp, 1 to 255 (0 is stored as 1)
+   CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step, 1 to 255 (0 is stored as 1)
    CUR_WEIGHT                        31:24  MAX_REQUEST     RW      128                     largest request; must be at least the largest weight
    ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job, 0 for no limit
    WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves, 0 for no moves
@@ -1096,8 +1100,8 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    LADDERn                           13:8   D1              RW      0                       signed offset added to R1 at step n+1
    LADDERn                           21:16  D2              RW      0                       signed offset added to R2 at step n+1
    START                             14:0   START           RW map  0                       start-gap rotation
-   GAP                               15:0   GAP             RW map  32768                   slot of the gap, 0 to 32,768
-   SPARE_PTR                         6:0    PTR             RW map  0                       next spare to claim, 64 when none is left
+   GAP                               15:0   GAP             RW map  32768                   slot of the gap, 0 to 32,768 (larger values are stored as 32,768)
+   SPARE_PTR                         6:0    PTR             RW map  0                       next spare to claim, 0 to 64 (larger values are stored as 64), 64 when none is left
    REWRITE                           15:0   SLOT            RW map  0                       slot whose line is saved in the gap row
    REWRITE                           31     VALID           RW map  0                       an in-place rewrite of SLOT is in progress
    REGIONn                           0      FORMAT          RW map  0                       format of new programs, 0 t=2, 1 t=4
