@@ -17,11 +17,11 @@ UNIT_TESTS := regs codec front arb pv models pwr scrub
 # holds itself to a run-time limit. Sign-off (signoff-ci), coverage and the proofs join it once
 # every unit runs at the top level.
 ci:
-	$(MAKE) -k lint elab test-py; first=$$?; \
+	$(MAKE) -k lint elab test-py test-sw; first=$$?; \
 	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py elab model clean \
+.PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -40,7 +40,7 @@ elab:
 	$(ELAB) -f $(RTL_F)
 
 # Tests
-test: test-py test-units test-top test-verilator
+test: test-py test-sw test-units test-top test-verilator
 
 $(VENV)/done: dv/py/requirements.txt
 	$(PYTHON) -m venv $(VENV)
@@ -50,6 +50,12 @@ $(VENV)/done: dv/py/requirements.txt
 test-py: $(VENV)/done
 	mkdir -p $(BUILD)/py
 	$(VENV)/bin/python dv/py/check_codec_galois.py --build $(BUILD)/py
+
+# Register header against its spot checks
+test-sw:
+	mkdir -p $(BUILD)/sw
+	$(CC) -O2 -Wall -Wextra -Werror -I sw -o $(BUILD)/sw/test_regs_header dv/model/test_regs_header.c
+	$(BUILD)/sw/test_regs_header
 
 # C models that a unit testbench links beside its file list
 C_codec := dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c
