@@ -109,8 +109,10 @@ register gets one wait state. In the setup phase the hit pulls ``pready`` low fo
 access cycle, in which the register file merges the write data under PSTRB with the unit's read
 data and stores the word in a flop. In the second access cycle it raises the write strobe of
 ``reg_unit_wr_o`` with that word, so a unit writes whole words and its checks start at a flop.
-The wear leveler compares the word with the 64 retirement entries in that cycle and answers a
-duplicate, like a write while ``HOST_EN`` is set, with its write error. The read references
+The wear leveler compares the word with the 64 retirement entries and with SPARE_PTR in that
+cycle, and answers a duplicate entry, a valid spare at or above SPARE_PTR or a SPARE_PTR at or
+below a valid spare, like a write while ``HOST_EN`` is set, with its write error. It stores a GAP
+above 32,768 or a SPARE_PTR above 64 as that limit. The read references
 refuse writes while ``HOST_EN`` is set in the same way. Their write strobe is decoded from PADDR
 late in the cycle, so they register an accepted counter write and apply it one cycle later,
 before the next APB access can read it. A count in that cycle is added to the written value, and
