@@ -177,10 +177,11 @@ Read path
 ---------
 
 The read front end is ``lzf_axi_rd``, which holds the read slots, the AR acceptance, the grant copy,
-the data store and the retries. Two modules sit inside it: ``lzf_axi_rd_pace`` keeps the R room
-counts that decide whether a sense AR may be taken, and ``lzf_axi_rd_out`` chooses the slot that
-goes to R, builds its beats and holds the R output and skid registers. A clean read runs through
-these cycles, counted from the AR handshake.
+the data store and the retries. Three modules sit inside it. ``lzf_axi_burst`` checks an AR
+against the one-line rule, ``lzf_axi_rd_pace`` keeps the R room counts that decide whether a
+sense AR may be taken, and ``lzf_axi_rd_out`` chooses the slot that goes to R (through
+``lzf_oldest_pick``), builds its beats (with ``lzf_axi_beat``) and holds the R output and skid
+registers. A clean read runs through these cycles, counted from the AR handshake.
 
 .. list-table:: Clean read, cycle by cycle
    :header-rows: 1
