@@ -209,13 +209,13 @@
 #define LZF_PCMC_START_START_SHIFT              0u
 #define LZF_PCMC_START_START_MASK               0x00007FFFu
 
-/* GAP (map) */
+/* GAP (map), stored as 32768 above 32768 */
 #define LZF_PCMC_GAP_OFFSET                     0x104u
 #define LZF_PCMC_GAP_RESET                      0x00008000u
 #define LZF_PCMC_GAP_GAP_SHIFT                  0u
 #define LZF_PCMC_GAP_GAP_MASK                   0x0000FFFFu
 
-/* SPARE_PTR (map) */
+/* SPARE_PTR (map), refused at or below the spare of a valid RETIREn entry, stored as 64 above 64 */
 #define LZF_PCMC_SPARE_PTR_OFFSET               0x108u
 #define LZF_PCMC_SPARE_PTR_RESET                0x00000000u
 #define LZF_PCMC_SPARE_PTR_PTR_SHIFT            0u
@@ -239,7 +239,8 @@
 #define LZF_PCMC_REGION_MIGRATE_SHIFT           1u
 #define LZF_PCMC_REGION_MIGRATE_MASK            0x00000002u
 
-/* RETIRE0..63 (map), a valid entry repeating the slot or spare of another valid entry is refused */
+/* RETIRE0..63 (map), a valid entry repeating the slot or spare of another valid entry, or with a
+   spare at or above SPARE_PTR, is refused */
 #define LZF_PCMC_RETIRE_COUNT                   64u
 #define LZF_PCMC_RETIRE_OFFSET(n)               (0x200u + 4u * (unsigned)(n))
 #define LZF_PCMC_RETIRE_RESET                   0x00000000u
