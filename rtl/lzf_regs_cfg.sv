@@ -127,12 +127,17 @@ module lzf_regs_cfg
     return {current.max_request, current.pset_weight, current.set_weight, current.reset_weight};
   endfunction
 
+  // A weight of 0 is stored as 1, the smallest legal weight
+  function automatic logic [7:0] legal_weight(logic [7:0] weight);
+    return (weight == 8'd0) ? 8'd1 : weight;
+  endfunction
+
   function automatic cfg_current_t word_to_current(word_t word);
     return
     '{
-        reset_weight: word[7:0],
-        set_weight: word[15:8],
-        pset_weight: word[23:16],
+        reset_weight: legal_weight(word[7:0]),
+        set_weight: legal_weight(word[15:8]),
+        pset_weight: legal_weight(word[23:16]),
         max_request: word[31:24]
     }
     ;

@@ -24,6 +24,7 @@
 #define REG_REWRITE 0x10c
 #define REG_TIMING0 0x020
 #define REG_TIMING1 0x024
+#define REG_CUR_WEIGHT 0x02c
 #define REG_LADDER_STEPS 0x064
 #define REG_REGION0 0x180
 #define REG_RETIRE0 0x200
@@ -197,6 +198,9 @@ static void clamp_fields(uint32_t *regs, int addr) {
       *reg = clamp_field(*reg, 0, 4, 2, 15);
       break;
     case REG_TIMING1:
+      for (int field = 0; field < 3; field++) *reg = clamp_field(*reg, 8 * field, 8, 1, 255);
+      break;
+    case REG_CUR_WEIGHT:
       for (int field = 0; field < 3; field++) *reg = clamp_field(*reg, 8 * field, 8, 1, 255);
       break;
     case REG_LADDER_STEPS:

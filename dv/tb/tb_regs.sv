@@ -378,7 +378,7 @@ module tb_regs;
     logic [31:0] value;
     value = data & row.mask;
     if (row.name == "TIMING0" && value[3:0] < 2) value[3:0] = 4'd2;
-    if (row.name == "TIMING1") begin
+    if (row.name == "TIMING1" || row.name == "CUR_WEIGHT") begin
       for (int k = 0; k < 3; k++) begin
         if (value[8*k+:8] == 0) value[8*k+:8] = 8'd1;
       end
