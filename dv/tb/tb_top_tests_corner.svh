@@ -574,8 +574,9 @@ task automatic test_move_passes_patrol();
 endtask
 
 // rand_scrub_map_sync: rand_scrub with MAP_SYNC set and software saving the map on each
-// MAP_CHANGE. Between bursts of traffic the patrol is paused and a few lines get one fresh error,
-// so the patrol keeps refreshing them through save and restore jobs. A monitor counts the save
+// MAP_CHANGE, over eight lines spread across the first 300 slots. Between bursts of traffic the
+// patrol is paused and a few lines get one fresh error, so the patrol keeps refreshing the ones
+// ahead of it through save and restore jobs. A monitor counts the save
 // jobs (commands on the gap row) and the restores (their sense of the gap row), and every restore
 // must start after MAP_ACK was written to cover its save's change. Only refreshes change the map
 // here, so save k is change 2k-1 and MAP_SEQ ends at twice the restores.
@@ -633,7 +634,7 @@ task automatic scrub_sync_instance(input int inst, input int ops);
     sync_keeper_pause(inst, 1'b1);
     maint_ctrl(inst, 1'b1, 1'b1);
     wait_quiet(inst);
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 4; k++) begin
       damage_line(inst, traffic_lines[inst][$urandom%traffic_lines[inst].size()], k % 2, 1 - k % 2);
     end
     maint_ctrl(inst, 1'b1, 1'b0);
@@ -661,10 +662,17 @@ task automatic test_rand_scrub_map_sync();
   void'($value$plusargs("OPS=%d", ops));
   for (int i = 0; i < INSTANCES; i++) begin
     map_sync[i] = 1'b1;
-    scrub_config(i, 8, 1);
-    make_line_set(i, 8);
+    scrub_config(i, 4, 1);
+
+    // Lines spread over the slots that the patrol reaches during the test
+    traffic_lines[i].delete();
+    for (int k = 0; k < 8; k++) begin
+      traffic_lines[i].push_back(12 + 40 * k + i);
+      preload_line(i, traffic_lines[i][k], random_line());
+    end
     damaged_line(i, traffic_lines[i][0], 0, 1);
-    damaged_line(i, traffic_lines[i][3], 1, 0);
+    damaged_line(i, traffic_lines[i][2], 1, 0);
+    damaged_line(i, traffic_lines[i][3], 0, 1);
     lzf_txn_map_hw_changed(i);
     write_reg(i, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
     bring_up(i);
@@ -686,6 +694,7 @@ task automatic test_rand_scrub_map_sync();
         scrub_sync_instance(0, ops);
         scrub_sync_instance(1, ops);
       join
+      wait_cycles(3000);
 
       // A restore still waiting needs the keeper's acknowledgement, so the keeper stops last
       for (int i = 0; i < INSTANCES; i++) begin
@@ -733,11 +742,12 @@ task automatic test_rand_scrub_map_sync();
 endtask
 
 // retry_after_move: the line of slot GAP-1 has aged so that it decodes only at ladder step 2. A
-// read of it senses step 0, and a whole-line write to another line arrives at a random point; its
-// program can be granted between two attempts, and the move it makes due (GAP_INTERVAL 1) copies
-// the line to the gap slot ahead of the retry. The next attempt translates to the new row and
-// must start again at step 0, which reads the fresh copy clean, so the read returns the line.
-// Rounds without a program between attempts are only counted; each instance must see one.
+// read of it senses step 0, and a whole-line write to another line arrives up to 9 cycles later
+// (every third round up to 39). Its program can then be granted between two attempts, and the
+// move that it makes due (GAP_INTERVAL 1) copies the line to the gap slot ahead of the retry. The
+// next attempt translates to the new row and must start again at step 0, which reads the fresh
+// copy clean, so the read returns the line. Rounds without a program between two attempts are
+// only counted, and each instance must see one.
 int corner_races[INSTANCES];
 
 task automatic retry_move_instance(input int inst, input int rounds);
@@ -754,6 +764,7 @@ task automatic retry_move_instance(input int inst, input int rounds);
     int gap = model_reg(inst, REG_GAP);
     int la = lzf_txn_slot_la(inst, gap - 1);
     int from;
+    int delay = round % 3 == 2 ? $urandom % 40 : $urandom % 10;
     int trigger_first = -1;
     int move_first;
     int move_last;
@@ -778,7 +789,7 @@ task automatic retry_move_instance(input int inst, input int rounds);
       @(posedge clk);
       waited++;
     end
-    wait_cycles($urandom % 40);
+    wait_cycles(delay);
     write = write_line(inst, 1, la_trigger, random_line());
     axi[inst].wait_txn(read, MAINT_LIMIT);
     axi[inst].wait_txn(write, MAINT_LIMIT);
@@ -813,7 +824,8 @@ task automatic retry_move_instance(input int inst, input int rounds);
     expect_read(read, data, what);
     read_expect(inst, 2, la, data, {what, ": read after the move"});
     if (trace) begin
-      $display("%s: %0d attempts before the move, %0d after", what, steps_before.size(), steps_after.size());
+      $display("%s: write %0d cycles after the first attempt, %0d attempts before the move, %0d after",
+               what, delay, steps_before.size(), steps_after.size());
     end
   end
 endtask
