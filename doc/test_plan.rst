@@ -781,6 +781,147 @@ before the handshake-to-beat time of Acceptance and timing allows (handshake in 
 tSENSE + 5 later); the tests hold the block to the latter. ``make test-long`` runs more seeds of the tests
 of this section and of the retry and stall tests (``dv/tb/long_tests.txt``), three at a time.
 
+Corner cases and invariants
+---------------------------
+
+The requirements name three invariants and five corner cases. The table gives, for each, how the
+testbench checks it and the top-level tests that drive it. The invariants are checked in every
+test, so the tests named for them are those that push hardest against them.
+
+.. list-table:: Requirements' invariants and corner cases
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Requirement
+     - Check
+     - Tests
+   * - A read returns the last acknowledged write or reports uncorrectable
+     - The scoreboard checks every byte of every R beat against the model's write history (see
+       `Reads and writes`_), and SLVERR only where the test made the line bad. The end-of-test scan
+       decodes every line the test touched at its translated row.
+     - every test; most directly rand_traffic, r3_read_during_program, retry_across_write,
+       read_during_move, write_to_moving_line, write_during_rewrite, retry_race,
+       retry_after_move, retry_after_rewrite, rand_scrub_map_sync, reset_mid_traffic
+   * - Current in flight never exceeds the grant
+     - Every cycle, the units of a pulse (cells of its mask times the weight of its kind) are
+       compared with that controller's grant, and the sum over both controllers with the budget
+       (see `Current`_). The current checker (``lzf_cur_chk``) asserts the same inside the
+       scheduler, and ``make formal`` proves it for the scheduler alone.
+     - every test that programs; most directly budget_stress, weights_verify, reset_mid_pulse,
+       flip_random, rand_traffic
+   * - The map stays a bijection through gap moves and retirements
+     - ``scan_map`` runs the model's map check over all 32,768 logical lines (each on its own row,
+       none on the gap row) after the model has taken the live map registers or predicted them,
+       and decodes every touched line at its row. The end-of-test scan finds no two touched lines
+       on one row. The wear leveler's checker compares translations with its own model, and
+       ``make formal`` proves the bijection for the unit.
+     - gap_move_walk, rand_map_moves, move_retires_gap, move_passes_patrol,
+       rand_scrub_map_sync, retire_rerun_twice, retire_reset, reset_rand_map
+   * - One visible and one invisible stuck cell in the same subblock
+     - The subblock is flipped, the second write leaves exactly one residual even bit, and the
+       stored flags, the residual log entry and RESID_TOTAL_EVEN match the flip model
+       (``lzf_flip_expect``).
+     - flip_visible_invisible; flip_random (random stuck sets)
+   * - A host write to the line the gap is moving through
+     - The write waits in the line buffer, only the move's new row is pulsed before its B, B is
+       OKAY, and the line translates to the old gap row, which holds the new (merged) data.
+     - write_to_moving_line (whole and half line); rand_map_moves (random)
+   * - A sleep request during verify
+     - SLEEP_EN and PD_EN set between two verifies of a program. Power-down waits for the job, its
+       B and SLEEP_IDLE idle cycles, B is OKAY, and a read wakes the macro within T_PWRUP and
+       returns the line.
+     - sleep_during_verify
+   * - Retry-ladder exhaustion
+     - A read uncorrectable at every step senses the row once per step with that step's codes
+       (saturated at 0 and 63) and gets SLVERR with zero data on every beat and UNCORR_READ. With
+       no steps its address is logged. A fill read that exhausts the ladder fails its writes with
+       FILL_FAIL, a patrol visit leaves the line and logs it with SCRUB_UNCORR, and a move copies
+       the sensed levels.
+     - retry_ladder, ladder_saturate, telemetry, fill_ladder, scrub_uncorr,
+       move_uncorrectable_source
+   * - A region holding lines of both formats mid-migration
+     - Mid-pass, the rows behind the patrol are still at t=2 and those it passed at t=4, and host
+       reads of both return the data. Writes are programmed at t=4 at once. The migration ends
+       with MIGRATE clear and MIGRATE_DONE after the first complete pass that began with MIGRATE
+       set, with every line at t=4 but an uncorrectable one.
+     - migrate_mixed, migrate_during_patrol, migrate_by_wear
+
+Maintenance corner tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests (``dv/tb/tb_top_tests_corner.svh``) take the cases where maintenance jobs meet each
+other, a retirement or a host retry. Each runs on both controllers at once, with their own
+values, and each checks in the test that its corner happened, so that a run which misses it
+fails. They read the command log of `Gap moves and maintenance`_.
+
+.. list-table:: Maintenance corner tests
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - move_retires_gap
+     - ``GAP_INTERVAL`` 1, GAP 300 (instance 1: 9,000, RETIRE0 already valid); a stuck cell with a
+       wrong odd bit in the gap row for the line that the next move copies into it; one write,
+       then a second
+     - one map change (MAP_SEQ 1) with MAP_CHANGE and RETIRE, no WRITE_FAIL; GAP one lower,
+       SPARE_PTR one up, the lowest free entry holding the old gap slot and the spare; pulses on
+       the gap row and the spare, none on the source; the line read from the spare; the second
+       move retires nothing; map scan after each
+   * - patrol_retired_slot
+     - slot 6 (instance 1: 9) retired to a spare holding a line with one odd and one even error,
+       another retired slot with a clean line, stale lines in both slots' own rows,
+       ``REFRESH_BITS`` 2
+     - visits in slot order with the retired slots at their spares; the spare saved to the gap
+       row and restored to the spare, in that order, and clean after; two map changes, REWRITE
+       reading the slot with VALID clear; the clean spare untouched; no command on either slot's
+       own row; table and SPARE_PTR unchanged
+   * - migrate_during_patrol
+     - tSENSE 2, ``SCRUB_IDLE`` 1. Instance 0: ``MIGRATE_WEAR`` 1, PCOUNT0 0xFFF, a write in region
+       0 after the patrol passed slot 400. Instance 1: ``HOST_EN`` cleared and REGION1 set to 3
+       after slot 1,424 or so. Host reads and writes mid-pass
+     - the start fell inside the region (slot 400 to 699); mid-pass formats as above, both
+       present; MIGRATE still set after that pass; it clears only after the patrol came round a
+       lap, with MIGRATE_DONE, every sampled slot of the region at t=4, another region unchanged,
+       at least 2,000 map changes
+   * - move_passes_patrol
+     - ``GAP_INTERVAL`` 1, the patrol paused 10 to 14 slots below the gap (160, instance 1: 2,700);
+       moves carry the gap to three below the patrol's next slot (instance 1: onto it); the patrol
+       resumes
+     - the visits after the moves follow the slot order of the moved map from where the patrol
+       stopped; each line's visits over the window equal the prediction: on instance 0 one line
+       (carried from behind the patrol into its next slot) twice, on instance 1 none; no line
+       skipped
+   * - rand_scrub_map_sync
+     - rand_scrub with ``MAP_SYNC`` and the map keeper, eight lines over the first 300 slots,
+       ``SCRUB_IDLE`` 4, ``REFRESH_BITS`` 1, four fresh single errors between bursts
+     - every restore starts after MAP_ACK was written covering its save (change 2k-1 for save
+       k); saves equal restores, at least two, at least one restore waited for MAP_ACK and one
+       saved copy held a valid REWRITE; MAP_SEQ equal to two per refresh; MAP_HOLD clear at the
+       end; map scan through the live map
+   * - retry_after_move
+     - a two-step ladder, drift 0.11 and the line of slot GAP-1 aged 1,000 s so that it decodes
+       only at step 2; a read of it, and a write to another line 0 to 9 cycles after its first
+       sense (every third round up to 39); six rounds
+     - attempts before the move at steps 0, 1, ...; none on the old row after the move; after the
+       move exactly one attempt, at step 0, on the new row; the read OKAY with the line; a round
+       with the move between two attempts counted, and each controller must have one
+   * - retry_after_rewrite
+     - ``MAP_SYNC``, ``REFRESH_BITS`` 1, the same ladder and an aged line with one corrected bit at
+       step 2 at slots 30, 60, 90 and 120 (instance 1: 45 to 135); after its save, a read of it, and
+       MAP_ACK written 0 to 11 cycles after the read's first sense
+     - REWRITE after the save; attempts before the restore at steps 0, 1, ...; after the restore
+       exactly one attempt, at step 0; the read OKAY with the line, the row clean; each controller
+       must have one round with the restore between two attempts
+
+The specification lets a gap move that passes the patrol carry a line that the patrol has already
+visited into a slot ahead of it (and a move across the wrap carry one behind it), because the
+patrol goes by slot. move_passes_patrol holds the block to that rule rather than to a lap in which
+every line is visited exactly once. In retry_after_move a race needs the write's program to be
+granted while an attempt decodes: in the runs so far every round with the write within 9 cycles of
+the first sense raced and none with 11 or more did.
+
 Cover points
 ------------
 
@@ -994,6 +1135,5 @@ Not covered
 These parts of the specification have no top-level test yet: a retry that succeeds at a later
 ladder step, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where
 a test tells it (map_busy, scrub_host_en_clear), so the other tests write the map only when the
-block is idle. The maintenance tests do not cover a gap move whose program retires the gap slot, a
-patrol visit of a retired slot that needs a refresh, a migration named while the patrol is inside
-the region, or a rewrite-all pass that meets a line needing a migration in the same visit.
+block is idle. The maintenance tests do not cover a rewrite-all pass that meets a line needing a
+migration in the same visit.
