@@ -26,7 +26,8 @@ also on the known-issues list.
      - high
      - An entry is ready only when every write merged into it has delivered WLAST. A merge into a
        ready entry makes it wait again.
-     - r1_combining
+     - r1_combining (two pipelined AWs to one line with the second's W delayed, and runs of 8-byte
+       and 1-byte stores to one line), wrap_combine
    * - R2
      - Four writes open all line-buffer entries, but their W data depend on R data of four reads.
        The arbiter holds reads back because the buffer is full, no job is ready, and the master
@@ -53,7 +54,8 @@ also on the known-issues list.
        the content of that bit was undefined.
      - low
      - Cell 274's even bit is a BCH check bit at t=4 and pad at t=2.
-     - tb_codec (vectors at both strengths and the zero-syndrome path), smoke
+     - make test-py (the C codec against galois at t=2 and t=4), tb_codec (vectors at both
+       strengths and the zero-syndrome path), smoke
    * - R6
      - After a gap move and a write through the new map, a reset restores the fresh map, and a read
        decodes the old copy of the line cleanly and returns stale data with OKAY.
@@ -62,7 +64,9 @@ also on the known-issues list.
        the map-change interrupt, and MAP_SYNC with MAP_ACK let software keep its copy current.
      - reset_mid_traffic (SLVERR in the first cycle after reset, data back after the map is
        restored), reset_after_move (resets after moves with MAP_SYNC and a software copy of the
-       map), gap_move_walk and move_map_sync
+       map), gap_move_walk and move_map_sync, rand_scrub_map_sync (under traffic with patrol
+       refreshes, software's saved copies take the REWRITE records and every restore waits until
+       MAP_ACK covers its save)
    * - R7
      - One controller is reset in the middle of a RESET pulse. The arbiter gives its units to the
        sibling while the first macro still draws current, so the budget is exceeded.
@@ -87,7 +91,10 @@ also on the known-issues list.
      - retire_rerun_twice (stuck cells in the first spare, so SPARE_PTR advances twice and a
        third spare is never pulsed; a retired slot whose spare fails keeps its entry, replaced in
        place), retire_spare, retire_spares_exhausted and spare_ptr_restore_refused (APB writes that
-       would repeat a slot or spare, or put a spare at or above SPARE_PTR, are refused)
+       would repeat a slot or spare, or put a spare at or above SPARE_PTR, are refused),
+       move_retires_gap (a gap move whose program retires the gap slot claims one spare and
+       takes the lowest free entry, in the move's one map change); make formal (the bijection
+       proof covers re-retirement of a slot)
    * - R10
      - One uncorrectable line keeps its region from being marked refreshed, so the region is
        refreshed forever, and the age computed from an epoch stamp wraps to zero.
@@ -121,8 +128,11 @@ also on the known-issues list.
      - medium
      - LA + START is registered at acceptance, reference codes are kept per region from
        registered buckets, and a translation stage may be added if synthesis needs it.
-     - make synth and make pnr: the grant path meets after layout with 1.68 ns to spare at the
-       slow corner (syn/README.rst)
+     - make synth and make pnr (syn/README.rst). At commit ``57776c9`` the grant path from the
+       registered LA + START sum meets in the netlist as written (every macro port endpoint at
+       +1.366 ns or more), but the path into that sum register, through the line buffer's job
+       pick, misses by 1.385 ns (known issue). After layout the grant path met with 1.677 ns to
+       spare, on the RTL before the maintenance units, and the current RTL has not been laid out.
    * - S1
      - The patrol clears a region's age after one pass without rewriting its lines, so old data
        look fresh from then on and never reach the refresh threshold again.
@@ -173,4 +183,7 @@ also on the known-issues list.
        that software saves). Only then is the slot rewritten in place, and after a reset the
        restored record makes the block copy the line back before anything else.
      - rewrite_reset (reset between save and restore, and in the restore), write_during_rewrite,
-       scrub_refresh_bits (save and restore order)
+       scrub_refresh_bits (save and restore order), patrol_retired_slot (the restore of a retired
+       slot goes to its spare), rand_scrub_map_sync (no restore starts before MAP_ACK covers its
+       save, under traffic), retry_after_rewrite (a read retried across a restore starts again
+       at ladder step 0)

@@ -894,7 +894,7 @@ fails. They read the command log of `Gap moves and maintenance`_.
        (carried from behind the patrol into its next slot) twice, on instance 1 none; no line
        skipped
    * - rand_scrub_map_sync
-     - rand_scrub with ``MAP_SYNC`` and the map keeper, eight lines over the first 300 slots,
+     - rand_scrub with ``MAP_SYNC`` and the map keeper, eight lines over the first 230 slots,
        ``SCRUB_IDLE`` 4, ``REFRESH_BITS`` 1, four fresh single errors between bursts
      - every restore starts after MAP_ACK was written covering its save (change 2k-1 for save
        k); saves equal restores, at least two, at least one restore waited for MAP_ACK and one

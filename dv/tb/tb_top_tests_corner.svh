@@ -574,7 +574,7 @@ task automatic test_move_passes_patrol();
 endtask
 
 // rand_scrub_map_sync: rand_scrub with MAP_SYNC set and software saving the map on each
-// MAP_CHANGE, over eight lines spread across the first 300 slots. Between bursts of traffic the
+// MAP_CHANGE, over eight lines spread across the first 230 slots. Between bursts of traffic the
 // patrol is paused and a few lines get one fresh error, so the patrol keeps refreshing the ones
 // ahead of it through save and restore jobs. A monitor counts the save
 // jobs (commands on the gap row) and the restores (their sense of the gap row), and every restore
@@ -634,8 +634,16 @@ task automatic scrub_sync_instance(input int inst, input int ops);
     sync_keeper_pause(inst, 1'b1);
     maint_ctrl(inst, 1'b1, 1'b1);
     wait_quiet(inst);
-    for (int k = 0; k < 4; k++) begin
-      damage_line(inst, traffic_lines[inst][$urandom%traffic_lines[inst].size()], k % 2, 1 - k % 2);
+    // Only lines that read clean, so that errors never add up past the code
+    for (int k = 0, tries = 0; k < 4 && tries < 32; tries++) begin
+      int la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
+      bit uncorr;
+      bit fmt;
+      if (corrected_bits(inst, line_row(inst, la), 1'(line_fmt(inst, la)), uncorr, fmt) != 0 || uncorr) begin
+        continue;
+      end
+      damage_line(inst, la, k % 2, 1 - k % 2);
+      k++;
     end
     maint_ctrl(inst, 1'b1, 1'b0);
     sync_keeper_pause(inst, 1'b0);
@@ -667,7 +675,7 @@ task automatic test_rand_scrub_map_sync();
     // Lines spread over the slots that the patrol reaches during the test
     traffic_lines[i].delete();
     for (int k = 0; k < 8; k++) begin
-      traffic_lines[i].push_back(12 + 40 * k + i);
+      traffic_lines[i].push_back(12 + 30 * k + i);
       preload_line(i, traffic_lines[i][k], random_line());
     end
     damaged_line(i, traffic_lines[i][0], 0, 1);
@@ -694,7 +702,7 @@ task automatic test_rand_scrub_map_sync();
         scrub_sync_instance(0, ops);
         scrub_sync_instance(1, ops);
       join
-      wait_cycles(3000);
+      wait_cycles(6000);
 
       // A restore still waiting needs the keeper's acknowledgement, so the keeper stops last
       for (int i = 0; i < INSTANCES; i++) begin
