@@ -785,8 +785,9 @@ Corner cases and invariants
 ---------------------------
 
 The requirements name three invariants and five corner cases. The table gives, for each, how the
-testbench checks it and the top-level tests that drive it. The invariants are checked in every
-test, so the tests named for them are those that push hardest against them.
+testbench checks it and the top-level tests that drive it. The first two invariants are checked
+in every test, and so is part of the third (no two touched lines on one row), so the tests named
+for them are those that push hardest against them.
 
 .. list-table:: Requirements' invariants and corner cases
    :header-rows: 1
@@ -879,9 +880,9 @@ fails. They read the command log of `Gap moves and maintenance`_.
        own row; table and SPARE_PTR unchanged
    * - migrate_during_patrol
      - tSENSE 2, ``SCRUB_IDLE`` 1. Instance 0: ``MIGRATE_WEAR`` 1, PCOUNT0 0xFFF, a write in region
-       0 after the patrol passed slot 400. Instance 1: ``HOST_EN`` cleared and REGION1 set to 3
-       after slot 1,424 or so. Host reads and writes mid-pass
-     - the start fell inside the region (slot 400 to 699); mid-pass formats as above, both
+       0 once the patrol has passed slot 400. Instance 1: ``HOST_EN`` cleared and REGION1 set to 3
+       once it has passed slot 1,424. Host reads and writes mid-pass
+     - the start fell 400 to 699 slots into the region; mid-pass formats as above, both
        present; MIGRATE still set after that pass; it clears only after the patrol came round a
        lap, with MIGRATE_DONE, every sampled slot of the region at t=4, another region unchanged,
        at least 2,000 map changes
