@@ -816,8 +816,8 @@ for them are those that push hardest against them.
        and decodes every touched line at its row. The end-of-test scan finds no two touched lines
        on one row. The wear leveler's checker compares translations with its own model, and
        ``make formal`` proves the bijection for the unit.
-     - gap_move_walk, rand_map_moves, move_retires_gap, move_passes_patrol,
-       rand_scrub_map_sync, retire_rerun_twice, retire_reset, reset_rand_map
+     - gap_move_walk, rand_map_moves, move_retires_gap, move_passes_patrol, retry_after_move,
+       rand_scrub_map_sync, patrol_retired_slot
    * - One visible and one invisible stuck cell in the same subblock
      - The subblock is flipped, the second write leaves exactly one residual even bit, and the
        stored flags, the residual log entry and RESID_TOTAL_EVEN match the flip model
@@ -877,7 +877,7 @@ fails. They read the command log of `Gap moves and maintenance`_.
      - visits in slot order with the retired slots at their spares; the spare saved to the gap
        row and restored to the spare, in that order, and clean after; two map changes, REWRITE
        reading the slot with VALID clear; the clean spare untouched; no command on either slot's
-       own row; table and SPARE_PTR unchanged
+       own row; table and SPARE_PTR unchanged; map scan
    * - migrate_during_patrol
      - tSENSE 2, ``SCRUB_IDLE`` 1. Instance 0: ``MIGRATE_WEAR`` 1, PCOUNT0 0xFFF, a write in region
        0 once the patrol has passed slot 400. Instance 1: ``HOST_EN`` cleared and REGION1 set to 3
@@ -885,7 +885,7 @@ fails. They read the command log of `Gap moves and maintenance`_.
      - the start fell 400 to 699 slots into the region; mid-pass formats as above, both
        present; MIGRATE still set after that pass; it clears only after the patrol came round a
        lap, with MIGRATE_DONE, every sampled slot of the region at t=4, another region unchanged,
-       at least 2,000 map changes
+       at least 2,000 map changes; map scan
    * - move_passes_patrol
      - ``GAP_INTERVAL`` 1, the patrol paused 10 to 14 slots below the gap (160, instance 1: 2,700);
        moves carry the gap to three below the patrol's next slot (instance 1: onto it); the patrol
@@ -907,14 +907,14 @@ fails. They read the command log of `Gap moves and maintenance`_.
        sense (every third round up to 39); six rounds
      - attempts before the move at steps 0, 1, ...; none on the old row after the move; after the
        move exactly one attempt, at step 0, on the new row; the read OKAY with the line; a round
-       with the move between two attempts counted, and each controller must have one
+       with the move between two attempts counted, and each controller must have one; map scan
    * - retry_after_rewrite
      - ``MAP_SYNC``, ``REFRESH_BITS`` 1, the same ladder and an aged line with one corrected bit at
        step 2 at slots 30, 60, 90 and 120 (instance 1: 45 to 135); after its save, a read of it, and
        MAP_ACK written 0 to 11 cycles after the read's first sense
      - REWRITE after the save; attempts before the restore at steps 0, 1, ...; after the restore
        exactly one attempt, at step 0; the read OKAY with the line, the row clean; each controller
-       must have one round with the restore between two attempts
+       must have one round with the restore between two attempts; map scan
 
 The specification lets a gap move that passes the patrol carry a line that the patrol has already
 visited into a slot ahead of it (and a move across the wrap carry one behind it), because the

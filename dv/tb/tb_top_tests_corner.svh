@@ -271,6 +271,8 @@ task automatic patrol_retired_instance(input int inst);
 
   for (int s = 1; s < last_slot; s++) txn = read_line(inst, s % 4, s);
   axi[inst].wait_idle();
+  save_map(inst);
+  scan_map(inst, {what, ": after the refresh"});
 endtask
 
 task automatic test_patrol_retired_slot();
@@ -430,6 +432,8 @@ task automatic migrate_patrol_instance(input int inst);
   end
   foreach (lines[k]) txn = read_line(inst, k % 4, lines[k]);
   axi[inst].wait_idle();
+  save_map(inst);
+  scan_map(inst, {what, ": after the migration"});
   $display("%s: MAP_SEQ %0d at the end", what, seq);
 endtask
 
@@ -836,6 +840,7 @@ task automatic retry_move_instance(input int inst, input int rounds);
                what, delay, steps_before.size(), steps_after.size());
     end
   end
+  scan_map(inst, $sformatf("retry_after_move instance %0d: after the moves", inst));
 endtask
 
 task automatic test_retry_after_move();
@@ -937,6 +942,8 @@ task automatic retry_rewrite_instance(input int inst, input int rounds);
                steps_after.size());
     end
   end
+  save_map(inst);
+  scan_map(inst, $sformatf("retry_after_rewrite instance %0d: after the rewrites", inst));
 endtask
 
 task automatic test_retry_after_rewrite();
