@@ -112,7 +112,7 @@ also on the known-issues list.
      - Berlekamp-Massey folded to two cycles per iteration, and two 16-way Chien units that take
        lines in turn. Two 16-way units finish a t=4 line every 9.5 cycles, so at t=4 the decoder
        credit paces the arbiter slightly below one sense every 9 cycles.
-     - perf_corrected (first beat 34 cycles at t=2, 41 at t=4); tb_codec (back-to-back
+     - perf_corrected (longest first beat 34 cycles at t=2, 42 at t=4); tb_codec (back-to-back
        multi-error streams at t=2, t=4 and mixed)
    * - R12
      - The error-rate run would fail about half the time with a correct design: SEC-DED silently
