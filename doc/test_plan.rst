@@ -920,8 +920,15 @@ The specification lets a gap move that passes the patrol carry a line that the p
 visited into a slot ahead of it (and a move across the wrap carry one behind it), because the
 patrol goes by slot. move_passes_patrol holds the block to that rule rather than to a lap in which
 every line is visited exactly once. In retry_after_move a race needs the write's program to be
-granted while an attempt decodes: in the runs so far every round with the write within 9 cycles of
-the first sense raced and none with 11 or more did.
+granted while an attempt decodes. In a traced run of 24 rounds every round with the write within 9
+cycles of the first sense raced, and none with 11 or more did.
+
+``make test-long`` runs seeds 2 to 6 of rand_scrub_map_sync, retry_after_move and
+retry_after_rewrite and seeds 2 and 3 of move_passes_patrol. All of them passed, with two to five
+refreshes per controller in rand_scrub_map_sync, four to six of six rounds racing in
+retry_after_move and every round racing in retry_after_rewrite. At first rand_scrub_map_sync failed on seeds 2, 5 and 6 with SLVERR on lines the
+model held good: the test added fresh errors to lines that still had one, so two odd errors made a
+line uncorrectable. The test was at fault, and it now adds errors only to lines that read clean.
 
 Cover points
 ------------
