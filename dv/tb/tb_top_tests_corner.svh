@@ -1,4 +1,4 @@
-// Top-level tests where maintenance jobs meet each other, retirement or host retries, included in tb_top
+// Top-level tests of maintenance jobs meeting each other, retirement or host retries, in tb_top
 
 localparam int CORNER_GAP_ROW = LINES;
 localparam int CORNER_LAP_LIMIT = 2_500_000;
@@ -114,7 +114,9 @@ function automatic int corner_last_visit(input int inst, input int from, input i
   int last = -1;
   for (int c = from; c < stop; c++) begin
     if (maint_log[inst][c].pulse || maint_log[inst][c].refs != READ_REFS) continue;
-    if (maint_log[inst][c].row <= LINES && maint_log[inst][c].row > last) last = maint_log[inst][c].row;
+    if (maint_log[inst][c].row <= LINES && maint_log[inst][c].row > last) begin
+      last = maint_log[inst][c].row;
+    end
   end
   return last;
 endfunction
@@ -156,7 +158,8 @@ task automatic move_retire_instance(input int inst);
   if (!moved) return;
   lzf_txn_map_hw_changed(inst);
   expect_reg(inst, REG_MAP_SEQ, -1, 1, {what, ": one map change for the move and its retirement"});
-  expect_reg(inst, REG_IRQ_STATUS, (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE) | (1 << IRQ_WRITE_FAIL),
+  expect_reg(inst, REG_IRQ_STATUS,
+             (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE) | (1 << IRQ_WRITE_FAIL),
              (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE), {what, ": causes"});
   expect_reg(inst, REG_SPARE_PTR, -1, spare + 1, {what, ": SPARE_PTR"});
   expect_reg(inst, REG_RETIRE0 + 4 * entry, -1, retire_value(spare, gap), {what, ": new entry"});
@@ -172,7 +175,9 @@ task automatic move_retire_instance(input int inst);
   senses_of_row(inst, spare_row, senses_before);
   read_expect(inst, 2, la_moved, data, {what, ": moved line"});
   senses_of_row(inst, spare_row, senses_after);
-  if (senses_after == senses_before) report_error({what, ": the moved line was not read from the spare"});
+  if (senses_after == senses_before) begin
+    report_error({what, ": the moved line was not read from the spare"});
+  end
   read_expect(inst, 3, la_trigger, trigger_data, {what, ": line whose write made the move due"});
   scan_map(inst, {what, ": after the retiring move"});
 
@@ -237,9 +242,10 @@ task automatic patrol_retired_instance(input int inst);
   expect_reg(inst, REG_REWRITE, -1, slot, {what, ": REWRITE after the restore"});
   expect_reg(inst, REG_SPARE_PTR, -1, spare + 1, {what, ": SPARE_PTR"});
   expect_reg(inst, REG_RETIRE0 + 4 * 2, -1, retire_value(spare, slot), {what, ": RETIRE2"});
-  expect_reg(inst, REG_RETIRE0 + 4 * 7, -1, retire_value(clean_spare, clean_slot), {what, ": RETIRE7"});
+  expect_reg(inst, REG_RETIRE0 + 4 * 7, -1, retire_value(clean_spare, clean_slot),
+             {what, ": RETIRE7"});
   if (!refresh_seen(inst, 0, spare_row, CORNER_GAP_ROW, in_order) || !in_order) begin
-    report_error({what, ": no save from the spare to the gap row and restore to the spare in that order"});
+    report_error({what, ": no save from the spare to the gap row and restore to it, in that order"});
   end
   if (corrected_bits(inst, spare_row, 1'b0, uncorr, fmt) != 0 || uncorr) begin
     report_error({what, ": the spare does not read clean after the refresh"});
@@ -249,7 +255,8 @@ task automatic patrol_retired_instance(input int inst);
   end
   foreach (maint_log[inst][c]) begin
     if (maint_log[inst][c].row == slot || maint_log[inst][c].row == clean_slot) begin
-      report_error($sformatf("%s: command on row %0d of a retired slot", what, maint_log[inst][c].row));
+      report_error($sformatf("%s: command on row %0d of a retired slot", what,
+                             maint_log[inst][c].row));
       break;
     end
   end
@@ -413,7 +420,8 @@ task automatic migrate_patrol_instance(input int inst);
   if (!wrapped) report_error({what, ": MIGRATE cleared before the patrol came round again"});
   scrub_settle(inst);
   expect_reg(inst, REG_REGION0 + 4 * region, 3, 1, {what, ": REGION after the migration"});
-  expect_reg(inst, REG_IRQ_STATUS, 1 << IRQ_MIGRATE_DONE, 1 << IRQ_MIGRATE_DONE, {what, ": MIGRATE_DONE"});
+  expect_reg(inst, REG_IRQ_STATUS, 1 << IRQ_MIGRATE_DONE, 1 << IRQ_MIGRATE_DONE,
+             {what, ": MIGRATE_DONE"});
   read_reg(inst, REG_MAP_SEQ, seq);
   if (seq < 2 * 1000) begin
     report_error($sformatf("%s: MAP_SEQ %0d, expected two changes for each of about 1,024 rewrites",
@@ -425,7 +433,9 @@ task automatic migrate_patrol_instance(input int inst);
     end
   end
   for (int slot = base + 3; slot < base + 1024; slot += 97) begin
-    if (row_format(inst, slot, 1'b1) != 1) report_error($sformatf("%s: slot %0d not migrated", what, slot));
+    if (row_format(inst, slot, 1'b1) != 1) begin
+      report_error($sformatf("%s: slot %0d not migrated", what, slot));
+    end
   end
   if (row_format(inst, (region == 0 ? 1024 : 0) + 5, 1'b0) != 0) begin
     report_error({what, ": a slot of another region changed format"});
@@ -478,7 +488,9 @@ task automatic move_patrol_instance(input int inst);
   scrub_config(inst, 2, 0);
   la_trigger = lzf_txn_slot_la(inst, gap + 6000);
   preload_line(inst, la_trigger, random_line());
-  for (int s = window; s <= gap + 24; s++) if (s != gap) preload_line(inst, lzf_txn_slot_la(inst, s), random_line());
+  for (int s = window; s <= gap + 24; s++) begin
+    if (s != gap) preload_line(inst, lzf_txn_slot_la(inst, s), random_line());
+  end
   bring_up(inst);
   maint_log_on[inst] = 1'b1;
   maint_ctrl(inst, 1'b1, 1'b0);
@@ -499,7 +511,8 @@ task automatic move_patrol_instance(input int inst);
   // Moves carry the gap down past the patrol's next slot
   final_gap = next_slot - below;
   for (int k = 0; k < gap - final_gap; k++) begin
-    write_and_move(inst, la_trigger, random_line(), k, $sformatf("%s: move %0d", what, k + 1), moved);
+    write_and_move(inst, la_trigger, random_line(), k, $sformatf("%s: move %0d", what, k + 1),
+                   moved);
     if (!moved) return;
   end
   if (model_reg(inst, REG_GAP) != final_gap) begin
@@ -537,29 +550,33 @@ task automatic move_patrol_instance(input int inst);
   for (int c = 0; c < from_moves; c++) begin
     int row = maint_log[inst][c].row;
     if (maint_log[inst][c].pulse || maint_log[inst][c].refs != READ_REFS || row < window) continue;
-    seen_count[before_la[row]] = seen_count.exists(before_la[row]) ? seen_count[before_la[row]] + 1 : 1;
+    la = before_la[row];
+    seen_count[la] = seen_count.exists(la) ? seen_count[la] + 1 : 1;
   end
   for (int c = from_resume; c < maint_log[inst].size(); c++) begin
     int row = maint_log[inst][c].row;
     if (maint_log[inst][c].pulse || maint_log[inst][c].refs != READ_REFS || row > last_after) continue;
-    seen_count[after_la[row]] = seen_count.exists(after_la[row]) ? seen_count[after_la[row]] + 1 : 1;
+    la = after_la[row];
+    seen_count[la] = seen_count.exists(la) ? seen_count[la] + 1 : 1;
   end
   for (int s = window; s <= last_visit; s++) begin
     if (before_la[s] >= 0) expected_count[before_la[s]] = 1;
   end
   for (int s = next_slot; s <= last_after; s++) begin
     if (after_la[s] < 0) continue;
-    expected_count[after_la[s]] = expected_count.exists(after_la[s]) ? expected_count[after_la[s]] + 1 : 1;
+    la = after_la[s];
+    expected_count[la] = expected_count.exists(la) ? expected_count[la] + 1 : 1;
   end
   for (int s = window + below + 1; s <= last_after; s++) begin
     la = after_la[s];
     if (la < 0) continue;
     if (!expected_count.exists(la)) never++;
     else if (expected_count[la] > 1) twice++;
-    if ((expected_count.exists(la) ? expected_count[la] : 0) != (seen_count.exists(la) ? seen_count[la] : 0)) begin
+    if (!expected_count.exists(la)) expected_count[la] = 0;
+    if (!seen_count.exists(la)) seen_count[la] = 0;
+    if (expected_count[la] != seen_count[la]) begin
       report_error($sformatf("%s: line 0x%04x (slot %0d after the moves) visited %0d times, expected %0d",
-                             what, la, s, seen_count.exists(la) ? seen_count[la] : 0,
-                             expected_count.exists(la) ? expected_count[la] : 0));
+                             what, la, s, seen_count[la], expected_count[la]));
     end
   end
   $display("%s: %0d line visited twice and %0d skipped, as the slot order predicts", what, twice, never);
