@@ -1,7 +1,7 @@
 // Operation arbiter: picks the next user of the macro one cycle ahead.
 //
-// In the decision cycle we choose, in the grant order, between a restore or
-// gap move, a read retry, a new read, the oldest ready program job and a patrol
+// In the decision cycle we choose, in the grant order, between a read retry, a
+// new read, a restore or gap move, the oldest ready program job and a patrol
 // job, and hand the chosen line to translation. In the grant cycle the
 // translated read goes to the macro port with its reference codes, or the job
 // goes to the sequencer, which then owns the macro until it reports done. Read
@@ -67,15 +67,26 @@ module lzf_op_arb
   pass_count_t pass_count_q;
 
   // Maintenance jobs. The wear leveler offers the next one with its
-  // translations, from flops. A restore or a gap move goes before every read and
-  // host job, which wait from the cycle it becomes ready, a patrol job only when
-  // nothing else wants the macro.
+  // translations, from flops. A restore or a gap move goes before every host
+  // job from the cycle it becomes ready, and reads that are waiting may pass it
+  // up to READ_RUN_LIMIT times. A patrol job goes only when nothing else wants
+  // the macro.
   logic maint_first;
   logic maint_last;
+  logic maint_pass_hit;
+  logic maint_block;
+  pass_count_t maint_pass_count_q;
 
   assign maint_first = wl_arb_maint_first_i;
   assign maint_last = wl_arb_maint_i.valid && (wl_arb_maint_i.kind == JOB_PATROL)
       && !wl_arb_maint_first_i;
+
+  // With READ_RUN_LIMIT at 0 no read passes a restore or move. A restore that
+  // reads could hold off without end would also hold the host writes of its
+  // line, and with them every program behind that entry.
+  assign maint_pass_hit = (cfg_i.read_run_limit == '0)
+      || (maint_pass_count_q >= cfg_i.read_run_limit);
+  assign maint_block = maint_first && maint_pass_hit;
 
   // Decision cycle
   logic map_hold;
@@ -102,7 +113,12 @@ module lzf_op_arb
   assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE);
 
   // Retries first, then new reads, each with room in the decoder
-  assign read_allowed = macro_free && dec_arb_ready_i && !job_due && !maint_first;
+  logic read_turn;
+  logic read_waiting;
+
+  assign read_turn = !job_due && !maint_block;
+  assign read_waiting = rd_arb_retry_i.valid || rd_arb_sense_i.valid;
+  assign read_allowed = macro_free && dec_arb_ready_i && read_turn;
   assign arb_rd_retry_ack_o = read_allowed && rd_arb_retry_i.valid;
   assign arb_rd_sense_ok_o = read_allowed && !rd_arb_retry_i.valid;
   assign read_take = arb_rd_sense_ok_o && rd_arb_sense_i.valid;
@@ -111,12 +127,12 @@ module lzf_op_arb
   // A job whose entry needs a fill read also needs decoder room
   assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
   assign job_decide = macro_free && job_ready && job_credit && !maint_first
-      && (job_due || (!rd_arb_retry_i.valid && !rd_arb_sense_i.valid));
+      && (job_due || !read_waiting);
 
   // Every maintenance job senses its source first, so it needs decoder room
   assign maint_decide = macro_free && dec_arb_ready_i && wl_arb_maint_i.valid
-      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL))
-      || (maint_last && !job_ready && !rd_arb_retry_i.valid && !rd_arb_sense_i.valid));
+      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL) && (!read_turn || !read_waiting))
+      || (maint_last && !job_ready && !read_waiting));
 
   assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
 
@@ -200,6 +216,19 @@ module lzf_op_arb
   assign job_start = (grant_kind_q == GRANT_JOB) && lb_arb_job_i.valid
       && (lb_arb_job_i.entry == grant_q.entry);
   assign maint_start = (grant_kind_q == GRANT_MAINT) && wl_arb_maint_i.valid;
+
+  // Reads granted past a ready restore or move, cleared when it starts or
+  // stops being ready
+  lzf_reg #(
+      .T(pass_count_t)
+  ) u_maint_pass_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((read_decide && maint_first)
+          || ((maint_start || !maint_first) && (maint_pass_count_q != '0))),
+      .d    ((maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0),
+      .q    (maint_pass_count_q)
+  );
 
   assign arb_ref_region_o = wl_xlate_i.region;
   assign arb_ref_step_o = read_grant ? grant_q.step : '0;
