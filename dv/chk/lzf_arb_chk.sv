@@ -63,13 +63,24 @@ module lzf_arb_chk
   assign map_hold = cfg_i.map_sync && (wl_map_seq_i != cfg_i.map_ack);
   assign rewrite_hold = wl_arb_rewrite_valid_i && (lb_arb_job_i.la == wl_arb_rewrite_la_i);
   assign job_ready = lb_arb_job_i.valid && !map_hold && !rewrite_hold;
+  logic read_waiting;
+  logic maint_reads_done;
+  logic read_turn;
+  logic [PASS_W-1:0] maint_passed_q;
+
   assign maint_first = wl_arb_maint_first_i;
-  assign host_turn = job_ready && !maint_first
-      && (job_due || (!rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
+  assign read_waiting = rd_arb_sense_i.valid || rd_arb_retry_i.valid;
+  assign host_turn = job_ready && !maint_first && (job_due || !read_waiting);
+
+  // Reads may pass a ready restore or move until READ_RUN_LIMIT of them have
+  // done so, and none at a limit of 0. Past that, or behind a due program, it
+  // is not their turn.
+  assign maint_reads_done = (cfg_i.read_run_limit == '0)
+      || (maint_passed_q >= cfg_i.read_run_limit);
+  assign read_turn = !job_due && !(maint_first && maint_reads_done);
   assign maint_turn = wl_arb_maint_i.valid && dec_arb_ready_i
-      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL))
-      || (!maint_first && (wl_arb_maint_i.kind == JOB_PATROL) && !job_ready
-      && !rd_arb_sense_i.valid && !rd_arb_retry_i.valid));
+      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL) && (!read_turn || !read_waiting))
+      || (!maint_first && (wl_arb_maint_i.kind == JOB_PATROL) && !job_ready && !read_waiting));
 
   // The readiness of a restore or move (MAP_SYNC hold, HOST_EN, GAP_INTERVAL) can end in one
   // cycle while its registered offer falls in the next. The arbiter does not take it in that
@@ -84,12 +95,18 @@ module lzf_arb_chk
   assign job_due = job_ready && (lb_arb_full_i || ((cfg_i.read_run_limit != '0)
       && (passed_q >= cfg_i.read_run_limit)));
 
-  // Macro ownership and the pass-over count, kept independently of the design
+  // Macro ownership and the pass-over counts, kept independently of the design
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q   <= 1'b0;
       passed_q <= '0;
+      maint_passed_q <= '0;
     end else begin
+      if (arb_wl_maint_start_o || !maint_first) begin
+        maint_passed_q <= '0;
+      end else if (read_take || retry_take) begin
+        maint_passed_q <= maint_passed_q + 1'b1;
+      end
       if (arb_pv_job_o.valid) begin
         held_q <= 1'b1;
       end else if (pv_arb_done_i) begin
@@ -162,9 +179,48 @@ module lzf_arb_chk
   else $error("job chosen out of turn");
 
   a_maint_first :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_first |-> !job_take)
+  else $error("host job granted past a due restore or gap move");
+
+  a_maint_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      maint_first |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o && !job_take)
-  else $error("read or host job granted past a due restore or gap move");
+      (maint_first && maint_reads_done) |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o)
+  else $error("read granted past a restore or gap move beyond READ_RUN_LIMIT");
+
+  // A read that waits when a line job ends goes before the next job, restore
+  // and move included, unless reads have used up their turn. It then gets
+  // the first decision cycle in which the macro port and the decoder can take
+  // it, so it waits for that one job only.
+  logic job_ends;
+  logic read_behind_job_q;
+  logic grant_cycle_q;
+
+  assign job_ends = held_q && pv_arb_done_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_behind_job_q <= 1'b0;
+      grant_cycle_q <= 1'b0;
+    end else begin
+      grant_cycle_q <= arb_wl_pre_valid_o;
+      if (read_take || !rd_arb_sense_i.valid) begin
+        read_behind_job_q <= 1'b0;
+      end else if (job_ends) begin
+        read_behind_job_q <= 1'b1;
+      end
+    end
+  end
+
+  a_read_before_next_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_behind_job_q && other_take) |-> !read_turn)
+  else $error("job granted ahead of a read that waited for the job before it");
+
+  a_read_after_job_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_behind_job_q && read_turn && !rd_arb_retry_i.valid && mp_arb_issue_ok_i
+       && dec_arb_ready_i && !held_q && !grant_cycle_q) |-> read_take)
+  else $error("read that waited for a line job not granted in the first free cycle");
 
   a_rewrite_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

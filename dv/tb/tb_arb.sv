@@ -788,6 +788,27 @@ module tb_arb;
     end
   end
 
+  // Grants of one watched row while REWRITE is valid, and the wait from each
+  // job's done to the decision of the next read
+  row_t watch_row;
+  int unsigned watch_grants;
+  int unsigned done_cycle;
+  int unsigned read_wait;
+  logic read_after_done;
+
+  always @(posedge clk) begin
+    if (rst_n && arb_sense.valid && rewrite_valid && (arb_sense.row == watch_row)) begin
+      watch_grants <= watch_grants + 1;
+    end
+    if (rst_n && pv_done) begin
+      done_cycle <= cycle;
+      read_after_done <= 1'b1;
+    end else if (rst_n && read_after_done && rd_sense.valid && sense_ok) begin
+      read_wait <= cycle - done_cycle;
+      read_after_done <= 1'b0;
+    end
+  end
+
   // Register access through the side door
   // Stimulus changes at the falling edge, so the access phase spans one rising edge
   task automatic reg_write(logic [APB_ADDR_W-1:2] addr, logic [31:0] data, output logic err);
@@ -1509,7 +1530,7 @@ module tb_arb;
   endfunction
 
   // Gap moves every GAP_INTERVAL host programs, through the wrap of GAP at 0,
-  // ahead of a saturating read stream, with retired source and destination
+  // after READ_RUN_LIMIT reads of a saturating stream, with retired source and destination
   // slots and reads checked against the moved map throughout
   task automatic test_gap_moves(int unsigned moves);
     int unsigned interval;
@@ -1544,8 +1565,9 @@ module tb_arb;
       seq_before = model_seq;
       do @(posedge clk); while (maint_started != m + 1);
       check_move(job_now);
-      if (reads_at_job_start != reads_before) begin
-        fail($sformatf("%0d reads passed a due gap move", reads_at_job_start - reads_before));
+      if (reads_at_job_start - reads_before != cfg.read_run_limit) begin
+        fail($sformatf("%0d reads passed a due gap move, READ_RUN_LIMIT %0d",
+                       reads_at_job_start - reads_before, cfg.read_run_limit));
       end
       do @(posedge clk); while (!pv_done);
       repeat (2) @(posedge clk);
@@ -1661,7 +1683,7 @@ module tb_arb;
     end
     if (patrol.valid) fail("patrol request not acknowledged");
 
-    // a visit that saves: the restore follows ahead of reads and a host job
+    // a visit that saves: the restore follows ahead of a host job
     job_saved <= 1'b1;
     reads_left <= 100000;
     repeat (50) @(posedge clk);
@@ -1673,7 +1695,9 @@ module tb_arb;
     do @(posedge clk); while (maint_started != 3);
     reads_before = reads_at_done;
     if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
-    if (reads_at_job_start != reads_before) fail("reads passed a ready restore");
+    if (reads_at_job_start - reads_before > cfg.read_run_limit) begin
+      fail($sformatf("%0d reads passed a ready restore", reads_at_job_start - reads_before));
+    end
     check_xlate("restore source", job_now.src, model_gap, model_fmt[model_slot_region(model_gap)]);
     check_xlate("restore destination", job_now.xl, slot_t'(100), FMT_T2);
     if (job_now.la != model_slot_la(slot_t'(100))) fail("restore line");
@@ -1731,7 +1755,10 @@ module tb_arb;
     reads_before = reads_accepted;
     if (reads_before < 10) fail("reads stopped behind a held restore");
     cfg.map_ack = 16'(map_seq);
-    repeat (30) @(posedge clk);
+    repeat (30 + 10 * cfg.read_run_limit) begin
+      @(posedge clk);
+      if (maint_started == 3) break;
+    end
     if (maint_started != 3 || job_now.kind != JOB_RESTORE) fail("restore after MAP_ACK");
     stop_reads();
     wait_idle();
@@ -1821,6 +1848,91 @@ module tb_arb;
     $display("patrol read wait: read granted between two patrol jobs");
   endtask
 
+  // Reads that wait when a save or a host program ends go before the restore
+  // or gap move that follows, READ_RUN_LIMIT of them at most, and none at 0.
+  // Between save and restore a read of the rewritten line is granted with the
+  // row of its own slot, and a host program of that line still waits.
+  task automatic test_read_before_restore();
+    slot_t visit;
+    la_t visit_la;
+    logic err;
+    int unsigned passed;
+    int unsigned maint_before;
+    cfg = default_cfg();
+    cfg.gap_interval = '0;
+    apply_reset();
+    wait_up();
+    map_setup(la_t'(77), slot_t'(6000));
+    visit = slot_t'(3000);
+    reg_write(RA_SPARE_PTR, 32'd5, err);
+    model_spare_ptr = 5;
+    retire_setup(0, visit, 4);
+    visit_la = model_slot_la(visit);
+    watch_row <= model_slot_row(visit);
+    watch_grants <= 0;
+    cfg.host_en = 1'b1;
+
+    // three reads of the visited line and a write of it wait behind the save
+    job_saved <= 1'b1;
+    job_hold_cycles <= 60;
+    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
+    do @(posedge clk); while (maint_started != 1);
+    read_la_use_fixed <= 1'b1;
+    read_la_fixed <= visit_la;
+    reads_left <= 3;
+    lb_job <= '{valid: 1'b1, entry: 2'd0, la: visit_la, partial: 1'b0};
+    do @(posedge clk); while (maint_started != 2);
+    passed = reads_at_job_start - reads_at_done;
+    if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
+    if (passed != 3) fail($sformatf("%0d of 3 waiting reads went before the restore", passed));
+    if (read_wait > 2) fail($sformatf("first read decided %0d cycles after the save", read_wait));
+    if (watch_grants != 3) begin
+      fail($sformatf("%0d of 3 reads granted row %0d of slot %0d between save and restore",
+                     watch_grants, watch_row, visit));
+    end
+    wait_jobs(3);
+    if (job_log[2].kind != JOB_HOST || job_log[2].la != visit_la) begin
+      fail("host program of the rewritten line not after the restore");
+    end
+    read_la_use_fixed <= 1'b0;
+    $display("read before restore: 3 reads of line %0d at row %0d, first %0d cycles after the save",
+             visit_la, watch_row, read_wait);
+
+    // a saturating stream passes exactly READ_RUN_LIMIT times, and not at all at 0
+    for (int limit = 3; limit >= 0; limit -= 3) begin
+      cfg.read_run_limit = 8'(limit);
+      maint_before = maint_started;
+      job_saved <= 1'b1;
+      patrol <= '{valid: 1'b1, slot: slot_t'(visit + 1 + limit), rewrite_all: 1'b0,
+                  migrating: 1'b0};
+      do @(posedge clk); while (maint_started != maint_before + 1);
+      reads_left <= 100000;
+      do @(posedge clk); while (maint_started != maint_before + 2);
+      if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
+      passed = reads_at_job_start - reads_at_done;
+      if (passed != limit) begin
+        fail($sformatf("%0d reads passed a restore, READ_RUN_LIMIT %0d", passed, limit));
+      end
+      stop_reads();
+      wait_idle();
+      $display("read before restore: %0d reads passed it in a saturating stream, limit %0d",
+               passed, limit);
+    end
+
+    // the gap move that a host program makes due
+    cfg.read_run_limit = 8'd8;
+    cfg.gap_interval = 16'd1;
+    lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(12), partial: 1'b0};
+    do @(posedge clk); while (jobs_started != 2);
+    reads_left <= 2;
+    do @(posedge clk); while (job_now.kind != JOB_MOVE);
+    passed = reads_at_job_start - reads_at_done;
+    if (passed != 2) fail($sformatf("%0d of 2 waiting reads went before the gap move", passed));
+    if (read_wait > 2) fail($sformatf("first read decided %0d cycles after the program", read_wait));
+    wait_idle();
+    $display("read before move: 2 reads, first %0d cycles after the program", read_wait);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1852,6 +1964,7 @@ module tb_arb;
     test_rewrite_hold();
     test_maint_blocking();
     test_patrol_read_wait();
+    test_read_before_restore();
     if (errors == 0) begin
       $display("PASS tb_arb: %0d cycles", cycle);
       $finish;
