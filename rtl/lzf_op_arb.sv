@@ -81,11 +81,43 @@ module lzf_op_arb
   assign maint_last = wl_arb_maint_i.valid && (wl_arb_maint_i.kind == JOB_PATROL)
       && !wl_arb_maint_first_i;
 
+  // A REWRITE record that software wrote back after a reset can belong to a
+  // restore that the reset cut short, and then slot S holds a half-programmed
+  // line. So reads pass only a restore whose save completed while HOST_EN was
+  // set, which left S as it was.
+  logic rewrite_seen_q;
+  logic rewrite_saved_q;
+  logic rewrite_saved;
+
+  assign rewrite_saved = wl_arb_rewrite_valid_i && cfg_i.host_en
+      && (rewrite_saved_q || !rewrite_seen_q);
+
+  lzf_reg #(
+      .T(logic)
+  ) u_rewrite_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wl_arb_rewrite_valid_i != rewrite_seen_q),
+      .d    (wl_arb_rewrite_valid_i),
+      .q    (rewrite_seen_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_rewrite_saved (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rewrite_saved != rewrite_saved_q),
+      .d    (rewrite_saved),
+      .q    (rewrite_saved_q)
+  );
+
   // With READ_RUN_LIMIT at 0 no read passes a restore or move. A restore that
   // reads could hold off without end would also hold the host writes of its
   // line, and with them every program behind that entry.
   assign maint_pass_hit = (cfg_i.read_run_limit == '0)
-      || (maint_pass_count_q >= cfg_i.read_run_limit);
+      || (maint_pass_count_q >= cfg_i.read_run_limit)
+      || (wl_arb_rewrite_valid_i && !rewrite_saved);
   assign maint_block = maint_first && maint_pass_hit;
 
   // Decision cycle
