@@ -74,9 +74,28 @@ module lzf_arb_chk
 
   // Reads may pass a ready restore or move until READ_RUN_LIMIT of them have
   // done so, and none at a limit of 0. Past that, or behind a due program, it
-  // is not their turn.
+  // is not their turn. Nor do they pass the restore of a REWRITE record that
+  // no save set while HOST_EN was set (one written back after a reset).
+  logic rewrite_valid_q;
+  logic restore_after_save;
+  logic restore_after_save_q;
+
+  assign restore_after_save = wl_arb_rewrite_valid_i && cfg_i.host_en
+      && (restore_after_save_q || !rewrite_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_valid_q <= 1'b0;
+      restore_after_save_q <= 1'b0;
+    end else begin
+      rewrite_valid_q <= wl_arb_rewrite_valid_i;
+      restore_after_save_q <= restore_after_save;
+    end
+  end
+
   assign maint_reads_done = (cfg_i.read_run_limit == '0)
-      || (maint_passed_q >= cfg_i.read_run_limit);
+      || (maint_passed_q >= cfg_i.read_run_limit)
+      || (wl_arb_rewrite_valid_i && !restore_after_save);
   assign read_turn = !job_due && !(maint_first && maint_reads_done);
   assign maint_turn = wl_arb_maint_i.valid && dec_arb_ready_i
       && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL) && (!read_turn || !read_waiting))

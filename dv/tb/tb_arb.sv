@@ -1858,6 +1858,7 @@ module tb_arb;
     logic err;
     int unsigned passed;
     int unsigned maint_before;
+    int unsigned reads_before;
     cfg = default_cfg();
     cfg.gap_interval = '0;
     apply_reset();
@@ -1931,6 +1932,30 @@ module tb_arb;
     if (read_wait > 2) fail($sformatf("first read decided %0d cycles after the program", read_wait));
     wait_idle();
     $display("read before move: 2 reads, first %0d cycles after the program", read_wait);
+
+    // a record written back over APB may stand for a restore cut short by a
+    // reset, so its restore goes before the reads that wait for HOST_EN
+    cfg.gap_interval = '0;
+    map_setup(model_start, model_gap);
+    reg_write(RA_REWRITE, {1'b1, 15'b0, 16'(visit)}, err);
+    if (err) fail("REWRITE write refused");
+    model_rewrite_valid = 1'b1;
+    model_rewrite_slot = visit;
+    maint_before = maint_started;
+    reads_left <= 100000;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    reads_before = reads_accepted + retries_acked;
+    cfg.host_en = 1'b1;
+    do @(posedge clk); while (maint_started != maint_before + 1);
+    passed = reads_at_job_start - reads_before;
+    if (job_now.kind != JOB_RESTORE || passed != 0) begin
+      fail($sformatf("%s after HOST_EN with a written REWRITE record, %0d reads before it",
+                     job_now.kind.name(), passed));
+    end
+    stop_reads();
+    wait_idle();
+    $display("restore of a written record: first after HOST_EN, no read before it");
   endtask
 
   initial begin
