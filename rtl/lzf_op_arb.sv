@@ -161,9 +161,10 @@ module lzf_op_arb
   assign job_decide = macro_free && job_ready && job_credit && !maint_first
       && (job_due || !read_waiting);
 
-  // Every maintenance job senses its source first, so it needs decoder room
+  // Every maintenance job senses its source first, so it needs decoder room. A
+  // read decided in the same cycle takes the grant over a restore or move.
   assign maint_decide = macro_free && dec_arb_ready_i && wl_arb_maint_i.valid
-      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL) && (!read_turn || !read_waiting))
+      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL))
       || (maint_last && !job_ready && !read_waiting));
 
   assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
