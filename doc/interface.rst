@@ -428,8 +428,8 @@ Gap moves
 
 A gap move becomes due after every GAP_INTERVAL completed host programs. A GAP_INTERVAL of 0 turns
 gap moves off: no move becomes due, and the count of completed programs stays where it is until
-GAP_INTERVAL is nonzero again. It is a line job with the
-first priority for the macro once the host program that made it due has completed. A move with
+GAP_INTERVAL is nonzero again. It is a line job that goes before every host program and patrol
+job once the host program that made it due has completed (see `Grant order`_). A move with
 GAP greater than 0 copies slot GAP-1 to slot GAP and then decrements GAP. A move with GAP equal to
 0 copies slot 32,768 to slot 0, sets GAP to 32,768 and increments START (mod 32,768). The copy
 senses and decodes the source with the retry ladder and programs the destination, encoded in the
@@ -443,8 +443,9 @@ The count advances with every host program job that completes and programmed its
 read that failed does not count. When it reaches GAP_INTERVAL it restarts at 0 and one move becomes
 due. A move that is due waits, and stays due, while GAP_INTERVAL is 0. With MAP_SYNC set a due move
 waits, like a host program, until MAP_ACK equals MAP_SEQ, and reads go on meanwhile. While a move
-is due no patrol job starts. The move takes the macro within three cycles of the completion that
-made it due, before any read or host program.
+is due no patrol job starts. When no read is waiting, the move takes the macro within three cycles
+of the completion that made it due. Reads that are waiting go first, READ_RUN_LIMIT of them at most,
+and the move follows them.
 
 Retirement
 ~~~~~~~~~~
@@ -600,18 +601,28 @@ two line jobs:
 
 The restore job becomes ready when the save job completes, and with MAP_SYNC set only once
 MAP_ACK covers the save job's map change, so that software has saved the REWRITE record before any
-pulse reaches slot S. It then has the first priority for the macro, ahead of host programs and gap
-moves. A host write to the line of slot S that arrives in between waits in the line buffer and is
-programmed after the restore job. SCRUB_PAUSE stops new patrol visits but not a pending restore
-job, which runs whenever HOST_EN is set. The restore clears REWRITE.VALID and leaves
-REWRITE.SLOT as it was.
+pulse reaches slot S. It then goes before every host program, gap move and patrol job. Reads that
+are waiting go first, READ_RUN_LIMIT of them at most (see `Grant order`_). A host write to the line
+of slot S that arrives in between waits in the line buffer and is programmed after the restore job.
+
+Slot S keeps the line as it was until the restore job starts, and the translation does not look at
+REWRITE. A host read of the line between the two jobs therefore senses slot S (or its spare when S
+is retired) and returns the line's data, corrected as it was before the refresh. For example, a
+read of a line whose save found one odd error returns the line's data, decoded as corrected, and the
+same read after the restore decodes as clean.
+
+SCRUB_PAUSE stops new patrol visits but not a pending restore job, which runs whenever HOST_EN is
+set. The restore clears REWRITE.VALID and leaves REWRITE.SLOT as it was.
 
 Every program of a row counts for the region of the slot it programs, and a save programs the gap
 row, so each save advances the program count (PCOUNTn) of the gap slot's region by one.
 
 After a reset, software restores the map including REWRITE. When HOST_EN is set while
-REWRITE.VALID is set, the block runs the restore job before any other use of the macro, which
-copies the saved line from the gap row back to slot S. A host program job never rewrites a line
+REWRITE.VALID is set, the block runs the restore job before any other use of the macro, reads
+included, which copies the saved line from the gap row back to slot S. The reset may have cut an
+earlier run of that restore short, so slot S cannot be read before it. The same holds for every
+REWRITE record that was not set by a save completing while HOST_EN was set, for example one whose
+save completed after software had cleared HOST_EN. A host program job never rewrites a line
 through the gap row. A reset during a host program can leave that line uncorrectable, including
 the bytes that a partial write did not cover, but that write was never acknowledged.
 
@@ -714,7 +725,7 @@ A visit is one patrol job. It senses the row with the region's references and th
   rewrite-all pass of its region, or when the region is migrating and the line is at t=2.
 
 The patrol goes on to the next slot when the visit's job completes. A refresh is the visit's job
-(the save) followed by the restore job, which takes the macro before anything else.
+(the save) followed by the restore job, which takes the macro before any other job.
 
 Region passes and ages
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -752,22 +763,42 @@ middle of a pass over its region therefore ends at the end of the next pass. An 
 stays at t=2 and does not hold the migration back. Because the format is read back from every line,
 a region may hold lines of both formats.
 
-Host latency during the patrol
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Host latency behind maintenance jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The patrol runs only in idle windows, but a host request can arrive while a patrol job holds the
-macro. A read that needs a sense then waits with ARREADY low until the job completes, and no
-longer, because reads come before the patrol in the grant order. A visit that does not rewrite its
-line is one sensing line job: one sense per ladder step and the decode of each. With LADDER_STEPS
-at 0, an AR whose ARVALID rises while such a visit holds the macro is accepted at most tSENSE+40
-cycles after ARVALID rises when the visited line is at t=2, and tSENSE+56 cycles when it is at t=4
-(48 and 64 cycles at tSENSE 8). These are the corrected-read budgets of `Targets`_ plus the two
-grant cycles of the visit and two cycles for its completion and the read's decision. The first R
-beat of a clean line with R free then follows tSENSE+5 cycles after the handshake. Each ladder
-step that the visit climbs can add as much again. A visit that saves its line programs the gap
-row, and its restore job then takes the macro ahead of the read, so such an AR waits for two
-program jobs, whose length depends on the verify limits (PV_LIMITS) and on the current grant. No
-cycle bound is given for that case.
+The patrol runs only in idle windows and a gap move follows a host program, but a host read can
+arrive while such a job holds the macro. A read that needs a sense then waits with ARREADY low
+until the job completes, and no longer: it goes before the patrol, and before the restore or gap
+move that the job made ready. The bounds below hold with LADDER_STEPS at 0, no read retry pending,
+no host program due, R free and ``mac_ready`` high whenever the controller raises a command. In
+every case the read's sense is the first command on the macro port after the job's last one, and
+the first R beat of a clean line follows tSENSE+5 cycles after the AR handshake.
+
+A visit that does not rewrite its line is one sensing line job: one sense per ladder step and the
+decode of each. An AR whose ARVALID rises while such a visit holds the macro is accepted at most
+tSENSE+40 cycles after ARVALID rises when the visited line is at t=2, and tSENSE+56 cycles when it
+is at t=4 (48 and 64 cycles at tSENSE 8). These are the corrected-read budgets of `Targets`_ plus
+the two grant cycles of the visit and two cycles for its completion and the read's decision. Each
+ladder step that the visit climbs can add as much again.
+
+Every other maintenance job (a visit that saves its line, a restore, a gap move) and every host
+program ends with a program, whose length depends on the verify limits (PV_LIMITS) and on the
+current grant. Its last command is a verify sense, taken by the macro in cycle c. An AR whose
+ARVALID rises while the job holds the macro, no later than cycle c+tSENSE, is accepted at most in
+cycle c+tSENSE+13 (cycle 29 after c at tSENSE 8). The 13 cycles are the decode of the verify, the
+walk through the program's remaining phases, the residual counts, the flip choice, the completion
+and the read's decision. The first R beat then comes at most 2 tSENSE+18 cycles after c. For
+example, an AR that rises during the SET rounds of a save waits for the rest of that save and at
+most 13 cycles after its last verify returns its levels, and the restore that the save made ready
+waits for the read. The bound does not cover a second write after a subblock flip that finds every
+cell already at its new target, which sends no command and ends later by the encoding and the
+phase walk of that write.
+
+Reads pass a ready restore or gap move only READ_RUN_LIMIT times, and never the restore of a
+REWRITE record that software wrote back. A further AR that arrives while READ_RUN_LIMIT reads have
+already passed waits for the restore or move as well, with the same bound behind it. A restore
+and the gap move that a host program made due can follow each other, and reads waiting after the
+restore go before the move.
 
 Power states
 ------------
@@ -902,9 +933,9 @@ that the order is free.
 
 .. table:: Ordering of requests on shared state
 
-   ======================================================  =====================================================================================================================================================================================================================================================================================================================
+   ======================================================  =========================================================================================================================================================================================================================================================================================================================================================================================================
    Case                                                    Outcome
-   ======================================================  =====================================================================================================================================================================================================================================================================================================================
+   ======================================================  =========================================================================================================================================================================================================================================================================================================================================================================================================
    Reads of one ID                                         R bursts in AR order.
    Reads of different IDs                                  Free. A line-buffer hit or a clean read can pass a corrected or retried read.
    Writes of one ID                                        B responses in AW order, whether OKAY or SLVERR.
@@ -917,25 +948,32 @@ that the order is free.
    Read of a line in the line buffer, at grant             If the line has any entry (youngest), its data and byte mask are copied at grant. The decoded line fills the bytes not in the copy.
    Write entering the line buffer                          An AW reaches the line buffer in the cycle after its handshake, and the rules above that speak of an AW finding an entry apply in that cycle. A read looked up before then does not see the write, as the rule for read and write to one line allows. AR acceptance never depends on an AW of the same cycle.
    Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
-   Read during a line job                                  Reads that need the macro wait until the job completes, with ARREADY low. Reads that hit a full entry complete during the job.
-   Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot.
+   Read during a line job                                  Reads that need the macro wait until the job completes, with ARREADY low, and then go before the restore or gap move that the job made ready (READ_RUN_LIMIT reads at most). Reads that hit a full entry complete during the job.
+   Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot. For an in-place rewrite it waits for the restore job.
+   Read of a line being rewritten in place                 Between the save and the restore job the read senses the line's own slot, which the save left unchanged, and returns its data.
    Retry across a program                                  A retry is a new grant and translates again. It may see a program that completed between two attempts, whose data it may then return. A read whose line was programmed, moved or rewritten in place by a line job that completed after the grant of its last attempt starts its next attempt again at ladder step 0, so a row written since is never sensed with a ladder step meant for its old content.
    Gap move against reads                                  A read is translated at its grant, and the map changes only when the move completes, so every read uses the map of its own grant.
    Job completion and B                                    B is sent after the job that programmed the write completes. With MAP_SYNC and a map change made by that job, B waits for MAP_ACK.
    APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set.
-   ======================================================  =====================================================================================================================================================================================================================================================================================================================
+   ======================================================  =========================================================================================================================================================================================================================================================================================================================================================================================================
 
 Grant order
 ~~~~~~~~~~~
 
 When the macro is free it is granted in this order:
 
-1. The restore job of an in-place rewrite, then a pending gap move.
-2. A pending read retry, then a new read. Reads yield to a ready program job after READ_RUN_LIMIT
+1. A pending read retry, then a new read. Reads yield to a ready program job after READ_RUN_LIMIT
    consecutive reads have passed it over (0 means never by count), and whenever a program job is
-   ready and the line buffer is full.
+   ready and the line buffer is full. They yield to a ready restore or gap move after
+   READ_RUN_LIMIT reads have passed it over, and at once when READ_RUN_LIMIT is 0.
+2. The restore job of an in-place rewrite, then a pending gap move.
 3. The oldest ready host program job.
 4. A patrol job (scrub, refresh save or migration save).
+
+The reads that pass a restore or move are counted from the cycle in which it becomes ready, which
+is the cycle after the save or host program that made it ready completes. So a read that waits
+for that job is granted next, and the restore or move follows it. Reads never pass the restore of a
+REWRITE record that no save set while HOST_EN was set (see `Moves, refreshes and migrations`_).
 
 A held program (MAP_SYNC, MAP_ACK behind MAP_SEQ) is not ready in any of these rules, and neither
 is a program of the line in slot REWRITE.SLOT while REWRITE.VALID is set. A read is
@@ -944,8 +982,9 @@ each senses its source first. A sensed line is therefore never lost.
 
 A patrol job starts only with HOST_EN set, REWRITE.VALID clear and no move due. A patrol request
 for the slot that is currently the gap (which a move can bring about while the request waits) is
-not granted until GAP has moved on. A read that arrives while a patrol job runs is granted when it
-completes, unless that patrol saved its line, in which case the restore goes first.
+not granted until GAP has moved on. A read that arrives while a line job runs is granted when it
+completes, also when that job was a save or a host program and its restore or gap move is ready
+(see `Host latency behind maintenance jobs`_).
 
 Errors
 ------
@@ -1060,7 +1099,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CUR_WEIGHT                        15:8   SET_WEIGHT      RW      2                       units per cell in a SET ramp, 1 to 255
    CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step, 1 to 255
    CUR_WEIGHT                        31:24  MAX_REQUEST     RW      128                     largest request; must be at least the largest weight
-   ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job, 0 for no limit
+   ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job (0 for no limit) or a ready restore or gap move (0 for none)
    WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves, 0 for no moves
    SCRUB                             15:0   SCRUB_IDLE      RW      1024                    idle cycles before each patrol job
    SCRUB                             18:16  REFRESH_BITS    RW      2                       corrected bits that make a patrol refresh a line, 0 for never
@@ -1110,16 +1149,17 @@ and the AR handshake cycle counts as cycle 0.
 
 .. table:: Targets
 
-   ===========================  ====================================  =======================================================================================================================================================================================================================================================================================
+   ===========================  ====================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
    Target                       Limit                                 Measurement
-   ===========================  ====================================  =======================================================================================================================================================================================================================================================================================
+   ===========================  ====================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
    Clean-read latency           first R beat within tSENSE+5 cycles   cycles from the AR handshake to the first cycle with RVALID high for that read; every read of a saturating stream of 64-byte INCR reads of random clean lines, one ID, RREADY always high, tSENSE 8, at least 1,000 reads
    R utilization                at least 80%                          in the same stream, cycles with RVALID and RREADY high divided by the cycles from the first R beat to the last
    Corrected-read latency, t=2  first R beat within tSENSE+36 cycles  as the clean-read latency, on a stream where every line has one odd error and two even errors, back to back, at least 200 reads, maximum over the reads
    Corrected-read latency, t=4  first R beat within tSENSE+52 cycles  the same with four even errors per line in t=4 regions
+   Host read behind a job       AR handshake within tSENSE+13 cycles  cycles from the cycle in which the macro takes the last command of a program-ending maintenance job or host program (its last verify sense) to the AR handshake of a clean read whose ARVALID rose while the job held the macro and before that sense returned its levels; reads of clean lines as for the clean-read latency, one at a time, at random times while the patrol refreshes lines (REFRESH_BITS 1, SCRUB_IDLE 4), READ_RUN_LIMIT 8, at least 10 such reads, maximum over the reads
    Error rate                   within three sigma per half           see below
    Idle activity                at most 2% of flop enables per cycle  enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
-   ===========================  ====================================  =======================================================================================================================================================================================================================================================================================
+   ===========================  ====================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
 The error-rate run preloads 20,000 lines through the macro model with the reference encoder, in
 t=2 regions with all flags clear, applies persistent and independent bit errors with a raw bit

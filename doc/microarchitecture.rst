@@ -262,9 +262,22 @@ backpressure, so every consumer must take them.
 Grant order
 -----------
 
-When the macro is free the arbiter grants, in order: a pending restore job or gap move, a pending
-retry, a new read, the oldest ready program job, and a patrol job. A new read yields to a ready
-program job after READ_RUN_LIMIT reads have passed it, or when the line buffer is full. A program
+When the macro is free the arbiter grants, in order: a pending retry, a new read, a pending restore
+job or gap move, the oldest ready program job, and a patrol job. A new read yields to a ready
+program job after READ_RUN_LIMIT reads have passed it, or when the line buffer is full. It yields to
+a ready restore or move in the same way, with a count of its own (``maint_pass_count_q``) that
+clears when the restore or move starts or stops being ready, and at once when READ_RUN_LIMIT is 0.
+The restore or move still goes before every program and patrol job. So a read that waits behind a
+line job is granted in the cycle after that job's done pulse, before the restore or move that the
+job made ready, unless a retry waits or a program is due. A read and a restore or move decided in
+the same cycle leave the grant to the read by the priority of the grant register's input, so the
+restore or move needs no read term of its own.
+
+Reads never pass the restore of a REWRITE record that software wrote back, because the reset before
+it may have cut an earlier run of that restore short and left slot S half programmed. The arbiter
+tells the two apart by the rise of ``wl_arb_rewrite_valid``: a record that appears while HOST_EN is
+set comes from a save, and ``rewrite_saved_q`` marks it until the record clears or HOST_EN falls.
+A record written over APB appears while HOST_EN is clear. A program
 job held by MAP_SYNC is not ready in any of these rules, and neither is the program of the line
 whose slot is being rewritten in place (its LA is compared with the LA of the REWRITE slot, which
 the wear leveler keeps in a register). A job grant takes two cycles like a read:
@@ -298,9 +311,10 @@ and CAM in the grant cycle) is left as it was.
 
 The offer drops for two cycles after every change, so the arbiter never decides on a stale one, and
 a change in the decision cycle drops it in the grant cycle, where the grant is then dropped as it is
-for a host job whose entry stopped being ready. A restore or move stops reads and host programs
-from the cycle it becomes ready (``wl_arb_maint_first``, from flops), while its offer is still
-being built, so at most three cycles of the free macro are lost per such job. The patrol visit
+for a host job whose entry stopped being ready. A restore or move stops host programs from the
+cycle it becomes ready (``wl_arb_maint_first``, from flops), while its offer is still being built.
+Reads that wait go on in those cycles, and when none waits at most three cycles of the free macro
+are lost per such job. The patrol visit
 carries its request's slot into the REWRITE record through a register loaded at the grant, so the
 sequencer's result only needs the destination slot.
 
