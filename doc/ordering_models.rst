@@ -41,7 +41,11 @@ It contains:
   and start after the AW has found its entry.
 * The grant order of the plan: gap move, then a retry, then a new read unless
   a program job is ready and has been passed over ``READ_RUN_LIMIT`` times or
-  the buffer is full, then the oldest ready program job.
+  the buffer is full, then the oldest ready program job. The block now lets
+  up to ``READ_RUN_LIMIT`` reads pass a due move as well. The model keeps the
+  move first, which is one of the orders the block can take. A read that
+  passes the move is translated at its grant with the map before the move,
+  as a read granted before the move became due would be.
 * Host jobs with a fill read for partial entries, and a program that can leave
   too many stuck cells, which claims the spare, reruns on it and writes the
   retirement table at completion.
