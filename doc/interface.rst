@@ -621,8 +621,8 @@ After a reset, software restores the map including REWRITE. When HOST_EN is set 
 REWRITE.VALID is set, the block runs the restore job before any other use of the macro, reads
 included, which copies the saved line from the gap row back to slot S. The reset may have cut an
 earlier run of that restore short, so slot S cannot be read before it. The same holds for every
-REWRITE record that was not set by a save completing while HOST_EN was set, for example one whose
-save completed after software had cleared HOST_EN. A host program job never rewrites a line
+restore whose save did not complete while HOST_EN was set, or after which HOST_EN was cleared, for
+example one whose save completed after software had cleared HOST_EN. A host program job never rewrites a line
 through the gap row. A reset during a host program can leave that line uncorrectable, including
 the bytes that a partial write did not cover, but that write was never acknowledged.
 
@@ -972,8 +972,9 @@ When the macro is free it is granted in this order:
 
 The reads that pass a restore or move are counted from the cycle in which it becomes ready, which
 is the cycle after the save or host program that made it ready completes. So a read that waits
-for that job is granted next, and the restore or move follows it. Reads never pass the restore of a
-REWRITE record that no save set while HOST_EN was set (see `Moves, refreshes and migrations`_).
+for that job is granted next, and the restore or move follows it. Reads pass a restore only when
+HOST_EN has stayed set since its save completed, so never the restore of a REWRITE record that
+software wrote back (see `Moves, refreshes and migrations`_).
 
 A held program (MAP_SYNC, MAP_ACK behind MAP_SEQ) is not ready in any of these rules, and neither
 is a program of the line in slot REWRITE.SLOT while REWRITE.VALID is set. A read is
