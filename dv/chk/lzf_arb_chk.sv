@@ -74,8 +74,9 @@ module lzf_arb_chk
 
   // Reads may pass a ready restore or move until READ_RUN_LIMIT of them have
   // done so, and none at a limit of 0. Past that, or behind a due program, it
-  // is not their turn. Nor do they pass the restore of a REWRITE record that
-  // no save set while HOST_EN was set (one written back after a reset).
+  // is not their turn. Nor do they pass a restore unless HOST_EN has stayed
+  // set since the save that set its REWRITE record, so never the restore of a
+  // record written back after a reset.
   logic rewrite_valid_q;
   logic restore_after_save;
   logic restore_after_save_q;
