@@ -1956,6 +1956,30 @@ module tb_arb;
     stop_reads();
     wait_idle();
     $display("restore of a written record: first after HOST_EN, no read before it");
+
+    // HOST_EN cleared after a save has set the record: its restore goes first
+    // once HOST_EN is back, because software may have written the record meanwhile
+    maint_before = maint_started;
+    job_saved <= 1'b1;
+    patrol <= '{valid: 1'b1, slot: slot_t'(visit + 9), rewrite_all: 1'b0, migrating: 1'b0};
+    do @(posedge clk); while (!rewrite_valid);
+    @(negedge clk);
+    cfg.host_en = 1'b0;
+    if (maint_started != maint_before + 1) fail("restore started before HOST_EN was cleared");
+    reads_left <= 100000;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    reads_before = reads_accepted + retries_acked;
+    cfg.host_en = 1'b1;
+    do @(posedge clk); while (maint_started != maint_before + 2);
+    passed = reads_at_job_start - reads_before;
+    if (job_now.kind != JOB_RESTORE || passed != 0) begin
+      fail($sformatf("%s after HOST_EN cleared and set between save and restore, %0d reads before it",
+                     job_now.kind.name(), passed));
+    end
+    stop_reads();
+    wait_idle();
+    $display("restore after HOST_EN cleared and set: first, no read before it");
   endtask
 
   initial begin
