@@ -255,12 +255,12 @@ module lzf_op_arb
   lzf_reg #(
       .T(pass_count_t)
   ) u_maint_pass_count (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
       .en   ((read_decide && maint_first)
           || ((maint_start || !maint_first) && (maint_pass_count_q != '0))),
-      .d    ((maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0),
-      .q    (maint_pass_count_q)
+      .d((maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0),
+      .q(maint_pass_count_q)
   );
 
   assign arb_ref_region_o = wl_xlate_i.region;

@@ -118,7 +118,7 @@ module lzf_arb_chk
   // Macro ownership and the pass-over counts, kept independently of the design
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q   <= 1'b0;
+      held_q <= 1'b0;
       passed_q <= '0;
       maint_passed_q <= '0;
     end else begin
