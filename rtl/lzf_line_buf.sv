@@ -36,6 +36,8 @@ module lzf_line_buf
     // Program jobs
     output lb_job_t lb_arb_job_o,
     output logic    lb_arb_full_o,
+    input  la_t     wl_lb_start_i,
+    output la_t     lb_wl_job_sum_o,
     input  logic    arb_lb_start_valid_i,
     input  lb_idx_t arb_lb_start_entry_i,
 
@@ -104,6 +106,7 @@ module lzf_line_buf
   entry_vec_t entry_full;
   entry_vec_t grant_hit;
   entry_vec_t grant_pick;
+  la_t entry_sum[LB_ENTRIES];
   logic open_fire;
   logic alive_q;
   logic open_has_match;
@@ -339,6 +342,17 @@ module lzf_line_buf
   assign lb_arb_job_o.la = first_merge ? entry_ctl_q[second_idx].la : entry_ctl_q[first_idx].la;
   assign lb_arb_job_o.partial = first_merge ? !entry_full[second_idx] : !entry_full[first_idx];
   assign lb_arb_full_o = &valid;
+
+  // LA + START of the offered job
+  // Each entry adds START to its own line, so the late merge only picks between
+  // sums and the adder stays off the path from the opening AW.
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      entry_sum[i] = entry_ctl_q[i].la + wl_lb_start_i;
+    end
+  end
+
+  assign lb_wl_job_sum_o = first_merge ? entry_sum[second_idx] : entry_sum[first_idx];
   assign lb_empty_o = !(|valid);
 
   // Read lookups, youngest matching entry wins

@@ -23,7 +23,6 @@ module lzf_op_arb
     output lb_idx_t                       arb_lb_start_entry_o,
     input  logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
     output logic                          arb_wl_pre_valid_o,
-    output la_t                           arb_wl_pre_la_o,
     output logic                          arb_wl_pre_host_o,
     input  xlate_t                        wl_xlate_i,
     output region_t                       arb_ref_region_o,
@@ -120,10 +119,9 @@ module lzf_op_arb
 
   assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
 
-  // The AXI read is known late in the cycle, so its LA reaches the wear leveler
-  // by itself and we only say whether it was picked. A job passes a retry only
-  // when it is due.
-  assign arb_wl_pre_la_o = (job_due || !rd_arb_retry_i.valid) ? lb_arb_job_i.la : rd_arb_retry_i.la;
+  // The wear leveler adds START to the AXI read, the retry and the job in
+  // parallel, so we only say which of them was picked: the read here, the retry
+  // by its acknowledge, else the job.
   assign arb_wl_pre_host_o = rd_arb_sense_i.valid && !rd_arb_retry_i.valid && !job_due;
 
   grant_kind_e grant_kind_next;

@@ -121,6 +121,8 @@ module lzf_pcmc
   // Line buffer toward the arbiter and the sequencer
   lb_job_t lb_arb_job;
   logic lb_arb_full;
+  la_t lb_wl_job_sum;
+  la_t wl_lb_start;
   logic arb_lb_start_valid;
   lb_idx_t arb_lb_start_entry;
   lb_idx_t pv_lb_rd_entry;
@@ -132,7 +134,6 @@ module lzf_pcmc
 
   // Arbiter, translation and references
   logic arb_wl_pre_valid;
-  la_t arb_wl_pre_la;
   logic arb_wl_pre_host;
   xlate_t wl_xlate;
   region_t arb_ref_region;
@@ -478,6 +479,8 @@ module lzf_pcmc
       .wr_lb_beat_last_i (wr_lb_beat_last),
       .lb_arb_job_o      (lb_arb_job),
       .lb_arb_full_o     (lb_arb_full),
+      .wl_lb_start_i     (wl_lb_start),
+      .lb_wl_job_sum_o   (lb_wl_job_sum),
       .arb_lb_start_valid_i(arb_lb_start_valid),
       .arb_lb_start_entry_i(arb_lb_start_entry),
       .pv_lb_rd_entry_i  (pv_lb_rd_entry),
@@ -504,7 +507,6 @@ module lzf_pcmc
       .arb_lb_start_entry_o(arb_lb_start_entry),
       .wl_map_seq_i        (wl_map_seq),
       .arb_wl_pre_valid_o  (arb_wl_pre_valid),
-      .arb_wl_pre_la_o     (arb_wl_pre_la),
       .arb_wl_pre_host_o   (arb_wl_pre_host),
       .wl_xlate_i          (wl_xlate),
       .arb_ref_region_o    (arb_ref_region),
@@ -530,9 +532,12 @@ module lzf_pcmc
       .rst_n             (rst_sync_n),
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(arb_wl_pre_valid),
-      .arb_wl_pre_la_i   (arb_wl_pre_la),
       .arb_wl_pre_host_i (arb_wl_pre_host),
+      .arb_wl_pre_retry_i(arb_rd_retry_ack),
       .rd_wl_host_la_i   (rd_lb_acc_la),
+      .rd_wl_retry_la_i  (rd_arb_retry.la),
+      .lb_wl_job_sum_i   (lb_wl_job_sum),
+      .wl_lb_start_o     (wl_lb_start),
       .wl_xlate_o        (wl_xlate),
       .reg_unit_wr_i     (reg_unit_wr),
       .reg_unit_addr_i   (reg_unit_addr),

@@ -13,9 +13,12 @@ module lzf_wear_lvl
     input  logic                         rst_n,
     input  cfg_t                         cfg_i,
     input  logic                         arb_wl_pre_valid_i,
-    input  la_t                          arb_wl_pre_la_i,
     input  logic                         arb_wl_pre_host_i,
+    input  logic                         arb_wl_pre_retry_i,
     input  la_t                          rd_wl_host_la_i,
+    input  la_t                          rd_wl_retry_la_i,
+    input  la_t                          lb_wl_job_sum_i,
+    output la_t                          wl_lb_start_o,
     output xlate_t                       wl_xlate_o,
     input  map_wr_t                      reg_unit_wr_i,
     input  logic        [APB_ADDR_W-1:2] reg_unit_addr_i,
@@ -362,6 +365,7 @@ module lzf_wear_lvl
       .q    (save_seq_q)
   );
 
+  assign wl_lb_start_o = start_q;
   assign wl_map_seq_o = map_seq_q;
   assign wl_map_change_o = map_change_q;
   assign wl_pv_spare_ptr_o = spare_ptr_q;
@@ -501,7 +505,9 @@ module lzf_wear_lvl
   // Decision cycle: rotate by START
   // The arbiter picks the AXI read late in the cycle, after the burst checks, so
   // both sums are registered and the pick is applied in the grant cycle. With one
-  // register, synthesis shares a single adder behind the pick.
+  // register, synthesis shares a single adder behind the pick. The job's sum
+  // comes from the line buffer, and the retry's is added here, so the arbiter's
+  // choice between them only selects a finished sum.
   typedef struct packed {
     logic host;
     la_t  host_sum;
@@ -510,9 +516,8 @@ module lzf_wear_lvl
 
   pre_sum_t pre_sum_q;
 
-  // Both LAs reach us late in the cycle (the job's from the line buffer's pick),
-  // so the sums use a parallel-prefix carry rather than the ripple adder that
-  // synthesis builds at its default effort.
+  // The AR's LA reaches us late in the cycle, so the sums use a parallel-prefix
+  // carry rather than the ripple adder that synthesis builds at its default effort.
   function automatic la_t add_la(la_t a, la_t b);
     la_t carry_generate;
     la_t carry_propagate;
@@ -544,7 +549,7 @@ module lzf_wear_lvl
       '{
           host: arb_wl_pre_host_i,
           host_sum: add_la(rd_wl_host_la_i, start_q),
-          other_sum: add_la(arb_wl_pre_la_i, start_q)
+          other_sum: arb_wl_pre_retry_i ? add_la(rd_wl_retry_la_i, start_q) : lb_wl_job_sum_i
       }
       ),
       .q(pre_sum_q)

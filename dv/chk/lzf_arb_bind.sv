@@ -13,7 +13,6 @@ bind lzf_op_arb lzf_arb_chk u_lzf_arb_chk (
     .arb_lb_start_entry_o  (arb_lb_start_entry_o),
     .wl_map_seq_i          (wl_map_seq_i),
     .arb_wl_pre_valid_o    (arb_wl_pre_valid_o),
-    .arb_wl_pre_la_o       (arb_wl_pre_la_o),
     .arb_wl_pre_host_o     (arb_wl_pre_host_o),
     .wl_xlate_i            (wl_xlate_i),
     .arb_ref_region_o      (arb_ref_region_o),

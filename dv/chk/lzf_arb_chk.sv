@@ -15,7 +15,6 @@ module lzf_arb_chk
     input lb_idx_t                       arb_lb_start_entry_o,
     input logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
     input logic                          arb_wl_pre_valid_o,
-    input la_t                           arb_wl_pre_la_o,
     input logic                          arb_wl_pre_host_o,
     input xlate_t                        wl_xlate_i,
     input region_t                       arb_ref_region_o,
@@ -175,11 +174,11 @@ module lzf_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) job_take |-> !map_hold)
   else $error("job chosen while MAP_SYNC holds it");
 
-  // A new read's LA goes to the wear leveler on its own path, so the arbiter only
-  // marks it as picked
+  // Every line goes to the wear leveler on its own path, so the arbiter only marks
+  // which one was picked: a new read by the host flag, a retry by its acknowledge
   a_job_pre_la :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (job_take && !maint_turn) |-> !arb_wl_pre_host_o && (arb_wl_pre_la_o == lb_arb_job_i.la))
+      (job_take && !maint_turn) |-> !arb_wl_pre_host_o && !arb_rd_retry_ack_o)
   else $error("job translated with the wrong line");
 
   a_read_pre_la :
@@ -189,7 +188,7 @@ module lzf_arb_chk
 
   a_retry_pre_la :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_take |-> !arb_wl_pre_host_o && (arb_wl_pre_la_o == rd_arb_retry_i.la))
+      retry_take |-> !arb_wl_pre_host_o && rd_arb_retry_i.valid)
   else $error("retry translated with the wrong line");
 
   // Grant contents

@@ -95,6 +95,8 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .wr_lb_beat_valid_i(wr_lb_beat_valid_i),
     .wr_lb_beat_entry_i(wr_lb_beat_entry_i),
     .lb_arb_job_o(lb_arb_job_o),
+    .wl_lb_start_i(wl_lb_start_i),
+    .lb_wl_job_sum_o(lb_wl_job_sum_o),
     .arb_lb_start_valid_i(arb_lb_start_valid_i),
     .arb_lb_start_entry_i(arb_lb_start_entry_i),
     .pv_lb_fill_i(pv_lb_fill_i),

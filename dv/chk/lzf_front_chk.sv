@@ -477,6 +477,8 @@ module lzf_line_buf_chk
     input logic                       wr_lb_beat_valid_i,
     input lb_idx_t                    wr_lb_beat_entry_i,
     input lb_job_t                    lb_arb_job_o,
+    input la_t                        wl_lb_start_i,
+    input la_t                        lb_wl_job_sum_o,
     input logic                       arb_lb_start_valid_i,
     input lb_idx_t                    arb_lb_start_entry_i,
     input lb_fill_t                   pv_lb_fill_i,
@@ -533,6 +535,11 @@ module lzf_line_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lb_arb_job_o.valid |-> ready[lb_arb_job_o.entry])
   else lzf_front_chk_pkg::fail("job offered for an entry that is not ready");
+
+  a_job_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_arb_job_o.valid |-> (lb_wl_job_sum_o == la_t'(lb_arb_job_o.la + wl_lb_start_i)))
+  else lzf_front_chk_pkg::fail("job offered with a sum other than its line plus START");
 
   // A held entry keeps its line readable and takes no job or write until released
   a_held_entry :

@@ -6,9 +6,11 @@ module lzf_wear_lvl_chk
     input logic                                     rst_n,
     input cfg_t                                     cfg_i,
     input logic                                     arb_wl_pre_valid_i,
-    input la_t                                      arb_wl_pre_la_i,
     input logic                                     arb_wl_pre_host_i,
+    input logic                                     arb_wl_pre_retry_i,
     input la_t                                      rd_wl_host_la_i,
+    input la_t                                      rd_wl_retry_la_i,
+    input la_t                                      lb_wl_job_sum_i,
     input xlate_t                                   wl_xlate_o,
     input map_wr_t                                  reg_unit_wr_i,
     input logic                                     wl_reg_wr_err_o,
@@ -323,7 +325,12 @@ module lzf_wear_lvl_chk
       (reg_unit_wr_i.write && retire_addr && new_valid && duplicate) |-> wl_reg_wr_err_o)
   else $error("duplicate retirement entry not refused");
 
-  // Sampled translations
+  // Sampled translations. The line buffer checker holds the job's sum to its line
+  // and START, so the job's line is taken back out of the sum here.
+  la_t sample_other_la;
+
+  assign sample_other_la = arb_wl_pre_retry_i ? rd_wl_retry_la_i : la_t'(lb_wl_job_sum_i - start_dut);
+
   logic sample_q;
   la_t sample_la_q;
   logic write_seen_q;
@@ -345,7 +352,7 @@ module lzf_wear_lvl_chk
       sample_q <= arb_wl_pre_valid_i;
       write_seen_q <= map_write;
       if (arb_wl_pre_valid_i) begin
-        sample_la_q <= arb_wl_pre_host_i ? rd_wl_host_la_i : arb_wl_pre_la_i;
+        sample_la_q <= arb_wl_pre_host_i ? rd_wl_host_la_i : sample_other_la;
       end
       if (sample_q && !write_seen_q) begin
         pair_q <= 1'b1;

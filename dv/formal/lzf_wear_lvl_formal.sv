@@ -2,7 +2,7 @@
 //
 // Two copies of the wear leveler take the same register writes and the same job completions, so
 // they hold the same map, and each translates its own symbolic line in the same cycles, offered
-// on both of its LA inputs. Software writes and job completions are free.
+// on all of its LA inputs. Software writes and job completions are free.
 module lzf_wear_lvl_formal
   import lzf_pkg::*;
 #(
@@ -15,6 +15,7 @@ module lzf_wear_lvl_formal
     input map_wr_t                        wr_free,
     input logic                           pre_valid_free,
     input logic                           pre_host_free,
+    input logic                           pre_retry_free,
     input logic    [          2*LA_W-1:0] lines_free,
     input logic    [      APB_ADDR_W-1:2] rd_addr_free,
     input logic    [2*RETIRE_INDEX_W-1:0] pair_free,
@@ -86,15 +87,26 @@ module lzf_wear_lvl_formal
   logic [MAP_SEQ_W-1:0] map_seq_b;
   logic map_change_a;
   logic map_change_b;
+  la_t start_a;
+  la_t start_b;
+  la_t job_sum_a;
+  la_t job_sum_b;
+
+  // A job's line comes with START added, as the line buffer offers it
+  assign job_sum_a = line_a + start_a;
+  assign job_sum_b = line_b + start_b;
 
   lzf_wear_lvl u_dut_a (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid_free),
-      .arb_wl_pre_la_i   (line_a),
       .arb_wl_pre_host_i (pre_host_free),
+      .arb_wl_pre_retry_i(pre_retry_free),
       .rd_wl_host_la_i   (line_a),
+      .rd_wl_retry_la_i  (line_a),
+      .lb_wl_job_sum_i   (job_sum_a),
+      .wl_lb_start_o     (start_a),
       .wl_xlate_o        (xlate_a),
       .reg_unit_wr_i     (wr_free),
       .reg_unit_addr_i   (RA_GAP),
@@ -122,9 +134,12 @@ module lzf_wear_lvl_formal
       .rst_n             (rst_n),
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid_free),
-      .arb_wl_pre_la_i   (line_b),
       .arb_wl_pre_host_i (pre_host_free),
+      .arb_wl_pre_retry_i(pre_retry_free),
       .rd_wl_host_la_i   (line_b),
+      .rd_wl_retry_la_i  (line_b),
+      .lb_wl_job_sum_i   (job_sum_b),
+      .wl_lb_start_o     (start_b),
       .wl_xlate_o        (xlate_b),
       .reg_unit_wr_i     (wr_free),
       .reg_unit_addr_i   (rd_addr_free),

@@ -41,7 +41,8 @@ module tb_arb;
   logic [MAP_SEQ_W-1:0] map_seq;
   logic map_change;
   logic pre_valid;
-  la_t pre_la;
+  la_t wl_start;
+  la_t lb_job_sum;
   logic pre_host;
   xlate_t xlate;
   region_t ref_region;
@@ -109,7 +110,6 @@ module tb_arb;
       .arb_lb_start_entry_o(lb_start_entry),
       .wl_map_seq_i        (map_seq),
       .arb_wl_pre_valid_o  (pre_valid),
-      .arb_wl_pre_la_o     (pre_la),
       .arb_wl_pre_host_o   (pre_host),
       .wl_xlate_i          (xlate),
       .arb_ref_region_o    (ref_region),
@@ -129,14 +129,20 @@ module tb_arb;
       .arb_idle_o          (arb_idle)
   );
 
+  // The line buffer adds START to the offered job's line
+  assign lb_job_sum = lb_job.la + wl_start;
+
   lzf_wear_lvl u_wear_lvl (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid),
-      .arb_wl_pre_la_i   (pre_la),
       .arb_wl_pre_host_i (pre_host),
+      .arb_wl_pre_retry_i(retry_ack),
       .rd_wl_host_la_i   (rd_sense.la),
+      .rd_wl_retry_la_i  (rd_retry.la),
+      .lb_wl_job_sum_i   (lb_job_sum),
+      .wl_lb_start_o     (wl_start),
       .wl_xlate_o        (xlate),
       .reg_unit_wr_i     (reg_wr),
       .reg_unit_addr_i   (reg_addr),

@@ -195,6 +195,8 @@ module tb_front;
       .wr_lb_beat_last_i   (wr_lb_beat_last),
       .lb_arb_job_o        (lb_arb_job),
       .lb_arb_full_o       (lb_arb_full),
+      .wl_lb_start_i       ('0),
+      .lb_wl_job_sum_o     (),
       .arb_lb_start_valid_i(arb_lb_start_valid),
       .arb_lb_start_entry_i(arb_lb_start_entry),
       .pv_lb_rd_entry_i    (pv_lb_rd_entry),
