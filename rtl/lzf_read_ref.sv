@@ -58,11 +58,20 @@ module lzf_read_ref
   ref_set_t codes_q[REGIONS];
 
   // Epoch
-  epoch_t epoch_last;
+  // The count ends an epoch at 2^EPOCH_SHIFT - 1 or above, that is when it has a
+  // bit set at or above the shift or every bit below it set. The mask of the
+  // bits below the shift is a plain decode of the field, so the tick, which
+  // fans out to every age counter, waits on no shifter or wide compare.
+  epoch_t epoch_low_mask;
   logic epoch_tick;
 
-  assign epoch_last = (epoch_t'(1) << cfg_i.epoch_shift) - 1'b1;
-  assign epoch_tick = (epoch_q >= epoch_last);
+  always_comb begin
+    for (int i = 0; i < EPOCH_W; i++) begin
+      epoch_low_mask[i] = (i < int'(cfg_i.epoch_shift));
+    end
+  end
+
+  assign epoch_tick = (|(epoch_q & ~epoch_low_mask)) || (&(epoch_q | ~epoch_low_mask));
 
   assign ref_scrub_epoch_o = epoch_tick;
 
