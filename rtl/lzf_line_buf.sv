@@ -106,7 +106,10 @@ module lzf_line_buf
   entry_vec_t entry_full;
   entry_vec_t grant_hit;
   entry_vec_t grant_pick;
-  la_t entry_sum[LB_ENTRIES];
+  la_t entry_sum_q[LB_ENTRIES];
+  la_t entry_sum_d[LB_ENTRIES];
+  la_t start_seen_q;
+  logic start_moved;
   logic open_fire;
   logic alive_q;
   logic open_has_match;
@@ -228,6 +231,41 @@ module lzf_line_buf
     end
   end
 
+  // LA + START per entry
+  // The job's sum leaves us from flops, so the late merge only picks a finished
+  // sum. Combinational sums would be shared by synthesis into one adder behind
+  // the pick. The sums are redone in the cycle after START moves, and no job is
+  // offered in that cycle, so a decision never takes a stale sum.
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      entry_sum_d[i] = (open_new[i] ? wr_lb_open_la_i : entry_ctl_q[i].la) + wl_lb_start_i;
+    end
+  end
+
+  lzf_reg #(
+      .T(la_t)
+  ) u_start_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (start_moved),
+      .d    (wl_lb_start_i),
+      .q    (start_seen_q)
+  );
+
+  assign start_moved = (start_seen_q != wl_lb_start_i);
+
+  for (genvar i = 0; i < LB_ENTRIES; i++) begin : g_sum
+    lzf_reg #(
+        .T(la_t)
+    ) u_sum (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (open_new[i] || start_moved),
+        .d    (entry_sum_d[i]),
+        .q    (entry_sum_q[i])
+    );
+  end
+
   // Age order: bit j of entry_older_q[i] means entry j was opened before entry i
   lzf_age_order #(
       .ENTRIES(LB_ENTRIES)
@@ -337,22 +375,13 @@ module lzf_line_buf
   assign first_merge = |(first_pick & open_merge);
   assign job_idx = first_merge ? second_idx : first_idx;
 
-  assign lb_arb_job_o.valid = |ready;
+  assign lb_arb_job_o.valid = (|ready) && !start_moved;
   assign lb_arb_job_o.entry = job_idx;
   assign lb_arb_job_o.la = first_merge ? entry_ctl_q[second_idx].la : entry_ctl_q[first_idx].la;
   assign lb_arb_job_o.partial = first_merge ? !entry_full[second_idx] : !entry_full[first_idx];
   assign lb_arb_full_o = &valid;
 
-  // LA + START of the offered job
-  // Each entry adds START to its own line, so the late merge only picks between
-  // sums and the adder stays off the path from the opening AW.
-  always_comb begin
-    for (int i = 0; i < LB_ENTRIES; i++) begin
-      entry_sum[i] = entry_ctl_q[i].la + wl_lb_start_i;
-    end
-  end
-
-  assign lb_wl_job_sum_o = first_merge ? entry_sum[second_idx] : entry_sum[first_idx];
+  assign lb_wl_job_sum_o = first_merge ? entry_sum_q[second_idx] : entry_sum_q[first_idx];
   assign lb_empty_o = !(|valid);
 
   // Read lookups, youngest matching entry wins
