@@ -204,10 +204,19 @@ module lzf_wear_lvl
   end
 
   // Lowest invalid entry: invalid, with every entry below it valid
+  // The running AND over the entries below is a log-depth prefix tree. Written
+  // as a chain, it stays a chain of 60 gates in synthesis and misses the clock.
   logic [SPARES-1:0] valid_below;
 
-  assign valid_below[0] = 1'b1;
-  assign valid_below[SPARES-1:1] = valid_below[SPARES-2:0] & retire_valid[SPARES-2:0];
+  always_comb begin
+    valid_below = {retire_valid[SPARES-2:0], 1'b1};
+    for (int span = 1; span < SPARES; span = span * 2) begin
+      for (int i = SPARES - 1; i >= span; i--) begin
+        valid_below[i] = valid_below[i] & valid_below[i-span];
+      end
+    end
+  end
+
   assign first_free = valid_below & ~retire_valid;
 
   assign result_target = (|result_hit) ? result_hit : first_free;
