@@ -119,9 +119,9 @@ module lzf_op_arb
 
   assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
 
-  // The wear leveler adds START to the AXI read, the retry and the job in
-  // parallel, so we only say which of them was picked: the read here, the retry
-  // by its acknowledge, else the job.
+  // START is added to the AXI read, the retry and the job in parallel, so we
+  // only say which of them was picked: the read here, the retry by its
+  // acknowledge, else the job.
   assign arb_wl_pre_host_o = rd_arb_sense_i.valid && !rd_arb_retry_i.valid && !job_due;
 
   grant_kind_e grant_kind_next;

@@ -205,7 +205,7 @@ module lzf_wear_lvl
 
   // Lowest invalid entry: invalid, with every entry below it valid
   // The running AND over the entries below is a log-depth prefix tree. Written
-  // as a chain, it stays a chain of 60 gates in synthesis and misses the clock.
+  // as a chain, it stays a chain in synthesis and misses the clock.
   logic [SPARES-1:0] valid_below;
 
   always_comb begin
