@@ -436,8 +436,8 @@ module lzf_wear_lvl
   assign move_ready = move_due_q && cfg_i.host_en && !rewrite_q.valid
       && (cfg_i.gap_interval != '0) && !map_hold;
 
-  // A ready restore or move stops reads and host programs at once, while its
-  // offer is still being built
+  // A ready restore or move stops host programs at once, while its offer is
+  // still being built. Reads waiting behind a line job may still go first.
   assign wl_arb_maint_first_o = restore_ready || move_ready;
 
   // Table views for the maintenance translation
