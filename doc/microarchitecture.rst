@@ -193,11 +193,13 @@ registers. A clean read runs through these cycles, counted from the AR handshake
      - Decision. ``lzf_axi_rd`` offers the read to the arbiter when ARVALID is high, the burst is
        legal, HOST_EN is set, the line's youngest buffer entry is not full and a read slot is free.
        The arbiter answers from registered state whether it grants that read in the next cycle, and
-       the handshake happens only then. The arbiter also presents the LA that it will grant next,
-       and the wear leveler registers LA + START. The AXI read is known only late in the cycle,
-       after the burst checks, so the wear leveler adds START to the AR's LA and to the LA of a
-       retry or job in parallel, registers both sums and the arbiter's pick, and applies the pick
-       in cycle 1.
+       the handshake happens only then. The wear leveler registers LA + START for the line that
+       the arbiter will grant next. The AXI read is known only late in the cycle, after the burst
+       checks, so the wear leveler adds START to the AR's LA and to the LA of a retry in parallel.
+       A program job's sum is not computed here at all: every line-buffer entry holds its own
+       LA + START in a register, redone in the cycle after START moves (no job is offered in that
+       cycle), and the buffer offers the picked entry's sum. The wear leveler registers the
+       candidate sums and the arbiter's pick, and applies the pick in cycle 1.
    * - 1
      - Grant. The wear leveler finishes the translation (GAP compare, +1, region, retirement CAM).
        Each registered sum is compared with GAP and gives its region for both outcomes, so the
@@ -366,7 +368,8 @@ sequencer's result only needs the destination slot.
 
 The gap-move count, MAP_SEQ and the REWRITE record change in the done cycle of a job, together
 with the retirement of the destination slot: the slot's own entry when it has one, else the
-lowest-numbered invalid entry, found with a priority mask (``~valid & (valid + 1)``).
+lowest-numbered invalid entry, found with a parallel prefix over the valid bits (six levels for
+64 entries).
 
 Line jobs
 ---------
