@@ -1,0 +1,33 @@
+// Binds of the cover points
+bind lzf_wear_lvl lzf_job_cov u_lzf_job_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pv_job_result_i(pv_job_result_i),
+    .gap_q          (gap_q),
+    .start_q        (start_q),
+    .spare_ptr_q    (spare_ptr_q)
+);
+
+bind lzf_line_dec lzf_dec_cov u_lzf_dec_cov (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .dec_res_o(dec_res_o)
+);
+
+bind lzf_pwr_mgr lzf_pwr_cov u_lzf_pwr_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_i          (cfg_i),
+    .state_q        (state_q),
+    .state_d        (state_d),
+    .s_axi_arvalid_i(s_axi_arvalid_i),
+    .s_axi_awvalid_i(s_axi_awvalid_i),
+    .scrub_pwr_due_i(scrub_pwr_due_i)
+);
+
+bind lzf_flip_eng lzf_flip_cov u_lzf_flip_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flip_pv_valid_o(flip_pv_valid_o),
+    .flip_pv_flags_o(flip_pv_flags_o)
+);

@@ -1,0 +1,100 @@
+// Cover points of the line jobs, the gap move and the spare pointer, bound to lzf_wear_lvl
+module lzf_job_cov
+  import lzf_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input job_result_t          pv_job_result_i,
+    input slot_t                gap_q,
+    input la_t                  start_q,
+    input logic [SPARE_W:0]     spare_ptr_q
+);
+
+  typedef enum logic [2:0] {
+    OUT_NOT_PROGRAMMED = 3'd0,
+    OUT_PROGRAMMED     = 3'd1,
+    OUT_SRC_UNCORR     = 3'd2,
+    OUT_RETIRED        = 3'd3,
+    OUT_WRITE_FAIL     = 3'd4
+  } outcome_e;
+
+  typedef enum logic [1:0] {
+    GAP_OTHER = 2'd0,
+    GAP_WRAP  = 2'd1,
+    GAP_TOP   = 2'd2
+  } gap_move_e;
+
+  // One outcome per job: a write fail also retires, and a copy of an uncorrectable source is
+  // also programmed, so the rarer result names the job
+  outcome_e outcome;
+  always_comb begin
+    if (pv_job_result_i.write_fail) outcome = OUT_WRITE_FAIL;
+    else if (pv_job_result_i.spares != '0) outcome = OUT_RETIRED;
+    else if (pv_job_result_i.src_uncorr) outcome = OUT_SRC_UNCORR;
+    else if (pv_job_result_i.programmed) outcome = OUT_PROGRAMMED;
+    else outcome = OUT_NOT_PROGRAMMED;
+  end
+
+  // Job kind and outcome
+  covergroup job_cg with function sample (job_kind_e kind, outcome_e result);
+    cp_kind: coverpoint kind {
+      bins host = {JOB_HOST};
+      bins move = {JOB_MOVE};
+      bins patrol = {JOB_PATROL};
+      bins restore = {JOB_RESTORE};
+    }
+    cp_outcome: coverpoint result {
+      bins not_programmed = {OUT_NOT_PROGRAMMED};
+      bins programmed = {OUT_PROGRAMMED};
+      bins src_uncorr = {OUT_SRC_UNCORR};
+      bins retired = {OUT_RETIRED};
+      bins write_fail = {OUT_WRITE_FAIL};
+    }
+    kind_x_outcome: cross cp_kind, cp_outcome;
+  endgroup
+
+  // Spares claimed by one job and the spare pointer they leave
+  covergroup retire_cg with function sample (logic [RERUN_W-1:0] spares, int unsigned ptr_end);
+    cp_spares: coverpoint spares {
+      bins one = {1};
+      bins two = {2};
+    }
+    cp_ptr_end: coverpoint ptr_end {
+      bins first = {1};
+      bins middle = {[2 : SPARES - 1]};
+      bins last = {SPARES};
+      bins exhausted = {[SPARES + 1 : SPARES + RERUNS_MAX]};
+    }
+  endgroup
+
+  // Gap moves: the move from slot 0, which wraps the gap and steps START, and the move after it
+  covergroup gap_cg with function sample (gap_move_e place, logic start_wraps);
+    cp_place: coverpoint place {
+      bins other = {GAP_OTHER};
+      bins wrap = {GAP_WRAP};
+      bins top = {GAP_TOP};
+    }
+    cp_start_wrap: coverpoint start_wraps {bins start_wrap = {1'b1};}
+  endgroup
+
+  job_cg job_cov = new();
+  retire_cg retire_cov = new();
+  gap_cg gap_cov = new();
+
+  gap_move_e gap_place;
+  assign gap_place = (gap_q == '0) ? GAP_WRAP : ((gap_q == slot_t'(LINES)) ? GAP_TOP : GAP_OTHER);
+
+  always @(posedge clk) begin
+    if (rst_n && pv_job_result_i.valid) begin
+      job_cov.sample(pv_job_result_i.kind, outcome);
+      if (pv_job_result_i.spares != '0) begin
+        retire_cov.sample(pv_job_result_i.spares,
+                          int'(spare_ptr_q) + int'(pv_job_result_i.spares));
+      end
+      if (pv_job_result_i.kind == JOB_MOVE) begin
+        gap_cov.sample(gap_place, (gap_q == '0) && (start_q == '1));
+      end
+    end
+  end
+
+endmodule
