@@ -14,14 +14,14 @@ VENV := $(BUILD)/venv
 UNIT_TESTS := regs codec front arb pv models pwr scrub
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
-# holds itself to a run-time limit. Sign-off (signoff-ci), coverage and the proofs join it once
-# every unit runs at the top level.
+# holds itself to a run-time limit. Coverage pulls in test-verilator, whose runs it measures.
+# Sign-off (signoff-ci) joins it once every unit runs at the top level.
 ci:
 	$(MAKE) -k lint elab test-py; first=$$?; \
-	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
+	  $(MAKE) -k -j4 test-units test-top coverage mutants formal; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py elab model clean \
+.PHONY: ci signoff-ci mutants formal coverage coverage-report test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -77,18 +77,20 @@ test-long: $(VENV)/done
 mutants:
 	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants 4
 
-# The top-level testbench also builds and runs under Verilator, which is what measures coverage
-VERILATOR_TESTS := smoke rand_traffic random_init
+# Every unit testbench and every top-level test under Verilator, in one build each that also
+# counts coverage. VJOBS runs at once (CI gives it every core).
+VJOBS ?= 3
 
-test-verilator:
-	status=0; for t in $(VERILATOR_TESTS); do \
-	  BUILD=$(BUILD) bash dv/tb/run_top.sh $$t 1 verilator || status=1; done; exit $$status
+test-verilator: $(VENV)/done
+	BUILD=$(BUILD) bash dv/cov/run_tests.sh dv/tb/top_tests.txt dv/cov/units.txt $(VJOBS)
 
-# Line and branch coverage of the design under Verilator, outside CI: the top-level tests of
-# dv/cov/cov_tests.txt and the unit testbenches of dv/cov/cov_units.txt, merged and annotated
-# in $(BUILD)/coverage
-coverage: $(VENV)/done
-	BUILD=$(BUILD) bash dv/cov/run.sh dv/cov/cov_tests.txt dv/cov/cov_units.txt 2
+# Line and branch coverage of the design and the cover points, from the runs of test-verilator,
+# merged and annotated in $(BUILD)/coverage. coverage-report judges the data already there.
+coverage: test-verilator
+	BUILD=$(BUILD) bash dv/cov/run.sh
+
+coverage-report:
+	BUILD=$(BUILD) bash dv/cov/run.sh
 
 # Sign-off for a release: the synthesized netlist proven equal to the RTL, and two top-level tests
 # run on it from unknown flop values. The full set, and the routed netlist, run on their own.

@@ -34,6 +34,31 @@ def read_points(path):
     return points
 
 
+def read_table(path, columns):
+    """Lines of whitespace-separated fields, the last one free text; # starts a comment line."""
+    rows = []
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, start=1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, columns - 1)
+            if len(fields) < columns:
+                sys.exit(f"{path}:{number}: expected {columns} fields")
+            rows.append((number, fields))
+    return rows
+
+
+def design_files(file_list):
+    files = []
+    with open(file_list, encoding="utf-8") as listing:
+        for text in listing:
+            text = text.strip()
+            if text.endswith(".sv") or text.endswith(".v"):
+                files.append(text)
+    return files
+
+
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
@@ -42,14 +67,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("coverage")
     parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("--files", help="file list of the design; each file must be reported")
+    parser.add_argument("--no-points", help="design files that hold no point, with the reason")
+    parser.add_argument("--exclude", help="points left out of the figures, with the reason")
+    parser.add_argument("--min", type=float, default=0.0,
+                        help="least percentage of line and of branch points, per file and overall")
     parser.add_argument("--holes", action="store_true", help="list every point not hit")
     args = parser.parse_args()
+    failures = []
 
     points = read_points(args.coverage)
     design = [p for p in points if p.get("f", "").startswith(args.prefix)]
     if not design:
         sys.exit(f"{args.coverage}: no coverage point in {args.prefix}")
-    strays = {p["f"] for p in points if p.get("t") in TYPES and p not in design}
+    # Verilator's own std package may carry points; anything else outside the design means the
+    # coverage configuration missed a file
+    strays = {p["f"] for p in points
+              if p.get("t") in TYPES and p not in design and "verilated_std" not in p.get("f", "")}
     if strays:
         sys.exit("line or branch points outside the design: " + " ".join(sorted(strays)))
 
@@ -63,8 +97,6 @@ def main():
             sys.exit(f"unexpected point type {kind} in {point['f']}")
         place = (point["f"], int(point.get("l", 0)), point.get("n", ""), kind, point.get("o", ""))
         places[place] = places.get(place, 0) + point["count"]
-        # Name a module variant by its instance where only one instance uses it, else by its
-        # testbench and the variant name of that build
         hier = point.get("h", "")
         if hier.endswith("[*"):
             variant = hier.split(".")[0] + ":" + point.get("page", "").split("/")[-1]
@@ -72,15 +104,41 @@ def main():
             variant = hier
         variants[place][variant] = variants[place].get(variant, 0) + point["count"]
 
+    # Exclusions: file, line, type, comment (or *), reason. One that matches no point is stale.
+    excluded = {}
+    if args.exclude:
+        for number, (name, line, kind, comment, reason) in read_table(args.exclude, 5):
+            matched = [p for p in places
+                       if p[0] == name and p[1] == int(line) and p[3] == kind
+                       and comment in ("*", p[4])]
+            if not matched:
+                failures.append(f"{args.exclude}:{number}: exclusion matches no point")
+            for place in matched:
+                excluded[place] = reason
+
     # Per file and type: points hit, points in all
     table = collections.defaultdict(lambda: {t: [0, 0] for t in TYPES})
     for place, count in places.items():
+        if place in excluded:
+            continue
         cell = table[place[0]][place[3]]
         cell[1] += 1
         if count > 0:
             cell[0] += 1
 
-    width = max(len(name) for name in table) + 2
+    # Every file of the design is reported, or listed as holding no point
+    no_points = {}
+    if args.no_points:
+        for _, (name, reason) in read_table(args.no_points, 2):
+            no_points[name] = reason
+    if args.files:
+        for name in design_files(args.files):
+            if name in table and name in no_points:
+                failures.append(f"{name}: listed as holding no point, but has {sum(t[1] for t in table[name].values())}")
+            elif name not in table and name not in no_points:
+                failures.append(f"{name}: missing from the coverage data")
+
+    width = max(len(name) for name in list(table) + list(no_points)) + 2
     print(f"{'file':<{width}}{'line hit/total':>18}{'':>8}{'branch hit/total':>18}")
     totals = {t: [0, 0] for t in TYPES}
     for name in sorted(table):
@@ -90,12 +148,28 @@ def main():
             totals[kind][0] += hit
             totals[kind][1] += total
             row += f"{f'{hit}/{total}':>18}{percent(hit, total):>8}"
+            if total and 100.0 * hit / total < args.min:
+                failures.append(f"{name}: {kind} coverage {percent(hit, total).strip()} below {args.min:g}%")
         print(row)
     row = f"{'total':<{width}}"
     for kind in TYPES:
         hit, total = totals[kind]
         row += f"{f'{hit}/{total}':>18}{percent(hit, total):>8}"
+        if total and 100.0 * hit / total < args.min:
+            failures.append(f"total: {kind} coverage {percent(hit, total).strip()} below {args.min:g}%")
     print(row)
+
+    if no_points:
+        print()
+        print("files without points")
+        for name in sorted(no_points):
+            print(f"  {name}: {no_points[name]}")
+
+    if excluded:
+        print()
+        print("excluded points (file:line type comment count: reason)")
+        for place in sorted(excluded):
+            print(f"  {place[0]}:{place[1]} {place[3]} {place[4]} {places[place]}: {excluded[place]}")
 
     # Cover properties of the checkers
     covers = collections.Counter()
@@ -112,7 +186,7 @@ def main():
         print()
         print("points not hit (file:line type comment)")
         for place in sorted(places):
-            if places[place] == 0:
+            if places[place] == 0 and place not in excluded:
                 print(f"  {place[0]}:{place[1]} {place[3]} {place[4]}")
         print()
         print("points hit in some module variants only (file:line type comment: variants not hit)")
@@ -120,6 +194,12 @@ def main():
             missed = sorted(v for v, c in variants[place].items() if c == 0)
             if places[place] > 0 and missed:
                 print(f"  {place[0]}:{place[1]} {place[3]} {place[4]}: {' '.join(missed)}")
+
+    if failures:
+        print()
+        for failure in failures:
+            print(f"FAIL {failure}")
+        sys.exit(1)
 
 
 if __name__ == "__main__":

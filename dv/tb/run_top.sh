@@ -11,7 +11,6 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
 out=$build/top/$engine/$test_name.$seed
-[ "$engine" = verilator ] && [ "${COVERAGE:-0}" = 1 ] && out=$build/top/coverage/$test_name.$seed
 mkdir -p "$out"
 cd "$root"
 
@@ -42,26 +41,15 @@ MAKE
 
 status=0
 if [ "$engine" = verilator ]; then
-  # One build serves every test; it is redone when a source is newer. Extra
-  # options (coverage) come from VERILATOR_FLAGS and get their own build.
+  # One build serves every test and the coverage: line and branch points of the design and the
+  # cover points of dv/chk/cover.f, written to coverage.dat beside the log. It is redone when a
+  # source is newer. VERILATOR_FLAGS adds options and gets a build of its own.
+  # VERILATOR_JOBS sets the compile jobs; VERILATOR_BUILD_ONLY=1 stops after the build.
   flags=${VERILATOR_FLAGS:-}
-  jobs=4
-  c_opt=-O2
-  run_opts=""
-  key=$flags
-  # COVERAGE=1: line and branch coverage of the design, written to coverage.dat beside the log.
-  # The C++ is compiled at -O1 on two jobs, which keeps the build to minutes.
-  if [ "${COVERAGE:-0}" = 1 ]; then
-    flags="$flags --coverage-line --coverage-user dv/cov/coverage.vlt"
-    jobs=2
-    c_opt=-O1
-    key="coverage $flags"
-    rm -f "$out/coverage.dat"
-    run_opts="+verilator+coverage+file+$out/coverage.dat"
-  fi
-  obj=$build/top/verilator/obj$(echo "$key" | cksum | cut -d' ' -f1)
-  sources=$(cat "$rtl_list" "$chk_list" | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f; echo dv/tb/*.svh dv/tb/verilator_tb.mk $c_sources dv/model/*.h)
-  [ "${COVERAGE:-0}" = 1 ] && sources="$sources dv/cov/coverage.vlt"
+  jobs=${VERILATOR_JOBS:-2}
+  obj=$build/top/verilator/obj$(echo "cover $flags" | cksum | cut -d' ' -f1)
+  sources=$(cat "$rtl_list" "$chk_list" dv/chk/cover.f | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f
+    echo dv/tb/*.svh dv/tb/run_top.sh dv/tb/verilator_tb.mk dv/cov/coverage.vlt dv/chk/cover.f $c_sources dv/model/*.h)
   mkdir -p "$obj"
   exec 9> "$obj.lock"
   flock 9
@@ -72,24 +60,34 @@ if [ "$engine" = verilator ]; then
   fi
   if [ $stale -eq 1 ]; then
     build_start=$SECONDS
-    verilator --binary --timing --assert -j $jobs -Wno-fatal -Wno-lint -Wno-style -O2 --x-initial unique \
+    rm -f "$obj/Vtb_top"
+    # The C++ is compiled at -O1, which keeps the build to minutes and runs the tests about as
+    # fast as -O2. Output groups are off, because a group that takes in the testbench's objects
+    # would escape the -O0 rule of verilator_tb.mk.
+    verilator --binary --timing --assert -j "$jobs" --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
+      --x-initial unique \
+      --coverage-line --coverage-user dv/cov/coverage.vlt \
       --top-module tb_top -Mdir "$obj" -CFLAGS "-I$root/dv/model" $flags \
-      -MAKEFLAGS "OPT_FAST=$c_opt OPT_SLOW=-O0 OPT_GLOBAL=$c_opt -f $root/dv/tb/verilator_tb.mk" \
-      -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources > "$out/build.log" 2>&1 || {
-      tail -n 30 "$out/build.log"
+      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $root/dv/tb/verilator_tb.mk" \
+      -f "$rtl_list" -f "$chk_list" -f dv/chk/cover.f -f dv/tb/top.f $c_sources > "$obj/build.log" 2>&1 || {
+      cp "$obj/build.log" "$out/build.log"
+      tail -n 30 "$obj/build.log"
       echo "FAIL: $test_name seed $seed (build)"
       exit 1
     }
-    if [ "${COVERAGE:-0}" = 1 ]; then
-      echo "build seconds: $((SECONDS - build_start))" >> "$out/build.log"
-      cp "$out/build.log" "$obj/build.log"
-    fi
+    echo "build seconds: $((SECONDS - build_start))" >> "$obj/build.log"
   fi
   flock -u 9
+  if [ "${VERILATOR_BUILD_ONLY:-0}" = 1 ]; then
+    grep -h "^build seconds" "$obj/build.log" || echo "build up to date"
+    exit 0
+  fi
   reset_mode=0
   [ "$test_name" = random_init ] && reset_mode=2
+  rm -f "$out/coverage.dat"
   (cd "$out" && "$obj/Vtb_top" +TEST="$test_name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+$reset_mode +verilator+error+limit+100 +OUT="$out" $run_opts ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
+    +verilator+rand+reset+$reset_mode +verilator+error+limit+100 +OUT="$out" \
+    +verilator+coverage+file+"$out/coverage.dat" ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 else
   sim=${SIM:-$(tool_var SIM)}
   seed_opt=$(tool_var SIM_SEED_OPT)

@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Build and run one unit testbench under Verilator with coverage: run_unit.sh <unit> <seed>
+# The build is redone when a source is newer. VERILATOR_JOBS sets the compile jobs.
+set -u
+
+unit=${1:?usage: run_unit.sh <unit> <seed>}
+seed=${2:?usage: run_unit.sh <unit> <seed>}
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-$root/build}
+case $build in /*) ;; *) build=$root/$build ;; esac
+out=$build/unit/verilator/$unit
+obj=$out/obj
+jobs=${VERILATOR_JOBS:-1}
+cd "$root"
+
+# The codec testbench links its C model beside its file list, as in the Makefile
+extra=""
+[ "$unit" = codec ] && extra="dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c"
+
+mkdir -p "$obj"
+sources=$(grep -v '^[+-]' "dv/tb/$unit.f"; echo $extra dv/model/*.h dv/cov/coverage.vlt)
+stale=1
+if [ -x "$obj/Vtb_$unit" ]; then
+  stale=0
+  for f in $sources; do [ "$f" -nt "$obj/Vtb_$unit" ] && stale=1 && break; done
+fi
+if [ $stale -eq 1 ]; then
+  build_start=$SECONDS
+  rm -f "$obj/Vtb_$unit"
+  verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+    --coverage-line --coverage-user dv/cov/coverage.vlt --top-module "tb_$unit" -Mdir "$obj" \
+    -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -f "dv/tb/$unit.f" $extra > "$out/build.log" 2>&1 || {
+    tail -n 30 "$out/build.log"
+    echo "FAIL: unit $unit seed $seed (build)"
+    exit 1
+  }
+  echo "build seconds: $((SECONDS - build_start))" >> "$out/build.log"
+fi
+
+status=0
+rm -f "$out/coverage.dat"
+(cd "$out" && "$obj/Vtb_$unit" +seed="$seed" +verilator+seed+"$seed" +verilator+error+limit+100 \
+  +verilator+coverage+file+"$out/coverage.dat" ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
+tail -n 15 "$out/run.log"
+if [ $status -eq 0 ] && grep -q "^PASS" "$out/run.log"; then
+  exit 0
+fi
+echo "FAIL: unit $unit seed $seed (exit $status, log $out/run.log)"
+exit 1
