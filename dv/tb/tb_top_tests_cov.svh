@@ -1,0 +1,111 @@
+// Top-level tests written for places the other tests do not reach, included in tb_top
+
+// sleep_idle_zero: SLEEP_IDLE 0 sleeps after one quiet cycle, as SLEEP_IDLE 1 would, and a
+// SLEEP_IDLE written below a running idle count sleeps at once. Each power-down is left by a
+// read or a write, which must complete with the right data.
+task automatic sleep_idle_zero_instance(input int inst);
+  string what = "sleep_idle_zero";
+  for (int round = 0; round < 4; round++) begin
+    int la = traffic_lines[inst][round % traffic_lines[inst].size()];
+    longint unsigned from;
+    longint unsigned lowered;
+    bit seen;
+    lzf_axi_txn txn;
+    if (round % 2 == 0) begin
+      pwr_set_sleep_idle(inst, 0);
+      pwr_set_ctrl(inst, 1'b1, 1'b1);
+      pwr_wait_down(inst, 200, what, seen);
+      if (!seen) return;
+      from = pwr_last_busy[inst] > pwr_ctrl_written[inst] ? pwr_last_busy[inst] :
+          pwr_ctrl_written[inst];
+      if (pwr_down_rise[inst] <= pwr_last_busy[inst]) begin
+        report_error($sformatf("instance %0d: %s: power-down rose in a busy cycle", inst, what));
+      end else if (pwr_down_rise[inst] > from + 1 + PWR_ENTRY_SLACK) begin
+        report_error($sformatf("instance %0d: %s: power-down rose %0d cycles after the block fell quiet, SLEEP_IDLE 0",
+                               inst, what, pwr_down_rise[inst] - from));
+      end
+    end else begin
+      // The count passes 100 with SLEEP_IDLE at 400, then SLEEP_IDLE drops to 50
+      pwr_set_sleep_idle(inst, 400);
+      pwr_set_ctrl(inst, 1'b1, 1'b1);
+      wait_cycles(150);
+      if (mac_power_down[inst] !== 1'b0) begin
+        report_error($sformatf("instance %0d: %s: power-down before SLEEP_IDLE quiet cycles", inst, what));
+      end
+      pwr_set_sleep_idle(inst, 50);
+      lowered = cycle;
+      pwr_wait_down(inst, 200, what, seen);
+      if (!seen) return;
+      if (pwr_down_rise[inst] > lowered + PWR_ENTRY_SLACK) begin
+        report_error($sformatf("instance %0d: %s: power-down rose %0d cycles after SLEEP_IDLE fell below the idle count",
+                               inst, what, pwr_down_rise[inst] - lowered));
+      end
+    end
+    wait_cycles($urandom % 20);
+    if (round < 2) begin
+      pwr_ar_probe[inst] = '{armed: 1'b1, default: 0};
+      txn = read_line(inst, round % IDS, la);
+      pwr_check_ar_wake(inst, txn, what, 1'b1, int'(pwr_t_pwrup[inst]));
+    end else begin
+      line_t data = random_line();
+      txn = write_line(inst, round % IDS, la, data);
+      axi[inst].wait_txn(txn, 20000);
+      if (!txn.done || txn.bresp != RESP_OKAY) begin
+        report_error($sformatf("instance %0d: %s: write after power-down not OKAY", inst, what));
+      end
+      txn = read_line(inst, 8, la);
+      axi[inst].wait_txn(txn, 20000);
+      expect_read(txn, data, {what, ", read back"});
+    end
+  end
+  pwr_set_ctrl(inst, 1'b0, 1'b0);
+  pwr_set_sleep_idle(inst, PWR_SLEEP_IDLE_RESET);
+endtask
+
+task automatic test_sleep_idle_zero();
+  for (int i = 0; i < INSTANCES; i++) begin
+    bring_up(i);
+    pwr_lines(i, 4);
+  end
+  fork
+    sleep_idle_zero_instance(0);
+    sleep_idle_zero_instance(1);
+  join
+endtask
+
+// age_saturate: with an epoch step in every cycle, region ages restored at and just below
+// 0xFFFF read 0xFFFF and stay there, and a young age restored beside them keeps counting
+task automatic test_age_saturate();
+  int restored[3] = '{'hffff, 'hfffe, 0};
+  longint unsigned written[INSTANCES][3];
+  for (int i = 0; i < INSTANCES; i++) begin
+    write_reg(i, REG_EPOCH, 0);
+    for (int r = 0; r < 3; r++) begin
+      write_reg(i, REG_AGE0 + 4 * r, restored[r]);
+      written[i][r] = cycle;
+    end
+  end
+  wait_cycles(100);
+  for (int i = 0; i < INSTANCES; i++) begin
+    for (int r = 0; r < 3; r++) begin
+      int age;
+      read_reg(i, REG_AGE0 + 4 * r, age);
+      if (restored[r] != 0 && age != 'hffff) begin
+        report_error($sformatf("instance %0d: age_saturate: AGE%0d reads 0x%04x, restored 0x%04x, expected 0xffff",
+                               i, r, age, restored[r]));
+      end else if (restored[r] == 0 && (age < 90 || age > int'(cycle - written[i][r]) + 1)) begin
+        report_error($sformatf("instance %0d: age_saturate: AGE%0d reads %0d, %0d cycles after its restore to 0",
+                               i, r, age, cycle - written[i][r]));
+      end
+    end
+  end
+endtask
+
+task automatic run_cov_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "sleep_idle_zero": test_sleep_idle_zero();
+    "age_saturate": test_age_saturate();
+    default: found = 1'b0;
+  endcase
+endtask
