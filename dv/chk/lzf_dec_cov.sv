@@ -40,7 +40,7 @@ module lzf_dec_cov
 
   // Ladder step of a host or job read and the result of its line
   covergroup ladder_cg with function sample (ladder_step_t step, result_e result);
-    cp_step: coverpoint step {bins step[] = {[0 : LADDER_STEPS_MAX - 1]};}
+    cp_step: coverpoint step {bins step[] = {[0 : LADDER_STEPS_MAX]};}
     cp_result: coverpoint result {
       bins clean = {RESULT_CLEAN};
       bins corrected = {RESULT_CORR};
