@@ -57,8 +57,10 @@ task automatic sleep_idle_zero_instance(input int inst);
       axi[inst].wait_txn(txn, 20000);
       expect_read(txn, data, {what, ", read back"});
     end
+
+    // Back to Run before the next round changes SLEEP_IDLE
+    pwr_set_ctrl(inst, 1'b0, 1'b0);
   end
-  pwr_set_ctrl(inst, 1'b0, 1'b0);
   pwr_set_sleep_idle(inst, PWR_SLEEP_IDLE_RESET);
 endtask
 
