@@ -63,6 +63,21 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
+def write_rst(path, table, totals):
+    def cell(hit, total):
+        return f"{hit}/{total} ({100.0 * hit / total:.1f}%)" if total else "none"
+
+    with open(path, "w", encoding="utf-8") as out:
+        out.write(".. list-table::\n   :header-rows: 1\n\n   * - File\n     - Line\n     - Branch\n")
+        for name in sorted(table):
+            out.write(f"   * - {name.split('/')[-1]}\n")
+            for kind in TYPES:
+                out.write(f"     - {cell(*table[name][kind])}\n")
+        out.write("   * - Total\n")
+        for kind in TYPES:
+            out.write(f"     - {cell(*totals[kind])}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("coverage")
@@ -73,6 +88,7 @@ def main():
     parser.add_argument("--min", type=float, default=0.0,
                         help="least percentage of line and of branch points, per file and overall")
     parser.add_argument("--holes", action="store_true", help="list every point not hit")
+    parser.add_argument("--rst", help="also write the per-file table as reStructuredText")
     args = parser.parse_args()
     failures = []
 
@@ -158,6 +174,9 @@ def main():
         if total and 100.0 * hit / total < args.min:
             failures.append(f"total: {kind} coverage {percent(hit, total).strip()} below {args.min:g}%")
     print(row)
+
+    if args.rst:
+        write_rst(args.rst, table, totals)
 
     if no_points:
         print()

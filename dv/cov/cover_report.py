@@ -18,6 +18,7 @@ def main():
     parser.add_argument("coverage")
     parser.add_argument("--waivers", help="bins not expected to be hit, with the reason")
     parser.add_argument("--groups", nargs="*", default=[], help="covergroups that must be present")
+    parser.add_argument("--rst", help="also write the bins as a reStructuredText table")
     args = parser.parse_args()
 
     bins = collections.Counter()
@@ -57,6 +58,17 @@ def main():
             result = "MISSED"
             failures.append(f"bin {name} missed")
         print(f"{name:<{width}}{count:>10}  {result}")
+    if args.rst:
+        with open(args.rst, "w", encoding="utf-8") as out:
+            out.write(".. list-table::\n   :header-rows: 1\n\n   * - Bin\n     - Count\n     - Result\n")
+            for name in sorted(bins):
+                if bins[name] > 0:
+                    result = "hit"
+                elif name in waivers:
+                    result = "missed, listed"
+                else:
+                    result = "missed"
+                out.write(f"   * - ``{name}``\n     - {bins[name]}\n     - {result}\n")
     print()
     print(f"{hit} of {len(bins)} bins hit, {sum(1 for n in bins if bins[n] == 0 and n in waivers)} "
           f"missed and listed, {sum(1 for n in bins if bins[n] == 0 and n not in waivers)} missed "

@@ -51,13 +51,13 @@ verilator_coverage --annotate "$cov/annotated" --annotate-min 1 --annotate-all -
 
 # Line and branch points of the design
 python3 dv/cov/cov_summary.py "$cov/merged.dat" --files rtl/lzf_pcmc.f --no-points dv/cov/no_points.txt \
-  --exclude dv/cov/exclusions.txt --min "$min" --holes > "$cov/summary.txt" 2>&1 || status=1
+  --exclude dv/cov/exclusions.txt --min "$min" --holes --rst "$cov/summary.rst" > "$cov/summary.txt" 2>&1 || status=1
 sed -n '/^cover properties/q;/^points not hit/q;p' "$cov/summary.txt"
 grep "^FAIL" "$cov/summary.txt"
 
 # Bins of the cover points
 python3 dv/cov/cover_report.py "$cov/merged.dat" --waivers dv/cov/cover_waivers.txt \
-  --groups job_cg retire_cg gap_cg half_cg ladder_cg wake_cg flip_cg > "$cov/cover_points.txt" 2>&1 || status=1
+  --groups job_cg retire_cg gap_cg half_cg ladder_cg wake_cg flip_cg --rst "$cov/cover_points.rst" > "$cov/cover_points.txt" 2>&1 || status=1
 echo
 cat "$cov/cover_points.txt"
 
