@@ -103,11 +103,95 @@ task automatic test_age_saturate();
   end
 endtask
 
+// retry_recovers: a host read of an aged line that the region's codes cannot read returns its
+// data OKAY from the first ladder step whose codes can, for that step at 1 to 8 of 8 steps. Steps
+// before it repeat the region's codes, and from it on r1 is raised by five. Of two aged lines, one
+// decodes clean there and one, with an odd cell flipped as well, decodes corrected.
+function automatic int aged_status(input int la, input ref_set_t refs, input line_t expected);
+  line_t data;
+  int odd_status;
+  int even_status;
+  int even_bits;
+  bit fmt;
+  bit [7:0] flags;
+  levels_t levels = g_inst[0].u_macro.peek_row(line_row(0, la), refs);
+  lzf_ref_decode(levels, 1'(line_fmt(0, la)), data, odd_status, even_status, even_bits, fmt, flags);
+  if (odd_status == REF_UNCORR || even_status == REF_UNCORR) return REF_UNCORR;
+  if (data != expected) return -1;
+  return (odd_status == REF_CORR || even_status == REF_CORR) ? REF_CORR : REF_CLEAN;
+endfunction
+
+task automatic test_retry_recovers();
+  localparam int RAISE = 5;
+  int lines[2] = '{'h330, 'h331};
+  line_t data[2];
+  ref_set_t raised = '{r2: READ_REFS.r2, r1: READ_REFS.r1 + RAISE, r0: READ_REFS.r0};
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  write_reg(0, REG_LADDER_STEPS, 8);
+
+  // Level-10 cells drift above r1 as in fill_ladder; data are drawn until the region's codes
+  // find the line uncorrectable and the raised ones read it clean, or corrected
+  g_inst[0].u_macro.set_drift(0.11, 0.0, 1.0);
+  foreach (lines[n]) begin
+    int draws = 0;
+    int wanted = n == 0 ? REF_CLEAN : REF_CORR;
+    bit setup_holds;
+    do begin
+      data[n] = random_line();
+      preload_line(0, lines[n], data[n]);
+      if (n == 1) damage_line(0, lines[n], 1, 0);
+      g_inst[0].u_macro.set_age(line_row(0, lines[n]), 1000.0);
+      draws++;
+      setup_holds = aged_status(lines[n], READ_REFS, data[n]) == REF_UNCORR
+          && aged_status(lines[n], raised, data[n]) == wanted;
+    end while (!setup_holds && draws < 40);
+    if (!setup_holds) begin
+      report_error($sformatf("set-up: no aged line that reads %s with r1 raised by %0d",
+                             n == 0 ? "clean" : "corrected", RAISE));
+      return;
+    end
+  end
+
+  for (int step = 1; step <= 8; step++) begin
+    for (int j = 0; j < 8; j++) write_reg(0, REG_LADDER0 + 4 * j, j >= step - 1 ? RAISE << 8 : 0);
+    foreach (lines[n]) begin
+      lzf_axi_txn txn;
+      string what = $sformatf("retry_recovers, step %0d, %s line", step, n == 0 ? "clean" : "corrected");
+      watch_row[0] = line_row(0, lines[n]);
+      watch_row_refs[0].delete();
+      txn = read_line(0, n, lines[n]);
+      axi[0].wait_txn(txn);
+      expect_read(txn, data[n], what);
+      if (watch_row_refs[0].size() != step + 1) begin
+        report_error($sformatf("%s: %0d senses, expected %0d", what, watch_row_refs[0].size(), step + 1));
+      end else if (watch_row_refs[0][step] != raised || watch_row_refs[0][step - 1] != READ_REFS) begin
+        report_error($sformatf("%s: last two senses with r1 codes %0d and %0d, expected %0d and %0d", what,
+                               watch_row_refs[0][step - 1].r1, watch_row_refs[0][step].r1,
+                               READ_REFS.r1, raised.r1));
+      end
+    end
+  end
+  watch_row[0] = -1;
+
+  // Whole-line writes program the aged rows afresh, and they read back at step 0
+  foreach (lines[n]) begin
+    lzf_axi_txn txn;
+    data[n] = random_line();
+    txn = write_line(0, n, lines[n], data[n]);
+    axi[0].wait_txn(txn);
+    if (txn.bresp != RESP_OKAY) report_error("retry_recovers: write of an aged line not OKAY");
+    txn = read_line(0, n, lines[n]);
+    axi[0].wait_txn(txn);
+    expect_read(txn, data[n], "retry_recovers, read after the write");
+  end
+endtask
+
 task automatic run_cov_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "sleep_idle_zero": test_sleep_idle_zero();
     "age_saturate": test_age_saturate();
+    "retry_recovers": test_retry_recovers();
     default: found = 1'b0;
   endcase
 endtask
