@@ -186,12 +186,63 @@ task automatic test_retry_recovers();
   end
 endtask
 
+// light_sleep_patrol: with SLEEP_EN set and PD_EN clear, a patrol that falls due wakes the block
+// from light sleep, makes its visit and lets the block sleep again. The macro stays powered, the
+// visits keep coming, and a read in between returns its data.
+task automatic light_sleep_patrol_instance(input int inst);
+  localparam int SCRUB_IDLE = 400;
+  longint unsigned window_end;
+  longint unsigned last_command;
+  int visits = 0;
+  int rises = pwr_down_rises[inst];
+  int commands = all_commands[inst];
+  lzf_axi_txn txn;
+  pwr_set_sleep_idle(inst, 40);
+  write_reg(inst, REG_SCRUB, (32'h0332_0000) | SCRUB_IDLE);
+  pwr_set_ctrl(inst, 1'b1, 1'b0, 1'b0);
+  window_end = cycle + 8 * SCRUB_IDLE;
+  last_command = cycle;
+  while (cycle < window_end) begin
+    @(posedge clk);
+    if (all_commands[inst] != commands) begin
+      // A command after a quiet spell longer than SLEEP_IDLE starts a visit
+      if (cycle - last_command > 100) visits++;
+      last_command = cycle;
+      commands = all_commands[inst];
+    end
+  end
+  $display("light_sleep_patrol: instance %0d: %0d visits in %0d cycles", inst, visits, 8 * SCRUB_IDLE);
+  if (visits < 3) begin
+    report_error($sformatf("instance %0d: light_sleep_patrol: %0d patrol visits in %0d cycles, expected at least 3",
+                           inst, visits, 8 * SCRUB_IDLE));
+  end
+  if (pwr_down_rises[inst] != rises) begin
+    report_error($sformatf("instance %0d: light_sleep_patrol: power-down with PD_EN clear", inst));
+  end
+  txn = read_line(inst, 0, traffic_lines[inst][0]);
+  axi[inst].wait_txn(txn, 20000);
+  expect_read(txn, model_line(inst, traffic_lines[inst][0]), "light_sleep_patrol, read");
+  pwr_set_ctrl(inst, 1'b0, 1'b0);
+endtask
+
+task automatic test_light_sleep_patrol();
+  for (int i = 0; i < INSTANCES; i++) begin
+    bring_up(i);
+    pwr_lines(i, 4);
+  end
+  fork
+    light_sleep_patrol_instance(0);
+    light_sleep_patrol_instance(1);
+  join
+endtask
+
 task automatic run_cov_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "sleep_idle_zero": test_sleep_idle_zero();
     "age_saturate": test_age_saturate();
     "retry_recovers": test_retry_recovers();
+    "light_sleep_patrol": test_light_sleep_patrol();
     default: found = 1'b0;
   endcase
 endtask
