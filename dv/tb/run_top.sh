@@ -62,10 +62,8 @@ if [ "$engine" = verilator ]; then
     build_start=$SECONDS
     rm -f "$obj/Vtb_top"
     # The C++ is compiled at -O1, which keeps the build to minutes and runs the tests about as
-    # fast as -O2. Output groups are off, because a group that takes in the testbench's objects
-    # would escape the -O0 rule of verilator_tb.mk.
-    verilator --binary --timing --assert -j "$jobs" --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique \
+    # fast as -O2
+    verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
       --coverage-line --coverage-user dv/cov/coverage.vlt \
       --top-module tb_top -Mdir "$obj" -CFLAGS "-I$root/dv/model" $flags \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $root/dv/tb/verilator_tb.mk" \
