@@ -781,6 +781,39 @@ before the handshake-to-beat time of Acceptance and timing allows (handshake in 
 tSENSE + 5 later); the tests hold the block to the latter. ``make test-long`` runs more seeds of the tests
 of this section and of the retry and stall tests (``dv/tb/long_tests.txt``), three at a time.
 
+Tests for coverage holes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were written for places in the RTL and bins of the covergroups that no other test
+reached (``doc/coverage.rst``). They live in ``dv/tb/tb_top_tests_cov.svh``.
+
+.. list-table:: Tests for coverage holes
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - sleep_idle_zero
+     - SLEEP_IDLE 0 with PD_EN, and SLEEP_IDLE lowered from 400 to 50 after 150 quiet cycles;
+       each power-down left by a read or a write, on both controllers
+     - power-down rises within a few cycles of the block falling quiet (SLEEP_IDLE 0 acts as 1)
+       and of the lowering, not before; wake timing as in sleep_wake_ar; the data read back
+   * - age_saturate
+     - EPOCH_SHIFT 0 (an epoch step in every cycle), AGE0, AGE1 and AGE2 restored to 0xFFFF,
+       0xFFFE and 0 with ``HOST_EN`` clear
+     - AGE0 and AGE1 read 0xFFFF 100 cycles later, AGE2 has counted the cycles since its restore
+   * - retry_recovers
+     - eight ladder steps; aged lines (drift as in fill_ladder) that the region's codes find
+       uncorrectable and r1 raised by 5 reads, one clean and one with an odd cell flipped; for
+       each k from 1 to 8 the steps before k repeat the region's codes and step k on raises r1
+     - both reads return their data OKAY after exactly k + 1 senses, the last two with the
+       region's r1 and the raised one; the lines written afresh read back at step 0
+   * - light_sleep_patrol
+     - SLEEP_EN with PD_EN clear, SLEEP_IDLE 40, patrol on with SCRUB_IDLE 400, for 3,200 cycles
+     - at least three patrol visits, ``mac_power_down`` never rises, a read afterwards returns
+       its data
+
 Cover points
 ------------
 
@@ -837,6 +870,53 @@ Each run prints ``COVER name count`` lines. The points and the tests expected to
      - a request with no grant, a grant at the minimum below the request, both controllers
        pulsing in one cycle
      - budget_stress, rand_traffic
+
+Covergroups
+~~~~~~~~~~~
+
+The cover points below are covergroups in modules bound to the design (``dv/chk/lzf_*_cov.sv``,
+listed in ``dv/chk/cover.f``). They are compiled into the Verilator build only, because the
+simulator counts no coverage, and sample the named unit's ports and state. The coverage run
+(``make coverage``) merges their bins over every Verilator run and writes each bin, hit or
+missed, to ``build/coverage/cover_points.txt``. Bins that no test can hit are listed with their
+reason in ``dv/cov/cover_waivers.txt``, and any other missed bin fails the run.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Group
+     - Sampled in
+     - Bins
+   * - ``job_cg``
+     - lzf_wear_lvl, every job result
+     - job kind (host, move, patrol, restore) crossed with the outcome: not programmed,
+       programmed, source uncorrectable (a raw copy), retired (spares claimed) and write fail.
+       A job with several outcomes counts as the first of write fail, retired, source
+       uncorrectable and programmed.
+   * - ``retire_cg``
+     - lzf_wear_lvl, every job result that claims spares
+     - one or two spares claimed, and the spare pointer the claim leads to: the first spare, a
+       middle one, the last (64) and past the last, which the map refuses
+   * - ``gap_cg``
+     - lzf_wear_lvl, every gap move
+     - move from slot 0 (the wrap, which steps START), the move from slot 32,768 after it, any
+       other move, and a wrap that takes START from 32,767 to 0
+   * - ``half_cg``
+     - lzf_line_dec, every decoded line
+     - format (t=2, t=4) with the status and corrected bit count of the odd half (clean, one bit,
+       uncorrectable) and of the even half (clean, one to two bits at t=2 or four at t=4,
+       uncorrectable)
+   * - ``ladder_cg``
+     - lzf_line_dec, every host or job read
+     - ladder step 0 to 8 crossed with the line result (clean, corrected, uncorrectable)
+   * - ``wake_cg``
+     - lzf_pwr_mgr, every wake from light sleep or power-down
+     - state crossed with the cause: AR, AW, a due patrol, SLEEP_EN cleared and PD_EN cleared.
+       Where causes meet, the first in that order counts.
+   * - ``flip_cg``
+     - lzf_flip_eng, every flag choice
+     - number of subblocks flipped: none, one to four, five to seven, all eight
 
 Running
 -------
@@ -991,8 +1071,7 @@ During the soak itself no failure was traced to the design.
 Not covered
 -----------
 
-These parts of the specification have no top-level test yet: a retry that succeeds at a later
-ladder step, and the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where
+These parts of the specification have no top-level test yet: the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where
 a test tells it (map_busy, scrub_host_en_clear), so the other tests write the map only when the
 block is idle. The maintenance tests do not cover a gap move whose program retires the gap slot, a
 patrol visit of a retired slot that needs a refresh, a migration named while the patrol is inside
