@@ -77,7 +77,7 @@ if [ "$engine" = verilator ]; then
   fi
   flock -u 9
   if [ "${VERILATOR_BUILD_ONLY:-0}" = 1 ]; then
-    grep -h "^build seconds" "$obj/build.log" || echo "build up to date"
+    [ $stale -eq 1 ] && grep -h "^build seconds" "$obj/build.log" || echo "build up to date"
     exit 0
   fi
   reset_mode=0
