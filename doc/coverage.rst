@@ -2,289 +2,339 @@ Code coverage
 =============
 
 Line and branch coverage of the design is measured with Verilator, because the team's simulator
-counts neither. The top-level testbench and the unit testbenches are built a second time with
-coverage counters in the RTL, every test of the coverage lists is run once, and the data of all
-runs is merged with ``verilator_coverage``. The figures below were measured by ``make coverage``
-on the RTL before the flip engine, the maintenance jobs, the patrol, the power manager and the
-telemetry unit landed. They have not been measured again since, so they describe that earlier
-RTL and say nothing of the new units.
+counts neither. Verilator builds the top-level testbench and each unit testbench once, with
+coverage counters in the RTL and the covergroups of ``dv/chk/cover.f`` compiled in. The same
+build gives the verdicts of ``make test-verilator`` and the data of ``make coverage``, so no test
+runs twice. Each run writes ``coverage.dat`` beside its log, and ``make coverage`` merges the data
+of every run with ``verilator_coverage`` and judges it.
 
 Build
 -----
 
-The coverage build takes the options of the normal Verilator build of ``dv/tb/run_top.sh`` plus
-the following:
+The Verilator build of ``dv/tb/run_top.sh`` (engine ``verilator``) and of ``dv/cov/run_unit.sh``
+uses these options on top of ``--binary --timing --assert``:
 
 * ``--coverage-line``, which in Verilator also counts both arms of every ``if``, ``case`` item
-  and ``?:`` (the branch points), and ``--coverage-user`` for the cover properties of the
-  checkers. Toggle and expression coverage are off.
-* ``dv/cov/coverage.vlt``, which turns coverage off in ``dv/tb``, ``dv/model`` and ``dv/chk``,
-  so only ``rtl/`` is counted.
-* C++ at ``-O1`` instead of ``-O2``, compiled by two jobs for the top level. The unit
-  testbenches are built two at a time on one job each.
+  and ``?:`` (the branch points), and ``--coverage-user`` for the covergroups and the cover
+  properties of the checkers. Toggle and expression coverage are off.
+* ``dv/cov/coverage.vlt``, which turns line and branch coverage off in ``dv/tb``, ``dv/model``
+  and ``dv/chk``, so only ``rtl/`` is counted. Covergroups and cover properties are counted
+  wherever they are.
+* C++ at ``-O1``, compiled in as many groups of files as there are compile jobs
+  (``VERILATOR_JOBS``). Compiling one object per file, so that the testbench's large coroutine
+  could be left at ``-O0`` by ``dv/tb/verilator_tb.mk``, was tried and compiled several times
+  slower.
 
-``COVERAGE=1 bash dv/tb/run_top.sh TEST SEED verilator`` runs one top-level test in this build.
-The model goes to its own folder under ``build/top/verilator/``, so it never replaces the normal
-Verilator build, and each run writes ``coverage.dat`` into ``build/top/coverage/TEST.SEED/``.
-Without ``COVERAGE`` the script behaves as before.
-
-The top-level coverage model compiled in 197 s on a quiet machine and in 226 s under a load
-average of about 25, when the normal build (``-O2``, four jobs) took 245 s. In the latest run,
-on a machine shared with other work, it took 479 s. The unit testbenches build and run in 34 to
-57 s each, except ``tb_pv``, which takes about 6 minutes.
+A build is redone only when one of its sources is newer than the model.
 
 Running
 -------
 
-``make coverage`` runs ``dv/cov/run.sh``. It builds the top-level model with the first test,
-runs the remaining tests of ``dv/cov/cov_tests.txt`` two at a time, then builds and runs the unit
-testbenches of ``dv/cov/cov_units.txt``. It fails if any test fails or leaves no data. The
-results go to ``build/coverage/``:
+``make test-verilator`` runs ``dv/cov/run_tests.sh`` over ``dv/tb/top_tests.txt`` and the unit
+testbenches of ``dv/cov/units.txt`` (all eight, ``tb_models`` included, although it holds no
+design code). The top-level model is built first, on all but one or two of the ``VJOBS`` jobs,
+while the unit testbenches build and run beside it, each on one job. Then the top-level tests run
+``VJOBS`` at a time. ``VJOBS`` is 3 by default, and ``.ci/run`` sets it to the number of cores.
+Verdicts and run times go to ``build/verilator/results.txt``. A test named in
+``dv/tb/known_failing.txt`` is reported but does not fail the target, as on the simulator.
+
+``make coverage`` first makes ``test-verilator``, then runs ``dv/cov/run.sh`` on the data it
+left (``make coverage-report`` judges the data already there). The script fails if any run of
+either list failed, is missing or left no data, if a record of the data cannot be parsed, if a
+file of ``rtl/lzf_pcmc.f`` is missing from the data and is not listed in
+``dv/cov/no_points.txt``, if any file or the total is below 90% of its line points or of its
+branch points, or if a covergroup bin was missed and is not listed in
+``dv/cov/cover_waivers.txt``. An exclusion in ``dv/cov/exclusions.txt`` that no longer matches a
+point fails it too. The results go to ``build/coverage/``:
 
 .. list-table::
    :header-rows: 1
 
    * - File
      - Contents
-   * - ``results.txt``, ``unit_results.txt``
-     - verdict and run time of each test
-   * - ``top.dat``, ``merged.dat``
-     - merged data of the top-level tests, and of the top-level and unit tests
-   * - ``summary_top.txt``, ``summary.txt``
-     - points hit per RTL file, the cover properties, the points never hit, and the points hit
-       in some module variants only
-   * - ``report_top.txt``, ``report_merged.txt``
-     - Verilator's own summary
+   * - ``merged.dat``
+     - merged data of every run
+   * - ``summary.txt``, ``summary.rst``
+     - points hit per RTL file, the excluded points, the cover properties, the points never
+       hit, and the points hit in some module variants only
+   * - ``cover_points.txt``, ``cover_points.rst``
+     - every covergroup bin with its count, and whether it was hit, missed or listed
    * - ``annotated/``
      - every RTL file with the count of each point (``%000000`` marks a point never hit)
 
-In the latest run the top-level model and its first test took 479 s, and the other 33
-top-level runs about 48 s after it (error_rate about 26 s, weights_verify 17 s). The unit builds
-and runs took 436 s, so the whole target took about 16 minutes.
-
-The list holds 34 runs of 29 tests of ``dv/tb/top_tests.txt``. reset_after_move is left out,
-because it fails (no gap move is built) and a failing run fails the target. write_fail_limit was
-left out for the same reason when these figures were taken. It has passed since the sequencer was
-mended, and its program takes the same path as write_fail. The ordering and stress tests of the test plan (age_restore, fill_ladder,
-zero_strobes and the others added with them) were not added to the list, and the figures below
-do not include them. Of the unit testbenches, all six build and pass under Verilator without a
-change to the RTL or the testbenches. Five are in the list. ``tb_models`` is left out because it
-tests only the macro and budget models and holds no design code.
+``bash dv/tb/run_top.sh TEST SEED verilator`` runs one top-level test in the same build and
+``bash dv/cov/run_unit.sh UNIT SEED`` one unit testbench, each leaving ``coverage.dat`` beside
+its log.
 
 How points are counted
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Verilator puts a line point on each block of statements, not on each line, and none on a
-continuous assignment. An ``assign`` with ``?:`` only gets branch points for its arms, and a
-file made of assignments and instances gets no point at all (``lzf_pcmc.sv``,
-``lzf_axi_burst.sv`` and the packages). ``lzf_clk_gate.sv`` has no point either. So the 317 line
-points stand for about 7,000 lines of RTL, and a high percentage here says less than it would in
-a statement-level tool.
+continuous assignment. An ``assign`` with ``?:`` only gets branch points for its arms, and a file
+made of assignments and instances gets few points or none. So about 400 line points stand for
+about 10,700 lines of RTL, and a high percentage here says less than it would in a
+statement-level tool. The files without points are listed in ``dv/cov/no_points.txt``:
+``lzf_pkg.sv``, ``lzf_bch_pkg.sv`` and ``lzf_codec_tables_pkg.sv`` (constants, types and
+functions, which Verilator counts in their callers) and ``lzf_axi_burst.sv`` (assignments only).
 
 ``cov_summary.py`` counts a point once per place in the source (file, line, column, kind). The
-point is hit when any instance, any module variant or any test hit it. Verilator's own summary
-instead counts each module variant separately (481 of 483 line and 434 of 440 branch points for
-the top-level tests). The difference matters for ``lzf_reg``, which has only two line and two
-branch points but 78 variants at the top level. A register whose enable never rises shows up
-only in the list of points hit in some variants only, under its instance name, or under the
-variant name of that build where several instances share a variant (``REF_TABLEn`` and the
-region codes of lzf_read_ref share one, ``SLEEP`` and ``AGE_THRESH1`` another).
+point is hit when any instance, module variant or test hit it, so the figures do not grow with
+the number of instances or testbenches. A register whose enable never rises shows up only in the
+list of points hit in some variants only, under its instance name.
+
+Verdicts
+--------
+
+Every top-level test of ``dv/tb/top_tests.txt`` (94 runs of 89 tests) passes under Verilator with
+``--assert``, as it does on the simulator, and so do the unit testbenches regs, codec, front, arb,
+models, pwr and scrub. No test needed a change to run there, and none is left out, so the list of
+tests that cannot run under Verilator is empty. The tb_pv build had not finished when these
+figures were taken (see below).
+
+The runs were taken on a machine shared with other work, at a load average of 35 to 65 on eight
+cores, so the times are upper bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+   * - top-level model (three compile jobs)
+     - 1,567 s, of which about 12 minutes in Verilator itself
+   * - unit testbenches, build and run, one job each
+     - 32 s (pwr) to 197 s (front); tb_pv over an hour and not finished
+   * - 94 top-level runs, two or three at a time
+     - 2,080 s in all; longest migrate_by_wear 169 s, migrate_mixed 166 s, flip_random 125 s;
+       66 runs under 10 s
+   * - error_rate, for scale
+     - 71 s wall for 45 s of CPU time
+
+On the quiet machine of the earlier measurement the model compiled in about 200 s, so with eight
+jobs ``make test-verilator`` should take well under ten minutes once the tb_pv build is brought
+down. That build compiles the whole testbench as one group of files at ``-O1`` and is the longest
+step.
 
 Results
 -------
 
-Points hit of total, per RTL file, for the 34 top-level runs alone and with the five unit
-testbenches added:
+Points hit of total per RTL file, over every top-level test of the list and every unit testbench
+but tb_pv, whose build had not finished, with the excluded points left out. Every file and the
+total are above 90% of their line and branch points.
 
 .. list-table::
    :header-rows: 1
 
    * - File
-     - Line, top level
-     - Branch, top level
-     - Line, all tests
-     - Branch, all tests
+     - Line
+     - Branch
    * - lzf_age_order.sv
-     - 2/2
-     - 2/2
-     - 2/2
-     - 2/2
+     - 2/2 (100.0%)
+     - 2/2 (100.0%)
    * - lzf_axi_beat.sv
-     - 2/2
-     - 4/4
-     - 2/2
-     - 4/4
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
    * - lzf_axi_rd.sv
-     - 33/33
-     - 41/42 (97.6%)
-     - 33/33
-     - 41/42 (97.6%)
+     - 19/19 (100.0%)
+     - 31/32 (96.9%)
+   * - lzf_axi_rd_out.sv
+     - 9/9 (100.0%)
+     - 12/12 (100.0%)
+   * - lzf_axi_rd_pace.sv
+     - 10/10 (100.0%)
+     - 10/10 (100.0%)
    * - lzf_axi_wr.sv
-     - 20/20
-     - 30/30
-     - 20/20
-     - 30/30
+     - 21/21 (100.0%)
+     - 36/36 (100.0%)
    * - lzf_bch_bm.sv
-     - 11/11
-     - 12/12
-     - 11/11
-     - 12/12
+     - 11/11 (100.0%)
+     - 12/12 (100.0%)
    * - lzf_bch_chien.sv
-     - 10/10
-     - 8/8
-     - 10/10
-     - 8/8
+     - 10/10 (100.0%)
+     - 10/10 (100.0%)
+   * - lzf_clk_gate.sv
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
    * - lzf_cur_sched.sv
-     - 42/43 (97.7%)
-     - 39/40 (97.5%)
-     - 42/43 (97.7%)
+     - 43/43 (100.0%)
      - 39/40 (97.5%)
    * - lzf_dec_front.sv
-     - 22/22
-     - 2/2
-     - 22/22
-     - 2/2
+     - 20/20 (100.0%)
+     - 8/8 (100.0%)
    * - lzf_fifo.sv
-     - 1/1
-     - 2/2
-     - 1/1
-     - 2/2
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+   * - lzf_flip_eng.sv
+     - 7/7 (100.0%)
+     - 2/2 (100.0%)
    * - lzf_line_buf.sv
-     - 28/28
-     - 28/28
-     - 28/28
-     - 28/28
+     - 30/30 (100.0%)
+     - 36/36 (100.0%)
    * - lzf_line_dec.sv
-     - 9/9
-     - 6/6
-     - 9/9
-     - 6/6
+     - 13/13 (100.0%)
+     - 4/4 (100.0%)
    * - lzf_line_enc.sv
-     - 10/10
-     - 2/2
-     - 10/10
-     - 2/2
+     - 10/10 (100.0%)
+     - 2/2 (100.0%)
    * - lzf_macro_port.sv
-     - 8/8
-     - 6/6
-     - 8/8
-     - 6/6
+     - 8/8 (100.0%)
+     - 6/6 (100.0%)
+   * - lzf_maint_job.sv
+     - 8/8 (100.0%)
+     - 10/10 (100.0%)
    * - lzf_op_arb.sv
-     - 6/6
-     - 6/6
-     - 6/6
-     - 6/6
-   * - lzf_pv_ladder.sv
-     - 2/2
-     - 4/4
-     - 2/2
-     - 4/4
-   * - lzf_pv_popcount.sv
-     - 8/8
+     - 4/4 (100.0%)
+     - 10/10 (100.0%)
+   * - lzf_pcmc.sv
+     - 1/1 (100.0%)
      - none
-     - 8/8
+   * - lzf_pv_job.sv
+     - 5/5 (100.0%)
+     - 8/8 (100.0%)
+   * - lzf_pv_ladder.sv
+     - 2/2 (100.0%)
+     - 4/4 (100.0%)
+   * - lzf_pv_popcount.sv
+     - 8/8 (100.0%)
      - none
    * - lzf_pv_seq.sv
-     - 32/33 (97.0%)
-     - 36/38 (94.7%)
-     - 32/33 (97.0%)
-     - 37/38 (97.4%)
+     - 33/33 (100.0%)
+     - 43/44 (97.7%)
+   * - lzf_pwr_mgr.sv
+     - 7/7 (100.0%)
+     - 14/14 (100.0%)
    * - lzf_ram.sv
-     - 2/2
-     - 2/2
-     - 2/2
-     - 2/2
+     - 2/2 (100.0%)
+     - 2/2 (100.0%)
    * - lzf_read_ref.sv
-     - 6/6
-     - 4/4
-     - 6/6
-     - 4/4
+     - 11/11 (100.0%)
+     - 15/16 (93.8%)
    * - lzf_reg.sv
-     - 2/2
-     - 2/2
-     - 2/2
-     - 2/2
+     - 2/2 (100.0%)
+     - 2/2 (100.0%)
    * - lzf_regs.sv
-     - 45/45
-     - 20/20
-     - 45/45
-     - 20/20
+     - 12/12 (100.0%)
+     - 4/4 (100.0%)
+   * - lzf_regs_cfg.sv
+     - 33/33 (100.0%)
+     - 8/8 (100.0%)
    * - lzf_rst_sync.sv
-     - 1/1
-     - 2/2
-     - 1/1
-     - 2/2
+     - 1/1 (100.0%)
+     - 2/2 (100.0%)
+   * - lzf_scrub.sv
+     - 12/12 (100.0%)
+     - 18/18 (100.0%)
+   * - lzf_telemetry.sv
+     - 13/13 (100.0%)
+     - 18/18 (100.0%)
    * - lzf_wear_lvl.sv
-     - 13/13
-     - 10/10
-     - 13/13
-     - 10/10
+     - 25/25 (100.0%)
+     - 21/22 (95.5%)
    * - Total
-     - 315/317 (99.4%)
-     - 268/272 (98.5%)
-     - 315/317 (99.4%)
-     - 269/272 (98.9%)
+     - 396/396 (100.0%)
+     - 397/402 (98.8%)
 
-Of the cover properties in the checkers, ``c_write_fail`` (a program that ends over the
-retirement limit) is hit once at the top level, by write_fail, and 16 times by the unit testbench
-of the sequencer. ``c_fill_retry`` (a fill read retried on the ladder) is hit only by that unit
-testbench, 7 times, because fill_ladder is not in the top-level list.
+Exclusions
+~~~~~~~~~~
 
-Uncovered regions
------------------
+``dv/cov/exclusions.txt`` leaves these points out of the figures:
 
-The parts that are not built (the subblock flip engine, gap moves, retirement jobs, scrub,
-refresh, migration and the power manager) have no RTL, so they cannot show up as uncovered
-points. They are missing all the same. The holes below are in the RTL that exists, by unit, with
-the feature they belong to. Line numbers are those of the current sources.
+* lzf_pwr_mgr line 159, the ``default`` arm of the power state case. The four states fill the
+  two-bit code.
+* lzf_pv_seq line 688, the ``default`` arm of the sequencer state case. After reset the state
+  register only loads the twelve named states. From a random start (random_init) it can hold one
+  of the four unused codes until the reset reaches it, but the three seeds of the list did not
+  draw one.
 
-Test holes at the top level
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The ``default`` arm of the current scheduler's state case (lzf_cur_sched line 607) is not
+excluded, because random_init seed 1 reaches it in the same way, with the state flops at an unused
+code before the reset.
 
-The tests ref_buckets, ladder_saturate, slot_32768, weights_verify, write_fail and mixed_decode
-were written for the holes of the previous measurement. On the same RTL the 28 earlier runs alone
-reach 302 line and 265 branch points at the top level, and the six tests add the rest of
-``lzf_regs`` (reads and writes of ``PV_LIMITS``, ``CUR_WEIGHT``, ``SCRUB``, ``SLEEP``, ``EPOCH``,
-``AGE_THRESHn``, ``WEAR_THRESHn``, ``VERIFY_LO``, ``VERIFY_HI`` and ``REF_TABLEn``, and an
-unmapped read), the grant to slot 32,768 in lzf_wear_lvl, the holding register of lzf_line_dec,
-and ``c_write_fail``. lzf_pv_ladder and lzf_read_ref, which the previous measurement listed,
-were already fully reached by the 28 earlier runs on the current RTL, so ladder_saturate and
-ref_buckets add checks of the codes on the macro port there rather than points. One hole is left:
+Cover points
+------------
+
+The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
+because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
+separate bins. Of 118 bins, 104 are hit. The 14 missed ones are listed in
+``dv/cov/cover_waivers.txt``: four that no test can hit, and ten that a test could hit but none
+does yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 40 38
+
+   * - Group
+     - Bins hit
+     - Missed
+   * - ``job_cg``
+     - 19 of 29
+     - host with an uncorrectable source, move and restore not programmed (none can happen);
+       move, patrol and restore retired or failed; restore of an uncorrectable copy
+   * - ``retire_cg``
+     - 5 of 6
+     - a claim past the last spare
+   * - ``gap_cg``
+     - 4 of 4
+     -
+   * - ``half_cg``
+     - 16 of 16
+     -
+   * - ``ladder_cg``
+     - 39 of 39
+     -
+   * - ``wake_cg``
+     - 15 of 17
+     - light sleep left for a cleared PD_EN (cannot happen) or a cleared SLEEP_EN
+   * - ``flip_cg``
+     - 6 of 7
+     - all eight subblocks flipped
+
+The ladder bins of steps 1 to 8 with a clean or corrected line come from retry_recovers, the
+wake from light sleep by a due patrol from light_sleep_patrol. The bins that could be hit need
+these tests:
+
+* A move, patrol save or restore whose destination has stuck cells, once with spares left and
+  once without, for the retired and write-fail outcomes of the maintenance jobs.
+* A restore whose saved copy in the gap row was made uncorrectable after the save.
+* A line whose stuck cells favour the flip in all eight subblocks.
+* SLEEP_EN cleared while the block is in light sleep.
+* A claim past the last spare needs SPARE_PTR raised while a retiring job programs. Whether the
+  map allows that at all was not worked out.
+
+Uncovered
+---------
+
+These points of the RTL are hit by no test, unit or top level:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
 
    * - Unit and place
      - What is not reached
-     - Test that would reach it
-   * - lzf_pv_seq line 654
-     - The first verify sense of a round is always taken in the cycle it is offered, because the
-       macro port was always free by then. tb_pv covers the wait with its own port model. This
-       may be unreachable at the top level, since the arbiter starts a job only when the port can
-       issue.
-     - The macro model holding ``mac_ready`` low (its power-up) for some cycles just after a
-       job has started.
+     - Reason
+   * - lzf_axi_rd line 339
+     - The ``?:`` arm with ``dec_stage_hit``: a decoded line arriving for the slot whose
+       line-buffer copy is still in the stage register.
+     - Not worked out whether a test can line the two up.
+   * - lzf_cur_sched line 585
+     - A phase with no cells to pulse, which goes from the request straight to the return state.
+     - The sequencer issues no empty phase in any run. Not worked out whether it can.
+   * - lzf_wear_lvl line 578
+     - The region of a line whose slot sum is the last slot of a region and lies past the gap,
+       which belongs to the next region.
+     - Reachable with START and GAP set so that a host line lands there; no test yet.
+   * - lzf_read_ref line 137
+     - The saturating arm of a PCOUNTn restore that lands in the cycle of a program of its
+       region, with the restored count at its maximum.
+     - Reachable in principle, but the restore must meet the program's last cycle; no test yet.
+   * - lzf_pv_seq line 652
+     - The first verify sense of a round waiting for the macro port.
+     - tb_pv reaches it with its own port model. At the top level the arbiter starts a job only
+       when the port can issue, so this may be unreachable there.
 
-Structural points
-~~~~~~~~~~~~~~~~~
-
-These points are not expected to be hit by any test:
-
-* ``default`` arms of complete ``case`` statements: lzf_cur_sched line 607 and lzf_pv_seq line
-  688.
-* ``lzf_reg`` instances whose enable was high in every cycle of every run (``u_sweep`` in
-  lzf_read_ref), and ``u_rewrite`` in lzf_wear_lvl, which only software restoring a ``REWRITE``
-  record or the in-place rewrite (not built) would load.
-
-Not decided
-~~~~~~~~~~~
-
-No test, unit or top level, reaches these, and whether a test could was not worked out:
-
-* lzf_axi_rd line 382: a decoded line arriving for the slot whose line-buffer copy is still in
-  the stage register (the ``?:`` arm with ``dec_stage_hit``).
-* lzf_cur_sched line 585: a phase with no cells to pulse, which goes from the request straight
-  to the return state.
-* lzf_pv_seq line 684: in every run the popcount of ``PV_COUNT`` was valid in its first cycle,
-  so the wait arm was never taken.
+At the top level alone the figures are 391 of 396 line points (98.7%) and 394 of 402 branch
+points (98.0%). Besides the points above, the top-level tests miss a few register-file arms
+(``lzf_regs`` line 187, ``lzf_regs_cfg`` lines 126, 290, 298 and 299), the patrol's
+``lzf_scrub`` line 132 and two arms of ``lzf_axi_rd`` (lines 473 and 484), which the unit
+testbenches reach. age_saturate was written for the saturating arm of an AGEn restore
+(``lzf_read_ref`` line 135), sleep_idle_zero for the idle count that is already at SLEEP_IDLE
+(``lzf_pwr_mgr`` line 104), and both are now hit.
