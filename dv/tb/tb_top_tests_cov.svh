@@ -188,7 +188,8 @@ endtask
 
 // light_sleep_patrol: with SLEEP_EN set and PD_EN clear, a patrol that falls due wakes the block
 // from light sleep, makes its visit and lets the block sleep again. The macro stays powered, the
-// visits keep coming, and a read in between returns its data.
+// visits keep coming, clearing SLEEP_EN between two visits wakes the block as well, and a read
+// afterwards returns its data.
 task automatic light_sleep_patrol_instance(input int inst);
   localparam int SCRUB_IDLE = 400;
   longint unsigned window_end;
@@ -219,9 +220,17 @@ task automatic light_sleep_patrol_instance(input int inst);
   if (pwr_down_rises[inst] != rises) begin
     report_error($sformatf("instance %0d: light_sleep_patrol: power-down with PD_EN clear", inst));
   end
+
+  // Clearing SLEEP_EN between two visits, once the block has slept again, wakes it too
+  while (cycle - last_command < 100) @(posedge clk);
+  pwr_set_ctrl(inst, 1'b0, 1'b0, 1'b0);
+  wait_cycles(5);
   txn = read_line(inst, 0, traffic_lines[inst][0]);
   axi[inst].wait_txn(txn, 20000);
   expect_read(txn, model_line(inst, traffic_lines[inst][0]), "light_sleep_patrol, read");
+  if (pwr_down_rises[inst] != rises) begin
+    report_error($sformatf("instance %0d: light_sleep_patrol: power-down with PD_EN clear", inst));
+  end
   pwr_set_ctrl(inst, 1'b0, 1'b0);
 endtask
 
