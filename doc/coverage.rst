@@ -86,10 +86,9 @@ Verdicts
 --------
 
 Every top-level test of ``dv/tb/top_tests.txt`` (94 runs of 89 tests) passes under Verilator with
-``--assert``, as it does on the simulator, and so do the unit testbenches regs, codec, front, arb,
-models, pwr and scrub. No test needed a change to run there, and none is left out, so the list of
-tests that cannot run under Verilator is empty. The tb_pv build had not finished when these
-figures were taken (see below).
+``--assert``, as it does on the simulator, and so do all eight unit testbenches. No test needed a
+change to run there, and none is left out, so the list of tests that cannot run under Verilator
+is empty.
 
 The runs were taken on a machine shared with other work, at a load average of 35 to 65 on eight
 cores, so the times are upper bounds:
@@ -102,24 +101,24 @@ cores, so the times are upper bounds:
    * - top-level model (three compile jobs)
      - 1,567 s, of which about 12 minutes in Verilator itself
    * - unit testbenches, build and run, one job each
-     - 32 s (pwr) to 197 s (front); tb_pv over an hour and not finished
+     - 32 s (pwr) to 197 s (front), and 4,813 s for tb_pv, of which 4,758 s to build
    * - 94 top-level runs, two or three at a time
      - 2,080 s in all; longest migrate_by_wear 169 s, migrate_mixed 166 s, flip_random 125 s;
        66 runs under 10 s
    * - error_rate, for scale
      - 71 s wall for 45 s of CPU time
 
-On the quiet machine of the earlier measurement the model compiled in about 200 s, so with eight
-jobs ``make test-verilator`` should take well under ten minutes once the tb_pv build is brought
-down. That build compiles the whole testbench as one group of files at ``-O1`` and is the longest
-step.
+On the quiet machine of the earlier measurement the top-level model compiled in about 200 s and
+tb_pv built and ran in about 6 minutes. With eight jobs ``make test-verilator`` should then take
+about ten minutes, with the tb_pv build as the longest step: it compiles the whole testbench as one
+group of files at ``-O1``. This estimate was not measured.
 
 Results
 -------
 
-Points hit of total per RTL file, over every top-level test of the list and every unit testbench
-but tb_pv, whose build had not finished, with the excluded points left out. Every file and the
-total are above 90% of their line and branch points.
+Points hit of total per RTL file, over every top-level test of the list and every unit
+testbench, with the excluded points left out. Every file and the total are above 90% of their
+line and branch points, and ``make coverage`` passes.
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +197,7 @@ total are above 90% of their line and branch points.
      - none
    * - lzf_pv_seq.sv
      - 33/33 (100.0%)
-     - 43/44 (97.7%)
+     - 44/44 (100.0%)
    * - lzf_pwr_mgr.sv
      - 7/7 (100.0%)
      - 14/14 (100.0%)
@@ -231,7 +230,7 @@ total are above 90% of their line and branch points.
      - 21/22 (95.5%)
    * - Total
      - 396/396 (100.0%)
-     - 397/402 (98.8%)
+     - 398/402 (99.0%)
 
 Exclusions
 ~~~~~~~~~~
@@ -326,15 +325,13 @@ These points of the RTL are hit by no test, unit or top level:
      - The saturating arm of a PCOUNTn restore that lands in the cycle of a program of its
        region, with the restored count at its maximum.
      - Reachable in principle, but the restore must meet the program's last cycle; no test yet.
-   * - lzf_pv_seq line 652
-     - The first verify sense of a round waiting for the macro port.
-     - tb_pv reaches it with its own port model. At the top level the arbiter starts a job only
-       when the port can issue, so this may be unreachable there.
 
-At the top level alone the figures are 391 of 396 line points (98.7%) and 394 of 402 branch
-points (98.0%). Besides the points above, the top-level tests miss a few register-file arms
-(``lzf_regs`` line 187, ``lzf_regs_cfg`` lines 126, 290, 298 and 299), the patrol's
-``lzf_scrub`` line 132 and two arms of ``lzf_axi_rd`` (lines 473 and 484), which the unit
-testbenches reach. age_saturate was written for the saturating arm of an AGEn restore
-(``lzf_read_ref`` line 135), sleep_idle_zero for the idle count that is already at SLEEP_IDLE
-(``lzf_pwr_mgr`` line 104), and both are now hit.
+At the top level alone the figures are 391 of 396 line points (98.7%) and 394 of 402 branch points
+(98.0%). Besides the points above, the top-level tests miss a few register-file arms (``lzf_regs``
+line 187, ``lzf_regs_cfg`` lines 126, 290, 298 and 299), the patrol's ``lzf_scrub`` line 132 and two
+arms of ``lzf_axi_rd`` (lines 473 and 484), which the unit testbenches reach, and ``lzf_pv_seq``
+line 652 (the first verify sense of a round waiting for the macro port), which only tb_pv reaches
+with its own port model. At the top level the arbiter starts a job only when the port can issue, so
+that wait may be unreachable there. age_saturate was written for the saturating arm of an AGEn
+restore (``lzf_read_ref`` line 135), sleep_idle_zero for the idle count that is already at
+SLEEP_IDLE (``lzf_pwr_mgr`` line 104), and both are now hit.
