@@ -99,7 +99,8 @@ cores, so the times are upper bounds:
    * - Step
      - Wall time
    * - top-level model (three compile jobs)
-     - 1,567 s, of which about 12 minutes in Verilator itself
+     - 1,567 s, of which about 12 minutes in Verilator itself; 817 s (two jobs) at a load
+       average of about 25
    * - unit testbenches, build and run, one job each
      - 32 s (pwr) to 197 s (front), and 4,813 s for tb_pv, of which 4,758 s to build
    * - 94 top-level runs, two or three at a time
@@ -253,8 +254,8 @@ Cover points
 
 The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
 because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
-separate bins. Of 118 bins, 104 are hit. The 14 missed ones are listed in
-``dv/cov/cover_waivers.txt``: four that no test can hit, and ten that a test could hit but none
+separate bins. Of 118 bins, 105 are hit. The 13 missed ones are listed in
+``dv/cov/cover_waivers.txt``: four that no test can hit, and nine that a test could hit but none
 does yet.
 
 .. list-table::
@@ -280,21 +281,20 @@ does yet.
      - 39 of 39
      -
    * - ``wake_cg``
-     - 15 of 17
-     - light sleep left for a cleared PD_EN (cannot happen) or a cleared SLEEP_EN
+     - 16 of 17
+     - light sleep left for a cleared PD_EN (cannot happen)
    * - ``flip_cg``
      - 6 of 7
      - all eight subblocks flipped
 
 The ladder bins of steps 1 to 8 with a clean or corrected line come from retry_recovers, the
-wake from light sleep by a due patrol from light_sleep_patrol. The bins that could be hit need
+wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol. The bins that could be hit need
 these tests:
 
 * A move, patrol save or restore whose destination has stuck cells, once with spares left and
   once without, for the retired and write-fail outcomes of the maintenance jobs.
 * A restore whose saved copy in the gap row was made uncorrectable after the save.
 * A line whose stuck cells favour the flip in all eight subblocks.
-* SLEEP_EN cleared while the block is in light sleep.
 * A claim past the last spare needs SPARE_PTR raised while a retiring job programs. Whether the
   map allows that at all was not worked out.
 

@@ -51,7 +51,7 @@ def main():
         count = bins[name]
         if count > 0:
             hit += 1
-            result = "hit" + (f" (listed as not reachable: {waivers[name]})" if name in waivers else "")
+            result = "hit" + (f" (listed: {waivers[name]})" if name in waivers else "")
         elif name in waivers:
             result = f"missed, listed: {waivers[name]}"
         else:
