@@ -810,7 +810,8 @@ reached (``doc/coverage.rst``). They live in ``dv/tb/tb_top_tests_cov.svh``.
      - both reads return their data OKAY after exactly k + 1 senses, the last two with the
        region's r1 and the raised one; the lines written afresh read back at step 0
    * - light_sleep_patrol
-     - SLEEP_EN with PD_EN clear, SLEEP_IDLE 40, patrol on with SCRUB_IDLE 400, for 3,200 cycles
+     - SLEEP_EN with PD_EN clear, SLEEP_IDLE 40, patrol on with SCRUB_IDLE 400, for 3,200 cycles,
+       then SLEEP_EN cleared 100 cycles after the last visit
      - at least three patrol visits, ``mac_power_down`` never rises, a read afterwards returns
        its data
 
