@@ -1,21 +1,26 @@
 #!/usr/bin/env bash
-# Draw the two mutant rows of a unit (one control line, one data line) and append them to the table.
-# usage: draw.sh <unit> [random-seed] [class]
-# With a class (control or data) one row of that class is drawn, to replace a row whose line is gone.
+# Draw mutant rows of a unit and append them to the table.
+# usage: draw.sh <unit> [random-seed] [class] [file]
+# Without a class, every file of the unit that has no control row or no data row in the table gets
+# one of each missing class, drawn from that file. With a class, exactly one row of that class is
+# drawn, from the file given or else from all the unit's files, to replace a row whose line is gone.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-unit=${1:?usage: draw.sh <unit> [seed]}
+unit=${1:?usage: draw.sh <unit> [seed] [class] [file]}
 seed=${2:-lzf-$unit}
 only_class=${3:-}
+only_file=${4:-}
 table=dv/mutants/mutants.tsv
 line=$(awk -F'\t' -v u="$unit" '$1 == u' dv/mutants/units.tsv)
 [ -n "$line" ] || { echo "unknown unit $unit" >&2; exit 2; }
-test_target=$(cut -f2 <<<"$line")
+unit_test=$(cut -f2 <<<"$line")
 files=$(cut -f3 <<<"$line")
+top_test=$(cut -f4 <<<"$line")
 [ "$files" != "-" ] || { echo "unit $unit has no RTL yet" >&2; exit 2; }
-if [ -z "$only_class" ] && grep -q -P "^[0-9]+\t$unit\t" "$table"; then
-  echo "unit $unit already has rows" >&2
+case $only_class in '' | control | data) ;; *) echo "class is control or data" >&2; exit 2 ;; esac
+if [ -n "$only_file" ] && ! grep -q -w -F "$only_file" <<<"$files"; then
+  echo "$only_file is not a file of unit $unit" >&2
   exit 2
 fi
 
@@ -37,6 +42,16 @@ operators=(
   '~(?!\^)@@'
   '!(?!=)@@'
   ' \^ @@ ~^ '
+  ' \+ (?!1)@@ - '
+  ' - (?!1)@@ + '
+)
+
+# Used only on a line that holds none of the operators above: the condition of an if negated, or
+# the value of an assignment or port inverted
+fallback_operators=(
+  '\bif \((?!!)@@if (!'
+  '(?<=[\w\]\)]) (<?)= (?=[\w({])@@ $1= ~'
+  '^(\.\w+\s*)\((?=[\w{])@@$1(~'
 )
 
 # Does the text hold the operator's pattern (a Perl regular expression)?
@@ -44,9 +59,9 @@ holds() {
   PAT="$2" perl -e 'exit(($ARGV[0] =~ /$ENV{PAT}/) ? 0 : 1)' -- "$1"
 }
 
-# The text with the first match of the pattern replaced
+# The text with the first match of the pattern replaced ($1 in the replacement is the first group)
 replace_first() {
-  PAT="$2" REP="$3" perl -e '$_ = $ARGV[0]; s/$ENV{PAT}/$ENV{REP}/; print' -- "$1"
+  PAT="$2" REP="$3" perl -e '$_ = $ARGV[0]; my $r = $ENV{REP}; s/$ENV{PAT}/my $g = $1 \/\/ ""; (my $t = $r) =~ s{\$1}{$g}; $t/e; print' -- "$1"
 }
 
 random_source() {
@@ -54,46 +69,103 @@ random_source() {
 }
 
 control_words='valid|ready|state|busy|start|done|grant|_en\b|last|full|empty|count|hold|pending|req|ack|sel|busy|issue|take|free|stall'
+# Branch conditions, enables, resets and legality checks count as control too
+control_words="$control_words|\\bif \\(|\\ben\\b|_ok\\b|legal|rst_n"
 
-# Candidate lines: logic statements holding at least one operator of the list
-candidates=$(mktemp)
-for f in $files; do
-  grep -n -P "^\s*(assign\s|[a-z_][a-z0-9_.\[\]:]*\s*=[^=]|.*\?)" "rtl/$f" \
+# Statements that can be drawn: continuous and blocking assignments, lines with a conditional
+# operator, nonblocking assignments, if conditions, returns and input port connections (an output
+# port or a parameter is never mutated)
+statement='\s*(assign\s|[a-z_][a-z0-9_.\[\]:]*\s*=[^=]|.*\?|[a-z_][a-z0-9_.\[\]:+*]*\s*<=|(end else )?if \(|return\s|\.\w+\s*\()'
+
+# Candidate lines of one file: file, line number and text
+candidates_of() {
+  local f=$1
+  # Declarations of constants and types are skipped to their closing semicolon
+  perl -ne 'if ($in) { $in = !/;/; next } if (/^\s*(localparam|parameter|typedef)\b/) { $in = !/;/; next } print "$.:$_"' "rtl/$f" \
+    | grep -P "^\d+:$statement" \
     | grep -v -P '^\d+:\s*(//|input|output|localparam|parameter|typedef|import|logic|for\s*\()' | grep -v 'unused' \
+    | grep -v -P '^\d+:\s*\.(clk|rst_n|q|[A-Z]\w*|\w+_o)\s*\(' \
     | while IFS=: read -r n text; do
+        local op kept=""
         for op in "${operators[@]}"; do
-          if holds "$text" "${op%%@@*}"; then
-            printf '%s\t%s\t%s\n' "$f" "$n" "$text"
-            break
-          fi
+          if holds "$text" "${op%%@@*}"; then kept=1; break; fi
         done
+        if [ -z "$kept" ]; then
+          local trimmed
+          trimmed=$(sed -e 's/^[[:space:]]*//' <<<"$text")
+          for op in "${fallback_operators[@]}"; do
+            if holds "$trimmed" "${op%%@@*}"; then kept=1; break; fi
+          done
+        fi
+        [ -z "$kept" ] || printf '%s\t%s\t%s\n' "$f" "$n" "$text"
       done
-done > "$candidates"
+}
+
+pool_of() {
+  local class=$1
+  if [ "$class" = control ]; then
+    grep -P "^[^\t]*\t[^\t]*\t.*($control_words)" || true
+  else
+    grep -v -P "^[^\t]*\t[^\t]*\t.*($control_words)" || true
+  fi
+}
 
 last_id=$(grep -P -o '^[0-9]+(?=\t)' "$table" | sort -n | tail -n 1)
 next_id=$(( ${last_id:-0} + 1 ))
 
-for class in ${only_class:-control data}; do
-  if [ $class = control ]; then
-    pool=$(grep -P "\t.*($control_words)" "$candidates" || true)
-  else
-    pool=$(grep -v -P "\t.*($control_words)" "$candidates" || true)
-  fi
-  [ -n "$pool" ] || { echo "no $class line in $unit" >&2; exit 1; }
-  pick=$(shuf -n 1 --random-source=<(random_source "$seed-$class") <<<"$pool")
+# Append one row drawn from the pool, with random streams named by the key
+draw_row() {
+  local class=$1 pool=$2 key=$3
+  local pick f n text old new op pat rep
+  pick=$(shuf -n 1 --random-source=<(random_source "$key") <<<"$pool")
   f=$(cut -f1 <<<"$pick")
   n=$(cut -f2 <<<"$pick")
   text=$(cut -f3- <<<"$pick")
-  applicable=()
+  old=$(sed -e 's/^[[:space:]]*//' <<<"$text")
+  local applicable=()
   for op in "${operators[@]}"; do
     if holds "$text" "${op%%@@*}"; then applicable+=("$op"); fi
   done
-  op=$(printf '%s\n' "${applicable[@]}" | shuf -n 1 --random-source=<(random_source "$seed-$class-op"))
+  if [ ${#applicable[@]} -eq 0 ]; then
+    for op in "${fallback_operators[@]}"; do
+      if holds "$old" "${op%%@@*}"; then applicable+=("$op"); fi
+    done
+  fi
+  op=$(printf '%s\n' "${applicable[@]}" | shuf -n 1 --random-source=<(random_source "$key-op"))
   pat=${op%%@@*}
   rep=${op#*@@}
-  old=$(sed -e 's/^[[:space:]]*//' <<<"$text")
   new=$(replace_first "$old" "$pat" "$rep")
-  printf '%d\t%s\t%s\trtl/%s\t%d\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$f" "$n" "$old" "$new" "$test_target" >> "$table"
+  printf '%d\t%s\t%s\trtl/%s\t%d\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$f" "$n" "$old" "$new" \
+    "$unit_test" "$top_test" >> "$table"
+  echo "drew row $next_id: $class line $n of rtl/$f"
   next_id=$((next_id + 1))
-done
-rm -f "$candidates"
+}
+
+status=0
+if [ -n "$only_class" ]; then
+  # One replacement row, from the file given or the whole unit
+  pool=$(for f in ${only_file:-$files}; do candidates_of "$f"; done | pool_of "$only_class")
+  [ -n "$pool" ] || { echo "no $only_class line in ${only_file:-$unit}" >&2; exit 1; }
+  if [ -n "$only_file" ]; then
+    draw_row "$only_class" "$pool" "$seed-$only_file-$only_class"
+  else
+    draw_row "$only_class" "$pool" "$seed-$only_class"
+  fi
+else
+  # The missing classes of every file
+  for f in $files; do
+    for class in control data; do
+      if awk -F'\t' -v f="rtl/$f" -v c="$class" '$1 ~ /^[0-9]+$/ && $4 == f && $3 == c { found = 1 } END { exit !found }' "$table"; then
+        continue
+      fi
+      pool=$(candidates_of "$f" | pool_of "$class")
+      if [ -z "$pool" ]; then
+        echo "no $class line in rtl/$f" >&2
+        status=1
+        continue
+      fi
+      draw_row "$class" "$pool" "$seed-$f-$class"
+    done
+  done
+fi
+exit $status
