@@ -1,30 +1,89 @@
 #!/usr/bin/env bash
-# Apply each mutant of the enabled units to a copy of the tree and run its test.
-# usage: run.sh <build folder> [jobs]
-# A mutant is killed when its test reports FAIL or an assertion error in simulation. A build error or
-# a wall-clock time-out is not a kill.
+# Apply each mutant of the enabled units to a copy of the tree and run its unit test and its
+# top-level test.
+# usage: run.sh <build folder> [jobs] [row id ...]
+# A test catches a mutant when it reports FAIL (its own cycle watchdog included) or an assertion
+# or $error fires in simulation. A build error or a wall-clock time-out is not a catch. A row is
+# killed only when both of its tests catch it. A row whose line is gone is reported as GONE and
+# fails the run until it is replaced.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=${1:?usage: run.sh <build folder> [jobs]}
+build=${1:?usage: run.sh <build folder> [jobs] [row id ...]}
 jobs=${2:-4}
+shift $(( $# < 2 ? $# : 2 ))
+only_rows=" $* "
 case $build in /*) ;; *) build=$root/$build ;; esac
 mkdir -p "$build"
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/ci_units.txt
-timeout_s=${MUTANT_TIMEOUT:-120}
+unit_timeout=${MUTANT_UNIT_TIMEOUT:-180}
+top_timeout=${MUTANT_TOP_TIMEOUT:-300}
+# Lines of a simulation log that report a failed assertion or $error, from the tool include
+fail_pattern=${SIM_FAIL_PATTERN:-$(make -s --no-print-directory -f "$root/tools/tools.mk" -f - print <<'MAKE'
+print:
+	@echo '$(SIM_FAIL_PATTERN)'
+MAKE
+)}
+if [ -z "$fail_pattern" ]; then
+  echo "mutants: FAIL, no pattern for the simulator's failure lines"
+  exit 1
+fi
+
+# Verdict of one test from its exit status and its simulation log
+verdict() {
+  local rc=$1 log=$2 own=$3
+  if [ -f "$log" ] && grep -q -E "$own|$fail_pattern" "$log"; then
+    echo CAUGHT
+  elif [ "$rc" -eq 124 ]; then
+    echo TIMEOUT
+  elif [ "$rc" -eq 0 ]; then
+    echo SURVIVED
+  elif [ -f "$log" ] && grep -q -E ': error:|^%Error' "$log"; then
+    echo BUILD-ERROR
+  else
+    echo NO-VERDICT
+  fi
+}
+
+# Run a command until it ends, its log shows a catch or the time limit passes; a run is stopped
+# at its first catch, because a mutant's failures tend to repeat until the cycle watchdog
+watch_run() {
+  local log=$1 limit=$2 own=$3
+  shift 3
+  setsid "$@" &
+  local pid=$! waited=0
+  while kill -0 "$pid" 2>/dev/null; do
+    sleep 1
+    waited=$((waited + 1))
+    if [ -f "$log" ] && grep -q -E "$own|$fail_pattern" "$log"; then
+      kill -TERM -- -"$pid" 2>/dev/null
+      wait "$pid"
+      return 0
+    fi
+    if [ "$waited" -ge "$limit" ]; then
+      kill -TERM -- -"$pid" 2>/dev/null
+      wait "$pid"
+      return 124
+    fi
+  done
+  wait "$pid"
+}
 
 run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 target=$7
-  local copy=$build/m$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  (cd "$root" && tar -cf - --exclude=./build --exclude=./.git .) | tar -xf - -C "$copy"
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 unit_test=$8 top_test=$9
+  local copy=$build/work/m$id
+  local logs=$build/logs/m$id
+  unset MAKEFLAGS MFLAGS MAKELEVEL
+  rm -rf "$copy" "$logs"
+  mkdir -p "$copy" "$logs"
+  (cd "$root" && tar -cf - --exclude=./build --exclude=./.git --warning=no-file-changed .) | tar -xf - -C "$copy"
 
   # The line is found by its text; the recorded number picks among equal lines
   local hits n best=""
   hits=$(awk -v old="$old" '{ t = $0; sub(/^[ \t]+/, "", t); if (t == old) print NR }' "$copy/$file")
   if [ -z "$hits" ]; then
-    echo "$id $unit GONE"
+    printf '%s\t%s\t%s\t%s\t-\t-\tGONE\n' "$id" "$unit" "$class" "$file"
+    rm -rf "$copy"
     return
   fi
   for n in $hits; do
@@ -34,29 +93,70 @@ run_one() {
   done
   OLD="$old" NEW="$new" LINE=$best perl -i -pe 'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' "$copy/$file"
 
-  local log=$copy/mutant.log
-  timeout "$timeout_s" make -C "$copy" "$target" BUILD="$copy/build" > "$log" 2>&1
-  local rc=$?
-  if [ $rc -eq 124 ]; then
-    echo "$id $unit TIMEOUT (not a kill)"
-  elif grep -q -E "^FAIL|${SIM_FAIL_PATTERN:-^FAIL}" "$copy/build"/unit/*/run.log 2>/dev/null; then
-    echo "$id $unit KILLED"
-  elif [ $rc -ne 0 ]; then
-    echo "$id $unit BUILD-ERROR (not a kill)"
-  else
-    echo "$id $unit SURVIVED"
+  # Unit test (the top level has none)
+  local unit_verdict=NONE rc
+  if [ "$unit_test" != "-" ]; then
+    watch_run "$copy/build/unit/${unit_test#test-}/run.log" "$unit_timeout" '^FAIL' \
+      make -C "$copy" "$unit_test" BUILD="$copy/build" > "$logs/unit_make.log" 2>&1
+    rc=$?
+    cp "$copy/build/unit/${unit_test#test-}/run.log" "$logs/unit.log" 2>/dev/null
+    unit_verdict=$(verdict "$rc" "$logs/unit.log" '^FAIL')
   fi
+
+  # Top-level test, seed 1 unless the row gives one (name:seed)
+  local top_name=${top_test%%:*} top_seed=1
+  [ "$top_name" = "$top_test" ] || top_seed=${top_test#*:}
+  local top_cycles
+  top_cycles=$(awk -F'\t' -v t="$top_name" '$1 == t { print $2 }' "$root/dv/mutants/top_cycles.tsv")
+  top_cycles=${top_cycles:-3000000}
+  BUILD="$copy/build" PLUSARGS="+TIMEOUT=$top_cycles" watch_run "$copy/build/top/sim/$top_name.$top_seed/run.log" \
+    "$top_timeout" "^FAIL: $top_name" bash "$copy/dv/tb/run_top.sh" "$top_name" "$top_seed" > "$logs/top_run.log" 2>&1
+  rc=$?
+  cp "$copy/build/top/sim/$top_name.$top_seed/run.log" "$logs/top.log" 2>/dev/null
+  local top_verdict
+  top_verdict=$(verdict "$rc" "$logs/top.log" "^FAIL: $top_name")
+
+  local row=SURVIVED
+  if [ "$top_verdict" = CAUGHT ] && [[ $unit_verdict =~ ^(CAUGHT|NONE)$ ]]; then
+    row=KILLED
+  elif [[ "$unit_verdict $top_verdict" =~ BUILD-ERROR ]]; then
+    row=BUILD-ERROR
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$unit_verdict" "$top_verdict" "$row"
+  rm -rf "$copy"
 }
-export -f run_one
-export build root timeout_s SIM_FAIL_PATTERN
+export -f run_one verdict watch_run
+export build root unit_timeout top_timeout fail_pattern
 
-grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit class file line old new target; do
+start=$SECONDS
+grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit class file line old new unit_test top_test; do
   grep -qx "$unit" "$enabled" || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$target"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | sort -n | tee "$build/results.txt"
+  [ "$only_rows" = "  " ] || [[ $only_rows == *" $id "* ]] || continue
+  printf '%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$unit_test" "$top_test"
+done | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ | sort -n > "$build/results.tsv"
+rmdir "$build/work" 2>/dev/null
 
-if grep -q -v -E ' KILLED$' "$build/results.txt"; then
-  echo "mutants: some were not killed"
+{
+  printf 'row\tunit\tclass\tfile\tunit test\ttop-level test\trow\n'
+  cat "$build/results.tsv"
+} | column -t -s $'\t'
+
+rows=$(wc -l < "$build/results.tsv")
+count() { awk -F'\t' "$1" "$build/results.tsv" | wc -l; }
+echo "mutants: $rows rows in $((SECONDS - start)) s with $jobs jobs;" \
+  "caught by the unit test $(count '$5 == "CAUGHT"'), by the top-level test $(count '$6 == "CAUGHT"')," \
+  "killed (both) $(count '$7 == "KILLED"')"
+if [ "$rows" -eq 0 ]; then
+  echo "mutants: FAIL, no row ran"
   exit 1
 fi
-echo "mutants: all killed ($(wc -l < "$build/results.txt"))"
+gone=$(count '$7 == "GONE"')
+if [ "$gone" -ne 0 ]; then
+  echo "mutants: $gone row(s) GONE: their lines changed. Remove each from the table and draw its"
+  echo "replacement with dv/mutants/draw.sh <unit> <new seed> <class> <file> (doc/mutants.rst)."
+fi
+if [ "$(count '$7 != "KILLED"')" -ne 0 ]; then
+  echo "mutants: FAIL, not killed: $(awk -F'\t' '$7 != "KILLED" { printf "%s ", $1 }' "$build/results.tsv")"
+  exit 1
+fi
+echo "mutants: PASS, all killed"
