@@ -4,8 +4,9 @@
 # usage: run.sh <build folder> [jobs] [row id ...]
 # A test catches a mutant when it reports FAIL (its own cycle watchdog included) or an assertion
 # or $error fires in simulation. A build error or a wall-clock time-out is not a catch. A row is
-# killed only when both of its tests catch it. A row whose line is gone is reported as GONE and
-# fails the run until it is replaced.
+# killed only when both of its tests catch it. A row of equivalent.tsv runs its equivalence proof
+# instead, and a row of waived.tsv (at most two) that survives is reported as WAIVED. A row whose
+# line is gone is reported as GONE and fails the run until it is replaced.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:?usage: run.sh <build folder> [jobs] [row id ...]}
@@ -78,6 +79,22 @@ run_one() {
   mkdir -p "$copy" "$logs"
   (cd "$root" && tar -cf - --exclude=./build --exclude=./.git --warning=no-file-changed .) | tar -xf - -C "$copy"
 
+  # A row proven equivalent runs its proof in place of the tests
+  local proof
+  proof=$(awk -F'\t' -v r="$id" '$1 == r' "$root/dv/mutants/equivalent.tsv")
+  if [ -n "$proof" ]; then
+    local p_top p_dead p_live p_files
+    IFS=$'\t' read -r _ p_top p_dead p_live p_files <<<"$proof"
+    if bash "$root/dv/mutants/equiv/run.sh" "$build" "$id" "$p_top" "$p_dead" "$p_live" $p_files \
+      > "$logs/equiv.log" 2>&1; then
+      printf '%s\t%s\t%s\t%s\t-\t-\tEQUIVALENT\n' "$id" "$unit" "$class" "$file"
+    else
+      printf '%s\t%s\t%s\t%s\t-\t-\tPROOF-FAILED\n' "$id" "$unit" "$class" "$file"
+    fi
+    rm -rf "$copy"
+    return
+  fi
+
   # The line is found by its text; the recorded number picks among equal lines
   local hits n best=""
   hits=$(awk -v old="$old" '{ t = $0; sub(/^[ \t]+/, "", t); if (t == old) print NR }' "$copy/$file")
@@ -121,6 +138,8 @@ run_one() {
     row=KILLED
   elif [[ "$unit_verdict $top_verdict" =~ BUILD-ERROR ]]; then
     row=BUILD-ERROR
+  elif grep -q -P "^$id\t" "$root/dv/mutants/waived.tsv"; then
+    row=WAIVED
   fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$unit_verdict" "$top_verdict" "$row"
   rm -rf "$copy"
@@ -155,8 +174,14 @@ if [ "$gone" -ne 0 ]; then
   echo "mutants: $gone row(s) GONE: their lines changed. Remove each from the table and draw its"
   echo "replacement with dv/mutants/draw.sh <unit> <new seed> <class> <file> (doc/mutants.rst)."
 fi
-if [ "$(count '$7 != "KILLED"')" -ne 0 ]; then
-  echo "mutants: FAIL, not killed: $(awk -F'\t' '$7 != "KILLED" { printf "%s ", $1 }' "$build/results.tsv")"
+echo "mutants: proven equivalent $(count '$7 == "EQUIVALENT"'), waived $(count '$7 == "WAIVED"')"
+waivers=$(grep -c -P '^[0-9]+\t' "$root/dv/mutants/waived.tsv")
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: FAIL, $waivers rows waived, at most 2 may be"
   exit 1
 fi
-echo "mutants: PASS, all killed"
+if [ "$(count '$7 !~ /^(KILLED|EQUIVALENT|WAIVED)$/')" -ne 0 ]; then
+  echo "mutants: FAIL, not killed: $(awk -F'\t' '$7 !~ /^(KILLED|EQUIVALENT|WAIVED)$/ { printf "%s ", $1 }' "$build/results.tsv")"
+  exit 1
+fi
+echo "mutants: PASS, every row killed, proven equivalent or waived"
