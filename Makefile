@@ -14,11 +14,11 @@ VENV := $(BUILD)/venv
 UNIT_TESTS := regs codec front arb pv models pwr scrub
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
-# holds itself to a run-time limit. Sign-off (signoff-ci), coverage and the proofs join it once
-# every unit runs at the top level.
+# holds itself to a run-time limit. The proofs run beside the tests. Sign-off (signoff-ci) and
+# coverage join it once every unit runs at the top level.
 ci:
 	$(MAKE) -k lint elab test-py; first=$$?; \
-	  $(MAKE) -k -j4 test-units test-top test-verilator mutants; second=$$?; \
+	  $(MAKE) -k -j5 test-units test-top test-verilator mutants formal; second=$$?; \
 	  exit $$((first | second))
 
 .PHONY: ci signoff-ci mutants formal coverage test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py elab model clean \
@@ -73,9 +73,11 @@ test-top: $(VENV)/done
 test-long: $(VENV)/done
 	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/long_tests.txt 3
 
-# Deliberate test bugs of the units whose tests pass
+# Deliberate test bugs, each applied to a copy of the tree and run by its unit test and its
+# top-level test, one row per core
+MUTANT_JOBS ?= $(shell nproc)
 mutants:
-	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants 4
+	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_JOBS)
 
 # The top-level testbench also builds and runs under Verilator, which is what measures coverage
 VERILATOR_TESTS := smoke rand_traffic random_init
@@ -96,9 +98,10 @@ signoff-ci:
 	$(MAKE) equiv EQUIV_WALL=900
 	$(MAKE) netlist-test NETLIST_TESTS="smoke:1 rand_traffic:1"
 
-# Proofs, outside CI until every unit runs at the top level
+# Proofs of the current scheduler and the wear leveler, every task at once
+FORMAL_JOBS ?= 4
 formal:
-	bash dv/formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(BUILD)/formal
 
 # Ordering models, outside CI
 model:

@@ -5,8 +5,10 @@ map
 [options]
 table: mode prove
 table: depth 2
+table: timeout 1800
 map: mode prove
 map: depth 2
+map: timeout 1800
 
 [engines]
 table: smtbmc yices
