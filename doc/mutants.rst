@@ -2,33 +2,139 @@ Mutants
 =======
 
 The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-line fault that
-``dv/mutants/run.sh`` applies to a copy of the source tree, never to the product, before it runs
-the unit test named in the row. A mutant is killed when that test reports a failure or an
-assertion fires in simulation, including the testbench's own cycle watchdog. A build error or a
-wall-clock time-out is not a kill. ``make mutants`` runs every row of the units listed in
-``dv/mutants/ci_units.txt`` and fails unless all of them are killed.
+``dv/mutants/run.sh`` applies to a copy of the source tree, never to the product, and no switch
+in the RTL selects one. A row names two tests: the unit test of the file (a ``make`` target) and
+a top-level test whose stimulus reaches the mutated line. Both must catch the fault, so a row is
+killed only when its unit test and its top-level test each report a failure. A test catches a
+mutant when it reports FAIL, including on its own cycle watchdog, or when an assertion or
+``$error`` fires in simulation. A build error or a wall-clock time-out is never a catch.
+
+``make mutants`` runs every row of the units listed in ``dv/mutants/ci_units.txt``, one row per
+core (``MUTANT_JOBS`` sets another count), and fails unless every row is killed. It prints one
+line per row with the verdict of each test and of the row, and writes the same table to
+``build/mutants/results.tsv``. The logs of each row stay in ``build/mutants/logs/m<row>``.
+``dv/mutants/run.sh <build folder> <jobs> <row> ...`` runs only the rows given.
+
+Table
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - id
+     - Row number, never reused
+   * - unit
+     - Unit of ``dv/mutants/units.tsv`` the row was drawn for
+   * - class
+     - ``control`` or ``data`` (see below)
+   * - file, line
+     - The mutated file and the line number at the draw
+   * - old text, new text
+     - The statement as drawn (leading space removed) and its mutated form
+   * - unit test
+     - ``make`` target of the unit testbench, or ``-`` for the top module, which has none
+   * - top-level test
+     - Test of ``dv/tb/top_tests.txt``, run with seed 1 unless written as ``name:seed``
+
+The line is found again by its text, and the recorded number only picks among equal lines. The
+top-level test runs with its cycle watchdog set from ``dv/mutants/top_cycles.tsv``, about twice
+the cycles of a clean run plus a margin, so a mutant that hangs the controller fails on the
+watchdog within seconds. A test is stopped at its first failure, because the failures of a
+mutant tend to repeat until the watchdog.
+
+Verdicts
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - CAUGHT
+     - The test reported FAIL or an assertion or ``$error`` fired
+   * - SURVIVED
+     - The test passed
+   * - TIMEOUT
+     - The wall-clock limit passed first (``MUTANT_UNIT_TIMEOUT``, ``MUTANT_TOP_TIMEOUT``)
+   * - BUILD-ERROR
+     - The mutated tree did not compile
+   * - NO-VERDICT
+     - The run ended with neither PASS nor FAIL
+   * - NONE
+     - No unit test (the top module)
+   * - GONE
+     - The row's line is no longer in the file, so nothing ran
+   * - EQUIVALENT
+     - The row is listed in ``equivalent.tsv`` and its proof passed (no test runs)
+   * - PROOF-FAILED
+     - The row is listed in ``equivalent.tsv`` and its proof failed
+   * - WAIVED
+     - The row is listed in ``waived.tsv`` and was not killed
+
+The row is KILLED when the top-level test is CAUGHT and the unit test is CAUGHT or NONE. The run
+passes when every row is KILLED, EQUIVALENT or WAIVED, with at most two rows in ``waived.tsv``.
 
 How rows are drawn
 ------------------
 
-``dv/mutants/draw.sh <unit>`` draws the two rows of a unit when its RTL first lands: one line that
-mentions control state (valid, ready, state, count and similar words) and one that does not. The
-candidate lines are the statements of the unit's files that hold one of a fixed list of
-operators, and ``shuf`` picks the line and then the operator from a random source seeded with the
-unit's name, so a draw can be repeated. The table is committed before any run. Later draws only
-add rows, and a row leaves the table only when it does not build or its line is gone.
+``dv/mutants/draw.sh <unit> [seed]`` draws rows for every file of a unit that has no control row
+or no data row in the table yet, one row of each missing class, from that file. The candidate
+lines are the statements of the file (continuous and blocking assignments, nonblocking
+assignments, conditional expressions, if conditions, returns and input port connections) that
+hold one of a fixed list of operators. Declarations of constants and types, output ports and
+parameter overrides are never drawn. A line that holds none of the operators can still be drawn
+with one of the fallback operators, which negate an if condition or invert the value assigned or
+connected. A control line mentions control state (valid, ready, state, count, grant, an enable,
+a reset, a branch condition, a legality check and similar words), and a data line does not.
+``shuf`` picks the line and then the operator from a random source seeded with the unit's name,
+the file and the class, so a draw can be repeated.
 
-Units and rows
---------------
+The table is committed before any run. Later draws only add rows, and a row leaves the table only
+when it does not build or its line is gone. The top-level test of a new row starts as the unit's
+default from ``units.tsv`` and is then chosen from what the mutated line does, before the run.
 
-The 15 units of the architecture each get two rows, 30 in all, and every unit now has RTL and
-its rows in CI. The telemetry counters, causes and logs moved from the register file into their
-own unit after the register file's rows were drawn, so row 24 of the register file names a line
-that now sits in ``lzf_telemetry.sv``. A row names the test that must catch it, which is the
-unit's test target unless the row says otherwise (row 33, a spare-pointer check of the wear
-leveler, is caught by the register testbench, which holds the wear leveler's register port).
+Replacing a row whose line changed
+----------------------------------
 
-Rows that left the table:
+When a file is rewritten, a row whose old text is no longer in it is reported as GONE and
+``make mutants`` fails. The row is replaced in one commit:
+
+1. Delete the row from the table and add it to the list below with the reason.
+2. Draw its replacement in the same file and class with a new seed, for example
+   ``bash dv/mutants/draw.sh host_front lzf-host_front-2 data lzf_line_buf.sv``.
+3. Choose the new row's top-level test from its line and commit the table.
+4. Run ``make mutants`` (or ``run.sh`` with the new row's id).
+
+Without a file, ``draw.sh <unit> <seed> <class>`` draws from all the unit's files, which is how
+the rows before the per-file draws were replaced.
+
+Survivors
+---------
+
+A row that survives gets a new or stronger test, or it is proven equivalent. A proof is listed in
+``dv/mutants/equivalent.tsv`` and run by ``dv/mutants/equiv/run.sh`` in place of the tests. The
+proof elaborates the unit with Yosys, flattens it, maps it to single-bit gates and removes dead
+logic, then asserts that no cell reads the nets that the mutated line drives. Because the mutated
+line changes nothing but those nets, no output of the unit can then depend on it. The same query
+must find readers of a live net of the unit, which guards against a query that selects nothing.
+At most two rows may be waived instead, each with its reason in ``dv/mutants/waived.tsv``. A
+waived row still runs and is reported.
+
+Files without rows
+------------------
+
+Every file of ``rtl/lzf_pcmc.f`` has a control row and a data row, with two exceptions.
+``lzf_codec_tables_pkg.sv`` holds only the generated constant tables of the codec.
+``lzf_reg.sv`` has a control row but no data row: its only data statements are the loads of the
+reset value and of ``d``, whose only applicable operator is the inversion, and an inverted value
+does not build for the enumerated payloads that some units keep in it (rows 67 and 83). The
+files ``lzf_pcmc.sv``, ``lzf_rst_sync.sv`` and ``lzf_clk_gate.sv`` are instantiated only at the
+top level, so their rows have no unit test and are judged by their top-level test alone.
+
+Rows that left the table
+------------------------
 
 .. list-table::
    :header-rows: 1
@@ -50,20 +156,588 @@ Rows that left the table:
      - Its line (the constant that held the map still before line jobs could change it) went
        when job completions began to change the map. Row 33 was drawn in its place
        (``draw.sh wear_lvl lzf-wear_lvl-2 data``).
+   * - 36, 67, 83
+     - read front end, flop
+     - No build: an inverted enumerated value (``~RS_FREE``, and ``~RESET_VALUE`` and ``~d`` in
+       ``lzf_reg``, which holds enumerated types in some units). Row 82 was drawn in the place
+       of row 36 (``draw.sh host_front lzf-host_front-2 control lzf_axi_rd.sv``). Row 83 was drawn
+       in the place of row 67 and did not build either.
    * - 3, 4
      - operation arbiter
      - Their lines (the free-macro condition and the picked job's LA) were rewritten when the
-       arbiter learned the maintenance grants. Rows 34 and 35 were drawn in their place. Every
-       statement of the new arbiter mentions control state, so the data draw found no line and
-       both new rows are control rows (``draw.sh op_arb lzf-op_arb-2 control`` and
+       arbiter learned the maintenance grants. Rows 34 and 35 were drawn in their place, both
+       control rows because no statement of the arbiter held a data line under the rules of
+       that time (``draw.sh op_arb lzf-op_arb-2 control`` and
        ``draw.sh op_arb lzf-op_arb-3 control``).
+
+Row 24 of the register file names a line in ``lzf_telemetry.sv``, because the telemetry counters
+moved into their own unit after it was drawn. Rows 33 and 75 are caught by the testbench of
+another unit than the one they were drawn for (the register testbench holds the wear leveler's
+register port, and the arbiter testbench the users of the slot's region).
 
 Results
 -------
 
-Every row in CI is killed by its unit test (``make mutants``): 30 of 30 in the run of the
-table as it stands, with the rows of the flip engine, the patrol, the power manager and the
-telemetry unit in it. One sequencer mutant (row 20,
-counting the even bit of cell 274 as a residual at t=2) survived its first run and was killed
-after a directed case was added to ``dv/tb/tb_pv.sv`` (two data cells and cell 274 stuck with a
-wrong even bit at t=2, which the code still corrects).
+``make mutants`` with three jobs ran the 75 rows in 355 s of wall-clock time, on a machine that
+other jobs kept loaded, and passed. Every unit test caught its row (68 rows, the six rows of the
+top module having no unit test and row 50 running its proof instead), and the top-level tests
+caught 72 rows, so 72 rows are killed. Row 50 is proven equivalent and rows 9 and 28 are waived.
+The run was not timed alone with one job per core. A row costs one unit test and one top-level
+test, which is stopped at its first failure, so the time falls about in proportion to the jobs.
+
+The first run of the table left 18 rows alive at the top level, and each was handled as follows.
+
+* Codec rows 15, 17, 18, 51, 53, 72 and 73 had been given ``rand_errors``, whose errors are bus
+  error bursts, not cell errors, so their lines were never reached. They now name
+  ``rand_damage``, whose correctable lines need the solver, and rows 15 and 49 name
+  ``mixed_decode`` for its back-to-back reads. The patrol, retirement, ladder and telemetry rows
+  11, 28, 31, 32, 59 and 60 moved the same way, to ``rand_map`` (retired slots under random
+  traffic), ``scrub_host_en_clear``, ``flip_visible_invisible`` and ``fill_ladder``.
+* Rows 20, 31, 49, 52 and 75 survived those tests too and got new top-level tests in
+  ``dv/tb/tb_top_tests_mut.svh``: ``even_pad_t2`` (cell 274 with a wrong even bit at t=2 is no
+  residual), ``resid_overflow_pop`` (the overflow flag of the residual log stays set until the
+  log is empty), ``even_error_t4_tail`` (a clean t=4 read is not counted as corrected, and an
+  error in the last t=4 check cell is corrected) and ``gap_move_wrap_t4`` (the move from
+  slot 32,768 reads in the format of region 31). Each passes on the RTL and kills its row.
+* Row 50 stops the sequence count of the decoder, which only the codec checker reads. Its proof
+  shows that no cell of ``lzf_line_dec`` reads the count.
+* Rows 9 and 28 are waived, with the reasons in ``waived.tsv``: the epoch one cycle longer, and
+  a region pass not spoiled by clearing HOST_EN. Their unit tests catch both, and each still
+  needs a top-level test.
+* Rows 36, 67 and 83 did not build and left the table.
+
+.. list-table:: Rows and verdicts of the last run
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Top-level test
+     - Unit test
+     - Top-level
+     - Row
+   * - 1
+     - ``lzf_line_buf.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 2
+     - ``lzf_axi_rd.sv``
+     - data
+     - ``retry_ladder``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 5
+     - ``lzf_macro_port.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 7
+     - ``lzf_line_enc.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 8
+     - ``lzf_line_enc.sv``
+     - data
+     - ``rand_errors``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 9
+     - ``lzf_read_ref.sv``
+     - control
+     - ``ref_buckets``
+     - CAUGHT
+     - SURVIVED
+     - WAIVED
+   * - 10
+     - ``lzf_read_ref.sv``
+     - data
+     - ``ref_buckets``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 11
+     - ``lzf_wear_lvl.sv``
+     - control
+     - ``rand_map``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 14
+     - ``lzf_regs_cfg.sv``
+     - data
+     - ``retry_ladder``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 15
+     - ``lzf_line_dec.sv``
+     - control
+     - ``mixed_decode``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 16
+     - ``lzf_dec_front.sv``
+     - data
+     - ``mixed_decode``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 17
+     - ``lzf_bch_chien.sv``
+     - control
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 18
+     - ``lzf_bch_bm.sv``
+     - data
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 19
+     - ``lzf_pv_seq.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 20
+     - ``lzf_pv_seq.sv``
+     - data
+     - ``even_pad_t2``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 21
+     - ``lzf_cur_sched.sv``
+     - control
+     - ``budget_stress``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 22
+     - ``lzf_cur_sched.sv``
+     - data
+     - ``budget_stress``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 23
+     - ``lzf_macro_port.sv``
+     - data
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 24
+     - ``lzf_telemetry.sv``
+     - control
+     - ``telemetry``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 25
+     - ``lzf_flip_eng.sv``
+     - control
+     - ``flip_random``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 26
+     - ``lzf_flip_eng.sv``
+     - data
+     - ``flip_random``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 27
+     - ``lzf_scrub.sv``
+     - control
+     - ``migrate_by_wear``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 28
+     - ``lzf_scrub.sv``
+     - data
+     - ``scrub_host_en_clear``
+     - CAUGHT
+     - SURVIVED
+     - WAIVED
+   * - 29
+     - ``lzf_pwr_mgr.sv``
+     - control
+     - ``sleep_wake_ar``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 30
+     - ``lzf_pwr_mgr.sv``
+     - data
+     - ``sleep_wake_ar``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 31
+     - ``lzf_telemetry.sv``
+     - control
+     - ``resid_overflow_pop``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 32
+     - ``lzf_telemetry.sv``
+     - data
+     - ``flip_visible_invisible``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 33
+     - ``lzf_wear_lvl.sv``
+     - data
+     - ``spare_ptr_restore_refused``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 34
+     - ``lzf_op_arb.sv``
+     - control
+     - ``read_flood``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 35
+     - ``lzf_op_arb.sv``
+     - control
+     - ``map_sync_hold``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 37
+     - ``lzf_axi_rd_pace.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 38
+     - ``lzf_axi_rd_pace.sv``
+     - data
+     - ``perf_corrected``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 39
+     - ``lzf_axi_rd_out.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 40
+     - ``lzf_axi_rd_out.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 41
+     - ``lzf_axi_wr.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 42
+     - ``lzf_axi_wr.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 43
+     - ``lzf_line_buf.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 44
+     - ``lzf_axi_burst.sv``
+     - control
+     - ``bad_burst``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 45
+     - ``lzf_axi_burst.sv``
+     - data
+     - ``bad_burst``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 46
+     - ``lzf_axi_beat.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 47
+     - ``lzf_axi_beat.sv``
+     - data
+     - ``wrap_combine``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 48
+     - ``lzf_op_arb.sv``
+     - data
+     - ``rand_map_moves``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 49
+     - ``lzf_dec_front.sv``
+     - control
+     - ``even_error_t4_tail``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 50
+     - ``lzf_line_dec.sv``
+     - data
+     - ``rand_errors``
+     - -
+     - -
+     - EQUIVALENT
+   * - 51
+     - ``lzf_bch_bm.sv``
+     - control
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 52
+     - ``lzf_bch_chien.sv``
+     - data
+     - ``even_error_t4_tail``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 53
+     - ``lzf_bch_pkg.sv``
+     - control
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 54
+     - ``lzf_bch_pkg.sv``
+     - data
+     - ``mixed_decode``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 55
+     - ``lzf_pv_job.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 56
+     - ``lzf_pv_job.sv``
+     - data
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 57
+     - ``lzf_pv_popcount.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 58
+     - ``lzf_pv_popcount.sv``
+     - data
+     - ``budget_stress``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 59
+     - ``lzf_pv_ladder.sv``
+     - control
+     - ``fill_ladder``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 60
+     - ``lzf_pv_ladder.sv``
+     - data
+     - ``fill_ladder``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 61
+     - ``lzf_maint_job.sv``
+     - control
+     - ``gap_move_walk``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 62
+     - ``lzf_maint_job.sv``
+     - data
+     - ``migrate_mixed``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 63
+     - ``lzf_regs.sv``
+     - control
+     - ``telemetry``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 64
+     - ``lzf_regs.sv``
+     - data
+     - ``telemetry``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 65
+     - ``lzf_regs_cfg.sv``
+     - control
+     - ``ref_buckets``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 66
+     - ``lzf_reg.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 68
+     - ``lzf_ram.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 69
+     - ``lzf_ram.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 70
+     - ``lzf_age_order.sv``
+     - control
+     - ``per_id_order``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 71
+     - ``lzf_age_order.sv``
+     - data
+     - ``per_id_order``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 72
+     - ``lzf_fifo.sv``
+     - control
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 73
+     - ``lzf_fifo.sv``
+     - data
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 74
+     - ``lzf_pkg.sv``
+     - control
+     - ``ladder_saturate``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 75
+     - ``lzf_pkg.sv``
+     - data
+     - ``gap_move_wrap_t4``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 76
+     - ``lzf_pcmc.sv``
+     - control
+     - ``sleep_wake_ar``
+     - none
+     - CAUGHT
+     - KILLED
+   * - 77
+     - ``lzf_pcmc.sv``
+     - data
+     - ``ref_buckets``
+     - none
+     - CAUGHT
+     - KILLED
+   * - 78
+     - ``lzf_rst_sync.sv``
+     - control
+     - ``reset_mid_traffic``
+     - none
+     - CAUGHT
+     - KILLED
+   * - 79
+     - ``lzf_rst_sync.sv``
+     - data
+     - ``smoke``
+     - none
+     - CAUGHT
+     - KILLED
+   * - 80
+     - ``lzf_clk_gate.sv``
+     - control
+     - ``rand_traffic``
+     - none
+     - CAUGHT
+     - KILLED
+   * - 81
+     - ``lzf_clk_gate.sv``
+     - data
+     - ``idle_activity``
+     - none
+     - CAUGHT
+     - KILLED
+   * - 82
+     - ``lzf_axi_rd.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
