@@ -5,9 +5,15 @@ Two units carry invariants that random simulation reaches only by luck: the curr
 which must never let more current flow than the budget arbiter granted, and the wear leveler,
 whose map from logical lines to rows must stay one-to-one whatever software loads into it and
 whatever gap moves and retirements the line jobs make. We prove both with SymbiYosys, on the unit
-RTL as it is, with a harness around each unit that plays its environment. ``make formal`` runs every proof through ``dv/formal/run.sh``, which fails unless
-every task ends in PASS. A bounded or undecided result is reported as such and never counts as a
-proof.
+RTL as it is, with a harness around each unit that plays its environment.
+
+``make formal`` runs every task of the ``.sby`` files in ``dv/formal`` through
+``dv/formal/run.sh``, four tasks at once (``FORMAL_JOBS``), and fails unless every task ends in
+PASS. Each task is also held to a wall-clock limit of 1,800 s (``FORMAL_TIMEOUT``), on top of the
+``timeout`` option in its ``.sby`` file. A bounded, undecided, failed or timed-out result, a task
+that leaves no status and a missing ``sby`` all fail the target. ``make ci`` runs ``formal`` beside
+the unit, top-level and mutant runs, so the proofs add no time of their own unless they are the
+longest job.
 
 The harnesses are ``dv/formal/lzf_cur_sched_formal.sv`` and ``dv/formal/lzf_wear_lvl_formal.sv``,
 and their tasks are in the ``.sby`` file beside each. The proof engines take immediate assertions

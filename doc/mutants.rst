@@ -185,7 +185,7 @@ caught 72 rows, so 72 rows are killed. Row 50 is proven equivalent and rows 9 an
 The run was not timed alone with one job per core. A row costs one unit test and one top-level
 test, which is stopped at its first failure, so the time falls about in proportion to the jobs.
 
-The first run of the table left 18 rows alive at the top level, and each was handled as follows.
+The first run of the table left 19 rows alive at the top level, and each was handled as follows.
 
 * Codec rows 15, 17, 18, 51, 53, 72 and 73 had been given ``rand_errors``, whose errors are bus
   error bursts, not cell errors, so their lines were never reached. They now name
@@ -193,7 +193,7 @@ The first run of the table left 18 rows alive at the top level, and each was han
   ``mixed_decode`` for its back-to-back reads. The patrol, retirement, ladder and telemetry rows
   11, 28, 31, 32, 59 and 60 moved the same way, to ``rand_map`` (retired slots under random
   traffic), ``scrub_host_en_clear``, ``flip_visible_invisible`` and ``fill_ladder``.
-* Rows 20, 31, 49, 52 and 75 survived those tests too and got new top-level tests in
+* Rows 20, 31, 49, 52 and 75 survived their tests and got new top-level tests in
   ``dv/tb/tb_top_tests_mut.svh``: ``even_pad_t2`` (cell 274 with a wrong even bit at t=2 is no
   residual), ``resid_overflow_pop`` (the overflow flag of the residual log stays set until the
   log is empty), ``even_error_t4_tail`` (a clean t=4 read is not counted as corrected, and an
