@@ -176,7 +176,14 @@ Results
 
 Run times are wall-clock times with one task at a time. The wear leveler times are from a later
 run that shared the machine with other jobs, in which the scheduler tasks took 731 s and 771 s, so
-they are upper figures. The cover task shows that the assumptions leave the interesting runs
+they are upper figures.
+
+The first ``make formal`` of CI's form (two tasks at once, on a machine whose load average stayed
+between 40 and 70 on eight cores) proved the wear leveler tasks in 42 s and 447 s, but both
+scheduler tasks hit the limit of 1,800 s and failed, so the target failed as it must. The tasks
+had used under four minutes of processor time between them by then. The proofs themselves did
+not change, so this is a figure of the machine's load, and CI should give the proofs cores of
+their own. The cover task shows that the assumptions leave the interesting runs
 possible: a phase that is reported done after at least two pulses, one of whose groups ended
 inside a chunk.
 
@@ -245,3 +252,13 @@ group accounting invariants also run in simulation, in ``lzf_cur_chk``.
 
 The simulation assertions count units in flight from the cycle a pulse is accepted to its done
 cycle, a wider window than pulse enable, so they are at least as strict.
+
+``lzf_cur_chk`` is bound in the sequencer testbench (``make test-pv``) and in every top-level test,
+``lzf_wear_lvl_chk`` in the arbiter and register testbenches (``make test-arb``,
+``make test-regs``) and in every top-level test, and ``lzf_formal_props_chk`` in the top-level
+tests only. The mutant run shows them firing. The scheduler rows 21 and 22 fail
+``a_request_drop_quiet``, ``a_phase_covered`` and ``a_pulse_once`` in ``test-pv`` and in
+``budget_stress``. The retirement row 11 fails ``a_xlate_model`` in ``test-arb`` and in
+``rand_map``, and the spare-pointer row 33 fails ``a_table_unique`` in ``test-regs`` and in
+``spare_ptr_restore_refused``. No mutant has made ``a_cur_progress`` fire, so its only evidence
+is the bound check above.
