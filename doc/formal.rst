@@ -257,8 +257,8 @@ cycle, a wider window than pulse enable, so they are at least as strict.
 ``lzf_wear_lvl_chk`` in the arbiter and register testbenches (``make test-arb``,
 ``make test-regs``) and in every top-level test, and ``lzf_formal_props_chk`` in the top-level
 tests only. The mutant run shows them firing. The scheduler rows 21 and 22 fail
-``a_request_drop_quiet``, ``a_phase_covered`` and ``a_pulse_once`` in ``test-pv`` and in
-``budget_stress``. The retirement row 11 fails ``a_xlate_model`` in ``test-arb`` and in
-``rand_map``, and the spare-pointer row 33 fails ``a_table_unique`` in ``test-regs`` and in
-``spare_ptr_restore_refused``. No mutant has made ``a_cur_progress`` fire, so its only evidence
+``a_request_drop_quiet`` and ``a_phase_covered`` in ``test-pv`` and in ``budget_stress`` (row 21
+also ``a_pulse_once`` in ``test-pv``). The retirement row 11 fails ``a_xlate_model`` in
+``test-arb`` and in ``rand_map``, and the spare-pointer row 33 fails ``a_table_unique`` in
+``test-regs`` and in ``spare_ptr_restore_refused``. No mutant has made ``a_cur_progress`` fire, so its only evidence
 is the bound check above.
