@@ -24,7 +24,7 @@ Table
    * - Column
      - Contents
    * - id
-     - Row number, never reused
+     - Row number, never reused (the header line ``# last row`` keeps the last one drawn)
    * - unit
      - Unit of ``dv/mutants/units.tsv`` the row was drawn for
    * - class
@@ -129,8 +129,8 @@ Every file of ``rtl/lzf_pcmc.f`` has a control row and a data row, with two exce
 ``lzf_codec_tables_pkg.sv`` holds only the generated constant tables of the codec.
 ``lzf_reg.sv`` has a control row but no data row: its only data statements are the loads of the
 reset value and of ``d``, whose only applicable operator is the inversion, and an inverted value
-does not build for the enumerated payloads that some units keep in it (rows 67 and 83). The
-files ``lzf_pcmc.sv``, ``lzf_rst_sync.sv`` and ``lzf_clk_gate.sv`` are instantiated only at the
+does not build for the enumerated payloads that some units keep in it (rows 67 and 83). It is
+listed in ``dv/mutants/no_rows.tsv``, which the per-file draw skips. The files ``lzf_pcmc.sv``, ``lzf_rst_sync.sv`` and ``lzf_clk_gate.sv`` are instantiated only at the
 top level, so their rows have no unit test and are judged by their top-level test alone.
 
 Rows that left the table

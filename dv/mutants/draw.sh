@@ -110,7 +110,8 @@ pool_of() {
   fi
 }
 
-last_id=$(grep -P -o '^[0-9]+(?=\t)' "$table" | sort -n | tail -n 1)
+# Row numbers are never reused: the table's header keeps the last one drawn
+last_id=$( (grep -P -o '^[0-9]+(?=\t)' "$table"; grep -P -o '^# last row: \K[0-9]+' "$table") | sort -n | tail -n 1)
 next_id=$(( ${last_id:-0} + 1 ))
 
 # Append one row drawn from the pool, with random streams named by the key
@@ -138,6 +139,11 @@ draw_row() {
   printf '%d\t%s\t%s\trtl/%s\t%d\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$f" "$n" "$old" "$new" \
     "$unit_test" "$top_test" >> "$table"
   echo "drew row $next_id: $class line $n of rtl/$f"
+  if grep -q '^# last row: ' "$table"; then
+    sed -i "s/^# last row: .*/# last row: $next_id/" "$table"
+  else
+    sed -i "1a # last row: $next_id" "$table"
+  fi
   next_id=$((next_id + 1))
 }
 
@@ -156,6 +162,10 @@ else
   for f in $files; do
     for class in control data; do
       if awk -F'\t' -v f="rtl/$f" -v c="$class" '$1 ~ /^[0-9]+$/ && $4 == f && $3 == c { found = 1 } END { exit !found }' "$table"; then
+        continue
+      fi
+      # Classes that a file cannot have, with the reason in no_rows.tsv
+      if awk -F'\t' -v f="$f" -v c="$class" '$1 == f && $2 == c { found = 1 } END { exit !found }' dv/mutants/no_rows.tsv; then
         continue
       fi
       pool=$(candidates_of "$f" | pool_of "$class")
