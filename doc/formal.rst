@@ -181,9 +181,11 @@ they are upper figures.
 The first ``make formal`` of CI's form (two tasks at once, on a machine whose load average stayed
 between 40 and 70 on eight cores) proved the wear leveler tasks in 42 s and 447 s, but both
 scheduler tasks hit the limit of 1,800 s and failed, so the target failed as it must. The tasks
-had used under four minutes of processor time between them by then. The proofs themselves did
-not change, so this is a figure of the machine's load, and CI should give the proofs cores of
-their own. The cover task shows that the assumptions leave the interesting runs
+had used under four minutes of processor time between them by then. Run again alone, two at
+once and with the limit raised to 2,700 s for the measurement, on the same loaded machine, the
+scheduler proof passed in 1,633 s and the cover task in 1,121 s (588 s of processor time). The
+proofs themselves did not change, so these are figures of the machine's load: the limit of
+1,800 s holds only when the proofs get cores of their own, and CI should give them that. The cover task shows that the assumptions leave the interesting runs
 possible: a phase that is reported done after at least two pulses, one of whose groups ended
 inside a chunk.
 
