@@ -14,11 +14,11 @@ VENV := $(BUILD)/venv
 UNIT_TESTS := regs codec front arb pv models pwr scrub
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
-# holds itself to a run-time limit. Coverage pulls in test-verilator, whose runs it measures.
-# Sign-off (signoff-ci) joins it once every unit runs at the top level.
+# holds itself to a run-time limit. Coverage pulls in test-verilator, whose runs it measures, and
+# the proofs run beside the tests.
 ci:
 	$(MAKE) -k lint elab test-py test-sw; first=$$?; \
-	  $(MAKE) -k -j4 test-units test-top coverage mutants formal; second=$$?; \
+	  $(MAKE) -k -j5 test-units test-top coverage mutants formal; second=$$?; \
 	  exit $$((first | second))
 
 .PHONY: ci signoff-ci mutants formal coverage coverage-report test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
@@ -79,9 +79,11 @@ test-top: $(VENV)/done
 test-long: $(VENV)/done
 	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/long_tests.txt 3
 
-# Deliberate test bugs of the units whose tests pass
+# Deliberate test bugs, each applied to a copy of the tree and run by its unit test and its
+# top-level test, one row per core
+MUTANT_JOBS ?= $(shell nproc)
 mutants:
-	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants 4
+	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_JOBS)
 
 # Every unit testbench and every top-level test under Verilator, in one build each that also
 # counts coverage. VJOBS runs at once (CI gives it every core).
@@ -104,9 +106,10 @@ signoff-ci:
 	$(MAKE) equiv EQUIV_WALL=900
 	$(MAKE) netlist-test NETLIST_TESTS="smoke:1 rand_traffic:1"
 
-# Proofs, outside CI until every unit runs at the top level
+# Proofs of the current scheduler and the wear leveler, every task at once
+FORMAL_JOBS ?= 4
 formal:
-	bash dv/formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(BUILD)/formal
 
 # Ordering models, outside CI
 model:

@@ -5,9 +5,15 @@ Two units carry invariants that random simulation reaches only by luck: the curr
 which must never let more current flow than the budget arbiter granted, and the wear leveler,
 whose map from logical lines to rows must stay one-to-one whatever software loads into it and
 whatever gap moves and retirements the line jobs make. We prove both with SymbiYosys, on the unit
-RTL as it is, with a harness around each unit that plays its environment. ``make formal`` runs every proof through ``dv/formal/run.sh``, which fails unless
-every task ends in PASS. A bounded or undecided result is reported as such and never counts as a
-proof.
+RTL as it is, with a harness around each unit that plays its environment.
+
+``make formal`` runs every task of the ``.sby`` files in ``dv/formal`` through
+``dv/formal/run.sh``, four tasks at once (``FORMAL_JOBS``), and fails unless every task ends in
+PASS. Each task is also held to a wall-clock limit of 1,800 s (``FORMAL_TIMEOUT``), on top of the
+``timeout`` option in its ``.sby`` file. A bounded, undecided, failed or timed-out result, a task
+that leaves no status and a missing ``sby`` all fail the target. ``make ci`` runs ``formal`` beside
+the unit, top-level and mutant runs, so the proofs add no time of their own unless they are the
+longest job.
 
 The harnesses are ``dv/formal/lzf_cur_sched_formal.sv`` and ``dv/formal/lzf_wear_lvl_formal.sv``,
 and their tasks are in the ``.sby`` file beside each. The proof engines take immediate assertions
@@ -170,7 +176,16 @@ Results
 
 Run times are wall-clock times with one task at a time. The wear leveler times are from a later
 run that shared the machine with other jobs, in which the scheduler tasks took 731 s and 771 s, so
-they are upper figures. The cover task shows that the assumptions leave the interesting runs
+they are upper figures.
+
+The first ``make formal`` of CI's form (two tasks at once, on a machine whose load average stayed
+between 40 and 70 on eight cores) proved the wear leveler tasks in 42 s and 447 s, but both
+scheduler tasks hit the limit of 1,800 s and failed, so the target failed as it must. The tasks
+had used under four minutes of processor time between them by then. Run again alone, two at
+once and with the limit raised to 2,700 s for the measurement, on the same loaded machine, the
+scheduler proof passed in 1,633 s and the cover task in 1,121 s (588 s of processor time). The
+proofs themselves did not change, so these are figures of the machine's load: the limit of
+1,800 s holds only when the proofs get cores of their own, and CI should give them that. The cover task shows that the assumptions leave the interesting runs
 possible: a phase that is reported done after at least two pulses, one of whose groups ended
 inside a chunk.
 
@@ -239,3 +254,13 @@ group accounting invariants also run in simulation, in ``lzf_cur_chk``.
 
 The simulation assertions count units in flight from the cycle a pulse is accepted to its done
 cycle, a wider window than pulse enable, so they are at least as strict.
+
+``lzf_cur_chk`` is bound in the sequencer testbench (``make test-pv``) and in every top-level test,
+``lzf_wear_lvl_chk`` in the arbiter and register testbenches (``make test-arb``,
+``make test-regs``) and in every top-level test, and ``lzf_formal_props_chk`` in the top-level
+tests only. The mutant run shows them firing. The scheduler rows 21 and 22 fail
+``a_request_drop_quiet`` and ``a_phase_covered`` in ``test-pv`` and in ``budget_stress`` (row 21
+also ``a_pulse_once`` in ``test-pv``). The retirement row 11 fails ``a_xlate_model`` in
+``test-arb`` and in ``rand_map``, and the spare-pointer row 33 fails ``a_table_unique`` in
+``test-regs`` and in ``spare_ptr_restore_refused``. No mutant has made ``a_cur_progress`` fire, so its only evidence
+is the bound check above.
