@@ -169,6 +169,17 @@ Rows that left the table
        control rows because no statement of the arbiter held a data line under the rules of
        that time (``draw.sh op_arb lzf-op_arb-2 control`` and
        ``draw.sh op_arb lzf-op_arb-3 control``).
+   * - 9
+     - read references
+     - Its line (the epoch tick from a compare with the shifted EPOCH_SHIFT) went when the tick
+       began to come from a decode of EPOCH_SHIFT. It was one of the two waived rows. Row 84 was
+       drawn in its place (``draw.sh read_ref lzf-read_ref-2 control lzf_read_ref.sv``).
+   * - 40
+     - read front end
+     - Its line (the R slot pick) went when R and B began to share one oldest-ready pick
+       (``lzf_oldest_pick``). Row 85 was drawn in its place
+       (``draw.sh host_front lzf-host_front-3 data lzf_axi_rd_out.sv``). Rows 86 and 87 are the
+       per-file draw of the new module.
 
 Row 24 of the register file names a line in ``lzf_telemetry.sv``, because the telemetry counters
 moved into their own unit after it was drawn. Rows 33 and 75 are caught by the testbench of
