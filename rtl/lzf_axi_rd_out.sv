@@ -82,7 +82,6 @@ module lzf_axi_rd_out
   logic r_err;
   logic r_valid;
   logic [LINE_OFFSET_W-1:0] r_offset;
-  logic [BEAT_BYTES-1:0] r_lanes;
   word_t r_store_word;
   word_t r_copy_word;
   word_t r_dec_word;
@@ -151,12 +150,15 @@ module lzf_axi_rd_out
         .lanes_o (slot_lanes[i])
     );
 
+    // R carries whole beats, so the byte lanes of a read are not used
+    logic unused_lanes;
+    assign unused_lanes = ^slot_lanes[i];
+
     assign slot_last[i] = (r_beat_q == slot_len_i[i]);
   end
 
   // The data path follows the read address, and the late pick only selects at its end
   assign r_offset = slot_offset[r_read_idx];
-  assign r_lanes = slot_lanes[r_read_idx];
 
   assign r_err = dec_pick ? (slot_err_i[dec_slot_i] || dec_fail_i) : slot_err_i[r_early_idx];
   assign r_store_word = store_rd_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
@@ -259,6 +261,6 @@ module lzf_axi_rd_out
   assign stage_lasts_o = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
 
   logic unused_out;
-  assign unused_out = ^{r_lanes, r_offset[BEAT_W-1:0], slot_older};
+  assign unused_out = ^{r_offset[BEAT_W-1:0], slot_older};
 
 endmodule
