@@ -180,6 +180,11 @@ Rows that left the table
        (``lzf_oldest_pick``). Row 85 was drawn in its place
        (``draw.sh host_front lzf-host_front-3 data lzf_axi_rd_out.sv``). Rows 86 and 87 are the
        per-file draw of the new module.
+   * - 85
+     - read front end
+     - It survived both tests because its line selected byte lanes that nothing read (R carries
+       whole beats). The select was removed from the RTL, so the line went. Row 88 was drawn in
+       its place (``draw.sh host_front lzf-host_front-4 data lzf_axi_rd_out.sv``).
 
 Row 24 of the register file names a line in ``lzf_telemetry.sv``, because the telemetry counters
 moved into their own unit after it was drawn. Rows 33 and 75 are caught by the testbench of
