@@ -770,13 +770,15 @@ task automatic test_rand_scrub_map_sync();
   end
 endtask
 
-// retry_after_move: the line of slot GAP-1 has aged so that it decodes only at ladder step 2. A
-// read of it senses step 0, and a whole-line write to another line arrives up to 9 cycles later
-// (every third round up to 39). Its program can then be granted between two attempts, and the
-// move that it makes due (GAP_INTERVAL 1) copies the line to the gap slot ahead of the retry. The
-// next attempt translates to the new row and must start again at step 0, which reads the fresh
-// copy clean, so the read returns the line. Rounds without a program between two attempts are
-// only counted, and each instance must see one.
+// retry_after_move: the line of slot GAP-1 has aged so that it decodes only at ladder step 2.
+// READ_RUN_LIMIT is 1, so one read may pass a ready program and one a ready move. A whole-line
+// write to another line is sent first and the read of the aged line up to 19 cycles later (every
+// third round up to 39). When the program is ready as the first attempt is granted, that attempt
+// passes it, the program goes, the second attempt passes the move that the program made due
+// (GAP_INTERVAL 1), and the move copies the line to the gap slot ahead of the third. That attempt
+// translates to the new row and must start again at step 0, which reads the fresh copy clean, so
+// the read returns the line. Rounds without a move between two attempts are only counted, and
+// each instance must see one.
 int corner_races[INSTANCES];
 
 task automatic retry_move_instance(input int inst, input int rounds);
@@ -784,6 +786,7 @@ task automatic retry_move_instance(input int inst, input int rounds);
   int trigger_row;
   corner_ladder(inst);
   move_setup(inst, inst == 0 ? 0 : 300, inst == 0 ? 500 : 7000, 1);
+  write_reg(inst, REG_ARB, 1);
   la_trigger = lzf_txn_slot_la(inst, inst == 0 ? 4000 : 11000);
   preload_line(inst, la_trigger, random_line());
   bring_up(inst);
@@ -793,11 +796,10 @@ task automatic retry_move_instance(input int inst, input int rounds);
     int gap = model_reg(inst, REG_GAP);
     int la = lzf_txn_slot_la(inst, gap - 1);
     int from;
-    int delay = round % 3 == 2 ? $urandom % 40 : $urandom % 10;
+    int delay = round % 3 == 2 ? $urandom % 40 : $urandom % 20;
     int trigger_first = -1;
     int move_first;
     int move_last;
-    int waited = 0;
     int steps_before[$];
     int steps_after[$];
     int steps_old_late[$];
@@ -811,15 +813,9 @@ task automatic retry_move_instance(input int inst, input int rounds);
     corner_aged_line(inst, la, 0, data, found);
     if (!found) return;
     from = maint_log[inst].size();
-    read = read_line(inst, 0, la);
-    while (waited < 2000) begin
-      corner_row_steps(inst, gap - 1, from, maint_log[inst].size(), steps_before);
-      if (steps_before.size() != 0) break;
-      @(posedge clk);
-      waited++;
-    end
-    wait_cycles(delay);
     write = write_line(inst, 1, la_trigger, random_line());
+    wait_cycles(delay);
+    read = read_line(inst, 0, la);
     axi[inst].wait_txn(read, MAINT_LIMIT);
     axi[inst].wait_txn(write, MAINT_LIMIT);
     wait_map_seq(inst, round + 1, what, moved);
