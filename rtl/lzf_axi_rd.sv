@@ -334,6 +334,14 @@ module lzf_axi_rd
   );
 
   // Read data store, one line per slot
+  // A line buffer hit is written to the free slot whenever the port is idle and an
+  // AR is offered, whether or not it is taken, so the write enable does not wait
+  // for the burst checks. A free slot is never read, and the slot that takes a
+  // sense AR has its whole line written again by the copy and the decode.
+  logic store_free_any;
+
+  assign store_free_any = |slot_free;
+
   always_comb begin
     store_wr_any  = 1'b1;
     store_wr_en   = '1;
@@ -347,7 +355,7 @@ module lzf_axi_rd
       store_wr_addr = stage_q.slot;
       store_wr_data = stage_line_q.data;
       store_wr_en   = stage_line_q.mask;
-    end else if (!hit_fire) begin
+    end else if (!(s_axi_arvalid && store_free_any)) begin
       store_wr_any = 1'b0;
     end
   end
@@ -606,7 +614,7 @@ module lzf_axi_rd
 
   // Seen only by the bound checker
   logic unused_observed;
-  assign unused_observed = ^{slot_blocked, r_valid, r_stage_ready, work_now, book_lost};
+  assign unused_observed = ^{slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire};
 
   // Exclusive access is served as a normal read and answered OKAY
   logic unused_rd;

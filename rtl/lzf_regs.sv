@@ -5,7 +5,7 @@
 // cycle, and the units that keep the map registers and region counters, which
 // see the forwarded word address and answer with read data and a hit. A write
 // to a unit register takes one wait state, in which we register the merged
-// word, so the units check and store it from a flop.
+// word and its address, so the units check and store it from flops.
 module lzf_regs
   import lzf_pkg::*;
 (
@@ -150,15 +150,32 @@ module lzf_regs
   assign unit_rdata_s0 = wl_reg_hit_i ? wl_reg_rdata_i : ref_reg_rdata_i;
   assign unit_wdata_s0 = (pwdata & strobe_mask_s0) | (unit_rdata_s0 & ~strobe_mask_s0);
 
-  // Unit write word, taken in the wait state
+  // Unit write word and address, taken in the wait state
+  // The address is held from a flop too, although APB keeps PADDR stable, so that
+  // the map unit's entry decode and refusal checks start the cycle from flops.
+  word_addr_t unit_addr_q;
+  logic unit_capture_s0;
+
+  assign unit_capture_s0 = wait_s0 & pwrite & unit_hit_s0;
+
   lzf_reg #(
       .T(word_t)
   ) u_unit_wdata (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (wait_s0 & pwrite & unit_hit_s0),
+      .en   (unit_capture_s0),
       .d    (unit_wdata_s0),
       .q    (unit_wdata_q)
+  );
+
+  lzf_reg #(
+      .T(word_addr_t)
+  ) u_unit_addr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (unit_capture_s0),
+      .d    (access_addr_s0),
+      .q    (unit_addr_q)
   );
 
   // Bus response
@@ -196,7 +213,7 @@ module lzf_regs
   assign reg_unit_addr_o = access_addr_s0;
   assign reg_unit_wr_o = '{
           write: access_write_s0 & unit_hit_s0 & !map_busy_s0,
-          addr: access_addr_s0,
+          addr: unit_addr_q,
           wdata: unit_wdata_q
       };
 

@@ -255,14 +255,29 @@ module lzf_telemetry
 
   // Residual totals, saturating
   counter_t [RESID_TOTALS-1:0] total_q;
-  counter_t [RESID_TOTALS-1:0] total_add;
+  logic [RESID_TOTALS-1:0][RESID_W-1:0] total_add;
   logic [RESID_TOTALS-1:0][COUNTER_W:0] total_sum;
 
-  assign total_add[TOTAL_ODD]  = counter_t'(pv_resid_event_i.odd_count);
-  assign total_add[TOTAL_EVEN] = counter_t'(pv_resid_event_i.even_count);
+  assign total_add[TOTAL_ODD]  = pv_resid_event_i.odd_count;
+  assign total_add[TOTAL_EVEN] = pv_resid_event_i.even_count;
+
+  // The count arrives late from the job, so only the low bits take it through an
+  // adder, and the high bits pick between their value and its increment, which
+  // is worked out from the flop.
+  localparam int unsigned TOTAL_HIGH_W = COUNTER_W - RESID_W;
+
+  typedef logic [RESID_W:0] total_low_t;
+  typedef logic [TOTAL_HIGH_W:0] total_high_t;
 
   for (genvar index = 0; index < RESID_TOTALS; index++) begin : g_total
-    assign total_sum[index] = {1'b0, total_q[index]} + {1'b0, total_add[index]};
+    total_low_t  low_sum;
+    total_high_t high_plain;
+    total_high_t high_carry;
+
+    assign low_sum = {1'b0, total_q[index][RESID_W-1:0]} + {1'b0, total_add[index]};
+    assign high_plain = {1'b0, total_q[index][COUNTER_W-1:RESID_W]};
+    assign high_carry = high_plain + 1'b1;
+    assign total_sum[index] = {low_sum[RESID_W] ? high_carry : high_plain, low_sum[RESID_W-1:0]};
 
     lzf_reg #(
         .T(counter_t)

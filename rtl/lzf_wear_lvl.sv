@@ -126,8 +126,8 @@ module lzf_wear_lvl
   // A valid retirement entry whose slot or spare another valid entry holds, or
   // whose spare has not been claimed yet, is refused, and so is a SPARE_PTR
   // that would hand out a spare a valid entry holds. The register file hands us
-  // the written word from a flop after a wait state, which leaves the cycle to
-  // these compares.
+  // the written word and its address from flops after a wait state, which leaves
+  // the cycle to these compares.
   slot_t gap_write;
   spare_ptr_t spare_ptr_write;
   logic spare_ptr_conflict;
