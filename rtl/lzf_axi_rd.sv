@@ -515,7 +515,11 @@ module lzf_axi_rd
   end
 
   // Slot taken by the AR, for the age order of the R pick
-  assign slot_take = slot_vec_t'(ar_fire) << free_idx;
+  // The free slot is decoded from flops, and the handshake gates it last
+  slot_vec_t free_onehot;
+
+  assign free_onehot = slot_vec_t'(1) << free_idx;
+  assign slot_take = free_onehot & {RD_SLOTS{ar_fire}};
 
   for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));

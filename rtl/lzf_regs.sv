@@ -168,6 +168,20 @@ module lzf_regs
       .q    (unit_wdata_q)
   );
 
+  // Unit write in its completion cycle, from the wait state. Any access clears
+  // it, so an access without a wait state never sees a stale one.
+  logic unit_write_q;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_unit_write (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wait_s0 | access_s0),
+      .d    (unit_capture_s0),
+      .q    (unit_write_q)
+  );
+
   lzf_reg #(
       .T(word_addr_t)
   ) u_unit_addr (
@@ -212,7 +226,7 @@ module lzf_regs
   // Forwarding to the units
   assign reg_unit_addr_o = access_addr_s0;
   assign reg_unit_wr_o = '{
-          write: access_write_s0 & unit_hit_s0 & !map_busy_s0,
+          write: access_write_s0 & unit_write_q & !busy_i,
           addr: unit_addr_q,
           wdata: unit_wdata_q
       };
