@@ -334,6 +334,14 @@ module lzf_axi_rd
   );
 
   // Read data store, one line per slot
+  // A line buffer hit is written to the free slot whenever the port is idle and an
+  // AR is offered, whether or not it is taken, so the write enable does not wait
+  // for the burst checks. A free slot is never read, and the slot that takes a
+  // sense AR has its whole line written again by the copy and the decode.
+  logic store_free_any;
+
+  assign store_free_any = |slot_free;
+
   always_comb begin
     store_wr_any  = 1'b1;
     store_wr_en   = '1;
@@ -347,7 +355,7 @@ module lzf_axi_rd
       store_wr_addr = stage_q.slot;
       store_wr_data = stage_line_q.data;
       store_wr_en   = stage_line_q.mask;
-    end else if (!hit_fire) begin
+    end else if (!(s_axi_arvalid && store_free_any)) begin
       store_wr_any = 1'b0;
     end
   end
@@ -507,7 +515,11 @@ module lzf_axi_rd
   end
 
   // Slot taken by the AR, for the age order of the R pick
-  assign slot_take = slot_vec_t'(ar_fire) << free_idx;
+  // The free slot is decoded from flops, and the handshake gates it last
+  slot_vec_t free_onehot;
+
+  assign free_onehot = slot_vec_t'(1) << free_idx;
+  assign slot_take = free_onehot & {RD_SLOTS{ar_fire}};
 
   for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));
@@ -606,7 +618,7 @@ module lzf_axi_rd
 
   // Seen only by the bound checker
   logic unused_observed;
-  assign unused_observed = ^{slot_blocked, r_valid, r_stage_ready, work_now, book_lost};
+  assign unused_observed = ^{slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire};
 
   // Exclusive access is served as a normal read and answered OKAY
   logic unused_rd;
