@@ -18,6 +18,11 @@ cd "$root"
 extra=""
 [ "$unit" = codec ] && extra="dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c"
 
+# The sequencer testbench is flattened into one C++ file of tens of megabytes, which the compiler
+# takes over an hour to optimize on one job, and minutes without optimization
+opt=-O1
+[ "$unit" = pv ] && opt=-O0
+
 mkdir -p "$obj"
 sources=$(grep -v '^[+-]' "dv/tb/$unit.f"; echo $extra dv/model/*.h dv/cov/coverage.vlt)
 stale=1
@@ -30,7 +35,7 @@ if [ $stale -eq 1 ]; then
   rm -f "$obj/Vtb_$unit"
   verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
     --coverage-line --coverage-user dv/cov/coverage.vlt --top-module "tb_$unit" -Mdir "$obj" \
-    -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
     -f "dv/tb/$unit.f" $extra > "$out/build.log" 2>&1 || {
     tail -n 30 "$out/build.log"
     echo "FAIL: unit $unit seed $seed (build)"
