@@ -713,6 +713,28 @@ module tb_top;
       apb[i].idle();
       axi[i].start();
     end
+    // A netlist turns an undriven AR field into an unknown ARREADY, because the ready decodes
+    // the address before ARVALID. Netlist runs drive the request fields to zero until the first
+    // request, as a real master drives some value.
+    if ($test$plusargs("NETLIST")) begin
+      for (int i = 0; i < INSTANCES; i++) begin
+        axi_vif[i].awid <= '0;
+        axi_vif[i].awaddr <= '0;
+        axi_vif[i].awlen <= '0;
+        axi_vif[i].awsize <= '0;
+        axi_vif[i].awburst <= '0;
+        axi_vif[i].awlock <= 1'b0;
+        axi_vif[i].wdata <= '0;
+        axi_vif[i].wstrb <= '0;
+        axi_vif[i].wlast <= 1'b0;
+        axi_vif[i].arid <= '0;
+        axi_vif[i].araddr <= '0;
+        axi_vif[i].arlen <= '0;
+        axi_vif[i].arsize <= '0;
+        axi_vif[i].arburst <= '0;
+        axi_vif[i].arlock <= 1'b0;
+      end
+    end
     repeat (4) @(posedge clk);
     mac_rst_n <= 1'b1;
     rst_n <= '1;
