@@ -14,21 +14,21 @@ if [ ! -f "${NETLIST:?}" ]; then
 fi
 mkdir -p "${OUT:?}"
 
-c_sources="dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c dv/model/lzf_macro.c
-  dv/model/lzf_macro_dpi.c dv/model/lzf_txn_model.c"
+# The same C models as the RTL run, without their own unit tests
+c_sources=$(ls dv/model/*.c | grep -v -E '/(test_[^/]*|[^/]*_test)\.c$' | tr '\n' ' ')
 
 # The netlist starts from x in four states; random_init draws two-state values in its place
 start_opt=""
 [ "$test_name" = random_init ] && start_opt=${RANDOM_INIT_OPT:?}
 
 # No specify blocks, so the cells have zero delay and no timing checks. The file list brings only
-# the packages that the testbench imports, so no checker is bound into the netlist.
+# the packages that the testbench imports and the port checker, so no checker of a unit is bound.
 started=$(date +%s)
 status=0
 ${SIM:?} -nospecify -f dv/tb/netlist.f \
   -v "${CELL_MODELS:?}/sg13g2_udp.v" -v "$CELL_MODELS/sg13g2_stdcell.v" "$NETLIST" \
   -f dv/tb/top.f $c_sources --c-include dv/model --top tb_top --seed "$seed" $start_opt \
-  +TEST="$test_name" +SEED="$seed" +OUT="$OUT" > "$OUT/run.log" 2>&1 || status=$?
+  +TEST="$test_name" +SEED="$seed" +OUT="$OUT" +NETLIST > "$OUT/run.log" 2>&1 || status=$?
 seconds=$(( $(date +%s) - started ))
 
 tail -n 3 "$OUT/run.log"
