@@ -1,5 +1,5 @@
-# Static timing of a netlist at one corner
-# Environment: NETLIST, TOP, SDC, CORNER (slow or fast), REPORT_DIR, and SPEF after layout
+# Static timing of the synthesized netlist at one corner, with ideal clocks
+# Environment: NETLIST, TOP, SDC, CORNER (slow or fast), REPORT_DIR
 
 set cell_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 set corner $::env(CORNER)
@@ -12,13 +12,6 @@ read_liberty $cell_dir/lib/[dict get $corner_libs $corner]
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
-
-# After layout the clock tree and the extracted wires are timed. Before it
-# the clocks are ideal and wires have no load.
-if {[info exists ::env(SPEF)] && $::env(SPEF) ne ""} {
-  set_propagated_clock [all_clocks]
-  read_spef $::env(SPEF)
-}
 
 # The reset tree is built by layout, so before layout the recovery and
 # removal checks (group asynchronous) are read apart from the data pins.

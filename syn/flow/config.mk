@@ -7,8 +7,24 @@ export PLATFORM = ihp-sg13g2
 export SYNTH_NETLIST_FILES = $(NETLIST)
 export SDC_FILE = $(SDC)
 
+# Setup is signed off at the slow corner and hold at the fast one
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# The reset reaches every flop and is buffered only by the repair after global placement, so
+# the repair and the timing-driven placement before it see data pins alone. The floorplan writes
+# the setting into its constraints, so it is restored before they are written.
+export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
+export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))all_pins.tcl
+export PRE_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))data_pins_only.tcl
+
+# Filler cells alone, because the decap cells break rule M1.b, and metal fill
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
+
+# Worst endpoints at each corner and the clock gate enables, beside the final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_corners.tcl

@@ -1,0 +1,2 @@
+# No recovery or removal checks while the reset net is unbuffered
+set ::sta_recovery_removal_checks_enabled 0
