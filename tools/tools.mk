@@ -55,32 +55,33 @@ synth:
 	python3 tools/synth_summary.py $(SYN_BUILD) > $(SYN_BUILD)/summary.txt; status=$$?; \
 	  cat $(SYN_BUILD)/summary.txt; exit $$status
 
-# Layout of a unit or of the whole top from its synthesized netlist under the stock flow, then
-# static timing of the routed netlist at the slow and fast corners
+# Layout of a unit or of the whole top from its synthesized netlist under the stock flow, at the
+# slow and fast corners, judged by pnr_check.py from the flow's own reports. The whole top takes
+# the netlist of make synth, whose stages also serve the equivalence check of the routed netlist.
 LAYPNR ?= $(shell command -v laypnr)
 PNR_UNIT ?= lzf_regs
+PNR_CORES ?= 4
 PNR_BUILD = $(BUILD)/syn/pnr/$(PNR_UNIT)
-PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/$(PNR_UNIT)/base
+PNR_NETLIST = $(if $(filter $(SYN_TOP),$(PNR_UNIT)),$(SYN_NETLIST),$(PNR_BUILD)/$(PNR_UNIT).v)
 
 .PHONY: pnr
-pnr:
+pnr: $(filter $(SYN_NETLIST),$(PNR_NETLIST))
 	@test -n "$(LAYPNR)" || { echo "missing tool: router (laypnr)"; exit 1; }
+	rm -rf $(addprefix $(PNR_BUILD)/,logs objects reports results)
 	mkdir -p $(PNR_BUILD)
-	$(SYNTH) tools/synth.tcl $(PNR_UNIT) $(RTL_F) $(SYN_SDC) $(PNR_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
-	  > $(PNR_BUILD)/synth.log 2>&1 \
-	  || { tail -n 20 $(PNR_BUILD)/synth.log; echo "FAIL synthesis of $(PNR_UNIT)"; exit 1; }
+	@if [ "$(PNR_NETLIST)" != "$(SYN_NETLIST)" ]; then \
+	  echo "synthesis of $(PNR_UNIT)"; \
+	  $(SYNTH) tools/synth.tcl $(PNR_UNIT) $(RTL_F) $(SYN_SDC) $(PNR_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
+	    > $(PNR_BUILD)/synth.log 2>&1 \
+	    || { tail -n 20 $(PNR_BUILD)/synth.log; echo "FAIL synthesis of $(PNR_UNIT)"; exit 1; }; \
+	fi
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/flow/config.mk) \
-	  OPENROAD_EXE=$(LAYPNR) DESIGN_NAME=$(PNR_UNIT) NETLIST=$(abspath $(PNR_BUILD)/$(PNR_UNIT).v) \
-	  SDC=$(abspath $(SYN_SDC)) WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(shell nproc) \
+	  OPENROAD_EXE=$(LAYPNR) DESIGN_NAME=$(PNR_UNIT) NETLIST=$(abspath $(PNR_NETLIST)) \
+	  SDC=$(abspath $(SYN_SDC)) WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_BUILD)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_BUILD)/flow.log; echo "FAIL layout of $(PNR_UNIT)"; exit 1; }
-	for corner in slow fast; do \
-	  NETLIST=$(PNR_RESULTS)/6_final.v SPEF=$(PNR_RESULTS)/6_final.spef TOP=$(PNR_UNIT) \
-	    SDC=$(SYN_SDC) CORNER=$$corner REPORT_DIR=$(PNR_BUILD) \
-	    $(STA) -exit syn/sta_corner.tcl > $(PNR_BUILD)/sta_$$corner.log 2>&1 \
-	    || { tail -n 20 $(PNR_BUILD)/sta_$$corner.log; echo "FAIL timing at $$corner"; exit 1; }; \
-	done
-	python3 tools/pnr_check.py $(PNR_BUILD) $(PNR_UNIT)
+	python3 tools/pnr_check.py $(PNR_BUILD) $(PNR_UNIT) > $(PNR_BUILD)/summary.txt; status=$$?; \
+	  cat $(PNR_BUILD)/summary.txt; exit $$status
 
 # Netlist for the sign-off steps below: synthesized again only if a source is newer. RTL_F is set
 # after this file is read, so the sources are expanded a second time.
