@@ -94,6 +94,8 @@ def clock_tree(cells, loads, net):
         for current in wave:
             for name, pin in loads.get(current, []):
                 cell, pins = cells[name]
+                if "antenna" in cell:
+                    continue
                 if re.match(r"sg13g2_(buf|inv)_", cell):
                     buffers += 1
                     next_wave.append(pins.get("X", pins.get("Y")))

@@ -128,11 +128,18 @@ equiv: $(SIGNOFF_FILE)
 	  status=$$?; tail -n 3 $(EQUIV_IN_BUILD)/run.log; \
 	  python3 $(CURDIR)/tools/equiv_summary.py $(EQUIV_IN_BUILD)/report.json $$status
 
-# Top-level tests on the synthesized netlist with the kit's cell models and no timing. The
-# netlist's flops start at x and the reset is applied by the testbench. random_init starts the
-# netlist from random two-state values.
+# Top-level tests on the synthesized or routed netlist with the kit's cell models and no timing.
+# The netlist's flops start at x and the reset is applied by the testbench, and a checker bound
+# to the netlist's ports fails a run whose control outputs are unknown after reset. random_init
+# starts the netlist from random two-state values.
 CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
-NETLIST_TESTS ?= smoke:1 rand_traffic:1 rand_traffic:2 random_init:1 random_init:2
+# The feature tests below take seconds on a netlist, random_init about three minutes each.
+NETLIST_FEATURE_TESTS = flip_visible_invisible:1 sleep_wake_ar:1 scrub_patrol:1
+ifeq ($(SIGNOFF_NETLIST),routed)
+NETLIST_TESTS ?= smoke:1 rand_traffic:1 $(NETLIST_FEATURE_TESTS)
+else
+NETLIST_TESTS ?= smoke:1 rand_traffic:1 rand_traffic:2 $(NETLIST_FEATURE_TESTS) random_init:1 random_init:2
+endif
 
 .PHONY: netlist-test
 netlist-test: $(SIGNOFF_FILE)
