@@ -177,10 +177,12 @@ def main():
                     failures.append(f"clock gate enable {end} fails {check} at the {corner} corner")
         for title in ("setup slow worst path", "hold fast worst path"):
             lines = found.get(title, [])
-            named = [line for line in lines if line.startswith(("Startpoint:", "Endpoint:"))]
-            if len(named) != 2:
+            named = [line.split(": ", 1)[1] for line in lines
+                     if line.startswith(("Startpoint:", "Endpoint:", "Path Group:"))]
+            if not named or len(named) % 3:
                 raise ReportError(f"missing or unparsed section '{title}'")
-            print(f"{title}: " + ", ".join(line.split(": ", 1)[1] for line in named))
+            for start, end, group in zip(named[0::3], named[1::3], named[2::3]):
+                print(f"{title}, group {group}: {start} to {end}")
 
         # Cells and clock trees of the routed netlist
         cells, loads = read_netlist(results / "6_final.v")
