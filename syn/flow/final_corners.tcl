@@ -1,7 +1,6 @@
 # Worst endpoints at each corner, and the enable checks of the clock gates
 set corner_report $::env(REPORTS_DIR)/6_finish_corners.rpt
-set gates [get_cells -hierarchical -filter "ref_name =~ sg13g2_*lgcp*"]
-set gate_enables [get_pins -of_objects $gates -filter "direction == input && name == GATE"]
+set gates [get_cells -quiet -hierarchical -filter "ref_name =~ sg13g2_*lgcp*"]
 
 proc corner_section {file title} {
   set channel [open $file a]
@@ -16,8 +15,10 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -group_path_count 5 -format end -digits 3 \
       >> $corner_report
     corner_section $corner_report "$check $corner clock gate enables ([llength $gates] gates)"
-    report_checks -path_delay $delay -corner $corner -to $gate_enables -group_path_count 100 \
-      -format end -digits 3 >> $corner_report
+    if {[llength $gates] > 0} {
+      report_checks -path_delay $delay -corner $corner -to [get_pins -of_objects $gates -filter \
+        "name == GATE"] -group_path_count 100 -format end -digits 3 >> $corner_report
+    }
   }
 }
 
