@@ -11,6 +11,10 @@ export SDC_FILE = $(SDC)
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# Repair sizes and buffers but keeps the netlist's logic and pin order. Rebuilt cones left the
+# equivalence check of the routed netlist without an answer after an hour.
+export SKIP_PIN_SWAP = 1
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
