@@ -15,10 +15,10 @@ UNIT_TESTS := regs codec front arb pv models pwr scrub
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
 # holds itself to a run-time limit. Coverage pulls in test-verilator, whose runs it measures, and
-# the proofs run beside the tests.
+# the proofs and the sign-off of the synthesized netlist run beside the tests.
 ci:
 	$(MAKE) -k lint elab test-py test-sw; first=$$?; \
-	  $(MAKE) -k -j5 test-units test-top coverage mutants formal; second=$$?; \
+	  $(MAKE) -k -j6 test-units test-top coverage mutants formal signoff-ci; second=$$?; \
 	  exit $$((first | second))
 
 .PHONY: ci signoff-ci mutants formal coverage coverage-report test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
