@@ -107,8 +107,9 @@ The register file forwards the word address of every APB cycle (``reg_unit_addr_
 unit answers with its combinational read data and a hit for its own addresses. A write to a unit
 register gets one wait state. In the setup phase the hit pulls ``pready`` low for the first
 access cycle, in which the register file merges the write data under PSTRB with the unit's read
-data and stores the word in a flop. In the second access cycle it raises the write strobe of
-``reg_unit_wr_o`` with that word, so a unit writes whole words and its checks start at a flop.
+data and stores the word, the word address and a unit-write flag in flops. In the second access
+cycle it raises the write strobe of ``reg_unit_wr_o`` with that word and address, so a unit
+writes whole words and its decode and checks start at flops rather than at PADDR.
 The wear leveler compares the word with the 64 retirement entries and with SPARE_PTR in that
 cycle, and answers a duplicate entry, a valid spare at or above SPARE_PTR or a SPARE_PTR at or
 below a valid spare, like a write while ``HOST_EN`` is set, with its write error. It stores a GAP
