@@ -682,6 +682,7 @@ module tb_top;
   `include "tb_top_tests_maint.svh"
   `include "tb_top_tests_power.svh"
   `include "tb_top_tests_retry.svh"
+  `include "tb_top_tests_power2.svh"
 
   task automatic finish_test();
     for (int k = 0; k < lzf_txn_cover(0); k++) cover_hit("read.byte_from_open_write");

@@ -3285,6 +3285,7 @@ task automatic run_test(input string name);
       if (!found) run_maint_test(name, found);
       if (!found) run_power_test(name, found);
       if (!found) run_retry_test(name, found);
+      if (!found) run_power2_test(name, found);
       if (!found) report_error($sformatf("unknown test %s", name));
     end
   endcase
