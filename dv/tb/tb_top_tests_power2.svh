@@ -127,11 +127,12 @@ function automatic int unsigned pwr2_stall_windows(input int inst);
 endfunction
 
 // Power-down must rise within SLEEP_IDLE and the entry slack of the later of the last activity
-// and the CTRL write
-task automatic pwr2_check_entry(input int inst, input string what);
+// and the CTRL write. A job that ends without a B response is still running after its last
+// command, for the decode of its verify and its completion, which job_tail allows for.
+task automatic pwr2_check_entry(input int inst, input string what, input int job_tail = 0);
   longint unsigned from;
   from = pwr_last_busy[inst] > pwr_ctrl_written[inst] ? pwr_last_busy[inst] : pwr_ctrl_written[inst];
-  if (pwr_down_rise[inst] > from + pwr_sleep_idle[inst] + PWR_ENTRY_SLACK) begin
+  if (pwr_down_rise[inst] > from + pwr_sleep_idle[inst] + PWR_ENTRY_SLACK + job_tail) begin
     report_error($sformatf("instance %0d: %s: power-down %0d cycles after the block fell quiet, SLEEP_IDLE %0d",
                            inst, what, pwr_down_rise[inst] - from, pwr_sleep_idle[inst]));
   end
@@ -482,7 +483,7 @@ task automatic sleep_patrol_instance(input int inst);
   requested = cycle;
   pwr_wait_down(inst, 20000, "sleep_during_patrol", seen);
   if (!seen) return;
-  pwr2_check_entry(inst, "sleep_during_patrol");
+  pwr2_check_entry(inst, "sleep_during_patrol", t_sense + 13);
 
   // The corner: the save programmed the gap row after the request, and the restore followed;
   // both ended before power-down rose
