@@ -639,9 +639,13 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
        REWRITE set by the finished save, no restore until ``HOST_EN`` is set, then the restore
      - S3
    * - scrub_host_latency
-     - 200 reads of clean lines at random times while the patrol runs (``SCRUB_IDLE`` 4)
+     - 200 reads of clean lines at random times while the patrol runs (``SCRUB_IDLE`` 4), then
+       ``REFRESH_BITS`` 1 with one corrected bit in lines ahead of the patrol and a read 0 to 160
+       cycles after each save's first pulse on the gap row
      - first beat within tSENSE+5 of the handshake; AR accepted within tSENSE+40 cycles of
-       ARVALID, also behind a patrol visit of a t=2 line (at least 10 such reads)
+       ARVALID, also behind a patrol visit of a t=2 line (at least 10 such reads); behind a save
+       the read's sense is the first command after the save's last verify sense (cycle c), the
+       handshake by c+tSENSE+13 and the first beat by c+2 tSENSE+18 (at least 12 such reads)
      -
    * - migrate_mixed
      - region 0 named for migration; lines at t=2 and an uncorrectable line; midway through the
@@ -655,6 +659,23 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
        patrol is in region 0
      - REGION1 set to FORMAT and MIGRATE in one map change, the next program at t=4, the region
        migrated by the patrol (2,048 map changes in all), region 0 untouched
+     -
+   * - migrate_off
+     - ``MIGRATE_WEAR`` 4 (instance 0) and 7 (instance 1), wear thresholds 0x10, 0x20 and 0x40,
+       PCOUNT1 0x3A; twelve programs in region 1 with the patrol running; then software names
+       region 1 and the patrol passes it
+     - REGION1 0, ``MAP_SEQ`` 0, no MIGRATE_DONE and the lines at t=2 while PCOUNT1 counts past
+       WEAR_THRESH2; after the naming the next program at t=4, MIGRATE cleared with
+       MIGRATE_DONE, every line at t=4 and read back, region 31 worn by the saves still at t=2,
+       map scan
+     -
+   * - read_behind_move
+     - ``GAP_INTERVAL`` 1, GAP 40; 24 whole-line writes per controller, each with a read of a
+       clean line 0 to 240 cycles after the write's first pulse
+     - the read's sense is the first command after the program's last verify sense (cycle c) and
+       comes before the move; handshake by c+tSENSE+13, first beat by c+2 tSENSE+18 and within
+       tSENSE+5 of the handshake; at least a third of the reads behind the program; START and
+       GAP after each move, map scan
      -
    * - rewrite_reset
      - ``MAP_SYNC``, ``REFRESH_BITS`` 2; reset after the save of slot 3 before ``MAP_ACK``; reset in
@@ -732,6 +753,11 @@ command, a pulse or a current request) and checks:
   the test gives ready back early (``set_pwrup_ready``);
 * it falls in the instant of a reset.
 
+The tests of ``tb_top_tests_power2.svh`` add the power-up wait rule at the port. From f, the first
+cycle with ``mac_power_down`` low after a power-down (or the cycle after the first with ``rst_n``
+high after a reset), to u + 1, where u is the first cycle at or after f + T_PWRUP with
+``mac_ready`` high, ``mac_cmd_valid`` must be low in every cycle.
+
 .. list-table:: Power state tests
    :header-rows: 1
    :widths: 18 42 40
@@ -771,6 +797,42 @@ command, a pulse or a current request) and checks:
      - each controller reset in light sleep and while powered down, with a non-default map
      - as reset_mid_traffic: an AR and an AW valid in the first cycle after the reset get
        SLVERR, the map is restored and every line reads back
+   * - power_down_mac_ready_early
+     - SLEEP_IDLE 20; twelve power-downs with T_PWRUP 16, 40, 24, 8, 60 and 16 and the macro
+       ready after 3, 1, 10, 2, 5 and 0 cycles; a wake by AR, by AW or by clearing PD_EN, then
+       twelve random requests
+     - the power-up wait rule below, the macro ready early in every wait, the first command at
+       least T_PWRUP + 2 cycles after the fall
+   * - mac_ready_power_down
+     - SLEEP_IDLE 24; the macro drops ready for up to 20 cycles at random while idle (25% a
+       cycle, 100% across half of the wakes); ten rounds of traffic, power-down and a wake by AR
+       or AW
+     - entry within SLEEP_IDLE plus 8 cycles of the last activity; the power-up wait rule; at
+       least one entry with ready low in the idle window before it and one wait that ready
+       stretched past T_PWRUP
+   * - mac_ready_reset
+     - non-default map, random traffic; three resets per controller, each asserted inside a
+       ready-low window of the macro, with windows of up to 30 cycles across the power-up wait
+     - the power-up wait rule from the first cycle after reset; every reset with ready low and at
+       least one wait stretched past T_PWRUP; the map restored and every line read back
+   * - sleep_during_fill
+     - half-line writes with random strobes; SLEEP_EN and PD_EN set as the fill read is taken;
+       SLEEP_IDLE 40, 16, 120 and 64
+     - the request before the program's first pulse; B OKAY, power-down after it within
+       SLEEP_IDLE plus 8 cycles; the merged line read back after the wake
+   * - sleep_during_patrol
+     - ``REFRESH_BITS`` 1, slot 6 with one corrected bit; SLEEP_EN and PD_EN set (and
+       ``SCRUB_IDLE`` raised to 600) as the patrol senses slot 6
+     - save pulses on the gap row after the request and the restore before power-down, which
+       comes within SLEEP_IDLE plus tSENSE+21 cycles of the restore's last command;
+       REWRITE.VALID clear and ``MAP_SEQ`` 2 while asleep; slot 6 clean, lines read back, map
+       scan
+   * - sleep_during_map_hold
+     - ``MAP_SYNC`` with ``MAP_ACK`` one ahead; two whole-line writes and a half-line write,
+       then SLEEP_EN and PD_EN and a read of another line
+     - STATUS BUSY and MAP_HOLD at the request, the read served, no B and no power-down over
+       4 SLEEP_IDLE + 100 cycles; after ``MAP_ACK`` every B OKAY, power-down, the lines read
+       back after the wake
    * - idle_activity
      - (above) rerun as the clock gates land
      -
