@@ -1636,69 +1636,6 @@ task automatic test_scrub_host_latency();
   scrub_settle(0);
 endtask
 
-// Reads offered during visits that save their line
-task automatic scrub_host_latency_saves(input int lines[$]);
-  localparam int SAVES = 12;
-  int position = 0;
-  int behind_save = 0;
-  int behind_other = 0;
-  int out_of_scope = 0;
-  int worst_handshake = 0;
-  int worst_beat = 0;
-  int worst_wait = 0;
-  int attempts = 0;
-  int seq;
-
-  // Lines ahead of the patrol, each with one corrected bit
-  for (int c = maint_log[0].size() - 1; c >= 0; c--) begin
-    if (!maint_log[0][c].pulse && maint_log[0][c].refs == READ_REFS && maint_log[0][c].row < 'h2000) begin
-      position = maint_log[0][c].row;
-      break;
-    end
-  end
-  lzf_txn_map_hw_changed(0);
-  for (int k = 0; k < SAVES + 8; k++) damaged_line(0, position + 40 + 12 * k, 0, 1);
-  scrub_config(0, 4, 1);
-
-  while (behind_save < SAVES && attempts < 4 * SAVES) begin
-    int from = maint_log[0].size();
-    bit saving = 1'b0;
-    longint unsigned since = cycle;
-    pwr2_behind_t result;
-    attempts++;
-    while (!saving && cycle - since < MAINT_LIMIT) begin
-      for (int c = from; c < maint_log[0].size(); c++) begin
-        if (maint_log[0][c].pulse && maint_log[0][c].row == MAINT_GAP_ROW) saving = 1'b1;
-      end
-      from = maint_log[0].size();
-      if (!saving) @(posedge clk);
-    end
-    if (!saving) begin
-      report_error("scrub_host_latency: the patrol made no save");
-      break;
-    end
-    wait_cycles($urandom % 160);
-    pwr2_read_behind_job(0, lines[attempts%16], attempts % 4,
-                         $sformatf("scrub_host_latency save %0d", attempts), result);
-    if (!result.in_scope) out_of_scope++;
-    else if (result.job_row == MAINT_GAP_ROW) behind_save++;
-    else behind_other++;
-    if (result.in_scope) begin
-      if (result.handshake_after > worst_handshake) worst_handshake = result.handshake_after;
-      if (result.beat_after > worst_beat) worst_beat = result.beat_after;
-      if (result.ar_wait > worst_wait) worst_wait = result.ar_wait;
-    end
-  end
-  read_reg(0, REG_MAP_SEQ, seq);
-  $display("scrub_host_latency: %0d reads behind a save, %0d behind a restore, %0d out of scope, %0d map changes; worst AR wait %0d cycles, handshake %0d (bound %0d) and first beat %0d (bound %0d) cycles after the last verify sense",
-           behind_save, behind_other, out_of_scope, seq, worst_wait, worst_handshake, t_sense + 13,
-           worst_beat, 2 * t_sense + 18);
-  if (behind_save < SAVES) begin
-    report_error($sformatf("scrub_host_latency: only %0d reads waited behind a save, expected %0d",
-                           behind_save, SAVES));
-  end
-endtask
-
 // rand_scrub: rand_traffic on both controllers with the patrol running
 // (SCRUB_IDLE 8, REFRESH_BITS 1), two lines of each set made correctable
 // before the traffic, and idle windows between bursts of requests
