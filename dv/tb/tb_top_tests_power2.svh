@@ -313,9 +313,11 @@ task automatic ready_reset_instance(input int inst, input int resets);
     set_abort_allowed(inst, 1'b1);
     reset_assert(inst);
     pwr2_ready_stalls(inst, 100, 30);
+    // A wait statement on the forked copy of inst stops the Verilator build at run time, so the
+    // release is polled
     fork
       begin
-        wait (rst_n[inst] === 1'b1);
+        while (rst_n[inst] !== 1'b1) @(posedge clk);
         wait_cycles(PWR_T_PWRUP_RESET + 6);
         pwr2_ready_stalls(inst, 20, 12);
       end
