@@ -313,8 +313,8 @@ task automatic ready_reset_instance(input int inst, input int resets);
     set_abort_allowed(inst, 1'b1);
     reset_assert(inst);
     pwr2_ready_stalls(inst, 100, 30);
-    // A wait statement on the forked copy of inst stops the Verilator build at run time, so the
-    // release is polled
+    // Poll the release. The Verilator build dereferences a null pointer at start-up when a wait
+    // statement in a forked block reads a task argument.
     fork
       begin
         while (rst_n[inst] !== 1'b1) @(posedge clk);
