@@ -1574,7 +1574,11 @@ endtask
 // offered while a visit holds the macro waits for that visit only: its AR
 // is accepted within tSENSE+40 cycles of ARVALID (the specification's bound
 // for a visit of a t=2 line that does not rewrite), and its first beat
-// comes within tSENSE+5 of the handshake like any clean read.
+// comes within tSENSE+5 of the handshake like any clean read. Then, with
+// REFRESH_BITS 1 and lines ahead of the patrol given one corrected bit, reads
+// are offered during the saves: each waits for the save alone and goes
+// before its restore, with its AR accepted within tSENSE+13 cycles of the
+// save's last verify sense.
 task automatic test_scrub_host_latency();
   int lines[$];
   int during = 0;
@@ -1628,6 +1632,7 @@ task automatic test_scrub_host_latency();
   $display("scrub_host_latency: %0d reads offered during a patrol sense, longest AR wait %0d cycles",
            during, worst_wait);
   if (during < 10) report_error($sformatf("only %0d reads met a patrol sense", during));
+  scrub_host_latency_saves(lines);
   scrub_settle(0);
 endtask
 
