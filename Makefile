@@ -106,10 +106,13 @@ signoff-ci:
 	$(MAKE) equiv EQUIV_WALL=900
 	$(MAKE) netlist-test NETLIST_TESTS="smoke:1 rand_traffic:1"
 
-# Proofs of the current scheduler and the wear leveler, every task at once
+# Proofs of the current scheduler and the wear leveler, every task at once. Each task is held to
+# FORMAL_TIMEOUT seconds of wall time and fails past it. In CI the proofs share the cores with the
+# test runs, where the scheduler's induction has taken up to 1,633 s.
 FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 3000
 formal:
-	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash dv/formal/run.sh $(BUILD)/formal
 
 # Ordering models, outside CI
 model:

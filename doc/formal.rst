@@ -9,8 +9,9 @@ RTL as it is, with a harness around each unit that plays its environment.
 
 ``make formal`` runs every task of the ``.sby`` files in ``dv/formal`` through
 ``dv/formal/run.sh``, four tasks at once (``FORMAL_JOBS``), and fails unless every task ends in
-PASS. Each task is also held to a wall-clock limit of 1,800 s (``FORMAL_TIMEOUT``), on top of the
-``timeout`` option in its ``.sby`` file. A bounded, undecided, failed or timed-out result, a task
+PASS. Each task is also held to a wall-clock limit of 3,000 s (``FORMAL_TIMEOUT``), on top of the
+same ``timeout`` option in its ``.sby`` file. The limit leaves room for the scheduler's induction,
+which took up to 1,633 s while it shared the cores with the test runs. A bounded, undecided, failed or timed-out result, a task
 that leaves no status and a missing ``sby`` all fail the target. ``make ci`` runs ``formal`` beside
 the unit, top-level and mutant runs, so the proofs add no time of their own unless they are the
 longest job.

@@ -5,10 +5,10 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
-prove: timeout 1800
+prove: timeout 3000
 cover: mode cover
 cover: depth 40
-cover: timeout 1800
+cover: timeout 3000
 
 [engines]
 prove: smtbmc bitwuzla

@@ -5,10 +5,10 @@ map
 [options]
 table: mode prove
 table: depth 2
-table: timeout 1800
+table: timeout 3000
 map: mode prove
 map: depth 2
-map: timeout 1800
+map: timeout 3000
 
 [engines]
 table: smtbmc yices

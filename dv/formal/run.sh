@@ -2,7 +2,7 @@
 # Runs the proofs of dv/formal (all, or the .sby names given) into the build folder given, several
 # tasks at once; fails unless each task ends in PASS within its time limit
 # FORMAL_JOBS sets the number of tasks at once (default 4), FORMAL_TIMEOUT the limit of each task in
-# seconds (default 1800)
+# seconds (default 3000)
 set -u
 
 if [ $# -lt 1 ]; then
@@ -16,7 +16,7 @@ mkdir -p "$build" || exit 2
 build="$(cd "$build" && pwd)"
 shift
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-1800}
+limit=${FORMAL_TIMEOUT:-3000}
 
 # Yosys's ABC hangs on a long TMPDIR
 export TMPDIR=/tmp
