@@ -209,6 +209,9 @@ static void clamp_fields(uint32_t *regs, int addr) {
     case REG_GAP:
       *reg = clamp_field(*reg, 0, 16, 0, LZF_TXN_GAP_RESET);
       break;
+    case REG_SPARE_PTR:
+      *reg = clamp_field(*reg, 0, 7, 0, 64);
+      break;
     default:
       break;
   }
