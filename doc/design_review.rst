@@ -128,11 +128,11 @@ also on the known-issues list.
      - medium
      - LA + START is registered at acceptance, reference codes are kept per region from
        registered buckets, and a translation stage may be added if synthesis needs it.
-     - make synth and make pnr (syn/README.rst). At commit ``57776c9`` the grant path from the
-       registered LA + START sum meets in the netlist as written (every macro port endpoint at
-       +1.366 ns or more), but the path into that sum register, through the line buffer's job
-       pick, misses by 1.385 ns (known issue). After layout the grant path met with 1.677 ns to
-       spare, on the RTL before the maintenance units, and the current RTL has not been laid out.
+     - make synth and make pnr (syn/README.rst). A program job's LA + START is now held per
+       line-buffer entry, so the sum register no longer waits for the job pick. On the release
+       RTL (``c973ddc``) the netlist as written meets with +0.439 ns, the grant path into the
+       macro port and the sequencer among the paths that meet, and the layout meets with
+       +0.269 ns of setup slack at the slow corner.
    * - S1
      - The patrol clears a region's age after one pass without rewriting its lines, so old data
        look fresh from then on and never reach the refresh threshold again.
