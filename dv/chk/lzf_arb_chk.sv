@@ -210,11 +210,18 @@ module lzf_arb_chk
   // and move included, unless reads have used up their turn. It then gets
   // the first decision cycle in which the macro port and the decoder can take
   // it, so it waits for that one job only.
+  //
+  // Both rules hold only while the read still asks for the macro. Its request
+  // drops when the read turns into a line-buffer hit (a write filled its line)
+  // or R has no room, and the flag below clears only a cycle later, so the
+  // request of the current cycle is part of each rule.
   logic job_ends;
   logic read_behind_job_q;
+  logic read_behind_job;
   logic grant_cycle_q;
 
   assign job_ends = held_q && pv_arb_done_i;
+  assign read_behind_job = read_behind_job_q && rd_arb_sense_i.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,12 +239,12 @@ module lzf_arb_chk
 
   a_read_before_next_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (read_behind_job_q && other_take) |-> !read_turn)
+      (read_behind_job && other_take) |-> !read_turn)
   else $error("job granted ahead of a read that waited for the job before it");
 
   a_read_after_job_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (read_behind_job_q && read_turn && !rd_arb_retry_i.valid && mp_arb_issue_ok_i
+      (read_behind_job && read_turn && !rd_arb_retry_i.valid && mp_arb_issue_ok_i
        && dec_arb_ready_i && !held_q && !grant_cycle_q) |-> read_take)
   else $error("read that waited for a line job not granted in the first free cycle");
 
