@@ -118,8 +118,10 @@ Results
 -------
 
 Points hit of total per RTL file, over every top-level test of the list and every unit
-testbench, with the excluded points left out. Every file and the total are above 90% of their
-line and branch points, and ``make coverage`` passes.
+testbench, with the excluded points left out, on the release RTL (commit ``c973ddc``). The data
+are those of the CI run of ``make ci`` at commit ``938a9ec``, judged with the exclusions of this
+commit. Every file and the total are above 90% of their line and branch points. ``lzf_pcmc.sv``
+holds only instances and wires and has no point.
 
 .. list-table::
    :header-rows: 1
@@ -137,14 +139,14 @@ line and branch points, and ``make coverage`` passes.
      - 19/19 (100.0%)
      - 31/32 (96.9%)
    * - lzf_axi_rd_out.sv
-     - 9/9 (100.0%)
-     - 12/12 (100.0%)
+     - 2/2 (100.0%)
+     - 10/10 (100.0%)
    * - lzf_axi_rd_pace.sv
      - 10/10 (100.0%)
      - 10/10 (100.0%)
    * - lzf_axi_wr.sv
-     - 21/21 (100.0%)
-     - 36/36 (100.0%)
+     - 16/16 (100.0%)
+     - 28/28 (100.0%)
    * - lzf_bch_bm.sv
      - 11/11 (100.0%)
      - 12/12 (100.0%)
@@ -167,8 +169,8 @@ line and branch points, and ``make coverage`` passes.
      - 7/7 (100.0%)
      - 2/2 (100.0%)
    * - lzf_line_buf.sv
-     - 30/30 (100.0%)
-     - 36/36 (100.0%)
+     - 32/32 (100.0%)
+     - 38/38 (100.0%)
    * - lzf_line_dec.sv
      - 13/13 (100.0%)
      - 4/4 (100.0%)
@@ -181,12 +183,12 @@ line and branch points, and ``make coverage`` passes.
    * - lzf_maint_job.sv
      - 8/8 (100.0%)
      - 10/10 (100.0%)
+   * - lzf_oldest_pick.sv
+     - 8/8 (100.0%)
+     - 8/8 (100.0%)
    * - lzf_op_arb.sv
      - 4/4 (100.0%)
-     - 10/10 (100.0%)
-   * - lzf_pcmc.sv
-     - 1/1 (100.0%)
-     - none
+     - 8/8 (100.0%)
    * - lzf_pv_job.sv
      - 5/5 (100.0%)
      - 8/8 (100.0%)
@@ -206,17 +208,17 @@ line and branch points, and ``make coverage`` passes.
      - 2/2 (100.0%)
      - 2/2 (100.0%)
    * - lzf_read_ref.sv
-     - 11/11 (100.0%)
+     - 13/13 (100.0%)
      - 15/16 (93.8%)
    * - lzf_reg.sv
      - 2/2 (100.0%)
      - 2/2 (100.0%)
    * - lzf_regs.sv
-     - 12/12 (100.0%)
+     - 13/13 (100.0%)
      - 4/4 (100.0%)
    * - lzf_regs_cfg.sv
-     - 33/33 (100.0%)
-     - 8/8 (100.0%)
+     - 34/34 (100.0%)
+     - 10/10 (100.0%)
    * - lzf_rst_sync.sv
      - 1/1 (100.0%)
      - 2/2 (100.0%)
@@ -227,10 +229,10 @@ line and branch points, and ``make coverage`` passes.
      - 13/13 (100.0%)
      - 18/18 (100.0%)
    * - lzf_wear_lvl.sv
-     - 25/25 (100.0%)
+     - 28/28 (100.0%)
      - 21/22 (95.5%)
    * - Total
-     - 396/396 (100.0%)
+     - 400/400 (100.0%)
      - 398/402 (99.0%)
 
 Exclusions
@@ -238,7 +240,7 @@ Exclusions
 
 ``dv/cov/exclusions.txt`` leaves these points out of the figures:
 
-* lzf_pwr_mgr line 159, the ``default`` arm of the power state case. The four states fill the
+* lzf_pwr_mgr line 165, the ``default`` arm of the power state case. The four states fill the
   two-bit code.
 * lzf_pv_seq line 688, the ``default`` arm of the sequencer state case. After reset the state
   register only loads the twelve named states. From a random start (random_init) it can hold one
@@ -254,9 +256,9 @@ Cover points
 
 The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
 because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
-separate bins. Of 118 bins, 105 are hit. The 13 missed ones are listed in
-``dv/cov/cover_waivers.txt``: four that no test can hit, and nine that a test could hit but none
-does yet.
+separate bins. Of 118 bins, 106 are hit. The 12 missed ones are listed in
+``dv/cov/cover_waivers.txt`` with their reasons: some that no test can hit, and some that a test
+could hit but none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -310,18 +312,18 @@ These points of the RTL are hit by no test, unit or top level:
    * - Unit and place
      - What is not reached
      - Reason
-   * - lzf_axi_rd line 339
+   * - lzf_axi_rd line 353
      - The ``?:`` arm with ``dec_stage_hit``: a decoded line arriving for the slot whose
        line-buffer copy is still in the stage register.
      - Not worked out whether a test can line the two up.
    * - lzf_cur_sched line 585
      - A phase with no cells to pulse, which goes from the request straight to the return state.
      - The sequencer issues no empty phase in any run. Not worked out whether it can.
-   * - lzf_wear_lvl line 578
+   * - lzf_wear_lvl line 592
      - The region of a line whose slot sum is the last slot of a region and lies past the gap,
        which belongs to the next region.
      - Reachable with START and GAP set so that a host line lands there; no test yet.
-   * - lzf_read_ref line 137
+   * - lzf_read_ref line 146
      - The saturating arm of a PCOUNTn restore that lands in the cycle of a program of its
        region, with the restored count at its maximum.
      - Reachable in principle, but the restore must meet the program's last cycle; no test yet.
