@@ -119,8 +119,7 @@ Results
 
 Points hit of total per RTL file, over every top-level test of the list and every unit
 testbench, with the excluded points left out, on the release RTL (commit ``c973ddc``). The data
-are those of the CI run of ``make ci`` at commit ``938a9ec``, judged with the exclusions of this
-commit. Every file and the total are above 90% of their line and branch points. ``lzf_pcmc.sv``
+are those of the CI run of ``make ci`` at commit ``64e728f``. Every file and the total are above 90% of their line and branch points. ``lzf_pcmc.sv``
 holds only instances and wires and has no point.
 
 .. list-table::
