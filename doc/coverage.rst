@@ -266,9 +266,10 @@ could hit but none does yet.
      - Bins hit
      - Missed
    * - ``job_cg``
-     - 19 of 29
+     - 20 of 29
      - host with an uncorrectable source, move and restore not programmed (none can happen);
-       move, patrol and restore retired or failed; restore of an uncorrectable copy
+       patrol and restore retired, move, patrol and restore failed; restore of an uncorrectable
+       copy
    * - ``retire_cg``
      - 5 of 6
      - a claim past the last spare
@@ -292,8 +293,9 @@ The ladder bins of steps 1 to 8 with a clean or corrected line come from retry_r
 wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol. The bins that could be hit need
 these tests:
 
-* A move, patrol save or restore whose destination has stuck cells, once with spares left and
-  once without, for the retired and write-fail outcomes of the maintenance jobs.
+* A patrol save or restore whose destination has stuck cells, and a move, patrol save or restore
+  with the spares used up, for the retired and write-fail outcomes of the maintenance jobs
+  (move_retires_gap hits the move that retires its row).
 * A restore whose saved copy in the gap row was made uncorrectable after the save.
 * A line whose stuck cells favour the flip in all eight subblocks.
 * A claim past the last spare needs SPARE_PTR raised while a retiring job programs. Whether the
