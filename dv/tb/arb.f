@@ -22,4 +22,5 @@ dv/chk/lzf_macro_port_chk.sv
 dv/chk/lzf_arb_bind.sv
 dv/chk/lzf_wear_lvl_bind.sv
 dv/chk/lzf_macro_port_bind.sv
+dv/tb/lzf_tb_pwrup_wait.sv
 dv/tb/tb_arb.sv

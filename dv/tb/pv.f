@@ -39,5 +39,6 @@ dv/chk/lzf_cur_chk.sv
 dv/chk/lzf_cur_bind.sv
 dv/tb/tb_pv_port.sv
 dv/tb/tb_pv_budget.sv
+dv/tb/lzf_tb_pwrup_wait.sv
 dv/tb/tb_pv_real.sv
 dv/tb/tb_pv.sv

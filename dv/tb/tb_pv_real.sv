@@ -145,20 +145,16 @@ module tb_pv_real
       .dec_idle_o     (dec_idle)
   );
 
-  // Power manager's wait after reset: the port may use the macro from the cycle
-  // after the first one that is T_PWRUP cycles past reset with mac_ready high
-  int unsigned pwrup_count;
+  // Power manager's wait after reset
   logic mp_usable;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pwrup_count <= 0;
-      mp_usable   <= 1'b0;
-    end else if (!mp_usable) begin
-      mp_usable   <= (pwrup_count >= cfg.timing.t_pwrup) && mac_ready;
-      pwrup_count <= pwrup_count + 1;
-    end
-  end
+  lzf_tb_pwrup_wait u_pwrup_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .t_pwrup  (cfg.timing.t_pwrup),
+      .mac_ready(mac_ready),
+      .usable   (mp_usable)
+  );
 
   assign mac_power_down = 1'b0;
 
