@@ -51,7 +51,10 @@ module lzf_axi_rd
     input line_event_t pv_rd_line_event_i,
 
     output rd_event_t rd_tel_event_o,
-    output logic      rd_idle_o
+    output logic      rd_idle_o,
+
+    // Power manager
+    input logic pwr_rd_host_open_i
 );
 
   typedef logic [RD_SLOTS-1:0] slot_vec_t;
@@ -138,6 +141,7 @@ module lzf_axi_rd
   rd_slot_t r_idx;
   rd_slot_t store_rd_addr;
 
+  logic ar_valid;
   logic ar_legal;
   logic ar_ok;
   logic ar_take_err;
@@ -246,11 +250,13 @@ module lzf_axi_rd
       .legal_o (ar_legal)
   );
 
+  // No AR is seen while the block sleeps
+  assign ar_valid = s_axi_arvalid && pwr_rd_host_open_i;
   assign ar_ok = ar_legal && cfg_i.host_en;
   assign rd_lb_acc_la_o = s_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
   assign port_busy = dec_good || stage_q.valid;
 
-  assign rd_arb_sense_o.valid = alive_q && s_axi_arvalid && ar_ok && !lb_rd_acc_hit_i
+  assign rd_arb_sense_o.valid = alive_q && ar_valid && ar_ok && !lb_rd_acc_hit_i
       && slot_room && !stage_q.valid && r_room;
   assign rd_arb_sense_o.slot = free_idx;
   assign rd_arb_sense_o.la = rd_lb_acc_la_o;
@@ -259,8 +265,8 @@ module lzf_axi_rd
   assign ar_take_err = !ar_ok;
   assign ar_take_hit = ar_ok && lb_rd_acc_hit_i && !port_busy;
   assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !stage_q.valid && r_room && arb_rd_sense_ok_i;
-  assign s_axi_arready = alive_q && slot_room && (ar_take_err || ar_take_hit || ar_take_sense);
-  assign ar_fire = s_axi_arvalid && s_axi_arready;
+  assign s_axi_arready = pwr_rd_host_open_i && alive_q && slot_room && (ar_take_err || ar_take_hit || ar_take_sense);
+  assign ar_fire = ar_valid && s_axi_arready;
   assign sense_fire = ar_fire && ar_take_sense;
   assign hit_fire = ar_fire && ar_take_hit;
 
@@ -355,7 +361,7 @@ module lzf_axi_rd
       store_wr_addr = stage_q.slot;
       store_wr_data = stage_line_q.data;
       store_wr_en   = stage_line_q.mask;
-    end else if (!(s_axi_arvalid && store_free_any)) begin
+    end else if (!(ar_valid && store_free_any)) begin
       store_wr_any = 1'b0;
     end
   end
@@ -539,7 +545,7 @@ module lzf_axi_rd
     ) u_slot_ar (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (slot_free[i] && s_axi_arvalid),
+        .en   (slot_free[i] && ar_valid),
         .d    (slot_ar_d),
         .q    (slot_ar_q[i])
     );

@@ -51,7 +51,10 @@ module lzf_axi_wr
     input job_done_t                  job_done_i,
     input logic      [LB_ENTRIES-1:0] lb_wr_held_i,
 
-    output logic wr_idle_o
+    output logic wr_idle_o,
+
+    // Power manager
+    input logic pwr_wr_host_open_i
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -171,7 +174,7 @@ module lzf_axi_wr
   // A second AW is taken only while the one before it finds its entry.
   assign aw_ok = aw_legal && cfg_i.host_en;
   assign open_fire = open_q.valid && lb_wr_open_ready_i;
-  assign s_axi_awready = alive_q && (|slot_free) && (!open_q.valid || open_fire);
+  assign s_axi_awready = pwr_wr_host_open_i && alive_q && (|slot_free) && (!open_q.valid || open_fire);
   assign aw_fire = s_axi_awvalid && s_axi_awready;
 
   always_comb begin

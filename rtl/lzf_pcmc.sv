@@ -221,8 +221,6 @@ module lzf_pcmc
   logic clk_port;
   logic clk_dec;
   logic clk_job;
-  logic rd_arready;
-  logic wr_awready;
 
   // Maintenance jobs and the map as the scrub unit sees it
   job_grant_t wl_arb_maint;
@@ -373,10 +371,6 @@ module lzf_pcmc
       .clk_gated(clk_job)
   );
 
-  // No AXI address handshake while the block sleeps
-  assign s_axi_arready = rd_arready & pwr_host_open;
-  assign s_axi_awready = wr_awready & pwr_host_open;
-
   // Host front end
   lzf_axi_rd u_axi_rd (
       .clk               (clk_front),
@@ -388,8 +382,8 @@ module lzf_pcmc
       .s_axi_arsize      (s_axi_arsize),
       .s_axi_arburst     (s_axi_arburst),
       .s_axi_arlock      (s_axi_arlock),
-      .s_axi_arvalid     (s_axi_arvalid & pwr_host_open),
-      .s_axi_arready     (rd_arready),
+      .s_axi_arvalid     (s_axi_arvalid),
+      .s_axi_arready     (s_axi_arready),
       .s_axi_rid         (s_axi_rid),
       .s_axi_rdata       (s_axi_rdata),
       .s_axi_rresp       (s_axi_rresp),
@@ -411,7 +405,8 @@ module lzf_pcmc
       .mp_rd_stall_slot_i(mp_rd_stall_slot),
       .pv_rd_line_event_i(pv_line_event),
       .rd_tel_event_o    (rd_tel_event),
-      .rd_idle_o         (rd_idle)
+      .rd_idle_o         (rd_idle),
+      .pwr_rd_host_open_i(pwr_host_open)
   );
 
   lzf_axi_wr u_axi_wr (
@@ -424,8 +419,8 @@ module lzf_pcmc
       .s_axi_awsize      (s_axi_awsize),
       .s_axi_awburst     (s_axi_awburst),
       .s_axi_awlock      (s_axi_awlock),
-      .s_axi_awvalid     (s_axi_awvalid & pwr_host_open),
-      .s_axi_awready     (wr_awready),
+      .s_axi_awvalid     (s_axi_awvalid),
+      .s_axi_awready     (s_axi_awready),
       .s_axi_wdata       (s_axi_wdata),
       .s_axi_wstrb       (s_axi_wstrb),
       .s_axi_wlast       (s_axi_wlast),
@@ -447,7 +442,8 @@ module lzf_pcmc
       .wr_lb_beat_last_o (wr_lb_beat_last),
       .job_done_i        (pv_job_done),
       .lb_wr_held_i      (lb_wr_held),
-      .wr_idle_o         (wr_idle)
+      .wr_idle_o         (wr_idle),
+      .pwr_wr_host_open_i(pwr_host_open)
   );
 
   lzf_line_buf u_line_buf (

@@ -134,7 +134,8 @@ module tb_front;
       .mp_rd_stall_slot_i(mp_rd_stall_slot),
       .pv_rd_line_event_i(pv_line_event),
       .rd_tel_event_o    (rd_tel_event),
-      .rd_idle_o         (rd_idle)
+      .rd_idle_o         (rd_idle),
+      .pwr_rd_host_open_i(1'b1)
   );
 
   lzf_axi_wr u_axi_wr (
@@ -170,7 +171,8 @@ module tb_front;
       .wr_lb_beat_last_o (wr_lb_beat_last),
       .job_done_i        (pv_job_done),
       .lb_wr_held_i      (lb_wr_held),
-      .wr_idle_o         (wr_idle)
+      .wr_idle_o         (wr_idle),
+      .pwr_wr_host_open_i(1'b1)
   );
 
   lzf_line_buf u_line_buf (
