@@ -14,6 +14,10 @@ ELAB ?= gatesyn lint --top lzf_pcmc --rules chip --no-latches --blackbox lzf_clk
 # Lines of a simulation log that report a failed assertion or $error at run time
 SIM_FAIL_PATTERN = ^(ERROR: |FATAL)
 
+# Files that a simulation leaves in the folder it runs from while it runs: the simulator's build
+# folder and the C compiler's temporaries (tar patterns)
+SIM_TEMP_PATTERNS = ./.poppy-* ./cc*.[os]
+
 .PHONY: tools-present
 tools-present:
 	@command -v poppy > /dev/null || { echo "missing tool: simulator (poppy)"; exit 1; }
