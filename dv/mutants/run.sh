@@ -25,6 +25,16 @@ print:
 	@echo '$(SIM_FAIL_PATTERN)'
 MAKE
 )}
+# Files that a simulation writes in the folder it runs from, left out of each copy
+temp_patterns=${SIM_TEMP_PATTERNS:-$(make -s --no-print-directory -f "$root/tools/tools.mk" -f - print <<'MAKE'
+print:
+	@echo '$(SIM_TEMP_PATTERNS)'
+MAKE
+)}
+if [ -z "$temp_patterns" ]; then
+  echo "mutants: FAIL, no pattern for the simulator's temporary files"
+  exit 1
+fi
 if [ -z "$fail_pattern" ]; then
   echo "mutants: FAIL, no pattern for the simulator's failure lines"
   exit 1
@@ -77,7 +87,13 @@ run_one() {
   unset MAKEFLAGS MFLAGS MAKELEVEL
   rm -rf "$copy" "$logs"
   mkdir -p "$copy" "$logs"
-  (cd "$root" && tar -cf - --exclude=./build --exclude=./.git --warning=no-file-changed .) | tar -xf - -C "$copy"
+  # Runs of other rows leave the simulator's temporary files in the root while it is copied
+  local temp_excludes=() pattern
+  set -f
+  for pattern in $temp_patterns; do temp_excludes+=("--exclude=$pattern"); done
+  set +f
+  (cd "$root" && tar -cf - --exclude=./build --exclude=./.git "${temp_excludes[@]}" \
+    --warning=no-file-changed .) | tar -xf - -C "$copy"
 
   # A row proven equivalent runs its proof in place of the tests
   local proof
@@ -145,7 +161,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one verdict watch_run
-export build root unit_timeout top_timeout fail_pattern
+export build root unit_timeout top_timeout fail_pattern temp_patterns
 
 start=$SECONDS
 grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit class file line old new unit_test top_test; do
