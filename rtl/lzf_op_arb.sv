@@ -61,8 +61,8 @@ module lzf_op_arb
   } grant_t;
 
   grant_kind_e grant_kind_q;
-  grant_t grant_q;
-  logic job_busy_q;
+  grant_t      grant_q;
+  logic        job_busy_q;
   pass_count_t pass_count_q;
 
   // Maintenance jobs. The wear leveler offers the next one with its
@@ -70,10 +70,12 @@ module lzf_op_arb
   // job from the cycle it becomes ready, and reads that are waiting may pass it
   // up to READ_RUN_LIMIT times. A patrol job goes only when nothing else wants
   // the macro.
-  logic maint_first;
-  logic maint_last;
-  logic maint_pass_hit;
-  logic maint_block;
+  logic        maint_first;
+  logic        maint_last;
+  logic        maint_pass_hit;
+  logic        maint_block;
+  logic        maint_pass_count_en;
+  pass_count_t maint_pass_count_d;
   pass_count_t maint_pass_count_q;
 
   assign maint_first = wl_arb_maint_first_i;
@@ -250,15 +252,18 @@ module lzf_op_arb
 
   // Reads granted past a ready restore or move, cleared when it starts or
   // stops being ready
+  assign maint_pass_count_en = (read_decide && maint_first)
+      || ((maint_start || !maint_first) && (maint_pass_count_q != '0));
+  assign maint_pass_count_d = (maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0;
+
   lzf_reg #(
       .T(pass_count_t)
   ) u_maint_pass_count (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .en   ((read_decide && maint_first)
-          || ((maint_start || !maint_first) && (maint_pass_count_q != '0))),
-      .d((maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0),
-      .q(maint_pass_count_q)
+      .en   (maint_pass_count_en),
+      .d    (maint_pass_count_d),
+      .q    (maint_pass_count_q)
   );
 
   assign arb_ref_region_o = wl_xlate_i.region;
