@@ -215,18 +215,21 @@ endtask
 
 // A patrol visit of slot S (one even error, REFRESH_BITS 1) saves the line into the clean gap
 // row, and the restore that copies it back finds stuck cells with wrong odd bits in the slot's
-// row. Instance 0 has the stuck cells from the start. Instance 1 runs with MAP_SYNC, which holds
-// the restore until MAP_ACK covers the save, and the cells get stuck in that window.
+// row. Either the cells are stuck from the start, or the run is held: MAP_SYNC holds the restore
+// until MAP_ACK covers the save, and the cells get stuck in that window.
 //
-// restore_retires: one stuck cell, and a spare is left, so the restore claims it, reruns there,
-// and clears REWRITE with the retirement of S in one map change. On instance 1 a host write to
-// the line arrives in the window. It waits for the restore and then, with MAP_SEQ ahead of
-// MAP_ACK again, for the second acknowledge, and is programmed on the spare with B OKAY.
+// restore_retires: one stuck cell from the start, and a spare is left, so the restore claims it,
+// reruns there, and clears REWRITE with the retirement of S in one map change. Instance 1 already
+// has an entry, so the lowest free one is RETIRE1.
 //
-// restore_write_fail: SPARE_PTR 64. Instance 0 has one stuck cell, within the code, so the line
-// still reads its data. Instance 1 has two, past the code, so the line is lost: a later read
-// gets SLVERR, UNCORR_READ and its address in the error log.
-task automatic restore_end_instance(input int inst, input bit write_fail);
+// restore_retire_map_sync: the same, held. A host write to the line arrives in the window. It
+// waits for the restore and then, with MAP_SEQ ahead of MAP_ACK again, for the second
+// acknowledge, and is programmed on the spare with B OKAY.
+//
+// restore_write_fail: SPARE_PTR 64. Instance 0 has one stuck cell from the start, within the
+// code, so the line still reads its data. Instance 1 is held and gets two, past the code, so the
+// line is lost: a later read gets SLVERR, UNCORR_READ and its address in the error log.
+task automatic restore_end_instance(input int inst, input bit write_fail, input bit held);
   int slot = inst == 0 ? 6 : 9;
   int last_slot = slot + 3;
   int spare = inst == 0 ? 0 : 5;
@@ -245,10 +248,10 @@ task automatic restore_end_instance(input int inst, input bit write_fail);
   line_t final_data;
   lzf_axi_txn write;
   lzf_axi_txn txn;
-  string what = $sformatf("%s instance %0d", write_fail ? "restore_write_fail" : "restore_retires",
-                          inst);
+  string what = $sformatf("%s instance %0d", write_fail ? "restore_write_fail" :
+                          (held ? "restore_retire_map_sync" : "restore_retires"), inst);
 
-  map_sync[inst] = inst == 1;
+  map_sync[inst] = held;
   write_reg(inst, REG_SPARE_PTR, write_fail ? 64 : spare);
   if (!write_fail && inst == 1) write_reg(inst, REG_RETIRE0, retire_value(2, 1234));
   lzf_txn_map_hw_changed(inst);
@@ -260,7 +263,7 @@ task automatic restore_end_instance(input int inst, input bit write_fail);
   end
   mac_poke(inst, slot, damaged_levels(data, 1'(fmt), 0, 1));
   lzf_txn_preload(inst, la, data, fmt, now_ps());
-  if (inst == 0) stick_wrong_odd(inst, slot, data, fmt, stuck);
+  if (!held) stick_wrong_odd(inst, slot, data, fmt, stuck);
 
   scrub_config(inst, 4, 1);
   write_reg(inst, REG_IRQ_ENABLE, RETIRE_ALL_CAUSES);
@@ -268,9 +271,9 @@ task automatic restore_end_instance(input int inst, input bit write_fail);
   maint_log_on[inst] = 1'b1;
   maint_ctrl(inst, 1'b1, 1'b0);
 
-  // Instance 1: cells stick between the save and the restore, held by MAP_ACK
+  // Cells stick between the save and the restore, which MAP_ACK holds
   final_data = data;
-  if (inst == 1) begin
+  if (held) begin
     wait_map_seq(inst, 1, {what, ": save"}, reached);
     if (!reached) return;
     expect_reg(inst, REG_REWRITE, -1, RETIRE_VALID | slot, {what, ": REWRITE after the save"});
@@ -350,8 +353,8 @@ task automatic restore_end_instance(input int inst, input bit write_fail);
     expect_reg(inst, REG_RETIRE0, -1, 0, {what, ": RETIRE0"});
   end
 
-  // Causes and logs. The waiting write of instance 1 programs the spare with no residual.
-  if (inst == 1 && !write_fail) begin
+  // Causes and logs. The waiting write programs the spare with no residual.
+  if (held && !write_fail) begin
     expect_reg(inst, REG_STATUS, STATUS_MAP_HOLD, 0, {what, ": MAP_HOLD after the acknowledge"});
     expect_reg(inst, REG_IRQ_STATUS, RETIRE_ALL_CAUSES, 0, {what, ": causes after the write"});
     expect_resid(inst, la, spare_row, new_data, fmt, what);
@@ -362,7 +365,7 @@ task automatic restore_end_instance(input int inst, input bit write_fail);
     write_reg(inst, REG_IRQ_STATUS, RETIRE_ALL_CAUSES);
   end
   job_error_log(inst, job_no_addresses, what);
-  if (inst == 1) write_reg(inst, REG_MAP_ACK, 2);
+  if (held) write_reg(inst, REG_MAP_ACK, 2);
 
   // Reads afterwards: the lost line fails, the others read their data, from the spare when retired
   save_map(inst);
@@ -385,15 +388,22 @@ endtask
 
 task automatic test_restore_retires();
   fork
-    restore_end_instance(0, 1'b0);
-    restore_end_instance(1, 1'b0);
+    restore_end_instance(0, 1'b0, 1'b0);
+    restore_end_instance(1, 1'b0, 1'b0);
+  join
+endtask
+
+task automatic test_restore_retire_map_sync();
+  fork
+    restore_end_instance(0, 1'b0, 1'b1);
+    restore_end_instance(1, 1'b0, 1'b1);
   join
 endtask
 
 task automatic test_restore_write_fail();
   fork
-    restore_end_instance(0, 1'b1);
-    restore_end_instance(1, 1'b1);
+    restore_end_instance(0, 1'b1, 1'b0);
+    restore_end_instance(1, 1'b1, 1'b1);
   join
 endtask
 
@@ -466,6 +476,7 @@ task automatic run_retire_test(input string name, output bit found);
   case (name)
     "patrol_retires": test_patrol_retires();
     "restore_retires": test_restore_retires();
+    "restore_retire_map_sync": test_restore_retire_map_sync();
     "move_write_fail": test_move_write_fail();
     "patrol_write_fail": test_patrol_write_fail();
     "restore_write_fail": test_restore_write_fail();
