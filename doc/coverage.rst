@@ -255,7 +255,7 @@ Cover points
 
 The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
 because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
-separate bins. Of 118 bins, 106 are hit. The 12 missed ones are listed in
+separate bins. Of 118 bins, 111 are hit. The 7 missed ones are listed in
 ``dv/cov/cover_waivers.txt`` with their reasons: some that no test can hit, and some that a test
 could hit but none does yet.
 
@@ -266,13 +266,12 @@ could hit but none does yet.
      - Bins hit
      - Missed
    * - ``job_cg``
-     - 20 of 29
+     - 25 of 29
      - host with an uncorrectable source, move and restore not programmed (none can happen);
-       patrol and restore retired, move, patrol and restore failed; restore of an uncorrectable
-       copy
+       restore of an uncorrectable copy
    * - ``retire_cg``
      - 5 of 6
-     - a claim past the last spare
+     - a claim past the last spare (cannot happen)
    * - ``gap_cg``
      - 4 of 4
      -
@@ -290,16 +289,24 @@ could hit but none does yet.
      - all eight subblocks flipped
 
 The ladder bins of steps 1 to 8 with a clean or corrected line come from retry_recovers, the
-wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol. The bins that could be hit need
-these tests:
+wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol.
 
-* A patrol save or restore whose destination has stuck cells, and a move, patrol save or restore
-  with the spares used up, for the retired and write-fail outcomes of the maintenance jobs
-  (move_retires_gap hits the move that retires its row).
+The retired and write-fail outcomes of the maintenance jobs come from the tests of
+``dv/tb/tb_top_tests_retire.svh``: a patrol save and a restore that retire from patrol_retires
+and restore_retires (move_retires_gap hits the move that retires its row), and a move, a patrol
+save and a restore that end in a write fail from move_write_fail, patrol_write_fail and
+restore_write_fail.
+
+A claim past the last spare cannot happen. A job claims a spare only while SPARE_PTR plus the
+spares it has already claimed is below 64, and SPARE_PTR cannot move while the job runs. Software
+can write it only while HOST_EN and STATUS.BUSY are clear, and a job keeps BUSY set from its start
+to its completion, which is the only other place where SPARE_PTR advances. So SPARE_PTR plus the
+job's spares never passes 64.
+
+The bins that could be hit need these tests:
+
 * A restore whose saved copy in the gap row was made uncorrectable after the save.
 * A line whose stuck cells favour the flip in all eight subblocks.
-* A claim past the last spare needs SPARE_PTR raised while a retiring job programs. Whether the
-  map allows that at all was not worked out.
 
 Uncovered
 ---------

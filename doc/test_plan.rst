@@ -879,7 +879,8 @@ for them are those that push hardest against them.
        on one row. The wear leveler's checker compares translations with its own model, and
        ``make formal`` proves the bijection for the unit.
      - gap_move_walk, rand_map_moves, move_retires_gap, move_passes_patrol, retry_after_move,
-       rand_scrub_map_sync, patrol_retired_slot
+       rand_scrub_map_sync, patrol_retired_slot, patrol_retires, restore_retires,
+       patrol_write_fail, move_write_fail
    * - One visible and one invisible stuck cell in the same subblock
      - The subblock is flipped, the second write leaves exactly one residual even bit, and the
        stored flags, the residual log entry and RESID_TOTAL_EVEN match the flip model
@@ -991,6 +992,78 @@ refreshes per controller in rand_scrub_map_sync, four to six of six rounds racin
 retry_after_move and every round racing in retry_after_rewrite. At first rand_scrub_map_sync failed on seeds 2, 5 and 6 with SLVERR on lines the
 model held good: the test added fresh errors to lines that still had one, so two odd errors made a
 line uncorrectable. The test was at fault, and it now adds errors only to lines that read clean.
+
+Maintenance jobs that retire or fail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests (``dv/tb/tb_top_tests_retire.svh``) give a patrol save, a restore and a gap move a
+destination row with stuck cells over the retirement limit, with a spare left or with none. Each
+runs on both controllers with their own values and fails if its job did not reach the outcome it
+was written for. Stuck cells with wrong odd bits leave one residual odd bit each (``RETIRE_ODD``
+0), and stuck sets from ``stick_even_residual`` leave two even bits (``RETIRE_EVEN`` 1). The save
+tests refresh slot 5 (instance 1: 7) with one odd and one even error at ``REFRESH_BITS`` 2, and the
+restore tests slot 6 (instance 1: 9) with one even error at ``REFRESH_BITS`` 1.
+
+.. list-table:: Retiring and failing maintenance jobs
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - patrol_retires
+     - stuck cells in the gap row for the saved line: one wrong odd bit with the reset GAP,
+       instance 1 two even bits with GAP 40 and RETIRE0 already valid; a write to the line after
+       the refresh
+     - save pulses on the gap row, rerun on the spare, restore read from the spare and never from
+       the gap row, then the program of the slot; MAP_SEQ 2, REWRITE reading the slot, GAP
+       unchanged, SPARE_PTR one up, the lowest free entry holding the gap slot and the spare;
+       MAP_CHANGE and RETIRE only, no residual entry, empty error log; the slot clean; reads of
+       every line, B OKAY for the write; map scan
+   * - restore_retires
+     - one stuck cell with a wrong odd bit in the slot's row from the start; instance 1 with
+       RETIRE0 already valid
+     - the save into the gap row, the restore's read of it, its program of the slot and the rerun
+       on the spare in that order; MAP_SEQ 2, REWRITE reading the slot, SPARE_PTR one up, the
+       lowest free entry holding the slot and the spare; MAP_CHANGE and RETIRE only, no residual
+       entry; the line read from the spare; map scan
+   * - restore_retire_map_sync
+     - as restore_retires with ``MAP_SYNC``: the cell gets stuck after the save, a write to the
+       line is issued, MAP_ACK 1, and MAP_ACK 2 after the retirement
+     - no pulse on the slot before MAP_ACK 1; REWRITE valid after the save; after the restore
+       MAP_HOLD, RETIRE and the write still open; then B OKAY with the write programmed on the
+       spare and read back. Known failure, see below
+   * - move_write_fail
+     - ``SPARE_PTR`` 64, ``GAP_INTERVAL`` 1, GAP 300 (instance 1: 9,000); stuck cells with wrong odd
+       bits in the gap row for the moved line, one (instance 1: two, past the code); one write
+     - the write B OKAY; one map change with START and GAP as the model moves them, no spare
+       pulsed and the table empty; MAP_CHANGE, WRITE_FAIL and RESIDUAL, a residual entry for the
+       moved line; the moved line read back, on instance 1 SLVERR with UNCORR_READ and its
+       address logged; map scan
+   * - patrol_write_fail
+     - as patrol_retires with ``SPARE_PTR`` 64 (instance 1: 63, with the same stuck cells in spare
+       63)
+     - the save ends over the limit, on instance 1 after a rerun on spare 63; MAP_SEQ 2,
+       SPARE_PTR 64, no entry (instance 1: the gap slot retired to spare 63); MAP_CHANGE,
+       WRITE_FAIL and RESIDUAL (instance 1: also RETIRE); a residual entry within the code; the
+       restore reads the failed copy and the slot reads clean after
+   * - restore_write_fail
+     - ``SPARE_PTR`` 64; one stuck cell from the start; instance 1 as restore_retire_map_sync with
+       two stuck cells, past the code
+     - no spare pulsed; MAP_SEQ 2, no entry; MAP_CHANGE, WRITE_FAIL and RESIDUAL with a residual
+       entry; instance 0 reads the line's data from the slot, instance 1 gets SLVERR on every
+       beat, UNCORR_READ and the address in the error log
+
+The specification leaves the outcome of a write fail in a maintenance job to the general rule: the
+job completes and makes its map change, and the line is as good as its residual. A save that fails
+within the code is restored from the gap row as usual. A save that fails past the code would leave
+an uncorrectable copy for the restore, which these tests do not try.
+
+restore_retire_map_sync fails, and is listed in ``dv/tb/known_failing.txt``. Every check of the
+test passes, but the sequencer checker's ``a_result_spares`` fires at the restore's done on both
+controllers. The sequencer raises ``map_hold`` on its line-buffer completion for a restore that
+retired its slot with ``MAP_SYNC`` set, while that completion is not valid, and the checker allows
+the hold only with a valid completion of a host program.
 
 Tests for coverage holes
 ~~~~~~~~~~~~~~~~~~~~~~~~
