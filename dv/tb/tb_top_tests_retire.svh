@@ -300,10 +300,10 @@ task automatic restore_end_instance(input int inst, input bit write_fail, input 
       expect_reg(inst, REG_STATUS, STATUS_MAP_HOLD, STATUS_MAP_HOLD, {what, ": MAP_HOLD"});
       job_causes(inst, (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE), {what, ": restore"});
       rerun_pulse = job_command_at(inst, spare_row, 0, 1'b1);
+      restore_pulse = job_command_at(inst, slot, 0, 1'b1);
       if (rerun_pulse < 0) begin
         report_error({what, ": corner not reached: no rerun of the restore on the spare"});
-      end else if (job_command_at(inst, spare_row, rerun_pulse, 1'b0) < 0 &&
-                   job_command_at(inst, slot, 0, 1'b1) > rerun_pulse) begin
+      end else if (restore_pulse < 0 || restore_pulse > rerun_pulse) begin
         report_error({what, ": the spare was pulsed before the restore's program of the slot"});
       end
       save_map(inst);
