@@ -295,7 +295,10 @@ The retired and write-fail outcomes of the maintenance jobs come from the tests 
 ``dv/tb/tb_top_tests_retire.svh``: a patrol save and a restore that retire from patrol_retires
 and restore_retires (move_retires_gap hits the move that retires its row), and a move, a patrol
 save and a restore that end in a write fail from move_write_fail, patrol_write_fail and
-restore_write_fail.
+restore_write_fail. Each of the five bins was read from the data of a single Verilator run of its
+test (seed 1), which hits it once on each controller. The whole coverage was not run again for
+them, so the counts above add these runs to the CI data. restore_retire_map_sync also hits
+restore_x_retired, but it is a known failure and its data are left out.
 
 A claim past the last spare cannot happen. A job claims a spare only while SPARE_PTR plus the
 spares it has already claimed is below 64, and SPARE_PTR cannot move while the job runs. Software

@@ -1063,7 +1063,11 @@ restore_retire_map_sync fails, and is listed in ``dv/tb/known_failing.txt``. Eve
 test passes, but the sequencer checker's ``a_result_spares`` fires at the restore's done on both
 controllers. The sequencer raises ``map_hold`` on its line-buffer completion for a restore that
 retired its slot with ``MAP_SYNC`` set, while that completion is not valid, and the checker allows
-the hold only with a valid completion of a host program.
+the hold only with a valid completion of a host program. Under Verilator the same assertion is
+printed as an error, but the run ends with PASS and exit status 0, so ``run_top.sh`` reports the
+test as passing there. The Verilator runs are started with ``+verilator+error+limit+100``, which
+ignores the checker's ``$stop``, and the verdict counts only the testbench's own errors. Any
+checker assertion that fails in a Verilator run is therefore missed by the verdict.
 
 Tests for coverage holes
 ~~~~~~~~~~~~~~~~~~~~~~~~
