@@ -1059,15 +1059,14 @@ job completes and makes its map change, and the line is as good as its residual.
 within the code is restored from the gap row as usual. A save that fails past the code would leave
 an uncorrectable copy for the restore, which these tests do not try.
 
-restore_retire_map_sync fails, and is listed in ``dv/tb/known_failing.txt``. Every check of the
-test passes, but the sequencer checker's ``a_result_spares`` fires at the restore's done on both
-controllers. The sequencer raises ``map_hold`` on its line-buffer completion for a restore that
-retired its slot with ``MAP_SYNC`` set, while that completion is not valid, and the checker allows
-the hold only with a valid completion of a host program. Under Verilator the same assertion is
-printed as an error, but the run ends with PASS and exit status 0, so ``run_top.sh`` reports the
-test as passing there. The Verilator runs are started with ``+verilator+error+limit+100``, which
-ignores the checker's ``$stop``, and the verdict counts only the testbench's own errors. Any
-checker assertion that fails in a Verilator run is therefore missed by the verdict.
+restore_retire_map_sync found a fault: the sequencer raised ``map_hold`` on its line-buffer
+completion for a restore that retired its slot with ``MAP_SYNC`` set, while that completion was
+not valid, and the sequencer checker's ``a_result_spares`` fired at the restore's done on both
+controllers. The hold now comes only with a valid completion of a host program, and the test
+passes. Under Verilator that assertion had been printed as an error while the run still ended with
+PASS and exit status 0, because the runs continue past assertion errors
+(``+verilator+error+limit+100``) and the verdict counted only the testbench's own errors. A
+Verilator run whose log holds an error line now fails, for the unit testbenches too.
 
 Tests for coverage holes
 ~~~~~~~~~~~~~~~~~~~~~~~~

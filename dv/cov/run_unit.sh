@@ -49,6 +49,11 @@ rm -f "$out/coverage.dat"
 (cd "$out" && "$obj/Vtb_$unit" +seed="$seed" +verilator+seed+"$seed" +verilator+error+limit+100 \
   +verilator+coverage+file+"$out/coverage.dat" ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 tail -n 15 "$out/run.log"
+# A failed assertion of a checker is printed as an error line and the run goes on
+if [ $status -eq 0 ] && grep -q '^%Error' "$out/run.log"; then
+  grep -m 5 '^%Error' "$out/run.log"
+  status=1
+fi
 if [ $status -eq 0 ] && grep -q "^PASS" "$out/run.log"; then
   exit 0
 fi

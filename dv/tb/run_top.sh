@@ -99,6 +99,12 @@ fi
 
 tail -n 25 "$out/run.log"
 
+# Verilator runs go on past a failed assertion of a checker, which it prints as an error line
+if [ $status -eq 0 ] && [ "$engine" = verilator ] && grep -q '^%Error' "$out/run.log"; then
+  grep -m 5 '^%Error' "$out/run.log"
+  status=1
+fi
+
 # The error-rate counts are judged against binomial predictions, with SciPy
 # from the venv that the Makefile builds from dv/py/requirements.txt
 if [ $status -eq 0 ] && [ "$test_name" = error_rate ]; then
