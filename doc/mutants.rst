@@ -185,6 +185,11 @@ Rows that left the table
      - It survived both tests because its line selected byte lanes that nothing read (R carries
        whole beats). The select was removed from the RTL, so the line went. Row 88 was drawn in
        its place (``draw.sh host_front lzf-host_front-4 data lzf_axi_rd_out.sv``).
+   * - 76
+     - top
+     - Its line (ARREADY gated by the power manager's host-open signal in ``lzf_pcmc.sv``) went
+       when the AR and AW gates moved into the front end, which now takes the host-open signal
+       as an input. Row 89 was drawn in its place (``draw.sh top lzf-top-2 control``).
 
 Row 24 of the register file names a line in ``lzf_telemetry.sv``, because the telemetry counters
 moved into their own unit after it was drawn. Rows 33 and 75 are caught by the testbench of
