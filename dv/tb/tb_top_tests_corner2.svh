@@ -340,9 +340,13 @@ task automatic pcount_saturate(input int inst);
   expect_reg(inst, CORNER2_PCOUNT0 + 4 * 3, -1, CORNER2_PCOUNT_MAX, {what, ": PCOUNT3 saturated"});
 
   // Restore right after a program of the region: HOST_EN cleared during the program, and the
-  // count written as soon as BUSY falls
+  // count written once BUSY reads clear, or written again and again until the write is accepted.
+  // The refused writes get PSLVERR, and the first accepted one lands as early as the block allows.
   for (int round = 0; round < 4; round++) begin
     longint unsigned since;
+    int refused = 0;
+    int rdata;
+    bit slverr;
     int row = line_row(inst, 2048 + round);
     int pulses = row_pulses[inst].exists(row) ? row_pulses[inst][row] : 0;
     txn = write_line(inst, 0, 2048 + round, random_line());
@@ -353,8 +357,17 @@ task automatic pcount_saturate(input int inst);
     end
     host_enable(inst, 1'b0);
     since = cycle;
-    do read_reg(inst, REG_STATUS, value); while ((value & 1) != 0 && cycle - since < 20000);
-    write_reg(inst, CORNER2_PCOUNT0 + 4 * 2, CORNER2_PCOUNT_MAX);
+    if (round % 2 == 0) begin
+      do read_reg(inst, REG_STATUS, value); while ((value & 1) != 0 && cycle - since < 20000);
+      write_reg(inst, CORNER2_PCOUNT0 + 4 * 2, CORNER2_PCOUNT_MAX);
+    end else begin
+      do begin
+        apb[inst].transfer(1'b1, CORNER2_PCOUNT0 + 4 * 2, CORNER2_PCOUNT_MAX, 'hf, rdata, slverr);
+        if (slverr) refused++;
+      end while (slverr && cycle - since < 20000);
+      if (slverr) report_error($sformatf("%s: PCOUNT2 write refused for 20,000 cycles", what));
+      if (refused == 0) report_error($sformatf("%s: PCOUNT2 write accepted while the program ran", what));
+    end
     axi[inst].wait_txn(txn);
     expect_reg(inst, CORNER2_PCOUNT0 + 4 * 2, -1, CORNER2_PCOUNT_MAX,
                $sformatf("%s: PCOUNT2 restored after program %0d", what, round));
@@ -428,7 +441,7 @@ task automatic test_scrub_pass_host_en();
   expect_reg(0, REG_IRQ_STATUS, (1 << IRQ_MIGRATE_DONE) | (1 << IRQ_MAP_CHANGE), 0,
              {what, ": no MIGRATE_DONE and no map change"});
   expect_reg(0, REG_MAP_SEQ, -1, 0, {what, ": MAP_SEQ"});
-  if (irq[0] !== 1'b0) report_error({what, ": irq high with no enabled cause"});
+  if (irq[0] !== 1'b0) report_error({what, ": irq high with MIGRATE_DONE and MAP_CHANGE clear"});
   read_reg(0, MAINT_REG_AGE0 + 4, value);
   expected_age = CORNER2_AGE1 + ((cycle - age_written) >> CORNER2_AGE_SHIFT);
   if (value < expected_age - 1 || value > expected_age + 1) begin
