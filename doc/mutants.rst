@@ -199,12 +199,21 @@ register port, and the arbiter testbench the users of the slot's region).
 Results
 -------
 
-``make mutants`` with three jobs ran the 75 rows in 355 s of wall-clock time, on a machine that
-other jobs kept loaded, and passed. Every unit test caught its row (68 rows, the six rows of the
-top module having no unit test and row 50 running its proof instead), and the top-level tests
-caught 72 rows, so 72 rows are killed. Row 50 is proven equivalent and rows 9 and 28 are waived.
-The run was not timed alone with one job per core. A row costs one unit test and one top-level
-test, which is stopped at its first failure, so the time falls about in proportion to the jobs.
+The table holds 77 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
+mutants`` runs it, with one job) took 774 s of wall-clock time on a machine that other jobs kept
+loaded, and passed. Every unit test caught its row (70 rows, the six rows of the top module
+having no unit test and row 50 running its proof instead), and the top-level tests caught 76
+rows, so 76 rows are killed. Row 50 is proven equivalent and no row is waived. A row
+costs one unit test and one top-level test, which is stopped at its first failure, so the time
+falls about in proportion to the jobs.
+
+Before that run, the rows new since the earlier full run (84, 86, 87, 88 and 89) and row 28
+were run alone with ``run.sh``, and all six were killed. Row 28 is caught at the top
+level by ``scrub_pass_host_en``, which clears HOST_EN inside a migration pass and a rewrite-all
+pass. With the fault each cut pass counts: MIGRATE of region 0 clears with MIGRATE_DONE, and
+AGE1 falls to the epochs of the pass. Row 89 replaces row 76, whose line left the top module.
+The earlier full run, on 75 rows (before rows 9 and 40 left and rows 84 to 88 were drawn),
+killed 72 rows and waived rows 9 and 28.
 
 The first run of the table left 19 rows alive at the top level, and each was handled as follows.
 
@@ -222,9 +231,9 @@ The first run of the table left 19 rows alive at the top level, and each was han
   slot 32,768 reads in the format of region 31). Each passes on the RTL and kills its row.
 * Row 50 stops the sequence count of the decoder, which only the codec checker reads. Its proof
   shows that no cell of ``lzf_line_dec`` reads the count.
-* Rows 9 and 28 are waived, with the reasons in ``waived.tsv``: the epoch one cycle longer, and
-  a region pass not spoiled by clearing HOST_EN. Their unit tests catch both, and each still
-  needs a top-level test.
+* Rows 9 and 28 were waived: the epoch one cycle longer, and a region pass not spoiled by
+  clearing HOST_EN. Row 9 later left with its line, and row 28 is now killed by
+  ``scrub_pass_host_en``.
 * Rows 36, 67 and 83 did not build and left the table.
 
 .. list-table:: Rows and verdicts of the last run
@@ -272,13 +281,6 @@ The first run of the table left 19 rows alive at the top level, and each was han
      - CAUGHT
      - CAUGHT
      - KILLED
-   * - 9
-     - ``lzf_read_ref.sv``
-     - control
-     - ``ref_buckets``
-     - CAUGHT
-     - SURVIVED
-     - WAIVED
    * - 10
      - ``lzf_read_ref.sv``
      - data
@@ -394,10 +396,10 @@ The first run of the table left 19 rows alive at the top level, and each was han
    * - 28
      - ``lzf_scrub.sv``
      - data
-     - ``scrub_host_en_clear``
+     - ``scrub_pass_host_en``
      - CAUGHT
-     - SURVIVED
-     - WAIVED
+     - CAUGHT
+     - KILLED
    * - 29
      - ``lzf_pwr_mgr.sv``
      - control
@@ -465,13 +467,6 @@ The first run of the table left 19 rows alive at the top level, and each was han
      - ``lzf_axi_rd_out.sv``
      - control
      - ``smoke``
-     - CAUGHT
-     - CAUGHT
-     - KILLED
-   * - 40
-     - ``lzf_axi_rd_out.sv``
-     - data
-     - ``rand_traffic``
      - CAUGHT
      - CAUGHT
      - KILLED
@@ -713,13 +708,6 @@ The first run of the table left 19 rows alive at the top level, and each was han
      - CAUGHT
      - CAUGHT
      - KILLED
-   * - 76
-     - ``lzf_pcmc.sv``
-     - control
-     - ``sleep_wake_ar``
-     - none
-     - CAUGHT
-     - KILLED
    * - 77
      - ``lzf_pcmc.sv``
      - data
@@ -760,5 +748,40 @@ The first run of the table left 19 rows alive at the top level, and each was han
      - control
      - ``rand_traffic``
      - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 84
+     - ``lzf_read_ref.sv``
+     - control
+     - ``ref_buckets``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 86
+     - ``lzf_oldest_pick.sv``
+     - control
+     - ``per_id_order``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 87
+     - ``lzf_oldest_pick.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 88
+     - ``lzf_axi_rd_out.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 89
+     - ``lzf_pcmc.sv``
+     - control
+     - ``rand_traffic``
+     - none
      - CAUGHT
      - KILLED
