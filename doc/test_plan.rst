@@ -1026,6 +1026,52 @@ reached (``doc/coverage.rst``). They live in ``dv/tb/tb_top_tests_cov.svh``.
      - at least three patrol visits, ``mac_power_down`` never rises, a read afterwards returns
        its data
 
+The tests below were added later for the remaining holes and for mutant row 28. They live in
+``dv/tb/tb_top_tests_corner2.svh``, and each one checks that it reached its corner from what the
+ports and the arrays show.
+
+.. list-table:: Tests for the remaining holes
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - restore_src_uncorr
+     - ``MAP_SYNC`` set, REFRESH_BITS 2; the patrol saves slot 3 (one odd and one even error)
+       and the restore waits for ``MAP_ACK``; two odd cells of the saved copy in the gap row are
+       then inverted, and ``MAP_ACK`` is written
+     - the restore senses the gap row and writes its sensed levels to slot 3 unchanged, so slot 3
+       stays uncorrectable; REWRITE.VALID clear with SLOT 3 kept, ``MAP_SEQ`` 2, MAP_CHANGE the
+       only cause, no log entry and no count; a host read then gets SLVERR and zero data, sets
+       UNCORR_READ and logs the line; a whole-line write makes it good again
+   * - flip_all_eight
+     - one stuck cell per subblock with a wrong even bit, a whole-line write, on both controllers
+       (t=2 and t=4)
+     - the flip model gives flags 0xFF with no residual; B OKAY, the row decodes clean with
+       flags 0xFF, no residual log entry and no cause; whole-line and random reads return the
+       data
+   * - flip_empty_write
+     - every cell whose level differs between the line encoded with flags 0x00 and with 0x01
+       stuck at its level for 0x01, on both controllers
+     - flags 0x01 with no residual (flip model and the row); B OKAY; the data read back
+   * - region_last_slot
+     - START 0, GAP 100; line 1023 (slot 1024) with region 1 at t=4, and on the other controller
+       line 32,767 (slot 32,768) with region 31 at t=4; whole and partial writes, reads
+     - the line is stored in the next slot at t=4; only PCOUNT1 (PCOUNT31) counts the program;
+       the data read back
+   * - pcount_saturate
+     - PCOUNT2 restored at 0xFFFFFF and PCOUNT3 one below, three programs in each region; then
+       four times ``HOST_EN`` cleared during a program of region 2 and PCOUNT2 written as soon as
+       BUSY falls
+     - both counts read 0xFFFFFF; every restore reads back as written
+   * - scrub_pass_host_en
+     - region 0 named for migration and holding only t=4 lines; region 1 at age 250 (bucket 3,
+       so its pass rewrites all) with every line uncorrectable; ``HOST_EN`` cleared and set again
+       in the patrol's pass over each region; the patrol runs past slot 2,060
+     - REGION0 keeps MIGRATE, no MIGRATE_DONE and ``MAP_SEQ`` 0; AGE1 is its restored value plus
+       the epochs since, not the epochs of the pass; SCRUB_UNCORR and a full error log
+
 Cover points
 ------------
 
