@@ -255,7 +255,7 @@ Cover points
 
 The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
 because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
-separate bins. Of 118 bins, 106 are hit. The 12 missed ones are listed in
+separate bins. Of 118 bins, 108 are hit. The 10 missed ones are listed in
 ``dv/cov/cover_waivers.txt`` with their reasons: some that no test can hit, and some that a test
 could hit but none does yet.
 
@@ -266,10 +266,9 @@ could hit but none does yet.
      - Bins hit
      - Missed
    * - ``job_cg``
-     - 20 of 29
+     - 21 of 29
      - host with an uncorrectable source, move and restore not programmed (none can happen);
-       patrol and restore retired, move, patrol and restore failed; restore of an uncorrectable
-       copy
+       patrol and restore retired, move, patrol and restore failed
    * - ``retire_cg``
      - 5 of 6
      - a claim past the last spare
@@ -286,18 +285,18 @@ could hit but none does yet.
      - 16 of 17
      - light sleep left for a cleared PD_EN (cannot happen)
    * - ``flip_cg``
-     - 6 of 7
-     - all eight subblocks flipped
+     - 7 of 7
+     -
 
 The ladder bins of steps 1 to 8 with a clean or corrected line come from retry_recovers, the
-wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol. The bins that could be hit need
+wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol. The
+restore of an uncorrectable copy comes from restore_src_uncorr, and all eight subblocks flipped
+from flip_all_eight. The bins that could be hit need
 these tests:
 
 * A patrol save or restore whose destination has stuck cells, and a move, patrol save or restore
   with the spares used up, for the retired and write-fail outcomes of the maintenance jobs
   (move_retires_gap hits the move that retires its row).
-* A restore whose saved copy in the gap row was made uncorrectable after the save.
-* A line whose stuck cells favour the flip in all eight subblocks.
 * A claim past the last spare needs SPARE_PTR raised while a retiring job programs. Whether the
   map allows that at all was not worked out.
 
@@ -313,21 +312,34 @@ These points of the RTL are hit by no test, unit or top level:
    * - Unit and place
      - What is not reached
      - Reason
-   * - lzf_axi_rd line 353
+   * - lzf_axi_rd line 359
      - The ``?:`` arm with ``dec_stage_hit``: a decoded line arriving for the slot whose
        line-buffer copy is still in the stage register.
-     - Not worked out whether a test can line the two up.
+     - Cannot be reached. The stage holds a copy for at most two cycles after its grant: the
+       cycle after the grant, and one more only when a decoded line of another slot takes the
+       store port in that cycle, because senses, and so decodes, are at least tSENSE+1 (3)
+       cycles apart. The slot's own decoded line needs its sense (tSENSE, at least 2 cycles)
+       and the decode after it, so it always arrives after the copy has left the stage.
    * - lzf_cur_sched line 585
      - A phase with no cells to pulse, which goes from the request straight to the return state.
-     - The sequencer issues no empty phase in any run. Not worked out whether it can.
-   * - lzf_wear_lvl line 592
-     - The region of a line whose slot sum is the last slot of a region and lies past the gap,
-       which belongs to the next region.
-     - Reachable with START and GAP set so that a host line lands there; no test yet.
+     - Cannot be reached. The sequencer issues a phase only when the flag of its kind
+       (``any_q`` in ``lzf_pv_seq``) is set, and that flag is taken from the same cell mask
+       one cycle before the issue, with nothing changing the mask in between. A second write
+       that finds every cell at its new target issues no phase at all, as flip_empty_write
+       shows.
    * - lzf_read_ref line 146
      - The saturating arm of a PCOUNTn restore that lands in the cycle of a program of its
        region, with the restored count at its maximum.
-     - Reachable in principle, but the restore must meet the program's last cycle; no test yet.
+     - The case cannot happen. A PCOUNTn write is accepted only with HOST_EN clear and BUSY
+       clear, and the only programs that complete with HOST_EN clear belong to jobs that were
+       running when it was cleared, which keep BUSY set through the cycle of their count. The
+       accepted write lands one cycle after its access, so at least two cycles after the count.
+       pcount_saturate writes PCOUNT2 again and again from the moment HOST_EN is cleared in a
+       program of region 2: the access in the cycle of the count is refused, and the first
+       accepted write lands five cycles after the count (the testbench's APB master starts an
+       access every four cycles). It restores 0xFFFFFF, which may take the arm in
+       Verilator's count, because the assignment is evaluated whenever the restored value
+       changes.
 
 At the top level alone the figures are 391 of 396 line points (98.7%) and 394 of 402 branch points
 (98.0%). Besides the points above, the top-level tests miss a few register-file arms (``lzf_regs``
@@ -337,4 +349,7 @@ line 652 (the first verify sense of a round waiting for the macro port), which o
 with its own port model. At the top level the arbiter starts a job only when the port can issue, so
 that wait may be unreachable there. age_saturate was written for the saturating arm of an AGEn
 restore (``lzf_read_ref`` line 135), sleep_idle_zero for the idle count that is already at
-SLEEP_IDLE (``lzf_pwr_mgr`` line 104), and both are now hit.
+SLEEP_IDLE (``lzf_pwr_mgr`` line 104), and both are now hit. region_last_slot was written for
+the region of a line whose slot sum is the last slot of a region and lies past the gap
+(``lzf_wear_lvl`` line 593): with START 0 and GAP 100, line 1023 sits in slot 1024, and the test
+checks that it is stored in region 1's format and counted in PCOUNT1.
