@@ -50,8 +50,8 @@ rm -f "$out/coverage.dat"
   +verilator+coverage+file+"$out/coverage.dat" ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 tail -n 15 "$out/run.log"
 # A failed assertion of a checker is printed as an error line and the run goes on
-if [ $status -eq 0 ] && grep -q '^%Error' "$out/run.log"; then
-  grep -m 5 '^%Error' "$out/run.log"
+if [ $status -eq 0 ] && grep -q -E '^(\[[0-9]+\] )?%Error' "$out/run.log"; then
+  grep -m 5 -E '^(\[[0-9]+\] )?%Error' "$out/run.log"
   status=1
 fi
 if [ $status -eq 0 ] && grep -q "^PASS" "$out/run.log"; then

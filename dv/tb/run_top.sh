@@ -100,8 +100,8 @@ fi
 tail -n 25 "$out/run.log"
 
 # Verilator runs go on past a failed assertion of a checker, which it prints as an error line
-if [ $status -eq 0 ] && [ "$engine" = verilator ] && grep -q '^%Error' "$out/run.log"; then
-  grep -m 5 '^%Error' "$out/run.log"
+if [ $status -eq 0 ] && [ "$engine" = verilator ] && grep -q -E '^(\[[0-9]+\] )?%Error' "$out/run.log"; then
+  grep -m 5 -E '^(\[[0-9]+\] )?%Error' "$out/run.log"
   status=1
 fi
 
