@@ -11,6 +11,11 @@ export SDC_FILE = $(SDC)
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# The units of the top stay modules from the netlist to the routed netlist, so that each can be
+# proved equal to its RTL alone
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+
 # Repair sizes and buffers but keeps the netlist's logic and pin order. Rebuilt cones left the
 # equivalence check of the routed netlist without an answer after an hour.
 export SKIP_PIN_SWAP = 1
