@@ -1,8 +1,9 @@
 # Synthesis of one top at the slow corner, and its reports
-# Words: top, file list, SDC, output folder, reset input, effort (medium if left out), and a
-# folder for the inner stages that guide eqcheck (none if left out)
+# Words: top, file list, SDC, output folder, reset input, effort (medium if left out), a folder
+# for the inner stages and hints that guide eqcheck (none if left out), and the modules that stay
+# whole in the netlist (none if left out)
 
-lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir
+lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir kept_modules
 if {$effort eq ""} {
   set effort medium
 }
@@ -44,6 +45,17 @@ read_lef -library $cell_dir/lef/sg13g2_stdcell.lef
 set_design_rules -same_polarity
 set_reset_inputs $reset_input
 set_thread_count 8
+
+# Each unit of the top stays a module with the ports of its text, built in place with the times
+# of the whole design, so that eqcheck can take the netlist one unit at a time
+if {[llength $kept_modules] > 0} {
+  set_keep_hierarchy -in_place {*}$kept_modules
+}
+
+# The hints need a register policy named before synthesis; free is the default one
+if {$stages_dir ne ""} {
+  set_register_policy free
+}
 read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc_file
@@ -52,8 +64,10 @@ read_sdc $sdc_file
 if {$stages_dir eq ""} {
   synthesize -effort $effort
 } else {
-  file delete -force $stages_dir
+  set hints_dir [file join [file dirname $stages_dir] hints]
+  file delete -force $stages_dir $hints_dir
   synthesize -effort $effort -stages $stages_dir
+  write_hints $hints_dir
 }
 
 # Netlist and reports
@@ -70,18 +84,19 @@ puts "== endpoints"
 report_checks -path_count 200 -format end -digits 3
 puts "== paths"
 report_checks -path_count 10 -digits 3
+# A kept unit joins its cell names with a slash, a flattened one with a dot
 puts "== grant path"
-report_checks -to [get_cells {u_macro_port.u_cmd_*}] -path_count 3 -digits 3
+report_checks -to [get_cells -quiet {u_macro_port/u_cmd_* u_macro_port.u_cmd_*}] -path_count 3 \
+  -digits 3
 puts "== unit paths"
 set units {}
 foreach register [all_registers -cells] {
-  set unit [lindex [split [get_full_name $register] .] 0]
-  if {[string match "u_*" $unit]} {
+  if {[regexp {^(u_[^./]+)[./]} [get_full_name $register] -> unit]} {
     dict set units $unit 1
   }
 }
 foreach unit [lsort [dict keys $units]] {
-  report_checks -to [get_cells "$unit.*"] -path_count 1 -digits 3
+  report_checks -to [get_cells -quiet "$unit/* $unit.*"] -path_count 1 -digits 3
 }
 report_checks -to [all_outputs] -path_count 1 -digits 3
 puts "== estimate"

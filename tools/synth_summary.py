@@ -19,7 +19,7 @@ class SummaryError(Exception):
 def unit_of(name):
     """Top-level instance of a pin, or the port group of a port."""
     if name.startswith("u_"):
-        return name.split(".")[0]
+        return re.split(r"[./]", name)[0]
     return "port " + re.sub(r"\[.*", "", name)
 
 
