@@ -1,41 +1,77 @@
 #!/usr/bin/env python3
-"""Reads the eqcheck report and fails unless the run proved the designs equivalent.
+"""Reads the eqcheck jobs of one netlist and fails unless every job proved its module equivalent.
 
-Usage: equiv_summary.py REPORT.json EXIT_STATUS
+Usage: equiv_summary.py EQUIV_DIR TOTAL_WALL_MS MODULE...
 """
 import json
 import sys
+from pathlib import Path
+
+
+def judge(folder):
+    """Verdict, exit, wall time in s and notes of one job. Anything unread is a failure."""
+    status_path = folder / "status"
+    if not status_path.exists():
+        return "NOT RUN", "-", 0.0, {}, "no status file"
+    words = status_path.read_text().split()
+    if len(words) != 2:
+        return "UNREAD", "-", 0.0, {}, f"unparsed status: {' '.join(words)}"
+    status, wall = words[0], int(words[1]) / 1000
+    if status == "reference":
+        return "NO REFERENCE", "-", wall, {}, f"see {folder / 'ref.log'}"
+    try:
+        report = json.loads((folder / "report.json").read_text())
+    except (OSError, ValueError) as error:
+        return "NO REPORT", status, wall, {}, str(error)
+    verdict = report.get("verdict", "none")
+    if status != "0" or report.get("exit_code") != 0 or verdict != "EQUIVALENT":
+        return verdict, status, wall, report, report.get("why", "")
+    return verdict, status, wall, report, ""
 
 
 def main():
-    report_path, exit_status = sys.argv[1], int(sys.argv[2])
-    try:
-        with open(report_path) as handle:
-            report = json.load(handle)
-    except (OSError, ValueError) as error:
-        print(f"FAIL equivalence: no readable report ({error}), exit {exit_status}")
+    folder, total_ms, modules = Path(sys.argv[1]), int(sys.argv[2]), sys.argv[3:]
+    rows = []
+    failed = []
+    for module in modules:
+        verdict, status, wall, report, note = judge(folder / module)
+        counted = report.get("counted", {})
+        resources = report.get("resources", {})
+        rows.append((module, verdict, status, wall, resources.get("cpu_s"),
+                     resources.get("peak_rss_mb"), counted.get("outputs_compared"),
+                     counted.get("box_pins_compared"), note))
+        if status != "0" or verdict != "EQUIVALENT" or note:
+            failed.append(module)
+
+    def shown(value, form="{}"):
+        return "-" if value is None else form.format(value)
+
+    print(f"{'job':<16} {'verdict':<14} {'exit':>4} {'wall s':>8} {'cpu s':>8} {'peak MB':>8} "
+          f"{'outputs':>8} {'box pins':>8}")
+    for module, verdict, status, wall, cpu, peak, outputs, pins, note in rows:
+        print(f"{module:<16} {verdict:<14} {status:>4} {wall:>8.1f} {shown(cpu, '{:.1f}'):>8} "
+              f"{shown(peak):>8} {shown(outputs):>8} {shown(pins):>8}")
+        if note:
+            print(f"  {note}")
+    longest = max(rows, key=lambda row: row[3])
+    print(f"jobs {len(rows)}, proved {len(rows) - len(failed)}, longest {longest[0]} "
+          f"{longest[3]:.1f} s, all jobs {total_ms / 1000:.1f} s of wall time")
+    claims = {row[0]: "" for row in rows}
+    for module in modules:
+        path = folder / module / "report.json"
+        if path.exists():
+            try:
+                claims[module] = json.loads(path.read_text()).get("claim", "")
+            except ValueError:
+                pass
+    for claim in sorted(set(claims.values()) - {""}):
+        print(f"claim ({sum(1 for value in claims.values() if value == claim)} jobs): {claim}")
+
+    if failed:
+        print(f"FAIL equivalence: {' '.join(failed)}")
         return 1
-
-    verdict = report.get("verdict", "none")
-    resources = report.get("resources", {})
-    counted = report.get("counted", {})
-    comparison = report.get("comparison", {})
-    stores = counted.get("stores", ["?", "?"])
-    print(f"verdict {verdict}, exit {exit_status}")
-    print(f"outputs compared {counted.get('outputs_compared', '?')}, "
-          f"differences {comparison.get('differences_found', '?')}")
-    print(f"registers: reference {stores[0]}, netlist {stores[1]}")
-    print(f"wall {resources.get('wall_s', 0):.0f} s, cpu {resources.get('cpu_s', 0):.0f} s, "
-          f"peak {resources.get('peak_rss_mb', 0)} MB")
-    print(f"claim: {report.get('claim', '')}")
-    if report.get("why"):
-        print(f"why: {report['why']}")
-
-    if exit_status == 0 and verdict == "EQUIVALENT" and report.get("exit_code") == 0:
-        print("PASS equivalence")
-        return 0
-    print("FAIL equivalence")
-    return 1
+    print("PASS equivalence")
+    return 0
 
 
 if __name__ == "__main__":

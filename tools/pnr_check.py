@@ -64,24 +64,56 @@ def metric(metrics, key):
     return metrics[key]
 
 
-def read_netlist(path):
-    """Cells of the routed netlist and the pins on each net."""
+MODULE = re.compile(r"^module\s+(\S+?)\s*\(", re.MULTILINE)
+
+
+def read_modules(path):
+    """Statements of each module of the routed netlist, by module name."""
     if not path.exists():
         raise ReportError(f"missing netlist {path.name}")
     text = re.sub(r"//[^\n]*", "", path.read_text())
-    body = text[text.index(");") + 2:]
+    modules = {}
+    for part in text.split("endmodule")[:-1]:
+        match = MODULE.search(part)
+        if not match:
+            raise ReportError(f"unparsed module in {path.name}")
+        body = part[part.index(");", match.end()) + 2:]
+        modules[match[1]] = [statement for statement in body.split(";")]
+    return modules
+
+
+def read_netlist(path, top):
+    """Cells of the routed netlist and the pins on each net, with kept modules flattened.
+
+    Inside a module instance, nets take the instance path as prefix, and a one-bit port takes
+    the net it is connected to outside. Buses are not followed across ports, which is enough for
+    the clock trees, because every unit takes its clock on a one-bit port.
+    """
+    modules = read_modules(path)
+    if top not in modules:
+        raise ReportError(f"no module {top} in {path.name}")
     cells = {}
     loads = defaultdict(list)
-    for statement in body.split(";"):
-        match = INSTANCE.match(statement)
-        if not match or match[1] in ("input", "output", "wire", "assign", "inout"):
-            continue
-        cell, name = match[1], match[2].strip()
-        pins = dict(PIN.findall(match[3]))
-        cells[name] = (cell, pins)
-        for pin, net in pins.items():
-            if pin not in OUTPUT_PINS:
-                loads[net].append((name, pin))
+
+    def flatten(module, prefix, ports):
+        def net_of(net):
+            return ports.get(net, prefix + net)
+
+        for statement in modules[module]:
+            match = INSTANCE.match(statement)
+            if not match or match[1] in ("input", "output", "wire", "assign", "inout"):
+                continue
+            cell, name = match[1], prefix + match[2].strip()
+            pins = {pin: net_of(net) for pin, net in PIN.findall(match[3])}
+            if cell in modules:
+                flatten(cell, name.lstrip(chr(92)) + "/", pins)
+                continue
+            cells[name] = (cell, pins)
+            for pin, net in pins.items():
+                if pin not in OUTPUT_PINS:
+                    loads[net].append((name, pin))
+
+    flatten(top, "", {})
     return cells, loads
 
 
@@ -185,7 +217,7 @@ def main():
                 print(f"{title}, group {group}: {start} to {end}")
 
         # Cells and clock trees of the routed netlist
-        cells, loads = read_netlist(results / "6_final.v")
+        cells, loads = read_netlist(results / "6_final.v", unit)
         flops = sum(1 for cell, pins in cells.values()
                     if "CLK" in pins and re.match(r"sg13g2_s?df", cell))
         print(f"cells {len(cells)} (fill and taps left out), flops {flops}")

@@ -39,12 +39,19 @@ SYN_BUILD = $(BUILD)/syn
 SYN_NETLIST = $(SYN_BUILD)/$(SYN_TOP).v
 SYN_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
-# Every synthesis of the whole design also writes its inner stages (SYN_BUILD/stages), which
-# guide eqcheck and leave the netlist as it is
+# The units of the top stay modules of the netlist, so that equivalence and layout can take them
+# one at a time. The reset synchronizer and the clock gates are wrappers of one or two cells and
+# belong to the top's own logic.
+SYN_UNITS ?= lzf_regs lzf_telemetry lzf_pwr_mgr lzf_axi_rd lzf_axi_wr lzf_line_buf lzf_op_arb \
+  lzf_wear_lvl lzf_read_ref lzf_scrub lzf_macro_port lzf_line_enc lzf_line_dec lzf_pv_seq \
+  lzf_cur_sched
+
+# Every synthesis of the whole design also writes its inner stages (SYN_BUILD/stages) and the
+# hints on its registers (SYN_BUILD/hints), which guide eqcheck
 define syn_run
 	mkdir -p $(SYN_BUILD)
 	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
-	  $(SYN_BUILD)/stages > $(SYN_BUILD)/synth.log 2>&1 \
+	  $(SYN_BUILD)/stages "$(SYN_UNITS)" > $(SYN_BUILD)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYN_BUILD)/synth.log; echo "FAIL synthesis"; exit 1; }
 endef
 
@@ -61,7 +68,9 @@ synth:
 
 # Layout of a unit or of the whole top from its synthesized netlist under the stock flow, at the
 # slow and fast corners, judged by pnr_check.py from the flow's own reports. The whole top takes
-# the netlist of make synth, whose stages also serve the equivalence check of the routed netlist.
+# the netlist of make synth with its units as modules, and a hook after the netlist is read has
+# the router keep the ports of those modules, so that the routed netlist holds the same units for
+# the equivalence check.
 LAYPNR ?= $(shell command -v laypnr)
 PNR_UNIT ?= lzf_regs
 PNR_CORES ?= 4
@@ -80,7 +89,8 @@ pnr: $(filter $(SYN_NETLIST),$(PNR_NETLIST))
 	    || { tail -n 20 $(PNR_BUILD)/synth.log; echo "FAIL synthesis of $(PNR_UNIT)"; exit 1; }; \
 	fi
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/flow/config.mk) \
-	  OPENROAD_EXE=$(LAYPNR) DESIGN_NAME=$(PNR_UNIT) NETLIST=$(abspath $(PNR_NETLIST)) \
+	  OPENROAD_EXE=$(LAYPNR) POST_SYNTH_TCL=$(abspath tools/pnr_keep_modules.tcl) \
+	  DESIGN_NAME=$(PNR_UNIT) NETLIST=$(abspath $(PNR_NETLIST)) \
 	  SDC=$(abspath $(SYN_SDC)) WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_BUILD)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_BUILD)/flow.log; echo "FAIL layout of $(PNR_UNIT)"; exit 1; }
@@ -93,16 +103,27 @@ pnr: $(filter $(SYN_NETLIST),$(PNR_NETLIST))
 $(SYN_NETLIST): $$(RTL_F) $$(shell cat $$(RTL_F)) $(SYN_SDC) tools/synth.tcl
 	$(syn_run)
 
-# Equivalence of the synthesized netlist with the RTL, the whole design in one job. eqcheck
-# refuses inputs in its working folder, so it runs in BUILD with its inputs below. Only exit 0
-# passes: 1 is a difference, 2 no answer within the budget, 3 to 5 a refusal or a crash.
+# Equivalence of the synthesized netlist with the RTL, one eqcheck job per unit module and one for
+# the top's own logic, in which the units are black boxes compared at their pins. The jobs run
+# EQUIV_JOBS at a time, each with its own wall-time budget. eqcheck refuses inputs in its working
+# folder, so it runs in BUILD with its inputs below. Only exit 0 passes: 1 is a difference, 2 no
+# answer within the budget, 3 to 5 a refusal or a crash.
 EQCHECK ?= eqcheck
-EQUIV_WALL ?= 3600
-EQUIV_THREADS ?= 4
+EQUIV_WALL ?= 1800
+EQUIV_THREADS ?= 1
+EQUIV_JOBS ?= 6
 EQUIV_BUILD = $(SYN_BUILD)/equiv
+EQUIV_MODULES = $(SYN_UNITS) $(SYN_TOP)
+# A unit alone sees inputs that its neighbours never drive, and an x of its RTL can then reach an
+# output. lzf_regs reads the hit inputs of three units in a unique case, which is x where two of
+# them hit at once, so its job takes an x of the RTL as a don't-care. The top's job, in which those
+# units drive the hits, keeps x free.
+EQUIV_X_DONT_CARE ?= lzf_regs
+# The hints of synthesis describe the flattened design and slow the unit jobs down about sevenfold
+# without being needed, so the jobs get none unless a folder below BUILD is named here.
+EQUIV_HINTS ?=
 
 # The routed netlist of make pnr PNR_UNIT=lzf_pcmc takes the same path: SIGNOFF_NETLIST=routed.
-# Its synthesis is the same run as that of SYN_NETLIST, byte for byte, so the stages serve it too.
 SIGNOFF_NETLIST ?= synthesized
 ifeq ($(SIGNOFF_NETLIST),routed)
 SIGNOFF_FILE = $(SYN_BUILD)/pnr/$(SYN_TOP)/results/ihp-sg13g2/$(SYN_TOP)/base/6_final.v
@@ -114,23 +135,41 @@ SIGNOFF_FILE = $(SYN_NETLIST)
 endif
 EQUIV_IN_BUILD = $(patsubst $(BUILD)/%,%,$(EQUIV_BUILD))
 
-.PHONY: equiv
+# The reference reads the clock-gate wrapper of synthesis, so that both sides hold the kit's gate
+.PHONY: equiv equiv-jobs
 equiv: $(SIGNOFF_FILE)
-	@test -d $(SYN_BUILD)/stages || { echo "FAIL equivalence: no stages beside the netlist"; exit 1; }
+	rm -rf $(EQUIV_BUILD)
 	mkdir -p $(EQUIV_BUILD)
-	$(SYNTH) ref --top $(SYN_TOP) --lib $(SYN_LIB) -o $(EQUIV_BUILD)/$(SYN_TOP)_ref.v \
-	  --findings $(EQUIV_BUILD)/findings.txt -f $(RTL_F) > $(EQUIV_BUILD)/ref.log 2>&1 \
-	  || { tail -n 20 $(EQUIV_BUILD)/ref.log; echo "FAIL equivalence: reference"; exit 1; }
-	@if grep -q '^stop' $(EQUIV_BUILD)/findings.txt; then \
-	  grep '^stop' $(EQUIV_BUILD)/findings.txt; echo "FAIL equivalence: reference"; exit 1; fi
-	python3 tools/equiv_job.py --top $(SYN_TOP) --lib $(SYN_LIB) \
-	  --netlist $(patsubst $(BUILD)/%,%,$(SIGNOFF_FILE)) --out $(EQUIV_IN_BUILD) \
-	  --clock clk --wall $(EQUIV_WALL) --threads $(EQUIV_THREADS) \
-	  > $(EQUIV_BUILD)/job.yaml
-	rm -f $(EQUIV_BUILD)/report.json
-	cd $(BUILD) && $(EQCHECK) --config $(EQUIV_IN_BUILD)/job.yaml > $(EQUIV_IN_BUILD)/run.log 2>&1; \
-	  status=$$?; tail -n 3 $(EQUIV_IN_BUILD)/run.log; \
-	  python3 $(CURDIR)/tools/equiv_summary.py $(EQUIV_IN_BUILD)/report.json $$status
+	sed 's|^rtl/lzf_clk_gate.sv$$|tools/lzf_clk_gate_sg13g2.sv|' $(RTL_F) > $(EQUIV_BUILD)/rtl.f
+	python3 tools/equiv_job.py split $(SIGNOFF_FILE) $(SYN_TOP) $(EQUIV_BUILD) \
+	  > $(EQUIV_BUILD)/modules.txt
+	@test "$$(cat $(EQUIV_BUILD)/modules.txt)" = "$(sort $(SYN_UNITS)) $(SYN_TOP)" \
+	  || { echo "FAIL equivalence: the netlist holds the modules $$(cat $(EQUIV_BUILD)/modules.txt)"; \
+	  echo "  and not the units $(sort $(SYN_UNITS)) under $(SYN_TOP)"; exit 1; }
+	start=$$(date +%s%N); \
+	  $(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) equiv-jobs; \
+	  end=$$(date +%s%N); \
+	  python3 tools/equiv_summary.py $(EQUIV_BUILD) $$(((end - start) / 1000000)) $(EQUIV_MODULES)
+
+equiv-jobs: $(foreach module,$(EQUIV_MODULES),$(EQUIV_BUILD)/$(module)/status)
+
+# One job: its reference, its job file, then eqcheck. The status file holds the exit code and the
+# wall time in ms, and is written whatever the outcome, so that the summary judges every job.
+$(EQUIV_BUILD)/%/status:
+	@start=$$(date +%s%N); \
+	$(SYNTH) ref --top $* --lib $(SYN_LIB) -o $(@D)/ref.v --findings $(@D)/findings.txt \
+	  $(if $(filter $(SYN_TOP),$*),$(addprefix --blackbox ,$(SYN_UNITS))) \
+	  -f $(EQUIV_BUILD)/rtl.f > $(@D)/ref.log 2>&1 && ! grep -q '^stop' $(@D)/findings.txt; \
+	if [ $$? -ne 0 ]; then status=reference; else \
+	  python3 tools/equiv_job.py job --top $* --lib $(SYN_LIB) --out $(EQUIV_IN_BUILD) \
+	    --clock clk --wall $(EQUIV_WALL) --threads $(EQUIV_THREADS) \
+	    $(addprefix --hints ,$(EQUIV_HINTS)) $(if $(filter $*,$(EQUIV_X_DONT_CARE)),--x-dont-care) \
+	    > $(@D)/job.yaml; \
+	  (cd $(BUILD) && $(EQCHECK) --config $(EQUIV_IN_BUILD)/$*/job.yaml > $(EQUIV_IN_BUILD)/$*/run.log 2>&1); \
+	  status=$$?; fi; \
+	end=$$(date +%s%N); \
+	echo "$$status $$(((end - start) / 1000000))" > $@; \
+	echo "$* exit $$status"
 
 # Top-level tests on the synthesized or routed netlist with the kit's cell models and no timing.
 # The netlist's flops start at x and the reset is applied by the testbench, and a checker bound
