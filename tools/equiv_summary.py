@@ -56,6 +56,9 @@ def main():
     longest = max(rows, key=lambda row: row[3])
     print(f"jobs {len(rows)}, proved {len(rows) - len(failed)}, longest {longest[0]} "
           f"{longest[3]:.1f} s, all jobs {total_ms / 1000:.1f} s of wall time")
+    reconnected = folder / "reconnected.txt"
+    if reconnected.exists():
+        print(f"split: {reconnected.read_text().strip()}")
     claims = {row[0]: "" for row in rows}
     for module in modules:
         path = folder / module / "report.json"

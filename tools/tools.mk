@@ -68,9 +68,10 @@ synth:
 
 # Layout of a unit or of the whole top from its synthesized netlist under the stock flow, at the
 # slow and fast corners, judged by pnr_check.py from the flow's own reports. The whole top takes
-# the netlist of make synth with its units as modules, and a hook after the netlist is read has
-# the router keep the ports of those modules, so that the routed netlist holds the same units for
-# the equivalence check.
+# the netlist of make synth with its units as modules. A hook after the netlist is read has the
+# router keep the ports of those modules, and a hook before each stage keeps the floorplan from
+# removing the logic behind unit outputs that the top leaves unread, so that the routed netlist
+# holds the same units for the equivalence check.
 LAYPNR ?= $(shell command -v laypnr)
 PNR_UNIT ?= lzf_regs
 PNR_CORES ?= 4
@@ -90,6 +91,7 @@ pnr: $(filter $(SYN_NETLIST),$(PNR_NETLIST))
 	fi
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/flow/config.mk) \
 	  OPENROAD_EXE=$(LAYPNR) POST_SYNTH_TCL=$(abspath tools/pnr_keep_modules.tcl) \
+	  PLATFORM_TCL=$(abspath tools/pnr_keep_unread.tcl) \
 	  DESIGN_NAME=$(PNR_UNIT) NETLIST=$(abspath $(PNR_NETLIST)) \
 	  SDC=$(abspath $(SYN_SDC)) WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_BUILD)/flow.log 2>&1 \
@@ -135,14 +137,16 @@ SIGNOFF_FILE = $(SYN_NETLIST)
 endif
 EQUIV_IN_BUILD = $(patsubst $(BUILD)/%,%,$(EQUIV_BUILD))
 
-# The reference reads the clock-gate wrapper of synthesis, so that both sides hold the kit's gate
+# The reference reads the clock-gate wrapper of synthesis, so that both sides hold the kit's gate.
+# The split of the routed netlist ties unit input bits that the router left without a driver, and
+# that the unit reads nowhere, as in the synthesized netlist (equiv_job.py, reconnect_unread).
 .PHONY: equiv equiv-jobs
 equiv: $(SIGNOFF_FILE)
 	rm -rf $(EQUIV_BUILD)
 	mkdir -p $(EQUIV_BUILD)
 	sed 's|^rtl/lzf_clk_gate.sv$$|tools/lzf_clk_gate_sg13g2.sv|' $(RTL_F) > $(EQUIV_BUILD)/rtl.f
 	python3 tools/equiv_job.py split $(SIGNOFF_FILE) $(SYN_TOP) $(EQUIV_BUILD) \
-	  > $(EQUIV_BUILD)/modules.txt
+	  $(filter-out $(SIGNOFF_FILE),$(SYN_NETLIST)) > $(EQUIV_BUILD)/modules.txt
 	@test "$$(cat $(EQUIV_BUILD)/modules.txt)" = "$(sort $(SYN_UNITS)) $(SYN_TOP)" \
 	  || { echo "FAIL equivalence: the netlist holds the modules $$(cat $(EQUIV_BUILD)/modules.txt)"; \
 	  echo "  and not the units $(sort $(SYN_UNITS)) under $(SYN_TOP)"; exit 1; }
