@@ -150,25 +150,58 @@ def reconnect_unread(modules, top, synthesized):
     routed_net = {(row[0], row[2]): row[3] for row in rows if row[4] == "output"}
     golden_inputs = {bit for kind, bits in declarations(golden_modules[top]).values()
                      if kind == "input" for bit in bits}
+    golden_cells = buffers(golden_modules[top], golden_modules)
+    routed_inverters = {net_in: net_out
+                        for net_out, (net_in, inverting) in buffers(text, modules).items()
+                        if inverting}
+    cells_of = dict((row[1], row[0]) for row in unit_cells(text, modules))
     inside = {}
     swaps = {}
     left = []
     for instance, pin, name, net, _ in lost:
-        cell = next(row for row in unit_cells(text, modules) if row[1] == instance)[0]
+        cell = cells_of[instance]
         if cell not in inside:
             inside[cell] = read_inside(modules[cell])
         source = golden_net.get((instance, name))
         if name in inside[cell] or source is None:
             left.append(f"{instance}.{name}")
             continue
+        # Back through the buffers and inverters of the synthesized top to a unit or a port
+        inverted = False
+        while source in golden_cells:
+            source, inverting = golden_cells[source]
+            inverted ^= inverting
         if source in golden_inputs:
-            swaps[(instance, name)] = source
+            routed = source
         elif source in golden_driver and golden_driver[source] in routed_net:
-            swaps[(instance, name)] = routed_net[golden_driver[source]]
+            routed = routed_net[golden_driver[source]]
         else:
+            routed = None
+        if routed is not None and inverted:
+            routed = routed_inverters.get(routed)
+        if routed is None:
             left.append(f"{instance}.{name}")
+        else:
+            swaps[(instance, name)] = routed
     modules[top] = rewrite(text, modules, swaps)
     return len(swaps), left
+
+
+def buffers(text, modules):
+    """Output net of each buffer and inverter of a module: its input net and whether it inverts."""
+    found = {}
+    for statement in statements(text):
+        match = INSTANCE_RE.match(statement)
+        if not match or match.group(1) in modules:
+            continue
+        kind = re.match(r"sg13g2_(buf|inv)_\d+$", match.group(1))
+        if not kind:
+            continue
+        pins = dict((pin, connection.strip()) for pin, connection in pins_of(match.group(3)))
+        output = pins.get("X", pins.get("Y"))
+        if output and "A" in pins:
+            found[output] = (pins["A"], kind.group(1) == "inv")
+    return found
 
 
 def unit_cells(text, modules):
