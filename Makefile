@@ -15,11 +15,11 @@ UNIT_TESTS := regs codec front arb pv models pwr scrub
 
 # Everything CI runs, the README's test command. The codec check runs first and alone, because it
 # holds itself to a run-time limit. Coverage pulls in test-verilator, whose runs it measures, and
-# the proofs and two tests of the synthesized netlist run beside the tests. The equivalence check
-# of that netlist (signoff-ci) is left out, and syn/README.rst gives its run time.
+# the proofs and the sign-off of the synthesized netlist (its equivalence with the RTL, unit by
+# unit, and two tests on it) run beside the tests.
 ci:
 	$(MAKE) -k lint elab test-py test-sw; first=$$?; \
-	  $(MAKE) -k -j6 test-units test-top coverage mutants formal netlist-ci; second=$$?; \
+	  $(MAKE) -k -j6 test-units test-top coverage mutants formal signoff-ci; second=$$?; \
 	  exit $$((first | second))
 
 .PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
