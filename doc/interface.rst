@@ -15,7 +15,8 @@ cycle-level pipeline are in the microarchitecture document.
 The macro is a single bank. Every sense and every pulse goes through one port, one operation at a
 time, so the macro port is the resource that orders everything in the block: a host read is one
 sense, and a *line job* (a host program, a gap move, a refresh or a migration step) is an atomic
-sequence of senses and pulses on one row that keeps the macro until it completes.
+sequence of senses and pulses on one row that keeps the macro until it completes, except that it
+may lend the macro to waiting reads between its commands (see `Write pausing`_).
 
 Clock and reset
 ---------------
@@ -147,9 +148,10 @@ Acceptance and timing
 ``s_axi_arready`` may depend on ``s_axi_arvalid`` and the AR fields in the same cycle. An AR whose
 line needs a sense is accepted only in a cycle in which the macro will be granted to it in the next
 cycle and the R channel will be free when its data arrive, so reads wait in front of the AR
-handshake while the macro or the R channel is busy. An AR whose line's
-youngest line-buffer entry is full (see `Ordering`_) is accepted without waiting for the macro,
-also while a line job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
+handshake while the macro or the R channel is busy. An AR whose line is served from the line
+buffer at acceptance (its youngest entry is full, or it is partial over the full entry of a running
+host program, see `Ordering`_) is accepted without waiting for the macro, also while a line job
+runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
 when a write slot is free and the AW before it has found its line-buffer entry, at the latest in the
 same cycle. The AW is registered and reaches the line buffer in the next cycle, where it merges into
 an entry for the same line whose job has not started or opens a free entry. While neither is possible
@@ -239,7 +241,8 @@ current pulse mask times the weight of its kind. They never exceed the grant, so
 controllers never exceeds the budget. The controller proceeds with a smaller grant than it asked
 for, packing fewer cells into each pulse, and it never waits while holding units for more. It lowers
 its request only after the last pulse of a phase has ended, so units are returned between phases
-and never while current flows. A reset clears the request and the pulse enable at once.
+and never while current flows. A pause of the job inside a phase keeps the request and the grant
+(see `Write pausing`_). A reset clears the request and the pulse enable at once.
 
 Macro port
 ----------
@@ -516,7 +519,8 @@ at 0 (reset) there are no retries. Retries take the macro before new reads.
 Line jobs
 ---------
 
-A line job owns the macro from its first command to its last. Every line job translates its line
+A line job owns the macro from its first command to its last, apart from the reads it lends the
+macro to (see `Write pausing`_). Every line job translates its line
 when it is granted, and a map change that it makes (gap move, retirement, format change) takes
 effect only when it completes. The mapping therefore cannot change between a translation and the
 access that uses it.
@@ -785,9 +789,12 @@ Host latency behind maintenance jobs
 The patrol runs only in idle windows and a gap move follows a host program, but a host read can
 arrive while such a job holds the macro. A read that needs a sense then waits with ARREADY low
 until the job completes, and no longer: it goes before the patrol, and before the restore or gap
-move that the job made ready. The bounds below hold with LADDER_STEPS at 0, no read retry pending,
+move that the job made ready. With write pausing on, a read can also be lent the macro at a pause
+point of the job and is then accepted earlier (see `Write pausing`_). The bounds below hold with
+LADDER_STEPS at 0, no read retry pending,
 no host program due, R free and ``mac_ready`` high whenever the controller raises a command. In
-every case the read's sense is the first command on the macro port after the job's last one, and
+every case the read's sense, if it is not lent, is the first command on the macro port after the
+job's last one, and
 the first R beat of a clean line follows tSENSE+5 cycles after the AR handshake.
 
 A visit that does not rewrite its line is one sensing line job: one sense per ladder step and the
@@ -815,6 +822,157 @@ REWRITE record that software wrote back. A further AR that arrives while READ_RU
 already passed waits for the restore or move as well, with the same bound behind it. A restore
 and the gap move that a host program made due can follow each other, and reads waiting after the
 restore go before the move.
+
+Write pausing
+-------------
+
+A program takes from a few hundred to several thousand cycles, and in 1.0 a read that arrives
+meanwhile waits for all of it. With write pausing a line job lends the macro to waiting host reads
+between its own commands and then goes on where it stopped. The job's outcome does not change: its
+errors, flips, reruns on spares, map changes and B responses are the same with and without pauses.
+A read granted to a job in this way is a *lent read*. ``ARB.PAUSE_READS`` sets how many reads a job
+lends per command, and 0 turns lending off, so that every job runs as in 1.0. Only the rule for
+reads of a line under program (see `Reads of the job's own line`_) applies whatever the setting.
+
+Pause points
+~~~~~~~~~~~~
+
+A job pauses only in its *program part*, which runs from its pre-read to its last verify and
+includes the second write after a subblock flip and the reruns on spares. A *pause point* is a
+cycle of the program part between two commands of the job in which no pulse of the job is in
+flight, no sense result is owed to the job, and the job's next command is not the second sense of a
+verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant is a pause
+point as well.
+
+The *source part* of a job never pauses: the fill read of a partial entry and the source sense of a
+move, save or restore, each with its decode and retry ladder. Nor does the time between the last
+verify and the completion, because the job has no command left. A job without a program part (a
+patrol visit that does not save its line, or a host program whose fill read failed) never lends
+the macro.
+
+Lending the macro
+~~~~~~~~~~~~~~~~~
+
+At a pause point the macro is granted to a waiting read instead of the job's next command when all
+of these hold:
+
+* ``PAUSE_READS`` is not zero,
+* the decoder has room for the read's result and the R channel will be free, as for every read,
+* the read may go during this job (see `Reads of the job's own line`_),
+* fewer than ``PAUSE_READS`` reads have been lent since the job's last command was taken, or the
+  job is waiting for a current grant.
+
+Pending retries go first, then new reads, and their senses follow each other with no idle cycle.
+The count of lent reads restarts at zero with each command of the job and includes the reads lent
+during a grant wait. It is compared with ``PAUSE_READS`` as the register reads in the cycle of the
+decision, and lending stops when it is at or above the register. So a write of 0 stops lending at
+the next decision, and lowering the register below the reads already lent in a pause ends that
+pause. During a grant wait the count does not limit lending, because the job could not use the
+macro anyway, but once the grant is there the job lends only while the count is below the
+register.
+
+During a pause only reads are granted. No other host program, restore, gap move or patrol job
+starts and no map change is made, so the paused job's translation, line-buffer entry and verify
+state stay valid, and every read still translates with the map of its own grant. Lent reads are
+host reads in every other respect: they use the read references and the retry ladder, take part in
+the telemetry counters and the error log, and return R data and responses as any read. They do not
+count towards ``READ_RUN_LIMIT``, so they neither advance nor restart the count of reads that have
+passed a ready program job, restore or gap move.
+
+The arbiter still decides one cycle ahead, because the sequencer shows it a cycle in advance that
+the job will be at a pause point, and the AR handshake still depends only on registered state.
+
+Reads of the job's own line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each kind of job treats a read of the line it works on differently:
+
+.. table:: Reads of the line of a running line job
+
+   ============  ====================================================================================================
+   Job           Read of its line
+   ============  ====================================================================================================
+   Host program  From the line buffer at acceptance, with no sense, as a full-entry hit (see below)
+   Gap move      Sensed from the source slot, which the move does not change, and may be lent
+   Save          Sensed from slot S, which the save does not change, and may be lent
+   Restore       Not granted, and so not accepted, until the restore completes
+   ============  ====================================================================================================
+
+A host program's entry is full once its program part begins, because a partial entry is filled by
+the fill read in the source part. A write that arrives after the job has started opens a younger
+entry for the line, which may be partial. An AR whose line has a full entry of a started job and a
+younger partial entry is accepted at once, like a full-entry hit, and returns the bytes of the
+younger entry laid over those of the job's entry, both as they are in the acceptance cycle. This
+holds with or without a pause and also with lending off. For example, while the program of line X
+runs, a 4-byte store to X opens partial entry E2, and a load of X returns the 4 new bytes with the
+other 60 from the job's entry, without waiting for the program.
+
+A read of the line of a host program whose fill read is still running needs a sense and waits for
+the source part to end, as every read does. By then the entry is full, so the read is accepted as
+a hit.
+
+A read whose line translates to the slot of a running restore (REWRITE.SLOT) is held, retries
+included, because that slot is half programmed. The AR channel accepts in order, so the ARs behind
+a held AR also wait until the restore completes, line-buffer hits and error bursts included. A held
+retry does not block other retries or new reads. After the restore the held read senses slot S and,
+if it is a retry, starts again at ladder step 0 (see `Ordering`_).
+
+Current during a pause
+~~~~~~~~~~~~~~~~~~~~~~
+
+A pause inside a phase keeps the current request and the grant. There is no new arbitration and no
+repacking, and the units sit idle for at most the pause's reads, ``PAUSE_READS`` x (tSENSE+1)
+cycles (36 at the reset values). At a pause between phases the request may already have fallen, as
+it does between phases in 1.0, and the request of the next phase may rise during the pause. The rules of the current port
+hold unchanged: the request changes only while the grant is zero or by falling to zero, units are
+returned between phases and never while current flows, and the controller never waits while
+holding units for more.
+
+Power, reset and HOST_EN
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A paused job is a job in progress. STATUS.BUSY stays set, its clock group stays enabled, and a
+sleep or power-down that becomes due waits for it to complete (see `Sleep and power-down`_). A
+reset in a pause has the outcome of a reset in the middle of the job: a move or save loses
+nothing, a restore is run again from the REWRITE record, and a host program sends no B. Clearing
+HOST_EN in a pause changes nothing for the job, which completes on its map. New ARs then complete
+as error bursts, and pending retries may still be lent.
+
+Read latency and program progress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let W be the longest pulse width, the largest of T_RESET, T_SET and T_PSET. With PAUSE_READS at
+least 1, LADDER_STEPS 0, R free, no other read waiting and ``mac_ready`` high whenever a command is
+raised, a clean read of another line (not the line of a running restore) whose ARVALID rises while
+a job is in its program part is accepted within max(tSENSE + W + 2, 3 tSENSE + 16) cycles of
+ARVALID rising (40 cycles at the reset timing), and its first R beat follows tSENSE+5 cycles after
+the handshake. The two worst cases are a read that arrives just after a pulse command is taken, and
+one that arrives just after a pause has lent its last read, so that the job first issues one
+command, which may be a whole verify pair followed by its evaluation. The bound holds whatever the
+current grant does, because a grant wait lends the macro. As for the 1.0 bound of `Host latency
+behind maintenance jobs`_, it does not cover a second write after a flip that sends no command. A
+read that arrives during the source part waits for that part to end and then for the first pause
+point.
+
+Lending never stops a job. Between two of its commands a job lends at most PAUSE_READS reads, each
+of which holds the macro for tSENSE+1 cycles, except while it waits for current, which it would
+also do without lending. Take a job that issues C commands in its program part and waits G times
+for a current grant, with a budget that grants each request after the same delay. Under a stream
+of reads that never stops, its duration from its grant to its completion is at most its duration
+with PAUSE_READS at 0 plus (C + G) x PAUSE_READS x (tSENSE+1) cycles. The G term covers a read lent
+in a grant wait that is still sensing when the grant arrives. For example, a program of 40
+commands with 3 phases that pulse, at the reset values, is delayed by at most 43 x 4 x 9 = 1,548
+cycles.
+
+With PAUSE_READS at 0 every 1.0 bound holds unchanged. With lending on, the bounds of `Host latency
+behind maintenance jobs`_ still hold: a read that waits for a job's completion waits no longer than
+in 1.0, because no pause point follows the last verify, and a read that is lent is accepted
+earlier.
+
+PAUSE_COUNT counts lent reads: every grant of a read or retry at a pause point, once per grant.
+Reads served from the line buffer at acceptance are not counted. It saturates at 0xFFFFFFFF and
+clears only at reset. STATUS.PAUSED is set in the cycle after a lent read is granted and clears in
+the cycle after the macro takes the job's next command.
 
 Power states
 ------------
@@ -877,7 +1035,7 @@ Sleep and power-down
 A cycle is *quiet* when SLEEP_EN is set and, in that cycle, AR and AW are not valid, no AXI
 transaction is outstanding, the line buffer is empty, no line job is granted or running, the
 macro port and the decoder are idle, the current request and grant are zero, and the patrol is
-between lines and not due. The block leaves Run at the end of the max(SLEEP_IDLE, 1)-th
+between lines and not due. A paused line job is running. The block leaves Run at the end of the max(SLEEP_IDLE, 1)-th
 consecutive quiet cycle. With SLEEP_IDLE = 256 and a block that falls quiet in cycle q, cycle
 q + 255 is the 256th quiet cycle and the block sleeps from cycle q + 256. Any cycle that is not
 quiet starts the count again, so a sleep that becomes due while a program-and-verify job runs
@@ -916,8 +1074,9 @@ Telemetry
 Four saturating 32-bit counters count host line reads that needed the array, once per read with
 the status of its last decode (after the ladder): CNT_CORR_ODD and CNT_CORR_EVEN count reads whose
 odd or even half was corrected, CNT_UNCORR_ODD and CNT_UNCORR_EVEN reads whose odd or even half was
-uncorrectable. A read can count in two counters. Reads served from the line buffer at acceptance,
-fill reads and patrol reads are not counted. The counters clear only at reset. A read whose bytes
+uncorrectable. A read can count in two counters. Reads lent the macro by a paused job count like
+any other. Reads served from the line buffer at acceptance, fill reads and patrol reads are not
+counted. The counters clear only at reset. A read whose bytes
 all come from its line-buffer copy completes with OKAY even when its sense is uncorrectable, but it
 still counts, logs its line address and sets UNCORR_READ, because the array line is bad.
 
@@ -939,6 +1098,8 @@ residual counts of every such job, dropped entries included, and saturate at 2^3
 a program of line 0x0123 with flags 0x81 that ends with 1 stuck odd bit and 17 stuck even bits
 reads from RESID_POP as 0xF1810123 and adds 1 and 17 to the totals.
 
+PAUSE_COUNT counts the reads lent by paused jobs, as described under `Write pausing`_.
+
 The RETIRE cause is set by a job that claimed at least one spare, SCRUB_UNCORR by each
 uncorrectable patrol read, and MIGRATE_DONE by each region that completes its migration.
 
@@ -950,9 +1111,9 @@ that the order is free.
 
 .. table:: Ordering of requests on shared state
 
-   ======================================================  =========================================================================================================================================================================================================================================================================================================================================================================================================
+   ======================================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
    Case                                                    Outcome
-   ======================================================  =========================================================================================================================================================================================================================================================================================================================================================================================================
+   ======================================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
    Reads of one ID                                         R bursts in AR order.
    Reads of different IDs                                  Free. A line-buffer hit or a clean read can pass a corrected or retried read.
    Writes of one ID                                        B responses in AW order, whether OKAY or SLVERR.
@@ -961,18 +1122,20 @@ that the order is free.
    Ready entries                                           Programmed oldest first, interleaved with reads by the grant order below.
    Read and write to one line                              Each byte of the read data is the value of some write to that byte, or the earlier array content, that is not older than the last write to that byte acknowledged before the AR handshake, and whose AW came before the R beat carrying the byte. Bytes of one read may come from different writes.
    Read after B                                            A read whose AR handshake comes after the B of a write returns that write's bytes or newer ones, or reports uncorrectable.
-   Read of a line in the line buffer, at acceptance        If the youngest entry for the line is full (every byte written), the read is accepted without the macro and returns that entry's data as it is at acceptance, also while the entry's job runs. An older full entry behind a younger partial one does not count.
+   Read of a line in the line buffer, at acceptance        If the youngest entry for the line is full (every byte written), the read is accepted without the macro and returns that entry's data as it is at acceptance, also while the entry's job runs. If the youngest entry is partial and an older entry of the line is full (the entry of a started host program, or of a completed one whose B is held), the read is accepted the same way and returns the younger entry's bytes over the older entry's, both as they are at acceptance. An older full entry behind a younger partial one counts only in this case.
    Read of a line in the line buffer, at grant             If the line has any entry (youngest), its data and byte mask are copied at grant. The decoded line fills the bytes not in the copy.
    Write entering the line buffer                          An AW reaches the line buffer in the cycle after its handshake, and the rules above that speak of an AW finding an entry apply in that cycle. A read looked up before then does not see the write, as the rule for read and write to one line allows. AR acceptance never depends on an AW of the same cycle.
    Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
-   Read during a line job                                  Reads that need the macro wait until the job completes, with ARREADY low, and then go before the restore or gap move that the job made ready (READ_RUN_LIMIT reads at most). Reads that hit a full entry complete during the job.
+   Read during a line job                                  Reads that need the macro wait with ARREADY low until the job lends the macro at a pause point (see Write pausing) or completes, and after completion go before the restore or gap move that the job made ready (READ_RUN_LIMIT reads at most). Reads served from the line buffer complete during the job.
+   Read of the line of a running job                       A host program's line is served from the line buffer at acceptance (row above), with or without a pause. A moved or saved line is sensed from the source slot, which the job does not change. A read of the line of a running restore is not granted, retries included, until the restore completes, and the ARs behind it wait as well.
+   Requests during a pause                                 Only reads are granted, retries first. No other line job, restore, gap move or patrol job starts and the map does not change. Lent reads do not count towards READ_RUN_LIMIT.
    Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot. For an in-place rewrite it waits for the restore job.
    Read of a line being rewritten in place                 Between the save and the restore job the read senses the line's own slot, which the save left unchanged, and returns its data.
    Retry across a program                                  A retry is a new grant and translates again. It may see a program that completed between two attempts, whose data it may then return. A read whose line was programmed, moved or rewritten in place by a line job that completed after the grant of its last attempt starts its next attempt again at ladder step 0, so a row written since is never sensed with a ladder step meant for its old content.
    Gap move against reads                                  A read is translated at its grant, and the map changes only when the move completes, so every read uses the map of its own grant.
    Job completion and B                                    B is sent after the job that programmed the write completes. With MAP_SYNC and a map change made by that job, B waits for MAP_ACK.
-   APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set.
-   ======================================================  =========================================================================================================================================================================================================================================================================================================================================================================================================
+   APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set, and PAUSE_READS, which every lending decision compares as it reads in that cycle.
+   ======================================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
 Grant order
 ~~~~~~~~~~~
@@ -1000,9 +1163,17 @@ each senses its source first. A sensed line is therefore never lost.
 
 A patrol job starts only with HOST_EN set, REWRITE.VALID clear and no move due. A patrol request
 for the slot that is currently the gap (which a move can bring about while the request waits) is
-not granted until GAP has moved on. A read that arrives while a line job runs is granted when it
-completes, also when that job was a save or a host program and its restore or gap move is ready
-(see `Host latency behind maintenance jobs`_).
+not granted until GAP has moved on. A read that arrives while a line job runs is granted at the
+job's next pause point when the job may lend the macro, and otherwise when the job completes, also
+when that job was a save or a host program and its restore or gap move is ready (see `Host latency
+behind maintenance jobs`_).
+
+While a line job runs, the macro is not free, and the order above does not apply. At a pause point
+of the job (see `Write pausing`_) the arbiter chooses between the job's next command and a lent
+read:
+
+1. A pending read retry, then a new read, when the job may lend the macro.
+2. Otherwise the job's next command.
 
 Errors
 ------
@@ -1045,7 +1216,7 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    ==============  =================  ======  ======================  ================================================================
    0x000           ID                 RO      0x4C5A4601              block identifier
    0x004           CTRL               RW      0x00000004              host enable, map sync, scrub pause, sleep and power-down enables
-   0x008           STATUS             RO      0x00000000              busy, map hold
+   0x008           STATUS             RO      0x00000000              busy, map hold, paused
    0x00C           IRQ_STATUS         W1C     0x00000000              interrupt causes
    0x010           IRQ_ENABLE         RW      0x00000000              interrupt enables
    0x014           MAP_SEQ            RO      0x00000000              map change count
@@ -1055,7 +1226,7 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x024           TIMING1            RW      0x00081804              pulse widths
    0x028           PV_LIMITS          RW      0x00010844              verify rounds and retirement limits
    0x02C           CUR_WEIGHT         RW      0x80010204              current weights and request limit
-   0x030           ARB                RW      0x00000008              read run limit
+   0x030           ARB                RW      0x00000408              read run limit, reads lent per job command
    0x034           WEAR               RW      0x00000064              gap interval
    0x038           SCRUB              RW      0x03320400              patrol and refresh settings
    0x03C           SLEEP              RW      0x00000100              sleep idle time
@@ -1085,6 +1256,7 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x41C           RESID_POP          RO      0x00000000              oldest residual log entry, read to remove
    0x420           RESID_TOTAL_ODD    RO      0x00000000              residual stuck odd bits of all programs
    0x424           RESID_TOTAL_EVEN   RO      0x00000000              residual stuck even bits of all programs
+   0x428           PAUSE_COUNT        RO      0x00000000              reads lent by paused line jobs
    ==============  =================  ======  ======================  ================================================================
 
 Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
@@ -1104,6 +1276,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CTRL                              4      PD_EN           RW      0                       power the macro down in sleep
    STATUS                            0      BUSY            RO      0                       an AXI transaction, line-buffer entry, line job or macro command is in flight (a job that is due but not started does not count)
    STATUS                            1      MAP_HOLD        RO      0                       MAP_SYNC set and MAP_ACK differs from MAP_SEQ
+   STATUS                            2      PAUSED          RO      0                       a line job has lent the macro to a read and the macro has not yet taken the job's next command
    IRQ_STATUS                        8:0    causes          W1C     0                       see the interrupt cause table
    IRQ_ENABLE                        8:0    enables         RW      0                       one bit per cause
    MAP_SEQ                           15:0   SEQ             RO      0                       incremented by each hardware map change, wraps
@@ -1123,6 +1296,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step, 1 to 255 (0 is stored as 1)
    CUR_WEIGHT                        31:24  MAX_REQUEST     RW      128                     largest request; must be at least the largest weight
    ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job (0 for no limit) or a ready restore or gap move (0 for none)
+   ARB                               15:8   PAUSE_READS     RW      4                       reads lent per job command, 0 turns lending off (compared at every lending decision)
    WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves, 0 for no moves
    SCRUB                             15:0   SCRUB_IDLE      RW      1024                    idle cycles before each patrol job
    SCRUB                             18:16  REFRESH_BITS    RW      2                       corrected bits that make a patrol refresh a line, 0 for never
@@ -1162,6 +1336,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    RESID_POP                         27:24  ODD             RO      0                       residual stuck odd bits, saturating at 15
    RESID_POP                         31:28  EVEN            RO      0                       residual stuck even bits, saturating at 15
    RESID_TOTAL_*                     31:0   COUNT           RO      0                       saturating sums of the residual stuck bits per half
+   PAUSE_COUNT                       31:0   COUNT           RO      0                       reads granted at pause points, saturating at 0xFFFFFFFF
    ================================  =====  ==============  ======  ======================  ================================================================================================================================
 
 Targets
@@ -1172,17 +1347,18 @@ and the AR handshake cycle counts as cycle 0.
 
 .. table:: Targets
 
-   ===========================  ====================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
-   Target                       Limit                                 Measurement
-   ===========================  ====================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
-   Clean-read latency           first R beat within tSENSE+5 cycles   cycles from the AR handshake to the first cycle with RVALID high for that read; every read of a saturating stream of 64-byte INCR reads of random clean lines, one ID, RREADY always high, tSENSE 8, at least 1,000 reads
-   R utilization                at least 80%                          in the same stream, cycles with RVALID and RREADY high divided by the cycles from the first R beat to the last
-   Corrected-read latency, t=2  first R beat within tSENSE+36 cycles  as the clean-read latency, on a stream where every line has one odd error and two even errors, back to back, at least 200 reads, maximum over the reads
-   Corrected-read latency, t=4  first R beat within tSENSE+52 cycles  the same with four even errors per line in t=4 regions
-   Host read behind a job       AR handshake within tSENSE+13 cycles  cycles from the cycle in which the macro takes the last command of a program-ending maintenance job or host program (its last verify sense) to the AR handshake of a clean read whose ARVALID rose while the job held the macro and before that sense returned its levels; reads of clean lines as for the clean-read latency, one at a time, at random times while the patrol refreshes lines (REFRESH_BITS 1, SCRUB_IDLE 4), READ_RUN_LIMIT 8, at least 10 such reads, maximum over the reads
-   Error rate                   within three sigma per half           see below
-   Idle activity                at most 2% of flop enables per cycle  enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
-   ===========================  ====================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
+   ===========================  =======================================================  ==================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
+   Target                       Limit                                                    Measurement
+   ===========================  =======================================================  ==================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
+   Clean-read latency           first R beat within tSENSE+5 cycles                      cycles from the AR handshake to the first cycle with RVALID high for that read; every read of a saturating stream of 64-byte INCR reads of random clean lines, one ID, RREADY always high, tSENSE 8, at least 1,000 reads
+   R utilization                at least 80%                                             in the same stream, cycles with RVALID and RREADY high divided by the cycles from the first R beat to the last
+   Corrected-read latency, t=2  first R beat within tSENSE+36 cycles                     as the clean-read latency, on a stream where every line has one odd error and two even errors, back to back, at least 200 reads, maximum over the reads
+   Corrected-read latency, t=4  first R beat within tSENSE+52 cycles                     the same with four even errors per line in t=4 regions
+   Host read behind a job       AR handshake within tSENSE+13 cycles                     cycles from the cycle in which the macro takes the last command of a program-ending maintenance job or host program (its last verify sense) to the AR handshake of a clean read whose ARVALID rose while the job held the macro and before that sense returned its levels; reads of clean lines as for the clean-read latency, one at a time, at random times while the patrol refreshes lines (REFRESH_BITS 1, SCRUB_IDLE 4), READ_RUN_LIMIT 8, at least 10 such reads, maximum over the reads
+   Host read during a program   AR handshake within max(tSENSE+W+2, 3 tSENSE+16) cycles  cycles from ARVALID rising to the AR handshake of a clean read of another line whose ARVALID rose while a job was in its program part, under the conditions of `Read latency and program progress`_, and the first R beat tSENSE+5 cycles after the handshake. Reads are issued one at a time at random times while host programs with stuck cells, subblock flips and reruns on spares run, PAUSE_READS 1 and 4, at tSENSE 2, 8 and 15 with every pulse width 1 and with the reset widths, at least 10 such reads per setting, maximum over the reads
+   Error rate                   within three sigma per half                              see below
+   Idle activity                at most 2% of flop enables per cycle                     enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
+   ===========================  =======================================================  ==================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
 The error-rate run preloads 20,000 lines through the macro model with the reference encoder, in
 t=2 regions with all flags clear, applies persistent and independent bit errors with a raw bit
