@@ -27,6 +27,8 @@
 #define LZF_PCMC_STATUS_BUSY_MASK               0x00000001u
 #define LZF_PCMC_STATUS_MAP_HOLD_SHIFT          1u
 #define LZF_PCMC_STATUS_MAP_HOLD_MASK           0x00000002u
+#define LZF_PCMC_STATUS_PAUSED_SHIFT            2u
+#define LZF_PCMC_STATUS_PAUSED_MASK             0x00000004u
 
 /* IRQ_STATUS (write one to clear) and IRQ_ENABLE share the cause bits */
 #define LZF_PCMC_IRQ_STATUS_OFFSET              0x00Cu
@@ -117,9 +119,11 @@
 
 /* ARB */
 #define LZF_PCMC_ARB_OFFSET                     0x030u
-#define LZF_PCMC_ARB_RESET                      0x00000008u
+#define LZF_PCMC_ARB_RESET                      0x00000408u
 #define LZF_PCMC_ARB_READ_RUN_LIMIT_SHIFT       0u
 #define LZF_PCMC_ARB_READ_RUN_LIMIT_MASK        0x000000FFu
+#define LZF_PCMC_ARB_PAUSE_READS_SHIFT          8u
+#define LZF_PCMC_ARB_PAUSE_READS_MASK           0x0000FF00u
 
 /* WEAR */
 #define LZF_PCMC_WEAR_OFFSET                    0x034u
@@ -306,6 +310,11 @@
 #define LZF_PCMC_RESID_TOTAL_ODD_OFFSET         0x420u
 #define LZF_PCMC_RESID_TOTAL_EVEN_OFFSET        0x424u
 #define LZF_PCMC_RESID_TOTAL_RESET              0x00000000u
+
+/* PAUSE_COUNT, saturating */
+#define LZF_PCMC_PAUSE_COUNT_OFFSET             0x428u
+#define LZF_PCMC_PAUSE_COUNT_RESET              0x00000000u
+#define LZF_PCMC_PAUSE_COUNT_MAX                0xFFFFFFFFu
 
 /* Field helpers */
 #define LZF_PCMC_FIELD_GET(value, mask, shift)  (((value) & (mask)) >> (shift))

@@ -62,6 +62,25 @@ int main(void)
                                                     LZF_PCMC_SCRUB_MIGRATE_WEAR_MASK,
                                                     LZF_PCMC_SCRUB_MIGRATE_WEAR_SHIFT), 3u);
     expect("MIGRATE_WEAR never", LZF_PCMC_SCRUB_MIGRATE_WEAR_NEVER, 4u);
+    expect("ARB offset", LZF_PCMC_ARB_OFFSET, 0x030u);
+    expect("ARB reset", LZF_PCMC_ARB_RESET, 0x00000408u);
+    expect("READ_RUN_LIMIT reset", LZF_PCMC_FIELD_GET(LZF_PCMC_ARB_RESET,
+                                                      LZF_PCMC_ARB_READ_RUN_LIMIT_MASK,
+                                                      LZF_PCMC_ARB_READ_RUN_LIMIT_SHIFT), 8u);
+    expect("PAUSE_READS mask", LZF_PCMC_ARB_PAUSE_READS_MASK, 0xFFu << 8);
+    expect("PAUSE_READS reset", LZF_PCMC_FIELD_GET(LZF_PCMC_ARB_RESET,
+                                                   LZF_PCMC_ARB_PAUSE_READS_MASK,
+                                                   LZF_PCMC_ARB_PAUSE_READS_SHIFT), 4u);
+    expect("PAUSE_READS prep", LZF_PCMC_FIELD_PREP(0u, LZF_PCMC_ARB_PAUSE_READS_MASK,
+                                                   LZF_PCMC_ARB_PAUSE_READS_SHIFT) |
+                                   LZF_PCMC_FIELD_PREP(8u, LZF_PCMC_ARB_READ_RUN_LIMIT_MASK,
+                                                       LZF_PCMC_ARB_READ_RUN_LIMIT_SHIFT), 0x8u);
+    expect("STATUS PAUSED mask", LZF_PCMC_STATUS_PAUSED_MASK, 1u << 2);
+    expect("STATUS PAUSED shift", LZF_PCMC_STATUS_PAUSED_SHIFT, 2u);
+    expect("STATUS reset", LZF_PCMC_STATUS_RESET, 0u);
+    expect("PAUSE_COUNT offset", LZF_PCMC_PAUSE_COUNT_OFFSET, 0x428u);
+    expect("PAUSE_COUNT reset", LZF_PCMC_PAUSE_COUNT_RESET, 0u);
+    expect("PAUSE_COUNT saturation", LZF_PCMC_PAUSE_COUNT_MAX, 0xFFFFFFFFu);
 
     if (failures != 0) {
         printf("FAIL test_regs_header: %d mismatches\n", failures);
