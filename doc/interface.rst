@@ -892,10 +892,10 @@ Each kind of job treats a read of the line it works on differently:
    ============  ====================================================================================================
    Job           Read of its line
    ============  ====================================================================================================
-   Host program  From the line buffer at acceptance, with no sense, as a full-entry hit (see below)
+   Host program  From the line buffer at acceptance, with no sense, as a full-entry hit (see below). A retry is held.
    Gap move      Sensed from the source slot, which the move does not change, and may be lent
    Save          Sensed from slot S, which the save does not change, and may be lent
-   Restore       Not granted, and so not accepted, until the restore completes
+   Restore       Held until the restore completes, unless served from the line buffer
    ============  ====================================================================================================
 
 A host program's entry is full once its program part begins, because a partial entry is filled by
@@ -911,11 +911,22 @@ A read of the line of a host program whose fill read is still running needs a se
 the source part to end, as every read does. By then the entry is full, so the read is accepted as
 a hit.
 
-A read whose line translates to the slot of a running restore (REWRITE.SLOT) is held, retries
-included, because that slot is half programmed. The AR channel accepts in order, so the ARs behind
-a held AR also wait until the restore completes, line-buffer hits and error bursts included. A held
-retry does not block other retries or new reads. After the restore the held read senses slot S and,
-if it is a retry, starts again at ladder step 0 (see `Ordering`_).
+A retry is different, because its read was accepted earlier and must be sensed again. A read of
+line X can be accepted and sensed before the program of X starts, decode as uncorrectable and wait
+for its retry while the program is granted (READ_RUN_LIMIT reads have passed it). That retry is
+not lent, since it would sense the row under program. It waits for the job to complete and then
+starts again at ladder step 0, as every retry of a line that a job has programmed does. The
+general rule is that no read is lent whose line translates to the slot that the job programs: the
+slot of a host program's line (also while the job reruns on a spare) and slot S of a restore. A
+move or save programs the gap, which no read translates to.
+
+For the same reason, a read that needs a sense and whose line translates to the slot of a running
+restore (REWRITE.SLOT) is held, retries included, because that slot is half programmed. A read of
+that line served from the line buffer at acceptance needs no grant and is not held. The AR channel
+accepts in order, so the ARs behind a held AR also wait until the restore completes, line-buffer
+hits and error bursts included. A held retry does not block other retries or new reads. After the
+restore the held read senses slot S and, if it is a retry, starts again at ladder step 0 (see
+`Ordering`_).
 
 Current during a pause
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1127,7 +1138,7 @@ that the order is free.
    Write entering the line buffer                          An AW reaches the line buffer in the cycle after its handshake, and the rules above that speak of an AW finding an entry apply in that cycle. A read looked up before then does not see the write, as the rule for read and write to one line allows. AR acceptance never depends on an AW of the same cycle.
    Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
    Read during a line job                                  Reads that need the macro wait with ARREADY low until the job lends the macro at a pause point (see Write pausing) or completes, and after completion go before the restore or gap move that the job made ready (READ_RUN_LIMIT reads at most). Reads served from the line buffer complete during the job.
-   Read of the line of a running job                       A host program's line is served from the line buffer at acceptance (row above), with or without a pause. A moved or saved line is sensed from the source slot, which the job does not change. A read of the line of a running restore is not granted, retries included, until the restore completes, and the ARs behind it wait as well.
+   Read of the line of a running job                       A host program's line is served from the line buffer at acceptance (row above), with or without a pause, and a pending retry of that line waits for the job to complete. A moved or saved line is sensed from the source slot, which the job does not change. A read of the line of a running restore is not granted, retries included, until the restore completes, and the ARs behind it wait as well.
    Requests during a pause                                 Only reads are granted, retries first. No other line job, restore, gap move or patrol job starts and the map does not change. Lent reads do not count towards READ_RUN_LIMIT.
    Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot. For an in-place rewrite it waits for the restore job.
    Read of a line being rewritten in place                 Between the save and the restore job the read senses the line's own slot, which the save left unchanged, and returns its data.
