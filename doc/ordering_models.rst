@@ -1,21 +1,25 @@
 Ordering models
 ===============
 
-Two Murphi models check the ordering rules of the host front end, the line
+Three Murphi models check the ordering rules of the host front end, the line
 buffer and the operation arbiter before their RTL. The message model
 (``dv/murphi/lzf_order_msg.m``) follows transactions as messages between the
 master, the front end, the line buffer, the arbiter and the line jobs. The
 pipeline model (``dv/murphi/lzf_order_pipe.m``) follows the arbiter cycle by
 cycle, with the acceptance decision one cycle ahead of the grant and the AW
-registered one cycle ahead of the line buffer. Both run under Rumur, outside
-CI::
+registered one cycle ahead of the line buffer. The pause model
+(``dv/murphi/lzf_order_pause.m``) adds write pausing to the read and job path.
+All three run under Rumur, outside CI::
 
    dv/murphi/run.sh [build folder]      # default build/murphi
 
 The script generates each model variant, compiles it with ``-O2 -mcx16``,
 runs it with a limit of 300 s, and exits nonzero on any error, deadlock,
-failed liveness property or time-out. It also runs every review fix turned
-off, and fails if the model does not catch the fault.
+failed liveness property, cover property that is never reached, or time-out.
+It also runs every review fix turned off, and fails if the model does not
+catch the fault. ``MURPHI_THREADS`` limits the threads of each checker (by
+default it takes every core), and ``MURPHI_ONLY=pause`` runs only the variants
+whose names start with ``pause``.
 
 Message model
 -------------
@@ -180,6 +184,122 @@ leaves out read slots and the R channel, B and the write slots' wait for it
 W beats other than the last, retries, MAP_SYNC, decoder room, the read run
 limit, the fill read (a job is a fixed number of cycles) and data values.
 
+Pause model
+-----------
+
+The pause model follows the read and job path of release 1.1 at message
+level, at the smallest size where a paused job meets reads of its own line and
+of the other one: two lines of two byte groups, two read slots, two
+line-buffer entries, the three start-gap slots and one spare row, and one or
+two IDs. One line job runs at a time, a host program, a gap move, or the save
+and restore of an in-place rewrite. Its source part (fill read or source
+sense) is one step. Its program part is a fixed script of commands: a pre-read
+pair, a pulse after a current grant, and a verify pair, then a rerun of the
+script on the spare when the program leaves too many stuck cells. The pulse
+turns the row it programs into garbage until the job completes.
+
+It contains:
+
+* Reads that never stop: the master presents a new AR whenever the channel is
+  empty, so a job that lends the macro without a bound would show up in the
+  state space rather than end.
+* Pause points as the specification defines them: between two commands of the
+  program part, never before the second sense of a pair, and in the grant
+  wait before the pulse. At a pause point a lendable read goes before the
+  job's next command, retries first.
+* The lending count, restarted by each command of the job and compared at or
+  above ``PAUSE_READS``, which software can write to any value from 0 to 2 at
+  any time. A grant wait lends whatever the count.
+* The hit rule of 1.1: an AR whose youngest entry is full, or partial over the
+  full entry of a started job, is served at acceptance with the younger bytes
+  laid over the older ones. Other reads copy the youngest entry at grant.
+* The restore's hold on the reads of slot S, and the hold on retries of a
+  host program's line (see the counterexamples below).
+* Uncorrectable senses with a one-step ladder for host reads and fill reads.
+
+The checks are the data rule of the message model (a read returns a value
+whose write was accepted before the R burst and never one overwritten by a
+write acknowledged before its AR, and never garbage), R in AR order per ID,
+and these invariants:
+
+* a sensing read owns the macro, and during a job only a lent read does;
+* no read is granted on the row that the running job programs;
+* lent reads only at pause points, and never between the senses of a pair;
+* outside grant waits a job lends at most ``PAUSE_READS`` reads per command
+  (at most 2, the largest value the model writes);
+* an AR that could be lent (another line, nothing else waiting,
+  ``PAUSE_READS`` at least 1) waits through at most one command of the job,
+  a verify pair counting as one, which is the shape of the latency bound;
+* the job's row stays its slot's row, the map stays a bijection, one unstarted
+  entry per line, a host program's entry is full in its program part, and no
+  mapped row holds garbage except under the running job.
+
+Progress under the endless read stream follows from the bounded lending
+count, the finite script and the absence of deadlock, given a current grant
+that comes eventually. The liveness property asks that from every state the
+running job can complete. Cover properties make each run reach its scenarios
+(a read lent in a grant wait, a laid-over hit, a read of the moved line from
+the source, a held retry, ``PAUSE_READS`` lowered below the count), so that a
+check cannot pass by never meeting its case.
+
+.. list-table:: Pause model runs
+   :header-rows: 1
+
+   * - Variant
+     - Features
+     - States
+     - Time
+   * - pause_host
+     - host programs with reruns, two writes per round, one ID
+     - 1,027,026
+     - 53 s
+   * - pause_host_ids
+     - host programs, one write per round, two IDs
+     - 279,613
+     - 14 s
+   * - pause_writes
+     - host programs, ``PAUSE_READS`` written at any time
+     - 153,222
+     - 10 s
+   * - pause_errors
+     - host programs, uncorrectable reads and fills
+     - 268,098
+     - 11 s
+   * - pause_moves
+     - host programs and the gap moves they make due
+     - 744,710
+     - 28 s
+   * - pause_rewrites
+     - host programs, save and restore
+     - 744,618
+     - 29 s
+   * - pause_maint_errors
+     - gap moves, save and restore, uncorrectable reads, no writes
+     - 1,242,558
+     - 37 s
+
+The times were measured with ``MURPHI_THREADS=2`` on a shared machine. One
+run with every feature and two IDs does not finish in five minutes, so the
+features are split as above. ``PAUSE_READS`` is fixed at 1 in every run but
+pause_writes, which covers 0 to 2 and every change between them.
+
+The pause model leaves out:
+
+* the AW and W channels, B and the write slots (a write enters the line
+  buffer whole and is acknowledged when its job completes), MAP_SYNC and
+  HOST_EN;
+* decoder room, R pacing and the cycle timing of the one-cycle-ahead decision
+  (the pipeline model covers the decision for 1.0, not its pause input);
+* the current budget, the sibling and the grant held through a pause (the
+  grant arrives once per program script and is taken as fair);
+* more than one pulse group or round per phase, flips and second writes (they
+  add commands and pause points of the same kind), and more than one rerun;
+* the patrol's choice of slots and refresh rules (a save may take any line
+  slot), and the ladder restart at step 0 after a job has rewritten the line
+  (a retry is one more sense);
+* ``PAUSE_READS`` above 2, reads of more than two lines, and more than two
+  writes in a round.
+
 Rules the models fixed
 ----------------------
 
@@ -217,12 +337,30 @@ rules of the specification.
 #. B of a write is released when the job of its entry completes, then in AW
    order per ID, so a write in a later job can delay B of a younger write with
    the same ID. R follows AR order per ID in the same way.
+#. (Pause model) No read is lent whose line translates to the slot that the
+   running job programs. For a restore that is the line of slot S, new ARs and
+   retries alike. For a host program only a retry can meet it, because a new
+   AR of its line is served from the line buffer, but a retry of a read
+   accepted before the job started must wait for the job (see the first pause
+   counterexample). A held retry does not stop other retries or new reads from
+   being lent, and a line-buffer hit of the restored line needs no grant and
+   is served.
+#. (Pause model) The lending count restarts with each command of the job and
+   also counts the reads lent in a grant wait. A verify pair is one command
+   for the latency bound, because nothing may be lent between its senses.
+#. (Pause model) At a pause point a lendable read always goes before the
+   job's next command. If the job may go first, a read that arrives as a
+   pause has used up its reads waits through two commands, not one.
 
 Counterexamples
 ---------------
 
-Every review fix and every rule above was turned off in turn. Each row gives
-the shortest trace Rumur found, the fix and the directed test it becomes.
+Every review fix and every rule above was turned off in turn, except pause
+rule 2, which has no seeded fault. Each row gives the shortest trace Rumur
+found, the fix and the directed test it becomes. The first two pause rows are
+cases that the plan's own rules let through, and the specification now holds
+such retries. The other pause rows are seeded faults that show the model
+catches what the review found.
 
 .. list-table::
    :header-rows: 1
@@ -282,5 +420,46 @@ the shortest trace Rumur found, the fix and the directed test it becomes.
      - Rule 4
      - MAP_SYNC set, a gap move or retirement, a full buffer with a held
        program, and software that acknowledges only after its read returns.
+   * - Pause, retry of a host program's line lent
+     - An AR of line 0 is accepted and sensed before a partial write to line
+       0 has been programmed, and decodes as uncorrectable. Its retry waits
+       while the program of line 0 is granted, and at the first pause point
+       after the pre-read the retry is lent and senses the row under program.
+     - Pause rule 1
+     - pause_retry_own_line in the test plan
+   * - Pause, retry of the restored line lent
+     - A save of slot 0 completes, an AR of line 0 passes the ready restore
+       and decodes as uncorrectable, READ_RUN_LIMIT sends the restore ahead
+       of its retry, and the retry is lent at the restore's first pause point,
+       on slot 0.
+     - Pause rule 1
+     - pause_restore_retry in the test plan
+   * - Pause, AR of the restored line lent
+     - The restore of slot 1 is granted, an AR of line 1 arrives, and after
+       the pre-read it is lent and senses slot 1.
+     - Hold of the restore's line (in the plan)
+     - A read of the line under restore, in the write-pausing tests
+   * - Pause, count compared for equality (W4)
+     - With ``PAUSE_READS`` 2 a paused program lends two reads, software
+       writes 1, and the count of 2 never equals the register again, so the
+       job lends a third read and would go on for ever.
+     - Count compared at or above the register
+     - ``PAUSE_READS`` written to 0 and lowered during a job under a read
+       stream
+   * - Pause, own-line read held (W3)
+     - A full write to line 0 starts its program, a partial write opens a
+       younger entry, and an AR of line 0 is held as an own-line read while
+       the job issues its pre-read pair and its pulse.
+     - The younger entry laid over the job's entry at acceptance
+     - Store then load of a line in mid-program, with and without a pause
+   * - Pause, job command ahead of a lendable read
+     - An AR of line 1 waits while the program of line 0 issues its pre-read
+       pair, and at the pause point the job takes its pulse first.
+     - Pause rule 3
+     - The read-latency measurement of the test plan
+   * - Pause, lent read inside a verify pair
+     - A read is lent between the two senses of the pre-read.
+     - Pause points exclude the second sense of a pair (in the plan)
+     - The read-latency measurement, which the bound rests on
 
 With these fixes and rules in place, every variant passes.

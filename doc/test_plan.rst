@@ -992,6 +992,42 @@ retry_after_move and every round racing in retry_after_rewrite. At first rand_sc
 model held good: the test added fresh errors to lines that still had one, so two odd errors made a
 line uncorrectable. The test was at fault, and it now adds errors only to lines that read clean.
 
+Write pausing cases from the ordering model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ordering model of write pausing found two cases in which a retry would be lent the macro while
+the running job programs the retry's own row. Both are planned and not yet written. They run with
+``PAUSE_READS`` 4, a stream of clean reads of other lines during the job so that its pauses are
+used, and a command log from the macro pins, in which the job's senses carry the verify references
+and lent senses the read references.
+
+.. list-table:: Write pausing tests from the ordering model
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - pause_retry_own_line
+     - ``LADDER_STEPS`` 1, line X preloaded with two odd-bit errors; three writes to other lines
+       whose W beats are held back, so that they take three entries; an AR of X, and two cycles
+       after its handshake a full write to X, which fills the buffer and makes X's program ready;
+       X's sense is uncorrectable, so its retry waits while the program of X is granted; the held
+       W beats are released after the program
+     - no sense of X's row with read references between the program's first and last command,
+       other reads lent meanwhile (``PAUSE_COUNT`` rises), the retry's sense after the program
+       with the step-0 references, and the read returns the written line with OKAY
+   * - pause_restore_retry
+     - ``LADDER_STEPS`` 2, ``READ_RUN_LIMIT`` 1, ``REFRESH_BITS`` 1, line L aged under uniform
+       drift so that steps 0 and 1 are uncorrectable and step 2 decodes; the patrol saves L's slot
+       S; ``PAUSE_READS`` 0 until the save's last verify, and then 4; an AR of L whose ARVALID
+       rises with the save's last verify sense, so that it is granted after the save and its
+       retry meets the restore
+     - the AR of L passes the restore once, its retry is not lent during the restore (no sense
+       of slot S with read references between the restore's first and last command), other reads
+       are lent during it, and the retry senses the restored slot after it with the step-0
+       references and returns L's data with OKAY
+
 Tests for coverage holes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,6 +1,8 @@
 #!/bin/sh
 # Generate, compile and run the ordering models; fails on any error or deadlock.
 # Usage: dv/murphi/run.sh [build folder]   (default build/murphi)
+# MURPHI_THREADS sets the checker threads (default: every core), MURPHI_ONLY
+# runs only the variants whose name starts with it.
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -8,17 +10,25 @@ build=${1:-build/murphi}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 limit=${MURPHI_TIME_LIMIT:-300}
+threads=${MURPHI_THREADS:+--threads $MURPHI_THREADS}
+only=${MURPHI_ONLY:-}
 failed=0
 
-# variant NAME MODEL EXPECT 'CONSTANT=VALUE ...'
+# variant NAME MODEL EXPECT 'CONSTANT=VALUE ...' [MESSAGE]
 # EXPECT is pass for the shipped rules, or fail for a seeded fault that the
-# model must catch. The setting -liveness drops the liveness property, whose
-# fixpoint over a large state set takes longer than the search itself.
+# model must catch, with MESSAGE in its error when given. The setting
+# -liveness drops the liveness property, whose fixpoint over a large state set
+# takes longer than the search itself.
 variant() {
   name=$1
   model=$2
   expect=$3
   settings=$4
+  message=${5:-}
+  case $name in
+    "$only"*) ;;
+    *) return ;;
+  esac
   source="$build/$name.m"
   cp "$here/$model" "$source"
   for setting in $settings; do
@@ -36,7 +46,8 @@ variant() {
     sed -i "s/^  $constant: .*;/  $constant: $value;/" "$source"
   done
 
-  if ! rumur --deadlock-detection stuck --set-capacity 1000000000 \
+  # shellcheck disable=SC2086
+  if ! rumur $threads --deadlock-detection stuck --set-capacity 1000000000 \
       --output "$build/$name.c" "$source" > "$build/$name.gen.log" 2>&1 ||
      ! gcc -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread \
       > "$build/$name.cc.log" 2>&1; then
@@ -61,8 +72,13 @@ variant() {
       failed=1
     fi
   else
-    if [ "$status" -ne 0 ] && ! grep -q "No error found" "$build/$name.log"; then
-      echo "PASS $name: seeded fault caught in $seconds s ($(sed -n '/error trace for the error/{n;n;p;}' "$build/$name.log" | sed 's/^[[:space:]]*//' | head -n 1))"
+    caught=$(sed -n '/error trace for the error/{n;n;p;}' "$build/$name.log" | sed 's/^[[:space:]]*//' | head -n 1)
+    if [ "$status" -ne 0 ] && ! grep -q "No error found" "$build/$name.log" &&
+       { [ -z "$message" ] || printf '%s\n' "$caught" | grep -qF -- "$message"; }; then
+      echo "PASS $name: seeded fault caught in $seconds s ($caught)"
+    elif [ "$status" -ne 0 ] && [ -n "$message" ]; then
+      echo "FAIL $name: caught by another error ($caught)"
+      failed=1
     else
       echo "FAIL $name: seeded fault not caught"
       failed=1
@@ -88,6 +104,29 @@ variant pipe lzf_order_pipe.m pass ""
 variant pipe_fault_hit_copy lzf_order_pipe.m fail "FIX_HIT_COPY=false"
 variant pipe_fault_done_bubble lzf_order_pipe.m fail "FIX_DONE_BUBBLE=false"
 variant pipe_fault_grant_drop lzf_order_pipe.m fail "FIX_GRANT_DROP=false"
+
+# Pause model: write pausing in the read and job path, reads without end
+variant pause_host lzf_order_pause.m pass ""
+variant pause_host_ids lzf_order_pause.m pass "NID=2 MAXW=1"
+variant pause_writes lzf_order_pause.m pass "PAUSE_WRITES=true PAUSE_INIT=2 MAXW=1"
+variant pause_errors lzf_order_pause.m pass "ERRORS=true MAXW=1"
+variant pause_moves lzf_order_pause.m pass "MOVES=true MAXW=1"
+variant pause_rewrites lzf_order_pause.m pass "REWRITES=true MAXW=1"
+variant pause_maint_errors lzf_order_pause.m pass "HOST=false MOVES=true REWRITES=true ERRORS=true"
+variant pause_fault_count lzf_order_pause.m fail \
+  "FIX_COUNT_AT_OR_ABOVE=false PAUSE_WRITES=true PAUSE_INIT=2 MAXW=1" "lends at most PAUSE_READS"
+variant pause_fault_own_line_hit lzf_order_pause.m fail \
+  "FIX_OWN_LINE_HIT=false" "passed by at most one job command"
+variant pause_fault_restore_hold lzf_order_pause.m fail \
+  "FIX_RESTORE_HOLD=false HOST=false REWRITES=true" "row that the running job programs"
+variant pause_fault_restore_retry lzf_order_pause.m fail \
+  "FIX_RETRY_HOLD=false HOST=false REWRITES=true ERRORS=true" "row that the running job programs"
+variant pause_fault_program_retry lzf_order_pause.m fail \
+  "FIX_PROGRAM_RETRY_HOLD=false ERRORS=true MAXW=1" "row that the running job programs"
+variant pause_fault_pair lzf_order_pause.m fail \
+  "FIX_PAIR=false MAXW=1" "senses of a verify pair"
+variant pause_fault_lend_first lzf_order_pause.m fail \
+  "FIX_LEND_FIRST=false MAXW=1" "passed by at most one job command"
 
 if [ "$failed" -ne 0 ]; then
   echo "FAIL murphi models"
