@@ -840,8 +840,9 @@ Pause points
 A job pauses only in its *program part*, which runs from its pre-read to its last verify and
 includes the second write after a subblock flip and the reruns on spares. A *pause point* is a
 cycle of the program part between two commands of the job in which no pulse of the job is in
-flight, no sense result is owed to the job, and the job's next command is not the second sense of a
-verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant is a pause
+flight, no sense result is owed to the job, the job is not evaluating a verify (the decision after
+each verify pair, the flip choice and the residual count), and the job's next command is not the
+second sense of a verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant is a pause
 point as well.
 
 The *source part* of a job never pauses: the fill read of a partial entry and the source sense of a
@@ -924,9 +925,9 @@ For the same reason, a read that needs a sense and whose line translates to the 
 restore (REWRITE.SLOT) is held, retries included, because that slot is half programmed. A read of
 that line served from the line buffer at acceptance needs no grant and is not held. The AR channel
 accepts in order, so the ARs behind a held AR also wait until the restore completes, line-buffer
-hits and error bursts included. A held retry does not block other retries or new reads. After the
-restore the held read senses slot S and, if it is a retry, starts again at ladder step 0 (see
-`Ordering`_).
+hits and error bursts included. Retries are offered one at a time, oldest first, so a retry behind
+a held one waits with it, while new reads are still lent. After the restore the held read senses
+slot S and, if it is a retry, starts again at ladder step 0 (see `Ordering`_).
 
 Current during a pause
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -982,8 +983,8 @@ earlier.
 
 PAUSE_COUNT counts lent reads: every grant of a read or retry at a pause point, once per grant.
 Reads served from the line buffer at acceptance are not counted. It saturates at 0xFFFFFFFF and
-clears only at reset. STATUS.PAUSED is set in the cycle after a lent read is granted and clears in
-the cycle after the macro takes the job's next command.
+clears only at reset. STATUS.PAUSED reads 1 from the grant cycle of a lent read until the macro port
+takes the job's next command.
 
 Power states
 ------------
@@ -1287,7 +1288,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CTRL                              4      PD_EN           RW      0                       power the macro down in sleep
    STATUS                            0      BUSY            RO      0                       an AXI transaction, line-buffer entry, line job or macro command is in flight (a job that is due but not started does not count)
    STATUS                            1      MAP_HOLD        RO      0                       MAP_SYNC set and MAP_ACK differs from MAP_SEQ
-   STATUS                            2      PAUSED          RO      0                       a line job has lent the macro to a read and the macro has not yet taken the job's next command
+   STATUS                            2      PAUSED          RO      0                       a line job has lent the macro to a read and the macro port has not yet taken the job's next command
    IRQ_STATUS                        8:0    causes          W1C     0                       see the interrupt cause table
    IRQ_ENABLE                        8:0    enables         RW      0                       one bit per cause
    MAP_SEQ                           15:0   SEQ             RO      0                       incremented by each hardware map change, wraps
