@@ -307,7 +307,9 @@ The plan left these points open. The models need each of them, and they are
 rules of the specification.
 
 #. A read accepted on a full-entry hit copies its data from the youngest full
-   entry of its line in the cycle of acceptance (``lb_rd_acc_line``). Copying
+   entry of its line in the cycle of acceptance (``lb_rd_acc_line``). From
+   release 1.1 a younger partial entry laid over the full entry of a started
+   job is a hit as well, and its bytes come first (see the pause model). Copying
    in the next cycle through the grant lookup is wrong (see the first
    counterexample).
 #. The LA + START register used at grant must hold the START in effect in the
@@ -342,9 +344,9 @@ rules of the specification.
    retries alike. For a host program only a retry can meet it, because a new
    AR of its line is served from the line buffer, but a retry of a read
    accepted before the job started must wait for the job (see the first pause
-   counterexample). A held retry does not stop other retries or new reads from
-   being lent, and a line-buffer hit of the restored line needs no grant and
-   is served.
+   counterexample). Retries are offered oldest first, so a retry behind a
+   held one waits with it, while new reads are still lent. A line-buffer hit
+   of the restored line needs no grant and is served.
 #. (Pause model) The lending count restarts with each command of the job and
    also counts the reads lent in a grant wait. A verify pair is one command
    for the latency bound, because nothing may be lent between its senses.

@@ -328,12 +328,10 @@ begin
   return FIX_RESTORE_HOLD;
 end;
 
+-- Retries are offered oldest first, so one behind a held retry waits with it
 function lendable_retry(s: rs_t): boolean;
 begin
-  return rd[s].st = R_PEND & !job_holds(rd[s].line, true) &
-    !exists o: rs_t do
-      rd[o].st = R_PEND & rd[o].rank < rd[s].rank & !job_holds(rd[o].line, true)
-    end;
+  return first_retry(s) & !job_holds(rd[s].line, true);
 end;
 
 function any_lendable_retry(): boolean;
