@@ -838,12 +838,12 @@ Pause points
 ~~~~~~~~~~~~
 
 A job pauses only in its *program part*, which runs from its pre-read to its last verify and
-includes the second write after a subblock flip and the reruns on spares. A *pause point* is a
-cycle of the program part between two commands of the job in which no pulse of the job is in
-flight, no sense result is owed to the job, the job is not evaluating a verify (the decision after
-each verify pair, the flip choice and the residual count), and the job's next command is not the
-second sense of a verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant is a pause
-point as well.
+includes the second write after a subblock flip and the reruns on spares. A *pause point* is a cycle
+of the program part between two commands of the job in which no pulse of the job is in flight, no
+sense result is owed to the job, the job is not evaluating a verify (the decision after each verify
+pair, the flip choice and the residual count), and the job's next command is not the second sense of
+a verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant
+is a pause point as well.
 
 The *source part* of a job never pauses: the fill read of a partial entry and the source sense of a
 move, save or restore, each with its decode and retry ladder. Nor does the time between the last
@@ -933,12 +933,12 @@ Current during a pause
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A pause inside a phase keeps the current request and the grant. There is no new arbitration and no
-repacking, and the units sit idle for at most the pause's reads, ``PAUSE_READS`` x (tSENSE+1)
-cycles (36 at the reset values). At a pause between phases the request may already have fallen, as
-it does between phases in 1.0, and the request of the next phase may rise during the pause. The rules of the current port
-hold unchanged: the request changes only while the grant is zero or by falling to zero, units are
-returned between phases and never while current flows, and the controller never waits while
-holding units for more.
+repacking, and the units sit idle for at most the pause's reads, ``PAUSE_READS`` x (tSENSE+1) cycles
+(36 at the reset values). At a pause between phases the request may already have fallen, as it does
+between phases in 1.0, and the request of the next phase may rise during the pause. The rules of the
+current port hold unchanged: the request changes only while the grant is zero or by falling to zero,
+units are returned between phases and never while current flows, and the controller never waits
+while holding units for more.
 
 Power, reset and HOST_EN
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1045,13 +1045,13 @@ Sleep and power-down
 ~~~~~~~~~~~~~~~~~~~~
 
 A cycle is *quiet* when SLEEP_EN is set and, in that cycle, AR and AW are not valid, no AXI
-transaction is outstanding, the line buffer is empty, no line job is granted or running, the
-macro port and the decoder are idle, the current request and grant are zero, and the patrol is
-between lines and not due. A paused line job is running. The block leaves Run at the end of the max(SLEEP_IDLE, 1)-th
-consecutive quiet cycle. With SLEEP_IDLE = 256 and a block that falls quiet in cycle q, cycle
-q + 255 is the 256th quiet cycle and the block sleeps from cycle q + 256. Any cycle that is not
-quiet starts the count again, so a sleep that becomes due while a program-and-verify job runs
-waits for the job to complete and then for SLEEP_IDLE quiet cycles.
+transaction is outstanding, the line buffer is empty, no line job is granted or running, the macro
+port and the decoder are idle, the current request and grant are zero, and the patrol is between
+lines and not due. A paused line job is running. The block leaves Run at the end of the
+max(SLEEP_IDLE, 1)-th consecutive quiet cycle. With SLEEP_IDLE = 256 and a block that falls quiet in
+cycle q, cycle q + 255 is the 256th quiet cycle and the block sleeps from cycle q + 256. Any cycle
+that is not quiet starts the count again, so a sleep that becomes due while a program-and-verify job
+runs waits for the job to complete and then for SLEEP_IDLE quiet cycles.
 
 With PD_EN clear the block enters light sleep. With PD_EN set it enters power-down, and
 ``mac_power_down`` is high from the first sleeping cycle. Setting PD_EN in light sleep moves the
