@@ -1,7 +1,7 @@
 -- Message-level model of the read and line-job path with write pausing
 
--- Two IDs, two lines of two byte groups, two read slots and two line-buffer
--- entries. The array has the three start-gap slots and one spare row. One line
+-- One or two IDs, two lines of two byte groups, two read slots and two
+-- line-buffer entries. The array has the three start-gap slots and one spare row. One line
 -- job runs at a time: a host program, a gap move, or the save and restore of
 -- an in-place rewrite. Its program part is a fixed script of commands (a
 -- pre-read pair, a pulse after a current grant, a verify pair, and a rerun on
