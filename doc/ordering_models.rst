@@ -124,7 +124,8 @@ writes per round (``MAXR``, ``MAXW``) and turns on the features it covers.
 
 The times were measured on an 8-thread machine shared with other jobs, with
 the models run one after another. The whole script, seeded faults included,
-takes about seven minutes.
+takes about seven minutes. With ``MURPHI_THREADS=2`` msg_map_r1w2 needs
+600 s, past the limit of 300 s, so it must run with every core.
 The map variant with two writes is the largest. Run with W data waiting on
 reads it needed 36.8 million states and 271 s, too close to the limit, so it
 runs without them, and it relies on Rumur's deadlock check alone because the
@@ -252,31 +253,31 @@ check cannot pass by never meeting its case.
    * - pause_host
      - host programs with reruns, two writes per round, one ID
      - 1,027,026
-     - 53 s
+     - 37 s
    * - pause_host_ids
      - host programs, one write per round, two IDs
      - 279,613
-     - 14 s
+     - 15 s
    * - pause_writes
      - host programs, ``PAUSE_READS`` written at any time
      - 153,222
-     - 10 s
+     - 9 s
    * - pause_errors
      - host programs, uncorrectable reads and fills
-     - 268,098
+     - 265,890
      - 11 s
    * - pause_moves
      - host programs and the gap moves they make due
      - 744,710
-     - 28 s
+     - 29 s
    * - pause_rewrites
      - host programs, save and restore
      - 744,618
-     - 29 s
+     - 28 s
    * - pause_maint_errors
      - gap moves, save and restore, uncorrectable reads, no writes
-     - 1,242,558
-     - 37 s
+     - 1,234,062
+     - 45 s
 
 The times were measured with ``MURPHI_THREADS=2`` on a shared machine. One
 run with every feature and two IDs does not finish in five minutes, so the
