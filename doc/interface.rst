@@ -842,8 +842,9 @@ includes the second write after a subblock flip and the reruns on spares. A *pau
 of the program part between two commands of the job in which no pulse of the job is in flight, no
 sense result is owed to the job, the job is not evaluating a verify (the decision after each verify
 pair, the flip choice and the residual count), and the job's next command is not the second sense of
-a verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant
-is a pause point as well.
+a verify pair. The pre-read is a verify pair too. A cycle in which the job waits for current, for
+its grant or for the next pulse group to be built from it, is a pause point, and the count does not
+limit lending in it. Such a cycle is a *current wait*.
 
 The *source part* of a job never pauses: the fill read of a partial entry and the source sense of a
 move, save or restore, each with its decode and retry ladder. Nor does the time between the last
@@ -861,15 +862,15 @@ of these hold:
 * the decoder has room for the read's result and the R channel will be free, as for every read,
 * the read may go during this job (see `Reads of the job's own line`_),
 * fewer than ``PAUSE_READS`` reads have been lent since the job's last command was taken, or the
-  job is waiting for a current grant.
+  job is in a current wait.
 
 Pending retries go first, then new reads, and their senses follow each other with no idle cycle.
 The count of lent reads restarts at zero with each command of the job and includes the reads lent
-during a grant wait. It is compared with ``PAUSE_READS`` as the register reads in the cycle of the
+during a current wait. It is compared with ``PAUSE_READS`` as the register reads in the cycle of the
 decision, and lending stops when it is at or above the register. So a write of 0 stops lending at
 the next decision, and lowering the register below the reads already lent in a pause ends that
-pause. During a grant wait the count does not limit lending, because the job could not use the
-macro anyway, but once the grant is there the job lends only while the count is below the
+pause. During a current wait the count does not limit lending, because the job could not use the
+macro anyway, but once a pulse group is ready the job lends only while the count is below the
 register.
 
 During a pause only reads are granted. No other host program, restore, gap move or patrol job
@@ -933,12 +934,13 @@ Current during a pause
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A pause inside a phase keeps the current request and the grant. There is no new arbitration and no
-repacking, and the units sit idle for at most the pause's reads, ``PAUSE_READS`` x (tSENSE+1) cycles
-(36 at the reset values). At a pause between phases the request may already have fallen, as it does
-between phases in 1.0, and the request of the next phase may rise during the pause. The rules of the
-current port hold unchanged: the request changes only while the grant is zero or by falling to zero,
-units are returned between phases and never while current flows, and the controller never waits
-while holding units for more.
+repacking. Lending keeps the units idle for at most the pause's reads, ``PAUSE_READS`` x (tSENSE+1)
+cycles (36 at the reset values), and after a current wait inside a phase for at most the one lent
+sense that is still running when the next pulse group is ready. At a pause between phases the
+request may already have fallen, as it does between phases in 1.0, and the request of the next phase
+may rise during the pause. The rules of the current port hold unchanged: the request changes only
+while the grant is zero or by falling to zero, units are returned between phases and never while
+current flows, and the controller never waits while holding units for more.
 
 Power, reset and HOST_EN
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -961,20 +963,21 @@ ARVALID rising (40 cycles at the reset timing), and its first R beat follows tSE
 the handshake. The two worst cases are a read that arrives just after a pulse command is taken, and
 one that arrives just after a pause has lent its last read, so that the job first issues one
 command, which may be a whole verify pair followed by its evaluation. The bound holds whatever the
-current grant does, because a grant wait lends the macro. As for the 1.0 bound of `Host latency
+current grant does, because a current wait lends the macro. As for the 1.0 bound of `Host latency
 behind maintenance jobs`_, it does not cover a second write after a flip that sends no command. A
 read that arrives during the source part waits for that part to end and then for the first pause
 point.
 
 Lending never stops a job. Between two of its commands a job lends at most PAUSE_READS reads, each
-of which holds the macro for tSENSE+1 cycles, except while it waits for current, which it would
-also do without lending. Take a job that issues C commands in its program part and waits G times
-for a current grant, with a budget that grants each request after the same delay. Under a stream
-of reads that never stops, its duration from its grant to its completion is at most its duration
-with PAUSE_READS at 0 plus (C + G) x PAUSE_READS x (tSENSE+1) cycles. The G term covers a read lent
-in a grant wait that is still sensing when the grant arrives. For example, a program of 40
-commands with 3 phases that pulse, at the reset values, is delayed by at most 43 x 4 x 9 = 1,548
-cycles.
+of which holds the macro for tSENSE+1 cycles, except while it waits for current, which it would also
+do without lending. Take a job that issues C commands in its program part and has G current waits
+(the wait for each phase's grant, and each pulse group built while no pulse is ready), with a budget
+that grants each request after the same delay. Under a stream of reads that never stops, its
+duration from its grant to its completion is at most its duration with PAUSE_READS at 0 plus (C + G)
+x PAUSE_READS x (tSENSE+1) cycles. The G term covers a read lent in a current wait that is still
+sensing when the wait ends. For example, a program of 40 commands with 3 phases that pulse, each in
+2 pulse groups, has 9 current waits at most, and at the reset values it is delayed by at most 49 x 4
+x 9 = 1,764 cycles.
 
 With PAUSE_READS at 0 every 1.0 bound holds unchanged. With lending on, the bounds of `Host latency
 behind maintenance jobs`_ still hold: a read that waits for a job's completion waits no longer than
