@@ -168,6 +168,21 @@ package lzf_pkg;
     cell_mask_t  mask;
   } pulse_cmd_t;
 
+  // Pause state of the running line job toward the arbiter. point and grant_wait are registered
+  // a cycle ahead; command is the job's own command waiting for the port in this cycle.
+  typedef struct packed {
+    logic point;
+    logic grant_wait;
+    logic command;
+  } job_pause_t;
+
+  // Pause state of the current scheduler toward the sequencer
+  typedef struct packed {
+    logic point;
+    logic grant_wait;
+    logic command;
+  } cs_pause_t;
+
   // Captured sense, broadcast by the macro port
   typedef struct packed {
     logic       valid;
@@ -396,6 +411,7 @@ package lzf_pkg;
     cfg_pv_t                            pv;
     cfg_current_t                       current;
     logic [7:0]                         read_run_limit;
+    logic [7:0]                         pause_reads;
     logic [15:0]                        gap_interval;
     logic [15:0]                        scrub_idle;
     logic [2:0]                         refresh_bits;
@@ -468,6 +484,7 @@ package lzf_pkg;
   localparam logic [APB_ADDR_W-1:2] RA_RESID_POP = 10'h107;
   localparam logic [APB_ADDR_W-1:2] RA_RESID_TOTAL_ODD = 10'h108;
   localparam logic [APB_ADDR_W-1:2] RA_RESID_TOTAL_EVEN = 10'h109;
+  localparam logic [APB_ADDR_W-1:2] RA_PAUSE_COUNT = 10'h10a;
 
   localparam logic [31:0] LZF_ID_VALUE = 32'h4c5a_4601;
 

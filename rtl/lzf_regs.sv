@@ -48,7 +48,8 @@ module lzf_regs
 
     // Status
     input logic [MAP_SEQ_W-1:0] wl_map_seq_i,
-    input logic                 busy_i
+    input logic                 busy_i,
+    input logic                 arb_paused_i
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -136,7 +137,7 @@ module lzf_regs
     unique case (1'b1)
       hit_id: status_rdata_s0 = LZF_ID_VALUE;
       hit_version: status_rdata_s0 = word_t'({LZF_VERSION_MAJOR, LZF_VERSION_MINOR});
-      hit_status: status_rdata_s0 = word_t'({map_hold_s0, busy_i});
+      hit_status: status_rdata_s0 = word_t'({arb_paused_i, map_hold_s0, busy_i});
       hit_map_seq: status_rdata_s0 = word_t'(wl_map_seq_i);
       default: status_rdata_s0 = '0;
     endcase

@@ -54,6 +54,11 @@ module lzf_regs_cfg
     logic [2:0]  migrate_wear;
   } scrub_reg_t;
 
+  typedef struct packed {
+    logic [7:0] pause_reads;
+    logic [7:0] read_run_limit;
+  } arb_reg_t;
+
   // Reset values
   localparam ctrl_reg_t CTRL_RESET = '{
       pd_en: 1'b0,
@@ -77,7 +82,7 @@ module lzf_regs_cfg
       pset_weight: 8'd1,
       max_request: 8'd128
   };
-  localparam logic [7:0] ARB_RESET = 8'd8;
+  localparam arb_reg_t ARB_RESET = '{pause_reads: 8'd4, read_run_limit: 8'd8};
   localparam logic [15:0] WEAR_RESET = 16'd100;
   localparam scrub_reg_t SCRUB_RESET = '{
       scrub_idle: 16'd1024,
@@ -259,7 +264,7 @@ module lzf_regs_cfg
   timing1_reg_t timing1_q;
   cfg_pv_t pv_q;
   cfg_current_t current_q;
-  logic [7:0] arb_q;
+  arb_reg_t arb_q;
   logic [15:0] wear_q;
   scrub_reg_t scrub_q;
   logic [15:0] sleep_q;
@@ -385,13 +390,13 @@ module lzf_regs_cfg
   );
 
   lzf_reg #(
-      .T(logic [7:0]),
+      .T(arb_reg_t),
       .RESET_VALUE(ARB_RESET)
   ) u_arb (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (local_write_s0 & hit_arb),
-      .d    (local_wdata_s0[7:0]),
+      .d    (arb_reg_t'(local_wdata_s0[$bits(arb_reg_t)-1:0])),
       .q    (arb_q)
   );
 
@@ -544,7 +549,8 @@ module lzf_regs_cfg
     cfg_o.timing.t_pset = timing1_q.t_pset;
     cfg_o.pv = pv_q;
     cfg_o.current = current_q;
-    cfg_o.read_run_limit = arb_q;
+    cfg_o.read_run_limit = arb_q.read_run_limit;
+    cfg_o.pause_reads = arb_q.pause_reads;
     cfg_o.gap_interval = wear_q;
     cfg_o.scrub_idle = scrub_q.scrub_idle;
     cfg_o.refresh_bits = scrub_q.refresh_bits;

@@ -30,6 +30,7 @@ module lzf_telemetry
     input resid_event_t pv_resid_event_i,
     input line_event_t  scrub_tel_uncorr_i,
     input logic         scrub_tel_migrate_done_i,
+    input logic         arb_tel_lend_i,
 
     output logic irq_o
 );
@@ -75,6 +76,7 @@ module lzf_telemetry
   logic hit_resid_status;
   logic hit_resid_pop;
   logic hit_resid_total;
+  logic hit_pause_count;
   logic [1:0] counter_index;
   logic total_index;
 
@@ -88,13 +90,14 @@ module lzf_telemetry
   assign hit_resid_pop = (reg_tel_addr_i == RA_RESID_POP);
   assign hit_resid_total = (reg_tel_addr_i == RA_RESID_TOTAL_ODD) ||
       (reg_tel_addr_i == RA_RESID_TOTAL_EVEN);
+  assign hit_pause_count = (reg_tel_addr_i == RA_PAUSE_COUNT);
 
   // The counter block is aligned to its size, so low address bits index it
   assign counter_index = reg_tel_addr_i[3:2];
   assign total_index = (reg_tel_addr_i == RA_RESID_TOTAL_EVEN);
 
   assign tel_reg_hit_o = hit_irq_status | hit_irq_enable | hit_counter | hit_log_status |
-      hit_log_pop | hit_resid_status | hit_resid_pop | hit_resid_total;
+      hit_log_pop | hit_resid_status | hit_resid_pop | hit_resid_total | hit_pause_count;
   assign tel_reg_read_only_o = tel_reg_hit_o & !(hit_irq_status | hit_irq_enable);
 
   // Read events
@@ -290,6 +293,19 @@ module lzf_telemetry
     );
   end
 
+  // Reads lent by line jobs, saturating
+  counter_t pause_count_q;
+
+  lzf_reg #(
+      .T(counter_t)
+  ) u_pause_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arb_tel_lend_i && !(&pause_count_q)),
+      .d    (pause_count_q + 1'b1),
+      .q    (pause_count_q)
+  );
+
   // Interrupt causes; a new event wins over a clear in the same cycle
   irq_vec_t irq_status_q;
   irq_vec_t irq_enable_q;
@@ -368,6 +384,7 @@ module lzf_telemetry
       hit_resid_status: tel_reg_rdata_o = word_t'({resid_overflow_q, 4'd0, resid_count});
       hit_resid_pop: tel_reg_rdata_o = resid_pop_valid ? word_t'(resid_pop_entry) : '0;
       hit_resid_total: tel_reg_rdata_o = total_q[total_index];
+      hit_pause_count: tel_reg_rdata_o = pause_count_q;
       default: tel_reg_rdata_o = '0;
     endcase
   end

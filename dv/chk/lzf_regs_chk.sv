@@ -49,6 +49,7 @@ module lzf_regs_chk
         max_request: 8'd128
     };
     cfg.read_run_limit = 8'd8;
+    cfg.pause_reads = 8'd4;
     cfg.gap_interval = 16'd100;
     cfg.scrub_idle = 16'd1024;
     cfg.refresh_bits = 3'd2;
