@@ -5,7 +5,8 @@
 // the phase mask one 16-cell chunk a cycle into the next group while the current pulse runs (a
 // group that ends inside a chunk takes one cycle more). The request falls after the last pulse has
 // ended, and the phase is reported done once the grant is back to zero, so units are only
-// returned between phases.
+// returned between phases. A pause of the job for reads changes nothing here: the request and
+// the grant stay, and the next group simply waits at the port.
 module lzf_cur_sched
   import lzf_pkg::*;
 (
@@ -17,6 +18,7 @@ module lzf_cur_sched
     output pulse_cmd_t cs_mp_pulse_o,
     input  logic       mp_cs_pulse_ready_i,
     input  logic       mp_cs_pulse_done_i,
+    output cs_pause_t  cs_pv_pause_o,
     output units_t     cur_req_units,
     output units_t     cur_req_min,
     input  units_t     cur_grant_units,
@@ -546,6 +548,13 @@ module lzf_cur_sched
   );
 
   assign cs_mp_pulse_o = pulse_q;
+
+  // Pause state for the sequencer, from flops
+  assign cs_pv_pause_o = '{
+          point: !in_flight_q,
+          grant_wait: (state_q == CS_GRANT),
+          command: pulse_q.valid
+      };
 
   lzf_reg #(
       .T(logic)
