@@ -7,6 +7,8 @@
 // pulsed. The flip engine then picks subblocks to invert, and if it picks any we encode again and
 // run a second write from the last verify. lzf_pv_job decides where the job reads and programs,
 // whether a program over the retirement limit runs again on a spare, and reports the outcome.
+// From the pre-read on, the job shows the arbiter its pause points, where the macro may be lent
+// to reads. Our commands then simply wait at the port, which takes the arbiter's sense first.
 module lzf_pv_seq
   import lzf_pkg::*;
 (
@@ -31,6 +33,8 @@ module lzf_pv_seq
     output region_event_t             pv_ref_prog_o,
     output pulse_cmd_t                pv_cs_phase_o,
     input  logic                      cs_pv_phase_done_i,
+    input  cs_pause_t                 cs_pv_pause_i,
+    output job_pause_t                pv_arb_pause_o,
     output logic                      pv_fill_fail_o,
     output logic                      pv_write_fail_o,
     output job_result_t               pv_job_result_o,
@@ -688,6 +692,43 @@ module lzf_pv_seq
       default: state_d = PV_IDLE;
     endcase
   end
+
+  // Pause points, from the pre-read to the last verify. The flag is set from the next state, so
+  // it is valid in the cycle it describes. It leaves out both halves of a verify pair once its
+  // first sense is taken, the evaluation after each verify and the end of the job. Inside a phase
+  // the scheduler adds that no pulse is in flight.
+  logic program_part_q;
+  logic pause_state_d;
+  logic pause_state_q;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_program_part (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_start | ((state_q == PV_VERIFY_LO) & sense_taken & ~program_part_q)),
+      .d    (!job_start),
+      .q    (program_part_q)
+  );
+
+  assign pause_state_d = program_part_q && ((state_d == PV_PROGRAM) || (state_d == PV_ENCODE)
+      || (state_d == PV_VERIFY_LO) || (state_d == PV_PHASE));
+
+  lzf_reg #(
+      .T(logic)
+  ) u_pause_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pause_state_d != pause_state_q),
+      .d    (pause_state_d),
+      .q    (pause_state_q)
+  );
+
+  assign pv_arb_pause_o = '{
+          point: pause_state_q && cs_pv_pause_i.point,
+          grant_wait: pause_state_q && cs_pv_pause_i.grant_wait,
+          command: pv_mp_sense_o.valid || cs_pv_pause_i.command
+      };
 
   lzf_reg #(
       .T(pv_state_e),
