@@ -4,9 +4,10 @@
 // new read, a restore or gap move, the oldest ready program job and a patrol
 // job, and hand the chosen line to translation. In the grant cycle the
 // translated read goes to the macro port with its reference codes, or the job
-// goes to the sequencer, which then owns the macro until it reports done. Read
-// acceptance depends only on registered state, so the AR handshake never waits
-// on its own valid.
+// goes to the sequencer, which then owns the macro until it reports done. While
+// a job runs, we lend the macro to waiting reads at the job's pause points, up
+// to PAUSE_READS of them between two of its commands. Read acceptance depends
+// only on registered state, so the AR handshake never waits on its own valid.
 module lzf_op_arb
   import lzf_pkg::*;
 (
@@ -31,8 +32,12 @@ module lzf_op_arb
     input  logic                          dec_arb_ready_i,
     output sense_cmd_t                    arb_mp_sense_o,
     input  logic                          mp_arb_issue_ok_i,
+    input  logic                          mp_arb_job_load_ok_i,
     output job_grant_t                    arb_pv_job_o,
     input  logic                          pv_arb_done_i,
+    input  job_pause_t                    pv_arb_pause_i,
+    output logic                          arb_tel_lend_o,
+    output logic                          arb_paused_o,
     input  job_grant_t                    wl_arb_maint_i,
     input  logic                          wl_arb_maint_first_i,
     input  logic                          wl_arb_rewrite_valid_i,
@@ -145,17 +150,55 @@ module lzf_op_arb
   assign job_due = job_ready && (run_limit_hit || lb_arb_full_i);
   assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE);
 
+  // Lending to reads at the running job's pause points. The job's flags and
+  // the port's load-ok come from flops, so this decision is as short as the
+  // free-macro one. A job command that the port would load in this cycle ends
+  // the pause point, because our grant would reach the port a cycle after it.
+  typedef logic [PASS_W-1:0] lend_count_t;
+
+  logic        lend_free;
+  logic        lend_room;
+  logic        lend_allowed;
+  logic        lend_decide;
+  logic        job_load;
+  logic        restore_run_q;
+  logic        retry_restore_hit;
+  logic        sense_restore_hit;
+  lend_count_t lend_count_q;
+
+  assign job_load = mp_arb_job_load_ok_i && pv_arb_pause_i.command;
+  assign lend_free = mp_arb_issue_ok_i && job_busy_q && (grant_kind_q == GRANT_NONE)
+      && pv_arb_pause_i.point && !job_load;
+
+  // The count is compared with the register as it is now, so a write of 0 or a
+  // lower limit takes effect at the next decision and never waits for equality.
+  // A job that waits for its current grant could not use the macro anyway.
+  assign lend_room = (cfg_i.pause_reads != '0)
+      && ((lend_count_q < cfg_i.pause_reads) || pv_arb_pause_i.grant_wait);
+  assign lend_allowed = lend_free && lend_room && dec_arb_ready_i;
+
+  // A restore rewrites its slot in place, so its line is never sensed while it
+  // runs. A retry of that line waits, and so does the AR at the head of the
+  // channel, which keeps the ARs behind it in order.
+  assign retry_restore_hit = restore_run_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
+  assign sense_restore_hit = restore_run_q && (rd_arb_sense_i.la == wl_arb_rewrite_la_i);
+
   // Retries first, then new reads, each with room in the decoder
   logic read_turn;
   logic read_waiting;
+  logic lend_retry;
+  logic lend_sense;
 
   assign read_turn = !job_due && !maint_block;
   assign read_waiting = rd_arb_retry_i.valid || rd_arb_sense_i.valid;
   assign read_allowed = macro_free && dec_arb_ready_i && read_turn;
-  assign arb_rd_retry_ack_o = read_allowed && rd_arb_retry_i.valid;
-  assign arb_rd_sense_ok_o = read_allowed && !rd_arb_retry_i.valid;
+  assign lend_retry = lend_allowed && rd_arb_retry_i.valid && !retry_restore_hit;
+  assign lend_sense = lend_allowed && !rd_arb_retry_i.valid && !sense_restore_hit;
+  assign arb_rd_retry_ack_o = (read_allowed && rd_arb_retry_i.valid) || lend_retry;
+  assign arb_rd_sense_ok_o = (read_allowed && !rd_arb_retry_i.valid) || lend_sense;
   assign read_take = arb_rd_sense_ok_o && rd_arb_sense_i.valid;
   assign read_decide = arb_rd_retry_ack_o || read_take;
+  assign lend_decide = lend_retry || (lend_sense && rd_arb_sense_i.valid);
 
   // A job whose entry needs a fill read also needs decoder room
   assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
@@ -173,7 +216,8 @@ module lzf_op_arb
   // START is added to the AXI read, the retry and the job in parallel, so we
   // only say which of them was picked: the read here, the retry by its
   // acknowledge, else the job.
-  assign arb_wl_pre_host_o = rd_arb_sense_i.valid && !rd_arb_retry_i.valid && !job_due;
+  assign arb_wl_pre_host_o = rd_arb_sense_i.valid && !rd_arb_retry_i.valid
+      && (job_busy_q || !job_due);
 
   grant_kind_e grant_kind_next;
   grant_t grant_next;
@@ -225,7 +269,8 @@ module lzf_op_arb
       .q    (grant_q)
   );
 
-  // Reads granted past a ready job, cleared when a job starts
+  // Reads granted past a ready job, cleared when a job starts. Reads lent by a
+  // running job pass nothing, so they are not counted.
   logic job_start;
 
   lzf_reg #(
@@ -233,7 +278,7 @@ module lzf_op_arb
   ) u_pass_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (job_start || (read_decide && job_ready && (pass_count_q != '1))),
+      .en   (job_start || (read_decide && !job_busy_q && job_ready && (pass_count_q != '1))),
       .d    (job_start ? '0 : pass_count_q + 1'b1),
       .q    (pass_count_q)
   );
@@ -252,9 +297,10 @@ module lzf_op_arb
 
   // Reads granted past a ready restore or move, cleared when it starts or
   // stops being ready
-  assign maint_pass_count_en = (read_decide && maint_first)
+  assign maint_pass_count_en = (read_decide && !job_busy_q && maint_first)
       || ((maint_start || !maint_first) && (maint_pass_count_q != '0));
-  assign maint_pass_count_d = (maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0;
+  assign maint_pass_count_d = (maint_first && !maint_start && !job_busy_q) ?
+      maint_pass_count_q + 1'b1 : '0;
 
   lzf_reg #(
       .T(pass_count_t)
@@ -312,6 +358,50 @@ module lzf_op_arb
   );
 
   assign arb_idle_o = (grant_kind_q == GRANT_NONE) && !job_busy_q;
+
+  // Reads lent since the job's last command
+  logic        lend_count_en;
+  lend_count_t lend_count_d;
+
+  assign lend_count_en = job_start || maint_start || job_load
+      || (lend_decide && (lend_count_q != '1));
+  assign lend_count_d = lend_decide ? lend_count_q + 1'b1 : '0;
+
+  lzf_reg #(
+      .T(lend_count_t)
+  ) u_lend_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (lend_count_en),
+      .d    (lend_count_d),
+      .q    (lend_count_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_restore_run (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (maint_start || pv_arb_done_i),
+      .d    (maint_start && (wl_arb_maint_i.kind == JOB_RESTORE)),
+      .q    (restore_run_q)
+  );
+
+  // The job has lent the macro and not yet issued its next own command
+  logic paused_q;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_paused (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (lend_decide || job_load || pv_arb_done_i),
+      .d    (lend_decide && !pv_arb_done_i),
+      .q    (paused_q)
+  );
+
+  assign arb_tel_lend_o = lend_decide;
+  assign arb_paused_o   = paused_q;
 
   // Configuration fields for other units
   logic unused_cfg;
