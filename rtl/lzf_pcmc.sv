@@ -143,6 +143,9 @@ module lzf_pcmc
   logic wl_map_change;
   job_grant_t arb_pv_job;
   logic pv_arb_done;
+  job_pause_t pv_arb_pause;
+  logic arb_tel_lend;
+  logic arb_paused;
   logic arb_idle;
 
   // Macro port
@@ -171,6 +174,7 @@ module lzf_pcmc
   region_event_t pv_ref_prog;
   pulse_cmd_t pv_cs_phase;
   logic cs_pv_phase_done;
+  cs_pause_t cs_pv_pause;
   logic pv_fill_fail;
   logic pv_write_fail;
   logic pv_idle;
@@ -281,7 +285,8 @@ module lzf_pcmc
       .tel_reg_hit_i      (tel_reg_hit),
       .tel_reg_read_only_i(tel_reg_read_only),
       .wl_map_seq_i       (wl_map_seq),
-      .busy_i             (block_busy)
+      .busy_i             (block_busy),
+      .arb_paused_i       (arb_paused)
   );
 
   // Telemetry
@@ -304,6 +309,7 @@ module lzf_pcmc
       .pv_resid_event_i        (pv_resid_event),
       .scrub_tel_uncorr_i      (scrub_tel_uncorr),
       .scrub_tel_migrate_done_i(scrub_tel_migrate_done),
+      .arb_tel_lend_i          (arb_tel_lend),
       .irq_o                   (irq)
   );
 
@@ -504,8 +510,12 @@ module lzf_pcmc
       .dec_arb_ready_i     (dec_arb_ready),
       .arb_mp_sense_o      (arb_mp_sense),
       .mp_arb_issue_ok_i   (mp_arb_issue_ok),
+      .mp_arb_job_load_ok_i(mp_pv_sense_ready),
       .arb_pv_job_o        (arb_pv_job),
       .pv_arb_done_i       (pv_arb_done),
+      .pv_arb_pause_i      (pv_arb_pause),
+      .arb_tel_lend_o      (arb_tel_lend),
+      .arb_paused_o        (arb_paused),
       .wl_arb_maint_i      (wl_arb_maint),
       .wl_arb_maint_first_i(wl_arb_maint_first),
       .wl_arb_rewrite_valid_i(wl_arb_rewrite_valid),
@@ -666,6 +676,8 @@ module lzf_pcmc
       .pv_ref_prog_o      (pv_ref_prog),
       .pv_cs_phase_o      (pv_cs_phase),
       .cs_pv_phase_done_i (cs_pv_phase_done),
+      .cs_pv_pause_i      (cs_pv_pause),
+      .pv_arb_pause_o     (pv_arb_pause),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
       .pv_job_result_o    (pv_job_result),
@@ -684,6 +696,7 @@ module lzf_pcmc
       .cs_mp_pulse_o      (cs_mp_pulse),
       .mp_cs_pulse_ready_i(mp_cs_pulse_ready),
       .mp_cs_pulse_done_i (mp_cs_pulse_done),
+      .cs_pv_pause_o      (cs_pv_pause),
       .cur_req_units      (cur_req_units),
       .cur_req_min        (cur_req_min),
       .cur_grant_units    (cur_grant_units),
