@@ -19,6 +19,7 @@ dv/chk/lzf_pwr_mgr_chk.sv
 dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_wear_lvl_chk.sv
 dv/chk/lzf_scrub_chk.sv
+dv/chk/lzf_pause_chk.sv
 dv/chk/lzf_arb_bind.sv
 dv/chk/lzf_codec_bind.sv
 dv/chk/lzf_cur_bind.sv
@@ -32,3 +33,4 @@ dv/chk/lzf_telemetry_bind.sv
 dv/chk/lzf_pwr_mgr_bind.sv
 dv/chk/lzf_wear_lvl_bind.sv
 dv/chk/lzf_scrub_bind.sv
+dv/chk/lzf_pause_bind.sv

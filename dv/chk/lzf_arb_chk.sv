@@ -1,4 +1,4 @@
-// Checker bound to lzf_op_arb: grant order, credit and macro ownership
+// Checker bound to lzf_op_arb: grant order, credit, macro ownership and lending
 module lzf_arb_chk
   import lzf_pkg::*;
 (
@@ -21,8 +21,12 @@ module lzf_arb_chk
     input logic                          dec_arb_ready_i,
     input sense_cmd_t                    arb_mp_sense_o,
     input logic                          mp_arb_issue_ok_i,
+    input logic                          mp_arb_job_load_ok_i,
     input job_grant_t                    arb_pv_job_o,
     input logic                          pv_arb_done_i,
+    input job_pause_t                    pv_arb_pause_i,
+    input logic                          arb_tel_lend_o,
+    input logic                          arb_paused_o,
     input job_grant_t                    wl_arb_maint_i,
     input logic                          wl_arb_maint_first_i,
     input logic                          wl_arb_rewrite_valid_i,
@@ -123,7 +127,7 @@ module lzf_arb_chk
     end else begin
       if (arb_wl_maint_start_o || !maint_first) begin
         maint_passed_q <= '0;
-      end else if (read_take || retry_take) begin
+      end else if ((read_take || retry_take) && !held_q) begin
         maint_passed_q <= maint_passed_q + 1'b1;
       end
       if (arb_pv_job_o.valid) begin
@@ -133,20 +137,91 @@ module lzf_arb_chk
       end
       if (host_start) begin
         passed_q <= '0;
-      end else if ((read_take || retry_take) && job_ready && (passed_q != '1)) begin
+      end else if ((read_take || retry_take) && !held_q && job_ready && (passed_q != '1)) begin
         passed_q <= passed_q + 1'b1;
       end
     end
   end
 
-  // Ownership
-  a_no_sense_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> !arb_mp_sense_o.valid)
-  else $error("sense granted while a job holds the macro");
+  // Ownership. While a job holds the macro, the only decisions are reads that
+  // it lends at its pause points.
+  logic lend;
+  logic job_load;
+  logic restore_q;
+  logic [PASS_W-1:0] lent_q;
+  logic paused_q;
 
-  a_no_decision_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> !arb_wl_pre_valid_o)
-  else $error("decision while a job holds the macro");
+  assign lend = held_q && (read_take || retry_take);
+  assign job_load = held_q && mp_arb_job_load_ok_i && pv_arb_pause_i.command;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_q <= 1'b0;
+      lent_q <= '0;
+      paused_q <= 1'b0;
+    end else begin
+      if (arb_pv_job_o.valid) begin
+        restore_q <= (arb_pv_job_o.kind == JOB_RESTORE);
+      end else if (pv_arb_done_i) begin
+        restore_q <= 1'b0;
+      end
+      if (arb_pv_job_o.valid || job_load) begin
+        lent_q <= '0;
+      end else if (lend && (lent_q != '1)) begin
+        lent_q <= lent_q + 1'b1;
+      end
+      if (lend) begin
+        paused_q <= 1'b1;
+      end else if (job_load || pv_arb_done_i) begin
+        paused_q <= 1'b0;
+      end
+    end
+  end
+
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_pv_job_o.valid |-> !held_q)
+  else $error("job granted while another job holds the macro");
+
+  a_decision_in_job_is_lend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_q && arb_wl_pre_valid_o) |-> (read_take || retry_take))
+  else $error("decision other than a lent read while a job holds the macro");
+
+  a_lend_at_pause_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lend |-> pv_arb_pause_i.point && !job_load && (cfg_i.pause_reads != '0))
+  else $error("read lent outside a pause point or with lending off");
+
+  a_lend_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lend && !pv_arb_pause_i.grant_wait) |-> (lent_q < cfg_i.pause_reads))
+  else $error("more than PAUSE_READS reads lent between two job commands");
+
+  a_lend_restore_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (restore_q && lend) |-> (read_take ? rd_arb_sense_i.la : rd_arb_retry_i.la)
+      != wl_arb_rewrite_la_i)
+  else $error("read of the line under restore lent by the restore");
+
+  a_lend_count :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_tel_lend_o == lend)
+  else $error("lent-read event differs from the lent grants");
+
+  a_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_paused_o == paused_q)
+  else $error("paused status differs from the lent grants and job commands");
+
+  // With lending on and reads waiting, a pause point with room is not left unused
+  a_lend_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_q && pv_arb_pause_i.point && !job_load && mp_arb_issue_ok_i
+       && !arb_mp_sense_o.valid && dec_arb_ready_i && (cfg_i.pause_reads != '0)
+       && (pv_arb_pause_i.grant_wait || (lent_q < cfg_i.pause_reads))
+       && ((rd_arb_retry_i.valid && !(restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
+           || (!rd_arb_retry_i.valid && rd_arb_sense_i.valid
+               && !(restore_q && (rd_arb_sense_i.la == wl_arb_rewrite_la_i)))))
+      |-> (read_take || retry_take))
+  else $error("waiting read not lent at a pause point");
 
   a_decide_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) arb_wl_pre_valid_o |-> mp_arb_issue_ok_i)
@@ -190,7 +265,7 @@ module lzf_arb_chk
 
   a_job_due_blocks_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_due |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o)
+      (job_due && !held_q) |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o)
   else $error("read granted past a due job");
 
   a_job_needs_turn :
@@ -203,7 +278,7 @@ module lzf_arb_chk
 
   a_maint_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (maint_first && maint_reads_done) |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o)
+      (maint_first && maint_reads_done && !held_q) |-> !arb_rd_sense_ok_o && !arb_rd_retry_ack_o)
   else $error("read granted past a restore or gap move beyond READ_RUN_LIMIT");
 
   // A read that waits when a line job ends goes before the next job, restore
