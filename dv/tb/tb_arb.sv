@@ -53,6 +53,9 @@ module tb_arb;
   logic issue_ok;
   job_grant_t pv_job;
   logic pv_done;
+  job_pause_t job_pause;
+  logic arb_lend;
+  logic arb_paused;
   logic arb_idle;
   sense_cmd_t pv_sense;
   logic pv_sense_ready;
@@ -118,8 +121,12 @@ module tb_arb;
       .dec_arb_ready_i     (dec_ready),
       .arb_mp_sense_o      (arb_sense),
       .mp_arb_issue_ok_i   (issue_ok),
+      .mp_arb_job_load_ok_i(pv_sense_ready),
       .arb_pv_job_o        (pv_job),
       .pv_arb_done_i       (pv_done),
+      .pv_arb_pause_i      (job_pause),
+      .arb_tel_lend_o      (arb_lend),
+      .arb_paused_o        (arb_paused),
       .wl_arb_maint_i      (maint),
       .wl_arb_maint_first_i(maint_first),
       .wl_arb_rewrite_valid_i(rewrite_valid),
@@ -747,9 +754,39 @@ module tb_arb;
     end
   end
 
+  // Pause points of the stand-in: between its commands, once a command's
+  // result or pulse is back, and through its grant wait
+  logic job_active;
+  logic job_cmd_out;
+  logic job_grant_wait;
+  logic pause_on;
+  int unsigned job_grant_wait_cycles;
+  int unsigned job_gap_cycles;
+  int unsigned job_cmds_left;
+
+  assign job_pause = '{
+          point: pause_on && job_active && !job_cmd_out && (job_cmds_left != 0),
+          grant_wait: pause_on && job_active && job_grant_wait,
+          command: pv_sense.valid || cs_pulse.valid
+      };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active <= 1'b0;
+    end else if (pv_job.valid) begin
+      job_active <= 1'b1;
+    end else if (pv_done) begin
+      job_active <= 1'b0;
+    end
+  end
+
   // A reset ends the job where it stands, as it does in the sequencer
   task automatic run_job();
+    job_cmd_out <= 1'b0;
+    job_grant_wait <= 1'b0;
+    job_cmds_left = job_senses + job_pulses;
     for (int i = 0; i < job_senses; i++) begin
+      repeat (job_gap_cycles) @(posedge clk);
       pv_sense <= '{
           valid: 1'b1,
           row: row_t'(100 + i),
@@ -758,14 +795,24 @@ module tb_arb;
       };
       do @(posedge clk); while (rst_n && !(pv_sense_ready && pv_sense.valid));
       pv_sense.valid <= 1'b0;
+      job_cmd_out <= 1'b1;
+      job_cmds_left = job_cmds_left - 1;
       if (!rst_n) return;
       do @(posedge clk); while (rst_n && !(mp_sense.valid && (mp_sense.tag.src == SRC_VERIFY)));
+      job_cmd_out <= 1'b0;
       if (!rst_n) return;
       if (mp_sense.levels != level_pattern(row_t'(100 + i), cfg.verify_lo)) begin
         fail("verify sense levels differ");
       end
     end
+    if (job_grant_wait_cycles != 0) begin
+      job_grant_wait <= 1'b1;
+      repeat (job_grant_wait_cycles) @(posedge clk);
+      job_grant_wait <= 1'b0;
+      if (!rst_n) return;
+    end
     for (int i = 0; i < job_pulses; i++) begin
+      repeat (job_gap_cycles) @(posedge clk);
       cs_pulse <= '{
           valid: 1'b1,
           row: row_t'(200 + i),
@@ -774,8 +821,11 @@ module tb_arb;
       };
       do @(posedge clk); while (rst_n && !(cs_pulse_ready && cs_pulse.valid));
       cs_pulse.valid <= 1'b0;
+      job_cmd_out <= 1'b1;
+      job_cmds_left = job_cmds_left - 1;
       if (!rst_n) return;
       do @(posedge clk); while (rst_n && !cs_pulse_done);
+      job_cmd_out <= 1'b0;
       if (!rst_n) return;
     end
     repeat (job_hold_cycles) @(posedge clk);
@@ -828,6 +878,45 @@ module tb_arb;
     end
   end
 
+  // Reads lent by the running job, counted between two of its commands. Every
+  // lent read outside a grant wait must find the count below PAUSE_READS as
+  // the register is in its decision cycle.
+  int unsigned lent_total;
+  int unsigned lent_in_wait;
+  int unsigned lent_run;
+  logic lend_seen;
+
+  assign lend_seen = job_active && ((rd_sense.valid && sense_ok) || retry_ack);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lent_run <= 0;
+    end else begin
+      if (arb_lend != lend_seen) begin
+        fail("lent-read event differs from the reads granted during the job");
+      end
+      if (lend_seen && !job_pause.point) begin
+        fail("read granted during the job outside a pause point");
+      end
+      if (lend_seen && !job_pause.grant_wait && (lent_run >= cfg.pause_reads)) begin
+        fail($sformatf("read lent with %0d already lent, PAUSE_READS %0d", lent_run,
+                       cfg.pause_reads));
+      end
+      if ((pv_sense.valid && pv_sense_ready) || (cs_pulse.valid && cs_pulse_ready) || pv_job.valid) begin
+        lent_run <= 0;
+      end else if (lend_seen) begin
+        lent_run <= lent_run + 1;
+      end
+      if (lend_seen) begin
+        if (job_pause.grant_wait) lent_in_wait <= lent_in_wait + 1;
+        else lent_total <= lent_total + 1;
+      end
+      if (arb_paused && !job_active) begin
+        fail("paused status without a running job");
+      end
+    end
+  end
+
   // Register access through the side door
   // Stimulus changes at the falling edge, so the access phase spans one rising edge
   task automatic reg_write(logic [APB_ADDR_W-1:2] addr, logic [31:0] data, output logic err);
@@ -859,6 +948,12 @@ module tb_arb;
     dec_ready <= 1'b1;
     pv_sense <= '0;
     cs_pulse <= '0;
+    pause_on <= 1'b1;
+    job_cmd_out <= 1'b0;
+    job_grant_wait <= 1'b0;
+    job_grant_wait_cycles = 0;
+    job_gap_cycles = 0;
+    job_cmds_left = 0;
     job_result <= '0;
     region_cmd <= '0;
     patrol <= '0;
@@ -1157,6 +1252,87 @@ module tb_arb;
       $display("run limit %0d: job after %0d reads, %0d pulses in the job", limit,
                reads_at_job_start - reads_before, pulses_seen);
     end
+  endtask
+
+  // A job with idle cycles before each command lends exactly PAUSE_READS reads
+  // in each gap of a saturating stream, and more while it waits for a grant
+  task automatic test_pause(int unsigned limit, int unsigned wait_cycles);
+    int unsigned commands;
+    int unsigned limit_cycle;
+    cfg = default_cfg();
+    cfg.pause_reads = 8'(limit);
+    apply_reset();
+    wait_up();
+    job_senses <= 3;
+    job_pulses <= 4;
+    job_hold_cycles <= 0;
+    job_gap_cycles = 3;
+    job_grant_wait_cycles = wait_cycles;
+    commands = 7;
+    reads_left <= 100000;
+    repeat (20) @(posedge clk);
+    lent_total = 0;
+    lent_in_wait = 0;
+    lb_job <= '{valid: 1'b1, entry: 2'd2, la: la_t'(91), partial: 1'b0};
+    limit_cycle = cycle + TIMEOUT;
+    do @(posedge clk); while ((jobs_started == 0) && (cycle < limit_cycle));
+    do @(posedge clk); while (!pv_done && (cycle < limit_cycle));
+    if (!pv_done) fail("job did not complete in a saturating read stream");
+    stop_reads();
+    wait_idle();
+    if (limit == 0) begin
+      if (lent_total + lent_in_wait != 0) begin
+        fail($sformatf("%0d reads lent with PAUSE_READS 0", lent_total + lent_in_wait));
+      end
+    end else begin
+      if (wait_cycles == 0 && lent_total != limit * commands) begin
+        fail($sformatf("%0d reads lent over %0d commands, PAUSE_READS %0d", lent_total, commands,
+                       limit));
+      end
+      if (lent_in_wait + 1 < wait_cycles / (int'(cfg.timing.t_sense) + 1)) begin
+        fail($sformatf("%0d reads lent in a grant wait of %0d cycles", lent_in_wait,
+                       wait_cycles));
+      end
+    end
+    $display("pause reads %0d, grant wait %0d: %0d reads lent between commands, %0d in the wait",
+             limit, wait_cycles, lent_total, lent_in_wait);
+  endtask
+
+  // PAUSE_READS lowered and then cleared while the job lends: the count is
+  // compared with the register as it is, so neither change stalls the job
+  task automatic test_pause_write();
+    int unsigned limit_cycle;
+    int unsigned lent_before;
+    cfg = default_cfg();
+    cfg.pause_reads = 8'd4;
+    apply_reset();
+    wait_up();
+    job_senses <= 3;
+    job_pulses <= 4;
+    job_hold_cycles <= 0;
+    job_gap_cycles = 3;
+    reads_left <= 100000;
+    repeat (20) @(posedge clk);
+    lent_total = 0;
+    lent_in_wait = 0;
+    lb_job <= '{valid: 1'b1, entry: 2'd3, la: la_t'(92), partial: 1'b0};
+    limit_cycle = cycle + TIMEOUT;
+    do @(posedge clk); while ((lent_total < 2) && (cycle < limit_cycle));
+    @(negedge clk);
+    cfg.pause_reads = 8'd1;
+    do @(posedge clk); while ((lent_total < 6) && (cycle < limit_cycle));
+    @(negedge clk);
+    cfg.pause_reads = 8'd0;
+    lent_before = lent_total;
+    do @(posedge clk); while (!pv_done && (cycle < limit_cycle));
+    if (!pv_done) fail("job did not complete after PAUSE_READS was lowered and cleared");
+    if (lent_total != lent_before) begin
+      fail($sformatf("%0d reads lent after PAUSE_READS was cleared", lent_total - lent_before));
+    end
+    stop_reads();
+    wait_idle();
+    $display("pause reads written in the job: lowered to 1 and cleared, %0d reads lent",
+             lent_total);
   endtask
 
   task automatic test_full_buffer();
@@ -2033,6 +2209,11 @@ module tb_arb;
     test_maint_blocking();
     test_patrol_read_wait();
     test_read_before_restore();
+    test_pause(4, 0);
+    test_pause(1, 0);
+    test_pause(0, 0);
+    test_pause(2, 60);
+    test_pause_write();
     if (errors == 0) begin
       $display("PASS tb_arb: %0d cycles", cycle);
       $finish;
