@@ -27,7 +27,9 @@ bind lzf_pv_seq lzf_pv_chk u_lzf_pv_chk (
     .row_q              (row_q),
     .target_ready       (target_ready),
     .second_q           (second_q),
-    .flags_q            (flags_q)
+    .flags_q            (flags_q),
+    .cs_pv_pause_i      (cs_pv_pause_i),
+    .pv_arb_pause_o     (pv_arb_pause_o)
 );
 
 bind lzf_flip_eng lzf_flip_chk u_lzf_flip_chk (

@@ -29,7 +29,9 @@ module lzf_pv_chk
     input row_t          row_q,
     input logic          target_ready,
     input logic          second_q,
-    input flags_t        flags_q
+    input flags_t        flags_q,
+    input cs_pause_t     cs_pv_pause_i,
+    input job_pause_t    pv_arb_pause_o
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -404,5 +406,52 @@ module lzf_pv_chk
     failures++;
     $error("%s", text);
   endfunction
+
+
+  // Pause points: only in the program part of a job (from its pre-read on),
+  // never while one of its senses is owed (a verify pair counts as one), and
+  // never while a pulse is in flight
+  logic sense_owed_q;
+  logic program_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sense_owed_q <= 1'b0;
+      program_seen_q <= 1'b0;
+    end else begin
+      if (pv_mp_sense_o.valid && mp_pv_sense_ready_i) begin
+        sense_owed_q <= 1'b1;
+      end else if (mp_sense_i.valid && ((mp_sense_i.tag.src == SRC_JOB)
+          || ((mp_sense_i.tag.src == SRC_VERIFY) && (mp_sense_i.tag.slot != '0)))) begin
+        sense_owed_q <= 1'b0;
+      end
+      if (arb_pv_job_i.valid) begin
+        program_seen_q <= 1'b0;
+      end else if (pv_mp_sense_o.valid && mp_pv_sense_ready_i
+          && (pv_mp_sense_o.tag.src == SRC_VERIFY)) begin
+        program_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  a_pause_in_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_arb_pause_o.point |-> job_active && program_seen_q && !pv_arb_done_o)
+  else report("pv: pause point outside the program part of a job");
+
+  a_pause_nothing_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_arb_pause_o.point |-> !sense_owed_q)
+  else report("pv: pause point while a sense of the job is owed");
+
+  a_pause_no_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_arb_pause_o.point |-> cs_pv_pause_i.point)
+  else report("pv: pause point while a pulse is in flight");
+
+  a_grant_wait_is_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_arb_pause_o.grant_wait |-> pv_arb_pause_o.point)
+  else report("pv: grant wait shown outside a pause point");
 
 endmodule

@@ -74,6 +74,8 @@ module tb_pv;
   region_event_t pv_ref_prog;
   pulse_cmd_t pv_cs_phase;
   logic cs_pv_phase_done;
+  cs_pause_t cs_pv_pause;
+  job_pause_t pv_arb_pause;
   logic pv_fill_fail;
   logic pv_write_fail;
   logic pv_idle;
@@ -113,6 +115,8 @@ module tb_pv;
       .pv_ref_prog_o      (pv_ref_prog),
       .pv_cs_phase_o      (pv_cs_phase),
       .cs_pv_phase_done_i (cs_pv_phase_done),
+      .cs_pv_pause_i      (cs_pv_pause),
+      .pv_arb_pause_o     (pv_arb_pause),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
       .pv_job_result_o    (pv_job_result),
@@ -130,6 +134,7 @@ module tb_pv;
       .cs_mp_pulse_o      (cs_mp_pulse),
       .mp_cs_pulse_ready_i(mp_cs_pulse_ready),
       .mp_cs_pulse_done_i (mp_cs_pulse_done),
+      .cs_pv_pause_o      (cs_pv_pause),
       .cur_req_units      (cur_req_units),
       .cur_req_min        (cur_req_min),
       .cur_grant_units    (cur_grant_units),
@@ -152,6 +157,7 @@ module tb_pv;
       .cfg_i              (cfg),
       .pv_mp_sense_i      (pv_mp_sense),
       .mp_pv_sense_ready_o(mp_pv_sense_ready),
+      .pause_i            (pv_arb_pause),
       .cs_mp_pulse_i      (cs_mp_pulse),
       .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
@@ -868,6 +874,7 @@ module tb_pv;
   pulse_cmd_t solo_pulse_active;
   sense_res_t solo_sense_unused;
   logic solo_sense_ready_unused;
+  cs_pause_t solo_pause_unused;
 
   lzf_cur_sched u_solo (
       .clk                (clk),
@@ -878,6 +885,7 @@ module tb_pv;
       .cs_mp_pulse_o      (solo_pulse),
       .mp_cs_pulse_ready_i(solo_pulse_ready),
       .mp_cs_pulse_done_i (solo_pulse_done),
+      .cs_pv_pause_o      (solo_pause_unused),
       .cur_req_units      (solo_req_units),
       .cur_req_min        (solo_req_min),
       .cur_grant_units    (solo_grant_units),
@@ -893,6 +901,7 @@ module tb_pv;
       .cfg_i              (cfg_solo),
       .pv_mp_sense_i      ('0),
       .mp_pv_sense_ready_o(solo_sense_ready_unused),
+      .pause_i            ('0),
       .cs_mp_pulse_i      (solo_pulse),
       .mp_cs_pulse_ready_o(solo_pulse_ready),
       .mp_cs_pulse_done_o (solo_pulse_done),
@@ -1249,10 +1258,19 @@ module tb_pv;
             max_request: 8'd128
         };
 
+        // Reads lent at pause points: the job's state is held, so its outcome is the same
+        u_port.lend_pct = 40;
+        for (int n = 0; n < 4; n++) begin
+          run_job($sformatf("lent %0d", n), n + 2, n % 2 == 1, FILL_CLEAN, fmt_e'(n % 2),
+                  '{n, 10, 1, 20, 0, 1'b0});
+        end
+        u_port.lend_pct = 0;
+
         // Random mix
         for (int n = 0; n < 10; n++) begin
           u_budget.policy = below(3);
           u_port.ready_stall_pct = below(70);
+          u_port.lend_pct = below(50);
           cfg.ladder_steps = 4'(below(3));
           fill_bad_steps = below(4);
           run_job($sformatf("mix %0d", n), below(POOL), below(2) == 1, below(4), fmt_e'(below(2)),
@@ -1260,6 +1278,7 @@ module tb_pv;
         end
         cfg.ladder_steps = 4'd0;
         fill_bad_steps = 0;
+        u_port.lend_pct = 0;
       end
     join
 
@@ -1275,6 +1294,8 @@ module tb_pv;
     $display(
         "jobs %0d (partial %0d, fill failures %0d, write failures %0d, second writes %0d), cells checked exactly %0d",
         jobs_run, jobs_partial, jobs_fill_fail, jobs_write_fail, flipped_jobs, cells_exact);
+    $display("reads lent at pause points %0d", u_port.lent_reads);
+    if (u_port.lent_reads == 0) fail("no read lent at a pause point");
     $display("scheduler alone: phases %0d, groups %0d, overlaps %0d, peak units %0d",
              solo_phases_done, solo_groups, solo_overlaps, solo_peak_units);
     if (solo_phases_done != SOLO_PHASES) fail("scheduler alone: phases missing");

@@ -10,6 +10,7 @@ module tb_pv_port
     input  cfg_t       cfg_i,
     input  sense_cmd_t pv_mp_sense_i,
     output logic       mp_pv_sense_ready_o,
+    input  job_pause_t pause_i,
     input  pulse_cmd_t cs_mp_pulse_i,
     output logic       mp_cs_pulse_ready_o,
     output logic       mp_cs_pulse_done_o,
@@ -45,6 +46,8 @@ module tb_pv_port
   int ready_stall_pct = 30;
   int margin_pct = 0;
   int noise_pct = 3;
+  int lend_pct = 0;
+  int lent_reads;
 
   int unsigned rng;
 
@@ -159,9 +162,16 @@ module tb_pv_port
   levels_t sense_levels;
   pulse_cmd_t pulse_cmd;
   logic stall;
+  logic lend_roll;
+  logic lend_now;
 
-  assign mp_pv_sense_ready_o = rst_n && (state == PORT_IDLE) && !stall && pv_mp_sense_i.valid;
-  assign mp_cs_pulse_ready_o = rst_n && (state == PORT_IDLE) && !stall && !pv_mp_sense_i.valid;
+  // A read lent at a pause point goes ahead of the job's waiting command, as the
+  // arbiter's sense does at the real port
+  assign lend_now = rst_n && (state == PORT_IDLE) && !stall && pause_i.point && lend_roll;
+  assign mp_pv_sense_ready_o = rst_n && (state == PORT_IDLE) && !stall && !lend_now
+      && pv_mp_sense_i.valid;
+  assign mp_cs_pulse_ready_o = rst_n && (state == PORT_IDLE) && !stall && !lend_now
+      && !pv_mp_sense_i.valid;
   assign pulse_active_o = pulse_cmd;
 
   function automatic int unsigned width_of(pulse_kind_e kind);
@@ -181,13 +191,26 @@ module tb_pv_port
       pulse_en_o <= 1'b0;
       pulse_cmd <= '0;
       stall <= 1'b0;
+      lend_roll <= 1'b0;
     end else begin
       mp_sense_o <= '0;
       mp_cs_pulse_done_o <= 1'b0;
       stall <= (int'(next_random() % 100) < ready_stall_pct);
+      lend_roll <= (int'(next_random() % 100) < lend_pct);
       unique case (state)
         PORT_IDLE: begin
-          if (pv_mp_sense_i.valid && mp_pv_sense_ready_o) begin
+          if (lend_now) begin
+            sense_cmd <= '{
+                valid: 1'b1,
+                row: '0,
+                refs: '0,
+                tag: '{src: SRC_HOST, slot: 3'(next_random()), fmt: FMT_T2, step: '0}
+            };
+            sense_levels <= {19{32'(next_random())}};
+            lent_reads++;
+            counter <= int'(cfg_i.timing.t_sense);
+            state   <= PORT_SENSE;
+          end else if (pv_mp_sense_i.valid && mp_pv_sense_ready_o) begin
             sense_cmd <= pv_mp_sense_i;
             sense_levels <= read_row(row_index(pv_mp_sense_i.row), pv_mp_sense_i.refs);
             sense_events++;

@@ -55,6 +55,8 @@ module tb_pv_real
   region_event_t pv_ref_prog;
   pulse_cmd_t pv_cs_phase;
   logic cs_pv_phase_done;
+  cs_pause_t cs_pv_pause;
+  job_pause_t pv_arb_pause_unused;
   logic pv_fill_fail;
   logic pv_write_fail;
   logic pv_idle;
@@ -106,6 +108,8 @@ module tb_pv_real
       .pv_ref_prog_o      (pv_ref_prog),
       .pv_cs_phase_o      (pv_cs_phase),
       .cs_pv_phase_done_i (cs_pv_phase_done),
+      .cs_pv_pause_i      (cs_pv_pause),
+      .pv_arb_pause_o     (pv_arb_pause_unused),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
       .pv_job_result_o    (pv_job_result),
@@ -123,6 +127,7 @@ module tb_pv_real
       .cs_mp_pulse_o      (cs_mp_pulse),
       .mp_cs_pulse_ready_i(mp_cs_pulse_ready),
       .mp_cs_pulse_done_i (mp_cs_pulse_done),
+      .cs_pv_pause_o      (cs_pv_pause),
       .cur_req_units      (cur_req_units),
       .cur_req_min        (cur_req_min),
       .cur_grant_units    (cur_grant_units),
