@@ -55,6 +55,8 @@ module tb_regs;
   logic pv_fill_fail = 1'b0;
   logic pv_write_fail = 1'b0;
   logic busy = 1'b0;
+  logic paused = 1'b0;
+  logic lend = 1'b0;
   logic irq;
   job_result_t pv_job_result = '0;
   resid_event_t pv_resid_event = '0;
@@ -116,7 +118,8 @@ module tb_regs;
       .tel_reg_hit_i  (tel_reg_hit),
       .tel_reg_read_only_i(tel_reg_read_only),
       .wl_map_seq_i   (wl_map_seq),
-      .busy_i         (busy)
+      .busy_i         (busy),
+      .arb_paused_i   (paused)
   );
 
   // Counters, logs and interrupt causes
@@ -139,6 +142,7 @@ module tb_regs;
       .pv_resid_event_i        (pv_resid_event),
       .scrub_tel_uncorr_i      (scrub_tel_uncorr),
       .scrub_tel_migrate_done_i(scrub_tel_migrate_done),
+      .arb_tel_lend_i          (lend),
       .irq_o                   (irq)
   );
 
@@ -343,7 +347,7 @@ module tb_regs;
     add_row("TIMING1", 12'h024, ACC_RW, 32'h0008_1804, 32'h00ff_ffff);
     add_row("PV_LIMITS", 12'h028, ACC_RW, 32'h0001_0844, 32'h0007_7fff);
     add_row("CUR_WEIGHT", 12'h02c, ACC_RW, 32'h8001_0204, 32'hffff_ffff);
-    add_row("ARB", 12'h030, ACC_RW, 32'h0000_0008, 32'h0000_00ff);
+    add_row("ARB", 12'h030, ACC_RW, 32'h0000_0408, 32'h0000_ffff);
     add_row("WEAR", 12'h034, ACC_RW, 32'h0000_0064, 32'h0000_ffff);
     add_row("SCRUB", 12'h038, ACC_RW, 32'h0332_0400, 32'h0737_ffff);
     add_row("SLEEP", 12'h03c, ACC_RW, 32'h0000_0100, 32'h0000_ffff);
@@ -374,6 +378,7 @@ module tb_regs;
     add_row("RESID_POP", 12'h41c, ACC_RO, 32'h0, 32'h0);
     add_row("RESID_TOTAL_ODD", 12'h420, ACC_RO, 32'h0, 32'h0);
     add_row("RESID_TOTAL_EVEN", 12'h424, ACC_RO, 32'h0, 32'h0);
+    add_row("PAUSE_COUNT", 12'h428, ACC_RO, 32'h0, 32'h0);
   endfunction
 
   // Value a register reads after a full-word write, with the clamps of the legal ranges
@@ -460,7 +465,7 @@ module tb_regs;
         12'h0fc,
         12'h110,
         12'h17c,
-        12'h428,
+        12'h42c,
         12'h500,
         12'hffc
     };
@@ -516,8 +521,8 @@ module tb_regs;
     if (cfg.current.reset_weight !== 8'h11 || cfg.current.set_weight !== 8'h22 ||
         cfg.current.pset_weight !== 8'h33 || cfg.current.max_request !== 8'h44)
       fail("cfg CUR_WEIGHT");
-    apb_write(12'h030, 32'h0000_005a);
-    if (cfg.read_run_limit !== 8'h5a) fail("cfg ARB");
+    apb_write(12'h030, 32'h0000_c35a);
+    if (cfg.read_run_limit !== 8'h5a || cfg.pause_reads !== 8'hc3) fail("cfg ARB");
     apb_write(12'h034, 32'h0000_1357);
     if (cfg.gap_interval !== 16'h1357) fail("cfg WEAR");
     apb_write(12'h038, 32'h0231_5555);
@@ -587,6 +592,9 @@ module tb_regs;
     read_check(12'h100, 32'h0000_1234, "START kept while busy");
     read_check(12'h008, 32'h0000_0001, "STATUS.BUSY");
     busy = 1'b0;
+    paused = 1'b1;
+    read_check(12'h008, 32'h0000_0004, "STATUS.PAUSED");
+    paused = 1'b0;
     apb_write(12'h004, 32'h0000_0001);
     apb_write(12'h100, 32'h0000_0002, 4'hf, 1'b1);
     read_check(12'h100, 32'h0000_1234, "START kept while HOST_EN set");
@@ -949,6 +957,25 @@ module tb_regs;
     apb_write(12'h00c, 32'h0000_01ff);
   endtask
 
+  // Lent reads count one per cycle of the event and stick at all ones
+  task automatic check_pause_count();
+    @(negedge clk);
+    lend = 1'b1;
+    cycles(5);
+    lend = 1'b0;
+    read_check(12'h428, 32'd5, "PAUSE_COUNT");
+    apb_write(12'h428, 32'h0, 4'hf, 1'b1);
+    read_check(12'h428, 32'd5, "PAUSE_COUNT after a refused write");
+    @(negedge clk);
+    force u_telemetry.u_pause_count.q = 32'hffff_fffe;
+    @(negedge clk);
+    release u_telemetry.u_pause_count.q;
+    lend = 1'b1;
+    cycles(3);
+    lend = 1'b0;
+    read_check(12'h428, 32'hffff_ffff, "PAUSE_COUNT saturated");
+  endtask
+
   task automatic check_new_causes();
     logic [31:0] data;
     // RETIRE only for a job that claimed spares
@@ -1117,6 +1144,7 @@ module tb_regs;
     check_counters_and_log();
     check_residual_log();
     check_new_causes();
+    check_pause_count();
     check_reset_protocol();
     check_reset_mid_traffic();
     check_first_cycle();
