@@ -136,6 +136,8 @@ one per patrol job, so that register never has to hold two. Residual events push
 RESID_POP word into a second ``lzf_fifo`` of 8 and add their full counts into two saturating
 totals. The interrupt line is a flop whose next value is computed from the next values of
 IRQ_STATUS and IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers.
+PAUSE_COUNT is a saturating counter of the arbiter's lent-read event (``arb_tel_lend``), one per
+read lent by a line job.
 
 Power manager
 -------------
@@ -332,7 +334,8 @@ whose slot is being rewritten in place (its LA is compared with the LA of the RE
 the wear leveler keeps in a register). A job grant takes two cycles like a read:
 the job's LA is pre-translated in cycle 0, and in cycle 1 the job, with its translation, goes to the
 sequencer and the line-buffer entry stops merging. The macro then belongs to the sequencer until it
-reports the job done, after the last command has finished on the port.
+reports the job done, after the last command has finished on the port, except for the reads that
+the job lends at its pause points (see `Write pausing`_).
 
 Maintenance grants
 ~~~~~~~~~~~~~~~~~~
@@ -545,6 +548,114 @@ fit in the pulse width plus two cycles. At the default settings that holds on fu
 kind (a partial-SET group of 128 cells needs at most 10 steps against the 10 cycles of an 8-cycle
 pulse), but a sparse mask or a short pulse leaves gaps between the pulses. The request falls
 after the done of the last pulse, and the phase is reported done once the grant is back at zero.
+
+Write pausing
+-------------
+
+A line job lends the macro to waiting reads between its own commands. The sequencer and the
+scheduler say from flops when the job is at a pause point, the arbiter decides the lent read
+exactly like a read on a free macro, and the job's next command simply waits at the port, which
+always takes the arbiter's sense first. Nothing in the job is stopped or saved, so its state is
+held by construction.
+
+.. list-table:: Pause state of the job (``job_pause_t``, ``pv_arb_pause``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning in this cycle
+   * - point
+     - the job is in its program part, no sense result is owed to it, it is not inside a verify
+       pair and no pulse of it is in flight
+   * - grant_wait
+     - a pause point at which the scheduler waits for its current grant
+   * - command
+     - the job's next sense or pulse is waiting for the port
+
+Sequencer
+~~~~~~~~~
+
+``program_part_q`` is set when the pre-read's first sense is taken and cleared at the next job
+start, so the source part (fill read or source sense, with the ladder) never pauses.
+``pause_state_q`` is registered from the next state, so it describes the cycle it is in. It is
+set in the states that lie between two commands of the program part:
+
+* ``PV_PROGRAM`` and ``PV_ENCODE``, which only pause in a rerun on a spare or before a second
+  write, because the first pass through them comes before the pre-read;
+* ``PV_VERIFY_LO``, while the first sense of a verify pair waits for the port;
+* ``PV_PHASE``, while the scheduler runs the phase.
+
+``PV_VERIFY_HI`` and ``PV_VERIFY_WAIT`` are left out, so nothing gets between the two senses of a
+pair or in front of a result the job waits for. So are ``PV_DECIDE``, ``PV_CLASSIFY`` and
+``PV_COUNT``: after the last verify the job has no further command, and lending there would only
+delay its done. After each other verify the first pause point is therefore the cycle the phase
+reaches the scheduler, two cycles after the pair's second result.
+
+Inside ``PV_PHASE`` the scheduler's ``in_flight_q`` masks the point from the cycle after the port
+takes a pulse until the cycle after its done, which covers the pulse enable. Its ``state_q ==
+CS_GRANT`` gives the grant wait, and ``pulse_q.valid`` the waiting pulse.
+
+Arbiter
+~~~~~~~
+
+The lending decision reuses the free-macro decision with ``job_busy_q`` set. It needs the port's
+issue-ok, no grant in flight, a pause point, decoder room and a waiting retry or read (retries
+first). The port's issue-ok already comes one cycle early (wait counter at 1), and in that cycle
+the port loads nothing, so the lent sense wins the next cycle even if the job's command is waiting.
+When the port is idle (wait counter at 0) and the job's command is valid, the port takes that
+command in the decision cycle itself, so we don't lend then (``job_load``, from the port's sense
+ready and the command flag). Every input is a flop or a short term of flops, so the AR handshake
+still depends only on registered state and an AR is accepted only when it will be granted next
+cycle.
+
+``lend_count_q`` counts the reads lent since the job's last command. It clears when the port takes
+a job command and at job start, and saturates at 255. A read is lent while the count is below
+PAUSE_READS as the register is in that cycle, or in a grant wait whatever the count, and never
+with PAUSE_READS at 0. Writing 0 or a lower value therefore takes effect at the next decision, and
+a count left above a lowered limit just waits for the job's next command.
+
+A restore rewrites slot S in place, so while one runs (``restore_run_q``) a retry or new read of
+the REWRITE line is not lent. While such a retry waits, the restore lends nothing. A held AR stays at the
+head of the AR channel, which keeps the ARs behind it in order. This compare is the only new term
+on ARREADY, and it sits beside the line-buffer lookup that already depends on ARADDR. Reads of a
+moved or saved line sense the unchanged source slot and may go, and reads of a line under host
+program are served from the line buffer at acceptance.
+
+Lent reads count neither towards READ_RUN_LIMIT (``pass_count_q``) nor towards the maintenance
+pass count, and the START addition marks a new read as the pick even when a program job is due,
+because no job can start in a pause. ``paused_q`` (STATUS.PAUSED) is set by a lent read and cleared
+by the job's next command or its done.
+
+Current scheduler
+~~~~~~~~~~~~~~~~~
+
+The scheduler needs no change of behaviour. Its request and grant stay up through a pause inside
+a phase, and the next group, already built, waits in ``pulse_q`` until the port takes it, so
+there is no new arbitration and no repacking. Units still return only between phases, after the
+last pulse has ended, and the request changes only while the grant is zero. The units sit idle
+for at most PAUSE_READS times tSENSE+1 cycles per pause, 36 at the reset values.
+
+For example, at tSENSE 8 with PAUSE_READS 2 and two reads waiting, between two pulse groups of a
+phase (cycle d is the done of the first group):
+
+.. list-table:: A pause between two pulse groups
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Action
+   * - d+1
+     - ``in_flight_q`` has cleared, so this is a pause point. Read R1 is decided and accepted, and
+       the scheduler moves group 2 into ``pulse_q``.
+   * - d+2
+     - The port takes R1's sense ahead of group 2. R1 is on the pins in d+3.
+   * - d+10
+     - The port's wait counter is at 1, group 2 is still waiting, and the count is 1, so R2 is
+       decided.
+   * - d+19
+     - The count is 2, so nothing is lent. Group 2 is taken in d+20 and is on the pins in d+21,
+       18 cycles later than without the pause.
+
 
 Job interface
 -------------
