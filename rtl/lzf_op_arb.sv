@@ -178,8 +178,8 @@ module lzf_op_arb
   assign lend_allowed = lend_free && lend_room && dec_arb_ready_i;
 
   // A restore rewrites its slot in place, so its line is never sensed while it
-  // runs. A retry of that line waits, and so does the AR at the head of the
-  // channel, which keeps the ARs behind it in order.
+  // runs. A retry of that line waits and lets a new read go, and an AR of that
+  // line waits at the head of the channel, which keeps the ARs behind it in order.
   assign retry_restore_hit = restore_run_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
   assign sense_restore_hit = restore_run_q && (rd_arb_sense_i.la == wl_arb_rewrite_la_i);
 
@@ -193,7 +193,8 @@ module lzf_op_arb
   assign read_waiting = rd_arb_retry_i.valid || rd_arb_sense_i.valid;
   assign read_allowed = macro_free && dec_arb_ready_i && read_turn;
   assign lend_retry = lend_allowed && rd_arb_retry_i.valid && !retry_restore_hit;
-  assign lend_sense = lend_allowed && !rd_arb_retry_i.valid && !sense_restore_hit;
+  assign lend_sense = lend_allowed && (!rd_arb_retry_i.valid || retry_restore_hit)
+      && !sense_restore_hit;
   assign arb_rd_retry_ack_o = (read_allowed && rd_arb_retry_i.valid) || lend_retry;
   assign arb_rd_sense_ok_o = (read_allowed && !rd_arb_retry_i.valid) || lend_sense;
   assign read_take = arb_rd_sense_ok_o && rd_arb_sense_i.valid;
@@ -216,8 +217,8 @@ module lzf_op_arb
   // START is added to the AXI read, the retry and the job in parallel, so we
   // only say which of them was picked: the read here, the retry by its
   // acknowledge, else the job.
-  assign arb_wl_pre_host_o = rd_arb_sense_i.valid && !rd_arb_retry_i.valid
-      && (job_busy_q || !job_due);
+  assign arb_wl_pre_host_o = rd_arb_sense_i.valid
+      && ((!rd_arb_retry_i.valid && (job_busy_q || !job_due)) || retry_restore_hit);
 
   grant_kind_e grant_kind_next;
   grant_t grant_next;
@@ -227,7 +228,7 @@ module lzf_op_arb
     grant_next = '{slot: '0, step: '0, entry: lb_arb_job_i.entry, la: lb_arb_job_i.la};
     if (read_decide) begin
       grant_kind_next = GRANT_READ;
-      if (rd_arb_retry_i.valid) begin
+      if (arb_rd_retry_ack_o) begin
         grant_next = '{
             slot: rd_arb_retry_i.slot,
             step: rd_arb_retry_i.step,
