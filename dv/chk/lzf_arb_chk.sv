@@ -218,7 +218,8 @@ module lzf_arb_chk
        && !arb_mp_sense_o.valid && dec_arb_ready_i && (cfg_i.pause_reads != '0)
        && (pv_arb_pause_i.grant_wait || (lent_q < cfg_i.pause_reads))
        && ((rd_arb_retry_i.valid && !(restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
-           || (!rd_arb_retry_i.valid && rd_arb_sense_i.valid
+           || ((!rd_arb_retry_i.valid || (restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
+               && rd_arb_sense_i.valid
                && !(restore_q && (rd_arb_sense_i.la == wl_arb_rewrite_la_i)))))
       |-> (read_take || retry_take))
   else $error("waiting read not lent at a pause point");
@@ -255,8 +256,11 @@ module lzf_arb_chk
   else $error("partial-line job granted without decoder credit");
 
   // Grant order
+  // A retry of the line under restore waits for the restore and lets new reads go
   a_retry_first :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_arb_retry_i.valid |-> !arb_rd_sense_ok_o)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_arb_retry_i.valid && !(held_q && restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
+      |-> !arb_rd_sense_ok_o)
   else $error("new read accepted while a retry waits");
 
   a_retry_ack_valid :

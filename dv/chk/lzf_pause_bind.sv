@@ -20,5 +20,8 @@ bind lzf_pcmc lzf_pause_chk u_lzf_pause_chk (
     .mac_cmd_kind     (mac_cmd_kind),
     .mac_cmd_mask     (mac_cmd_mask),
     .mac_pulse_en     (mac_pulse_en),
-    .mac_ready        (mac_ready)
+    .mac_ready        (mac_ready),
+    .pwr_job_clk_en   (pwr_job_clk_en),
+    .pwr_host_open    (pwr_host_open),
+    .pwr_mp_usable    (pwr_mp_usable)
 );

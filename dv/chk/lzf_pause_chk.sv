@@ -22,7 +22,10 @@ module lzf_pause_chk
     input pulse_kind_e mac_cmd_kind,
     input cell_mask_t  mac_cmd_mask,
     input logic        mac_pulse_en,
-    input logic        mac_ready
+    input logic        mac_ready,
+    input logic        pwr_job_clk_en,
+    input logic        pwr_host_open,
+    input logic        pwr_mp_usable
 );
 
   // Job ownership and the lent senses
@@ -100,6 +103,12 @@ module lzf_pause_chk
   a_paused_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) arb_paused |-> held_q)
   else $error("paused status without a running job");
+
+  // A paused job is work in progress: the block stays awake with the job's clocks on
+  a_paused_awake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_paused |-> pwr_job_clk_en && pwr_host_open && pwr_mp_usable)
+  else $error("paused job with its clocks gated, the host port closed or the macro down");
 
   // Current in flight stays within the grant, through pauses too, and the
   // request holds while units are granted across a pause
