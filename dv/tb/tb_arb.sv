@@ -1335,6 +1335,61 @@ module tb_arb;
              lent_total);
   endtask
 
+  // A restore lends to other reads, but a retry and an AR of its own line wait
+  // for it, and the AR holds the channel behind it
+  task automatic test_pause_restore();
+    slot_t visit;
+    la_t restore_la;
+    int unsigned limit_cycle;
+    int unsigned retries_before;
+    int unsigned lent_before;
+    cfg = default_cfg();
+    cfg.gap_interval = '0;
+    cfg.pause_reads = 8'd2;
+    apply_reset();
+    wait_up();
+    map_setup(la_t'(40), slot_t'(7000));
+    cfg.host_en = 1'b1;
+    visit = slot_t'(300);
+    restore_la = model_slot_la(visit);
+    watch_row <= model_slot_row(visit);
+    job_senses <= 3;
+    job_pulses <= 3;
+    job_hold_cycles <= 0;
+    job_gap_cycles = 3;
+    job_saved <= 1'b1;
+    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
+    wait_jobs(1);
+    job_saved <= 1'b0;
+    reads_left <= 100000;
+    limit_cycle = cycle + TIMEOUT;
+    do @(posedge clk); while ((maint_started != 2) && (cycle < limit_cycle));
+    if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
+    watch_grants <= 0;
+    lent_total = 0;
+    retries_before = retries_acked;
+    retry_pending.push_back('{valid: 1'b1, slot: rd_slot_t'(5), la: restore_la, step: 3'd1});
+    do @(posedge clk); while ((lent_total < 3) && !pv_done && (cycle < limit_cycle));
+    if (retries_acked != retries_before) fail("retry of the line under restore lent by the restore");
+    if (lent_total < 3) fail("held retry stopped the restore from lending to other reads");
+    @(negedge clk);
+    read_la_fixed = restore_la;
+    read_la_use_fixed <= 1'b1;
+    do @(posedge clk); while (!rd_sense.valid || (rd_sense.la != restore_la));
+    lent_before = lent_total;
+    do @(posedge clk); while (!pv_done && (cycle < limit_cycle));
+    if (!pv_done) fail("restore did not complete");
+    if (lent_total != lent_before) fail("read lent past an AR held for the restore's line");
+    if (watch_grants != 0) fail("line under restore sensed during the restore");
+    if (retries_acked != retries_before) fail("retry of the line under restore before its end");
+    stop_reads();
+    read_la_use_fixed <= 1'b0;
+    wait_idle();
+    if (retries_acked != retries_before + 1) fail("held retry not granted after the restore");
+    $display("pause in a restore: %0d reads lent, its line's retry and AR held to its end",
+             lent_before);
+  endtask
+
   task automatic test_full_buffer();
     int unsigned reads_before;
     cfg = default_cfg();
@@ -2214,6 +2269,7 @@ module tb_arb;
     test_pause(0, 0);
     test_pause(2, 60);
     test_pause_write();
+    test_pause_restore();
     if (errors == 0) begin
       $display("PASS tb_arb: %0d cycles", cycle);
       $finish;
