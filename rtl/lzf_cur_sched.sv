@@ -550,11 +550,7 @@ module lzf_cur_sched
   assign cs_mp_pulse_o = pulse_q;
 
   // Pause state for the sequencer, from flops
-  assign cs_pv_pause_o = '{
-          point: !in_flight_q,
-          grant_wait: (state_q == CS_GRANT),
-          command: pulse_q.valid
-      };
+  assign cs_pv_pause_o = '{grant_wait: (state_q == CS_GRANT), command: pulse_q.valid};
 
   lzf_reg #(
       .T(logic)

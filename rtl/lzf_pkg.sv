@@ -168,8 +168,9 @@ package lzf_pkg;
     cell_mask_t  mask;
   } pulse_cmd_t;
 
-  // Pause state of the running line job toward the arbiter. point and grant_wait are registered
-  // a cycle ahead; command is the job's own command waiting for the port in this cycle.
+  // Pause state of the running line job toward the arbiter, all from flops. point: the job is
+  // between two commands of its program part with no sense owed; a pulse still on the port is
+  // left to the port's issue-ok. command: the job's next command waits for the port.
   typedef struct packed {
     logic point;
     logic grant_wait;
@@ -178,7 +179,6 @@ package lzf_pkg;
 
   // Pause state of the current scheduler toward the sequencer
   typedef struct packed {
-    logic point;
     logic grant_wait;
     logic command;
   } cs_pause_t;

@@ -695,8 +695,9 @@ module lzf_pv_seq
 
   // Pause points, from the pre-read to the last verify. The flag is set from the next state, so
   // it is valid in the cycle it describes. It leaves out both halves of a verify pair once its
-  // first sense is taken, the evaluation after each verify and the end of the job. Inside a phase
-  // the scheduler adds that no pulse is in flight.
+  // first sense is taken, the evaluation after each verify and the end of the job. A pulse of the
+  // phase needs no term here: the port's issue-ok rises only in the last cycle of the pulse, and
+  // a read decided then reaches the pins after the pulse has ended.
   logic program_part_q;
   logic pause_state_d;
   logic pause_state_q;
@@ -725,7 +726,7 @@ module lzf_pv_seq
   );
 
   assign pv_arb_pause_o = '{
-          point: pause_state_q && cs_pv_pause_i.point,
+          point: pause_state_q,
           grant_wait: pause_state_q && cs_pv_pause_i.grant_wait,
           command: pv_mp_sense_o.valid || cs_pv_pause_i.command
       };
