@@ -91,14 +91,21 @@ module lzf_pause_chk
       (sense_out_q && !mp_sense.valid) |-> !(mac_cmd_valid && mac_ready) && !mac_pulse_en)
   else $error("command or pulse while a sense is on the port");
 
+  a_no_sense_under_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mac_cmd_valid && mac_ready && (mac_cmd_op == MOP_SENSE)) |-> !mac_pulse_en)
+  else $error("sense issued while a pulse is in flight");
+
   a_no_lend_inside_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
       (held_q && pair_open_q) |-> !arb_mp_sense.valid)
   else $error("read lent between the two senses of a verify pair");
 
-  a_pause_without_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pv_arb_pause.point |-> !mac_pulse_en)
-  else $error("pause point shown while a pulse is in flight");
+  // A read lent at the end of a pulse is granted after the pulse enable has fallen
+  a_lent_after_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_q && arb_mp_sense.valid) |-> !mac_pulse_en)
+  else $error("read lent while a pulse of the job is in flight");
 
   a_paused_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) arb_paused |-> held_q)

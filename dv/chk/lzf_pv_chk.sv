@@ -408,9 +408,8 @@ module lzf_pv_chk
   endfunction
 
 
-  // Pause points: only in the program part of a job (from its pre-read on),
-  // never while one of its senses is owed (a verify pair counts as one), and
-  // never while a pulse is in flight
+  // Pause points: only in the program part of a job (from its pre-read on), and
+  // never while one of its senses is owed (a verify pair counts as one)
   logic sense_owed_q;
   logic program_seen_q;
 
@@ -444,10 +443,10 @@ module lzf_pv_chk
       pv_arb_pause_o.point |-> !sense_owed_q)
   else report("pv: pause point while a sense of the job is owed");
 
-  a_pause_no_pulse :
+  a_pause_command :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_arb_pause_o.point |-> cs_pv_pause_i.point)
-  else report("pv: pause point while a pulse is in flight");
+      pv_arb_pause_o.command == (pv_mp_sense_o.valid || cs_pv_pause_i.command))
+  else report("pv: waiting-command flag differs from the job's commands");
 
   a_grant_wait_is_point :
   assert property (@(posedge clk) disable iff (!rst_n)
