@@ -565,8 +565,8 @@ held by construction.
    * - Field
      - Meaning in this cycle
    * - point
-     - the job is in its program part, no sense result is owed to it, it is not inside a verify
-       pair and no pulse of it is in flight
+     - the job is in its program part between two commands, no sense result is owed to it and it
+       is not inside a verify pair
    * - grant_wait
      - a pause point at which the scheduler waits for its current grant
    * - command
@@ -591,9 +591,11 @@ pair or in front of a result the job waits for. So are ``PV_DECIDE``, ``PV_CLASS
 delay its done. After each other verify the first pause point is therefore the cycle the phase
 reaches the scheduler, two cycles after the pair's second result.
 
-Inside ``PV_PHASE`` the scheduler's ``in_flight_q`` masks the point from the cycle after the port
-takes a pulse until the cycle after its done, which covers the pulse enable. Its ``state_q ==
-CS_GRANT`` gives the grant wait, and ``pulse_q.valid`` the waiting pulse.
+Inside ``PV_PHASE`` a pulse on the port needs no mask of its own. The port raises its issue-ok
+only in the last cycle of the pulse enable (wait counter at 1), so a read decided then is on the
+pins in the second cycle after the pulse, and this is exactly what the latency bound of tSENSE +
+W + 2 assumes. The scheduler's ``state_q == CS_GRANT`` gives the grant wait, and
+``pulse_q.valid`` the waiting pulse.
 
 Arbiter
 ~~~~~~~
@@ -636,7 +638,7 @@ last pulse has ended, and the request changes only while the grant is zero. The 
 for at most PAUSE_READS times tSENSE+1 cycles per pause, 36 at the reset values.
 
 For example, at tSENSE 8 with PAUSE_READS 2 and two reads waiting, between two pulse groups of a
-phase (cycle d is the done of the first group):
+phase (cycle e is the last cycle of the first group's pulse enable):
 
 .. list-table:: A pause between two pulse groups
    :header-rows: 1
@@ -644,18 +646,17 @@ phase (cycle d is the done of the first group):
 
    * - Cycle
      - Action
-   * - d+1
-     - ``in_flight_q`` has cleared, so this is a pause point. Read R1 is decided and accepted, and
-       the scheduler moves group 2 into ``pulse_q``.
-   * - d+2
-     - The port takes R1's sense ahead of group 2. R1 is on the pins in d+3.
-   * - d+10
-     - The port's wait counter is at 1, group 2 is still waiting, and the count is 1, so R2 is
-       decided.
-   * - d+19
-     - The count is 2, so nothing is lent. Group 2 is taken in d+20 and is on the pins in d+21,
-       18 cycles later than without the pause.
-
+   * - e
+     - The port's issue-ok rises, so read R1 is decided and accepted.
+   * - e+1
+     - The port takes R1's sense and reports the pulse done. R1 is on the pins in e+2.
+   * - e+3
+     - The scheduler has moved group 2 into ``pulse_q``, where it waits.
+   * - e+9
+     - The port's wait counter is at 1 and the count is 1, so R2 is decided.
+   * - e+18
+     - The count is 2, so nothing is lent. Group 2 is taken in e+19 and is on the pins in e+20,
+       16 cycles later than without the pause (the first two of R1's cycles were idle anyway).
 
 Job interface
 -------------
