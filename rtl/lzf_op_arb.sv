@@ -228,7 +228,7 @@ module lzf_op_arb
     grant_next = '{slot: '0, step: '0, entry: lb_arb_job_i.entry, la: lb_arb_job_i.la};
     if (read_decide) begin
       grant_kind_next = GRANT_READ;
-      if (arb_rd_retry_ack_o) begin
+      if (rd_arb_retry_i.valid && !retry_restore_hit) begin
         grant_next = '{
             slot: rd_arb_retry_i.slot,
             step: rd_arb_retry_i.step,
