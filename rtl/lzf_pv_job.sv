@@ -222,7 +222,7 @@ module lzf_pv_job
           valid: outcome_q.done && host,
           entry: job_q.entry,
           slverr: outcome_q.slverr,
-          map_hold: cfg_i.map_sync && (reruns_q != '0)
+          map_hold: outcome_q.done && host && cfg_i.map_sync && (reruns_q != '0)
       };
   assign pv_job_result_o = '{
           valid: outcome_q.done,
