@@ -567,8 +567,9 @@ held by construction.
    * - point
      - the job is in its program part between two commands, no sense result is owed to it and it
        is not inside a verify pair
-   * - grant_wait
-     - a pause point at which the scheduler waits for its current grant
+   * - current_wait
+     - a pause point at which the scheduler waits for its current grant, or builds the next pulse
+       group with no pulse on the port
    * - command
      - the job's next sense or pulse is waiting for the port
 
@@ -594,8 +595,12 @@ reaches the scheduler, two cycles after the pair's second result.
 Inside ``PV_PHASE`` a pulse on the port needs no mask of its own. The port raises its issue-ok
 only in the last cycle of the pulse enable (wait counter at 1), so a read decided then is on the
 pins in the second cycle after the pulse, and this is exactly what the latency bound of tSENSE +
-W + 2 assumes. The scheduler's ``state_q == CS_GRANT`` gives the grant wait, and
-``pulse_q.valid`` the waiting pulse.
+W + 2 assumes. The scheduler shows a current wait in ``CS_GRANT``, ``CS_DIVIDE`` and
+``CS_PULSE`` while no pulse is in flight, none waits in ``pulse_q`` and the group register is not
+ready. After a grant the divide and the first group's scan take 10 to 20 cycles, and between
+groups of a sparse mask the scan can outlast a short pulse. The job could not use the macro in
+those cycles, so a read lent then costs it at most the one sense that may still run when its group
+is ready. ``pulse_q.valid`` gives the waiting pulse.
 
 Arbiter
 ~~~~~~~
@@ -612,7 +617,7 @@ cycle.
 
 ``lend_count_q`` counts the reads lent since the job's last command. It clears when the port takes
 a job command and at job start, and saturates at 255. A read is lent while the count is below
-PAUSE_READS as the register is in that cycle, or in a grant wait whatever the count, and never
+PAUSE_READS as the register is in that cycle, or in a current wait whatever the count, and never
 with PAUSE_READS at 0. Writing 0 or a lower value therefore takes effect at the next decision, and
 a count left above a lowered limit just waits for the job's next command.
 

@@ -549,8 +549,14 @@ module lzf_cur_sched
 
   assign cs_mp_pulse_o = pulse_q;
 
-  // Pause state for the sequencer, from flops
-  assign cs_pv_pause_o = '{grant_wait: (state_q == CS_GRANT), command: pulse_q.valid};
+  // Pause state for the sequencer, from flops. We wait for current while the grant is awaited or
+  // the next group is still being built with no pulse on the port, and a read lent then costs the
+  // job no more than the sense that may still run when the group is ready.
+  logic current_wait;
+
+  assign current_wait = ((state_q == CS_GRANT) || (state_q == CS_DIVIDE) || (state_q == CS_PULSE))
+      && !in_flight_q && !pulse_q.valid && !group_q.ready;
+  assign cs_pv_pause_o = '{current_wait: current_wait, command: pulse_q.valid};
 
   lzf_reg #(
       .T(logic)

@@ -172,9 +172,9 @@ module lzf_op_arb
 
   // The count is compared with the register as it is now, so a write of 0 or a
   // lower limit takes effect at the next decision and never waits for equality.
-  // A job that waits for its current grant could not use the macro anyway.
+  // A job that waits for its current could not use the macro anyway.
   assign lend_room = (cfg_i.pause_reads != '0)
-      && ((lend_count_q < cfg_i.pause_reads) || pv_arb_pause_i.grant_wait);
+      && ((lend_count_q < cfg_i.pause_reads) || pv_arb_pause_i.current_wait);
   assign lend_allowed = lend_free && lend_room && dec_arb_ready_i;
 
   // A restore rewrites its slot in place, so its line is never sensed while it

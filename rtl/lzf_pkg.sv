@@ -170,16 +170,17 @@ package lzf_pkg;
 
   // Pause state of the running line job toward the arbiter, all from flops. point: the job is
   // between two commands of its program part with no sense owed; a pulse still on the port is
-  // left to the port's issue-ok. command: the job's next command waits for the port.
+  // left to the port's issue-ok. current_wait: the job waits for its current grant or for the
+  // next pulse group to be built. command: the job's next command waits for the port.
   typedef struct packed {
     logic point;
-    logic grant_wait;
+    logic current_wait;
     logic command;
   } job_pause_t;
 
   // Pause state of the current scheduler toward the sequencer
   typedef struct packed {
-    logic grant_wait;
+    logic current_wait;
     logic command;
   } cs_pause_t;
 

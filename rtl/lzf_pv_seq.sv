@@ -727,7 +727,7 @@ module lzf_pv_seq
 
   assign pv_arb_pause_o = '{
           point: pause_state_q,
-          grant_wait: pause_state_q && cs_pv_pause_i.grant_wait,
+          current_wait: pause_state_q && cs_pv_pause_i.current_wait,
           command: pv_mp_sense_o.valid || cs_pv_pause_i.command
       };
 

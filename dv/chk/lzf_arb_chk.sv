@@ -194,7 +194,7 @@ module lzf_arb_chk
 
   a_lend_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lend && !pv_arb_pause_i.grant_wait) |-> (lent_q < cfg_i.pause_reads))
+      (lend && !pv_arb_pause_i.current_wait) |-> (lent_q < cfg_i.pause_reads))
   else $error("more than PAUSE_READS reads lent between two job commands");
 
   a_lend_restore_line :
@@ -216,7 +216,7 @@ module lzf_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (held_q && pv_arb_pause_i.point && !job_load && mp_arb_issue_ok_i
        && !arb_mp_sense_o.valid && dec_arb_ready_i && (cfg_i.pause_reads != '0)
-       && (pv_arb_pause_i.grant_wait || (lent_q < cfg_i.pause_reads))
+       && (pv_arb_pause_i.current_wait || (lent_q < cfg_i.pause_reads))
        && ((rd_arb_retry_i.valid && !(restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
            || ((!rd_arb_retry_i.valid || (restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
                && rd_arb_sense_i.valid

@@ -135,9 +135,11 @@ module lzf_pause_chk
       <= int'(cur_grant_units))
   else $error("units in flight over the grant");
 
+  // The request may still fall to zero after the last pulse of a phase
   a_request_kept_in_pause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (arb_paused && $past(arb_paused) && $past(cur_grant_units != '0)) |-> $stable(cur_req_units))
+      (arb_paused && $past(arb_paused) && $past(cur_grant_units != '0))
+      |-> $stable(cur_req_units) || (cur_req_units == '0))
   else $error("current request changed in a pause while units were granted");
 
 endmodule

@@ -448,9 +448,9 @@ module lzf_pv_chk
       pv_arb_pause_o.command == (pv_mp_sense_o.valid || cs_pv_pause_i.command))
   else report("pv: waiting-command flag differs from the job's commands");
 
-  a_grant_wait_is_point :
+  a_current_wait_is_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_arb_pause_o.grant_wait |-> pv_arb_pause_o.point)
-  else report("pv: grant wait shown outside a pause point");
+      pv_arb_pause_o.current_wait |-> pv_arb_pause_o.point)
+  else report("pv: current wait shown outside a pause point");
 
 endmodule
