@@ -766,7 +766,7 @@ module tb_arb;
 
   assign job_pause = '{
           point: pause_on && job_active && !job_cmd_out && (job_cmds_left != 0),
-          grant_wait: pause_on && job_active && job_grant_wait,
+          current_wait: pause_on && job_active && job_grant_wait,
           command: pv_sense.valid || cs_pulse.valid
       };
 
@@ -898,7 +898,7 @@ module tb_arb;
       if (lend_seen && !job_pause.point) begin
         fail("read granted during the job outside a pause point");
       end
-      if (lend_seen && !job_pause.grant_wait && (lent_run >= cfg.pause_reads)) begin
+      if (lend_seen && !job_pause.current_wait && (lent_run >= cfg.pause_reads)) begin
         fail($sformatf("read lent with %0d already lent, PAUSE_READS %0d", lent_run,
                        cfg.pause_reads));
       end
@@ -908,7 +908,7 @@ module tb_arb;
         lent_run <= lent_run + 1;
       end
       if (lend_seen) begin
-        if (job_pause.grant_wait) lent_in_wait <= lent_in_wait + 1;
+        if (job_pause.current_wait) lent_in_wait <= lent_in_wait + 1;
         else lent_total <= lent_total + 1;
       end
       if (arb_paused && !job_active) begin
