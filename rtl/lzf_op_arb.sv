@@ -201,6 +201,11 @@ module lzf_op_arb
   assign read_decide = arb_rd_retry_ack_o || read_take;
   assign lend_decide = lend_retry || (lend_sense && rd_arb_sense_i.valid);
 
+  // Reads decided on a free macro, the only ones that pass a ready job
+  logic read_pass;
+
+  assign read_pass = read_allowed && read_waiting;
+
   // A job whose entry needs a fill read also needs decoder room
   assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
   assign job_decide = macro_free && job_ready && job_credit && !maint_first
@@ -279,7 +284,7 @@ module lzf_op_arb
   ) u_pass_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (job_start || (read_decide && !job_busy_q && job_ready && (pass_count_q != '1))),
+      .en   (job_start || (read_pass && job_ready && (pass_count_q != '1))),
       .d    (job_start ? '0 : pass_count_q + 1'b1),
       .q    (pass_count_q)
   );
@@ -298,10 +303,9 @@ module lzf_op_arb
 
   // Reads granted past a ready restore or move, cleared when it starts or
   // stops being ready
-  assign maint_pass_count_en = (read_decide && !job_busy_q && maint_first)
+  assign maint_pass_count_en = (read_pass && maint_first)
       || ((maint_start || !maint_first) && (maint_pass_count_q != '0));
-  assign maint_pass_count_d = (maint_first && !maint_start && !job_busy_q) ?
-      maint_pass_count_q + 1'b1 : '0;
+  assign maint_pass_count_d = (maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0;
 
   lzf_reg #(
       .T(pass_count_t)
