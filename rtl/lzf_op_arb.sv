@@ -228,26 +228,22 @@ module lzf_op_arb
   grant_kind_e grant_kind_next;
   grant_t grant_next;
 
+  // The fields do not wait for the decision: slot and step serve only a read,
+  // entry and line only a job
+  logic grant_retry;
+
+  assign grant_retry = rd_arb_retry_i.valid && !retry_restore_hit;
+  assign grant_next = '{
+          slot: grant_retry ? rd_arb_retry_i.slot : rd_arb_sense_i.slot,
+          step: grant_retry ? rd_arb_retry_i.step : rd_arb_sense_i.step,
+          entry: lb_arb_job_i.entry,
+          la: lb_arb_job_i.la
+      };
+
   always_comb begin
     grant_kind_next = GRANT_NONE;
-    grant_next = '{slot: '0, step: '0, entry: lb_arb_job_i.entry, la: lb_arb_job_i.la};
     if (read_decide) begin
       grant_kind_next = GRANT_READ;
-      if (rd_arb_retry_i.valid && !retry_restore_hit) begin
-        grant_next = '{
-            slot: rd_arb_retry_i.slot,
-            step: rd_arb_retry_i.step,
-            entry: '0,
-            la: rd_arb_retry_i.la
-        };
-      end else begin
-        grant_next = '{
-            slot: rd_arb_sense_i.slot,
-            step: rd_arb_sense_i.step,
-            entry: '0,
-            la: rd_arb_sense_i.la
-        };
-      end
     end else if (job_decide) begin
       grant_kind_next = GRANT_JOB;
     end else if (maint_decide) begin
