@@ -180,8 +180,11 @@ module lzf_op_arb
   // A restore rewrites its slot in place, so its line is never sensed while it
   // runs. A retry of that line waits and lets a new read go, and an AR of that
   // line waits at the head of the channel, which keeps the ARs behind it in order.
-  assign retry_restore_hit = restore_run_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
-  assign sense_restore_hit = restore_run_q && (rd_arb_sense_i.la == wl_arb_rewrite_la_i);
+  // The line carries no meaning without its valid, so the compares are gated by it.
+  assign retry_restore_hit = restore_run_q && rd_arb_retry_i.valid
+      && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
+  assign sense_restore_hit = restore_run_q && rd_arb_sense_i.valid
+      && (rd_arb_sense_i.la == wl_arb_rewrite_la_i);
 
   // Retries first, then new reads, each with room in the decoder
   logic read_turn;
