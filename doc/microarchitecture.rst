@@ -624,7 +624,8 @@ a count left above a lowered limit just waits for the job's next command.
 A restore rewrites slot S in place, so while one runs (``restore_run_q``) a retry or new read of
 the REWRITE line is not lent. While such a retry waits, the restore lends nothing. A held AR stays at the
 head of the AR channel, which keeps the ARs behind it in order. This compare is the only new term
-on ARREADY, and it sits beside the line-buffer lookup that already depends on ARADDR. Reads of a
+on ARREADY. It sits beside the line-buffer lookup that already depends on ARADDR, and it is gated
+by the read's valid, so an undriven AR line reaches no output. Reads of a
 moved or saved line sense the unchanged source slot and may go, and reads of a line under host
 program are served from the line buffer at acceptance.
 
