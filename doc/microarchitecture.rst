@@ -622,12 +622,13 @@ with PAUSE_READS at 0. Writing 0 or a lower value therefore takes effect at the 
 a count left above a lowered limit just waits for the job's next command.
 
 A restore rewrites slot S in place, so while one runs (``restore_run_q``) a retry or new read of
-the REWRITE line is not lent. While such a retry waits, the restore lends nothing. A held AR stays at the
+the REWRITE line is not lent. Such a retry waits and new reads are lent past it, and the retries
+behind it wait with it, because the front end offers one retry at a time. A held AR stays at the
 head of the AR channel, which keeps the ARs behind it in order. This compare is the only new term
 on ARREADY. It sits beside the line-buffer lookup that already depends on ARADDR, and it is gated
-by the read's valid, so an undriven AR line reaches no output. Reads of a
-moved or saved line sense the unchanged source slot and may go, and reads of a line under host
-program are served from the line buffer at acceptance.
+by the read's valid, so an undriven AR line reaches no output. Reads of a moved or saved line
+sense the unchanged source slot and may go, and reads of a line under host program are served
+from the line buffer at acceptance.
 
 Lent reads count neither towards READ_RUN_LIMIT (``pass_count_q``) nor towards the maintenance
 pass count, and the START addition marks a new read as the pick even when a program job is due,
