@@ -20,5 +20,7 @@ bind lzf_telemetry lzf_telemetry_chk u_lzf_telemetry_chk (
     .counter_q               (counter_q),
     .total_q                 (total_q),
     .log_drop_s0             (log_drop_s0),
-    .patrol_q                (patrol_q)
+    .patrol_q                (patrol_q),
+    .arb_tel_lend_i          (arb_tel_lend_i),
+    .pause_count_q           (pause_count_q)
 );

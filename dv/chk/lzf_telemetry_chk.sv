@@ -22,7 +22,9 @@ module lzf_telemetry_chk
     input logic         [           3:0][31:0] counter_q,
     input logic         [           1:0][31:0] total_q,
     input logic                                log_drop_s0,
-    input line_event_t                         patrol_q
+    input line_event_t                         patrol_q,
+    input logic                                arb_tel_lend_i,
+    input logic         [          31:0]       pause_count_q
 );
 
   logic [IRQ_W-1:0] irq_clear;
@@ -45,6 +47,25 @@ module lzf_telemetry_chk
     irq_set[IRQ_MIGRATE_DONE] = scrub_tel_migrate_done_i;
     irq_set[IRQ_RESIDUAL] = pv_resid_event_i.valid;
   end
+
+  // PAUSE_COUNT adds one per lent read and sticks at all ones
+  a_pause_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (pause_count_q == (($past(
+      arb_tel_lend_i
+  ) && !(&$past(
+      pause_count_q
+  ))) ? $past(
+      pause_count_q
+  ) + 1 : $past(
+      pause_count_q
+  ))))
+  else $error("PAUSE_COUNT differs from the lent reads");
+
+  a_pause_count_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> (pause_count_q == '0))
+  else $error("PAUSE_COUNT differs from its reset value");
 
   a_status_reset :
   assert property (@(posedge clk) $rose(

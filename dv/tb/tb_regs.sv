@@ -966,10 +966,14 @@ module tb_regs;
     read_check(12'h428, 32'd5, "PAUSE_COUNT");
     apb_write(12'h428, 32'h0, 4'hf, 1'b1);
     read_check(12'h428, 32'd5, "PAUSE_COUNT after a refused write");
+    // The counter is forced near its top, which its checker would see as a jump
+    $assertoff(0, u_telemetry.u_lzf_telemetry_chk.a_pause_count);
     @(negedge clk);
     force u_telemetry.u_pause_count.q = 32'hffff_fffe;
     @(negedge clk);
     release u_telemetry.u_pause_count.q;
+    @(negedge clk);
+    $asserton(0, u_telemetry.u_lzf_telemetry_chk.a_pause_count);
     lend = 1'b1;
     cycles(3);
     lend = 1'b0;
