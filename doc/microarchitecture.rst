@@ -665,6 +665,11 @@ phase (cycle e is the last cycle of the first group's pulse enable):
      - The count is 2, so nothing is lent. Group 2 is taken in e+19 and is on the pins in e+20,
        16 cycles later than without the pause (the first two of R1's cycles were idle anyway).
 
+The power manager needs no change either. A paused job is still a running job, so the sequencer
+and the scheduler are not idle, the job group's clock stays enabled and sleep or power-down entry
+waits for the job to complete. The top-level pause checker asserts that the block stays awake
+while STATUS.PAUSED is set.
+
 Job interface
 -------------
 
