@@ -180,11 +180,39 @@ module lzf_op_arb
   // A restore rewrites its slot in place, so its line is never sensed while it
   // runs. A retry of that line waits and lets a new read go, and an AR of that
   // line waits at the head of the channel, which keeps the ARs behind it in order.
-  // The line carries no meaning without its valid, so the compares are gated by it.
+  //
+  // The AR's line is compared a cycle ahead and registered, so ARREADY still
+  // depends on flops only, and an undriven line never reaches it. AXI keeps a
+  // waiting AR's line stable, so the compare holds while the AR waits, and a new
+  // AR that appears during a restore is lent from its second cycle.
+  logic ar_wait_d;
+  logic ar_wait_q;
+  logic ar_restore_q;
+
   assign retry_restore_hit = restore_run_q && rd_arb_retry_i.valid
       && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
-  assign sense_restore_hit = restore_run_q && rd_arb_sense_i.valid
-      && (rd_arb_sense_i.la == wl_arb_rewrite_la_i);
+  assign sense_restore_hit = restore_run_q && !(ar_wait_q && !ar_restore_q);
+  assign ar_wait_d = rd_arb_sense_i.valid && !arb_rd_sense_ok_o;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_ar_wait (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ar_wait_d != ar_wait_q),
+      .d    (ar_wait_d),
+      .q    (ar_wait_q)
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_ar_restore (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rd_arb_sense_i.valid),
+      .d    (rd_arb_sense_i.la == wl_arb_rewrite_la_i),
+      .q    (ar_restore_q)
+  );
 
   // Retries first, then new reads, each with room in the decoder
   logic read_turn;
