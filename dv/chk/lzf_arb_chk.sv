@@ -211,7 +211,19 @@ module lzf_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) arb_paused_o == paused_q)
   else $error("paused status differs from the lent grants and job commands");
 
-  // With lending on and reads waiting, a pause point with room is not left unused
+  // With lending on and reads waiting, a pause point with room is not left
+  // unused. In a restore a new AR is lent from its second waiting cycle, once
+  // its line has been compared with the restore's.
+  logic sense_waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sense_waited_q <= 1'b0;
+    end else begin
+      sense_waited_q <= rd_arb_sense_i.valid && !read_take;
+    end
+  end
+
   a_lend_no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
       (held_q && pv_arb_pause_i.point && !job_load && mp_arb_issue_ok_i
@@ -219,7 +231,7 @@ module lzf_arb_chk
        && (pv_arb_pause_i.current_wait || (lent_q < cfg_i.pause_reads))
        && ((rd_arb_retry_i.valid && !(restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
            || ((!rd_arb_retry_i.valid || (restore_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i)))
-               && rd_arb_sense_i.valid
+               && rd_arb_sense_i.valid && (!restore_q || sense_waited_q)
                && !(restore_q && (rd_arb_sense_i.la == wl_arb_rewrite_la_i)))))
       |-> (read_take || retry_take))
   else $error("waiting read not lent at a pause point");
