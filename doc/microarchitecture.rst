@@ -624,9 +624,11 @@ a count left above a lowered limit just waits for the job's next command.
 A restore rewrites slot S in place, so while one runs (``restore_run_q``) a retry or new read of
 the REWRITE line is not lent. Such a retry waits and new reads are lent past it, and the retries
 behind it wait with it, because the front end offers one retry at a time. A held AR stays at the
-head of the AR channel, which keeps the ARs behind it in order. This compare is the only new term
-on ARREADY. It sits beside the line-buffer lookup that already depends on ARADDR, and it is gated
-by the read's valid, so an undriven AR line reaches no output. Reads of a moved or saved line
+head of the AR channel, which keeps the ARs behind it in order. The AR's line is compared with the
+REWRITE line a cycle ahead and registered (``ar_restore_q``, with ``ar_wait_q`` marking an AR that
+waited), so ARREADY still depends on flops only and an undriven AR line reaches no output. AXI
+keeps a waiting AR's line stable, so the registered compare holds, and a new AR that appears during
+a restore is lent from its second cycle. Reads of a moved or saved line
 sense the unchanged source slot and may go, and reads of a line under host program are served
 from the line buffer at acceptance.
 
