@@ -136,6 +136,8 @@ one per patrol job, so that register never has to hold two. Residual events push
 RESID_POP word into a second ``lzf_fifo`` of 8 and add their full counts into two saturating
 totals. The interrupt line is a flop whose next value is computed from the next values of
 IRQ_STATUS and IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers.
+PAUSE_COUNT is a saturating counter of the arbiter's lent-read event (``arb_tel_lend``), one per
+read lent by a line job.
 
 Power manager
 -------------
@@ -332,7 +334,8 @@ whose slot is being rewritten in place (its LA is compared with the LA of the RE
 the wear leveler keeps in a register). A job grant takes two cycles like a read:
 the job's LA is pre-translated in cycle 0, and in cycle 1 the job, with its translation, goes to the
 sequencer and the line-buffer entry stops merging. The macro then belongs to the sequencer until it
-reports the job done, after the last command has finished on the port.
+reports the job done, after the last command has finished on the port, except for the reads that
+the job lends at its pause points (see `Write pausing`_).
 
 Maintenance grants
 ~~~~~~~~~~~~~~~~~~
@@ -545,6 +548,129 @@ fit in the pulse width plus two cycles. At the default settings that holds on fu
 kind (a partial-SET group of 128 cells needs at most 10 steps against the 10 cycles of an 8-cycle
 pulse), but a sparse mask or a short pulse leaves gaps between the pulses. The request falls
 after the done of the last pulse, and the phase is reported done once the grant is back at zero.
+
+Write pausing
+-------------
+
+A line job lends the macro to waiting reads between its own commands. The sequencer and the
+scheduler say from flops when the job is at a pause point, the arbiter decides the lent read
+exactly like a read on a free macro, and the job's next command simply waits at the port, which
+always takes the arbiter's sense first. Nothing in the job is stopped or saved, so its state is
+held by construction.
+
+.. list-table:: Pause state of the job (``job_pause_t``, ``pv_arb_pause``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning in this cycle
+   * - point
+     - the job is in its program part between two commands, no sense result is owed to it and it
+       is not inside a verify pair
+   * - current_wait
+     - a pause point at which the scheduler waits for its current grant, or builds the next pulse
+       group with no pulse on the port
+   * - command
+     - the job's next sense or pulse is waiting for the port
+
+Sequencer
+~~~~~~~~~
+
+``program_part_q`` is set when the pre-read's first sense is taken and cleared at the next job
+start, so the source part (fill read or source sense, with the ladder) never pauses.
+``pause_state_q`` is registered from the next state, so it describes the cycle it is in. It is
+set in the states that lie between two commands of the program part:
+
+* ``PV_PROGRAM`` and ``PV_ENCODE``, which only pause in a rerun on a spare or before a second
+  write, because the first pass through them comes before the pre-read;
+* ``PV_VERIFY_LO``, while the first sense of a verify pair waits for the port;
+* ``PV_PHASE``, while the scheduler runs the phase.
+
+``PV_VERIFY_HI`` and ``PV_VERIFY_WAIT`` are left out, so nothing gets between the two senses of a
+pair or in front of a result the job waits for. So are ``PV_DECIDE``, ``PV_CLASSIFY`` and
+``PV_COUNT``: after the last verify the job has no further command, and lending there would only
+delay its done. After each other verify the first pause point is therefore the cycle the phase
+reaches the scheduler, two cycles after the pair's second result.
+
+Inside ``PV_PHASE`` a pulse on the port needs no mask of its own. The port raises its issue-ok
+only in the last cycle of the pulse enable (wait counter at 1), so a read decided then is on the
+pins in the second cycle after the pulse, and this is exactly what the latency bound of tSENSE +
+W + 2 assumes. The scheduler shows a current wait in ``CS_GRANT``, ``CS_DIVIDE`` and
+``CS_PULSE`` while no pulse is in flight, none waits in ``pulse_q`` and the group register is not
+ready. After a grant the divide and the first group's scan take 10 to 20 cycles, and between
+groups of a sparse mask the scan can outlast a short pulse. The job could not use the macro in
+those cycles, so a read lent then costs it at most the one sense that may still run when its group
+is ready. ``pulse_q.valid`` gives the waiting pulse.
+
+Arbiter
+~~~~~~~
+
+The lending decision reuses the free-macro decision with ``job_busy_q`` set. It needs the port's
+issue-ok, no grant in flight, a pause point, decoder room and a waiting retry or read (retries
+first). The port's issue-ok already comes one cycle early (wait counter at 1), and in that cycle
+the port loads nothing, so the lent sense wins the next cycle even if the job's command is waiting.
+When the port is idle (wait counter at 0) and the job's command is valid, the port takes that
+command in the decision cycle itself, so we don't lend then (``job_load``, from the port's sense
+ready and the command flag). Every input is a flop or a short term of flops, so the AR handshake
+still depends only on registered state and an AR is accepted only when it will be granted next
+cycle.
+
+``lend_count_q`` counts the reads lent since the job's last command. It clears when the port takes
+a job command and at job start, and saturates at 255. A read is lent while the count is below
+PAUSE_READS as the register is in that cycle, or in a current wait whatever the count, and never
+with PAUSE_READS at 0. Writing 0 or a lower value therefore takes effect at the next decision, and
+a count left above a lowered limit just waits for the job's next command.
+
+A restore rewrites slot S in place, so while one runs (``restore_run_q``) a retry or new read of
+the REWRITE line is not lent. Such a retry waits and new reads are lent past it, and the retries
+behind it wait with it, because the front end offers one retry at a time. A held AR stays at the
+head of the AR channel, which keeps the ARs behind it in order. The AR's line is compared with the
+REWRITE line a cycle ahead and registered (``ar_restore_q``, with ``ar_wait_q`` marking an AR that
+waited), so ARREADY still depends on flops only and an undriven AR line reaches no output. AXI
+keeps a waiting AR's line stable, so the registered compare holds, and a new AR that appears during
+a restore is lent from its second cycle. Reads of a moved or saved line
+sense the unchanged source slot and may go, and reads of a line under host program are served
+from the line buffer at acceptance.
+
+Lent reads count neither towards READ_RUN_LIMIT (``pass_count_q``) nor towards the maintenance
+pass count, and the START addition marks a new read as the pick even when a program job is due,
+because no job can start in a pause. ``paused_q`` (STATUS.PAUSED) is set by a lent read and cleared
+by the job's next command or its done.
+
+Current scheduler
+~~~~~~~~~~~~~~~~~
+
+The scheduler needs no change of behaviour. Its request and grant stay up through a pause inside
+a phase, and the next group, already built, waits in ``pulse_q`` until the port takes it, so
+there is no new arbitration and no repacking. Units still return only between phases, after the
+last pulse has ended, and the request changes only while the grant is zero. The units sit idle
+for at most PAUSE_READS times tSENSE+1 cycles per pause, 36 at the reset values.
+
+For example, at tSENSE 8 with PAUSE_READS 2 and two reads waiting, between two pulse groups of a
+phase (cycle e is the last cycle of the first group's pulse enable):
+
+.. list-table:: A pause between two pulse groups
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Action
+   * - e
+     - The port's issue-ok rises, so read R1 is decided and accepted.
+   * - e+1
+     - The port takes R1's sense and reports the pulse done. R1 is on the pins in e+2.
+   * - e+3
+     - The scheduler has moved group 2 into ``pulse_q``, where it waits.
+   * - e+9
+     - The port's wait counter is at 1 and the count is 1, so R2 is decided.
+   * - e+18
+     - The count is 2, so nothing is lent. Group 2 is taken in e+19 and is on the pins in e+20,
+       16 cycles later than without the pause (the first two of R1's cycles were idle anyway).
+
+The power manager needs no change either. A paused job is still a running job, so the sequencer
+and the scheduler are not idle, the job group's clock stays enabled and sleep or power-down entry
+waits for the job to complete. The top-level pause checker asserts that the block stays awake
+while STATUS.PAUSED is set.
 
 Job interface
 -------------

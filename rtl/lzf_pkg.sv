@@ -168,6 +168,22 @@ package lzf_pkg;
     cell_mask_t  mask;
   } pulse_cmd_t;
 
+  // Pause state of the running line job toward the arbiter, all from flops. point: the job is
+  // between two commands of its program part with no sense owed; a pulse still on the port is
+  // left to the port's issue-ok. current_wait: the job waits for its current grant or for the
+  // next pulse group to be built. command: the job's next command waits for the port.
+  typedef struct packed {
+    logic point;
+    logic current_wait;
+    logic command;
+  } job_pause_t;
+
+  // Pause state of the current scheduler toward the sequencer
+  typedef struct packed {
+    logic current_wait;
+    logic command;
+  } cs_pause_t;
+
   // Captured sense, broadcast by the macro port
   typedef struct packed {
     logic       valid;
@@ -396,6 +412,7 @@ package lzf_pkg;
     cfg_pv_t                            pv;
     cfg_current_t                       current;
     logic [7:0]                         read_run_limit;
+    logic [7:0]                         pause_reads;
     logic [15:0]                        gap_interval;
     logic [15:0]                        scrub_idle;
     logic [2:0]                         refresh_bits;
@@ -468,6 +485,7 @@ package lzf_pkg;
   localparam logic [APB_ADDR_W-1:2] RA_RESID_POP = 10'h107;
   localparam logic [APB_ADDR_W-1:2] RA_RESID_TOTAL_ODD = 10'h108;
   localparam logic [APB_ADDR_W-1:2] RA_RESID_TOTAL_EVEN = 10'h109;
+  localparam logic [APB_ADDR_W-1:2] RA_PAUSE_COUNT = 10'h10a;
 
   localparam logic [31:0] LZF_ID_VALUE = 32'h4c5a_4601;
 
