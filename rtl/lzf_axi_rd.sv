@@ -1,10 +1,11 @@
 // AXI read channels: eight read slots, line buffer lookups, retries and the data store.
 //
 // An AR is taken when the arbiter will grant its sense in the next cycle and its
-// line will find R free (lzf_axi_rd_pace), at once when a full line buffer entry
-// covers its line, or at once as an error burst. At grant we copy whatever the line
+// line will find R free (lzf_axi_rd_pace), at once when the line buffer's view of
+// its line is full, or at once as an error burst. At grant we copy whatever the line
 // buffer holds for the line, and the decoded line fills the bytes the copy does not
-// cover. lzf_axi_rd_out turns finished slots into R beats.
+// cover. A retry waits while its line is under a host program, because the row is
+// half written. lzf_axi_rd_out turns finished slots into R beats.
 module lzf_axi_rd
   import lzf_pkg::*;
 (
@@ -37,12 +38,13 @@ module lzf_axi_rd
     input  logic          arb_rd_retry_ack_i,
 
     // Line buffer lookups
-    output la_t      rd_lb_acc_la_o,
-    input  logic     lb_rd_acc_hit_i,
-    input  lb_line_t lb_rd_acc_line_i,
-    output la_t      rd_lb_grant_la_o,
-    input  logic     lb_rd_grant_hit_i,
-    input  lb_line_t lb_rd_grant_line_i,
+    output la_t         rd_lb_acc_la_o,
+    input  logic        lb_rd_acc_hit_i,
+    input  lb_line_t    lb_rd_acc_line_i,
+    output la_t         rd_lb_grant_la_o,
+    input  logic        lb_rd_grant_hit_i,
+    input  lb_line_t    lb_rd_grant_line_i,
+    input  line_event_t lb_rd_prog_line_i,
 
     // Decoded lines, sense stalls and line changes
     input dec_res_t    dec_rd_res_i,
@@ -134,6 +136,9 @@ module lzf_axi_rd
   slot_vec_t slot_valid;
   slot_vec_t slot_free;
   slot_vec_t slot_retry;
+  slot_vec_t slot_prog_q;
+  slot_vec_t slot_prog_d;
+  slot_vec_t retry_open;
   slot_vec_t slot_blocked;
   slot_vec_t slot_event;
   rd_slot_t free_idx;
@@ -200,6 +205,7 @@ module lzf_axi_rd
       slot_valid[i] = slot_q[i].state != RS_FREE;
       slot_free[i] = slot_q[i].state == RS_FREE;
       slot_retry[i] = slot_q[i].state == RS_RETRY;
+      retry_open[i] = slot_retry[i] && !slot_prog_q[i];
       slot_event[i] = pv_rd_line_event_i.valid && slot_valid[i]
           && (slot_q[i].la == pv_rd_line_event_i.la);
     end
@@ -209,7 +215,7 @@ module lzf_axi_rd
       if (slot_free[i]) begin
         free_idx = rd_slot_t'(i);
       end
-      if (slot_retry[i]) begin
+      if (retry_open[i]) begin
         retry_idx = rd_slot_t'(i);
       end
     end
@@ -271,11 +277,30 @@ module lzf_axi_rd
   assign hit_fire = ar_fire && ar_take_hit;
 
   // Retry offer
-  assign rd_arb_retry_o.valid = alive_q && (|slot_retry) && !stage_q.valid;
+  assign rd_arb_retry_o.valid = alive_q && (|retry_open) && !stage_q.valid;
   assign rd_arb_retry_o.slot = retry_idx;
   assign rd_arb_retry_o.la = slot_q[retry_idx].la;
   assign rd_arb_retry_o.step = slot_event[retry_idx] ? '0 : slot_q[retry_idx].step;
   assign retry_fire = rd_arb_retry_o.valid && arb_rd_retry_ack_i;
+
+  // Retries held behind a host program of their line
+  // The compare is registered to keep it off the offer. It lags the job's start
+  // by a cycle, which is safe because a job lends the macro only from its pre-read.
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      slot_prog_d[i] = lb_rd_prog_line_i.valid && (slot_q[i].la == lb_rd_prog_line_i.la);
+    end
+  end
+
+  lzf_reg #(
+      .T(slot_vec_t)
+  ) u_slot_prog (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (lb_rd_prog_line_i.valid || (|slot_prog_q)),
+      .d    (slot_prog_d),
+      .q    (slot_prog_q)
+  );
 
   // Grant cycle follows the sense handshake or the retry acknowledge
   always_comb begin
@@ -525,7 +550,7 @@ module lzf_axi_rd
   slot_vec_t free_onehot;
 
   assign free_onehot = slot_vec_t'(1) << free_idx;
-  assign slot_take = free_onehot & {RD_SLOTS{ar_fire}};
+  assign slot_take   = free_onehot & {RD_SLOTS{ar_fire}};
 
   for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));

@@ -3,7 +3,9 @@
 // An AW opens an entry for its line or merges into the one whose job has not
 // started, and its W beats merge under their strobes. An entry becomes a ready
 // program job once every write merged into it has delivered WLAST, and it stays
-// readable for the read lookups until its job completes. A job that changed the
+// readable for the read lookups until its job completes. A read sees the youngest
+// entry of its line laid over the older ones, so a write that lands behind a running
+// program is served with the job's full entry under it. A job that changed the
 // map under MAP_SYNC leaves its entry held, still readable, until MAP_ACK covers
 // that change, and the write slots keep the entry's B responses back meanwhile.
 module lzf_line_buf
@@ -14,12 +16,13 @@ module lzf_line_buf
     input cfg_t cfg_i,
 
     // Read lookups
-    input  la_t      rd_lb_acc_la_i,
-    output logic     lb_rd_acc_hit_o,
-    output lb_line_t lb_rd_acc_line_o,
-    input  la_t      rd_lb_grant_la_i,
-    output logic     lb_rd_grant_hit_o,
-    output lb_line_t lb_rd_grant_line_o,
+    input  la_t         rd_lb_acc_la_i,
+    output logic        lb_rd_acc_hit_o,
+    output lb_line_t    lb_rd_acc_line_o,
+    input  la_t         rd_lb_grant_la_i,
+    output logic        lb_rd_grant_hit_o,
+    output lb_line_t    lb_rd_grant_line_o,
+    output line_event_t lb_rd_prog_line_o,
 
     // Write side
     input  logic                     wr_lb_open_valid_i,
@@ -102,10 +105,17 @@ module lzf_line_buf
   entry_vec_t first_pick;
   entry_vec_t second_pick;
   entry_vec_t acc_hit;
-  entry_vec_t acc_pick;
   entry_vec_t entry_full;
   entry_vec_t grant_hit;
-  entry_vec_t grant_pick;
+  entry_vec_t same_line[LB_ENTRIES];
+  entry_vec_t line_younger[LB_ENTRIES];
+  entry_vec_t line_older[LB_ENTRIES];
+  entry_vec_t line_top;
+  entry_vec_t below_full;
+  entry_vec_t view_full;
+  byte_mask_t byte_above[LB_ENTRIES];
+  byte_mask_t byte_top[LB_ENTRIES];
+  line_event_t prog_line_d;
   la_t entry_sum_q[LB_ENTRIES];
   la_t entry_sum_d[LB_ENTRIES];
   la_t start_seen_q;
@@ -384,26 +394,48 @@ module lzf_line_buf
   assign lb_wl_job_sum_o = first_merge ? entry_sum_q[second_idx] : entry_sum_q[first_idx];
   assign lb_empty_o = !(|valid);
 
-  // Read lookups, youngest matching entry wins
-  // At acceptance only a full youngest entry counts. A full older entry behind a
-  // partial younger one would hand out data older than W beats already taken.
+  // Read view of each entry
+  // Entries of one line are opened one after another, each once the one before
+  // has started, so the youngest is the only unstarted one. A read sees every
+  // byte from the youngest entry that holds it. The view of the youngest entry is
+  // full when that entry is full or when the entry just below it is full, which
+  // covers a younger partial entry over the full entry of a job in program. All
+  // of this comes from flops, so the lookups only add the line compare and the
+  // byte selects.
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      acc_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_acc_la_i);
-      grant_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_grant_la_i);
       entry_full[i] = &entry_mask_q[i];
+      for (int j = 0; j < LB_ENTRIES; j++) begin
+        same_line[i][j] = (i != j) && valid[i] && valid[j]
+            && (entry_ctl_q[i].la == entry_ctl_q[j].la);
+      end
     end
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      acc_pick[i]   = acc_hit[i];
-      grant_pick[i] = grant_hit[i];
       for (int j = 0; j < LB_ENTRIES; j++) begin
-        if (acc_hit[j] && entry_older_q[j][i]) begin
-          acc_pick[i] = 1'b0;
-        end
-        if (grant_hit[j] && entry_older_q[j][i]) begin
-          grant_pick[i] = 1'b0;
+        line_younger[i][j] = same_line[i][j] && entry_older_q[j][i];
+        line_older[i][j]   = same_line[i][j] && entry_older_q[i][j];
+      end
+    end
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      line_top[i]   = valid[i] && (line_younger[i] == '0);
+      byte_above[i] = '0;
+      below_full[i] = 1'b0;
+      for (int j = 0; j < LB_ENTRIES; j++) begin
+        byte_above[i] |= entry_mask_q[j] & {LINE_BYTES{line_younger[i][j]}};
+        if (line_older[i][j] && ((line_older[i] & line_younger[j]) == '0) && entry_full[j]) begin
+          below_full[i] = 1'b1;
         end
       end
+      byte_top[i]  = entry_mask_q[i] & ~byte_above[i];
+      view_full[i] = line_top[i] && (entry_full[i] || below_full[i]);
+    end
+  end
+
+  // Read lookups
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      acc_hit[i]   = valid[i] && (entry_ctl_q[i].la == rd_lb_acc_la_i);
+      grant_hit[i] = valid[i] && (entry_ctl_q[i].la == rd_lb_grant_la_i);
     end
   end
 
@@ -411,19 +443,34 @@ module lzf_line_buf
     lb_rd_acc_line_o   = '0;
     lb_rd_grant_line_o = '0;
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      for (int w = 0; w < BEATS; w++) begin
-        lb_rd_acc_line_o.data[AXI_DATA_W*w+:AXI_DATA_W] |=
-            entry_data_q[i][w] & {AXI_DATA_W{acc_pick[i]}};
-        lb_rd_grant_line_o.data[AXI_DATA_W*w+:AXI_DATA_W] |=
-            entry_data_q[i][w] & {AXI_DATA_W{grant_pick[i]}};
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        lb_rd_acc_line_o.data[8*b+:8] |= entry_data_q[i][b/BEAT_BYTES][8*(b%BEAT_BYTES)+:8]
+            & {8{acc_hit[i] && byte_top[i][b]}};
+        lb_rd_grant_line_o.data[8*b+:8] |= entry_data_q[i][b/BEAT_BYTES][8*(b%BEAT_BYTES)+:8]
+            & {8{grant_hit[i] && byte_top[i][b]}};
       end
-      lb_rd_acc_line_o.mask |= entry_mask_q[i] & {LINE_BYTES{acc_pick[i]}};
-      lb_rd_grant_line_o.mask |= entry_mask_q[i] & {LINE_BYTES{grant_pick[i]}};
+      lb_rd_acc_line_o.mask |= entry_mask_q[i] & {LINE_BYTES{acc_hit[i]}};
+      lb_rd_grant_line_o.mask |= entry_mask_q[i] & {LINE_BYTES{grant_hit[i]}};
     end
   end
 
-  assign lb_rd_acc_hit_o   = |(acc_pick & entry_full);
+  assign lb_rd_acc_hit_o   = |(acc_hit & view_full);
   assign lb_rd_grant_hit_o = |grant_hit;
+
+  // Line of the running host job
+  // A held entry has completed its job, so only a started entry that is not held
+  // is in its job. At most one line job runs.
+  always_comb begin
+    prog_line_d = '0;
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      if (valid[i] && entry_ctl_q[i].started && !entry_ctl_q[i].held) begin
+        prog_line_d.valid = 1'b1;
+        prog_line_d.la = prog_line_d.la | entry_ctl_q[i].la;
+      end
+    end
+  end
+
+  assign lb_rd_prog_line_o = prog_line_d;
 
   // Sequencer read port
   always_comb begin
