@@ -4,8 +4,9 @@
 // line will find R free (lzf_axi_rd_pace), at once when the line buffer's view of
 // its line is full, or at once as an error burst. At grant we copy whatever the line
 // buffer holds for the line, and the decoded line fills the bytes the copy does not
-// cover. A retry waits while its line is under a host program, because the row is
-// half written. lzf_axi_rd_out turns finished slots into R beats.
+// cover. The line of a running host program is never sensed, because its row is
+// half written: a new read of it waits until the job's entry is full, and a retry
+// until the job completes. lzf_axi_rd_out turns finished slots into R beats.
 module lzf_axi_rd
   import lzf_pkg::*;
 (
@@ -44,6 +45,7 @@ module lzf_axi_rd
     output la_t         rd_lb_grant_la_o,
     input  logic        lb_rd_grant_hit_i,
     input  lb_line_t    lb_rd_grant_line_i,
+    input  logic        lb_rd_acc_prog_i,
     input  line_event_t lb_rd_prog_line_i,
 
     // Decoded lines, sense stalls and line changes
@@ -263,14 +265,15 @@ module lzf_axi_rd
   assign port_busy = dec_good || stage_q.valid;
 
   assign rd_arb_sense_o.valid = alive_q && ar_valid && ar_ok && !lb_rd_acc_hit_i
-      && slot_room && !stage_q.valid && r_room;
+      && !lb_rd_acc_prog_i && slot_room && !stage_q.valid && r_room;
   assign rd_arb_sense_o.slot = free_idx;
   assign rd_arb_sense_o.la = rd_lb_acc_la_o;
   assign rd_arb_sense_o.step = '0;
 
   assign ar_take_err = !ar_ok;
   assign ar_take_hit = ar_ok && lb_rd_acc_hit_i && !port_busy;
-  assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !stage_q.valid && r_room && arb_rd_sense_ok_i;
+  assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !lb_rd_acc_prog_i && !stage_q.valid && r_room
+      && arb_rd_sense_ok_i;
   assign s_axi_arready = pwr_rd_host_open_i && alive_q && slot_room && (ar_take_err || ar_take_hit || ar_take_sense);
   assign ar_fire = ar_valid && s_axi_arready;
   assign sense_fire = ar_fire && ar_take_sense;

@@ -22,6 +22,7 @@ module lzf_line_buf
     input  la_t         rd_lb_grant_la_i,
     output logic        lb_rd_grant_hit_o,
     output lb_line_t    lb_rd_grant_line_o,
+    output logic        lb_rd_acc_prog_o,
     output line_event_t lb_rd_prog_line_o,
 
     // Write side
@@ -115,6 +116,7 @@ module lzf_line_buf
   entry_vec_t view_full;
   byte_mask_t byte_above[LB_ENTRIES];
   byte_mask_t byte_top[LB_ENTRIES];
+  entry_vec_t running;
   line_event_t prog_line_d;
   la_t entry_sum_q[LB_ENTRIES];
   la_t entry_sum_d[LB_ENTRIES];
@@ -459,17 +461,21 @@ module lzf_line_buf
 
   // Line of the running host job
   // A held entry has completed its job, so only a started entry that is not held
-  // is in its job. At most one line job runs.
+  // is in its job. At most one line job runs. Until its fill has merged the job's
+  // entry is partial, and a read of its line waits at acceptance instead of asking
+  // for a sense, which could be granted once the row is being written.
   always_comb begin
     prog_line_d = '0;
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      if (valid[i] && entry_ctl_q[i].started && !entry_ctl_q[i].held) begin
+      running[i] = valid[i] && entry_ctl_q[i].started && !entry_ctl_q[i].held;
+      if (running[i]) begin
         prog_line_d.valid = 1'b1;
         prog_line_d.la = prog_line_d.la | entry_ctl_q[i].la;
       end
     end
   end
 
+  assign lb_rd_acc_prog_o  = |(acc_hit & running);
   assign lb_rd_prog_line_o = prog_line_d;
 
   // Sequencer read port

@@ -102,6 +102,7 @@ module lzf_pcmc
   la_t rd_lb_grant_la;
   logic lb_rd_grant_hit;
   lb_line_t lb_rd_grant_line;
+  logic lb_rd_acc_prog;
   line_event_t lb_rd_prog_line;
   rd_event_t rd_tel_event;
   logic rd_idle;
@@ -401,6 +402,7 @@ module lzf_pcmc
       .rd_lb_grant_la_o  (rd_lb_grant_la),
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
+      .lb_rd_acc_prog_i  (lb_rd_acc_prog),
       .lb_rd_prog_line_i (lb_rd_prog_line),
       .dec_rd_res_i      (dec_res),
       .mp_rd_stall_i     (mp_rd_stall),
@@ -458,6 +460,7 @@ module lzf_pcmc
       .rd_lb_grant_la_i  (rd_lb_grant_la),
       .lb_rd_grant_hit_o (lb_rd_grant_hit),
       .lb_rd_grant_line_o(lb_rd_grant_line),
+      .lb_rd_acc_prog_o  (lb_rd_acc_prog),
       .lb_rd_prog_line_o (lb_rd_prog_line),
       .wr_lb_open_valid_i(wr_lb_open_valid),
       .wr_lb_open_la_i   (wr_lb_open_la),
