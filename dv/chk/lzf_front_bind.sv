@@ -61,7 +61,14 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .work_count(work_now),
     .book_lost(book_lost),
     .stall(mp_rd_stall_i),
-    .stall_slot(mp_rd_stall_slot_i)
+    .stall_slot(mp_rd_stall_slot_i),
+    .prog_line(lb_rd_prog_line_i),
+    .store_wr_any(store_wr_any),
+    .store_wr_en(store_wr_en),
+    .store_wr_addr(store_wr_addr),
+    .store_wr_data(store_wr_data),
+    .free_idx(free_idx),
+    .acc_line(lb_rd_acc_line_i)
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
@@ -113,9 +120,18 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .arb_lb_start_entry_i(arb_lb_start_entry_i),
     .pv_lb_fill_i(pv_lb_fill_i),
     .job_done_i(job_done_i),
-    .held({
-      entry_ctl_q[3].held, entry_ctl_q[2].held, entry_ctl_q[1].held, entry_ctl_q[0].held
-    })
+    .held({entry_ctl_q[3].held, entry_ctl_q[2].held, entry_ctl_q[1].held, entry_ctl_q[0].held}),
+    .entry_mask(entry_mask_q),
+    .entry_words(entry_data_q),
+    .entry_older(entry_older_q),
+    .rd_lb_acc_la_i(rd_lb_acc_la_i),
+    .lb_rd_acc_hit_o(lb_rd_acc_hit_o),
+    .lb_rd_acc_line_o(lb_rd_acc_line_o),
+    .rd_lb_grant_la_i(rd_lb_grant_la_i),
+    .lb_rd_grant_hit_o(lb_rd_grant_hit_o),
+    .lb_rd_grant_line_o(lb_rd_grant_line_o),
+    .lb_rd_acc_prog_o(lb_rd_acc_prog_o),
+    .lb_rd_prog_line_o(lb_rd_prog_line_o)
 );
 
 bind lzf_age_order lzf_age_order_chk #(

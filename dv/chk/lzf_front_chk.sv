@@ -60,7 +60,14 @@ module lzf_axi_rd_chk
     input logic          [          11:0] work_count,
     input logic                           book_lost,
     input logic                           stall,
-    input rd_slot_t                       stall_slot
+    input rd_slot_t                       stall_slot,
+    input line_event_t                    prog_line,
+    input logic                           store_wr_any,
+    input logic          [LINE_BYTES-1:0] store_wr_en,
+    input rd_slot_t                       store_wr_addr,
+    input line_t                          store_wr_data,
+    input rd_slot_t                       free_idx,
+    input lb_line_t                       acc_line
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -312,6 +319,26 @@ module lzf_axi_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n) hit_fire |-> (!dec_good && !stage_valid))
   else lzf_front_chk_pkg::fail("line buffer hit copied while the store port is taken");
 
+  // Reads of the line of a running host program
+  // The line buffer serves them at acceptance, and a retry waits for the job, so
+  // neither a new sense nor a retry of that line reaches the macro.
+  a_no_sense_under_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_arb_sense_o.valid |-> !(prog_line.valid && (prog_line.la == rd_arb_sense_o.la)))
+  else lzf_front_chk_pkg::fail("sense requested for the line of a running program");
+
+  a_no_retry_under_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_fire |-> !(prog_line.valid && (prog_line.la == rd_arb_retry_o.la)))
+  else lzf_front_chk_pkg::fail("retry granted for the line of a running program");
+
+  // A hit writes the line buffer's view whole into the slot it takes
+  a_hit_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_fire |-> (store_wr_any && (store_wr_en == '1) && (store_wr_addr == free_idx)
+      && (store_wr_data == acc_line.data)))
+  else lzf_front_chk_pkg::fail("line buffer hit not written whole into its slot");
+
 endmodule
 
 // Write channels
@@ -474,25 +501,36 @@ endmodule
 module lzf_line_buf_chk
   import lzf_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic      [LB_ENTRIES-1:0] valid,
-    input logic      [LB_ENTRIES-1:0] started,
-    input logic      [LB_ENTRIES-1:0] idle,
-    input logic      [LB_ENTRIES-1:0] ready,
-    input logic      [LB_ENTRIES-1:0] open_merge,
-    input la_t                        entry_la            [LB_ENTRIES],
-    input logic                       lb_wr_open_ready_o,
-    input logic                       wr_lb_beat_valid_i,
-    input lb_idx_t                    wr_lb_beat_entry_i,
-    input lb_job_t                    lb_arb_job_o,
-    input la_t                        wl_lb_start_i,
-    input la_t                        lb_wl_job_sum_o,
-    input logic                       arb_lb_start_valid_i,
-    input lb_idx_t                    arb_lb_start_entry_i,
-    input lb_fill_t                   pv_lb_fill_i,
-    input job_done_t                  job_done_i,
-    input logic      [LB_ENTRIES-1:0] held
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic        [LB_ENTRIES-1:0]                 valid,
+    input logic        [LB_ENTRIES-1:0]                 started,
+    input logic        [LB_ENTRIES-1:0]                 idle,
+    input logic        [LB_ENTRIES-1:0]                 ready,
+    input logic        [LB_ENTRIES-1:0]                 open_merge,
+    input la_t                                          entry_la            [LB_ENTRIES],
+    input logic                                         lb_wr_open_ready_o,
+    input logic                                         wr_lb_beat_valid_i,
+    input lb_idx_t                                      wr_lb_beat_entry_i,
+    input lb_job_t                                      lb_arb_job_o,
+    input la_t                                          wl_lb_start_i,
+    input la_t                                          lb_wl_job_sum_o,
+    input logic                                         arb_lb_start_valid_i,
+    input lb_idx_t                                      arb_lb_start_entry_i,
+    input lb_fill_t                                     pv_lb_fill_i,
+    input job_done_t                                    job_done_i,
+    input logic        [LB_ENTRIES-1:0]                 held,
+    input byte_mask_t                                   entry_mask          [LB_ENTRIES],
+    input logic        [AXI_DATA_W-1:0]                 entry_words         [LB_ENTRIES][BEATS],
+    input logic        [LB_ENTRIES-1:0][LB_ENTRIES-1:0] entry_older,
+    input la_t                                          rd_lb_acc_la_i,
+    input logic                                         lb_rd_acc_hit_o,
+    input lb_line_t                                     lb_rd_acc_line_o,
+    input la_t                                          rd_lb_grant_la_i,
+    input logic                                         lb_rd_grant_hit_o,
+    input lb_line_t                                     lb_rd_grant_line_o,
+    input logic                                         lb_rd_acc_prog_o,
+    input line_event_t                                  lb_rd_prog_line_o
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -556,8 +594,7 @@ module lzf_line_buf_chk
   else lzf_front_chk_pkg::fail("held entry not valid and started");
 
   a_done_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_done_i.valid |-> !held[job_done_i.entry])
+  assert property (@(posedge clk) disable iff (!rst_n) job_done_i.valid |-> !held[job_done_i.entry])
   else lzf_front_chk_pkg::fail("job done for an entry that is held");
 
   a_hold_on_done :
@@ -570,6 +607,141 @@ module lzf_line_buf_chk
   a_one_open_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !two_open_for_one_line(valid, started))
   else lzf_front_chk_pkg::fail("two unstarted entries for one line");
+
+  // Entry data as whole lines
+  line_t entry_line[LB_ENTRIES];
+
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      for (int w = 0; w < BEATS; w++) entry_line[i][AXI_DATA_W*w+:AXI_DATA_W] = entry_words[i][w];
+    end
+  end
+
+  // Reference view of a line: its entries ranked by age, youngest first
+  typedef struct packed {
+    logic       hit;
+    logic       any;
+    byte_mask_t mask;
+    line_t      data;
+  } view_t;
+
+  function automatic view_t line_view(input la_t la);
+    view_t view;
+    int rank[LB_ENTRIES];
+    int top;
+    int below;
+    view  = '0;
+    top   = -1;
+    below = -1;
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      rank[i] = 0;
+      for (int j = 0; j < LB_ENTRIES; j++) begin
+        if (j != i && valid[j] && (entry_la[j] == la) && entry_older[j][i]) rank[i]++;
+      end
+      if (valid[i] && (entry_la[i] == la)) begin
+        view.any  = 1'b1;
+        view.mask = view.mask | entry_mask[i];
+        if (rank[i] == 0) top = i;
+        if (rank[i] == 1) below = i;
+      end
+    end
+    if (top >= 0) begin
+      view.hit = (entry_mask[top] == '1) || ((below >= 0) && (entry_mask[below] == '1));
+    end
+
+    // Each byte from the youngest entry that holds it
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      int best;
+      best = -1;
+      for (int i = 0; i < LB_ENTRIES; i++) begin
+        if (valid[i] && (entry_la[i] == la) && entry_mask[i][b]
+            && ((best < 0) || (rank[i] < rank[best]))) begin
+          best = i;
+        end
+      end
+      if (best >= 0) view.data[8*b+:8] = entry_line[best][8*b+:8];
+    end
+    return view;
+  endfunction
+
+  // Running job: started and not held, one at most
+  function automatic int running_entry();
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      if (valid[i] && started[i] && !held[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  view_t acc_view;
+  view_t grant_view;
+  int running;
+  logic acc_under_program;
+  logic grant_data_ok;
+
+  always_comb begin
+    acc_view = line_view(rd_lb_acc_la_i);
+    grant_view = line_view(rd_lb_grant_la_i);
+    running = running_entry();
+    acc_under_program = (running >= 0) && (entry_la[running] == rd_lb_acc_la_i)
+        && (entry_mask[running] == '1);
+    grant_data_ok = 1'b1;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (grant_view.mask[b] && (grant_view.data[8*b+:8] != lb_rd_grant_line_o.data[8*b+:8])) begin
+        grant_data_ok = 1'b0;
+      end
+    end
+  end
+
+  a_one_running :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(valid & started & ~held) <= 1)
+  else lzf_front_chk_pkg::fail("two entries in a running job");
+
+  a_prog_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_rd_prog_line_o == ((running >= 0) ? {1'b1, entry_la[running]} : '0))
+  else lzf_front_chk_pkg::fail("running job's line shown wrongly to the read slots");
+
+  a_acc_prog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_rd_acc_prog_o == ((running >= 0) && (entry_la[running] == rd_lb_acc_la_i)))
+  else lzf_front_chk_pkg::fail("acceptance lookup misses the running job's line");
+
+  a_acc_hit_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_rd_acc_hit_o == acc_view.hit)
+  else
+    lzf_front_chk_pkg::fail($sformatf(
+                            "acceptance hit %0d for line 0x%0h, expected %0d",
+                            $sampled(
+                                lb_rd_acc_hit_o
+                            ),
+                            $sampled(
+                                rd_lb_acc_la_i
+                            ),
+                            $sampled(
+                                acc_view.hit
+                            )
+                            ));
+
+  a_acc_under_program :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_under_program |-> lb_rd_acc_hit_o)
+  else lzf_front_chk_pkg::fail("read of a line under program would need a sense");
+
+  a_acc_overlay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_rd_acc_hit_o |-> (lb_rd_acc_line_o.data == acc_view.data))
+  else
+    lzf_front_chk_pkg::fail($sformatf(
+                            "acceptance data for line 0x%0h is not the youngest entry over the one below",
+                            rd_lb_acc_la_i
+                            ));
+
+  a_grant_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lb_rd_grant_hit_o == grant_view.any) && (lb_rd_grant_line_o.mask == grant_view.mask)
+      && grant_data_ok)
+  else
+    lzf_front_chk_pkg::fail(
+        $sformatf("grant copy for line 0x%0h is not the entries' view", rd_lb_grant_la_i));
 
 endmodule
 

@@ -65,6 +65,7 @@ module tb_front;
   la_t rd_lb_grant_la;
   logic lb_rd_grant_hit;
   lb_line_t lb_rd_grant_line;
+  logic lb_rd_acc_prog;
   line_event_t lb_rd_prog_line;
   rd_event_t rd_tel_event;
   logic rd_idle;
@@ -130,6 +131,7 @@ module tb_front;
       .rd_lb_grant_la_o  (rd_lb_grant_la),
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
+      .lb_rd_acc_prog_i  (lb_rd_acc_prog),
       .lb_rd_prog_line_i (lb_rd_prog_line),
       .dec_rd_res_i      (dec_res),
       .mp_rd_stall_i     (mp_rd_stall),
@@ -187,6 +189,7 @@ module tb_front;
       .rd_lb_grant_la_i    (rd_lb_grant_la),
       .lb_rd_grant_hit_o   (lb_rd_grant_hit),
       .lb_rd_grant_line_o  (lb_rd_grant_line),
+      .lb_rd_acc_prog_o    (lb_rd_acc_prog),
       .lb_rd_prog_line_o   (lb_rd_prog_line),
       .wr_lb_open_valid_i  (wr_lb_open_valid),
       .wr_lb_open_la_i     (wr_lb_open_la),
@@ -407,6 +410,9 @@ module tb_front;
   int wr_issued = 0;
   int rready_pct = 100;
   int bready_pct = 100;
+
+  // With strict_reads set every byte read must be the newest taken before the AR
+  bit strict_reads = 1'b0;
   longint wr_btime[int];
   longint rd_finish[int];
   longint rd_latency[int];
@@ -622,7 +628,8 @@ module tb_front;
           a = beat_addr(r_txn.addr, r_txn.len, r_txn.size, r_txn.burst, r_beat);
           base = (r_txn.addr / 64) * 64 + ((a % 64) / 8) * 8;
           for (int b = 0; b < 8; b++) begin
-            if (!byte_ok(base + b, rdata[8*b+:8], r_txn.ta, cycle)) begin
+            if (!byte_ok(base + b, rdata[8*b+:8], r_txn.ta, cycle)
+                || (strict_reads && (rdata[8*b+:8] != byte_floor(base + b, r_txn.ta)))) begin
               fail($sformatf(
                    "read %0d beat %0d byte %0d (line %h offset %0d): got %h, floor %h",
                    r_txn.serial,
@@ -704,6 +711,20 @@ module tb_front;
   bit job_busy = 1'b0;
   int pass_count = 0;
   bit arb_hold = 1'b0;
+
+  // With lend_reads set the running job lends the macro to reads in its program part
+  bit lend_reads = 1'b0;
+  int lent_reads = 0;
+
+  // Reads taken at acceptance from a partial entry laid over a full one
+  int overlay_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready && lb_rd_acc_hit
+        && ((u_line_buf.acc_hit & u_line_buf.line_top & ~u_line_buf.entry_full) != '0)) begin
+      overlay_hits++;
+    end
+  end
   int sense_count[int];
   pending_res_t dec_queue[$];
   int unsigned rng_arb = 32'h5eed_0001;
@@ -731,6 +752,7 @@ module tb_front;
   int restarted_retries = 0;
 
   logic macro_free;
+  logic lend;
   logic job_ready;
   logic job_due;
   logic read_allowed;
@@ -741,7 +763,9 @@ module tb_front;
   assign macro_free = (cycle >= macro_free_at) && !job_busy && (grant_kind == G_NONE) && !arb_hold;
   assign job_ready = lb_arb_job.valid;
   assign job_due = job_ready && ((pass_count >= RUN_LIMIT) || lb_arb_full);
-  assign read_allowed = macro_free && !job_due;
+  assign lend = lend_reads && job_busy && (seq_state == S_PROG) && (cycle >= macro_free_at)
+      && (grant_kind == G_NONE) && !arb_hold;
+  assign read_allowed = (macro_free && !job_due) || lend;
   assign arb_rd_retry_ack = read_allowed && rd_arb_retry.valid;
   assign arb_rd_sense_ok = read_allowed && !rd_arb_retry.valid;
   assign read_take = arb_rd_sense_ok && rd_arb_sense.valid;
@@ -815,7 +839,8 @@ module tb_front;
           grant_la   <= int'(rd_arb_sense.la);
         end
         macro_free_at <= cycle + t_sense + 1;
-        if (job_ready && pass_count < 255) pass_count <= pass_count + 1;
+        if (lend) lent_reads++;
+        else if (job_ready && pass_count < 255) pass_count <= pass_count + 1;
       end else if (job_decide) begin
         grant_kind <= G_JOB;
         grant_entry <= int'(lb_arb_job.entry);
@@ -849,6 +874,11 @@ module tb_front;
         res.tag.step = ladder_step_t'(grant_step);
         res.data = array_line(grant_la);
         extra = 0;
+        if (job_busy && (grant_la == seq_la)) begin
+          fail($sformatf("sense of line %h while its job runs", grant_la));
+          res.odd_status = HALF_UNCORR;
+          res.data = ~res.data;
+        end
         if (bad_steps.exists(grant_la) && grant_step < bad_steps[grant_la]) begin
           res.odd_status = HALF_UNCORR;
           res.even_status = HALF_CORR;
@@ -1216,6 +1246,87 @@ module tb_front;
       end
     end
 
+    // Reads of a line under program with a younger partial entry over the job's entry.
+    // The job's entry is full from the start or after its fill, lending is off or on,
+    // and the reads are a full line, a narrow INCR and a WRAP.
+    strict_reads = 1'b1;
+    for (int variant = 0; variant < 4; variant++) begin
+      int la;
+      int sw;
+      int r0;
+      int senses_before;
+      la = 15'h0a00 + variant;
+      lend_reads = variant[1];
+      prog_delay_force = 300;
+      sw = wr_serial;
+      if (variant[0]) queue_write(3, la * 64 + 24, 1, 3, INCR, 0, 0, 0, 1'b1);
+      else queue_write(3, la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      while (!(job_busy && seq_state == S_PROG && seq_la == la)) @(posedge clk);
+      @(negedge clk);
+      queue_write(4, la * 64 + 20, 0, 2, INCR, 0, 0, 0, 1'b0);
+      queue_write(5, la * 64 + 40, 2, 3, INCR, 0, 0, 0, 1'b1);
+      wait_cycles(20);
+      senses_before = sense_count.exists(la) ? sense_count[la] : 0;
+      r0 = rd_done;
+      @(negedge clk);
+      queue_read(6, la * 64, 7, 3, INCR, 0);
+      queue_read(7, la * 64 + 19, 7, 0, INCR, 0);
+      queue_read(8, la * 64 + 40, 3, 3, WRAP, 0);
+      queue_read(6, la * 64 + 6, 1, 1, WRAP, 0);
+      while (rd_done < r0 + 4) @(posedge clk);
+      if (wr_btime.exists(sw)) fail("own line: job's write acknowledged before the reads");
+      if ((sense_count.exists(la) ? sense_count[la] : 0) != senses_before) begin
+        fail($sformatf("own line variant %0d: reads of the line sensed the macro", variant));
+      end
+      wait_all("own line", 3000);
+    end
+
+    // The same read at every offset around the job's completion
+    for (int offset = -4; offset < 5; offset++) begin
+      int la;
+      la = 15'h0a10 + offset + 4;
+      lend_reads = 1'b1;
+      prog_delay_force = 80;
+      done_delay_force = 3;
+      queue_write(3, la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      while (!(job_busy && seq_state == S_PROG && seq_la == la)) @(posedge clk);
+      @(negedge clk);
+      queue_write(4, la * 64 + 8, 0, 3, INCR, 0, 0, 0, 1'b1);
+      while (cycle < seq_time + done_delay_force + offset - 1) @(posedge clk);
+      @(negedge clk);
+      queue_read(9, la * 64, 7, 3, INCR, 0);
+      wait_all("own line at completion", 3000);
+    end
+    done_delay_force = 0;
+
+    strict_reads = 1'b0;
+
+    // A retry of a line whose job started after its first attempt waits for the job
+    begin
+      int la;
+      int lent0;
+      la = 15'h0a20;
+      lend_reads = 1'b1;
+      prog_delay_force = 300;
+      bad_steps[la] = 1;
+      slow_decode[la] = 60;
+      lent0 = lent_reads;
+      queue_read(10, la * 64, 7, 3, INCR, 0);
+      while (rd_arb_sense.la != la_t'(la) || !read_take) @(posedge clk);
+      @(negedge clk);
+      queue_write(11, la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      queue_read(12, 15'h0a21 * 64, 7, 3, INCR, 80);
+      wait_all("retry behind own-line job", 4000);
+      if (lent_reads == lent0) fail("retry behind own-line job: no read lent by the job");
+      bad_steps.delete(la);
+      slow_decode.delete(la);
+    end
+    lend_reads = 1'b0;
+    prog_delay_force = 0;
+    strict_reads = 1'b0;
+    $display("own line: %0d reads served from a partial entry over a full one", overlay_hits);
+    if (overlay_hits < 16) fail("own line: too few reads served from a partial entry over a full one");
+
     // A read right behind a partial write sees its bytes through the grant copy
     for (int i = 0; i < 6; i++) begin
       queue_write(i, (15'h0800 + i) * 64 + 8 * i, 0, 3, INCR, 0, 0, 0, 1'b1);
@@ -1364,59 +1475,65 @@ module tb_front;
     bready_pct = 60;
     stall_pct = 10;
     stall_max = 20;
-    for (int n = 0; n < 1500; n++) begin
-      int la;
-      int size;
-      int len;
-      int burst;
-      int offset;
-      int kind;
-      int id;
-      kind = master_rand(100);
-      id   = master_rand(16);
-      la   = line_set[master_rand(8)];
-      if (kind >= 95) la = 15'h3000 + master_rand(3);
-      burst = (master_rand(3) == 0) ? WRAP : INCR;
-      size  = master_rand(4);
-      if (burst == WRAP) begin
-        len = (1 << (1 + master_rand(4))) - 1;
-        while ((len + 1) << size > 64) len = len >> 1;
-        if (len == 0) len = 1;
-        while ((len + 1) << size > 64) size--;
-        offset = (master_rand(64) >> size) << size;
-      end else begin
-        offset = master_rand(64);
-        len = master_rand((64 - ((offset >> size) << size)) >> size);
+
+    // The second pass lends the macro to reads while jobs program
+    for (int pass = 0; pass < 2; pass++) begin
+      lend_reads = (pass == 1);
+      for (int n = 0; n < (pass == 0 ? 1500 : 800); n++) begin
+        int la;
+        int size;
+        int len;
+        int burst;
+        int offset;
+        int kind;
+        int id;
+        kind = master_rand(100);
+        id   = master_rand(16);
+        la   = line_set[master_rand(8)];
+        if (kind >= 95) la = 15'h3000 + master_rand(3);
+        burst = (master_rand(3) == 0) ? WRAP : INCR;
+        size  = master_rand(4);
+        if (burst == WRAP) begin
+          len = (1 << (1 + master_rand(4))) - 1;
+          while ((len + 1) << size > 64) len = len >> 1;
+          if (len == 0) len = 1;
+          while ((len + 1) << size > 64) size--;
+          offset = (master_rand(64) >> size) << size;
+        end else begin
+          offset = master_rand(64);
+          len = master_rand((64 - ((offset >> size) << size)) >> size);
+        end
+        if (master_rand(40) == 0) begin
+          // Error burst: FIXED, too long, or an illegal wrap length
+          case (master_rand(
+              3
+          ))
+            0: burst = 0;
+            1: len = 64 >> size;
+            default: begin
+              burst = WRAP;
+              len   = 2;
+            end
+          endcase
+        end
+        if (kind < 45 || kind >= 95) begin
+          queue_read(id, la * 64 + offset, len, size, burst, master_rand(3));
+        end else begin
+          queue_write(id, la * 64 + offset, len, size, burst, master_rand(3), master_rand(4), 0,
+                      master_rand(2) == 1);
+        end
+        if (n % 50 == 49) begin
+          while (ar_queue.size() > 8 || aw_queue.size() > 8) @(posedge clk);
+          @(negedge clk);
+        end
       end
-      if (master_rand(40) == 0) begin
-        // Error burst: FIXED, too long, or an illegal wrap length
-        case (master_rand(
-            3
-        ))
-          0: burst = 0;
-          1: len = 64 >> size;
-          default: begin
-            burst = WRAP;
-            len   = 2;
-          end
-        endcase
-      end
-      if (kind < 45 || kind >= 95) begin
-        queue_read(id, la * 64 + offset, len, size, burst, master_rand(3));
-      end else begin
-        queue_write(id, la * 64 + offset, len, size, burst, master_rand(3), master_rand(4), 0,
-                    master_rand(2) == 1);
-      end
-      if (n % 50 == 49) begin
-        while (ar_queue.size() > 8 || aw_queue.size() > 8) @(posedge clk);
-        @(negedge clk);
-      end
+      wait_all("random", 50000);
     end
-    wait_all("random", 50000);
+    lend_reads = 1'b0;
     stall_pct = 0;
     $display(
-        "random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d",
-        rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs);
+        "random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d, lent %0d, overlay hits %0d",
+        rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs, lent_reads, overlay_hits);
 
     // Reset in mid-traffic, then an access in the first cycle after it
     rready_pct = 100;
