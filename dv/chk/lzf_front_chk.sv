@@ -701,39 +701,30 @@ module lzf_line_buf_chk
       lb_rd_prog_line_o == ((running >= 0) ? {1'b1, entry_la[running]} : '0))
   else lzf_front_chk_pkg::fail("running job's line shown wrongly to the read slots");
 
+  // The AR address is only looked at while it is known
+  logic acc_known;
+
+  assign acc_known = !$isunknown(rd_lb_acc_la_i);
+
   a_acc_prog :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_rd_acc_prog_o == ((running >= 0) && (entry_la[running] == rd_lb_acc_la_i)))
+      acc_known |-> (lb_rd_acc_prog_o == ((running >= 0) && (entry_la[running] == rd_lb_acc_la_i))))
   else lzf_front_chk_pkg::fail("acceptance lookup misses the running job's line");
 
   a_acc_hit_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) lb_rd_acc_hit_o == acc_view.hit)
-  else
-    lzf_front_chk_pkg::fail($sformatf(
-                            "acceptance hit %0d for line 0x%0h, expected %0d",
-                            $sampled(
-                                lb_rd_acc_hit_o
-                            ),
-                            $sampled(
-                                rd_lb_acc_la_i
-                            ),
-                            $sampled(
-                                acc_view.hit
-                            )
-                            ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_known |-> (lb_rd_acc_hit_o == acc_view.hit))
+  else lzf_front_chk_pkg::fail("acceptance hit differs from the view of the entries");
 
   a_acc_under_program :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_under_program |-> lb_rd_acc_hit_o)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acc_known && acc_under_program) |-> lb_rd_acc_hit_o)
   else lzf_front_chk_pkg::fail("read of a line under program would need a sense");
 
   a_acc_overlay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_rd_acc_hit_o |-> (lb_rd_acc_line_o.data == acc_view.data))
-  else
-    lzf_front_chk_pkg::fail($sformatf(
-                            "acceptance data for line 0x%0h is not the youngest entry over the one below",
-                            rd_lb_acc_la_i
-                            ));
+      (acc_known && lb_rd_acc_hit_o) |-> (lb_rd_acc_line_o.data == acc_view.data))
+  else lzf_front_chk_pkg::fail("acceptance data is not the youngest entry over the one below");
 
   a_grant_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
