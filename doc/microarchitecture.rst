@@ -40,8 +40,8 @@ Units
    * - Line buffer
      - ``lzf_line_buf``
      - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
-       ready job, full flag and the two read lookups; entries held, still readable, until
-       MAP_ACK covers the map change of their job
+       ready job, full flag, the two read lookups over the line's entries and the running job's
+       line; entries held, still readable, until MAP_ACK covers the map change of their job
    * - Operation arbiter
      - ``lzf_op_arb``
      - grant of the macro one cycle ahead, pre-translation request, reference selection, sense
@@ -192,7 +192,8 @@ registers. A clean read runs through these cycles, counted from the AR handshake
      - Action
    * - 0
      - Decision. ``lzf_axi_rd`` offers the read to the arbiter when ARVALID is high, the burst is
-       legal, HOST_EN is set, the line's youngest buffer entry is not full and a read slot is free.
+       legal, HOST_EN is set, the line buffer's view of the line is not full, the line is not
+       that of a running host job and a read slot is free.
        The arbiter answers from registered state whether it grants that read in the next cycle, and
        the handshake happens only then. The wear leveler registers LA + START for the line that
        the arbiter will grant next. The AXI read is known only late in the cycle, after the burst
@@ -206,8 +207,8 @@ registers. A clean read runs through these cycles, counted from the AR handshake
        Each registered sum is compared with GAP and gives its region for both outcomes, so the
        pick and the compare only select on the way to the reference lookup.
        The read reference unit returns the region's precomputed codes plus the ladder offset. The
-       arbiter sends the sense command to the macro port, and the read front end copies any
-       line-buffer entry for the line into the slot.
+       arbiter sends the sense command to the macro port, and the read front end copies the
+       line buffer's view of the line, with its byte mask, into the slot.
    * - 2
      - The sense command is on the macro pins and the macro takes it, with ``mac_ready`` high.
    * - 2+tSENSE
@@ -302,6 +303,55 @@ step. For example, with LADDER_STEPS at 2, a read that failed at step 0 and whos
 rewritten by a host program senses the new row at step 0 again, not with the offsets of step 1,
 which could miscorrect the new content into a clean decode. A restarted read at the last step
 retries as well, so a read never ends uncorrectable on a ladder climbed over an older row.
+
+Line-buffer lookups
+~~~~~~~~~~~~~~~~~~~
+
+A line can have several entries in the line buffer. An AW merges only into the entry of its line
+whose job has not started, and once that job starts the next AW to the line opens a new entry, so
+the entries of one line are opened one after another and only the youngest can be unstarted. Below
+it there can be the entry of the running job and entries whose jobs have completed but that are
+held for MAP_ACK. Both are full: a job's entry is full once its fill read has merged, which is
+before its program part begins.
+
+Both read lookups see the line through a view of these entries. Each byte comes from the youngest
+entry whose mask holds it, and the view's mask is the union of the masks. The acceptance lookup
+reports a hit when the youngest entry is full, or when it is partial and the entry just below it is
+full. The second case is the read-back of a store behind a program. Say job J programs line X from
+a full entry, and firmware stores 4 bytes to X (a younger partial entry E2) and then loads X. The
+load finds E2 over J's entry, is accepted at once like a full-entry hit, and returns the 4 new
+bytes with the rest of the line from J's entry. It needs no sense, so it never reads the row that J
+is writing, and the ARs behind it are not held for the program. This holds whether or not the job
+lends the macro, and with PAUSE_READS at 0 as well. J's entry stays readable until the cycle in
+which J completes, so a read in that cycle is still served from the view. From the next cycle the
+line has only E2, the read needs a sense and gets J's data from the array under E2's bytes.
+
+The grant lookup takes the same view, so a read that needs a sense copies every byte that any entry
+of the line holds, and the decoded line fills the rest. When the view is full the decode status does
+not matter and the read completes cleanly.
+
+Everything in the view except the line compare is computed from flops: which entries share a line,
+which entry is the youngest of its line, the bytes that each entry gives to the view (its mask less
+the masks of the younger entries of its line), and whether the view of the youngest is full. A
+lookup therefore compares the AR's line with the 4 entries and selects bytes with the compare
+results, which is a shorter path to ARREADY and to the data store than the youngest-entry pick of
+release 1.0, where the compare results of all entries took part in the pick.
+
+The line of a running host job is never sensed by a host read, because its row is half written once
+the program part begins. Two cases are not covered by the view:
+
+* The job's entry is still partial while its fill read runs. The line buffer flags an acceptance
+  lookup that finds the running job's line (``lb_rd_acc_prog``), and the read front end neither
+  offers that AR to the arbiter nor takes it. The fill merges before the first pause point, after
+  which the view is full and the AR is taken as a hit.
+* A read that was accepted before the job started and is waiting for a retry. The line buffer
+  drives the running job's line (``lb_rd_prog_line``), every read slot compares it with its own line
+  into a flop, and a retry of that line is not offered until the job completes. The compare lags
+  the job's start by a cycle, which does no harm because a job lends the macro only from its
+  pre-read. When the job completes, its line event restarts the retry at ladder step 0.
+
+Reads of lines under a gap move, refresh or migration are not affected: those jobs have no entry,
+and their source slot does not change.
 
 A line with a nonzero even syndrome goes through the solver and comes out later, tagged, possibly
 after later clean lines. The decoder tells the arbiter whether it has room for one more sensed line,
