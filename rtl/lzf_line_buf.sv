@@ -117,7 +117,7 @@ module lzf_line_buf
   byte_mask_t byte_above[LB_ENTRIES];
   byte_mask_t byte_top[LB_ENTRIES];
   entry_vec_t running;
-  line_event_t prog_line_d;
+  line_event_t prog_line;
   la_t entry_sum_q[LB_ENTRIES];
   la_t entry_sum_d[LB_ENTRIES];
   la_t start_seen_q;
@@ -465,18 +465,18 @@ module lzf_line_buf
   // entry is partial, and a read of its line waits at acceptance instead of asking
   // for a sense, which could be granted once the row is being written.
   always_comb begin
-    prog_line_d = '0;
+    prog_line = '0;
     for (int i = 0; i < LB_ENTRIES; i++) begin
       running[i] = valid[i] && entry_ctl_q[i].started && !entry_ctl_q[i].held;
       if (running[i]) begin
-        prog_line_d.valid = 1'b1;
-        prog_line_d.la = prog_line_d.la | entry_ctl_q[i].la;
+        prog_line.valid = 1'b1;
+        prog_line.la = prog_line.la | entry_ctl_q[i].la;
       end
     end
   end
 
   assign lb_rd_acc_prog_o  = |(acc_hit & running);
-  assign lb_rd_prog_line_o = prog_line_d;
+  assign lb_rd_prog_line_o = prog_line;
 
   // Sequencer read port
   always_comb begin
