@@ -5,7 +5,9 @@
 // program short) and the history of every host write. A read byte is checked
 // against the write with the latest AW among those acknowledged before the
 // AR handshake, or against any write still open at that time whose AW came
-// before the beat.
+// before the beat. A read of a line whose host program is in its program
+// part is served from the line buffer at acceptance, so its bytes are exact:
+// each is the byte of the newest write whose data had arrived by then.
 #include "lzf_txn_model.h"
 
 #include <stdarg.h>
@@ -60,6 +62,7 @@ typedef struct {
   int64_t ack_time;
   uint8_t data[LZF_TXN_LINE_BYTES];
   uint8_t mask[LZF_TXN_LINE_BYTES];
+  int64_t byte_time[LZF_TXN_LINE_BYTES];
 } write_t;
 
 typedef struct {
@@ -72,6 +75,7 @@ typedef struct {
   int okay_beats;
   int slverr_beats;
   int aborted;
+  int rule;
   int64_t ar_time;
 } read_t;
 
@@ -88,9 +92,17 @@ typedef struct {
 } line_t;
 
 typedef struct {
+  int active;
+  int kind;
+  int la;
+  int64_t begin_time;
+} job_t;
+
+typedef struct {
   uint32_t regs[REG_SPACE / 4];
   int map_hw_changed;
   int busy;
+  job_t job;
   line_t *lines[LZF_TXN_LINES];
 } instance_t;
 
@@ -129,7 +141,7 @@ static void define_regs(void) {
   memset(reg_defs, 0, sizeof reg_defs);
   define_reg(REG_ID, REG_RO_CONST, 0xffffffffu, ID_VALUE);
   define_reg(REG_CTRL, REG_RW, 0x1fu, 0x04u);
-  define_reg(0x008, REG_RO_LIVE, 0x3u, 0);
+  define_reg(0x008, REG_RO_LIVE, 0x7u, 0);
   define_reg(0x00c, REG_W1C, 0x1ffu, 0);
   define_reg(0x010, REG_RW, 0x1ffu, 0);
   define_reg(0x014, REG_RO_LIVE, 0xffffu, 0);
@@ -139,7 +151,7 @@ static void define_regs(void) {
   define_reg(0x024, REG_RW, 0xffffffu, 0x081804u);
   define_reg(0x028, REG_RW, 0x77fffu, 0x10844u);
   define_reg(0x02c, REG_RW, 0xffffffffu, 0x80010204u);
-  define_reg(0x030, REG_RW, 0xffu, 0x08u);
+  define_reg(0x030, REG_RW, 0xffffu, 0x0408u);
   define_reg(0x034, REG_RW, 0xffffu, 100u);
   define_reg(0x038, REG_RW, 0x0737ffffu, 0x03320400u);
   define_reg(0x03c, REG_RW, 0xffffu, 256u);
@@ -174,12 +186,14 @@ static void define_regs(void) {
   define_reg(0x41c, REG_RO_LIVE, 0xffff7fffu, 0);
   define_reg(0x420, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x424, REG_RO_LIVE, 0xffffffffu, 0);
+  define_reg(0x428, REG_RO_LIVE, 0xffffffffu, 0);
 }
 
 static void reset_regs(instance_t *instance) {
   for (int k = 0; k < REG_SPACE / 4; k++) instance->regs[k] = reg_defs[k].reset;
   instance->map_hw_changed = 0;
   instance->busy = 0;
+  instance->job.active = 0;
 }
 
 // Values outside a field's legal range are stored as the nearest legal one
@@ -505,6 +519,65 @@ static int list_writes(const line_t *line, int offset) {
   return 1;
 }
 
+// Line jobs and the read of a line under program
+
+void lzf_txn_job_begin(int inst, int kind, int la, int64_t time) {
+  job_t *job = &instances[inst].job;
+  job->active = 1;
+  job->kind = kind;
+  job->la = la & (LZF_TXN_LINES - 1);
+  job->begin_time = time;
+}
+
+void lzf_txn_job_end(int inst, int64_t time) {
+  (void)time;
+  instances[inst].job.active = 0;
+}
+
+int lzf_txn_read_rule(int handle) { return reads[handle].rule; }
+
+// Byte of a line as its line-buffer entries hold it at time: the byte of the
+// write with the latest AW whose data for it arrived before time, over the
+// committed value. Writes that ended in SLVERR before time left no entry.
+// Returns the byte, or -1 when no value is known.
+int lzf_txn_entry_byte(int inst, int la, int offset, int64_t time) {
+  const line_t *line = line_get(inst, la & (LZF_TXN_LINES - 1));
+  const write_t *best = NULL;
+  uint8_t value = 0;
+  int64_t base_aw;
+  for (int k = 0; k < line->count; k++) {
+    const write_t *write = &writes[line->writes[k]];
+    if (write->state == WR_ABORTED || !write->mask[offset]) continue;
+    if (write->aw_time >= time || write->byte_time[offset] >= time) continue;
+    if (write->state == WR_SLVERR && write->ack_time < time) continue;
+    if (!best || write->aw_time > best->aw_time) best = write;
+  }
+  if (best) return best->data[offset];
+  if (byte_base(line, offset, time, &value, &base_aw) == 1) return value;
+  return -1;
+}
+
+// One beat of a read served from the entries of a line under program: never
+// SLVERR, every byte exact
+static int entry_read_beat(const read_t *read, int handle, int beat, uint64_t data, int resp) {
+  int low, high;
+  if (resp != LZF_RESP_OKAY)
+    return fail("read %d of line 0x%04x under program: beat %d got RRESP %d, expected OKAY from "
+                "the line buffer", handle, read->la, beat, resp);
+  lzf_txn_beat_range(read->addr, read->len, read->size, read->burst, beat, &low, &high);
+  low &= ~7;
+  for (int offset = low; offset < low + 8; offset++) {
+    uint8_t seen = (uint8_t)(data >> (8 * (offset & 7)));
+    int expected = lzf_txn_entry_byte(read->inst, read->la, offset, read->ar_time);
+    if (expected < 0 || seen == (uint8_t)expected) continue;
+    fail("read %d (id %d addr 0x%06x) of line 0x%04x under program, beat %d: byte %d is 0x%02x, "
+         "expected 0x%02x from the line buffer",
+         handle, read->id, read->addr, read->la, beat, offset, seen, expected);
+    return list_writes(line_get(read->inst, read->la), offset);
+  }
+  return 0;
+}
+
 // Controller reset
 
 void lzf_txn_reset(int inst, int64_t time) {
@@ -580,7 +653,6 @@ int lzf_txn_aw(int inst, int64_t time, int id, int addr, int len, int size, int 
 int lzf_txn_w(int handle, int64_t time, int beat, uint64_t data, int strb, int last) {
   write_t *write = &writes[handle];
   int low, high;
-  (void)time;
 
   if (beat != write->beats_seen) return fail("W beat %d of write %d arrived as beat %d", beat, handle, write->beats_seen);
   write->beats_seen++;
@@ -594,6 +666,7 @@ int lzf_txn_w(int handle, int64_t time, int beat, uint64_t data, int strb, int l
     if (!(strb & (1 << lane))) continue;
     write->data[offset] = (uint8_t)(data >> (8 * lane));
     write->mask[offset] = 1;
+    write->byte_time[offset] = time;
   }
   if (last) {
     write->full = 1;
@@ -658,6 +731,20 @@ int lzf_txn_ar(int inst, int64_t time, int id, int addr, int len, int size, int 
   read->burst = burst;
   read->error_burst = !lzf_txn_burst_legal(addr, len, size, burst) || !lzf_txn_host_en(inst);
   read->ar_time = time;
+  read->rule = LZF_READ_PLAIN;
+  if (!read->error_burst && instances[inst].job.active && instances[inst].job.la == read->la) {
+    switch (instances[inst].job.kind) {
+      case LZF_JOB_PROGRAM:
+        read->rule = LZF_READ_FROM_ENTRIES;
+        break;
+      case LZF_JOB_RESTORE:
+        read->rule = LZF_READ_HELD;
+        break;
+      default:
+        read->rule = LZF_READ_SOURCE;
+        break;
+    }
+  }
   if (!read->error_burst) {
     const line_t *line = line_get(inst, read->la);
     for (int k = 0; k < line->count; k++) {
@@ -697,6 +784,11 @@ int lzf_txn_r(int handle, int64_t time, uint64_t data, int resp, int last) {
     return fail("read %d mixes OKAY and SLVERR beats (beat %d RRESP %d)", handle, beat, resp);
 
   line = line_get(read->inst, read->la);
+  if (read->rule == LZF_READ_HELD)
+    return fail("read %d of line 0x%04x was accepted while the restore of its line ran", handle,
+                read->la);
+  if (read->rule == LZF_READ_FROM_ENTRIES)
+    return entry_read_beat(read, handle, beat, data, resp);
   if (resp == LZF_RESP_SLVERR) {
     if (!line_may_fail(line, read->ar_time))
       return fail("read %d of line 0x%04x beat %d got SLVERR but the line holds good data",

@@ -78,6 +78,25 @@ int lzf_txn_line_expect(int inst, int la, svBitVecVal *data, svBitVecVal *known,
 // 1 reads accepted while a write to their line was open
 int lzf_txn_cover(int which);
 
+// Line jobs as a test sees them at the macro port. Between begin and end a
+// read of the job's line follows the rule of the job's kind: under a host
+// program it is served from the line buffer at acceptance, under a move or
+// save it returns the source's data, and under a restore it is not accepted.
+#define LZF_JOB_PROGRAM 0
+#define LZF_JOB_MOVE 1
+#define LZF_JOB_SAVE 2
+#define LZF_JOB_RESTORE 3
+
+#define LZF_READ_PLAIN 0
+#define LZF_READ_FROM_ENTRIES 1
+#define LZF_READ_SOURCE 2
+#define LZF_READ_HELD 3
+
+void lzf_txn_job_begin(int inst, int kind, int la, int64_t time);
+void lzf_txn_job_end(int inst, int64_t time);
+int lzf_txn_read_rule(int handle);
+int lzf_txn_entry_byte(int inst, int la, int offset, int64_t time);
+
 // Maintenance: a gap move applied to the model's START and GAP, the row of a
 // slot, the line a slot holds (-1 for the gap), the patrol order and the
 // bijection check of the map (0 when it holds)

@@ -149,6 +149,35 @@ package lzf_txn_model_pkg;
 
   import "DPI-C" function int lzf_txn_cover(input int which);
 
+  // Line jobs and the read rule of each kind
+  localparam int JOB_PROGRAM = 0;
+  localparam int JOB_MOVE = 1;
+  localparam int JOB_SAVE = 2;
+  localparam int JOB_RESTORE = 3;
+
+  localparam int READ_PLAIN = 0;
+  localparam int READ_FROM_ENTRIES = 1;
+  localparam int READ_SOURCE = 2;
+  localparam int READ_HELD = 3;
+
+  import "DPI-C" function void lzf_txn_job_begin(
+    input int inst,
+    input int kind,
+    input int la,
+    input longint time_ps
+  );
+  import "DPI-C" function void lzf_txn_job_end(
+    input int inst,
+    input longint time_ps
+  );
+  import "DPI-C" function int lzf_txn_read_rule(input int handle);
+  import "DPI-C" function int lzf_txn_entry_byte(
+    input int inst,
+    input int la,
+    input int offset,
+    input longint time_ps
+  );
+
   // Maintenance
   import "DPI-C" function void lzf_txn_gap_move(input int inst);
   import "DPI-C" function int lzf_txn_slot_row(

@@ -256,11 +256,76 @@ static void test_maintenance(void) {
   CHECK(lzf_txn_map_check(0) == 1);
 }
 
+// Reads of the line of a running job
+static void test_job_reads(void) {
+  uint8_t old_line[64], job_line[64];
+  svBitVecVal vector[16];
+  int data, mask, program, younger, read;
+
+  lzf_txn_init();
+  CHECK(lzf_txn_apb_read(0, 0x030, &data, &mask) == 0 && data == 0x408);
+  CHECK(lzf_txn_apb_write(0, 0x428, 1, 0xf) == 1);
+  lzf_txn_apb_write(0, 0x004, 1, 0x1);
+  for (int k = 0; k < 64; k++) {
+    old_line[k] = (uint8_t)(k + 1);
+    job_line[k] = (uint8_t)(0x80 | k);
+  }
+  pack_line(old_line, vector);
+  lzf_txn_preload(0, 5, vector, 0, 0);
+
+  // Full write W1 in its program part, younger 4-byte write W2 at bytes 8..11
+  program = lzf_txn_aw(0, 100, 1, 5 * 64, 7, 3, 1);
+  for (int beat = 0; beat < 8; beat++)
+    CHECK(lzf_txn_w(program, 101 + beat, beat, word_of(job_line, 8 * beat), 0xff, beat == 7) == 0);
+  lzf_txn_job_begin(0, 0, 5, 200);
+  younger = lzf_txn_aw(0, 300, 2, 5 * 64 + 8, 0, 2, 1);
+  CHECK(lzf_txn_w(younger, 301, 0, 0x00000000a1b2c3d4ull, 0x0f, 1) == 0);
+
+  // Load: the younger bytes over the job's, exactly
+  read = lzf_txn_ar(0, 400, 3, 5 * 64, 7, 3, 1);
+  CHECK(lzf_txn_read_rule(read) == 1);
+  CHECK(lzf_txn_entry_byte(0, 5, 8, 400) == 0xd4 && lzf_txn_entry_byte(0, 5, 12, 400) == 0x8c);
+  CHECK(lzf_txn_r(read, 410, word_of(job_line, 0), 0, 0) == 0);
+  CHECK(lzf_txn_r(read, 411, (word_of(job_line, 8) & ~0xffffffffull) | 0xa1b2c3d4ull, 0, 0) == 0);
+  CHECK(lzf_txn_r(read, 412, word_of(old_line, 16), 0, 0) == 1);
+
+  // Old data, which the general rule allows during the write, is refused
+  read = lzf_txn_ar(0, 400, 3, 5 * 64 + 8, 0, 3, 1);
+  CHECK(lzf_txn_r(read, 410, word_of(job_line, 8), 0, 1) == 1);
+  read = lzf_txn_ar(0, 400, 3, 5 * 64, 0, 3, 1);
+  CHECK(lzf_txn_r(read, 410, 0, 2, 1) == 1);
+
+  // Bytes that arrive after the AR handshake are not in the copy
+  read = lzf_txn_ar(0, 301, 3, 5 * 64 + 8, 0, 3, 1);
+  CHECK(lzf_txn_r(read, 310, word_of(job_line, 8), 0, 1) == 0);
+
+  // Other lines and the line of a move follow the general rule
+  read = lzf_txn_ar(0, 420, 3, 6 * 64, 0, 3, 1);
+  CHECK(lzf_txn_read_rule(read) == 0);
+  lzf_txn_job_end(0, 500);
+  CHECK(lzf_txn_b(program, 510, 0) == 0);
+  lzf_txn_job_begin(0, 1, 5, 600);
+  read = lzf_txn_ar(0, 610, 3, 5 * 64, 0, 3, 1);
+  CHECK(lzf_txn_read_rule(read) == 2);
+  CHECK(lzf_txn_r(read, 620, word_of(job_line, 0), 0, 1) == 0);
+  lzf_txn_job_end(0, 700);
+
+  // A read accepted while the restore of its line runs is a fault
+  lzf_txn_job_begin(0, 3, 5, 800);
+  read = lzf_txn_ar(0, 810, 3, 5 * 64, 0, 3, 1);
+  CHECK(lzf_txn_read_rule(read) == 3);
+  CHECK(lzf_txn_r(read, 820, word_of(job_line, 0), 0, 1) == 1);
+  lzf_txn_job_end(0, 900);
+  read = lzf_txn_ar(0, 910, 3, 5 * 64, 0, 3, 1);
+  CHECK(lzf_txn_read_rule(read) == 0);
+}
+
 int main(void) {
   test_bursts();
   test_registers();
   test_data();
   test_maintenance();
+  test_job_reads();
   printf("%s: transaction model self-check, %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures != 0;
 }
