@@ -83,6 +83,10 @@ longint unsigned lend_ar_rise;
 
 int lend_next_line;
 int lend_spares_used;
+int unsigned lend_jobs_second;
+int unsigned lend_jobs_spare;
+bit lend_job_second;
+bit lend_job_spare;
 
 function automatic string lend_kind_name(input int kind);
   case (kind)
@@ -106,6 +110,8 @@ function automatic void lend_clear();
   lend_job_begin.delete();
   lend_ars.delete();
   lend_ar_in_program = 0;
+  lend_jobs_second = 0;
+  lend_jobs_spare = 0;
 endfunction
 
 function automatic void lend_watch_start(input int row);
@@ -121,6 +127,8 @@ function automatic void lend_watch_start(input int row);
   lend_on_spare = row >= SPARE_BASE;
   lend_job_commands = 0;
   lend_job_lent = 0;
+  lend_job_second = 1'b0;
+  lend_job_spare = 1'b0;
   lend_grant_wait = 1'b0;
   lend_pending.delete();
 endfunction
@@ -128,6 +136,8 @@ endfunction
 // Reads sensed after the job's last command were not lent by it
 function automatic void lend_watch_stop();
   if (lend_in_pair) report_error("pause: the job ended inside a verify pair");
+  if (lend_job_second) lend_jobs_second++;
+  if (lend_job_spare) lend_jobs_spare++;
   if (lend_program) begin
     lend_job_begin.push_back(lend_first_cycle);
     lend_window_begin.push_back(lend_preread_cycle);
@@ -237,6 +247,8 @@ function automatic void lend_command(input longint unsigned now, input bit pulse
     if (lend_in_pair) report_error("pause: pulse inside a verify pair");
     if (!lend_program) report_error($sformatf("pause: pulse on row %0d before the pre-read", row));
     if (kind == PK_SET && lend_late_pulse) lend_second = 1'b1;
+    lend_job_second |= lend_second;
+    lend_job_spare |= lend_on_spare;
     if (kind != PK_SET) lend_late_pulse = 1'b1;
     lend_pulsed = 1'b1;
     lend_last_kind = kind;
@@ -413,7 +425,10 @@ task automatic pause_latency_programs(input int target, input int stuck_budget,
   int fmt;
   int id = 0;
   programs = 0;
-  while (lend_ar_in_program < target && programs < 600) begin
+  while ((lend_ar_in_program < target + 10 || programs < 40) && programs < 600) begin
+    // PAUSE_READS 1 makes every lent read use up its pause, the worst case
+    // for the read that comes next
+    pause_set_reads(0, programs % 2 == 0 ? 1 : PAUSE_READS_RESET);
     la = pause_fresh_line();
     row = line_row(0, la);
     fmt = line_fmt(0, la);
@@ -477,8 +492,13 @@ task automatic pause_latency_config(input int sense, input int set_width);
     beat = pause_first_beat(lend_reader_reads[k]);
     if (beat > beat_worst) beat_worst = beat;
   end
-  $display("%s: %0d programs, %0d reads arrived in program parts, %0d lent, AR wait max %0d cycles (bound %0d), first beat max %0d cycles (limit %0d)",
-           label, programs, count, lend_total, worst, bound, beat_worst, sense + 5);
+  $display("%s: %0d programs (%0d with a second write, %0d with a rerun), %0d reads arrived in program parts, %0d lent",
+           label, programs, lend_jobs_second, lend_jobs_spare, count, lend_total);
+  $display("%s: AR wait max %0d cycles (bound %0d), first beat max %0d cycles (limit %0d)", label,
+           worst, bound, beat_worst, sense + 5);
+  if (lend_jobs_second == 0 || lend_jobs_spare == 0) begin
+    report_error($sformatf("%s: no program with a second write or none with a rerun", label));
+  end
   if (count < target) begin
     report_error($sformatf("%s: only %0d reads arrived in program parts, %0d wanted", label, count,
                            target));
@@ -650,8 +670,11 @@ task automatic pause_own_line_case(input int variant, input string what);
   longint unsigned ar_cycle;
 
   preload_line(0, la, random_line());
-  lend_stream_stop = variant == 0;
-  if (variant != 0) begin
+
+  // Only the pause case has a read stream: with lending off its reads would
+  // wait for the job, and the load with them, because AR accepts in order
+  lend_stream_stop = variant != 1;
+  if (variant == 1) begin
     fork
       pause_read_stream();
     join_none
@@ -854,6 +877,8 @@ task automatic test_pause_cfg_change();
   lzf_axi_txn job;
   int la;
   int lent_at_change;
+  int lent_after_lowering;
+  int lent_at_off;
   int waited;
   bring_up(0);
   pause_read_pool();
@@ -892,10 +917,14 @@ task automatic test_pause_cfg_change();
     if (lend_job_lent >= lent_at_change + 2) cover_hit("pause.lent_after_lowering");
 
     // Then off: the job still completes and lends nothing more
+    lent_after_lowering = lend_job_lent - lent_at_change;
     pause_set_reads(0, 0);
+    lent_at_off = lend_job_lent;
     axi[0].wait_txn(job, 30000);
     if (!job.done) report_error({what, ": the job did not complete with lending off"});
     lend_watch_stop();
+    $display("%s: %0d reads lent at PAUSE_READS 4, %0d at 1, %0d after the write of 0", what,
+             lent_at_change, lent_after_lowering, lend_job_lent - lent_at_off);
   end
   lend_stream_stop = 1'b1;
   axi[0].wait_idle();
