@@ -40,8 +40,8 @@ Units
    * - Line buffer
      - ``lzf_line_buf``
      - 4 entries of one line with byte mask, merge count, started flag and age order; oldest
-       ready job, full flag and the two read lookups; entries held, still readable, until
-       MAP_ACK covers the map change of their job
+       ready job, full flag, the two read lookups over the line's entries and the running job's
+       line; entries held, still readable, until MAP_ACK covers the map change of their job
    * - Operation arbiter
      - ``lzf_op_arb``
      - grant of the macro one cycle ahead, pre-translation request, reference selection, sense
@@ -136,6 +136,8 @@ one per patrol job, so that register never has to hold two. Residual events push
 RESID_POP word into a second ``lzf_fifo`` of 8 and add their full counts into two saturating
 totals. The interrupt line is a flop whose next value is computed from the next values of
 IRQ_STATUS and IRQ_ENABLE, so ``irq`` moves in the same cycle as those registers.
+PAUSE_COUNT is a saturating counter of the arbiter's lent-read event (``arb_tel_lend``), one per
+read lent by a line job.
 
 Power manager
 -------------
@@ -192,7 +194,8 @@ registers. A clean read runs through these cycles, counted from the AR handshake
      - Action
    * - 0
      - Decision. ``lzf_axi_rd`` offers the read to the arbiter when ARVALID is high, the burst is
-       legal, HOST_EN is set, the line's youngest buffer entry is not full and a read slot is free.
+       legal, HOST_EN is set, the line buffer's view of the line is not full, the line is not
+       that of a running host job and a read slot is free.
        The arbiter answers from registered state whether it grants that read in the next cycle, and
        the handshake happens only then. The wear leveler registers LA + START for the line that
        the arbiter will grant next. The AXI read is known only late in the cycle, after the burst
@@ -206,8 +209,8 @@ registers. A clean read runs through these cycles, counted from the AR handshake
        Each registered sum is compared with GAP and gives its region for both outcomes, so the
        pick and the compare only select on the way to the reference lookup.
        The read reference unit returns the region's precomputed codes plus the ladder offset. The
-       arbiter sends the sense command to the macro port, and the read front end copies any
-       line-buffer entry for the line into the slot.
+       arbiter sends the sense command to the macro port, and the read front end copies the
+       line buffer's view of the line, with its byte mask, into the slot.
    * - 2
      - The sense command is on the macro pins and the macro takes it, with ``mac_ready`` high.
    * - 2+tSENSE
@@ -303,6 +306,55 @@ rewritten by a host program senses the new row at step 0 again, not with the off
 which could miscorrect the new content into a clean decode. A restarted read at the last step
 retries as well, so a read never ends uncorrectable on a ladder climbed over an older row.
 
+Line-buffer lookups
+~~~~~~~~~~~~~~~~~~~
+
+A line can have several entries in the line buffer. An AW merges only into the entry of its line
+whose job has not started, and once that job starts the next AW to the line opens a new entry, so
+the entries of one line are opened one after another and only the youngest can be unstarted. Below
+it there can be the entry of the running job and entries whose jobs have completed but that are
+held for MAP_ACK. Both are full: a job's entry is full once its fill read has merged, which is
+before its program part begins.
+
+Both read lookups see the line through a view of these entries. Each byte comes from the youngest
+entry whose mask holds it, and the view's mask is the union of the masks. The acceptance lookup
+reports a hit when the youngest entry is full, or when it is partial and the entry just below it is
+full. The second case is the read-back of a store behind a program. Say job J programs line X from
+a full entry, and firmware stores 4 bytes to X (a younger partial entry E2) and then loads X. The
+load finds E2 over J's entry, is accepted at once like a full-entry hit, and returns the 4 new
+bytes with the rest of the line from J's entry. It needs no sense, so it never reads the row that J
+is writing, and the ARs behind it are not held for the program. This holds whether or not the job
+lends the macro, and with PAUSE_READS at 0 as well. J's entry stays readable until the cycle in
+which J completes, so a read in that cycle is still served from the view. From the next cycle the
+line has only E2, the read needs a sense and gets J's data from the array under E2's bytes.
+
+The grant lookup takes the same view, so a read that needs a sense copies every byte that any entry
+of the line holds, and the decoded line fills the rest. When the view is full the decode status does
+not matter and the read completes cleanly.
+
+Everything in the view except the line compare is computed from flops: which entries share a line,
+which entry is the youngest of its line, the bytes that each entry gives to the view (its mask less
+the masks of the younger entries of its line), and whether the view of the youngest is full. A
+lookup therefore compares the AR's line with the 4 entries and selects bytes with the compare
+results, which is a shorter path to ARREADY and to the data store than the youngest-entry pick of
+release 1.0, where the compare results of all entries took part in the pick.
+
+The line of a running host job is never sensed by a host read, because its row is half written once
+the program part begins. Two cases are not covered by the view:
+
+* The job's entry is still partial while its fill read runs. The line buffer flags an acceptance
+  lookup that finds the running job's line (``lb_rd_acc_prog``), and the read front end neither
+  offers that AR to the arbiter nor takes it. The fill merges before the first pause point, after
+  which the view is full and the AR is taken as a hit.
+* A read that was accepted before the job started and is waiting for a retry. The line buffer
+  drives the running job's line (``lb_rd_prog_line``), every read slot compares it with its own line
+  into a flop, and a retry of that line is not offered until the job completes. The compare lags
+  the job's start by a cycle, which does no harm because a job lends the macro only from its
+  pre-read. When the job completes, its line event restarts the retry at ladder step 0.
+
+Reads of lines under a gap move, refresh or migration are not affected: those jobs have no entry,
+and their source slot does not change.
+
 A line with a nonzero even syndrome goes through the solver and comes out later, tagged, possibly
 after later clean lines. The decoder tells the arbiter whether it has room for one more sensed line,
 and the arbiter grants no read, retry or job source read without it. Results are pushed without
@@ -332,7 +384,8 @@ whose slot is being rewritten in place (its LA is compared with the LA of the RE
 the wear leveler keeps in a register). A job grant takes two cycles like a read:
 the job's LA is pre-translated in cycle 0, and in cycle 1 the job, with its translation, goes to the
 sequencer and the line-buffer entry stops merging. The macro then belongs to the sequencer until it
-reports the job done, after the last command has finished on the port.
+reports the job done, after the last command has finished on the port, except for the reads that
+the job lends at its pause points (see `Write pausing`_).
 
 Maintenance grants
 ~~~~~~~~~~~~~~~~~~
@@ -545,6 +598,115 @@ fit in the pulse width plus two cycles. At the default settings that holds on fu
 kind (a partial-SET group of 128 cells needs at most 10 steps against the 10 cycles of an 8-cycle
 pulse), but a sparse mask or a short pulse leaves gaps between the pulses. The request falls
 after the done of the last pulse, and the phase is reported done once the grant is back at zero.
+
+Write pausing
+-------------
+
+A line job lends the macro to waiting reads between its own commands. The sequencer and the
+scheduler say from flops when the job is at a pause point, the arbiter decides the lent read
+exactly like a read on a free macro, and the job's next command simply waits at the port, which
+always takes the arbiter's sense first. Nothing in the job is stopped or saved, so its state is
+held by construction.
+
+.. list-table:: Pause state of the job (``job_pause_t``, ``pv_arb_pause``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning in this cycle
+   * - point
+     - the job is in its program part between two commands, no sense result is owed to it and it
+       is not inside a verify pair
+   * - grant_wait
+     - a pause point at which the scheduler waits for its current grant
+   * - command
+     - the job's next sense or pulse is waiting for the port
+
+Sequencer
+~~~~~~~~~
+
+``program_part_q`` is set when the pre-read's first sense is taken and cleared at the next job
+start, so the source part (fill read or source sense, with the ladder) never pauses.
+``pause_state_q`` is registered from the next state, so it describes the cycle it is in. It is
+set in the states that lie between two commands of the program part:
+
+* ``PV_PROGRAM`` and ``PV_ENCODE``, which only pause in a rerun on a spare or before a second
+  write, because the first pass through them comes before the pre-read;
+* ``PV_VERIFY_LO``, while the first sense of a verify pair waits for the port;
+* ``PV_PHASE``, while the scheduler runs the phase.
+
+``PV_VERIFY_HI`` and ``PV_VERIFY_WAIT`` are left out, so nothing gets between the two senses of a
+pair or in front of a result the job waits for. So are ``PV_DECIDE``, ``PV_CLASSIFY`` and
+``PV_COUNT``: after the last verify the job has no further command, and lending there would only
+delay its done. After each other verify the first pause point is therefore the cycle the phase
+reaches the scheduler, two cycles after the pair's second result.
+
+Inside ``PV_PHASE`` a pulse on the port needs no mask of its own. The port raises its issue-ok
+only in the last cycle of the pulse enable (wait counter at 1), so a read decided then is on the
+pins in the second cycle after the pulse, and this is exactly what the latency bound of tSENSE +
+W + 2 assumes. The scheduler's ``state_q == CS_GRANT`` gives the grant wait, and
+``pulse_q.valid`` the waiting pulse.
+
+Arbiter
+~~~~~~~
+
+The lending decision reuses the free-macro decision with ``job_busy_q`` set. It needs the port's
+issue-ok, no grant in flight, a pause point, decoder room and a waiting retry or read (retries
+first). The port's issue-ok already comes one cycle early (wait counter at 1), and in that cycle
+the port loads nothing, so the lent sense wins the next cycle even if the job's command is waiting.
+When the port is idle (wait counter at 0) and the job's command is valid, the port takes that
+command in the decision cycle itself, so we don't lend then (``job_load``, from the port's sense
+ready and the command flag). Every input is a flop or a short term of flops, so the AR handshake
+still depends only on registered state and an AR is accepted only when it will be granted next
+cycle.
+
+``lend_count_q`` counts the reads lent since the job's last command. It clears when the port takes
+a job command and at job start, and saturates at 255. A read is lent while the count is below
+PAUSE_READS as the register is in that cycle, or in a grant wait whatever the count, and never
+with PAUSE_READS at 0. Writing 0 or a lower value therefore takes effect at the next decision, and
+a count left above a lowered limit just waits for the job's next command.
+
+A restore rewrites slot S in place, so while one runs (``restore_run_q``) a retry or new read of
+the REWRITE line is not lent. While such a retry waits, the restore lends nothing. A held AR stays at the
+head of the AR channel, which keeps the ARs behind it in order. This compare is the only new term
+on ARREADY, and it sits beside the line-buffer lookup that already depends on ARADDR. Reads of a
+moved or saved line sense the unchanged source slot and may go, and reads of a line under host
+program are served from the line buffer at acceptance.
+
+Lent reads count neither towards READ_RUN_LIMIT (``pass_count_q``) nor towards the maintenance
+pass count, and the START addition marks a new read as the pick even when a program job is due,
+because no job can start in a pause. ``paused_q`` (STATUS.PAUSED) is set by a lent read and cleared
+by the job's next command or its done.
+
+Current scheduler
+~~~~~~~~~~~~~~~~~
+
+The scheduler needs no change of behaviour. Its request and grant stay up through a pause inside
+a phase, and the next group, already built, waits in ``pulse_q`` until the port takes it, so
+there is no new arbitration and no repacking. Units still return only between phases, after the
+last pulse has ended, and the request changes only while the grant is zero. The units sit idle
+for at most PAUSE_READS times tSENSE+1 cycles per pause, 36 at the reset values.
+
+For example, at tSENSE 8 with PAUSE_READS 2 and two reads waiting, between two pulse groups of a
+phase (cycle e is the last cycle of the first group's pulse enable):
+
+.. list-table:: A pause between two pulse groups
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Action
+   * - e
+     - The port's issue-ok rises, so read R1 is decided and accepted.
+   * - e+1
+     - The port takes R1's sense and reports the pulse done. R1 is on the pins in e+2.
+   * - e+3
+     - The scheduler has moved group 2 into ``pulse_q``, where it waits.
+   * - e+9
+     - The port's wait counter is at 1 and the count is 1, so R2 is decided.
+   * - e+18
+     - The count is 2, so nothing is lent. Group 2 is taken in e+19 and is on the pins in e+20,
+       16 cycles later than without the pause (the first two of R1's cycles were idle anyway).
 
 Job interface
 -------------

@@ -22,7 +22,10 @@ module lzf_pause_chk
     input pulse_kind_e mac_cmd_kind,
     input cell_mask_t  mac_cmd_mask,
     input logic        mac_pulse_en,
-    input logic        mac_ready
+    input logic        mac_ready,
+    input logic        pwr_job_clk_en,
+    input logic        pwr_host_open,
+    input logic        pwr_mp_usable
 );
 
   // Job ownership and the lent senses
@@ -88,18 +91,31 @@ module lzf_pause_chk
       (sense_out_q && !mp_sense.valid) |-> !(mac_cmd_valid && mac_ready) && !mac_pulse_en)
   else $error("command or pulse while a sense is on the port");
 
+  a_no_sense_under_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mac_cmd_valid && mac_ready && (mac_cmd_op == MOP_SENSE)) |-> !mac_pulse_en)
+  else $error("sense issued while a pulse is in flight");
+
   a_no_lend_inside_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
       (held_q && pair_open_q) |-> !arb_mp_sense.valid)
   else $error("read lent between the two senses of a verify pair");
 
-  a_pause_without_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pv_arb_pause.point |-> !mac_pulse_en)
-  else $error("pause point shown while a pulse is in flight");
+  // A read lent at the end of a pulse is granted after the pulse enable has fallen
+  a_lent_after_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_q && arb_mp_sense.valid) |-> !mac_pulse_en)
+  else $error("read lent while a pulse of the job is in flight");
 
   a_paused_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) arb_paused |-> held_q)
   else $error("paused status without a running job");
+
+  // A paused job is work in progress: the block stays awake with the job's clocks on
+  a_paused_awake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_paused |-> pwr_job_clk_en && pwr_host_open && pwr_mp_usable)
+  else $error("paused job with its clocks gated, the host port closed or the macro down");
 
   // Current in flight stays within the grant, through pauses too, and the
   // request holds while units are granted across a pause
