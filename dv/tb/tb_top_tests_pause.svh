@@ -57,6 +57,9 @@ longint unsigned lend_preread_cycle;
 longint unsigned lend_last_cycle;
 int lend_job_commands;
 bit lend_grant_wait;
+bit lend_last_was_pulse;
+bit lend_request_fell;
+int unsigned lend_kept_pauses;
 
 // Limit that lent reads must keep, from the given cycle on
 int lend_limit = PAUSE_READS_RESET;
@@ -100,6 +103,8 @@ function automatic string lend_kind_name(input int kind);
 endfunction
 
 function automatic void lend_clear();
+  lend_port_checks = 1'b1;
+  lend_kept_pauses = 0;
   lend_pending.delete();
   lend_confirmed.delete();
   foreach (lend_counts[k]) lend_counts[k] = 0;
@@ -127,6 +132,8 @@ function automatic void lend_watch_start(input int row);
   lend_on_spare = row >= SPARE_BASE;
   lend_job_commands = 0;
   lend_job_lent = 0;
+  lend_last_was_pulse = 1'b0;
+  lend_request_fell = 1'b0;
   lend_job_second = 1'b0;
   lend_job_spare = 1'b0;
   lend_grant_wait = 1'b0;
@@ -244,6 +251,15 @@ function automatic void lend_command(input longint unsigned now, input bit pulse
     if (!lend_in_pair) report_error("pause: VERIFY_HI sense without VERIFY_LO before it");
     lend_in_pair = 1'b0;
   end else begin
+    // A pause between two pulse groups of one phase keeps the request
+    if (lend_last_was_pulse && kind == lend_last_kind && lend_confirmed.size() != 0 &&
+        lend_confirmed[$].cycle > lend_last_cycle) begin
+      lend_kept_pauses++;
+      if (lend_request_fell) begin
+        report_error($sformatf("pause: current request fell in a pause inside a phase of row %0d",
+                               row));
+      end
+    end
     if (lend_in_pair) report_error("pause: pulse inside a verify pair");
     if (!lend_program) report_error($sformatf("pause: pulse on row %0d before the pre-read", row));
     if (kind == PK_SET && lend_late_pulse) lend_second = 1'b1;
@@ -253,13 +269,33 @@ function automatic void lend_command(input longint unsigned now, input bit pulse
     lend_pulsed = 1'b1;
     lend_last_kind = kind;
   end
+  lend_last_was_pulse = pulse;
   lend_last_cycle = now;
   lend_grant_wait = 1'b0;
+  lend_request_fell = 1'b0;
 endfunction
+
+// Current port of instance 0 in these tests: the request changes only while
+// the grant is zero or by falling to zero, and never falls under a pulse
+bit lend_port_checks;
+units_t lend_request_before;
+always @(posedge clk) begin
+  if (lend_port_checks && rst_n[0] === 1'b1 && cur_req_units[0] != lend_request_before) begin
+    if (cur_req_units[0] != 0 && cur_grant_units[0] != 0) begin
+      report_error($sformatf("pause: current request changed from %0d to %0d with %0d units granted",
+                             lend_request_before, cur_req_units[0], cur_grant_units[0]));
+    end
+    if (cur_req_units[0] == 0 && mac_pulse_en[0] === 1'b1) begin
+      report_error("pause: current request fell while a pulse was on");
+    end
+  end
+  lend_request_before <= cur_req_units[0];
+end
 
 always @(posedge clk) begin
   if (lend_watch && rst_n[0] === 1'b1) begin
     if (cur_req_units[0] != 0 && cur_grant_units[0] == 0) lend_grant_wait = 1'b1;
+    if (cur_req_units[0] == 0 && lend_request_before != 0) lend_request_fell = 1'b1;
     if (mac_cmd_valid[0] === 1'b1 && mac_ready[0] === 1'b1) begin
       lend_command(cycle, mac_cmd_op[0] == MOP_PULSE, mac_cmd_kind[0], int'(mac_cmd_row[0]),
                    mac_cmd_refs[0]);
@@ -610,6 +646,8 @@ task automatic test_pause_phases();
                                                      lend_kind_name(k)));
     else cover_hit($sformatf("pause.lent_in_%0d", k));
   end
+  $display("pause_phases: %0d pauses between two pulse groups of one phase", lend_kept_pauses);
+  if (lend_kept_pauses == 0) report_error("pause_phases: no pause inside a phase");
   lend_stream_stop = 1'b1;
   axi[0].wait_idle();
   pause_expect_count(int'(lend_total), "pause_phases");
@@ -743,6 +781,7 @@ task automatic pause_own_line_case(input int variant, input string what);
 endtask
 
 task automatic test_pause_own_line();
+  lend_clear();
   bring_up(0);
   pause_read_pool();
   pause_own_line_case(0, "pause_own_line, no pause");
