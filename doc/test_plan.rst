@@ -67,6 +67,18 @@ R or B for one of them is an error. Lines with a write open at the reset may hol
 afterwards. A reset that lands in a pulse cuts it short, and the macro model accepts a pulse below
 its minimum width only from that reset to the end of the recovery.
 
+Reads during a line job
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A test can tell the model that a line job is running on a line (``lzf_txn_job_begin`` and
+``lzf_txn_job_end``, with the job's kind). A read of that line accepted in between follows the rule
+of the job's kind. Under a host program the read is served from the line buffer at acceptance, so
+the model holds it to exact bytes: each byte is that of the write with the latest AW whose data
+for the byte arrived before the AR handshake, over the committed value, and SLVERR is an error.
+Under a move or save the general rule above applies, because the read senses the unchanged
+source. A read accepted under a restore of its line is an error by itself. The pause tests mark
+the program part of a job from its pre-read to its B.
+
 Current
 ~~~~~~~
 
@@ -1025,6 +1037,80 @@ reached (``doc/coverage.rst``). They live in ``dv/tb/tb_top_tests_cov.svh``.
        then SLEEP_EN cleared 100 cycles after the last visit
      - at least three patrol visits, ``mac_power_down`` never rises, a read afterwards returns
        its data
+
+Write-pausing tests
+~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/tb_top_tests_pause.svh`` and drive instance 0. They watch its macro
+port to follow the job: a sense with the VERIFY_LO or VERIFY_HI codes or a pulse is a job command,
+the first verify pair of a row is its pre-read, a SET pulse after a RESET or partial-SET pulse
+starts the second write, and a job command on a spare row is a rerun. Any other sense between two
+job commands is a lent read, and it is counted under the phase of the command before it. Every
+test checks that no read comes inside a verify pair or in the source part of a job, that at most
+PAUSE_READS reads come between two job commands unless the job waited for a current grant, and
+that the current request changes only while the grant is zero or by falling to zero, never under a
+pulse. Where a test reads PAUSE_COUNT, it must equal the lent reads counted at the port.
+
+The latency bound is max(tSENSE + W + 2, 3 tSENSE + 16) from ARVALID rising to the AR handshake,
+for reads whose ARVALID rises between the pre-read and the last command of a job. The wait is
+measured from the first cycle with ARVALID high, so an AR taken in that cycle waited 0 cycles.
+
+.. list-table:: Write-pausing tests
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - pause_latency
+     - at tSENSE 2, 8 and 15 with T_SET 4 and 64 (T_RESET 4, T_PSET 8): host programs one at a
+       time of fresh lines, full and partial, a quarter with a random stuck-cell map that calls
+       for flips and a quarter with a stuck odd bit that makes the job rerun on a spare (12 stuck
+       maps per setting); PAUSE_READS alternating 1 and 4; single clean reads of a preloaded pool
+       at random times, R always ready; at least 40 programs and 210 reads arriving in program
+       parts per setting
+     - every such read accepted within the bound, every first R beat within tSENSE+5 of the
+       handshake; at least 200 reads in program parts, one program with a second write and one
+       with a rerun per setting; PAUSE_COUNT equal to the lent reads; the measured maximum is
+       printed per setting
+   * - pause_phases
+     - a stream that keeps two ARs waiting, during a plain program, a program whose stuck cell
+       flips subblock 2 and one whose stuck odd bit makes it rerun on a spare; the same three
+       with PAUSE_READS 0
+     - with lending on, reads lent in the pre-read, the SET, RESET and partial-SET rounds, the
+       second write and the rerun, and at least one pause between two pulse groups of a phase
+       with the request kept; STATUS.PAUSED seen during a lending job and clear after it; with
+       lending off no read lent and PAUSE_COUNT unchanged; in both, B OKAY, the flip seen, the
+       retirement entry and SPARE_PTR, the line read back and its flags at the end
+   * - pause_own_line
+     - a full program of line X, then in its program part a 4-byte store to X and, once its W is
+       taken, a load of X: with no other reads, in a pause under a read stream, and with
+       PAUSE_READS 0
+     - the load completes before the program's B with no sense of the row, returns the 4 new
+       bytes over the job's data (the model's rule for a line under program), and the line holds
+       both writes afterwards
+   * - pause_retry
+     - LADDER_STEPS 2, a line made uncorrectable, read during the program part of a fresh line
+     - the read senses three times and returns SLVERR with zero data, and at least one ladder
+       step is a lent read (in the same or a later pause, both printed); PAUSE_COUNT counts the
+       retries
+   * - pause_off
+     - PAUSE_READS 0, 24 programs one at a time (a third partial), single reads at random times
+     - no read lent, every AR that rose between a job's first and last command taken after the
+       last one, PAUSE_COUNT 0
+   * - pause_cfg_change
+     - three programs under a read stream at PAUSE_READS 4; after three to five lent reads
+       PAUSE_READS is written to 1, after two more to 0
+     - from three cycles after each write no pause exceeds the new limit and no read is lent at
+       0; every job completes
+   * - pause_throughput
+     - 32 programs (a quarter partial, up to six open) beside single reads at random times, once
+       with PAUSE_READS 4 and once with 0
+     - prints the cycles per program and the reads served in each run (no target); reads lent
+       with lending on
+
+``+PAUSE_SENSE=n`` and ``+PAUSE_TSET=n`` restrict pause_latency to one setting, and
+``+PAUSE_READS_TARGET=n`` changes its 200 reads.
 
 Cover points
 ------------
