@@ -76,8 +76,8 @@ of the job's kind. Under a host program the read is served from the line buffer 
 the model holds it to exact bytes: each byte is that of the write with the latest AW whose data
 for the byte arrived before the AR handshake, over the committed value, and SLVERR is an error.
 Under a move or save the general rule above applies, because the read senses the unchanged
-source. A read accepted under a restore of its line is an error by itself. The pause tests mark
-the program part of a job from its pre-read to its B.
+source. A read accepted under a restore of its line is an error by itself. pause_own_line marks
+the program part of its job from the pre-read to the B.
 
 Current
 ~~~~~~~
@@ -1067,8 +1067,8 @@ measured from the first cycle with ARVALID high, so an AR taken in that cycle wa
        time of fresh lines, full and partial, a quarter with a random stuck-cell map that calls
        for flips and a quarter with a stuck odd bit that makes the job rerun on a spare (12 stuck
        maps per setting); PAUSE_READS alternating 1 and 4; single clean reads of a preloaded pool
-       at random times, R always ready; at least 40 programs and 210 reads arriving in program
-       parts per setting
+       at random times, R always ready; programs go on until there are at least 40 and about 210
+       reads have arrived in program parts
      - every such read accepted within the bound, every first R beat within tSENSE+5 of the
        handshake; at least 200 reads in program parts, one program with a second write and one
        with a rerun per setting; PAUSE_COUNT equal to the lent reads; the measured maximum is
