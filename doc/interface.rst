@@ -838,11 +838,12 @@ Pause points
 ~~~~~~~~~~~~
 
 A job pauses only in its *program part*, which runs from its pre-read to its last verify and
-includes the second write after a subblock flip and the reruns on spares. A *pause point* is a
-cycle of the program part between two commands of the job in which no pulse of the job is in
-flight, no sense result is owed to the job, and the job's next command is not the second sense of a
-verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant is a pause
-point as well.
+includes the second write after a subblock flip and the reruns on spares. A *pause point* is a cycle
+of the program part between two commands of the job in which no pulse of the job is in flight, no
+sense result is owed to the job, the job is not evaluating a verify (the decision after each verify
+pair, the flip choice and the residual count), and the job's next command is not the second sense of
+a verify pair. The pre-read is a verify pair too. A cycle in which the job waits for a current grant
+is a pause point as well.
 
 The *source part* of a job never pauses: the fill read of a partial entry and the source sense of a
 move, save or restore, each with its decode and retry ladder. Nor does the time between the last
@@ -892,10 +893,10 @@ Each kind of job treats a read of the line it works on differently:
    ============  ====================================================================================================
    Job           Read of its line
    ============  ====================================================================================================
-   Host program  From the line buffer at acceptance, with no sense, as a full-entry hit (see below)
+   Host program  From the line buffer at acceptance, with no sense, as a full-entry hit (see below). A retry is held.
    Gap move      Sensed from the source slot, which the move does not change, and may be lent
    Save          Sensed from slot S, which the save does not change, and may be lent
-   Restore       Not granted, and so not accepted, until the restore completes
+   Restore       Held until the restore completes, unless served from the line buffer
    ============  ====================================================================================================
 
 A host program's entry is full once its program part begins, because a partial entry is filled by
@@ -911,22 +912,33 @@ A read of the line of a host program whose fill read is still running needs a se
 the source part to end, as every read does. By then the entry is full, so the read is accepted as
 a hit.
 
-A read whose line translates to the slot of a running restore (REWRITE.SLOT) is held, retries
-included, because that slot is half programmed. The AR channel accepts in order, so the ARs behind
-a held AR also wait until the restore completes, line-buffer hits and error bursts included. A held
-retry does not block other retries or new reads. After the restore the held read senses slot S and,
-if it is a retry, starts again at ladder step 0 (see `Ordering`_).
+A retry is different, because its read was accepted earlier and must be sensed again. A read of
+line X can be accepted and sensed before the program of X starts, decode as uncorrectable and wait
+for its retry while the program is granted (READ_RUN_LIMIT reads have passed it). That retry is
+not lent, since it would sense the row under program. It waits for the job to complete and then
+starts again at ladder step 0, as every retry of a line that a job has programmed does. The
+general rule is that no read is lent whose line translates to the slot that the job programs: the
+slot of a host program's line (also while the job reruns on a spare) and slot S of a restore. A
+move or save programs the gap, which no read translates to.
+
+For the same reason, a read that needs a sense and whose line translates to the slot of a running
+restore (REWRITE.SLOT) is held, retries included, because that slot is half programmed. A read of
+that line served from the line buffer at acceptance needs no grant and is not held. The AR channel
+accepts in order, so the ARs behind a held AR also wait until the restore completes, line-buffer
+hits and error bursts included. Retries are offered one at a time, oldest first, so a retry behind
+a held one waits with it, while new reads are still lent. After the restore the held read senses
+slot S and, if it is a retry, starts again at ladder step 0 (see `Ordering`_).
 
 Current during a pause
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A pause inside a phase keeps the current request and the grant. There is no new arbitration and no
-repacking, and the units sit idle for at most the pause's reads, ``PAUSE_READS`` x (tSENSE+1)
-cycles (36 at the reset values). At a pause between phases the request may already have fallen, as
-it does between phases in 1.0, and the request of the next phase may rise during the pause. The rules of the current port
-hold unchanged: the request changes only while the grant is zero or by falling to zero, units are
-returned between phases and never while current flows, and the controller never waits while
-holding units for more.
+repacking, and the units sit idle for at most the pause's reads, ``PAUSE_READS`` x (tSENSE+1) cycles
+(36 at the reset values). At a pause between phases the request may already have fallen, as it does
+between phases in 1.0, and the request of the next phase may rise during the pause. The rules of the
+current port hold unchanged: the request changes only while the grant is zero or by falling to zero,
+units are returned between phases and never while current flows, and the controller never waits
+while holding units for more.
 
 Power, reset and HOST_EN
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -971,8 +983,8 @@ earlier.
 
 PAUSE_COUNT counts lent reads: every grant of a read or retry at a pause point, once per grant.
 Reads served from the line buffer at acceptance are not counted. It saturates at 0xFFFFFFFF and
-clears only at reset. STATUS.PAUSED is set in the cycle after a lent read is granted and clears in
-the cycle after the macro takes the job's next command.
+clears only at reset. STATUS.PAUSED reads 1 from the grant cycle of a lent read until the macro port
+takes the job's next command.
 
 Power states
 ------------
@@ -1033,13 +1045,13 @@ Sleep and power-down
 ~~~~~~~~~~~~~~~~~~~~
 
 A cycle is *quiet* when SLEEP_EN is set and, in that cycle, AR and AW are not valid, no AXI
-transaction is outstanding, the line buffer is empty, no line job is granted or running, the
-macro port and the decoder are idle, the current request and grant are zero, and the patrol is
-between lines and not due. A paused line job is running. The block leaves Run at the end of the max(SLEEP_IDLE, 1)-th
-consecutive quiet cycle. With SLEEP_IDLE = 256 and a block that falls quiet in cycle q, cycle
-q + 255 is the 256th quiet cycle and the block sleeps from cycle q + 256. Any cycle that is not
-quiet starts the count again, so a sleep that becomes due while a program-and-verify job runs
-waits for the job to complete and then for SLEEP_IDLE quiet cycles.
+transaction is outstanding, the line buffer is empty, no line job is granted or running, the macro
+port and the decoder are idle, the current request and grant are zero, and the patrol is between
+lines and not due. A paused line job is running. The block leaves Run at the end of the
+max(SLEEP_IDLE, 1)-th consecutive quiet cycle. With SLEEP_IDLE = 256 and a block that falls quiet in
+cycle q, cycle q + 255 is the 256th quiet cycle and the block sleeps from cycle q + 256. Any cycle
+that is not quiet starts the count again, so a sleep that becomes due while a program-and-verify job
+runs waits for the job to complete and then for SLEEP_IDLE quiet cycles.
 
 With PD_EN clear the block enters light sleep. With PD_EN set it enters power-down, and
 ``mac_power_down`` is high from the first sleeping cycle. Setting PD_EN in light sleep moves the
@@ -1127,7 +1139,7 @@ that the order is free.
    Write entering the line buffer                          An AW reaches the line buffer in the cycle after its handshake, and the rules above that speak of an AW finding an entry apply in that cycle. A read looked up before then does not see the write, as the rule for read and write to one line allows. AR acceptance never depends on an AW of the same cycle.
    Entry lifetime                                          An entry stays readable until its job completes and, with MAP_SYNC, until its held B responses are released. A partial entry becomes full when its fill read has merged.
    Read during a line job                                  Reads that need the macro wait with ARREADY low until the job lends the macro at a pause point (see Write pausing) or completes, and after completion go before the restore or gap move that the job made ready (READ_RUN_LIMIT reads at most). Reads served from the line buffer complete during the job.
-   Read of the line of a running job                       A host program's line is served from the line buffer at acceptance (row above), with or without a pause. A moved or saved line is sensed from the source slot, which the job does not change. A read of the line of a running restore is not granted, retries included, until the restore completes, and the ARs behind it wait as well.
+   Read of the line of a running job                       A host program's line is served from the line buffer at acceptance (row above), with or without a pause, and a pending retry of that line waits for the job to complete. A moved or saved line is sensed from the source slot, which the job does not change. A read of the line of a running restore is not granted, retries included, until the restore completes, and the ARs behind it wait as well.
    Requests during a pause                                 Only reads are granted, retries first. No other line job, restore, gap move or patrol job starts and the map does not change. Lent reads do not count towards READ_RUN_LIMIT.
    Host write to a line being moved or rewritten in place  The write waits in the line buffer and is programmed after the job, at the line's new slot. For an in-place rewrite it waits for the restore job.
    Read of a line being rewritten in place                 Between the save and the restore job the read senses the line's own slot, which the save left unchanged, and returns its data.
@@ -1276,7 +1288,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CTRL                              4      PD_EN           RW      0                       power the macro down in sleep
    STATUS                            0      BUSY            RO      0                       an AXI transaction, line-buffer entry, line job or macro command is in flight (a job that is due but not started does not count)
    STATUS                            1      MAP_HOLD        RO      0                       MAP_SYNC set and MAP_ACK differs from MAP_SEQ
-   STATUS                            2      PAUSED          RO      0                       a line job has lent the macro to a read and the macro has not yet taken the job's next command
+   STATUS                            2      PAUSED          RO      0                       a line job has lent the macro to a read and the macro port has not yet taken the job's next command
    IRQ_STATUS                        8:0    causes          W1C     0                       see the interrupt cause table
    IRQ_ENABLE                        8:0    enables         RW      0                       one bit per cause
    MAP_SEQ                           15:0   SEQ             RO      0                       incremented by each hardware map change, wraps
