@@ -1008,7 +1008,8 @@ Write pausing cases from the ordering model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ordering model of write pausing found two cases in which a retry would be lent the macro while
-the running job programs the retry's own row. Both are planned and not yet written. They run with
+the running job programs the retry's own row. The first is pause_retry_own_line in `Write-pausing
+tests`_, and the second is planned and not yet written. It runs with
 ``PAUSE_READS`` 4, a stream of clean reads of other lines during the job so that its pauses are
 used, and a command log from the macro pins, in which the job's senses carry the verify references
 and lent senses the read references.
@@ -1020,15 +1021,6 @@ and lent senses the read references.
    * - Test
      - Stimulus
      - Checks beyond the scoreboard
-   * - pause_retry_own_line
-     - ``LADDER_STEPS`` 1, line X preloaded with two odd-bit errors; three writes to other lines
-       whose W beats are held back, so that they take three entries; an AR of X, and two cycles
-       after its handshake a full write to X, which fills the buffer and makes X's program ready;
-       X's sense is uncorrectable, so its retry waits while the program of X is granted; the held
-       W beats are released after the program
-     - no sense of X's row with read references between the program's first and last command,
-       other reads lent meanwhile (``PAUSE_COUNT`` rises), the retry's sense after the program
-       with the step-0 references, and the read returns the written line with OKAY
    * - pause_restore_retry
      - ``LADDER_STEPS`` 2, ``READ_RUN_LIMIT`` 1, ``REFRESH_BITS`` 1, line L aged under uniform
        drift so that steps 0 and 1 are uncorrectable and step 2 decodes; the patrol saves L's slot
@@ -1144,6 +1136,20 @@ measured from the first cycle with ARVALID high, so an AR taken in that cycle wa
        with PAUSE_READS 4 and once with 0
      - prints the cycles per program and the reads served in each run (no target); reads lent
        with lending on
+
+   * - pause_retry_own_line
+     - tSENSE 15, ``LADDER_STEPS`` 1, line X preloaded with two odd-bit errors; an AR of X, and
+       two cycles after its handshake a full write to X with early W, which is ready before X's
+       decode fails, so X's program is granted with the retry pending; a read stream once the
+       program has begun
+     - X's row is sensed once with the read references before the program and not at all with
+       them between the program's first and last command; the next sense of the row is the retry
+       at step 0; reads are lent meanwhile (``PAUSE_COUNT`` rises); the read returns the written
+       line with OKAY
+
+The ordering model planned pause_retry_own_line with three writes whose W beats are held to fill
+the line buffer. AXI takes W data in AW order, so the write to X could not complete behind them,
+and the test uses the long sense instead.
 
 ``+PAUSE_SENSE=n`` and ``+PAUSE_TSET=n`` restrict pause_latency to one setting, and
 ``+PAUSE_READS_TARGET=n`` changes its 200 reads.

@@ -1024,6 +1024,123 @@ task automatic test_pause_throughput();
   pause_set_reads(0, PAUSE_READS_RESET);
 endtask
 
+// pause_retry_own_line: the read of line X fails decode at step 0 while a
+// full write to X becomes ready, so X's program is granted with the retry
+// pending. The retry is not lent during that program, and after it the retry
+// senses again at step 0 and returns the new line.
+typedef struct {
+  longint unsigned cycle;
+  bit pulse;
+  ref_set_t refs;
+} lend_row_command_t;
+
+int lend_log_row = -1;
+lend_row_command_t lend_row_log[$];
+
+always @(posedge clk) begin
+  if (lend_log_row >= 0 && mac_cmd_valid[0] === 1'b1 && mac_ready[0] === 1'b1 &&
+      int'(mac_cmd_row[0]) == lend_log_row) begin
+    lend_row_log.push_back('{cycle: cycle, pulse: mac_cmd_op[0] == MOP_PULSE,
+                             refs: mac_cmd_refs[0]});
+  end
+end
+
+function automatic bit lend_job_command(input lend_row_command_t command);
+  return command.pulse || command.refs == VERIFY_LO_RESET || command.refs == VERIFY_HI_RESET;
+endfunction
+
+task automatic test_pause_retry_own_line();
+  lzf_axi_txn read;
+  lzf_axi_txn write;
+  line_t data = random_line();
+  int la;
+  int row;
+  int count_before;
+  int count_after;
+  int first = -1;
+  int last = -1;
+  int waited = 0;
+  string what = "pause_retry_own_line";
+
+  // A long sense, so that the write to X is ready before X's decode fails
+  bring_up(0);
+  pause_read_pool();
+  pause_timing(0, 15, 24);
+  write_reg(0, REG_LADDER_STEPS, 1);
+  write_reg(0, REG_LADDER0, (2 << 16) | (1 << 8) | 6'h3f);
+  lend_clear();
+  la = pause_fresh_line();
+  row = line_row(0, la);
+  preload_line(0, la, random_line());
+  damage_line(0, la, 2, 0);
+  lzf_txn_mark_bad(0, la, now_ps());
+  lend_log_row = row;
+  lend_row_log.delete();
+  read_reg(0, REG_PAUSE_COUNT, count_before);
+
+  read = read_line(0, 8, la);
+  while (read.handle < 0 && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(2);
+  write = write_line(0, 0, la, data);
+  write.w_early = 1'b1;
+  lend_watch_start(row);
+
+  // Other reads during the program, once it has begun
+  waited = 0;
+  while (!lend_program && !write.done && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  lend_stream_stop = 1'b0;
+  fork
+    pause_read_stream();
+  join_none
+  axi[0].wait_txn(write);
+  lend_stream_stop = 1'b1;
+  axi[0].wait_txn(read);
+  axi[0].wait_idle();
+  lend_watch_stop();
+  lend_log_row = -1;
+  read_reg(0, REG_PAUSE_COUNT, count_after);
+
+  // The log of X's row: the first attempt, the program, the retry at step 0
+  foreach (lend_row_log[k]) begin
+    if (!lend_job_command(lend_row_log[k])) continue;
+    if (first < 0) first = k;
+    last = k;
+  end
+  if (first < 0) begin
+    report_error({what, ": no program of the line seen"});
+    return;
+  end
+  if (first != 1 || lend_row_log[0].refs != READ_REFS) begin
+    report_error($sformatf("%s: %0d senses of the row before its program, expected the first attempt alone",
+                           what, first));
+  end else begin
+    cover_hit("pause.retry_waits_for_own_program");
+  end
+  for (int k = first + 1; k < last; k++) begin
+    if (!lend_job_command(lend_row_log[k])) begin
+      report_error($sformatf("%s: read sense of the row at cycle %0d inside its program (%s)", what,
+                             lend_row_log[k].cycle, refs_text(lend_row_log[k].refs)));
+    end
+  end
+  if (last + 1 >= lend_row_log.size()) begin
+    report_error({what, ": no retry sense of the row after the program"});
+  end else if (lend_row_log[last+1].refs != READ_REFS) begin
+    report_error($sformatf("%s: the retry after the program sensed with %s, expected step 0 (%s)",
+                           what, refs_text(lend_row_log[last+1].refs), refs_text(READ_REFS)));
+  end
+  if (count_after == count_before) report_error({what, ": no read lent during the program"});
+  $display("%s: %0d commands on the row, program from %0d to %0d, %0d reads lent", what,
+           lend_row_log.size(), first, last, count_after - count_before);
+  expect_read(read, data, {what, ": read of the line"});
+  pause_timing(0, 8, 24);
+endtask
+
 task automatic run_pause_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1034,6 +1151,7 @@ task automatic run_pause_test(input string name, output bit found);
     "pause_off": test_pause_off();
     "pause_cfg_change": test_pause_cfg_change();
     "pause_throughput": test_pause_throughput();
+    "pause_retry_own_line": test_pause_retry_own_line();
     default: found = 1'b0;
   endcase
 endtask
