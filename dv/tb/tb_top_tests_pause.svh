@@ -918,6 +918,7 @@ task automatic test_pause_cfg_change();
   int lent_at_change;
   int lent_after_lowering;
   int lent_at_off;
+  int lowered_rounds = 0;
   int waited;
   bring_up(0);
   pause_read_pool();
@@ -953,7 +954,10 @@ task automatic test_pause_cfg_change();
       @(posedge clk);
       waited++;
     end
-    if (lend_job_lent >= lent_at_change + 2) cover_hit("pause.lent_after_lowering");
+    if (lend_job_lent >= lent_at_change + 2) begin
+      lowered_rounds++;
+      cover_hit("pause.lent_after_lowering");
+    end
 
     // Then off: the job still completes and lends nothing more
     lent_after_lowering = lend_job_lent - lent_at_change;
@@ -967,6 +971,7 @@ task automatic test_pause_cfg_change();
   end
   lend_stream_stop = 1'b1;
   axi[0].wait_idle();
+  if (lowered_rounds == 0) report_error("pause_cfg_change: no job lent reads after PAUSE_READS 1");
   pause_expect_count(int'(lend_total), "pause_cfg_change");
   pause_set_reads(0, PAUSE_READS_RESET);
 endtask
