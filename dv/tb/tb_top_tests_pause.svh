@@ -28,7 +28,6 @@ typedef struct {
   longint unsigned cycle;
   int row;
   bit retry;
-  bit counted;
   bit grant_wait;
   int since_command;
   bit [LEND_KINDS-1:0] kinds;
