@@ -651,7 +651,8 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
        REWRITE set by the finished save, no restore until ``HOST_EN`` is set, then the restore
      - S3
    * - scrub_host_latency
-     - 200 reads of clean lines at random times while the patrol runs (``SCRUB_IDLE`` 4), then
+     - ``PAUSE_READS`` 0; 200 reads of clean lines at random times while the patrol runs
+       (``SCRUB_IDLE`` 4), then
        ``REFRESH_BITS`` 1 with one corrected bit in lines ahead of the patrol and a read 0 to 160
        cycles after each save's first pulse on the gap row
      - first beat within tSENSE+5 of the handshake; AR accepted within tSENSE+40 cycles of
@@ -682,8 +683,8 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
        map scan
      -
    * - read_behind_move
-     - ``GAP_INTERVAL`` 1, GAP 40; 24 whole-line writes per controller, each with a read of a
-       clean line 0 to 240 cycles after the write's first pulse
+     - ``PAUSE_READS`` 0, ``GAP_INTERVAL`` 1, GAP 40; 24 whole-line writes per controller, each
+       with a read of a clean line 0 to 240 cycles after the write's first pulse
      - the read's sense is the first command after the program's last verify sense (cycle c) and
        comes before the move; handshake by c+tSENSE+13, first beat by c+2 tSENSE+18 and within
        tSENSE+5 of the handshake; at least a third of the reads behind the program; START and

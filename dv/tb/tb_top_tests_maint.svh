@@ -1596,6 +1596,9 @@ task automatic test_scrub_host_latency();
     preload_line(0, lines[k], random_line());
   end
   bring_up(0);
+
+  // Lending off, so that every read waits for the visit as the bound assumes
+  write_reg(0, REG_ARB, 'h08);
   maint_log_on[0] = 1'b1;
   maint_ctrl(0, 1'b1, 1'b0);
   wait_cycles(300);

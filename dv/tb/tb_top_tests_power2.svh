@@ -865,6 +865,9 @@ task automatic test_read_behind_move();
     move_setup(i, 0, 40, 1);
     for (int la = 0; la < 16; la++) preload_line(i, la, random_line());
     bring_up(i);
+
+    // Lending off, so that every read waits for the job as the bound assumes
+    write_reg(i, REG_ARB, 'h08);
     maint_log_on[i] = 1'b1;
   end
   fork
