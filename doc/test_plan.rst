@@ -67,6 +67,18 @@ R or B for one of them is an error. Lines with a write open at the reset may hol
 afterwards. A reset that lands in a pulse cuts it short, and the macro model accepts a pulse below
 its minimum width only from that reset to the end of the recovery.
 
+Reads during a line job
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A test can tell the model that a line job is running on a line (``lzf_txn_job_begin`` and
+``lzf_txn_job_end``, with the job's kind). A read of that line accepted in between follows the rule
+of the job's kind. Under a host program the read is served from the line buffer at acceptance, so
+the model holds it to exact bytes: each byte is that of the write with the latest AW whose data
+for the byte arrived before the AR handshake, over the committed value, and SLVERR is an error.
+Under a move or save the general rule above applies, because the read senses the unchanged
+source. A read accepted under a restore of its line is an error by itself. pause_own_line marks
+the program part of its job from the pre-read to the B.
+
 Current
 ~~~~~~~
 
@@ -639,7 +651,8 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
        REWRITE set by the finished save, no restore until ``HOST_EN`` is set, then the restore
      - S3
    * - scrub_host_latency
-     - 200 reads of clean lines at random times while the patrol runs (``SCRUB_IDLE`` 4), then
+     - ``PAUSE_READS`` 0; 200 reads of clean lines at random times while the patrol runs
+       (``SCRUB_IDLE`` 4), then
        ``REFRESH_BITS`` 1 with one corrected bit in lines ahead of the patrol and a read 0 to 160
        cycles after each save's first pulse on the gap row
      - first beat within tSENSE+5 of the handshake; AR accepted within tSENSE+40 cycles of
@@ -670,8 +683,8 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
        map scan
      -
    * - read_behind_move
-     - ``GAP_INTERVAL`` 1, GAP 40; 24 whole-line writes per controller, each with a read of a
-       clean line 0 to 240 cycles after the write's first pulse
+     - ``PAUSE_READS`` 0, ``GAP_INTERVAL`` 1, GAP 40; 24 whole-line writes per controller, each
+       with a read of a clean line 0 to 240 cycles after the write's first pulse
      - the read's sense is the first command after the program's last verify sense (cycle c) and
        comes before the move; handshake by c+tSENSE+13, first beat by c+2 tSENSE+18 and within
        tSENSE+5 of the handshake; at least a third of the reads behind the program; START and
@@ -1072,7 +1085,8 @@ Write pausing cases from the ordering model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ordering model of write pausing found two cases in which a retry would be lent the macro while
-the running job programs the retry's own row. Both are planned and not yet written. They run with
+the running job programs the retry's own row. The first is pause_retry_own_line in `Write-pausing
+tests`_, and the second is planned and not yet written. It runs with
 ``PAUSE_READS`` 4, a stream of clean reads of other lines during the job so that its pauses are
 used, and a command log from the macro pins, in which the job's senses carry the verify references
 and lent senses the read references.
@@ -1084,15 +1098,6 @@ and lent senses the read references.
    * - Test
      - Stimulus
      - Checks beyond the scoreboard
-   * - pause_retry_own_line
-     - ``LADDER_STEPS`` 1, line X preloaded with two odd-bit errors; three writes to other lines
-       whose W beats are held back, so that they take three entries; an AR of X, and two cycles
-       after its handshake a full write to X, which fills the buffer and makes X's program ready;
-       X's sense is uncorrectable, so its retry waits while the program of X is granted; the held
-       W beats are released after the program
-     - no sense of X's row with read references between the program's first and last command,
-       other reads lent meanwhile (``PAUSE_COUNT`` rises), the retry's sense after the program
-       with the step-0 references, and the read returns the written line with OKAY
    * - pause_restore_retry
      - ``LADDER_STEPS`` 2, ``READ_RUN_LIMIT`` 1, ``REFRESH_BITS`` 1, line L aged under uniform
        drift so that steps 0 and 1 are uncorrectable and step 2 decodes; the patrol saves L's slot
@@ -1183,6 +1188,94 @@ ports and the arrays show.
        in the patrol's pass over each region; the patrol runs past slot 2,060
      - REGION0 keeps MIGRATE, no MIGRATE_DONE and ``MAP_SEQ`` 0; AGE1 is its restored value plus
        the epochs since, not the epochs of the pass; SCRUB_UNCORR and a full error log
+
+Write-pausing tests
+~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/tb_top_tests_pause.svh`` and drive instance 0. They watch its macro
+port to follow the job: a sense with the VERIFY_LO or VERIFY_HI codes or a pulse is a job command,
+the first verify pair of a row is its pre-read, a SET pulse after a RESET or partial-SET pulse
+starts the second write, and a job command on a spare row is a rerun. Any other sense between two
+job commands is a lent read, and it is counted under the phase of the command before it. Every
+test checks that no read comes inside a verify pair or in the source part of a job, that at most
+PAUSE_READS reads come between two job commands unless the job waited for a current grant, and
+that the current request changes only while the grant is zero or by falling to zero, never under a
+pulse. Where a test reads PAUSE_COUNT, it must equal the lent reads counted at the port.
+
+The latency bound is max(tSENSE + W + 2, 3 tSENSE + 16) from ARVALID rising to the AR handshake,
+for reads whose ARVALID rises between the pre-read and the last command of a job. The wait is
+measured from the first cycle with ARVALID high, so an AR taken in that cycle waited 0 cycles.
+
+.. list-table:: Write-pausing tests
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - pause_latency
+     - at tSENSE 2, 8 and 15 with T_SET 4 and 64 (T_RESET 4, T_PSET 8): host programs one at a
+       time of fresh lines, full and partial, a quarter with a random stuck-cell map that calls
+       for flips and a quarter with a stuck odd bit that makes the job rerun on a spare (12 stuck
+       maps per setting); PAUSE_READS alternating 1 and 4; single clean reads of a preloaded pool
+       at random times, R always ready; programs go on until there are at least 40 and about 210
+       reads have arrived in program parts
+     - every such read accepted within the bound, every first R beat within tSENSE+5 of the
+       handshake; at least 200 reads in program parts, one program with a second write and one
+       with a rerun per setting; PAUSE_COUNT equal to the lent reads; the measured maximum is
+       printed per setting
+   * - pause_phases
+     - a stream that keeps two ARs waiting, during a plain program, a program whose stuck cell
+       flips subblock 2 and one whose stuck odd bit makes it rerun on a spare; the same three
+       with PAUSE_READS 0
+     - with lending on, reads lent in the pre-read, the SET, RESET and partial-SET rounds, the
+       second write and the rerun, and at least one pause between two pulse groups of a phase
+       with the request kept; STATUS.PAUSED seen during a lending job and clear after it; with
+       lending off no read lent and PAUSE_COUNT unchanged; in both, B OKAY, the flip seen, the
+       retirement entry and SPARE_PTR, the line read back and its flags at the end
+   * - pause_own_line
+     - a full program of line X, then in its program part a 4-byte store to X and, once its W is
+       taken, a load of X: with no other reads, in a pause under a read stream, and with
+       PAUSE_READS 0
+     - the load completes before the program's B with no sense of the row, returns the 4 new
+       bytes over the job's data (the model's rule for a line under program), and the line holds
+       both writes afterwards
+   * - pause_retry
+     - LADDER_STEPS 2, a line made uncorrectable, read during the program part of a fresh line
+     - the read senses three times and returns SLVERR with zero data, and at least one ladder
+       step is a lent read (in the same or a later pause, both printed); PAUSE_COUNT counts the
+       retries
+   * - pause_off
+     - PAUSE_READS 0, 24 programs one at a time (a third partial), single reads at random times
+     - no read lent, every AR that rose between a job's first and last command taken after the
+       last one, PAUSE_COUNT 0
+   * - pause_cfg_change
+     - three programs under a read stream at PAUSE_READS 4; after three to five lent reads
+       PAUSE_READS is written to 1, after two more to 0
+     - from three cycles after each write no pause exceeds the new limit and no read is lent at
+       0; every job completes
+   * - pause_throughput
+     - 32 programs (a quarter partial, up to six open) beside single reads at random times, once
+       with PAUSE_READS 4 and once with 0
+     - prints the cycles per program and the reads served in each run (no target); reads lent
+       with lending on
+
+   * - pause_retry_own_line
+     - tSENSE 15, ``LADDER_STEPS`` 1, line X preloaded with two odd-bit errors; an AR of X, and
+       two cycles after its handshake a full write to X with early W, which is ready before X's
+       decode fails, so X's program is granted with the retry pending; a read stream once the
+       program has begun
+     - X's row is sensed once with the read references before the program and not at all with
+       them between the program's first and last command; the next sense of the row is the retry
+       at step 0; reads are lent meanwhile (``PAUSE_COUNT`` rises); the read returns the written
+       line with OKAY
+
+The ordering model planned pause_retry_own_line with three writes whose W beats are held to fill
+the line buffer. AXI takes W data in AW order, so the write to X could not complete behind them,
+and the test uses the long sense instead.
+
+``+PAUSE_SENSE=n`` and ``+PAUSE_TSET=n`` restrict pause_latency to one setting, and
+``+PAUSE_READS_TARGET=n`` changes its 200 reads.
 
 Cover points
 ------------
