@@ -686,6 +686,7 @@ module tb_top;
   `include "tb_top_tests_cov.svh"
   `include "tb_top_tests_mut.svh"
   `include "tb_top_tests_power2.svh"
+  `include "tb_top_tests_pause2.svh"
 
   task automatic finish_test();
     for (int k = 0; k < lzf_txn_cover(0); k++) cover_hit("read.byte_from_open_write");

@@ -3289,6 +3289,7 @@ task automatic run_test(input string name);
       if (!found) run_cov_test(name, found);
       if (!found) run_mut_test(name, found);
       if (!found) run_power2_test(name, found);
+      if (!found) run_pause2_test(name, found);
       if (!found) report_error($sformatf("unknown test %s", name));
     end
   endcase
