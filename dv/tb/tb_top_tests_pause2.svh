@@ -1153,7 +1153,13 @@ task automatic lend_setting_changer(input int inst);
   while (!traffic_stop[inst]) begin
     wait_cycles(300 + $urandom % 3000);
     if (traffic_stop[inst]) break;
+
+    // The map keeper shares the register port
+    keeper_pause[inst] = 1'b1;
+    while (keeper_busy[inst]) @(posedge clk);
+    @(posedge clk);
     lend_set_pause_reads(inst, $urandom % 9);
+    keeper_pause[inst] = 1'b0;
   end
 endtask
 
@@ -1216,10 +1222,13 @@ task automatic test_rand_pause();
     begin
       fork
         traffic(0, ops);
-        for (int chunk = 0; chunk < 4; chunk++) begin
-          traffic(1, ops / 4);
-          axi[1].wait_idle();
-          wait_cycles(300 + $urandom % 300);
+        begin
+          wait_cycles(1500);
+          for (int chunk = 0; chunk < 4; chunk++) begin
+            traffic(1, ops / 4);
+            axi[1].wait_idle();
+            wait_cycles(300 + $urandom % 300);
+          end
         end
       join
       axi[0].wait_idle();
@@ -1232,6 +1241,12 @@ task automatic test_rand_pause();
   scrub_settle(1);
   wait_quiet(0);
   for (int i = 0; i < INSTANCES; i++) lend_rand_check(i);
+  begin
+    int seq;
+    read_reg(1, REG_MAP_SEQ, seq);
+    $display("rand_pause: instance 1: %0d map changes by the patrol", seq);
+    if (seq < 2) report_error("rand_pause: instance 1: no refresh during the traffic");
+  end
 endtask
 
 task automatic run_pause2_test(input string name, output bit found);
