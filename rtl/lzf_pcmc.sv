@@ -102,6 +102,8 @@ module lzf_pcmc
   la_t rd_lb_grant_la;
   logic lb_rd_grant_hit;
   lb_line_t lb_rd_grant_line;
+  logic lb_rd_acc_prog;
+  line_event_t lb_rd_prog_line;
   rd_event_t rd_tel_event;
   logic rd_idle;
 
@@ -143,6 +145,9 @@ module lzf_pcmc
   logic wl_map_change;
   job_grant_t arb_pv_job;
   logic pv_arb_done;
+  job_pause_t pv_arb_pause;
+  logic arb_tel_lend;
+  logic arb_paused;
   logic arb_idle;
 
   // Macro port
@@ -171,6 +176,7 @@ module lzf_pcmc
   region_event_t pv_ref_prog;
   pulse_cmd_t pv_cs_phase;
   logic cs_pv_phase_done;
+  cs_pause_t cs_pv_pause;
   logic pv_fill_fail;
   logic pv_write_fail;
   logic pv_idle;
@@ -281,7 +287,8 @@ module lzf_pcmc
       .tel_reg_hit_i      (tel_reg_hit),
       .tel_reg_read_only_i(tel_reg_read_only),
       .wl_map_seq_i       (wl_map_seq),
-      .busy_i             (block_busy)
+      .busy_i             (block_busy),
+      .arb_paused_i       (arb_paused)
   );
 
   // Telemetry
@@ -304,6 +311,7 @@ module lzf_pcmc
       .pv_resid_event_i        (pv_resid_event),
       .scrub_tel_uncorr_i      (scrub_tel_uncorr),
       .scrub_tel_migrate_done_i(scrub_tel_migrate_done),
+      .arb_tel_lend_i          (arb_tel_lend),
       .irq_o                   (irq)
   );
 
@@ -400,6 +408,8 @@ module lzf_pcmc
       .rd_lb_grant_la_o  (rd_lb_grant_la),
       .lb_rd_grant_hit_i (lb_rd_grant_hit),
       .lb_rd_grant_line_i(lb_rd_grant_line),
+      .lb_rd_acc_prog_i  (lb_rd_acc_prog),
+      .lb_rd_prog_line_i (lb_rd_prog_line),
       .dec_rd_res_i      (dec_res),
       .mp_rd_stall_i     (mp_rd_stall),
       .mp_rd_stall_slot_i(mp_rd_stall_slot),
@@ -456,6 +466,8 @@ module lzf_pcmc
       .rd_lb_grant_la_i  (rd_lb_grant_la),
       .lb_rd_grant_hit_o (lb_rd_grant_hit),
       .lb_rd_grant_line_o(lb_rd_grant_line),
+      .lb_rd_acc_prog_o  (lb_rd_acc_prog),
+      .lb_rd_prog_line_o (lb_rd_prog_line),
       .wr_lb_open_valid_i(wr_lb_open_valid),
       .wr_lb_open_la_i   (wr_lb_open_la),
       .lb_wr_open_ready_o(lb_wr_open_ready),
@@ -504,8 +516,12 @@ module lzf_pcmc
       .dec_arb_ready_i     (dec_arb_ready),
       .arb_mp_sense_o      (arb_mp_sense),
       .mp_arb_issue_ok_i   (mp_arb_issue_ok),
+      .mp_arb_job_load_ok_i(mp_pv_sense_ready),
       .arb_pv_job_o        (arb_pv_job),
       .pv_arb_done_i       (pv_arb_done),
+      .pv_arb_pause_i      (pv_arb_pause),
+      .arb_tel_lend_o      (arb_tel_lend),
+      .arb_paused_o        (arb_paused),
       .wl_arb_maint_i      (wl_arb_maint),
       .wl_arb_maint_first_i(wl_arb_maint_first),
       .wl_arb_rewrite_valid_i(wl_arb_rewrite_valid),
@@ -666,6 +682,8 @@ module lzf_pcmc
       .pv_ref_prog_o      (pv_ref_prog),
       .pv_cs_phase_o      (pv_cs_phase),
       .cs_pv_phase_done_i (cs_pv_phase_done),
+      .cs_pv_pause_i      (cs_pv_pause),
+      .pv_arb_pause_o     (pv_arb_pause),
       .pv_fill_fail_o     (pv_fill_fail),
       .pv_write_fail_o    (pv_write_fail),
       .pv_job_result_o    (pv_job_result),
@@ -684,6 +702,7 @@ module lzf_pcmc
       .cs_mp_pulse_o      (cs_mp_pulse),
       .mp_cs_pulse_ready_i(mp_cs_pulse_ready),
       .mp_cs_pulse_done_i (mp_cs_pulse_done),
+      .cs_pv_pause_o      (cs_pv_pause),
       .cur_req_units      (cur_req_units),
       .cur_req_min        (cur_req_min),
       .cur_grant_units    (cur_grant_units),
