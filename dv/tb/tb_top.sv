@@ -686,6 +686,7 @@ module tb_top;
   `include "tb_top_tests_cov.svh"
   `include "tb_top_tests_mut.svh"
   `include "tb_top_tests_power2.svh"
+  `include "tb_top_tests_pause.svh"
   `include "tb_top_tests_pause2.svh"
 
   task automatic finish_test();
