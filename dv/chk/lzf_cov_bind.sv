@@ -31,3 +31,22 @@ bind lzf_flip_eng lzf_flip_cov u_lzf_flip_cov (
     .flip_pv_valid_o(flip_pv_valid_o),
     .flip_pv_flags_o(flip_pv_flags_o)
 );
+
+bind lzf_pcmc lzf_pause_cov u_lzf_pause_cov (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mac_cmd_valid(mac_cmd_valid),
+    .mac_cmd_op   (mac_cmd_op),
+    .mac_cmd_row  (mac_cmd_row),
+    .mac_cmd_refs (mac_cmd_refs),
+    .mac_cmd_kind (mac_cmd_kind),
+    .mac_ready    (mac_ready),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .pv_arb_pause (pv_arb_pause),
+    .arb_tel_lend (arb_tel_lend)
+);
