@@ -1,22 +1,22 @@
 // Top-level write-pausing tests of maintenance jobs, budget, progress, sleep, reset and random
 // traffic, included in tb_top
 
-localparam int LEND_REG_PAUSE_COUNT = 'h428;
-localparam int LEND_STATUS_BUSY = 'h1;
-localparam int LEND_STATUS_PAUSED = 'h4;
-localparam int LEND_READ_RUN_LIMIT = 8;
-localparam int LEND_LIMIT = 60000;
-localparam ref_set_t LEND_VERIFY_LO = '{r2: 6'd38, r1: 6'd21, r0: 6'd16};
-localparam ref_set_t LEND_VERIFY_HI = '{r2: 6'd42, r1: 6'd23, r0: 6'd18};
+localparam int LENDING_REG_PAUSE_COUNT = 'h428;
+localparam int LENDING_STATUS_BUSY = 'h1;
+localparam int LENDING_STATUS_PAUSED = 'h4;
+localparam int LENDING_READ_RUN_LIMIT = 8;
+localparam int LENDING_LIMIT = 60000;
+localparam ref_set_t LENDING_VERIFY_LO = '{r2: 6'd38, r1: 6'd21, r0: 6'd16};
+localparam ref_set_t LENDING_VERIFY_HI = '{r2: 6'd42, r1: 6'd23, r0: 6'd18};
 
 // Phase of a job at a lent read: the kind of its last pulse (RESET, SET, partial SET), or the
 // pre-read before its first pulse
-localparam int LEND_PHASES = 4;
-localparam int LEND_PRE_READ = 3;
+localparam int LENDING_PHASES = 4;
+localparam int LENDING_PRE_READ = 3;
 
 // Cycles a job may spend on its own decisions per command (verify evaluation, phase walk,
 // packing). The specification bounds the lending, not this, so the allowance is generous.
-localparam int LEND_DECISION_CYCLES = 16;
+localparam int LENDING_DECISION_CYCLES = 16;
 
 // Macro commands taken, with the current port of that cycle
 
@@ -31,39 +31,39 @@ typedef struct {
   bit grant_held;
   bit after_reset;
   longint unsigned wait_count;
-} lend_cmd_t;
+} lending_cmd_t;
 
-lend_cmd_t lend_log[INSTANCES][$];
-longint unsigned lend_request_waits[INSTANCES];
-longint unsigned lend_request_falls[INSTANCES][$];
-bit lend_waiting_q[INSTANCES];
-bit lend_reset_seen[INSTANCES];
-units_t lend_request_q[INSTANCES];
+lending_cmd_t lending_log[INSTANCES][$];
+longint unsigned lending_request_waits[INSTANCES];
+longint unsigned lending_request_falls[INSTANCES][$];
+bit lending_waiting_q[INSTANCES];
+bit lending_reset_seen[INSTANCES];
+units_t lending_request_q[INSTANCES];
 
 always @(posedge clk) begin
   for (int i = 0; i < INSTANCES; i++) begin
     bit waiting;
     waiting = rst_n[i] === 1'b1 && cur_req_units[i] != 0 && cur_grant_units[i] == 0;
-    if (waiting) lend_request_waits[i]++;
-    if (rst_n[i] !== 1'b1) lend_reset_seen[i] = 1'b1;
-    if (lend_request_q[i] != 0 && cur_req_units[i] == 0) lend_request_falls[i].push_back(cycle);
+    if (waiting) lending_request_waits[i]++;
+    if (rst_n[i] !== 1'b1) lending_reset_seen[i] = 1'b1;
+    if (lending_request_q[i] != 0 && cur_req_units[i] == 0) lending_request_falls[i].push_back(cycle);
     if (rst_n[i] === 1'b1 && mac_cmd_valid[i] === 1'b1 && mac_ready[i] === 1'b1) begin
-      lend_cmd_t entry;
+      lending_cmd_t entry;
       entry.cycle = cycle;
       entry.pulse = mac_cmd_op[i] == MOP_PULSE;
-      entry.verify_lo = !entry.pulse && mac_cmd_refs[i] == LEND_VERIFY_LO;
-      entry.verify = entry.verify_lo || (!entry.pulse && mac_cmd_refs[i] == LEND_VERIFY_HI);
+      entry.verify_lo = !entry.pulse && mac_cmd_refs[i] == LENDING_VERIFY_LO;
+      entry.verify = entry.verify_lo || (!entry.pulse && mac_cmd_refs[i] == LENDING_VERIFY_HI);
       entry.row = int'(mac_cmd_row[i]);
       entry.kind = int'(mac_cmd_kind[i]);
-      entry.request_waits = waiting || lend_waiting_q[i];
+      entry.request_waits = waiting || lending_waiting_q[i];
       entry.grant_held = cur_grant_units[i] != 0;
-      entry.after_reset = lend_reset_seen[i];
-      entry.wait_count = lend_request_waits[i];
-      lend_reset_seen[i] = 1'b0;
-      lend_log[i].push_back(entry);
+      entry.after_reset = lending_reset_seen[i];
+      entry.wait_count = lending_request_waits[i];
+      lending_reset_seen[i] = 1'b0;
+      lending_log[i].push_back(entry);
     end
-    lend_waiting_q[i] = waiting;
-    lend_request_q[i] = cur_req_units[i];
+    lending_waiting_q[i] = waiting;
+    lending_request_q[i] = cur_req_units[i];
   end
 end
 
@@ -73,9 +73,9 @@ typedef struct {
   longint unsigned rise;
   longint unsigned handshake;
   int la;
-} lend_ar_t;
+} lending_ar_t;
 
-lend_ar_t lend_ars[INSTANCES][$];
+lending_ar_t lending_ars[INSTANCES][$];
 
 for (genvar i = 0; i < INSTANCES; i++) begin : g_lend_mon
   bit waiting;
@@ -87,7 +87,7 @@ for (genvar i = 0; i < INSTANCES; i++) begin : g_lend_mon
       if (!waiting) rise = cycle;
       waiting = 1'b1;
       if (g_inst[i].axi_bus.arready === 1'b1) begin
-        lend_ars[i].push_back('{rise: rise, handshake: cycle,
+        lending_ars[i].push_back('{rise: rise, handshake: cycle,
                                 la: int'(g_inst[i].axi_bus.araddr) / LINE_BYTES});
         waiting = 1'b0;
       end
@@ -96,7 +96,7 @@ for (genvar i = 0; i < INSTANCES; i++) begin : g_lend_mon
 end
 
 // Cycle of a clock edge given in model time
-function automatic longint unsigned lend_cycle_of(input longint time_ps);
+function automatic longint unsigned lending_cycle_of(input longint time_ps);
   return longint'((real'(time_ps) / 1000.0 - CLK_PERIOD / 2.0) / CLK_PERIOD + 0.5);
 endfunction
 
@@ -116,22 +116,22 @@ typedef struct {
   int most_between;
   longint unsigned first_cycle;
   longint unsigned last_cycle;
-  int lent_phase[LEND_PHASES];
-} lend_span_t;
+  int lent_phase[LENDING_PHASES];
+} lending_span_t;
 
-function automatic void lend_spans(input int inst, input int from, output lend_span_t spans[$]);
-  lend_span_t span;
+function automatic void lending_spans(input int inst, input int from, output lending_span_t spans[$]);
+  lending_span_t span;
   bit open = 1'b0;
   bit last_hi = 1'b0;
-  int phase = LEND_PRE_READ;
+  int phase = LENDING_PRE_READ;
   int pending = 0;
   int pending_waiting = 0;
   int pending_held = 0;
-  int phase_pending[LEND_PHASES];
+  int phase_pending[LENDING_PHASES];
   spans.delete();
   foreach (phase_pending[p]) phase_pending[p] = 0;
-  for (int k = from; k < lend_log[inst].size(); k++) begin
-    lend_cmd_t entry = lend_log[inst][k];
+  for (int k = from; k < lending_log[inst].size(); k++) begin
+    lending_cmd_t entry = lending_log[inst][k];
     if (entry.after_reset && open) begin
       spans.push_back(span);
       open = 1'b0;
@@ -171,7 +171,7 @@ function automatic void lend_spans(input int inst, input int from, output lend_s
       span.first_cycle = entry.cycle;
       span.last_cycle = entry.cycle;
       foreach (span.lent_phase[p]) span.lent_phase[p] = 0;
-      phase = LEND_PRE_READ;
+      phase = LENDING_PRE_READ;
       open = 1'b1;
     end
     pending = 0;
@@ -185,77 +185,77 @@ function automatic void lend_spans(input int inst, input int from, output lend_s
 endfunction
 
 // First span on a row that starts at or after a cycle; -1 if none
-function automatic int lend_find_span(input lend_span_t spans[$], input int row,
+function automatic int lending_find_span(input lending_span_t spans[$], input int row,
                                       input longint unsigned after = 0);
   foreach (spans[k]) if (spans[k].row == row && spans[k].first_cycle >= after) return k;
   return -1;
 endfunction
 
 // Read senses of a row between the first and last command of a span
-function automatic int lend_row_reads(input int inst, input lend_span_t span, input int row);
+function automatic int lending_row_reads(input int inst, input lending_span_t span, input int row);
   int count = 0;
   for (int k = span.first + 1; k < span.last; k++) begin
-    if (!lend_log[inst][k].pulse && !lend_log[inst][k].verify && lend_log[inst][k].row == row) count++;
+    if (!lending_log[inst][k].pulse && !lending_log[inst][k].verify && lending_log[inst][k].row == row) count++;
   end
   return count;
 endfunction
 
-function automatic int lend_total(input lend_span_t spans[$]);
+function automatic int lending_total(input lending_span_t spans[$]);
   int total = 0;
   foreach (spans[k]) total += spans[k].lent;
   return total;
 endfunction
 
-function automatic string lend_phase_text(input lend_span_t span);
-  return $sformatf("pre-read %0d, SET %0d, RESET %0d, partial SET %0d", span.lent_phase[LEND_PRE_READ],
+function automatic string lending_phase_text(input lending_span_t span);
+  return $sformatf("pre-read %0d, SET %0d, RESET %0d, partial SET %0d", span.lent_phase[LENDING_PRE_READ],
                    span.lent_phase[PK_SET], span.lent_phase[PK_RESET], span.lent_phase[PK_PSET]);
 endfunction
 
 // Settings and register checks
 
-int lend_pause_reads[INSTANCES] = '{4, 4};
-longint unsigned lend_setting_cycle[INSTANCES][$];
-int lend_setting_value[INSTANCES][$];
+int lending_pause_reads[INSTANCES] = '{4, 4};
+longint unsigned lending_setting_cycle[INSTANCES][$];
+int lending_setting_value[INSTANCES][$];
 
-task automatic lend_set_pause_reads(input int inst, input int reads);
-  write_reg(inst, REG_ARB, (reads << 8) | LEND_READ_RUN_LIMIT);
-  lend_pause_reads[inst] = reads;
-  lend_setting_cycle[inst].push_back(cycle);
-  lend_setting_value[inst].push_back(reads);
+task automatic lending_set_pause_reads(input int inst, input int reads);
+  write_reg(inst, REG_ARB, (reads << 8) | LENDING_READ_RUN_LIMIT);
+  lending_pause_reads[inst] = reads;
+  lending_setting_cycle[inst].push_back(cycle);
+  lending_setting_value[inst].push_back(reads);
 endtask
 
 // PAUSE_READS in force over a whole span; -1 when it was written during the span
-function automatic int lend_setting_over(input int inst, input lend_span_t span);
+function automatic int lending_setting_over(input int inst, input lending_span_t span);
   int value = 4;
-  foreach (lend_setting_cycle[inst][k]) begin
-    if (lend_setting_cycle[inst][k] + 2 >= span.first_cycle &&
-        lend_setting_cycle[inst][k] <= span.last_cycle) begin
+  foreach (lending_setting_cycle[inst][k]) begin
+    if (lending_setting_cycle[inst][k] + 2 >= span.first_cycle &&
+        lending_setting_cycle[inst][k] <= span.last_cycle) begin
       return -1;
     end
-    if (lend_setting_cycle[inst][k] < span.first_cycle) value = lend_setting_value[inst][k];
+    if (lending_setting_cycle[inst][k] < span.first_cycle) value = lending_setting_value[inst][k];
   end
   return value;
 endfunction
 
-// PAUSE_COUNT has grown by the reads lent inside the spans, and by at most PAUSE_READS more per
-// span for reads granted while a job decided after its last command
-task automatic lend_check_count(input int inst, input int count_before, input lend_span_t spans[$],
-                                input string what);
+// PAUSE_COUNT has grown by exactly the reads lent inside the spans: a job lends only between two
+// of its commands, never after its last verify
+task automatic lending_check_count(input int inst, input int count_before,
+                                   input lending_span_t spans[$], input string what);
   int value;
-  int lent = lend_total(spans);
-  read_reg(inst, LEND_REG_PAUSE_COUNT, value);
+  int lent = lending_total(spans);
+  read_reg(inst, LENDING_REG_PAUSE_COUNT, value);
   $display("%s: instance %0d: %0d reads lent in %0d job spans, PAUSE_COUNT advanced by %0d", what,
            inst, lent, spans.size(), value - count_before);
-  if (value - count_before < lent || value - count_before > lent + spans.size() * lend_pause_reads[inst]) begin
+  if (value - count_before != lent) begin
     report_error($sformatf("instance %0d: %s: PAUSE_COUNT advanced by %0d, with %0d reads lent at the port",
                            inst, what, value - count_before, lent));
   end
 endtask
 
-task automatic lend_expect_paused(input int inst, input string what);
+task automatic lending_expect_paused(input int inst, input string what);
   int value;
   read_reg(inst, REG_STATUS, value);
-  if ((value & (LEND_STATUS_BUSY | LEND_STATUS_PAUSED)) != (LEND_STATUS_BUSY | LEND_STATUS_PAUSED)) begin
+  if ((value & (LENDING_STATUS_BUSY | LENDING_STATUS_PAUSED)) != (LENDING_STATUS_BUSY | LENDING_STATUS_PAUSED)) begin
     report_error($sformatf("instance %0d: %s: STATUS reads 0x%0x during a lent read, expected BUSY and PAUSED",
                            inst, what, value));
   end else begin
@@ -266,39 +266,39 @@ endtask
 // Waits
 
 // A pulse on a row, logged after index from
-task automatic lend_wait_pulse(input int inst, input int row, input int from, output bit seen,
-                               input int limit = LEND_LIMIT);
+task automatic lending_wait_pulse(input int inst, input int row, input int from, output bit seen,
+                               input int limit = LENDING_LIMIT);
   longint unsigned since = cycle;
   int next = from;
   seen = 1'b0;
   while (cycle - since < limit) begin
-    for (int k = next; k < lend_log[inst].size(); k++) begin
-      if (lend_log[inst][k].pulse && lend_log[inst][k].row == row) begin
+    for (int k = next; k < lending_log[inst].size(); k++) begin
+      if (lending_log[inst][k].pulse && lending_log[inst][k].row == row) begin
         seen = 1'b1;
         return;
       end
     end
-    next = lend_log[inst].size();
+    next = lending_log[inst].size();
     @(posedge clk);
   end
 endtask
 
 // A read sense right after a pulse on a row, logged after index from: the job is then paused
 // in the middle of its program part. Returns within two cycles of the read's command.
-task automatic lend_wait_pause(input int inst, input int row, input int from, output bit seen,
-                               input int limit = LEND_LIMIT);
+task automatic lending_wait_pause(input int inst, input int row, input int from, output bit seen,
+                               input int limit = LENDING_LIMIT);
   longint unsigned since = cycle;
   int next = from + 1;
   seen = 1'b0;
   while (cycle - since < limit) begin
-    for (int k = next; k < lend_log[inst].size(); k++) begin
-      if (!lend_log[inst][k].pulse && !lend_log[inst][k].verify && lend_log[inst][k-1].pulse &&
-          lend_log[inst][k-1].row == row) begin
+    for (int k = next; k < lending_log[inst].size(); k++) begin
+      if (!lending_log[inst][k].pulse && !lending_log[inst][k].verify && lending_log[inst][k-1].pulse &&
+          lending_log[inst][k-1].row == row) begin
         seen = 1'b1;
         return;
       end
     end
-    next = lend_log[inst].size();
+    next = lending_log[inst].size();
     @(posedge clk);
   end
 endtask
@@ -306,45 +306,45 @@ endtask
 // Background reads of clean lines: at most open of them outstanding, with a random gap of up to
 // gap cycles before each
 
-int lend_lines_of[INSTANCES][$];
-bit lend_reader_stop[INSTANCES];
-int lend_reader_open[INSTANCES] = '{1, 1};
-int lend_reader_gap[INSTANCES] = '{8, 8};
-lzf_axi_txn lend_reader_txns[INSTANCES][$];
+int lending_lines_of[INSTANCES][$];
+bit lending_reader_stop[INSTANCES];
+int lending_reader_open[INSTANCES] = '{1, 1};
+int lending_reader_gap[INSTANCES] = '{8, 8};
+lzf_axi_txn lending_reader_txns[INSTANCES][$];
 
-task automatic lend_lines(input int inst, input int base, input int count);
-  lend_lines_of[inst].delete();
+task automatic lending_lines(input int inst, input int base, input int count);
+  lending_lines_of[inst].delete();
   for (int k = 0; k < count; k++) begin
-    lend_lines_of[inst].push_back(base + 3 * k + inst);
+    lending_lines_of[inst].push_back(base + 3 * k + inst);
     preload_line(inst, base + 3 * k + inst, random_line());
   end
 endtask
 
-task automatic lend_reader(input int inst);
+task automatic lending_reader(input int inst);
   int open;
   int id = 0;
   lzf_axi_txn txn;
-  lend_reader_stop[inst] = 1'b0;
-  while (!lend_reader_stop[inst]) begin
+  lending_reader_stop[inst] = 1'b0;
+  while (!lending_reader_stop[inst]) begin
     do begin
       open = 0;
-      foreach (lend_reader_txns[inst][k]) begin
-        if (!lend_reader_txns[inst][k].done && !lend_reader_txns[inst][k].aborted) open++;
+      foreach (lending_reader_txns[inst][k]) begin
+        if (!lending_reader_txns[inst][k].done && !lending_reader_txns[inst][k].aborted) open++;
       end
-      if (open >= lend_reader_open[inst]) @(posedge clk);
-    end while (open >= lend_reader_open[inst] && !lend_reader_stop[inst]);
-    if (lend_reader_stop[inst]) break;
-    txn = read_line(inst, 8 + id % 8, lend_lines_of[inst][$urandom%lend_lines_of[inst].size()]);
-    lend_reader_txns[inst].push_back(txn);
+      if (open >= lending_reader_open[inst]) @(posedge clk);
+    end while (open >= lending_reader_open[inst] && !lending_reader_stop[inst]);
+    if (lending_reader_stop[inst]) break;
+    txn = read_line(inst, 8 + id % 8, lending_lines_of[inst][$urandom%lending_lines_of[inst].size()]);
+    lending_reader_txns[inst].push_back(txn);
     id++;
-    if (lend_reader_gap[inst] > 0) wait_cycles($urandom % (lend_reader_gap[inst] + 1));
+    if (lending_reader_gap[inst] > 0) wait_cycles($urandom % (lending_reader_gap[inst] + 1));
   end
 endtask
 
-task automatic lend_reader_start(input int inst);
-  lend_reader_stop[inst] = 1'b0;
+task automatic lending_reader_start(input int inst);
+  lending_reader_stop[inst] = 1'b0;
   fork
-    lend_reader(inst);
+    lending_reader(inst);
   join_none
 endtask
 
@@ -354,7 +354,7 @@ endtask
 // restored line is held until the restore completes, and so is the AR behind it, while reads of
 // other lines offered before it are lent by the restore.
 
-task automatic lend_maint_move(input int inst);
+task automatic lending_maint_move(input int inst);
   int gap = 300;
   int la_trigger = 'h50;
   int la_move;
@@ -365,7 +365,7 @@ task automatic lend_maint_move(input int inst);
   int index;
   bit seen;
   bit moved;
-  lend_span_t spans[$];
+  lending_span_t spans[$];
   lzf_axi_txn trigger;
   lzf_axi_txn own;
 
@@ -375,24 +375,24 @@ task automatic lend_maint_move(input int inst);
   dest_row = lzf_txn_slot_row(inst, gap);
   preload_line(inst, la_move, random_line());
   preload_line(inst, la_trigger, random_line());
-  lend_lines(inst, 'h1000, 12);
+  lending_lines(inst, 'h1000, 12);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
-  read_reg(inst, LEND_REG_PAUSE_COUNT, count_before);
-  from = lend_log[inst].size();
+  lending_set_pause_reads(inst, 4);
+  read_reg(inst, LENDING_REG_PAUSE_COUNT, count_before);
+  from = lending_log[inst].size();
 
   // The trigger's program makes the move due; the read of the moving line goes in at the move's
   // first pulse on the gap row, with reads of other lines behind it
   trigger = write_line(inst, 0, la_trigger, random_line());
-  lend_wait_pulse(inst, dest_row, from, seen);
+  lending_wait_pulse(inst, dest_row, from, seen);
   if (!seen) begin
     report_error("pause_maint: no move pulse on the gap row");
     return;
   end
   own = read_line(inst, 1, la_move);
-  lend_reader_start(inst);
+  lending_reader_start(inst);
   wait_map_seq(inst, 1, "pause_maint move", moved);
-  lend_reader_stop[inst] = 1'b1;
+  lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
   wait_quiet(inst);
   if (!moved) return;
@@ -401,30 +401,30 @@ task automatic lend_maint_move(input int inst);
   expect_start_gap(inst, "pause_maint move");
   expect_read(own, model_line(inst, la_move), "pause_maint: read of the moving line");
 
-  lend_spans(inst, from, spans);
-  index = lend_find_span(spans, dest_row);
+  lending_spans(inst, from, spans);
+  index = lending_find_span(spans, dest_row);
   if (index < 0) begin
     report_error("pause_maint: no program part on the gap row");
     return;
   end
   $display("pause_maint: move into row %0d: %0d commands, %0d reads lent (%s)", dest_row,
-           spans[index].commands, spans[index].lent, lend_phase_text(spans[index]));
+           spans[index].commands, spans[index].lent, lending_phase_text(spans[index]));
   if (spans[index].lent == 0) report_error("pause_maint: the move lent no read");
   else cover_hit("pause.move_lent");
-  if (lend_row_reads(inst, spans[index], source_row) == 0) begin
+  if (lending_row_reads(inst, spans[index], source_row) == 0) begin
     report_error($sformatf("pause_maint: no read sense of the source row %0d inside the move",
                            source_row));
   end else begin
     cover_hit("pause.read_of_moving_line");
   end
-  if (own.done && lend_cycle_of(own.start_ps) > spans[index].last_cycle) begin
+  if (own.done && lending_cycle_of(own.start_ps) > spans[index].last_cycle) begin
     report_error("pause_maint: the read of the moving line waited for the end of the move");
   end
-  lend_check_count(inst, count_before, spans, "pause_maint move");
+  lending_check_count(inst, count_before, spans, "pause_maint move");
   scan_map(inst, "pause_maint after the move");
 endtask
 
-task automatic lend_maint_rewrite(input int inst);
+task automatic lending_maint_rewrite(input int inst);
   int slot = 3;
   int gap_row;
   int from;
@@ -433,7 +433,7 @@ task automatic lend_maint_rewrite(input int inst);
   int restore;
   bit seen;
   bit reached;
-  lend_span_t spans[$];
+  lending_span_t spans[$];
   lzf_axi_txn during_save;
   lzf_axi_txn held;
   lzf_axi_txn behind;
@@ -441,84 +441,84 @@ task automatic lend_maint_rewrite(input int inst);
   scrub_config(inst, 4, 2);
   for (int s = 1; s < 10; s++) preload_line(inst, s, random_line());
   damaged_line(inst, slot, 1, 1);
-  lend_lines(inst, 'h2000, 12);
+  lending_lines(inst, 'h2000, 12);
   lzf_txn_map_hw_changed(inst);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
-  read_reg(inst, LEND_REG_PAUSE_COUNT, count_before);
+  lending_set_pause_reads(inst, 4);
+  read_reg(inst, LENDING_REG_PAUSE_COUNT, count_before);
   gap_row = lzf_txn_slot_row(inst, model_reg(inst, REG_GAP));
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   maint_ctrl(inst, 1'b1, 1'b0);
 
   // Save of the slot: the read of its line goes in at the first pulse on the gap row
-  lend_wait_pulse(inst, gap_row, from, seen);
+  lending_wait_pulse(inst, gap_row, from, seen);
   if (!seen) begin
     report_error("pause_maint: no save job");
     return;
   end
   during_save = read_line(inst, 1, slot);
-  lend_reader_start(inst);
+  lending_reader_start(inst);
 
   // Restore: once it has lent a read after a pulse, a read of the line and one behind it
-  lend_wait_pause(inst, slot, from, seen);
+  lending_wait_pause(inst, slot, from, seen);
   if (!seen) begin
-    lend_reader_stop[inst] = 1'b1;
+    lending_reader_stop[inst] = 1'b1;
     report_error("pause_maint: the restore lent no read after a pulse");
     return;
   end
   held = read_line(inst, 2, slot);
-  behind = read_line(inst, 3, lend_lines_of[inst][0]);
-  lend_expect_paused(inst, "pause_maint restore");
+  behind = read_line(inst, 3, lending_lines_of[inst][0]);
+  lending_expect_paused(inst, "pause_maint restore");
   wait_map_seq(inst, 2, "pause_maint restore", reached);
-  lend_reader_stop[inst] = 1'b1;
+  lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
   scrub_settle(inst);
   if (!reached) return;
   expect_read(during_save, model_line(inst, slot), "pause_maint: read of the saved line");
   expect_read(held, model_line(inst, slot), "pause_maint: read of the restored line");
 
-  lend_spans(inst, from, spans);
-  save = lend_find_span(spans, gap_row);
-  restore = save < 0 ? -1 : lend_find_span(spans, slot, spans[save].last_cycle);
+  lending_spans(inst, from, spans);
+  save = lending_find_span(spans, gap_row);
+  restore = save < 0 ? -1 : lending_find_span(spans, slot, spans[save].last_cycle);
   if (save < 0 || restore < 0) begin
     report_error("pause_maint: no program part of the save or of the restore");
     return;
   end
   $display("pause_maint: save into row %0d: %0d commands, %0d reads lent (%s)", gap_row,
-           spans[save].commands, spans[save].lent, lend_phase_text(spans[save]));
+           spans[save].commands, spans[save].lent, lending_phase_text(spans[save]));
   $display("pause_maint: restore of slot %0d: %0d commands, %0d reads lent (%s)", slot,
-           spans[restore].commands, spans[restore].lent, lend_phase_text(spans[restore]));
+           spans[restore].commands, spans[restore].lent, lending_phase_text(spans[restore]));
   if (spans[save].lent == 0) report_error("pause_maint: the save lent no read");
   else cover_hit("pause.save_lent");
   if (spans[restore].lent == 0) report_error("pause_maint: the restore lent no read");
   else cover_hit("pause.restore_lent");
-  if (lend_row_reads(inst, spans[save], slot) == 0) begin
+  if (lending_row_reads(inst, spans[save], slot) == 0) begin
     report_error("pause_maint: the read of the saved line was not sensed from its slot during the save");
   end else begin
     cover_hit("pause.read_of_saved_line");
   end
-  if (during_save.done && lend_cycle_of(during_save.start_ps) > spans[save].last_cycle) begin
+  if (during_save.done && lending_cycle_of(during_save.start_ps) > spans[save].last_cycle) begin
     report_error("pause_maint: the read of the saved line waited for the end of the save");
   end
-  if (lend_row_reads(inst, spans[restore], slot) != 0) begin
+  if (lending_row_reads(inst, spans[restore], slot) != 0) begin
     report_error("pause_maint: a read sensed the slot under restore");
   end
-  if (!held.done || lend_cycle_of(held.start_ps) <= spans[restore].last_cycle) begin
+  if (!held.done || lending_cycle_of(held.start_ps) <= spans[restore].last_cycle) begin
     report_error($sformatf("pause_maint: the read of the restored line was accepted at cycle %0d, the restore's last command was at %0d",
-                           lend_cycle_of(held.start_ps), spans[restore].last_cycle));
+                           lending_cycle_of(held.start_ps), spans[restore].last_cycle));
   end else begin
     cover_hit("pause.read_of_restored_line_held");
   end
-  if (!behind.done || lend_cycle_of(behind.start_ps) <= spans[restore].last_cycle) begin
+  if (!behind.done || lending_cycle_of(behind.start_ps) <= spans[restore].last_cycle) begin
     report_error("pause_maint: the AR behind the read of the restored line was accepted before the restore completed");
   end
-  lend_check_count(inst, count_before, spans, "pause_maint rewrite");
+  lending_check_count(inst, count_before, spans, "pause_maint rewrite");
 endtask
 
 task automatic test_pause_maint();
   fork
-    lend_maint_move(0);
-    lend_maint_rewrite(1);
+    lending_maint_move(0);
+    lending_maint_rewrite(1);
   join
 endtask
 
@@ -530,10 +530,10 @@ endtask
 // stays up between the pulse groups of one round across those reads, and every program
 // completes.
 
-int lend_waiting_total;
-int lend_held_total;
+int lending_waiting_total;
+int lending_held_total;
 
-task automatic lend_budget_instance(input int inst, input int programs, output int in_span,
+task automatic lending_budget_instance(input int inst, input int programs, output int in_span,
                                     output longint worst);
   int lines[$];
   int waiting = 0;
@@ -543,21 +543,21 @@ task automatic lend_budget_instance(input int inst, input int programs, output i
   int bound;
   int width;
   longint wait_cycles_ar;
-  lend_span_t spans[$];
+  lending_span_t spans[$];
   lzf_axi_txn writes[$];
 
   for (int k = 0; k < 6; k++) begin
     lines.push_back('h300 + 7 * k + inst);
     preload_line(inst, lines[k], random_line());
   end
-  lend_lines(inst, 'h3000, 10);
+  lending_lines(inst, 'h3000, 10);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
-  lend_reader_open[inst] = 1;
-  lend_reader_gap[inst] = 40;
-  from = lend_log[inst].size();
-  ar_from = lend_ars[inst].size();
-  lend_reader_start(inst);
+  lending_set_pause_reads(inst, 4);
+  lending_reader_open[inst] = 1;
+  lending_reader_gap[inst] = 40;
+  from = lending_log[inst].size();
+  ar_from = lending_ars[inst].size();
+  lending_reader_start(inst);
   for (int k = 0; k < programs; k++) begin
     int open;
     do begin
@@ -568,42 +568,42 @@ task automatic lend_budget_instance(input int inst, input int programs, output i
     writes.push_back(write_line(inst, k % 4, lines[k%lines.size()], random_line()));
   end
   foreach (writes[k]) begin
-    axi[inst].wait_txn(writes[k], 4 * LEND_LIMIT);
+    axi[inst].wait_txn(writes[k], 4 * LENDING_LIMIT);
     if (!writes[k].done || writes[k].bresp != RESP_OKAY) begin
       report_error($sformatf("pause_tight_budget: instance %0d: program %0d not completed OKAY", inst, k));
     end
   end
-  lend_reader_stop[inst] = 1'b1;
+  lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
 
   // Acceptance of reads that arrived in a program part
   width = 24;
   bound = t_sense + width + 2 > 3 * t_sense + 16 ? t_sense + width + 2 : 3 * t_sense + 16;
-  lend_spans(inst, from, spans);
+  lending_spans(inst, from, spans);
   in_span = 0;
   worst = 0;
-  for (int k = ar_from; k < lend_ars[inst].size(); k++) begin
+  for (int k = ar_from; k < lending_ars[inst].size(); k++) begin
     foreach (spans[s]) begin
-      if (lend_ars[inst][k].rise < spans[s].first_cycle ||
-          lend_ars[inst][k].rise > spans[s].last_cycle + t_sense) begin
+      if (lending_ars[inst][k].rise < spans[s].first_cycle ||
+          lending_ars[inst][k].rise > spans[s].last_cycle + t_sense) begin
         continue;
       end
       in_span++;
-      wait_cycles_ar = longint'(lend_ars[inst][k].handshake - lend_ars[inst][k].rise);
+      wait_cycles_ar = longint'(lending_ars[inst][k].handshake - lending_ars[inst][k].rise);
       if (wait_cycles_ar > worst) worst = wait_cycles_ar;
       if (wait_cycles_ar > bound) begin
         report_error($sformatf("pause_tight_budget: instance %0d: AR of line 0x%04x waited %0d cycles from cycle %0d, bound %0d",
-                               inst, lend_ars[inst][k].la, wait_cycles_ar, lend_ars[inst][k].rise,
+                               inst, lending_ars[inst][k].la, wait_cycles_ar, lending_ars[inst][k].rise,
                                bound));
       end
       break;
     end
   end
-  foreach (lend_reader_txns[inst][k]) begin
-    lzf_axi_txn txn = lend_reader_txns[inst][k];
+  foreach (lending_reader_txns[inst][k]) begin
+    lzf_axi_txn txn = lending_reader_txns[inst][k];
     longint latency;
     if (!txn.done) continue;
-    latency = longint'(lend_cycle_of(txn.first_beat_ps)) - longint'(lend_cycle_of(txn.start_ps));
+    latency = longint'(lending_cycle_of(txn.first_beat_ps)) - longint'(lending_cycle_of(txn.start_ps));
     if (latency > t_sense + 5) begin
       report_error($sformatf("pause_tight_budget: instance %0d: first beat %0d cycles after the AR handshake",
                              inst, latency));
@@ -615,18 +615,18 @@ task automatic lend_budget_instance(input int inst, input int programs, output i
     int previous = -1;
     int reads_between = 0;
     for (int k = spans[s].first; k <= spans[s].last; k++) begin
-      lend_cmd_t entry = lend_log[inst][k];
+      lending_cmd_t entry = lending_log[inst][k];
       if (entry.verify) previous = -1;
       if (!entry.pulse) begin
         if (!entry.verify && previous >= 0) reads_between++;
         continue;
       end
-      if (previous >= 0 && lend_log[inst][previous].kind == entry.kind) begin
-        foreach (lend_request_falls[inst][f]) begin
-          if (lend_request_falls[inst][f] > lend_log[inst][previous].cycle &&
-              lend_request_falls[inst][f] < entry.cycle) begin
+      if (previous >= 0 && lending_log[inst][previous].kind == entry.kind) begin
+        foreach (lending_request_falls[inst][f]) begin
+          if (lending_request_falls[inst][f] > lending_log[inst][previous].cycle &&
+              lending_request_falls[inst][f] < entry.cycle) begin
             report_error($sformatf("pause_tight_budget: instance %0d: request fell at cycle %0d between two pulses of kind %0d",
-                                   inst, lend_request_falls[inst][f], entry.kind));
+                                   inst, lending_request_falls[inst][f], entry.kind));
             break;
           end
         end
@@ -640,10 +640,10 @@ task automatic lend_budget_instance(input int inst, input int programs, output i
     waiting += spans[s].lent_waiting;
     held += spans[s].lent_held;
   end
-  lend_waiting_total += waiting;
-  lend_held_total += held;
+  lending_waiting_total += waiting;
+  lending_held_total += held;
   $display("pause_tight_budget: instance %0d: %0d programs, %0d reads lent (%0d in a grant wait, %0d with the grant held), %0d reads arrived in a program part, longest AR wait %0d cycles (bound %0d)",
-           inst, programs, lend_total(spans), waiting, held, in_span, worst, bound);
+           inst, programs, lending_total(spans), waiting, held, in_span, worst, bound);
 endtask
 
 task automatic test_pause_tight_budget();
@@ -653,8 +653,8 @@ task automatic test_pause_tight_budget();
   void'($value$plusargs("OPS=%d", programs));
   set_budget(6);
   fork
-    lend_budget_instance(0, programs, in_span[0], worst[0]);
-    lend_budget_instance(1, programs, in_span[1], worst[1]);
+    lending_budget_instance(0, programs, in_span[0], worst[0]);
+    lending_budget_instance(1, programs, in_span[1], worst[1]);
   join
   $display("pause_tight_budget: peak %0d units in flight against a budget of %0d, longest AR waits %0d and %0d",
            current_peak, budget_units, worst[0], worst[1]);
@@ -662,9 +662,9 @@ task automatic test_pause_tight_budget();
     report_error($sformatf("pause_tight_budget: only %0d reads arrived in a program part",
                            in_span[0] + in_span[1]));
   end
-  if (lend_waiting_total == 0) report_error("pause_tight_budget: no read was lent during a grant wait");
+  if (lending_waiting_total == 0) report_error("pause_tight_budget: no read was lent during a grant wait");
   else cover_hit("pause.lent_in_grant_wait");
-  if (lend_held_total == 0) report_error("pause_tight_budget: no read was lent with the grant held");
+  if (lending_held_total == 0) report_error("pause_tight_budget: no read was lent with the grant held");
   else cover_hit("pause.lent_with_grant_held");
   if (u_budget.errors() != 0) report_error("pause_tight_budget: the budget model found violations");
 endtask
@@ -674,11 +674,11 @@ endtask
 // its full rounds, flips and writes again. Between two commands of a job at most PAUSE_READS
 // reads are lent (4 on instance 0, 8 on instance 1), reads lent in a grant wait aside, and every
 // program completes within its own command time, the lent reads, its grant waits and
-// LEND_DECISION_CYCLES per command.
+// LENDING_DECISION_CYCLES per command.
 
-int lend_progress_lent;
+int lending_progress_lent;
 
-task automatic lend_progress_instance(input int inst, input int programs, input int pause_reads);
+task automatic lending_progress_instance(input int inst, input int programs, input int pause_reads);
   int lines[$];
   int la;
   int row;
@@ -697,7 +697,7 @@ task automatic lend_progress_instance(input int inst, input int programs, input 
   longint worst_extra = 0;
   int worst_between = 0;
   line_t data;
-  lend_span_t spans[$];
+  lending_span_t spans[$];
   lzf_axi_txn txn;
 
   g_inst[0].u_macro.set_overshoot(0.0);
@@ -713,15 +713,15 @@ task automatic lend_progress_instance(input int inst, input int programs, input 
     flip_shadow[inst][la] = data;
     flip_preload(inst, la, data);
   end
-  lend_lines(inst, 'h4000, 16);
+  lending_lines(inst, 'h4000, 16);
   bring_up(inst);
-  lend_set_pause_reads(inst, pause_reads);
+  lending_set_pause_reads(inst, pause_reads);
   widths[PK_RESET] = 4;
   widths[PK_SET] = 24;
   widths[PK_PSET] = 8;
-  lend_reader_open[inst] = 8;
-  lend_reader_gap[inst] = 0;
-  lend_reader_start(inst);
+  lending_reader_open[inst] = 8;
+  lending_reader_gap[inst] = 0;
+  lending_reader_start(inst);
   wait_cycles(50);
 
   for (int k = 0; k < programs; k++) begin
@@ -733,12 +733,12 @@ task automatic lend_progress_instance(input int inst, input int programs, input 
       flip_expect(inst, row, data, fmt, flags, odd_bits, even_bits, ties);
       if (within_code(fmt, odd_bits, even_bits)) break;
     end
-    from = lend_log[inst].size();
+    from = lending_log[inst].size();
     txn = write_line(inst, k % 4, la, data);
-    axi[inst].wait_txn(txn, LEND_LIMIT);
+    axi[inst].wait_txn(txn, LENDING_LIMIT);
     if (!txn.done) begin
       report_error($sformatf("pause_progress: instance %0d: program %0d of line 0x%04x did not complete in %0d cycles",
-                             inst, k, la, LEND_LIMIT));
+                             inst, k, la, LENDING_LIMIT));
       break;
     end
     if (txn.bresp != RESP_OKAY) begin
@@ -748,30 +748,30 @@ task automatic lend_progress_instance(input int inst, input int programs, input 
     flip_shadow[inst][la] = data;
 
     // The job's time against its own commands, the lent reads and the grant waits
-    lend_spans(inst, from, spans);
-    index = lend_find_span(spans, row);
+    lending_spans(inst, from, spans);
+    index = lending_find_span(spans, row);
     if (index < 0) begin
       report_error($sformatf("pause_progress: instance %0d: no program part on row %0d", inst, row));
       continue;
     end
     own = 0;
     for (int c = spans[index].first; c <= spans[index].last; c++) begin
-      lend_cmd_t entry = lend_log[inst][c];
+      lending_cmd_t entry = lending_log[inst][c];
       if (entry.pulse) own += widths[entry.kind] + 2;
       else if (entry.verify) own += t_sense + 1;
     end
     span_cycles = longint'(spans[index].last_cycle - spans[index].first_cycle) + t_sense + 1;
-    waits = longint'(lend_log[inst][spans[index].last].wait_count -
-                     lend_log[inst][spans[index].first].wait_count);
+    waits = longint'(lending_log[inst][spans[index].last].wait_count -
+                     lending_log[inst][spans[index].first].wait_count);
     extra = span_cycles - own - spans[index].lent * (t_sense + 1) - waits;
     if (extra > worst_extra) worst_extra = extra;
     if (spans[index].most_between > worst_between) worst_between = spans[index].most_between;
-    lend_progress_lent += spans[index].lent;
+    lending_progress_lent += spans[index].lent;
     if (spans[index].most_between > pause_reads) begin
       report_error($sformatf("pause_progress: instance %0d: %0d reads lent between two commands of the program of line 0x%04x, PAUSE_READS %0d",
                              inst, spans[index].most_between, la, pause_reads));
     end
-    if (extra > LEND_DECISION_CYCLES * spans[index].commands) begin
+    if (extra > LENDING_DECISION_CYCLES * spans[index].commands) begin
       report_error($sformatf("pause_progress: instance %0d: program of line 0x%04x took %0d cycles, %0d more than its %0d commands, %0d lent reads and %0d grant-wait cycles",
                              inst, la, span_cycles, extra, spans[index].commands,
                              spans[index].lent, waits));
@@ -782,7 +782,7 @@ task automatic lend_progress_instance(input int inst, input int programs, input 
                spans[index].most_between);
     end
   end
-  lend_reader_stop[inst] = 1'b1;
+  lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
   $display("pause_progress: instance %0d: PAUSE_READS %0d, most reads between two commands %0d, largest own decision time of a program %0d cycles",
            inst, pause_reads, worst_between, worst_extra);
@@ -795,11 +795,11 @@ task automatic test_pause_progress();
   void'($value$plusargs("OPS=%d", programs));
   fork
     begin
-      lend_progress_instance(0, programs, 4);
+      lending_progress_instance(0, programs, 4);
       done[0] = 1'b1;
     end
     begin
-      lend_progress_instance(1, programs, 8);
+      lending_progress_instance(1, programs, 8);
       done[1] = 1'b1;
     end
     begin
@@ -807,14 +807,14 @@ task automatic test_pause_progress();
       since = cycle;
       while (!(done[0] && done[1])) begin
         @(posedge clk);
-        if (cycle - since == 40 * LEND_LIMIT) begin
+        if (cycle - since == 40 * LENDING_LIMIT) begin
           report_error("pause_progress: programs still open after the watchdog limit");
           finish_test();
         end
       end
     end
   join
-  if (lend_progress_lent == 0) report_error("pause_progress: no read was lent");
+  if (lending_progress_lent == 0) report_error("pause_progress: no read was lent");
   else cover_hit("pause.progress_under_stream");
 endtask
 
@@ -823,14 +823,14 @@ endtask
 // the job (and for the restore that a save makes ready), its B and SLEEP_IDLE quiet cycles, the
 // macro then gets no command, and the block wakes to read the lines back.
 
-task automatic lend_sleep_check(input int inst, input int row, input int from, input string what);
+task automatic lending_sleep_check(input int inst, input int row, input int from, input string what);
   bit seen;
   int index;
-  lend_span_t spans[$];
+  lending_span_t spans[$];
   pwr_wait_down(inst, 20000, what, seen);
   if (!seen) return;
-  lend_spans(inst, from, spans);
-  index = lend_find_span(spans, row);
+  lending_spans(inst, from, spans);
+  index = lending_find_span(spans, row);
   if (index < 0) begin
     report_error($sformatf("instance %0d: %s: no program part on row %0d", inst, what, row));
     return;
@@ -852,27 +852,27 @@ task automatic lend_sleep_check(input int inst, input int row, input int from, i
 endtask
 
 // Sleep requested in the pause that follows a pulse on the row
-task automatic lend_sleep_in_pause(input int inst, input int row, input int from,
+task automatic lending_sleep_in_pause(input int inst, input int row, input int from,
                                    input string what, output bit seen);
-  lend_wait_pulse(inst, row, from, seen);
+  lending_wait_pulse(inst, row, from, seen);
   if (!seen) begin
     report_error($sformatf("instance %0d: %s: no pulse on row %0d", inst, what, row));
     return;
   end
-  lend_reader_start(inst);
-  lend_wait_pause(inst, row, from, seen);
+  lending_reader_start(inst);
+  lending_wait_pause(inst, row, from, seen);
   if (!seen) begin
-    lend_reader_stop[inst] = 1'b1;
+    lending_reader_stop[inst] = 1'b1;
     report_error($sformatf("instance %0d: %s: no read lent after a pulse", inst, what));
     return;
   end
-  lend_expect_paused(inst, what);
+  lending_expect_paused(inst, what);
   pwr_set_ctrl(inst, 1'b1, 1'b1);
-  lend_reader_stop[inst] = 1'b1;
+  lending_reader_stop[inst] = 1'b1;
   cover_hit("pause.sleep_request_in_pause");
 endtask
 
-task automatic lend_sleep_move_host(input int inst);
+task automatic lending_sleep_move_host(input int inst);
   int gap = 500;
   int la_trigger = 'h58;
   int la_move;
@@ -891,18 +891,18 @@ task automatic lend_sleep_move_host(input int inst);
   preload_line(inst, la_move, random_line());
   preload_line(inst, la_trigger, random_line());
   preload_line(inst, la_host, random_line());
-  lend_lines(inst, 'h1000, 12);
+  lending_lines(inst, 'h1000, 12);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
+  lending_set_pause_reads(inst, 4);
   pwr_set_sleep_idle(inst, 32);
 
   // Gap move
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   trigger = write_line(inst, 0, la_trigger, random_line());
-  lend_sleep_in_pause(inst, dest_row, from, "pause_sleep move", seen);
+  lending_sleep_in_pause(inst, dest_row, from, "pause_sleep move", seen);
   if (!seen) return;
   wait_map_seq(inst, 1, "pause_sleep move", moved);
-  lend_sleep_check(inst, dest_row, from, "pause_sleep move");
+  lending_sleep_check(inst, dest_row, from, "pause_sleep move");
   pwr_set_ctrl(inst, 1'b0, 1'b0);
   wait_quiet(inst);
   if (!moved) return;
@@ -912,19 +912,19 @@ task automatic lend_sleep_move_host(input int inst);
 
   // Host program, with moves off from here on
   write_reg(inst, REG_WEAR, 0);
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   write = write_line(inst, 2, la_host, data);
-  lend_sleep_in_pause(inst, line_row(inst, la_host), from, "pause_sleep host program", seen);
+  lending_sleep_in_pause(inst, line_row(inst, la_host), from, "pause_sleep host program", seen);
   if (!seen) return;
-  axi[inst].wait_txn(write, LEND_LIMIT);
+  axi[inst].wait_txn(write, LENDING_LIMIT);
   if (!write.done || write.bresp != RESP_OKAY) report_error("pause_sleep: host program not OKAY");
-  lend_sleep_check(inst, line_row(inst, la_host), from, "pause_sleep host program");
+  lending_sleep_check(inst, line_row(inst, la_host), from, "pause_sleep host program");
   pwr_set_ctrl(inst, 1'b0, 1'b0);
   wait_quiet(inst);
   read_expect(inst, 3, la_host, data, "pause_sleep: programmed line");
 endtask
 
-task automatic lend_sleep_rewrite(input int inst);
+task automatic lending_sleep_rewrite(input int inst);
   int gap_row;
   int from;
   bit seen;
@@ -934,44 +934,44 @@ task automatic lend_sleep_rewrite(input int inst);
   for (int s = 1; s < 10; s++) preload_line(inst, s, random_line());
   damaged_line(inst, 3, 1, 1);
   damaged_line(inst, 6, 1, 1);
-  lend_lines(inst, 'h2000, 12);
+  lending_lines(inst, 'h2000, 12);
   lzf_txn_map_hw_changed(inst);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
+  lending_set_pause_reads(inst, 4);
   pwr_set_sleep_idle(inst, 32);
   gap_row = lzf_txn_slot_row(inst, model_reg(inst, REG_GAP));
 
   // Save of slot 3: the restore runs before the block sleeps
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   maint_ctrl(inst, 1'b1, 1'b0);
-  lend_sleep_in_pause(inst, gap_row, from, "pause_sleep save", seen);
+  lending_sleep_in_pause(inst, gap_row, from, "pause_sleep save", seen);
   if (!seen) return;
   wait_map_seq(inst, 2, "pause_sleep save and restore", reached);
-  lend_sleep_check(inst, gap_row, from, "pause_sleep save");
-  lend_sleep_check(inst, 3, from, "pause_sleep restore after the save");
+  lending_sleep_check(inst, gap_row, from, "pause_sleep save");
+  lending_sleep_check(inst, 3, from, "pause_sleep restore after the save");
   expect_reg(inst, REG_REWRITE, 32'h8000_0000, 0, "pause_sleep: REWRITE.VALID asleep after the save");
 
   // Restore of slot 6, paused for reads that began in its save
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   pwr_set_ctrl(inst, 1'b0, 1'b0, 1'b0);
-  lend_wait_pulse(inst, gap_row, from, seen);
+  lending_wait_pulse(inst, gap_row, from, seen);
   if (!seen) begin
     report_error("pause_sleep: no save job of slot 6");
     return;
   end
-  lend_reader_start(inst);
-  lend_wait_pause(inst, 6, from, seen);
+  lending_reader_start(inst);
+  lending_wait_pause(inst, 6, from, seen);
   if (!seen) begin
-    lend_reader_stop[inst] = 1'b1;
+    lending_reader_stop[inst] = 1'b1;
     report_error("pause_sleep: the restore of slot 6 lent no read after a pulse");
     return;
   end
-  lend_expect_paused(inst, "pause_sleep restore");
+  lending_expect_paused(inst, "pause_sleep restore");
   pwr_set_ctrl(inst, 1'b1, 1'b1);
-  lend_reader_stop[inst] = 1'b1;
+  lending_reader_stop[inst] = 1'b1;
   cover_hit("pause.sleep_request_in_pause");
   wait_map_seq(inst, 4, "pause_sleep restore", reached);
-  lend_sleep_check(inst, 6, from, "pause_sleep restore");
+  lending_sleep_check(inst, 6, from, "pause_sleep restore");
   expect_reg(inst, REG_REWRITE, 32'h8000_0000, 0, "pause_sleep: REWRITE.VALID asleep after the restore");
   pwr_set_ctrl(inst, 1'b0, 1'b0);
   scrub_settle(inst);
@@ -980,8 +980,8 @@ endtask
 
 task automatic test_pause_sleep();
   fork
-    lend_sleep_move_host(0);
-    lend_sleep_rewrite(1);
+    lending_sleep_move_host(0);
+    lending_sleep_rewrite(1);
   join
 endtask
 
@@ -991,10 +991,10 @@ endtask
 // nothing, and the restore is finished from the saved REWRITE record before any other use of
 // the macro.
 
-task automatic lend_reset_in_pause(input int inst, input int row, input int from,
+task automatic lending_reset_in_pause(input int inst, input int row, input int from,
                                    input string what, output bit seen);
-  lend_wait_pause(inst, row, from, seen);
-  lend_reader_stop[inst] = 1'b1;
+  lending_wait_pause(inst, row, from, seen);
+  lending_reader_stop[inst] = 1'b1;
   if (!seen) begin
     report_error($sformatf("instance %0d: %s: no read lent after a pulse", inst, what));
     return;
@@ -1003,7 +1003,7 @@ task automatic lend_reset_in_pause(input int inst, input int row, input int from
   maint_reset(inst);
 endtask
 
-task automatic lend_reset_move_host(input int inst);
+task automatic lending_reset_move_host(input int inst);
   int gap = 700;
   int la_trigger = 'h58;
   int la_move;
@@ -1022,27 +1022,27 @@ task automatic lend_reset_move_host(input int inst);
   preload_line(inst, la_move, random_line());
   preload_line(inst, la_trigger, random_line());
   preload_line(inst, la_host, random_line());
-  lend_lines(inst, 'h1000, 12);
+  lending_lines(inst, 'h1000, 12);
   save_map(inst);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
+  lending_set_pause_reads(inst, 4);
 
   // Reset in the move
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   trigger = write_line(inst, 0, la_trigger, random_line());
-  lend_wait_pulse(inst, dest_row, from, seen);
+  lending_wait_pulse(inst, dest_row, from, seen);
   if (!seen) begin
     report_error("pause_reset: no move pulse on the gap row");
     return;
   end
-  lend_reader_start(inst);
-  lend_reset_in_pause(inst, dest_row, from, "pause_reset move", seen);
+  lending_reader_start(inst);
+  lending_reset_in_pause(inst, dest_row, from, "pause_reset move", seen);
   if (!seen) return;
   if (!trigger.done || trigger.bresp != RESP_OKAY) report_error("pause_reset: trigger write not OKAY");
   gap_interval[inst] = 0;
   restore_map(inst);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
+  lending_set_pause_reads(inst, 4);
   expect_reg(inst, REG_MAP_SEQ, -1, 0, "pause_reset: MAP_SEQ after the reset in the move");
   expect_start_gap(inst, "pause_reset: map after the reset in the move");
   read_expect(inst, 1, la_move, model_line(inst, la_move), "pause_reset: line of the cut move");
@@ -1050,15 +1050,15 @@ task automatic lend_reset_move_host(input int inst);
   scan_map(inst, "pause_reset after the reset in the move");
 
   // Reset in a host program: no B, and the line is written again whole
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   write = write_line(inst, 3, la_host, data);
-  lend_wait_pulse(inst, line_row(inst, la_host), from, seen);
+  lending_wait_pulse(inst, line_row(inst, la_host), from, seen);
   if (!seen) begin
     report_error("pause_reset: no pulse of the host program");
     return;
   end
-  lend_reader_start(inst);
-  lend_reset_in_pause(inst, line_row(inst, la_host), from, "pause_reset host program", seen);
+  lending_reader_start(inst);
+  lending_reset_in_pause(inst, line_row(inst, la_host), from, "pause_reset host program", seen);
   if (!seen) return;
   if (write.done) report_error("pause_reset: the host program cut by the reset sent B");
   if (!write.aborted) report_error("pause_reset: the host program was not ended by the reset");
@@ -1068,12 +1068,12 @@ task automatic lend_reset_move_host(input int inst);
   if (write.done) report_error("pause_reset: B after the reset for the cut host program");
   data = random_line();
   again = write_line(inst, 3, la_host, data);
-  axi[inst].wait_txn(again, LEND_LIMIT);
+  axi[inst].wait_txn(again, LENDING_LIMIT);
   if (!again.done || again.bresp != RESP_OKAY) report_error("pause_reset: program after the reset not OKAY");
   read_expect(inst, 4, la_host, data, "pause_reset: line written again after the reset");
 endtask
 
-task automatic lend_reset_rewrite(input int inst);
+task automatic lending_reset_rewrite(input int inst);
   int slot = 3;
   int gap_row;
   int from;
@@ -1087,31 +1087,31 @@ task automatic lend_reset_rewrite(input int inst);
   scrub_config(inst, 4, 2);
   for (int s = 1; s < 10; s++) preload_line(inst, s, random_line());
   damaged_line(inst, slot, 1, 1);
-  lend_lines(inst, 'h2000, 12);
+  lending_lines(inst, 'h2000, 12);
   lzf_txn_map_hw_changed(inst);
   save_map(inst);
   write_reg(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
+  lending_set_pause_reads(inst, 4);
   gap_row = lzf_txn_slot_row(inst, model_reg(inst, REG_GAP));
 
   // Reset in the save: nothing changed, the patrol starts again at slot 0
-  from = lend_log[inst].size();
+  from = lending_log[inst].size();
   maint_ctrl(inst, 1'b1, 1'b0);
-  lend_wait_pulse(inst, gap_row, from, seen);
+  lending_wait_pulse(inst, gap_row, from, seen);
   if (!seen) begin
     report_error("pause_reset: no save job");
     return;
   end
-  lend_reader_start(inst);
-  lend_reset_in_pause(inst, gap_row, from, "pause_reset save", seen);
+  lending_reader_start(inst);
+  lending_reset_in_pause(inst, gap_row, from, "pause_reset save", seen);
   if (!seen) return;
   restore_map(inst);
   lzf_txn_map_hw_changed(inst);
   write_reg(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
   scrub_config(inst, 4, 2);
   bring_up(inst);
-  lend_set_pause_reads(inst, 4);
+  lending_set_pause_reads(inst, 4);
   expect_reg(inst, REG_REWRITE, -1, 0, "pause_reset: REWRITE after the reset in the save");
   read_expect(inst, 1, slot, model_line(inst, slot), "pause_reset: line of the cut save");
 
@@ -1123,11 +1123,11 @@ task automatic lend_reset_rewrite(input int inst);
   maint_ctrl(inst, 1'b1, 1'b1);
   expect_reg(inst, REG_REWRITE, -1, 32'h8000_0000 | slot, "pause_reset: REWRITE after the save");
   save_map(inst);
-  from = lend_log[inst].size();
-  lend_reader_start(inst);
+  from = lending_log[inst].size();
+  lending_reader_start(inst);
   wait_cycles(20);
   write_reg(inst, REG_MAP_ACK, 1);
-  lend_reset_in_pause(inst, slot, from, "pause_reset restore", seen);
+  lending_reset_in_pause(inst, slot, from, "pause_reset restore", seen);
   if (!seen) return;
   restore_and_rewrite(inst, slot, 5, "pause_reset restore");
   if (corrected_bits(inst, slot, 1'b0, uncorr, fmt) != 0 || uncorr) begin
@@ -1138,8 +1138,8 @@ endtask
 
 task automatic test_pause_reset();
   fork
-    lend_reset_move_host(0);
-    lend_reset_rewrite(1);
+    lending_reset_move_host(0);
+    lending_reset_rewrite(1);
   join
 endtask
 
@@ -1149,7 +1149,7 @@ endtask
 // that ran wholly under PAUSE_READS 0 lent no read, and one under PAUSE_READS n lent at most n
 // between two of its commands, reads lent in a grant wait aside.
 
-task automatic lend_setting_changer(input int inst);
+task automatic lending_setting_changer(input int inst);
   while (!traffic_stop[inst]) begin
     wait_cycles(300 + $urandom % 3000);
     if (traffic_stop[inst]) break;
@@ -1158,19 +1158,19 @@ task automatic lend_setting_changer(input int inst);
     keeper_pause[inst] = 1'b1;
     while (keeper_busy[inst]) @(posedge clk);
     @(posedge clk);
-    lend_set_pause_reads(inst, $urandom % 9);
+    lending_set_pause_reads(inst, $urandom % 9);
     keeper_pause[inst] = 1'b0;
   end
 endtask
 
-task automatic lend_rand_check(input int inst);
-  lend_span_t spans[$];
+task automatic lending_rand_check(input int inst);
+  lending_span_t spans[$];
   int setting;
   int off_spans = 0;
   int checked = 0;
-  lend_spans(inst, 0, spans);
+  lending_spans(inst, 0, spans);
   foreach (spans[k]) begin
-    setting = lend_setting_over(inst, spans[k]);
+    setting = lending_setting_over(inst, spans[k]);
     if (setting < 0) continue;
     checked++;
     if (setting == 0) begin
@@ -1185,9 +1185,9 @@ task automatic lend_rand_check(input int inst);
     end
   end
   $display("rand_pause: instance %0d: %0d job spans, %0d checked against one setting (%0d with lending off), %0d reads lent, %0d PAUSE_READS writes",
-           inst, spans.size(), checked, off_spans, lend_total(spans),
-           lend_setting_cycle[inst].size());
-  if (lend_total(spans) == 0) report_error($sformatf("rand_pause: instance %0d: no read lent", inst));
+           inst, spans.size(), checked, off_spans, lending_total(spans),
+           lending_setting_cycle[inst].size());
+  if (lending_total(spans) == 0) report_error($sformatf("rand_pause: instance %0d: no read lent", inst));
 endtask
 
 task automatic test_rand_pause();
@@ -1211,14 +1211,14 @@ task automatic test_rand_pause();
   maint_ctrl(1, 1'b1, 1'b0);
 
   for (int i = 0; i < INSTANCES; i++) begin
-    lend_set_pause_reads(i, 1 + $urandom % 8);
+    lending_set_pause_reads(i, 1 + $urandom % 8);
     axi[i].r_ready_percent = 80;
     axi[i].b_ready_percent = 80;
   end
   fork
     map_keeper(0);
-    lend_setting_changer(0);
-    lend_setting_changer(1);
+    lending_setting_changer(0);
+    lending_setting_changer(1);
     begin
       fork
         traffic(0, ops);
@@ -1240,7 +1240,7 @@ task automatic test_rand_pause();
   join
   scrub_settle(1);
   wait_quiet(0);
-  for (int i = 0; i < INSTANCES; i++) lend_rand_check(i);
+  for (int i = 0; i < INSTANCES; i++) lending_rand_check(i);
   begin
     int seq;
     read_reg(1, REG_MAP_SEQ, seq);
