@@ -823,7 +823,10 @@ endtask
 // the job (and for the restore that a save makes ready), its B and SLEEP_IDLE quiet cycles, the
 // macro then gets no command, and the block wakes to read the lines back.
 
-task automatic lending_sleep_check(input int inst, input int row, input int from, input string what);
+// A job that ends without a B response still runs after its last command, for the decode of its
+// verify and its completion, which the job tail allows for
+task automatic lending_sleep_check(input int inst, input int row, input int from, input string what,
+                                   input bit expect_lent = 1'b1, input int job_tail = 0);
   bit seen;
   int index;
   lending_span_t spans[$];
@@ -841,12 +844,12 @@ task automatic lending_sleep_check(input int inst, input int row, input int from
     report_error($sformatf("instance %0d: %s: power-down at cycle %0d, before the job's last verify at %0d had returned",
                            inst, what, pwr_down_rise[inst], spans[index].last_cycle));
   end
-  if (pwr_down_rise[inst] > pwr_last_busy[inst] + pwr_sleep_idle[inst] + PWR_ENTRY_SLACK) begin
+  if (pwr_down_rise[inst] > pwr_last_busy[inst] + pwr_sleep_idle[inst] + PWR_ENTRY_SLACK + job_tail) begin
     report_error($sformatf("instance %0d: %s: power-down %0d cycles after the last activity, SLEEP_IDLE %0d",
                            inst, what, pwr_down_rise[inst] - pwr_last_busy[inst],
                            pwr_sleep_idle[inst]));
   end
-  if (spans[index].lent == 0) begin
+  if (expect_lent && spans[index].lent == 0) begin
     report_error($sformatf("instance %0d: %s: the job lent no read", inst, what));
   end
 endtask
@@ -902,7 +905,7 @@ task automatic lending_sleep_move_host(input int inst);
   lending_sleep_in_pause(inst, dest_row, from, "pause_sleep move", seen);
   if (!seen) return;
   wait_map_seq(inst, 1, "pause_sleep move", moved);
-  lending_sleep_check(inst, dest_row, from, "pause_sleep move");
+  lending_sleep_check(inst, dest_row, from, "pause_sleep move", 1'b1, t_sense + 13);
   pwr_set_ctrl(inst, 1'b0, 1'b0);
   wait_quiet(inst);
   if (!moved) return;
@@ -947,8 +950,8 @@ task automatic lending_sleep_rewrite(input int inst);
   lending_sleep_in_pause(inst, gap_row, from, "pause_sleep save", seen);
   if (!seen) return;
   wait_map_seq(inst, 2, "pause_sleep save and restore", reached);
-  lending_sleep_check(inst, gap_row, from, "pause_sleep save");
-  lending_sleep_check(inst, 3, from, "pause_sleep restore after the save");
+  lending_sleep_check(inst, gap_row, from, "pause_sleep save", 1'b1, t_sense + 13);
+  lending_sleep_check(inst, 3, from, "pause_sleep restore after the save", 1'b0, t_sense + 13);
   expect_reg(inst, REG_REWRITE, 32'h8000_0000, 0, "pause_sleep: REWRITE.VALID asleep after the save");
 
   // Restore of slot 6, paused for reads that began in its save
@@ -971,7 +974,7 @@ task automatic lending_sleep_rewrite(input int inst);
   lending_reader_stop[inst] = 1'b1;
   cover_hit("pause.sleep_request_in_pause");
   wait_map_seq(inst, 4, "pause_sleep restore", reached);
-  lending_sleep_check(inst, 6, from, "pause_sleep restore");
+  lending_sleep_check(inst, 6, from, "pause_sleep restore", 1'b1, t_sense + 13);
   expect_reg(inst, REG_REWRITE, 32'h8000_0000, 0, "pause_sleep: REWRITE.VALID asleep after the restore");
   pwr_set_ctrl(inst, 1'b0, 1'b0);
   scrub_settle(inst);
