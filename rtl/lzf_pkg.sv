@@ -168,18 +168,19 @@ package lzf_pkg;
     cell_mask_t  mask;
   } pulse_cmd_t;
 
-  // Pause state of the running line job toward the arbiter. point and grant_wait are registered
-  // a cycle ahead; command is the job's own command waiting for the port in this cycle.
+  // Pause state of the running line job toward the arbiter, all from flops. point: the job is
+  // between two commands of its program part with no sense owed; a pulse still on the port is
+  // left to the port's issue-ok. current_wait: the job waits for its current grant or for the
+  // next pulse group to be built. command: the job's next command waits for the port.
   typedef struct packed {
     logic point;
-    logic grant_wait;
+    logic current_wait;
     logic command;
   } job_pause_t;
 
   // Pause state of the current scheduler toward the sequencer
   typedef struct packed {
-    logic point;
-    logic grant_wait;
+    logic current_wait;
     logic command;
   } cs_pause_t;
 
