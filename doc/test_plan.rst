@@ -1112,6 +1112,83 @@ measured from the first cycle with ARVALID high, so an AR taken in that cycle wa
 ``+PAUSE_SENSE=n`` and ``+PAUSE_TSET=n`` restrict pause_latency to one setting, and
 ``+PAUSE_READS_TARGET=n`` changes its 200 reads.
 
+Pausing of maintenance jobs, budget, power and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/tb_top_tests_pause2.svh`` and drive both instances. They log every
+command the macro takes and split the log into job spans the same way: a span is the run of
+verify senses and pulses on one row, a verify pair straight after another verify pair starts the
+next job's pre-read, and a read sense between two commands of a span is a lent read, counted
+under the phase of the pulse before it. A read sense right after a pulse of the job marks a pause
+in the middle of the program part, which is where pause_maint, pause_sleep and pause_reset act.
+Where a test reads PAUSE_COUNT it must have grown by exactly the lent reads of its spans. A rerun
+on a spare shows as a span of its own, so the reads between the two are not counted, and none of
+these tests makes a job rerun.
+
+.. list-table:: Pausing of maintenance jobs, budget, power and reset
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - pause_maint
+     - instance 0: GAP_INTERVAL 1 and a whole-line write; at the move's first pulse on the gap row
+       a read of the moving line, then single reads of other lines. Instance 1: the patrol
+       (SCRUB_IDLE 4, REFRESH_BITS 2) saves slot 3, which has two corrected bits; at the save's
+       first pulse a read of the line, then single reads of other lines; once the restore has
+       lent a read after a pulse, a read of the line and one of another line behind it
+     - the move, the save and the restore each lend reads; the read of the moving line is sensed
+       from the source row inside the move and the read of the saved line from slot 3 inside the
+       save, both accepted before the job's last command and returning the line's data; no read
+       senses slot 3 inside the restore, and the read of the line and the AR behind it are
+       accepted only after the restore's last command; START, GAP and the map scan after the
+       move; STATUS.PAUSED during the restore; PAUSE_COUNT
+   * - pause_tight_budget
+     - budget 6 units, both instances program 16 whole lines (two writes open at most) while
+       single clean reads of other lines come at random gaps of up to 40 cycles
+     - every read whose ARVALID rose in a program part accepted within max(tSENSE + W + 2,
+       3 tSENSE + 16) (40 at the reset timing) and its first beat within tSENSE+5; reads lent
+       both in a grant wait and with the grant held; no request falls between two pulse groups of
+       one round; the budget model's and the testbench's current checks; every B OKAY; at least 40
+       reads in program parts; the longest wait is printed
+   * - pause_progress
+     - both instances program six lines, three in a t=4 region, on rows with random stuck-cell
+       maps that call for flips and second writes (limits at what the code corrects, overshoot
+       off), 12 programs one at a time, under a saturating stream of clean reads (eight open, no
+       gap); PAUSE_READS 4 on instance 0 and 8 on instance 1
+     - at most PAUSE_READS reads between two commands of a job, except where a read was lent in a
+       grant wait; each program's span no longer than its own commands (tSENSE+1 per sense, the
+       width plus 2 per pulse), its lent reads (tSENSE+1 each), its grant-wait cycles and 16
+       cycles per command for its own decisions; every B OKAY within 60,000 cycles and the whole
+       run within a watchdog; flags and data at the end
+   * - pause_sleep
+     - SLEEP_EN and PD_EN (SLEEP_IDLE 32, patrol paused) written while a job lends a read right
+       after a pulse: a gap move and a host program on instance 0, a patrol save of slot 3 and
+       the restore of slot 6 on instance 1; woken by clearing SLEEP_EN
+     - STATUS.BUSY and PAUSED at the request; power-down rises only after the job's last verify
+       has returned (and, for the save, after its restore), within SLEEP_IDLE and the entry slack
+       of the last activity (plus tSENSE+13 for a job that ends without B); REWRITE.VALID clear
+       asleep; B OKAY, START and GAP after the move, and every line read back after the wake
+   * - pause_reset
+     - a reset while a job lends a read right after a pulse: a gap move and a host program on
+       instance 0, a patrol save of slot 3 and then its restore on instance 1 (MAP_SYNC set, the
+       map with the REWRITE record saved before MAP_ACK releases the restore)
+     - after the reset in the move MAP_SEQ 0, START and GAP as saved and the moving line read from
+       its old slot; no B for the cut host program, before or after the recovery, and the line
+       written again reads back; after the reset in the save REWRITE 0 and the line reads back;
+       after the reset in the restore the first command once HOST_EN is set senses the gap row,
+       REWRITE.VALID clears, and slot 3 decodes clean
+   * - rand_pause
+     - random traffic on both instances; instance 0 with a gap move every 4 to 7 programs,
+       MAP_SYNC and a map keeper, instance 1 with the patrol (SCRUB_IDLE 8, REFRESH_BITS 1) over two
+       damaged lines and idle windows between four bursts; PAUSE_READS written to a random value
+       from 0 to 8 every 300 to 3,300 cycles
+     - the reference model on every response and the end-of-test scan; a job span that ran wholly
+       under PAUSE_READS 0 lent no read, and one under PAUSE_READS n at most n between two
+       commands (reads lent in a grant wait aside); reads lent on both instances and at least two
+       patrol map changes
+
 Cover points
 ------------
 
@@ -1168,6 +1245,24 @@ Each run prints ``COVER name count`` lines. The points and the tests expected to
      - a request with no grant, a grant at the minimum below the request, both controllers
        pulsing in one cycle
      - budget_stress, rand_traffic
+   * - pause.move_lent, pause.save_lent, pause.restore_lent
+     - a gap move, a patrol save or a restore lent at least one read
+     - pause_maint
+   * - pause.read_of_moving_line, pause.read_of_saved_line, pause.read_of_restored_line_held
+     - a read of the line of a running move or save sensed from its source, and a read of the
+       line of a running restore held until the restore completed
+     - pause_maint
+   * - pause.status_paused
+     - STATUS read with BUSY and PAUSED set during a lent read
+     - pause_maint, pause_sleep
+   * - pause.lent_in_grant_wait, pause.lent_with_grant_held, pause.request_held_through_reads
+     - reads lent while the job waited for current and while it held a grant, and two pulse groups
+       of one round with lent reads between them
+     - pause_tight_budget
+   * - pause.progress_under_stream, pause.sleep_request_in_pause, pause.reset_in_pause
+     - programs completed under a saturating read stream, a sleep request and a reset while a job
+       lent a read
+     - pause_progress, pause_sleep, pause_reset
 
 Covergroups
 ~~~~~~~~~~~
@@ -1208,6 +1303,22 @@ reason in ``dv/cov/cover_waivers.txt``, and any other missed bin fails the run.
    * - ``ladder_cg``
      - lzf_line_dec, every host or job read
      - ladder step 0 to 8 crossed with the line result (clean, corrected, uncorrectable)
+   * - ``lend_cg``
+     - lzf_pcmc, every lent read (the arbiter's lent-read event)
+     - job kind (host program, move, save, restore) crossed with the phase at the read (pre-read,
+       SET, RESET and partial-SET rounds), and whether the job was waiting for current. The kind
+       and phase are taken from the macro port as in the tests above: a job with its own row as
+       source, or with no source and a write open, is a host program, a copy to the next row is a
+       move, a copy back of the rows of the job before is a restore, and any other copy with no
+       write open is a save.
+   * - ``count_cg``
+     - lzf_pcmc, every job command after a lent read
+     - reads lent since the job's previous command: one, two or three, four, five to eight, and
+       more than eight (a grant wait)
+   * - ``own_cg``
+     - lzf_pcmc, reads of the line of a running job
+     - a lent read sensed from the source row of a move or of a save, and an AR whose ARVALID rose
+       before a restore's first command and that was accepted after its last
    * - ``wake_cg``
      - lzf_pwr_mgr, every wake from light sleep or power-down
      - state crossed with the cause: AR, AW, a due patrol, SLEEP_EN cleared and PD_EN cleared.
