@@ -55,7 +55,7 @@ module lzf_pause_cov
   } own_e;
 
   // Job kind and phase at each lent read, and whether the job waited for current
-  covergroup lend_cg with function sample (kind_e kind, phase_e phase, logic grant_wait);
+  covergroup lend_cg with function sample (kind_e kind, phase_e phase, logic current_wait);
     cp_kind: coverpoint kind {
       bins host = {KIND_HOST};
       bins move = {KIND_MOVE};
@@ -68,9 +68,9 @@ module lzf_pause_cov
       bins reset = {PHASE_RESET};
       bins pset = {PHASE_PSET};
     }
-    cp_grant_wait: coverpoint grant_wait {
+    cp_current_wait: coverpoint current_wait {
       bins grant_held = {1'b0};
-      bins grant_wait = {1'b1};
+      bins current_wait = {1'b1};
     }
     kind_x_phase: cross cp_kind, cp_phase;
   endgroup
@@ -165,7 +165,7 @@ module lzf_pause_cov
 
       // Lent reads
       if (arb_tel_lend && span_open && span_kind != KIND_UNKNOWN) begin
-        lend_cov.sample(span_kind, span_phase, pv_arb_pause.grant_wait);
+        lend_cov.sample(span_kind, span_phase, pv_arb_pause.current_wait);
       end
 
       // Commands taken
