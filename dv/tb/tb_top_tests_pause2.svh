@@ -114,6 +114,7 @@ typedef struct {
   int lent_waiting;
   int lent_held;
   int most_between;
+  int most_before_verify;
   longint unsigned first_cycle;
   longint unsigned last_cycle;
   int lent_phase[LENDING_PHASES];
@@ -154,6 +155,9 @@ function automatic void lending_spans(input int inst, input int from, output len
       span.lent_waiting += pending_waiting;
       span.lent_held += pending_held;
       if (pending_waiting == 0 && pending > span.most_between) span.most_between = pending;
+      if (pending_waiting == 0 && entry.verify && pending > span.most_before_verify) begin
+        span.most_before_verify = pending;
+      end
       foreach (phase_pending[p]) span.lent_phase[p] += phase_pending[p];
       span.last = k;
       span.last_cycle = entry.cycle;
@@ -168,6 +172,7 @@ function automatic void lending_spans(input int inst, input int from, output len
       span.lent_waiting = 0;
       span.lent_held = 0;
       span.most_between = 0;
+      span.most_before_verify = 0;
       span.first_cycle = entry.cycle;
       span.last_cycle = entry.cycle;
       foreach (span.lent_phase[p]) span.lent_phase[p] = 0;
@@ -1183,8 +1188,9 @@ task automatic lending_rand_check(input int inst);
                                inst, spans[k].row, spans[k].lent));
       end
     end else if (spans[k].most_between > setting) begin
-      report_error($sformatf("rand_pause: instance %0d: job on row %0d lent %0d reads between two commands, PAUSE_READS %0d",
-                             inst, spans[k].row, spans[k].most_between, setting));
+      report_error($sformatf("rand_pause: instance %0d: job on row %0d at cycle %0d lent %0d reads between two commands (%0d before a verify), PAUSE_READS %0d",
+                             inst, spans[k].row, spans[k].first_cycle, spans[k].most_between,
+                             spans[k].most_before_verify, setting));
     end
   end
   $display("rand_pause: instance %0d: %0d job spans, %0d checked against one setting (%0d with lending off), %0d reads lent, %0d PAUSE_READS writes",
