@@ -1197,6 +1197,11 @@ task automatic lending_rand_check(input int inst);
            inst, spans.size(), checked, off_spans, lending_total(spans),
            lending_setting_cycle[inst].size());
   if (lending_total(spans) == 0) report_error($sformatf("rand_pause: instance %0d: no read lent", inst));
+  if (off_spans == 0) begin
+    report_error($sformatf("rand_pause: instance %0d: no job ran wholly with lending off", inst));
+  end else begin
+    cover_hit("pause.job_with_lending_off");
+  end
 endtask
 
 task automatic test_rand_pause();
