@@ -180,8 +180,11 @@ module lzf_op_arb
   // A restore rewrites its slot in place, so its line is never sensed while it
   // runs. A retry of that line waits and lets a new read go, and an AR of that
   // line waits at the head of the channel, which keeps the ARs behind it in order.
-  assign retry_restore_hit = restore_run_q && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
-  assign sense_restore_hit = restore_run_q && (rd_arb_sense_i.la == wl_arb_rewrite_la_i);
+  // The line carries no meaning without its valid, so the compares are gated by it.
+  assign retry_restore_hit = restore_run_q && rd_arb_retry_i.valid
+      && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
+  assign sense_restore_hit = restore_run_q && rd_arb_sense_i.valid
+      && (rd_arb_sense_i.la == wl_arb_rewrite_la_i);
 
   // Retries first, then new reads, each with room in the decoder
   logic read_turn;
@@ -200,6 +203,11 @@ module lzf_op_arb
   assign read_take = arb_rd_sense_ok_o && rd_arb_sense_i.valid;
   assign read_decide = arb_rd_retry_ack_o || read_take;
   assign lend_decide = lend_retry || (lend_sense && rd_arb_sense_i.valid);
+
+  // Reads decided on a free macro, the only ones that pass a ready job
+  logic read_pass;
+
+  assign read_pass = read_allowed && read_waiting;
 
   // A job whose entry needs a fill read also needs decoder room
   assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
@@ -223,26 +231,22 @@ module lzf_op_arb
   grant_kind_e grant_kind_next;
   grant_t grant_next;
 
+  // The fields do not wait for the decision: slot and step serve only a read,
+  // entry and line only a job
+  logic grant_retry;
+
+  assign grant_retry = rd_arb_retry_i.valid && !retry_restore_hit;
+  assign grant_next = '{
+          slot: grant_retry ? rd_arb_retry_i.slot : rd_arb_sense_i.slot,
+          step: grant_retry ? rd_arb_retry_i.step : rd_arb_sense_i.step,
+          entry: lb_arb_job_i.entry,
+          la: lb_arb_job_i.la
+      };
+
   always_comb begin
     grant_kind_next = GRANT_NONE;
-    grant_next = '{slot: '0, step: '0, entry: lb_arb_job_i.entry, la: lb_arb_job_i.la};
     if (read_decide) begin
       grant_kind_next = GRANT_READ;
-      if (rd_arb_retry_i.valid && !retry_restore_hit) begin
-        grant_next = '{
-            slot: rd_arb_retry_i.slot,
-            step: rd_arb_retry_i.step,
-            entry: '0,
-            la: rd_arb_retry_i.la
-        };
-      end else begin
-        grant_next = '{
-            slot: rd_arb_sense_i.slot,
-            step: rd_arb_sense_i.step,
-            entry: '0,
-            la: rd_arb_sense_i.la
-        };
-      end
     end else if (job_decide) begin
       grant_kind_next = GRANT_JOB;
     end else if (maint_decide) begin
@@ -279,7 +283,7 @@ module lzf_op_arb
   ) u_pass_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (job_start || (read_decide && !job_busy_q && job_ready && (pass_count_q != '1))),
+      .en   (job_start || (read_pass && job_ready && (pass_count_q != '1))),
       .d    (job_start ? '0 : pass_count_q + 1'b1),
       .q    (pass_count_q)
   );
@@ -298,10 +302,9 @@ module lzf_op_arb
 
   // Reads granted past a ready restore or move, cleared when it starts or
   // stops being ready
-  assign maint_pass_count_en = (read_decide && !job_busy_q && maint_first)
+  assign maint_pass_count_en = (read_pass && maint_first)
       || ((maint_start || !maint_first) && (maint_pass_count_q != '0));
-  assign maint_pass_count_d = (maint_first && !maint_start && !job_busy_q) ?
-      maint_pass_count_q + 1'b1 : '0;
+  assign maint_pass_count_d = (maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0;
 
   lzf_reg #(
       .T(pass_count_t)
