@@ -6,6 +6,9 @@ through it (requests meeting on one line, full queues, errors and resets in mid-
 recomputed its budgets. Every fault they could show is listed here with the fix that went into the
 plan and the specification, and with the test or run that covers it. R1 to R13 come from the first
 review, S1 to S6 from the second, which looked at map persistence, maintenance and verify margins.
+W1 to W4 come from the review of write pausing, in which one reviewer worked cases through the
+plan of that feature together with the released specification. P1 and P2 are the cases that the
+ordering model of write pausing found in the plan after that review.
 
 A row whose test is "not yet covered" names a feature or a run that has not landed. Such rows are
 also on the known-issues list.
@@ -187,3 +190,56 @@ also on the known-issues list.
        slot goes to its spare), rand_scrub_map_sync (no restore starts before MAP_ACK covers its
        save, under traffic), retry_after_rewrite (a read retried across a restore starts again
        at ladder step 0)
+   * - W1
+     - Controller A holds 128 units in a SET round, pauses for a read and drops its request, so the
+       budget goes to sibling B for its whole phase. A re-requests, a second read arrives, and since
+       A has issued no command since it resumed, the read is accepted about 150 cycles after
+       ARVALID against 40, and A loses a sibling phase on every pause.
+     - high
+     - The request and the grant are kept through a pause inside a phase, and a job that waits for
+       current lends the macro whatever its count of lent reads.
+     - pause_tight_budget (both controllers programming on a budget near the minimum with reads
+       arriving: the latency bound, units in flight within the grant, both jobs complete)
+   * - W2
+     - At tSENSE 10 a pause before the final verify pair uses up its reads. A read arriving in
+       the next cycle waits for the last lent sense, both verify senses and the completion, 46
+       cycles against the stated 40.
+     - medium
+     - The bound is max(tSENSE + W + 2, 3 tSENSE + 16), and lending is counted per job command (at
+       most PAUSE_READS reads between two of the job's commands) rather than per pause.
+     - pause_latency (the wait measured at tSENSE 2, 8 and 15 with T_SET 4 and 64, on programs
+       with stuck cells, flips and reruns)
+   * - W3
+     - A program of line X has merged its fill. Firmware stores 4 bytes to X, which opens a
+       younger partial entry, and then loads X. Held as a read of the job's own line, the load
+       and every fetch behind it wait for the whole program.
+     - medium
+     - A read of a line under program is served at acceptance from the younger partial entry laid
+       over the job's full entry, with or without a pause. Only the line of a running restore is
+       held, and reads of a moved or saved line sense the unchanged source.
+     - pause_own_line (store then load in mid-program, with and without a pause and with lending
+       off), pause_maint (reads of a moving and a saved line from the source, a read of a line
+       under restore held until it completes)
+   * - W4
+     - PAUSE_READS written to 0 while a job lends lets reads keep entering until the job ends, and
+       written from 4 to 1 after two reads leaves a count above the limit, which a test for
+       equality never resumes from.
+     - low
+     - The count compares at or above the register as it is now, so a write of 0 stops lending at
+       the next decision.
+     - pause_cfg_change (PAUSE_READS written to 0 and lowered during jobs under a read stream)
+   * - P1
+     - A read of X, sensed before X's program starts, is uncorrectable at step 0, and its retry is
+       still pending when the program is granted. Lent at the first pause point, the retry senses
+       X's half-programmed row.
+     - high
+     - No read is lent whose line translates to the slot the running job programs. The retry
+       waits for the job and starts again at ladder step 0.
+     - pause_retry_own_line, and the pause runs of the ordering model (``make model``)
+   * - P2
+     - The same with a restore: the plan held a new read of the restored line but not a retry of
+       it.
+     - high
+     - The hold of the restored line covers retries as well as new reads.
+     - the pause runs of the ordering model; the top-level test pause_restore_retry is planned
+       and not yet written
