@@ -1076,9 +1076,11 @@ the first verify pair of a row is its pre-read, a SET pulse after a RESET or par
 starts the second write, and a job command on a spare row is a rerun. Any other sense between two
 job commands is a lent read, and it is counted under the phase of the command before it. Every
 test checks that no read comes inside a verify pair or in the source part of a job, that at most
-PAUSE_READS reads come between two job commands unless the job waited for a current grant, and
-that the current request changes only while the grant is zero or by falling to zero, never under a
-pulse. Where a test reads PAUSE_COUNT, it must equal the lent reads counted at the port.
+PAUSE_READS reads come before a job's verify sense since its last command unless the job waited
+for a grant, and that the current request changes only while the grant is zero or by falling to
+zero, never under a pulse. A gap that ends in a pulse may hold a current wait while the pulse group
+is built, which the port does not show, so such gaps are not held to the count (pause_latency
+prints how many reads they lent over it). Where a test reads PAUSE_COUNT, it must equal the lent reads counted at the port.
 
 The latency bound is max(tSENSE + W + 2, 3 tSENSE + 16) from ARVALID rising to the AR handshake,
 for reads whose ARVALID rises between the pre-read and the last command of a job. The wait is
