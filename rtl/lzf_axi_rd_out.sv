@@ -73,6 +73,8 @@ module lzf_axi_rd_out
   rd_slot_t r_idx;
   rd_slot_t r_early_idx;
   rd_slot_t r_read_idx;
+  logic r_held;
+  rd_slot_t r_held_idx;
   logic dec_finish;
   logic dec_ok;
   logic dec_pick;
@@ -127,7 +129,9 @@ module lzf_axi_rd_out
       .idx_o       (r_idx),
       .early_idx_o (r_early_idx),
       .late_ok_o   (dec_ok),
-      .late_pick_o (dec_pick)
+      .late_pick_o (dec_pick),
+      .held_o      (r_held),
+      .held_idx_o  (r_held_idx)
   );
 
   assign r_read_idx = (dec_good_i && dec_ok) ? dec_slot_i : r_early_idx;
@@ -157,8 +161,10 @@ module lzf_axi_rd_out
     assign slot_last[i] = (r_beat_q == slot_len_i[i]);
   end
 
-  // The data path follows the read address, and the late pick only selects at its end
-  assign r_offset = slot_offset[r_read_idx];
+  // The data path follows the read address, and the late pick only selects at its end.
+  // A burst that is not held has not fired a beat, so its offset is the start offset
+  // and needs no beat arithmetic behind the pick. A held burst is read at the held slot.
+  assign r_offset = r_held ? slot_offset[r_held_idx] : slot_offset_i[r_read_idx];
 
   assign r_err = dec_pick ? (slot_err_i[dec_slot_i] || dec_fail_i) : slot_err_i[r_early_idx];
   assign r_store_word = store_rd_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];

@@ -117,6 +117,8 @@ module lzf_axi_wr
   wr_slot_t b_early_idx;
   logic b_late_ok;
   logic b_late_pick;
+  logic b_held;
+  wr_slot_t b_held_idx;
   logic aw_legal;
   logic aw_ok;
   logic aw_fire;
@@ -304,7 +306,9 @@ module lzf_axi_wr
       .idx_o       (b_idx),
       .early_idx_o (b_early_idx),
       .late_ok_o   (b_late_ok),
-      .late_pick_o (b_late_pick)
+      .late_pick_o (b_late_pick),
+      .held_o      (b_held),
+      .held_idx_o  (b_held_idx)
   );
 
   assign s_axi_bid = slot_q[b_idx].id;
@@ -364,7 +368,7 @@ module lzf_axi_wr
 
   // B has no late candidate
   logic unused_b;
-  assign unused_b = ^{slot_blocked, b_early_idx, b_late_ok, b_late_pick};
+  assign unused_b = ^{slot_blocked, b_early_idx, b_late_ok, b_late_pick, b_held, b_held_idx};
 
   // Exclusive access is served as a normal write and answered OKAY
   logic unused_aw;

@@ -109,6 +109,9 @@ module lzf_line_buf
   entry_vec_t entry_full;
   entry_vec_t grant_hit;
   entry_vec_t same_line[LB_ENTRIES];
+  entry_vec_t open_la_match;
+  entry_vec_t la_same_q[LB_ENTRIES];
+  entry_vec_t la_same_d[LB_ENTRIES];
   entry_vec_t line_younger[LB_ENTRIES];
   entry_vec_t line_older[LB_ENTRIES];
   entry_vec_t line_top;
@@ -184,7 +187,8 @@ module lzf_line_buf
   // Open or merge
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      open_match[i] = valid[i] && !entry_ctl_q[i].started && (entry_ctl_q[i].la == wr_lb_open_la_i);
+      open_la_match[i] = entry_ctl_q[i].la == wr_lb_open_la_i;
+      open_match[i] = valid[i] && !entry_ctl_q[i].started && open_la_match[i];
       open_free[i] = !valid[i];
     end
   end
@@ -396,6 +400,36 @@ module lzf_line_buf
   assign lb_wl_job_sum_o = first_merge ? entry_sum_q[second_idx] : entry_sum_q[first_idx];
   assign lb_empty_o = !(|valid);
 
+  // Entries of one line
+  // An entry's LA changes only when it opens, so each pair is compared once, as the
+  // later of the two opens. The bits of a free entry go stale and are masked by
+  // valid. This keeps the LA compares off the read lookups.
+  always_comb begin
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      for (int j = 0; j < LB_ENTRIES; j++) begin
+        if (open_new[i]) begin
+          la_same_d[i][j] = open_la_match[j];
+        end else if (open_new[j]) begin
+          la_same_d[i][j] = open_la_match[i];
+        end else begin
+          la_same_d[i][j] = la_same_q[i][j];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < LB_ENTRIES; i++) begin : g_la_same
+    lzf_reg #(
+        .T(entry_vec_t)
+    ) u_la_same (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (open_fire),
+        .d    (la_same_d[i]),
+        .q    (la_same_q[i])
+    );
+  end
+
   // Read view of each entry
   // Entries of one line are opened one after another, each once the one before
   // has started, so the youngest is the only unstarted one. A read sees every
@@ -408,8 +442,7 @@ module lzf_line_buf
     for (int i = 0; i < LB_ENTRIES; i++) begin
       entry_full[i] = &entry_mask_q[i];
       for (int j = 0; j < LB_ENTRIES; j++) begin
-        same_line[i][j] = (i != j) && valid[i] && valid[j]
-            && (entry_ctl_q[i].la == entry_ctl_q[j].la);
+        same_line[i][j] = (i != j) && valid[i] && valid[j] && la_same_q[i][j];
       end
     end
     for (int i = 0; i < LB_ENTRIES; i++) begin

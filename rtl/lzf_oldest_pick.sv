@@ -32,7 +32,9 @@ module lzf_oldest_pick #(
     output logic [IDX_W-1:0] idx_o,
     output logic [IDX_W-1:0] early_idx_o,
     output logic             late_ok_o,
-    output logic             late_pick_o
+    output logic             late_pick_o,
+    output logic             held_o,
+    output logic [IDX_W-1:0] held_idx_o
 );
 
   typedef logic [ENTRIES-1:0] entry_vec_t;
@@ -105,6 +107,8 @@ module lzf_oldest_pick #(
   end
 
   assign early_idx_o = hold_q.active ? hold_q.idx : pick_idx;
+  assign held_o = hold_q.active;
+  assign held_idx_o = hold_q.idx;
 
   // Late candidate
   // Whether it would win is known early, and its own valid only selects.

@@ -68,7 +68,9 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .store_wr_addr(store_wr_addr),
     .store_wr_data(store_wr_data),
     .free_idx(free_idx),
-    .acc_line(lb_rd_acc_line_i)
+    .acc_line(lb_rd_acc_line_i),
+    .r_held(u_out.r_held),
+    .r_beat_count(u_out.r_beat_q)
 );
 
 bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
@@ -124,6 +126,7 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .entry_mask(entry_mask_q),
     .entry_words(entry_data_q),
     .entry_older(entry_older_q),
+    .la_same(la_same_q),
     .rd_lb_acc_la_i(rd_lb_acc_la_i),
     .lb_rd_acc_hit_o(lb_rd_acc_hit_o),
     .lb_rd_acc_line_o(lb_rd_acc_line_o),

@@ -67,7 +67,9 @@ module lzf_axi_rd_chk
     input rd_slot_t                       store_wr_addr,
     input line_t                          store_wr_data,
     input rd_slot_t                       free_idx,
-    input lb_line_t                       acc_line
+    input lb_line_t                       acc_line,
+    input logic                           r_held,
+    input logic          [           7:0] r_beat_count
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -306,6 +308,11 @@ module lzf_axi_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(sense_fire && retry_fire))
   else lzf_front_chk_pkg::fail("sense and retry granted in one cycle");
 
+  // The R data path takes the start offset for every burst that is not held
+  a_r_unheld_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !r_held |-> (r_beat_count == '0))
+  else lzf_front_chk_pkg::fail("R beat count moved while no burst is held");
+
   a_dec_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)) |-> slot_sense[dec_rd_res_i.tag.slot])
@@ -523,6 +530,7 @@ module lzf_line_buf_chk
     input byte_mask_t                                   entry_mask          [LB_ENTRIES],
     input logic        [AXI_DATA_W-1:0]                 entry_words         [LB_ENTRIES][BEATS],
     input logic        [LB_ENTRIES-1:0][LB_ENTRIES-1:0] entry_older,
+    input logic        [LB_ENTRIES-1:0]                 la_same             [LB_ENTRIES],
     input la_t                                          rd_lb_acc_la_i,
     input logic                                         lb_rd_acc_hit_o,
     input lb_line_t                                     lb_rd_acc_line_o,
@@ -538,6 +546,18 @@ module lzf_line_buf_chk
 
   always @(posedge clk) first_edge_seen_q <= 1'b1;
 
+  function automatic logic la_same_stale(logic [LB_ENTRIES-1:0] valid_v);
+    for (int i = 0; i < LB_ENTRIES; i++) begin
+      for (int j = 0; j < LB_ENTRIES; j++) begin
+        if ((i != j) && valid_v[i] && valid_v[j]
+            && (la_same[i][j] != (entry_la[i] == entry_la[j]))) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic two_open_for_one_line(logic [LB_ENTRIES-1:0] valid_v,
                                                  logic [LB_ENTRIES-1:0] started_v);
     for (int i = 0; i < LB_ENTRIES; i++) begin
@@ -550,6 +570,10 @@ module lzf_line_buf_chk
     end
     return 1'b0;
   endfunction
+
+  a_la_same :
+  assert property (@(posedge clk) disable iff (!rst_n) !la_same_stale(valid))
+  else lzf_front_chk_pkg::fail("same-line bit of two open entries disagrees with their LAs");
 
   a_open_ready_reset :
   assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !lb_wr_open_ready_o)
