@@ -1164,6 +1164,9 @@ verify senses and pulses on one row, a verify pair straight after another verify
 next job's pre-read, and a read sense between two commands of a span is a lent read, counted
 under the phase of the pulse before it. A read sense right after a pulse of the job marks a pause
 in the middle of the program part, which is where pause_maint, pause_sleep and pause_reset act.
+The count of lent reads is checked only in the gaps that end in a verify sense, because a gap
+that ends in a pulse may hold a current wait (for the grant, or for the next pulse group to be
+built), in which the count does not limit lending and which the port shows only for the grant.
 Where a test reads PAUSE_COUNT it must have grown by exactly the lent reads of its spans. A rerun
 on a spare shows as a span of its own, so the reads between the two are not counted, and none of
 these tests makes a job rerun.
@@ -1200,8 +1203,8 @@ these tests makes a job rerun.
        maps that call for flips and second writes (limits at what the code corrects, overshoot
        off), 12 programs one at a time, under a saturating stream of clean reads (eight open, no
        gap); PAUSE_READS 4 on instance 0 and 8 on instance 1
-     - at most PAUSE_READS reads between two commands of a job, except where a read was lent in a
-       grant wait; each program's span no longer than its own commands (tSENSE+1 per sense, the
+     - at most PAUSE_READS reads before each verify sense of a job, except where a read was lent
+       in a grant wait; each program's span no longer than its own commands (tSENSE+1 per sense, the
        width plus 2 per pulse), its lent reads (tSENSE+1 each), its grant-wait cycles and 16
        cycles per command for its own decisions; every B OKAY within 60,000 cycles and the whole
        run within a watchdog; flags and data at the end
@@ -1228,9 +1231,9 @@ these tests makes a job rerun.
        damaged lines and idle windows between four bursts; PAUSE_READS written to a random value
        from 0 to 8 every 300 to 3,300 cycles
      - the reference model on every response and the end-of-test scan; a job span that ran wholly
-       under PAUSE_READS 0 lent no read, and one under PAUSE_READS n at most n between two
-       commands (reads lent in a grant wait aside); reads lent on both instances and at least two
-       patrol map changes
+       under PAUSE_READS 0 lent no read (at least one such job per instance), and one under
+       PAUSE_READS n at most n before each verify sense; reads lent on both instances and at
+       least two patrol map changes
 
 Cover points
 ------------

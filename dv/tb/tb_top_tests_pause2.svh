@@ -103,7 +103,10 @@ endfunction
 // Job spans at the port. A span is the program part of one job: its pre-read, pulses and verify
 // senses on one row. A read sense between two of its commands was lent by the job. A verify
 // pair that follows a verify pair with no pulse between them is the pre-read of the next job.
-// A rerun on a spare shows as a span of its own.
+// A rerun on a spare shows as a span of its own. The count of lent reads is checked only before
+// a verify sense, because a gap that ends in a pulse may hold a current wait (the grant, or the
+// next pulse group being built), which lends whatever the count and which the port shows only
+// for the grant.
 
 typedef struct {
   int row;
@@ -114,7 +117,7 @@ typedef struct {
   int lent_waiting;
   int lent_held;
   int most_between;
-  int most_before_verify;
+  int most_before_pulse;
   longint unsigned first_cycle;
   longint unsigned last_cycle;
   int lent_phase[LENDING_PHASES];
@@ -154,10 +157,10 @@ function automatic void lending_spans(input int inst, input int from, output len
       span.lent += pending;
       span.lent_waiting += pending_waiting;
       span.lent_held += pending_held;
-      if (pending_waiting == 0 && pending > span.most_between) span.most_between = pending;
-      if (pending_waiting == 0 && entry.verify && pending > span.most_before_verify) begin
-        span.most_before_verify = pending;
+      if (pending_waiting == 0 && entry.verify && pending > span.most_between) begin
+        span.most_between = pending;
       end
+      if (entry.pulse && pending > span.most_before_pulse) span.most_before_pulse = pending;
       foreach (phase_pending[p]) span.lent_phase[p] += phase_pending[p];
       span.last = k;
       span.last_cycle = entry.cycle;
@@ -172,7 +175,7 @@ function automatic void lending_spans(input int inst, input int from, output len
       span.lent_waiting = 0;
       span.lent_held = 0;
       span.most_between = 0;
-      span.most_before_verify = 0;
+      span.most_before_pulse = 0;
       span.first_cycle = entry.cycle;
       span.last_cycle = entry.cycle;
       foreach (span.lent_phase[p]) span.lent_phase[p] = 0;
@@ -676,10 +679,9 @@ endtask
 
 // pause_progress: a saturating stream of clean reads (eight outstanding, no gap) on both
 // controllers while each programs lines on rows with stuck cells, so that every program runs
-// its full rounds, flips and writes again. Between two commands of a job at most PAUSE_READS
-// reads are lent (4 on instance 0, 8 on instance 1), reads lent in a grant wait aside, and every
-// program completes within its own command time, the lent reads, its grant waits and
-// LENDING_DECISION_CYCLES per command.
+// its full rounds, flips and writes again. Before each verify sense of a job at most PAUSE_READS
+// reads are lent (4 on instance 0, 8 on instance 1), and every program completes within its own
+// command time, the lent reads, its grant waits and LENDING_DECISION_CYCLES per command.
 
 int lending_progress_lent;
 
@@ -773,7 +775,7 @@ task automatic lending_progress_instance(input int inst, input int programs, inp
     if (spans[index].most_between > worst_between) worst_between = spans[index].most_between;
     lending_progress_lent += spans[index].lent;
     if (spans[index].most_between > pause_reads) begin
-      report_error($sformatf("pause_progress: instance %0d: %0d reads lent between two commands of the program of line 0x%04x, PAUSE_READS %0d",
+      report_error($sformatf("pause_progress: instance %0d: %0d reads lent before a verify of the program of line 0x%04x, PAUSE_READS %0d",
                              inst, spans[index].most_between, la, pause_reads));
     end
     if (extra > LENDING_DECISION_CYCLES * spans[index].commands) begin
@@ -782,14 +784,14 @@ task automatic lending_progress_instance(input int inst, input int programs, inp
                              spans[index].lent, waits));
     end
     if (k < 3 || k == programs - 1) begin
-      $display("pause_progress: instance %0d program %0d: %0d commands, %0d cycles, %0d reads lent, at most %0d between two commands",
+      $display("pause_progress: instance %0d program %0d: %0d commands, %0d cycles, %0d reads lent, at most %0d before a verify and %0d before a pulse",
                inst, k, spans[index].commands, span_cycles, spans[index].lent,
-               spans[index].most_between);
+               spans[index].most_between, spans[index].most_before_pulse);
     end
   end
   lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
-  $display("pause_progress: instance %0d: PAUSE_READS %0d, most reads between two commands %0d, largest own decision time of a program %0d cycles",
+  $display("pause_progress: instance %0d: PAUSE_READS %0d, most reads before a verify %0d, largest own decision time of a program %0d cycles",
            inst, pause_reads, worst_between, worst_extra);
 endtask
 
@@ -1155,7 +1157,7 @@ endtask
 // instance 0 and the patrol refreshing damaged lines on instance 1, and PAUSE_READS written to
 // a random value from 0 to 8 at random times. The reference model checks every response. A job
 // that ran wholly under PAUSE_READS 0 lent no read, and one under PAUSE_READS n lent at most n
-// between two of its commands, reads lent in a grant wait aside.
+// before each of its verify senses.
 
 task automatic lending_setting_changer(input int inst);
   while (!traffic_stop[inst]) begin
@@ -1188,9 +1190,9 @@ task automatic lending_rand_check(input int inst);
                                inst, spans[k].row, spans[k].lent));
       end
     end else if (spans[k].most_between > setting) begin
-      report_error($sformatf("rand_pause: instance %0d: job on row %0d at cycle %0d lent %0d reads between two commands (%0d before a verify), PAUSE_READS %0d",
+      report_error($sformatf("rand_pause: instance %0d: job on row %0d at cycle %0d lent %0d reads before a verify, PAUSE_READS %0d",
                              inst, spans[k].row, spans[k].first_cycle, spans[k].most_between,
-                             spans[k].most_before_verify, setting));
+                             setting));
     end
   end
   $display("rand_pause: instance %0d: %0d job spans, %0d checked against one setting (%0d with lending off), %0d reads lent, %0d PAUSE_READS writes",
