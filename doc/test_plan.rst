@@ -1309,6 +1309,9 @@ Each run prints ``COVER name count`` lines. The points and the tests expected to
      - programs completed under a saturating read stream, a sleep request and a reset while a job
        lent a read
      - pause_progress, pause_sleep, pause_reset
+   * - pause.job_with_lending_off
+     - a job that ran wholly with PAUSE_READS 0 in random traffic
+     - rand_pause
 
 Covergroups
 ~~~~~~~~~~~
