@@ -282,31 +282,31 @@ module lzf_regs_cfg
       wear_thresh_q[wear_thresh_index] : '0;
 
   // Read-back
+  // The hits are one-hot, so the read mux is a plain AND-OR of the selected words. A unique
+  // case here drew false multiple-match reports from a two-state simulator, which checks it
+  // on every pass through the block instead of once the decode has settled.
   word_t local_rdata_s0;
 
   always_comb begin
     local_rdata_s0 = '0;
-    unique case (1'b1)
-      hit_ctrl: local_rdata_s0 = word_t'(ctrl_q);
-      hit_map_ack: local_rdata_s0 = word_t'(map_ack_q);
-      hit_timing0: local_rdata_s0 = timing0_to_word(timing0_q);
-      hit_timing1: local_rdata_s0 = word_t'(timing1_q);
-      hit_pv_limits: local_rdata_s0 = pv_to_word(pv_q);
-      hit_cur_weight: local_rdata_s0 = current_to_word(current_q);
-      hit_arb: local_rdata_s0 = word_t'(arb_q);
-      hit_wear: local_rdata_s0 = word_t'(wear_q);
-      hit_scrub: local_rdata_s0 = scrub_to_word(scrub_q);
-      hit_sleep: local_rdata_s0 = word_t'(sleep_q);
-      hit_epoch: local_rdata_s0 = word_t'(epoch_q);
-      hit_age_thresh: local_rdata_s0 = word_t'(age_thresh_word);
-      hit_wear_thresh: local_rdata_s0 = word_t'(wear_thresh_word);
-      hit_verify_lo: local_rdata_s0 = ref_to_word(verify_lo_q);
-      hit_verify_hi: local_rdata_s0 = ref_to_word(verify_hi_q);
-      hit_ladder_steps: local_rdata_s0 = word_t'(ladder_steps_q);
-      hit_ref_table: local_rdata_s0 = ref_to_word(ref_table_q[ref_table_index]);
-      hit_ladder: local_rdata_s0 = ref_to_word(ladder_q[ladder_index]);
-      default: local_rdata_s0 = '0;
-    endcase
+    local_rdata_s0 |= {APB_DATA_W{hit_ctrl}} & word_t'(ctrl_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_map_ack}} & word_t'(map_ack_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_timing0}} & timing0_to_word(timing0_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_timing1}} & word_t'(timing1_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_pv_limits}} & pv_to_word(pv_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_cur_weight}} & current_to_word(current_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_arb}} & word_t'(arb_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_wear}} & word_t'(wear_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_scrub}} & scrub_to_word(scrub_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_sleep}} & word_t'(sleep_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_epoch}} & word_t'(epoch_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_age_thresh}} & word_t'(age_thresh_word);
+    local_rdata_s0 |= {APB_DATA_W{hit_wear_thresh}} & word_t'(wear_thresh_word);
+    local_rdata_s0 |= {APB_DATA_W{hit_verify_lo}} & ref_to_word(verify_lo_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_verify_hi}} & ref_to_word(verify_hi_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_ladder_steps}} & word_t'(ladder_steps_q);
+    local_rdata_s0 |= {APB_DATA_W{hit_ref_table}} & ref_to_word(ref_table_q[ref_table_index]);
+    local_rdata_s0 |= {APB_DATA_W{hit_ladder}} & ref_to_word(ladder_q[ladder_index]);
   end
 
   assign rdata_o = local_rdata_s0;

@@ -14,6 +14,7 @@ dv/chk/lzf_flip_chk.sv
 dv/chk/lzf_ram_chk.sv
 dv/chk/lzf_reg_chk.sv
 dv/chk/lzf_regs_chk.sv
+dv/chk/lzf_regs_cfg_chk.sv
 dv/chk/lzf_telemetry_chk.sv
 dv/chk/lzf_pwr_mgr_chk.sv
 dv/chk/lzf_rst_sync_chk.sv

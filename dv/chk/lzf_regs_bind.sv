@@ -20,3 +20,32 @@ bind lzf_regs lzf_regs_chk u_lzf_regs_chk (
     .tel_reg_hit_i  (tel_reg_hit_i),
     .busy_i         (busy_i)
 );
+
+bind lzf_regs_cfg lzf_regs_cfg_chk #(
+    .HITS(18)
+) u_lzf_regs_cfg_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .access_addr_i(access_addr_i),
+    .hits({
+      hit_ctrl,
+      hit_map_ack,
+      hit_timing0,
+      hit_timing1,
+      hit_pv_limits,
+      hit_cur_weight,
+      hit_arb,
+      hit_wear,
+      hit_scrub,
+      hit_sleep,
+      hit_epoch,
+      hit_age_thresh,
+      hit_wear_thresh,
+      hit_verify_lo,
+      hit_verify_hi,
+      hit_ladder_steps,
+      hit_ref_table,
+      hit_ladder
+    }),
+    .hit_o(hit_o)
+);

@@ -18,6 +18,7 @@ dv/chk/lzf_rst_sync_chk.sv
 dv/chk/lzf_clk_gate_chk.sv
 dv/chk/lzf_prim_binds.sv
 dv/chk/lzf_regs_chk.sv
+dv/chk/lzf_regs_cfg_chk.sv
 dv/chk/lzf_telemetry_chk.sv
 dv/chk/lzf_regs_bind.sv
 dv/chk/lzf_telemetry_bind.sv
