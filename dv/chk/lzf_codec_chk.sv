@@ -50,6 +50,11 @@ module lzf_codec_chk
   localparam int unsigned T_SENSE_MIN = 2;
   localparam int unsigned SOON_LIMIT = T_SENSE_MIN + 3 - 1;
 
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
   int unsigned failures = 0;
   logic decode;
   logic bm_load;
@@ -66,7 +71,7 @@ module lzf_codec_chk
   end
 
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !dec_arb_ready_o)
+  assert property (@(posedge clk) first_edge_seen_q && !rst_n |-> !dec_arb_ready_o)
   else begin
     failures++;
     $error("decoder ready during reset");
