@@ -1402,6 +1402,29 @@ Cases found:
 
 During the soak itself no failure was traced to the design.
 
+Cases found under Verilator
+---------------------------
+
+A Verilator run fails when its log holds an error line, so a failed checker assertion now fails
+the test. The first full run of the top-level list with that rule found two failures that the
+simulator did not show.
+
+#. age_restore, ladder_saturate, ref_buckets, retry_after_rewrite and scrub_age_refresh (seed 1)
+   reported a unique case with several matches in the read-back mux of ``lzf_regs_cfg`` at the
+   first register accesses. The decode is exclusive. Verilator also evaluates a copy of the mux
+   in the region where the bus model changes PADDR, and there the single-address compares already
+   see the new address while the four range hits (age and wear thresholds, reference table,
+   ladder) still hold the old one. It reports that mix at once, where the language defers the
+   check until the block has settled. The mux is now an AND-OR of the one-hot hits, and
+   ``lzf_regs_cfg_chk`` asserts at every clock edge that at most one hit is set.
+#. random_init fired the codec checker's ``a_ready_in_reset`` at the first clock edge (seed 3 in
+   one build, seeds 1, 7 and 11 of 12 in another). From a random two-state start the output of the
+   reset synchronizer can begin low, so it never falls, and the decoder's ``active_q`` keeps its
+   random value until the first clock edge resets it. The flop has an asynchronous reset, so the
+   design holds ready low through the whole reset. The check was at fault and now starts after the
+   first sampled edge, like the reset checks of the other units. Seeds 1 to 12 of random_init
+   pass under Verilator.
+
 Not covered
 -----------
 
