@@ -118,8 +118,10 @@ Results
 -------
 
 Points hit of total per RTL file, over every top-level test of the list and every unit
-testbench, with the excluded points left out, on the release RTL (commit ``c973ddc``). The data
-are those of the CI run of ``make ci`` at commit ``64e728f``. Every file and the total are above 90% of their line and branch points. ``lzf_pcmc.sv``
+testbench, with the excluded points left out, on the tree with write pausing (commit ``09babfc``).
+The data are those of the CI run of ``make ci`` at commit ``aae2c79``, judged again with the
+exclusion and waiver files of the next commit. Every file and the total are above 90% of their
+line and branch points. ``lzf_pcmc.sv``
 holds only instances and wires and has no point.
 
 .. list-table::
@@ -135,11 +137,11 @@ holds only instances and wires and has no point.
      - 2/2 (100.0%)
      - 4/4 (100.0%)
    * - lzf_axi_rd.sv
-     - 19/19 (100.0%)
+     - 21/21 (100.0%)
      - 31/32 (96.9%)
    * - lzf_axi_rd_out.sv
      - 2/2 (100.0%)
-     - 10/10 (100.0%)
+     - 12/12 (100.0%)
    * - lzf_axi_rd_pace.sv
      - 10/10 (100.0%)
      - 10/10 (100.0%)
@@ -168,7 +170,7 @@ holds only instances and wires and has no point.
      - 7/7 (100.0%)
      - 2/2 (100.0%)
    * - lzf_line_buf.sv
-     - 32/32 (100.0%)
+     - 45/45 (100.0%)
      - 38/38 (100.0%)
    * - lzf_line_dec.sv
      - 13/13 (100.0%)
@@ -187,7 +189,7 @@ holds only instances and wires and has no point.
      - 8/8 (100.0%)
    * - lzf_op_arb.sv
      - 4/4 (100.0%)
-     - 8/8 (100.0%)
+     - 10/10 (100.0%)
    * - lzf_pv_job.sv
      - 5/5 (100.0%)
      - 8/8 (100.0%)
@@ -208,7 +210,7 @@ holds only instances and wires and has no point.
      - 2/2 (100.0%)
    * - lzf_read_ref.sv
      - 13/13 (100.0%)
-     - 15/16 (93.8%)
+     - 16/16 (100.0%)
    * - lzf_reg.sv
      - 2/2 (100.0%)
      - 2/2 (100.0%)
@@ -216,7 +218,7 @@ holds only instances and wires and has no point.
      - 13/13 (100.0%)
      - 4/4 (100.0%)
    * - lzf_regs_cfg.sv
-     - 34/34 (100.0%)
+     - 15/15 (100.0%)
      - 10/10 (100.0%)
    * - lzf_rst_sync.sv
      - 1/1 (100.0%)
@@ -225,14 +227,14 @@ holds only instances and wires and has no point.
      - 12/12 (100.0%)
      - 18/18 (100.0%)
    * - lzf_telemetry.sv
-     - 13/13 (100.0%)
+     - 14/14 (100.0%)
      - 18/18 (100.0%)
    * - lzf_wear_lvl.sv
      - 28/28 (100.0%)
-     - 21/22 (95.5%)
+     - 22/22 (100.0%)
    * - Total
-     - 400/400 (100.0%)
-     - 398/402 (99.0%)
+     - 397/397 (100.0%)
+     - 404/406 (99.5%)
 
 Exclusions
 ~~~~~~~~~~
@@ -255,7 +257,7 @@ Cover points
 
 The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
 because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
-separate bins. Of 118 bins, 113 are hit. The 5 missed ones are listed in
+separate bins. Of 152 bins, 141 are hit. The 11 missed ones are listed in
 ``dv/cov/cover_waivers.txt`` with their reasons: some that no test can hit, and some that a test
 could hit but none does yet.
 
@@ -286,6 +288,15 @@ could hit but none does yet.
    * - ``flip_cg``
      - 7 of 7
      -
+   * - ``lend_cg``
+     - 21 of 26
+     - a read lent by a restore, in any phase (not yet worked out, see below)
+   * - ``count_cg``
+     - 5 of 5
+     -
+   * - ``own_cg``
+     - 2 of 3
+     - a read of the line of a running restore held (as above)
 
 The ladder bins of steps 1 to 8 with a clean or corrected line come from retry_recovers, the
 wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol. The
@@ -297,6 +308,12 @@ The retired and write-fail outcomes of the maintenance jobs come from the tests 
 and restore_retires (move_retires_gap hits the move that retires its row), and a move, a patrol
 save and a restore that end in a write fail from move_write_fail, patrol_write_fail and
 restore_write_fail. restore_retire_map_sync also hits restore_x_retired.
+
+The covergroups of write pausing (``dv/chk/lzf_pause_cov.sv``) follow the job from the macro
+port. In the CI run no job was classed as a restore when a read was lent, although pause_maint
+lends reads during a restore and holds a read of the restored line by its own tracking (its cover
+point ``pause.read_of_restored_line_held``). Whether the checker's classification or the stimulus
+is at fault has not been worked out, so the six restore bins are listed as not yet hit.
 
 A claim past the last spare cannot happen. A job claims a spare only while SPARE_PTR plus the
 spares it has already claimed is below 64, and SPARE_PTR cannot move while the job runs. Software
