@@ -350,7 +350,8 @@ These points of the RTL are hit by no test, unit or top level:
        shows.
    * - lzf_read_ref line 146
      - The saturating arm of a PCOUNTn restore that lands in the cycle of a program of its
-       region, with the restored count at its maximum.
+       region, with the restored count at its maximum. Verilator counts the arm as hit since
+       pcount_saturate, because it evaluates the assignment whenever the restored value changes.
      - The case cannot happen. A PCOUNTn write is accepted only with HOST_EN clear and BUSY
        clear, and the only programs that complete with HOST_EN clear belong to jobs that were
        running when it was cleared, which keep BUSY set through the cycle of their count. The
