@@ -1236,7 +1236,7 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x010           IRQ_ENABLE         RW      0x00000000              interrupt enables
    0x014           MAP_SEQ            RO      0x00000000              map change count
    0x018           MAP_ACK            RW      0x00000000              map change acknowledge
-   0x01C           VERSION            RO      0x00000100              release of the block
+   0x01C           VERSION            RO      0x00000101              release of the block
    0x020           TIMING0            RW      0x00001008              sense and power-up times
    0x024           TIMING1            RW      0x00081804              pulse widths
    0x028           PV_LIMITS          RW      0x00010844              verify rounds and retirement limits
@@ -1282,7 +1282,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    Register                          Bits   Field           Access  Reset                   Meaning
    ================================  =====  ==============  ======  ======================  ================================================================================================================================
    ID                                31:0   ID              RO      0x4C5A4601              identifies the block
-   VERSION                           7:0    MINOR           RO      0                       minor release number
+   VERSION                           7:0    MINOR           RO      1                       minor release number
    VERSION                           15:8   MAJOR           RO      1                       major release number
    CTRL                              0      HOST_EN         RW      0                       AXI requests are served (clear: every request gets SLVERR and no maintenance job starts)
    CTRL                              1      MAP_SYNC        RW      0                       hold host programs and B responses for MAP_ACK

@@ -34,7 +34,7 @@
 #define REG_AGE0 0x380
 #define REG_SPACE 0x1000
 #define ID_VALUE 0x4c5a4601u
-#define VERSION_VALUE 0x00000100u
+#define VERSION_VALUE 0x00000101u
 
 // Map registers that the block also counts on its own (program counts and
 // ages) are written like map registers and read as live values

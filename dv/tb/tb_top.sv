@@ -690,6 +690,8 @@ module tb_top;
   `include "tb_top_tests_corner2.svh"
   `include "tb_top_tests_pause.svh"
   `include "tb_top_tests_pause2.svh"
+  `include "tb_top_tests_pause3.svh"
+  `include "tb_top_tests_pause4.svh"
 
   task automatic finish_test();
     for (int k = 0; k < lzf_txn_cover(0); k++) cover_hit("read.byte_from_open_write");

@@ -3293,6 +3293,8 @@ task automatic run_test(input string name);
       if (!found) run_corner2_test(name, found);
       if (!found) run_pause_test(name, found);
       if (!found) run_pause2_test(name, found);
+      if (!found) run_pause3_test(name, found);
+      if (!found) run_pause4_test(name, found);
       if (!found) report_error($sformatf("unknown test %s", name));
     end
   endcase
