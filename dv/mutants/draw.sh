@@ -1,13 +1,39 @@
 #!/usr/bin/env bash
 # Draw mutant rows of a unit and append them to the table.
-# usage: draw.sh <unit> [random-seed] [class] [file]
+# usage: draw.sh [--since <commit> | --lines <list>] [--rows <n>] <unit> [random-seed] [class] [file]
 # Without a class, every file of the unit that has no control row or no data row in the table gets
 # one of each missing class, drawn from that file. With a class, exactly one row of that class is
 # drawn, from the file given or else from all the unit's files, to replace a row whose line is gone.
+# --since and --lines restrict the draw to a set of lines: those added or changed in the working
+# tree since the commit, or those of the list (lines of file:line or file:first-last, names under
+# rtl/). Every file of the unit with lines in the set then gets one row of each class, or of the
+# class given, whether or not it already has rows. --rows draws that many rows of each class and
+# file, each from the lines not yet drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-unit=${1:?usage: draw.sh <unit> [seed] [class] [file]}
+usage='usage: draw.sh [--since <commit> | --lines <list>] [--rows <n>] <unit> [seed] [class] [file]'
+since=""
+line_list=""
+rows=1
+positional=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --since) since=${2:?$usage}; shift 2 ;;
+    --lines) line_list=${2:?$usage}; shift 2 ;;
+    --rows) rows=${2:?$usage}; shift 2 ;;
+    --*) echo "$usage" >&2; exit 2 ;;
+    *) positional+=("$1"); shift ;;
+  esac
+done
+set -- "${positional[@]+"${positional[@]}"}"
+if [ -n "$since" ] && [ -n "$line_list" ]; then
+  echo "give --since or --lines, not both" >&2
+  exit 2
+fi
+[[ $rows =~ ^[1-9][0-9]*$ ]] || { echo "--rows takes a count from 1" >&2; exit 2; }
+
+unit=${1:?$usage}
 seed=${2:-lzf-$unit}
 only_class=${3:-}
 only_file=${4:-}
@@ -101,6 +127,38 @@ candidates_of() {
       done
 }
 
+# The line set of a restricted draw: file and line number, one pair a line
+line_set=""
+if [ -n "$since" ]; then
+  git rev-parse --verify -q "$since^{commit}" > /dev/null || { echo "no commit $since" >&2; exit 2; }
+  line_set=$(for f in $files; do
+    # Hunk headers of a diff without context give the new lines as +first,count
+    git diff -U0 --no-color "$since" -- "rtl/$f" \
+      | F=$f perl -ne 'if (/^@@ -\S+ \+(\d+)(?:,(\d+))? @@/) { my $c = $2 // 1; print "$ENV{F}\t$_\n" for $1 .. $1 + $c - 1 }'
+  done)
+elif [ -n "$line_list" ]; then
+  [ -f "$line_list" ] || { echo "no line list $line_list" >&2; exit 2; }
+  line_set=$(perl -ne 's/#.*//; next unless /\S/;
+    /^\s*(?:rtl\/)?([\w.]+):(\d+)(?:-(\d+))?\s*$/ or die "bad line in the list: $_";
+    print "$1\t$_\n" for $2 .. ($3 // $2)' "$line_list")
+fi
+restricted() { [ -n "$since" ] || [ -n "$line_list" ]; }
+if restricted && [ -z "$line_set" ]; then
+  echo "no line of unit $unit in the set" >&2
+  exit 1
+fi
+
+# Candidates of one file, within the line set of a restricted draw
+candidates_in() {
+  local f=$1
+  if restricted; then
+    candidates_of "$f" | awk -F'\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } (($1 "\t" $2) in keep)' \
+      <(printf '%s\n' "$line_set") -
+  else
+    candidates_of "$f"
+  fi
+}
+
 pool_of() {
   local class=$1
   if [ "$class" = control ]; then
@@ -119,6 +177,7 @@ draw_row() {
   local class=$1 pool=$2 key=$3
   local pick f n text old new op pat rep
   pick=$(shuf -n 1 --random-source=<(random_source "$key") <<<"$pool")
+  last_pick=$pick
   f=$(cut -f1 <<<"$pick")
   n=$(cut -f2 <<<"$pick")
   text=$(cut -f3- <<<"$pick")
@@ -147,15 +206,47 @@ draw_row() {
   next_id=$((next_id + 1))
 }
 
+# Append the given number of rows, each from the pool less the lines drawn before it; the first
+# row keeps the plain key, so a draw of one row is the same as before the count existed
+draw_rows() {
+  local class=$1 pool=$2 key=$3 k
+  for ((k = 1; k <= rows; k++)); do
+    if [ -z "$pool" ]; then
+      echo "no more $class lines for row $k of key $key" >&2
+      return 1
+    fi
+    if [ "$k" -eq 1 ]; then
+      draw_row "$class" "$pool" "$key"
+    else
+      draw_row "$class" "$pool" "$key-$k"
+    fi
+    pool=$(grep -v -x -F "$last_pick" <<<"$pool" || true)
+  done
+}
+
 status=0
-if [ -n "$only_class" ]; then
+if restricted && [ -z "$only_class" ]; then
+  # Every file with lines in the set, each class
+  for f in ${only_file:-$files}; do
+    cut -f1 <<<"$line_set" | grep -q -x -F "$f" || continue
+    for class in control data; do
+      pool=$(candidates_in "$f" | pool_of "$class")
+      if [ -z "$pool" ]; then
+        echo "no $class line in the given lines of rtl/$f" >&2
+        status=1
+        continue
+      fi
+      draw_rows "$class" "$pool" "$seed-$f-$class" || status=1
+    done
+  done
+elif [ -n "$only_class" ]; then
   # One replacement row, from the file given or the whole unit
-  pool=$(for f in ${only_file:-$files}; do candidates_of "$f"; done | pool_of "$only_class")
+  pool=$(for f in ${only_file:-$files}; do candidates_in "$f"; done | pool_of "$only_class")
   [ -n "$pool" ] || { echo "no $only_class line in ${only_file:-$unit}" >&2; exit 1; }
   if [ -n "$only_file" ]; then
-    draw_row "$only_class" "$pool" "$seed-$only_file-$only_class"
+    draw_rows "$only_class" "$pool" "$seed-$only_file-$only_class" || status=1
   else
-    draw_row "$only_class" "$pool" "$seed-$only_class"
+    draw_rows "$only_class" "$pool" "$seed-$only_class" || status=1
   fi
 else
   # The missing classes of every file
