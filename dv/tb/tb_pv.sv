@@ -1082,6 +1082,47 @@ module tb_pv;
     $display("ok  : reset in mid-pulse cleared request and pulse command");
   endtask
 
+  // A job that waits for its current grant is at a pause point and says so, because the arbiter
+  // then lends the macro whatever its count. The first cycle of a request is left out, since the
+  // scheduler raises it one cycle before it starts to wait.
+  bit grant_wait_watch = 1'b0;
+  bit grant_wait_before = 1'b0;
+  int grant_wait_cycles = 0;
+  int grant_wait_missed = 0;
+
+  always @(posedge clk) begin
+    if (grant_wait_watch && rst_n && grant_wait_before && pv_arb_pause.point
+        && cur_req_units != '0 && cur_grant_units == '0) begin
+      grant_wait_cycles++;
+      if (!pv_arb_pause.current_wait) grant_wait_missed++;
+    end
+    grant_wait_before <= rst_n && cur_req_units != '0 && cur_grant_units == '0;
+  end
+
+  task automatic test_grant_wait_pause();
+    int policy = u_budget.policy;
+    int grant_pct = u_budget.grant_pct;
+    u_budget.policy = 1;
+    u_budget.grant_pct = 4;
+    u_port.lend_pct = 30;
+    grant_wait_watch = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      run_job($sformatf("grant wait %0d", n), n, n % 2 == 1, FILL_CLEAN, fmt_e'(n % 2),
+              '{n, 0, 0, 10, 0, 1'b0});
+    end
+    grant_wait_watch = 1'b0;
+    u_port.lend_pct = 0;
+    u_budget.policy = policy;
+    u_budget.grant_pct = grant_pct;
+    if (grant_wait_cycles == 0) fail("grant wait: no cycle waiting for current at a pause point");
+    if (grant_wait_missed != 0) begin
+      fail($sformatf("grant wait: %0d of %0d cycles waiting for current not shown as a current wait",
+                     grant_wait_missed, grant_wait_cycles));
+    end
+    $display("ok  : grant waits at pause points %0d cycles, each shown as a current wait",
+             grant_wait_cycles);
+  endtask
+
   initial begin
     int seed;
     rst_n = 1'b0;
@@ -1286,6 +1327,7 @@ module tb_pv;
     reset_mid_pulse();
     u_port.clear_faults(2);
     run_job("after reset", 2, 1'b0, FILL_CLEAN, FMT_T4, NO_FAULTS);
+    test_grant_wait_pause();
 
     real_start = 1'b1;
     wait (real_done);
