@@ -523,11 +523,40 @@ task automatic lending_maint_rewrite(input int inst);
   lending_check_count(inst, count_before, spans, "pause_maint rewrite");
 endtask
 
+// Once the restore has completed, its line is read like any other: a read of it that fails
+// decode climbs the ladder on its own row
+task automatic lending_maint_restored_retry(input int inst, input int la);
+  int row = line_row(inst, la);
+  int steps;
+  lzf_axi_txn txn;
+  read_reg(inst, REG_LADDER_STEPS, steps);
+  write_reg(inst, REG_LADDER_STEPS, 2);
+  write_reg(inst, REG_LADDER0, (2 << 16) | (1 << 8) | 6'h3f);
+  write_reg(inst, REG_LADDER0 + 4, (31 << 16) | (31 << 8) | 6'h2c);
+  damage_line(inst, la, 2, 0);
+  lzf_txn_mark_bad(inst, la, now_ps());
+  watch_row[inst] = row;
+  watch_row_refs[inst].delete();
+  txn = read_line(inst, 4, la);
+  axi[inst].wait_txn(txn);
+  watch_row[inst] = -1;
+  check_all_slverr(txn);
+  if (watch_row_refs[inst].size() != 3) begin
+    report_error($sformatf("pause_maint: uncorrectable read of the restored line sensed its row %0d times, expected 3",
+                           watch_row_refs[inst].size()));
+  end else if (watch_row_refs[inst][1] == watch_row_refs[inst][0]
+               || watch_row_refs[inst][2] == watch_row_refs[inst][0]) begin
+    report_error("pause_maint: a retry of the restored line sensed with the references of its first read");
+  end
+  write_reg(inst, REG_LADDER_STEPS, steps);
+endtask
+
 task automatic test_pause_maint();
   fork
     lending_maint_move(0);
     lending_maint_rewrite(1);
   join
+  lending_maint_restored_retry(1, 3);
 endtask
 
 // pause_tight_budget: both controllers program whole lines against a budget of 6 units (one
