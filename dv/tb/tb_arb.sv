@@ -2232,6 +2232,64 @@ module tb_arb;
     $display("restore after HOST_EN cleared and set: first, no read before it");
   endtask
 
+  // A retry of another line is lent by a restore like by any job, and it goes
+  // ahead of the new reads that wait with it
+  task automatic test_pause_restore_retry();
+    slot_t visit;
+    la_t restore_la;
+    int unsigned limit_cycle;
+    int unsigned retries_before;
+    int unsigned overtaken;
+    bit done_seen;
+    cfg = default_cfg();
+    cfg.gap_interval = '0;
+    cfg.pause_reads = 8'd2;
+    apply_reset();
+    wait_up();
+    map_setup(la_t'(40), slot_t'(7000));
+    cfg.host_en = 1'b1;
+    visit = slot_t'(300);
+    restore_la = model_slot_la(visit);
+    job_senses <= 3;
+    job_pulses <= 3;
+    job_hold_cycles <= 0;
+    job_gap_cycles = 3;
+    job_saved <= 1'b1;
+    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
+    wait_jobs(1);
+    job_saved <= 1'b0;
+    reads_left <= 100000;
+    limit_cycle = cycle + TIMEOUT;
+    do @(posedge clk); while ((maint_started != 2) && (cycle < limit_cycle));
+    if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
+    lent_total = 0;
+    do @(posedge clk); while ((lent_total < 1) && !pv_done && (cycle < limit_cycle));
+    if (pv_done) fail("restore ended before it lent a read");
+    retries_before = retries_acked;
+    retry_pending.push_back('{valid: 1'b1, slot: rd_slot_t'(5), la: la_t'(restore_la + 1'b1),
+                              step: 3'd1});
+    overtaken = 0;
+    done_seen = 1'b0;
+    do begin
+      @(posedge clk);
+      if (rd_retry.valid && rd_sense.valid && sense_ok) overtaken++;
+      if (pv_done) done_seen = 1'b1;
+    end while ((retries_acked == retries_before) && !done_seen && (cycle < limit_cycle));
+    if (retries_acked == retries_before) fail("retry of another line not lent by the restore");
+    if (overtaken != 0) begin
+      fail($sformatf("%0d new reads lent ahead of a waiting retry in a restore", overtaken));
+    end
+    while (!done_seen && (cycle < limit_cycle)) begin
+      @(posedge clk);
+      if (pv_done) done_seen = 1'b1;
+    end
+    if (!done_seen) fail("restore did not complete");
+    stop_reads();
+    wait_idle();
+    if (retries_acked != retries_before + 1) fail("retry in a restore not acknowledged once");
+    $display("retry in a restore: lent with %0d new reads lent ahead of it", overtaken);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -2270,6 +2328,7 @@ module tb_arb;
     test_pause(2, 60);
     test_pause_write();
     test_pause_restore();
+    test_pause_restore_retry();
     if (errors == 0) begin
       $display("PASS tb_arb: %0d cycles", cycle);
       $finish;
