@@ -95,6 +95,19 @@ The table is committed before any run. Later draws only add rows, and a row leav
 when it does not build or its line is gone. The top-level test of a new row starts as the unit's
 default from ``units.tsv`` and is then chosen from what the mutated line does, before the run.
 
+A draw can be kept to the lines that a change touched. With ``--since <commit>`` the candidates
+are only the lines that ``git diff`` shows as added or changed in the working tree since that
+commit, and with ``--lines <list>`` only those of a list file, one ``file:line`` or
+``file:first-last`` a line with the names under ``rtl/``. The statement rules, the classes and
+the operators are the same. Every file of the unit with lines in the set then gets one row of
+each class, whether or not it has rows already, or, with a class and a file, only that class in
+that file. ``--rows <n>`` draws n rows of each class and file, each from the lines not drawn
+before it. The first row uses the usual random stream and row k the stream of the same key
+with ``-k`` appended, so a draw of one row is the same with or without the option. Without
+these options the script draws exactly as before. For example, the first two control rows of
+write pausing in the arbiter were drawn with
+``bash dv/mutants/draw.sh --since 9440cda --rows 2 op_arb lzf-pause control lzf_op_arb.sv``.
+
 Replacing a row whose line changed
 ----------------------------------
 
@@ -199,9 +212,9 @@ register port, and the arbiter testbench the users of the slot's region).
 Results
 -------
 
-The table holds 77 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
-mutants`` runs it, with one job) took 774 s of wall-clock time on a machine that other jobs kept
-loaded, and passed. Every unit test caught its row (70 rows, the six rows of the top module
+The table holds 84 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
+mutants`` runs it, with one job) was made before rows 90 to 96 were drawn. It took 774 s of
+wall-clock time on a machine that other jobs kept loaded, and passed. Every unit test caught its row (70 rows, the six rows of the top module
 having no unit test and row 50 running its proof instead), and the top-level tests caught 76
 rows, so 76 rows are killed. Row 50 is proven equivalent and no row is waived. A row
 costs one unit test and one top-level test, which is stopped at its first failure, so the time
@@ -783,5 +796,112 @@ The first run of the table left 19 rows alive at the top level, and each was han
      - control
      - ``rand_traffic``
      - none
+     - CAUGHT
+     - KILLED
+
+Rows for write pausing
+~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 90 to 96 were drawn from the lines that write pausing added or changed since commit
+``9440cda``, the last one before write pausing, with the seed ``lzf-pause`` in every
+draw and one draw per file and class, for example
+``bash dv/mutants/draw.sh --since 9440cda pv_seq lzf-pause data lzf_pv_seq.sv``. The arbiter
+holds most of the lending logic, so it was drawn with ``--rows 2``. The front-end files and the
+telemetry unit that write pausing also touched were left out, because they were being
+rewritten for timing at the time of the draw, and so were the files that only carry its types,
+ports and status bit (``lzf_pkg.sv``, ``lzf_pcmc.sv``, ``lzf_regs.sv`` and ``lzf_axi_wr.sv``).
+
+Five of the classes asked for have no candidate among the changed lines, so no row was drawn for
+them:
+
+* ``lzf_pv_seq.sv`` data: every changed statement of the pause flag names state, start or valid,
+  so all are control lines.
+* ``lzf_pv_job.sv`` control and data: its one changed line is a field of a struct literal
+  (``map_hold``), which is not a statement that the draw takes.
+* ``lzf_cur_sched.sv`` data: both statements of the pause output name state or valid.
+* ``lzf_regs_cfg.sv`` control: the changed lines are the ARB register's type, reset value, load
+  and outputs, and the read-back terms, written as ``|=``, which the draw does not take. None of
+  them names control state.
+
+Each row names a pause test that reaches its line, and those tests got cycle watchdogs in
+``top_cycles.tsv`` from clean runs with seed 1. The rows were run with
+``bash dv/mutants/run.sh <build folder> 2 90 91 92 93 94 95 96``. On the first run rows 90 and 95
+survived, each on one of its two tests, and neither is equivalent:
+
+* Row 90 makes the restore's hold of its own line's retries apply to every retry during a
+  restore, and outside a restore to any retry of the last restored line. The arbiter testbench
+  caught it, but ``pause_maint`` did not, because none of its reads retried. ``pause_maint`` now
+  ends with an uncorrectable read of the restored line once the restore has completed, which must
+  sense its own row three times with two ladder steps. With the fault the retry is granted with
+  the fields of the new read, and the front end's checker fails. The arbiter testbench also
+  gained ``test_pause_restore_retry``: a restore lends to a retry of another line, and no new
+  read is lent ahead of a waiting retry. The top-level tests do not yet check this part of the
+  fault.
+* Row 95 leaves the grant and divide states out of the current wait, so a job waiting for its
+  grant no longer lends past PAUSE_READS. ``pause_tight_budget`` caught it by the read latency bound, but
+  the sequencer testbench did not look at the flag. It now ends with ``test_grant_wait_pause``,
+  four jobs under a budget stand-in that grants rarely, and requires that every cycle in which
+  the job waits for a grant at a pause point shows the current wait. The first cycle of a
+  request is left out, because the scheduler raises it a cycle before it waits.
+
+On the second run all seven rows were killed (116 s with two jobs).
+
+.. list-table:: Rows of write pausing and their verdicts
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Top-level test
+     - Unit test
+     - Top-level
+     - Row
+   * - 90
+     - ``lzf_op_arb.sv``
+     - control
+     - ``pause_maint``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 91
+     - ``lzf_op_arb.sv``
+     - control
+     - ``pause_phases``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 92
+     - ``lzf_op_arb.sv``
+     - data
+     - ``pause_maint``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 93
+     - ``lzf_op_arb.sv``
+     - data
+     - ``pause_off``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 94
+     - ``lzf_pv_seq.sv``
+     - control
+     - ``pause_phases``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 95
+     - ``lzf_cur_sched.sv``
+     - control
+     - ``pause_tight_budget``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 96
+     - ``lzf_regs_cfg.sv``
+     - data
+     - ``pause_cfg_change``
+     - CAUGHT
      - CAUGHT
      - KILLED
