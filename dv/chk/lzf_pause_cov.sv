@@ -4,9 +4,13 @@
 // pulses on one row, and a verify pair straight after another one is the next job's pre-read. The
 // job kind comes from the last read sense before that pre-read, which is the job's source sense
 // when it has one: a host program reads its own row or nothing, a move copies slot GAP-1 to the
-// next row, a restore copies back the rows of the save before it, and other copies are saves. A
-// host program always has a write open, so with no write open the job is a copy. The lent reads
-// come from the arbiter's lent-read event and the job's pause state.
+// next row, a restore copies back the rows of the save just before it, and other copies are
+// saves. A host program always has a write open, so with no write open the job is a copy. The
+// lent reads come from the arbiter's lent-read event and the job's pause state.
+//
+// The save is still the open span when the restore's pre-read is taken, so the restore is matched
+// against that span and not against the one before it. A restore run again after a reset has no
+// save before it on the port and counts as a save.
 module lzf_pause_cov
   import lzf_pkg::*;
 (
@@ -109,12 +113,9 @@ module lzf_pause_cov
   longint unsigned span_last;
   int unsigned lent_since;
 
-  // Sources and the span before
+  // Source of the next job
   logic source_valid;
   row_t source_row;
-  logic previous_valid;
-  row_t previous_row;
-  row_t previous_source;
 
   // Port state
   int unsigned open_writes;
@@ -134,7 +135,9 @@ module lzf_pause_cov
   function automatic kind_e kind_of(input row_t row);
     if (source_valid && source_row == row) return KIND_HOST;
     if (!source_valid) return open_writes != 0 ? KIND_HOST : KIND_UNKNOWN;
-    if (previous_valid && source_row == previous_row && row == previous_source) return KIND_RESTORE;
+    if (span_open && span_kind == KIND_SAVE && source_row == span_row && row == span_source) begin
+      return KIND_RESTORE;
+    end
     if (32'(row) == 32'(source_row) + 1 || (32'(source_row) == LAST_SLOT && row == '0)) begin
       return KIND_MOVE;
     end
@@ -146,7 +149,6 @@ module lzf_pause_cov
       cycle <= 0;
       span_open <= 1'b0;
       source_valid <= 1'b0;
-      previous_valid <= 1'b0;
       open_writes <= 0;
       ar_waiting <= 1'b0;
       lent_since <= 0;
@@ -174,11 +176,6 @@ module lzf_pause_cov
           if (lent_since != 0) count_cov.sample(lent_since);
           span_last <= cycle;
         end else begin
-          if (span_open) begin
-            previous_valid <= 1'b1;
-            previous_row <= span_row;
-            previous_source <= span_source;
-          end
           span_open <= 1'b1;
           span_row <= mac_cmd_row;
           span_source <= source_row;
