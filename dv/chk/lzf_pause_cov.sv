@@ -122,7 +122,6 @@ module lzf_pause_cov
   logic ar_waiting;
   longint unsigned ar_rise;
   longint unsigned cycle;
-  logic restore_seen;
   longint unsigned restore_first;
   longint unsigned restore_last;
 
@@ -153,7 +152,6 @@ module lzf_pause_cov
       ar_waiting <= 1'b0;
       lent_since <= 0;
       last_hi <= 1'b0;
-      restore_seen <= 1'b0;
     end else begin
       cycle <= cycle + 1;
 
@@ -182,10 +180,7 @@ module lzf_pause_cov
           span_kind <= kind_of(mac_cmd_row);
           span_phase <= PHASE_PRE_READ;
           span_last <= cycle;
-          if (kind_of(mac_cmd_row) == KIND_RESTORE) begin
-            restore_seen <= 1'b1;
-            restore_first <= cycle;
-          end
+          if (kind_of(mac_cmd_row) == KIND_RESTORE) restore_first <= cycle;
         end
         if (mac_cmd_op == MOP_PULSE) span_phase <= phase_e'(mac_cmd_kind);
         last_hi <= mac_cmd_refs == VERIFY_HI && mac_cmd_op == MOP_SENSE;
@@ -207,15 +202,17 @@ module lzf_pause_cov
       if (taken && program_command) lent_since <= 0;
       else if (arb_tel_lend && lent_since < 255) lent_since <= lent_since + 1;
 
-      // An AR that waited from before a restore's first command to after its last
+      // An AR that waited from before a restore's first command to after its last. An AR taken
+      // in the middle of the restore is a lent read (line-buffer hits aside), so one taken with no
+      // lend while the restore is still the latest job came after the restore's last command.
       if (s_axi_arvalid && !ar_waiting) begin
         ar_waiting <= 1'b1;
         ar_rise <= cycle;
       end
       if (s_axi_arvalid && s_axi_arready) begin
         ar_waiting <= 1'b0;
-        if (ar_waiting && restore_seen && ar_rise < restore_first && restore_last > restore_first &&
-            restore_last < cycle) begin
+        if (ar_waiting && !arb_tel_lend && span_open && span_kind == KIND_RESTORE &&
+            ar_rise < restore_first && restore_last > restore_first) begin
           own_cov.sample(OWN_RESTORE_HELD);
         end
       end
