@@ -292,16 +292,36 @@ task automatic lending_wait_pulse(input int inst, input int row, input int from,
 endtask
 
 // A read sense right after a pulse on a row, logged after index from: the job is then paused
-// in the middle of its program part. Returns within two cycles of the read's command.
+// in the middle of its program part. With kind given, only after a pulse of that kind. Returns
+// within two cycles of the read's command.
 task automatic lending_wait_pause(input int inst, input int row, input int from, output bit seen,
-                               input int limit = LENDING_LIMIT);
+                               input int limit = LENDING_LIMIT, input int kind = -1);
   longint unsigned since = cycle;
   int next = from + 1;
   seen = 1'b0;
   while (cycle - since < limit) begin
     for (int k = next; k < lending_log[inst].size(); k++) begin
       if (!lending_log[inst][k].pulse && !lending_log[inst][k].verify && lending_log[inst][k-1].pulse &&
-          lending_log[inst][k-1].row == row) begin
+          lending_log[inst][k-1].row == row && (kind < 0 || lending_log[inst][k-1].kind == kind)) begin
+        seen = 1'b1;
+        return;
+      end
+    end
+    next = lending_log[inst].size();
+    @(posedge clk);
+  end
+endtask
+
+// A read sense of a row, logged at or after index from, such as a job's source sense. Returns
+// within two cycles of the command.
+task automatic lending_wait_read_sense(input int inst, input int row, input int from, output bit seen,
+                                    input int limit = LENDING_LIMIT);
+  longint unsigned since = cycle;
+  int next = from;
+  seen = 1'b0;
+  while (cycle - since < limit) begin
+    for (int k = next; k < lending_log[inst].size(); k++) begin
+      if (!lending_log[inst][k].pulse && !lending_log[inst][k].verify && lending_log[inst][k].row == row) begin
         seen = 1'b1;
         return;
       end
@@ -356,11 +376,15 @@ task automatic lending_reader_start(input int inst);
   join_none
 endtask
 
-// pause_maint: reads lent by a gap move (instance 0) and by a patrol save and its restore
+// pause_maint: reads lent by a gap move (instance 0) and by two patrol saves and their restores
 // (instance 1). The read of the moving line is sensed from the source row during the move and
-// returns the source's data, and so is the read of the saved line during the save. A read of the
-// restored line is held until the restore completes, and so is the AR behind it, while reads of
-// other lines offered before it are lent by the restore.
+// returns the source's data, and so is the read of the saved line during the save. The first
+// restore finds a cell of level 10 at level 01, so it runs SET, RESET and partial-SET phases.
+// Reads of other lines wait from the save's source sense on, so that the save lends them in its
+// pre-read and the restore in its pre-read and in every phase. A read of its line offered
+// after a lent read of the partial-SET phase is held until the restore completes, and so is the
+// AR behind it. A read of the second restored line is offered during that restore's source
+// sense, before its pre-read, and is held through the whole program part.
 
 task automatic lending_maint_move(input int inst);
   int gap = 300;
@@ -432,6 +456,22 @@ task automatic lending_maint_move(input int inst);
   scan_map(inst, "pause_maint after the move");
 endtask
 
+// A line of slot whose odd error is a cell of level 10 sensed at 01 and whose even error is one
+// other data cell, so that its in-place program needs SET, RESET and partial-SET pulses
+task automatic lending_restore_line(input int inst, input int slot);
+  line_t data = random_line();
+  bit fmt = 1'(line_fmt(inst, slot));
+  levels_t levels;
+  int odd_cell = level10_cell(data, fmt);
+  int even_cell;
+  lzf_ref_encode(data, 8'h00, fmt, levels);
+  do even_cell = $urandom % DATA_CELLS; while (even_cell == odd_cell);
+  levels[2*odd_cell+:2] = 2'b01;
+  levels[2*even_cell] = ~levels[2*even_cell];
+  mac_poke(inst, line_row(inst, slot), levels);
+  lzf_txn_preload(inst, slot, data, fmt, now_ps());
+endtask
+
 task automatic lending_maint_rewrite(input int inst);
   int slot = 3;
   int gap_row;
@@ -445,10 +485,15 @@ task automatic lending_maint_rewrite(input int inst);
   lzf_axi_txn during_save;
   lzf_axi_txn held;
   lzf_axi_txn behind;
+  string phase_names[LENDING_PHASES];
 
+  phase_names[PK_RESET] = "RESET";
+  phase_names[PK_SET] = "SET";
+  phase_names[PK_PSET] = "partial-SET";
+  phase_names[LENDING_PRE_READ] = "pre-read";
   scrub_config(inst, 4, 2);
   for (int s = 1; s < 10; s++) preload_line(inst, s, random_line());
-  damaged_line(inst, slot, 1, 1);
+  lending_restore_line(inst, slot);
   lending_lines(inst, 'h2000, 12);
   lzf_txn_map_hw_changed(inst);
   bring_up(inst);
@@ -458,20 +503,31 @@ task automatic lending_maint_rewrite(input int inst);
   from = lending_log[inst].size();
   maint_ctrl(inst, 1'b1, 1'b0);
 
-  // Save of the slot: the read of its line goes in at the first pulse on the gap row
+  // Save of the slot: reads of other lines are kept waiting from the patrol's sense of the slot
+  // on, so that every pause point lends, the save's pre-read included. The read of the line
+  // goes in at the first pulse on the gap row.
+  lending_wait_read_sense(inst, line_row(inst, slot), from, seen);
+  if (!seen) begin
+    report_error("pause_maint: the patrol did not sense the slot");
+    return;
+  end
+  lending_reader_open[inst] = 3;
+  lending_reader_gap[inst] = 2;
+  lending_reader_start(inst);
   lending_wait_pulse(inst, gap_row, from, seen);
   if (!seen) begin
+    lending_reader_stop[inst] = 1'b1;
     report_error("pause_maint: no save job");
     return;
   end
   during_save = read_line(inst, 1, slot);
-  lending_reader_start(inst);
 
-  // Restore: once it has lent a read after a pulse, a read of the line and one behind it
-  lending_wait_pause(inst, slot, from, seen);
+  // Restore: once it has lent a read after a partial-SET pulse, a read of the line and one
+  // behind it
+  lending_wait_pause(inst, slot, from, seen, LENDING_LIMIT, PK_PSET);
   if (!seen) begin
     lending_reader_stop[inst] = 1'b1;
-    report_error("pause_maint: the restore lent no read after a pulse");
+    report_error("pause_maint: the restore lent no read after a partial-SET pulse");
     return;
   end
   held = read_line(inst, 2, slot);
@@ -480,6 +536,8 @@ task automatic lending_maint_rewrite(input int inst);
   wait_map_seq(inst, 2, "pause_maint restore", reached);
   lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
+  lending_reader_open[inst] = 1;
+  lending_reader_gap[inst] = 8;
   scrub_settle(inst);
   if (!reached) return;
   expect_read(during_save, model_line(inst, slot), "pause_maint: read of the saved line");
@@ -500,6 +558,12 @@ task automatic lending_maint_rewrite(input int inst);
   else cover_hit("pause.save_lent");
   if (spans[restore].lent == 0) report_error("pause_maint: the restore lent no read");
   else cover_hit("pause.restore_lent");
+  if (spans[save].lent_phase[LENDING_PRE_READ] == 0) report_error("pause_maint: the save lent no read in its pre-read");
+  foreach (phase_names[p]) begin
+    if (spans[restore].lent_phase[p] == 0) begin
+      report_error($sformatf("pause_maint: the restore lent no read in its %s phase", phase_names[p]));
+    end
+  end
   if (lending_row_reads(inst, spans[save], slot) == 0) begin
     report_error("pause_maint: the read of the saved line was not sensed from its slot during the save");
   end else begin
@@ -521,6 +585,83 @@ task automatic lending_maint_rewrite(input int inst);
     report_error("pause_maint: the AR behind the read of the restored line was accepted before the restore completed");
   end
   lending_check_count(inst, count_before, spans, "pause_maint rewrite");
+
+  lending_held_restore(inst, gap_row);
+endtask
+
+// Second rewrite on the same instance: a damaged slot ahead of the patrol, and a read of its line
+// whose ARVALID rises during the restore's source sense of the gap row. The restore holds it
+// through its pre-read and every pause point, and accepts it only after its last command.
+task automatic lending_held_restore(input int inst, input int gap_row);
+  int slot = 0;
+  int from;
+  int pulse_at;
+  int count_before;
+  int save;
+  int restore;
+  bit seen;
+  bit reached;
+  longint unsigned rise = 0;
+  lending_span_t spans[$];
+  lzf_axi_txn held;
+
+  // Past the last slot that the patrol has sensed
+  foreach (lending_log[inst][k]) begin
+    if (!lending_log[inst][k].pulse && !lending_log[inst][k].verify && lending_log[inst][k].row < 'h1000 &&
+        lending_log[inst][k].row > slot) begin
+      slot = lending_log[inst][k].row;
+    end
+  end
+  slot += 3;
+  damaged_line(inst, slot, 1, 1);
+  read_reg(inst, LENDING_REG_PAUSE_COUNT, count_before);
+  from = lending_log[inst].size();
+  maint_ctrl(inst, 1'b1, 1'b0);
+
+  lending_wait_pulse(inst, gap_row, from, seen);
+  if (!seen) begin
+    report_error($sformatf("pause_maint: no save job of slot %0d", slot));
+    return;
+  end
+  pulse_at = lending_log[inst].size() - 1;
+  lending_wait_read_sense(inst, gap_row, pulse_at, seen);
+  if (!seen) begin
+    report_error($sformatf("pause_maint: no restore of slot %0d read the gap row", slot));
+    return;
+  end
+  held = read_line(inst, 4, slot);
+  wait_map_seq(inst, 4, "pause_maint second restore", reached);
+  axi[inst].wait_idle();
+  scrub_settle(inst);
+  if (!reached) return;
+  expect_read(held, model_line(inst, slot), "pause_maint: read of the line held from the restore's start");
+
+  lending_spans(inst, from, spans);
+  save = lending_find_span(spans, gap_row);
+  restore = save < 0 ? -1 : lending_find_span(spans, slot, spans[save].last_cycle);
+  if (save < 0 || restore < 0) begin
+    report_error($sformatf("pause_maint: no program part of the save or of the restore of slot %0d", slot));
+    return;
+  end
+  $display("pause_maint: restore of slot %0d: %0d commands, %0d reads lent (%s)", slot,
+           spans[restore].commands, spans[restore].lent, lending_phase_text(spans[restore]));
+  foreach (lending_ars[inst][k]) begin
+    if (lending_ars[inst][k].la == slot && lending_ars[inst][k].handshake >= spans[save].last_cycle) begin
+      rise = lending_ars[inst][k].rise;
+    end
+  end
+  if (rise == 0 || rise >= spans[restore].first_cycle) begin
+    report_error($sformatf("pause_maint: the read of slot %0d rose at cycle %0d, not before the restore's pre-read at %0d",
+                           slot, rise, spans[restore].first_cycle));
+  end
+  if (lending_row_reads(inst, spans[restore], slot) != 0) begin
+    report_error($sformatf("pause_maint: a read sensed slot %0d under restore", slot));
+  end
+  if (!held.done || lending_cycle_of(held.start_ps) <= spans[restore].last_cycle) begin
+    report_error($sformatf("pause_maint: the read of slot %0d was accepted at cycle %0d, the restore's last command was at %0d",
+                           slot, lending_cycle_of(held.start_ps), spans[restore].last_cycle));
+  end
+  lending_check_count(inst, count_before, spans, "pause_maint second rewrite");
 endtask
 
 task automatic test_pause_maint();
