@@ -380,8 +380,9 @@ endtask
 // (instance 1). The read of the moving line is sensed from the source row during the move and
 // returns the source's data, and so is the read of the saved line during the save. The first
 // restore finds a cell of level 10 at level 01, so it runs SET, RESET and partial-SET phases.
-// Reads of other lines wait from the save's source sense on, so that the save lends them in its
-// pre-read and the restore in its pre-read and in every phase. A read of its line offered
+// The gap row holds an old line, so the save runs all three phases too. Reads of other lines
+// wait from the save's source sense on, and the save and the restore each lend them in the
+// pre-read and in every phase. A read of its line offered
 // after a lent read of the partial-SET phase is held until the restore completes, and so is the
 // AR behind it. A read of the second restored line is offered during that restore's source
 // sense, before its pre-read, and is held through the whole program part.
@@ -472,6 +473,13 @@ task automatic lending_restore_line(input int inst, input int slot);
   lzf_txn_preload(inst, slot, data, fmt, now_ps());
 endtask
 
+// Levels of an old line for the gap row, so that a save into it needs RESET pulses as well
+function automatic levels_t lending_old_levels(input int inst, input int slot);
+  levels_t levels;
+  lzf_ref_encode(random_line(), 8'h00, 1'(line_fmt(inst, slot)), levels);
+  return levels;
+endfunction
+
 task automatic lending_maint_rewrite(input int inst);
   int slot = 3;
   int gap_row;
@@ -500,6 +508,7 @@ task automatic lending_maint_rewrite(input int inst);
   lending_set_pause_reads(inst, 4);
   read_reg(inst, LENDING_REG_PAUSE_COUNT, count_before);
   gap_row = lzf_txn_slot_row(inst, model_reg(inst, REG_GAP));
+  mac_poke(inst, gap_row, lending_old_levels(inst, slot));
   from = lending_log[inst].size();
   maint_ctrl(inst, 1'b1, 1'b0);
 
@@ -558,8 +567,10 @@ task automatic lending_maint_rewrite(input int inst);
   else cover_hit("pause.save_lent");
   if (spans[restore].lent == 0) report_error("pause_maint: the restore lent no read");
   else cover_hit("pause.restore_lent");
-  if (spans[save].lent_phase[LENDING_PRE_READ] == 0) report_error("pause_maint: the save lent no read in its pre-read");
   foreach (phase_names[p]) begin
+    if (spans[save].lent_phase[p] == 0) begin
+      report_error($sformatf("pause_maint: the save lent no read in its %s phase", phase_names[p]));
+    end
     if (spans[restore].lent_phase[p] == 0) begin
       report_error($sformatf("pause_maint: the restore lent no read in its %s phase", phase_names[p]));
     end
