@@ -257,9 +257,8 @@ Cover points
 
 The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
 because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
-separate bins. Of 152 bins, 141 are hit. The 11 missed ones are listed in
-``dv/cov/cover_waivers.txt`` with their reasons: some that no test can hit, and some that a test
-could hit but none does yet.
+separate bins. Of 152 bins, 147 are hit. The 5 missed ones cannot be hit, and each is listed in
+``dv/cov/cover_waivers.txt`` with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -289,14 +288,14 @@ could hit but none does yet.
      - 7 of 7
      -
    * - ``lend_cg``
-     - 21 of 26
-     - a read lent by a restore, in any phase (not yet worked out, see below)
+     - 26 of 26
+     -
    * - ``count_cg``
      - 5 of 5
      -
    * - ``own_cg``
-     - 2 of 3
-     - a read of the line of a running restore held (as above)
+     - 3 of 3
+     -
 
 The ladder bins of steps 1 to 8 with a clean or corrected line come from retry_recovers, the
 wakes from light sleep by a due patrol and by a cleared SLEEP_EN from light_sleep_patrol. The
@@ -310,10 +309,10 @@ save and a restore that end in a write fail from move_write_fail, patrol_write_f
 restore_write_fail. restore_retire_map_sync also hits restore_x_retired.
 
 The covergroups of write pausing (``dv/chk/lzf_pause_cov.sv``) follow the job from the macro
-port. In the CI run no job was classed as a restore when a read was lent, although pause_maint
-lends reads during a restore and holds a read of the restored line by its own tracking (its cover
-point ``pause.read_of_restored_line_held``). Whether the checker's classification or the stimulus
-is at fault has not been worked out, so the six restore bins are listed as not yet hit.
+port. The restore bins come from pause_maint. Its first restore finds a cell of level 10 sensed
+at 01, so it runs SET, RESET and partial-SET rounds, and reads of other lines wait through all of
+them. The read held from before the restore's pre-read to after its last command comes from the
+second restore, whose line is read during the restore's source sense of the gap row.
 
 A claim past the last spare cannot happen. A job claims a spare only while SPARE_PTR plus the
 spares it has already claimed is below 64, and SPARE_PTR cannot move while the job runs. Software

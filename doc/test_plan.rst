@@ -1305,15 +1305,21 @@ these tests makes a job rerun.
    * - pause_maint
      - instance 0: GAP_INTERVAL 1 and a whole-line write; at the move's first pulse on the gap row
        a read of the moving line, then single reads of other lines. Instance 1: the patrol
-       (SCRUB_IDLE 4, REFRESH_BITS 2) saves slot 3, which has two corrected bits; at the save's
-       first pulse a read of the line, then single reads of other lines; once the restore has
-       lent a read after a pulse, a read of the line and one of another line behind it
-     - the move, the save and the restore each lend reads; the read of the moving line is sensed
-       from the source row inside the move and the read of the saved line from slot 3 inside the
-       save, both accepted before the job's last command and returning the line's data; no read
-       senses slot 3 inside the restore, and the read of the line and the AR behind it are
-       accepted only after the restore's last command; START, GAP and the map scan after the
-       move; STATUS.PAUSED during the restore; PAUSE_COUNT
+       (SCRUB_IDLE 4, REFRESH_BITS 2) saves slot 3, which has two corrected bits, one of them a
+       cell of level 10 at 01, so that the restore runs SET, RESET and partial-SET rounds, into a
+       gap row that holds an old line, so that the save runs all three as well; from
+       the patrol's sense of slot 3 on, up to three reads of other lines waiting; at the save's
+       first pulse a read of the line; once the restore has lent a read after a partial-SET
+       pulse, a read of the line and one of another line behind it. Then a second damaged slot
+       ahead of the patrol, and a read of its line during its restore's sense of the gap row
+     - the move, the save and the restore each lend reads, the save and the first restore in
+       their pre-read and in every phase; the read of the moving line is sensed from the source
+       row inside the move and the read of the saved line from slot 3 inside the save, both
+       accepted before the job's last command and returning the line's data; no read senses the
+       slot inside either restore; the read of the line and the AR behind it are accepted only
+       after the restore's last command, and the read of the second line rose before its
+       restore's pre-read and is accepted only after its last command; START, GAP and the map
+       scan after the move; STATUS.PAUSED during the restore; PAUSE_COUNT
    * - pause_tight_budget
      - budget 6 units, both instances program 16 whole lines (two writes open at most) while
        single clean reads of other lines come at random gaps of up to 40 cycles
@@ -1482,8 +1488,9 @@ reason in ``dv/cov/cover_waivers.txt``, and any other missed bin fails the run.
        SET, RESET and partial-SET rounds), and whether the job was waiting for current. The kind
        and phase are taken from the macro port as in the tests above: a job with its own row as
        source, or with no source and a write open, is a host program, a copy to the next row is a
-       move, a copy back of the rows of the job before is a restore, and any other copy with no
-       write open is a save.
+       move, a copy back of the rows of the save just before it is a restore, and any other copy
+       with no write open is a save. A restore run again after a reset has no save before it and
+       counts as a save.
    * - ``count_cg``
      - lzf_pcmc, every job command after a lent read
      - reads lent since the job's previous command: one, two or three, four, five to eight, and
@@ -1491,7 +1498,7 @@ reason in ``dv/cov/cover_waivers.txt``, and any other missed bin fails the run.
    * - ``own_cg``
      - lzf_pcmc, reads of the line of a running job
      - a lent read sensed from the source row of a move or of a save, and an AR whose ARVALID rose
-       before a restore's first command and that was accepted after its last
+       before a restore's first command and that was accepted after its last, not as a lent read
    * - ``wake_cg``
      - lzf_pwr_mgr, every wake from light sleep or power-down
      - state crossed with the cause: AR, AW, a due patrol, SLEEP_EN cleared and PD_EN cleared.
