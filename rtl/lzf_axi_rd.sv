@@ -118,10 +118,13 @@ module lzf_axi_rd
   rd_slot_ctl_t slot_q[RD_SLOTS];
   rd_slot_status_t slot_status_q[RD_SLOTS];
   rd_slot_status_t slot_d[RD_SLOTS];
+  rd_slot_status_t ar_status;
   rd_slot_pick_t slot_pick_q[RD_SLOTS];
   rd_slot_ar_t slot_ar_q[RD_SLOTS];
   rd_slot_ar_t slot_ar_d;
   logic slot_en[RD_SLOTS];
+  slot_vec_t slot_change;
+  slot_vec_t free_onehot;
   slot_vec_t slot_take;
   byte_mask_t slot_mask_q[RD_SLOTS];
   slot_vec_t slot_covered_q;
@@ -494,7 +497,11 @@ module lzf_axi_rd
   // Slot updates
   // The request fields of every free slot follow the AR on the bus, so they need
   // no enable from the late handshake. A slot's fields are read only while it is
-  // taken, and the slot that takes the AR holds them from then on.
+  // taken, and the slot that takes the AR holds them from then on. The slot taken
+  // by the AR is decoded from flops, and the handshake gates it last.
+  assign free_onehot = slot_vec_t'(1) << free_idx;
+  assign slot_take   = free_onehot & {RD_SLOTS{ar_fire}};
+
   assign slot_ar_d = '{
           id: s_axi_arid,
           la: rd_lb_acc_la_o,
@@ -504,31 +511,36 @@ module lzf_axi_rd
           burst: s_axi_arburst
       };
 
+  // The status that an AR leaves in its slot is formed without the handshake. An
+  // accepted AR that is legal and misses the line buffer is exactly a sense AR.
+  assign ar_status = '{
+          state: (ar_ok && !lb_rd_acc_hit_i) ? RS_SENSE : RS_DONE,
+          err: !ar_ok,
+          step: '0,
+          restart: 1'b0
+      };
+
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_d[i]  = slot_status_q[i];
-      slot_en[i] = 1'b0;
-      if (ar_fire && (free_idx == rd_slot_t'(i))) begin
-        slot_d[i].state = sense_fire ? RS_SENSE : RS_DONE;
-        slot_d[i].err = !ar_ok;
-        slot_d[i].step = '0;
-        slot_d[i].restart = 1'b0;
-        slot_en[i] = 1'b1;
+      slot_d[i] = slot_status_q[i];
+      slot_change[i] = 1'b0;
+      if (slot_free[i]) begin
+        slot_d[i] = ar_status;
       end
 
       // A line changed by a job restarts the ladder of every read of it whose
       // last attempt was granted before, including one still in the decoder
       if (slot_event[i] && (slot_q[i].state == RS_RETRY)) begin
         slot_d[i].step = '0;
-        slot_en[i] = 1'b1;
+        slot_change[i] = 1'b1;
       end
       if (slot_event[i] && (slot_q[i].state == RS_SENSE)) begin
         slot_d[i].restart = 1'b1;
-        slot_en[i] = 1'b1;
+        slot_change[i] = 1'b1;
       end
       if (retry_fire && (retry_idx == rd_slot_t'(i))) begin
         slot_d[i].state = RS_SENSE;
-        slot_en[i] = 1'b1;
+        slot_change[i] = 1'b1;
       end
       if (dec_host && (dec_slot == rd_slot_t'(i))) begin
         if (dec_retry) begin
@@ -539,21 +551,15 @@ module lzf_axi_rd
           slot_d[i].err   = dec_fail;
         end
         slot_d[i].restart = 1'b0;
-        slot_en[i] = 1'b1;
+        slot_change[i] = 1'b1;
       end
       if (r_fire && r_last && (r_idx == rd_slot_t'(i))) begin
         slot_d[i].state = RS_FREE;
-        slot_en[i] = 1'b1;
+        slot_change[i] = 1'b1;
       end
+      slot_en[i] = slot_change[i] || slot_take[i];
     end
   end
-
-  // Slot taken by the AR, for the age order of the R pick
-  // The free slot is decoded from flops, and the handshake gates it last
-  slot_vec_t free_onehot;
-
-  assign free_onehot = slot_vec_t'(1) << free_idx;
-  assign slot_take   = free_onehot & {RD_SLOTS{ar_fire}};
 
   for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));

@@ -90,6 +90,7 @@ module lzf_line_buf
   entry_vec_t open_match;
   entry_vec_t open_free;
   entry_vec_t open_new;
+  entry_vec_t open_next;
   entry_vec_t open_merge;
   entry_vec_t beat_hit;
   entry_vec_t beat_last;
@@ -214,7 +215,8 @@ module lzf_line_buf
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
       open_merge[i] = open_fire && open_match[i];
-      open_new[i]   = open_fire && !open_has_match && (open_free_idx == lb_idx_t'(i));
+      open_next[i]  = (open_free_idx == lb_idx_t'(i));
+      open_new[i]   = open_fire && !open_has_match && open_next[i];
     end
   end
 
@@ -289,7 +291,8 @@ module lzf_line_buf
       .clk    (clk),
       .rst_n  (rst_n),
       .valid_i(valid),
-      .take_i (open_new),
+      .next_i (open_next),
+      .take_i (open_fire && !open_has_match),
       .older_o(entry_older_q)
   );
 

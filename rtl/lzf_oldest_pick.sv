@@ -2,7 +2,9 @@
 // when no older valid slot has its ID, and the oldest such slot wins. Once offered,
 // the choice holds on its slot until its last transfer fires. A late candidate (the
 // line leaving the decoder, for R) joins only at the final select, so the early
-// choice, and any read address taken from it, never waits for it.
+// choice, and any read address taken from it, never waits for it. Slots are taken
+// lowest free first, so the age rows of a take are formed from valid_i alone and
+// take_i only enables their write.
 module lzf_oldest_pick #(
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned ID_W    = 4,
@@ -47,12 +49,26 @@ module lzf_oldest_pick #(
 
   hold_t hold_q;
   hold_t hold_d;
+  entry_vec_t take_next;
+  logic take_any;
   entry_vec_t take_match;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_same_id;
   entry_vec_t eligible;
   entry_vec_t pick;
   entry_idx_t pick_idx;
   logic late_free;
+
+  // Slot of the next take
+  always_comb begin
+    take_next = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_i[i]) begin
+        take_next = entry_vec_t'(1) << i;
+      end
+    end
+  end
+
+  assign take_any = |take_i;
 
   // Age order
   lzf_age_order #(
@@ -61,7 +77,8 @@ module lzf_oldest_pick #(
       .clk    (clk),
       .rst_n  (rst_n),
       .valid_i(valid_i),
-      .take_i (take_i),
+      .next_i (take_next),
+      .take_i (take_any),
       .older_o(older_o)
   );
 
@@ -81,7 +98,8 @@ module lzf_oldest_pick #(
       .clk    (clk),
       .rst_n  (rst_n),
       .valid_i(take_match),
-      .take_i (take_i),
+      .next_i (take_next),
+      .take_i (take_any),
       .older_o(older_same_id)
   );
 

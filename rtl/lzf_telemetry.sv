@@ -294,14 +294,27 @@ module lzf_telemetry
   end
 
   // Reads lent by line jobs, saturating
+  // The lend decision settles late, behind the AR checks, so it is registered and
+  // counted a cycle later.
+  logic lend_q;
   counter_t pause_count_q;
+
+  lzf_reg #(
+      .T(logic)
+  ) u_lend (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arb_tel_lend_i || lend_q),
+      .d    (arb_tel_lend_i),
+      .q    (lend_q)
+  );
 
   lzf_reg #(
       .T(counter_t)
   ) u_pause_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (arb_tel_lend_i && !(&pause_count_q)),
+      .en   (lend_q && !(&pause_count_q)),
       .d    (pause_count_q + 1'b1),
       .q    (pause_count_q)
   );

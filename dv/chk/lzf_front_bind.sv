@@ -143,6 +143,7 @@ bind lzf_age_order lzf_age_order_chk #(
     .clk    (clk),
     .rst_n  (rst_n),
     .valid_i(valid_i),
+    .next_i (next_i),
     .take_i (take_i),
     .older_o(older_o)
 );

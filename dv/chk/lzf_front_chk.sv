@@ -767,7 +767,8 @@ module lzf_age_order_chk #(
     input logic                            clk,
     input logic                            rst_n,
     input logic [ENTRIES-1:0]              valid_i,
-    input logic [ENTRIES-1:0]              take_i,
+    input logic [ENTRIES-1:0]              next_i,
+    input logic                            take_i,
     input logic [ENTRIES-1:0][ENTRIES-1:0] older_o
 );
 
@@ -797,11 +798,11 @@ module lzf_age_order_chk #(
   endfunction
 
   a_take_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_i))
-  else lzf_front_chk_pkg::fail("two slots taken in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) take_i |-> $onehot(next_i))
+  else lzf_front_chk_pkg::fail("a take names no slot or two slots");
 
   a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (take_i & valid_i) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) take_i |-> ((next_i & valid_i) == '0))
   else lzf_front_chk_pkg::fail("slot taken while still valid");
 
   // The slot taken last cycle counts exactly the slots valid then as older
@@ -815,10 +816,10 @@ module lzf_age_order_chk #(
       taken_idx_q <= 0;
       taken_valid_q <= '0;
     end else begin
-      taken_q <= |take_i;
+      taken_q <= take_i;
       taken_valid_q <= valid_i;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (take_i[i]) taken_idx_q <= i;
+        if (take_i && next_i[i]) taken_idx_q <= i;
       end
     end
   end

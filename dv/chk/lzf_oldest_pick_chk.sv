@@ -7,6 +7,8 @@ module lzf_oldest_pick_chk #(
     input logic                            clk,
     input logic                            rst_n,
     input logic [ENTRIES-1:0]              valid_i,
+    input logic [ENTRIES-1:0]              take_i,
+    input logic [ENTRIES-1:0]              take_next,
     input logic [ENTRIES-1:0][   ID_W-1:0] id_i,
     input logic [ENTRIES-1:0]              ready_i,
     input logic [ENTRIES-1:0][ENTRIES-1:0] older_o,
@@ -48,6 +50,11 @@ module lzf_oldest_pick_chk #(
       {valid_i, ready_i, late_valid_i, enable_i, fire_i, valid_o}
   ))
   else $error("pick control unknown");
+
+  // The age rows are written for the lowest free slot, so only that slot may be taken
+  a_take_lowest_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (take_i == '0) || (take_i == take_next))
+  else $error("pick: slot taken is not the lowest free slot");
 
   a_ready_open :
   assert property (@(posedge clk) disable iff (!rst_n) (ready_i & ~valid_i) == '0)

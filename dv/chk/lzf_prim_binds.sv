@@ -50,6 +50,8 @@ bind lzf_oldest_pick lzf_oldest_pick_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .valid_i     (valid_i),
+    .take_i      (take_i),
+    .take_next   (take_next),
     .id_i        (id_i),
     .ready_i     (ready_i),
     .older_o     (older_o),

@@ -22,5 +22,6 @@ bind lzf_telemetry lzf_telemetry_chk u_lzf_telemetry_chk (
     .log_drop_s0             (log_drop_s0),
     .patrol_q                (patrol_q),
     .arb_tel_lend_i          (arb_tel_lend_i),
+    .lend_q                  (lend_q),
     .pause_count_q           (pause_count_q)
 );

@@ -24,6 +24,7 @@ module lzf_telemetry_chk
     input logic                                log_drop_s0,
     input line_event_t                         patrol_q,
     input logic                                arb_tel_lend_i,
+    input logic                                lend_q,
     input logic         [          31:0]       pause_count_q
 );
 
@@ -48,12 +49,20 @@ module lzf_telemetry_chk
     irq_set[IRQ_RESIDUAL] = pv_resid_event_i.valid;
   end
 
-  // PAUSE_COUNT adds one per lent read and sticks at all ones
+  // PAUSE_COUNT adds one per lent read, a cycle after it, and sticks at all ones
+  a_lend_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (lend_q == $past(
+      arb_tel_lend_i
+  )))
+  else $error("registered lend differs from the lent reads");
+
   a_pause_count :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> (pause_count_q == (($past(
-      arb_tel_lend_i
+      lend_q
   ) && !(&$past(
       pause_count_q
   ))) ? $past(
