@@ -230,6 +230,28 @@ the pins from its command flops, ``mac_cmd_valid`` included, and keeps them unti
 ``mac_ready`` high. While a command waits there the port withdraws its promise to the arbiter, so no
 read is granted and no sense AR is accepted.
 
+ARREADY is kept to a short cone. It depends on the AR's own fields only through the burst check
+of ``lzf_axi_burst`` and the line buffer's acceptance lookup (the view of the line and the line
+under host program), and on registered state otherwise: the slot states, the grant stage, the R
+room counts and the arbiter's answer. The handshake then drives no data input and no wide update,
+and every register that an accepted AR writes gets its data without it.
+
+* The request fields (ID, line, offset, length, size and burst) follow an offered AR into every
+  free slot.
+* The status that the AR leaves in its slot (sensing, or done for a hit or an error burst, and the
+  error flag) is formed from the burst check and the lookup, because an accepted AR that is legal
+  and misses the line buffer is always a sense AR. The handshake is the last term of the write
+  enable of the lowest free slot, which is the slot that every AR takes.
+* The two age matrices of the R pick (``lzf_oldest_pick``) write the rows of the lowest free
+  slot whenever an AR is offered. Every reader masks the rows and columns of a free slot, and the
+  cycle of the take writes them once more, so they need no handshake at all.
+* ``lzf_axi_rd_pace`` registers the beats and window of every offered AR, and the handshake only
+  sets the taken and sense flags beside them. The window tracker that a sense AR would take is
+  loaded in the same way, and the handshake sets its valid bit.
+
+The beat offsets and lanes of a burst are worked out from the slot's registered fields at each
+beat, and the counts add an accepted AR's beats and window a cycle later, as described below.
+
 Every R output comes from a flop. The beat logic (slot choice, merge and beat select) feeds an
 output register with a skid register behind it, and its ready is the registered "skid empty", so
 RREADY reaches only those two registers. When RREADY falls, the beat fired in that cycle parks in
@@ -275,7 +297,9 @@ cycle. With R backpressure the latency is not promised.
 A line that misses its window (through the solver, or on a retry) is charged once. Two trackers,
 one per booked sense on its way, count down to the cycle in which the line would leave the decoder.
 If the line is not there, its booked beats leave the work count, and they come back when the line
-finishes later. Two trackers are enough because senses are at least tSENSE+1 cycles apart and a
+finishes later. Whether a line leaves the decoder is known only after the retry decision,
+late in the cycle, so the next work count is formed for both outcomes and the decision only
+selects. Two trackers are enough because senses are at least tSENSE+1 cycles apart and a
 line is due tSENSE+4 cycles after its AR. A stream of corrected 64-byte reads at tSENSE 8 runs at
 about one read every 9.3 cycles at t=2 and 9.5 at t=4 (one every 16 to 17 cycles when the window
 was charged as well).
@@ -686,6 +710,9 @@ Lent reads count neither towards READ_RUN_LIMIT (``pass_count_q``) nor towards t
 pass count, and the START addition marks a new read as the pick even when a program job is due,
 because no job can start in a pause. ``paused_q`` (STATUS.PAUSED) is set by a lent read and cleared
 by the job's next command or its done.
+
+The lend decision settles late in the cycle, behind the AR checks, so the telemetry unit registers
+the lend pulse and PAUSE_COUNT counts it one cycle after the grant decision.
 
 Current scheduler
 ~~~~~~~~~~~~~~~~~

@@ -126,6 +126,7 @@ module lzf_axi_rd
   slot_vec_t slot_change;
   slot_vec_t free_onehot;
   slot_vec_t slot_take;
+  slot_vec_t slot_offer;
   byte_mask_t slot_mask_q[RD_SLOTS];
   slot_vec_t slot_covered_q;
   logic slot_mask_en[RD_SLOTS];
@@ -440,7 +441,7 @@ module lzf_axi_rd
       .slot_valid_i   (slot_open),
       .slot_done_i    (slot_done),
       .slot_err_i     (slot_err),
-      .slot_take_i    (slot_take),
+      .slot_offer_i   (slot_offer),
       .take_id_i      (s_axi_arid),
       .slot_id_i      (slot_id),
       .slot_offset_i  (slot_offset),
@@ -478,6 +479,7 @@ module lzf_axi_rd
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_i             (cfg_i),
+      .ar_valid_i        (ar_valid),
       .ar_fire_i         (ar_fire),
       .sense_fire_i      (sense_fire),
       .ar_len_i          (s_axi_arlen),
@@ -501,6 +503,11 @@ module lzf_axi_rd
   // by the AR is decoded from flops, and the handshake gates it last.
   assign free_onehot = slot_vec_t'(1) << free_idx;
   assign slot_take   = free_onehot & {RD_SLOTS{ar_fire}};
+
+  // The age rows of the R pick are written for the lowest free slot whenever an AR is
+  // offered, taken or not. Every reader masks the rows and columns of a free slot, and
+  // the cycle of the take writes them once more, so they need no handshake at all.
+  assign slot_offer  = free_onehot & slot_free & {RD_SLOTS{ar_valid}};
 
   assign slot_ar_d = '{
           id: s_axi_arid,

@@ -14,7 +14,8 @@ module lzf_axi_rd_pace
     input logic rst_n,
     input cfg_t cfg_i,
 
-    // AR handshake
+    // AR offer and handshake
+    input logic           ar_valid_i,
     input logic           ar_fire_i,
     input logic           sense_fire_i,
     input logic     [7:0] ar_len_i,
@@ -60,19 +61,23 @@ module lzf_axi_rd_pace
 
   book_t book_q[BOOKINGS];
   book_t book_d[BOOKINGS];
+  logic [BOOKINGS-1:0] book_next;
   logic [BOOKINGS-1:0] book_push;
   logic [BOOKINGS-1:0] book_due;
+  logic [BOOKINGS-1:0] book_match;
   logic [BOOKINGS-1:0] book_hit;
   logic [BOOKINGS-1:0] book_end;
   logic [BOOKINGS-1:0] book_drop;
   logic [BOOKINGS-1:0] book_stall;
   logic dec_late;
   work_t r_work_q;
-  work_t work_base;
-  work_t work_next[2];
+  work_t work_idle;
+  work_t work_done;
+  work_t work_next[4];
   work_t ar_beats;
   work_t late_beats;
-  work_t drop_beats;
+  work_t drop_idle;
+  work_t drop_done;
   window_t r_window_q;
   window_t window_start;
   ar_late_t ar_late_q;
@@ -87,33 +92,45 @@ module lzf_axi_rd_pace
   // the count, so it also holds under R backpressure.
   assign dec_late   = dec_finish_i && !(|book_hit);
   assign ar_beats   = work_t'(ar_len_i) + work_t'(1);
-  assign late_beats = dec_late ? work_t'(slot_len_i[dec_slot_i]) + work_t'(1) : '0;
+  assign late_beats = (|book_match) ? '0 : work_t'(slot_len_i[dec_slot_i]) + work_t'(1);
 
   // Booked windows on their way, each due in the cycle its line would be decoded
   always_comb begin
-    book_push = '0;
+    book_next = '0;
     for (int k = BOOKINGS - 1; k >= 0; k--) begin
       book_due[k]   = book_q[k].valid && (book_q[k].delay == '0);
-      book_hit[k]   = book_q[k].valid && dec_finish_i && (book_q[k].slot == dec_slot_i);
+      book_match[k] = book_q[k].valid && (book_q[k].slot == dec_slot_i);
+      book_hit[k]   = dec_finish_i && book_match[k];
       book_end[k]   = book_due[k] || book_hit[k];
       book_stall[k] = book_q[k].valid && mp_rd_stall_i && (book_q[k].slot == mp_rd_stall_slot_i);
       if (!book_q[k].valid || book_end[k]) begin
-        book_push = '0;
-        book_push[k] = sense_fire_i;
+        book_next = '0;
+        book_next[k] = 1'b1;
       end
     end
   end
 
+  assign book_push = book_next & {BOOKINGS{sense_fire_i}};
+
+  // Whether a line leaves the decoder now settles late, after the retry decision, so
+  // the beats to drop are summed for both outcomes
   always_comb begin
-    drop_beats = '0;
+    drop_idle = '0;
+    drop_done = '0;
     for (int k = 0; k < BOOKINGS; k++) begin
       book_drop[k] = book_due[k] && !book_hit[k];
-      if (book_drop[k]) begin
-        drop_beats += work_t'(slot_len_i[book_q[k].slot]) + work_t'(1);
+      if (book_due[k]) begin
+        drop_idle += work_t'(slot_len_i[book_q[k].slot]) + work_t'(1);
       end
+      if (book_due[k] && !book_match[k]) begin
+        drop_done += work_t'(slot_len_i[book_q[k].slot]) + work_t'(1);
+      end
+      // The tracker that a sense AR would take is loaded whether or not the AR is taken,
+      // and the handshake only sets its valid bit and enables it. The fields of a
+      // tracker that is not valid are never read.
       book_d[k] = book_q[k];
-      if (book_push[k]) begin
-        book_d[k].valid = 1'b1;
+      if (book_next[k]) begin
+        book_d[k].valid = sense_fire_i;
         book_d[k].delay = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
         book_d[k].slot  = ar_slot_i;
       end else if (book_end[k]) begin
@@ -139,8 +156,9 @@ module lzf_axi_rd_pace
   // The AR handshake settles late in the cycle, after the burst checks, so the
   // beats and the window of an accepted AR are registered as they are and enter
   // the counts in the next cycle. The counts seen by acceptance (work_now and
-  // window_now) are therefore those of the cycle, and the handshake itself only
-  // drives flop enables.
+  // window_now) are therefore those of the cycle. The register loads every offered
+  // AR, and the handshake only drives its taken and sense flags, because the beats
+  // and the window are read only in the cycle after a take.
   assign window_start = window_t'(cfg_i.timing.t_sense) + window_t'(4);
 
   lzf_reg #(
@@ -148,7 +166,7 @@ module lzf_axi_rd_pace
   ) u_ar_late (
       .clk(clk),
       .rst_n(rst_n),
-      .en(ar_fire_i || ar_late_q.taken),
+      .en(ar_valid_i || ar_late_q.taken),
       .d(
       '{
           taken: ar_fire_i,
@@ -172,18 +190,22 @@ module lzf_axi_rd_pace
     end
   end
 
-  // The beat fire settles late as well, so both sums are formed beforehand
-  assign work_base = work_now + late_beats - drop_beats;
-  assign work_next[0] = work_base;
-  assign work_next[1] = work_base - work_t'(1);
+  // The decode outcome and the beat fire settle late as well, so the four sums are
+  // formed beforehand and both only select
+  assign work_idle = work_now - drop_idle;
+  assign work_done = work_now - drop_done + late_beats;
+  assign work_next[0] = work_idle;
+  assign work_next[1] = work_idle - work_t'(1);
+  assign work_next[2] = work_done;
+  assign work_next[3] = work_done - work_t'(1);
 
   lzf_reg #(
       .T(work_t)
   ) u_r_work (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (ar_late_q.taken || r_fire_i || (late_beats != '0) || (|book_drop)),
-      .d    (r_fire_i ? work_next[1] : work_next[0]),
+      .en   (ar_late_q.taken || r_fire_i || dec_late || (|book_drop)),
+      .d    (work_next[{dec_finish_i, r_fire_i}]),
       .q    (r_work_q)
   );
 

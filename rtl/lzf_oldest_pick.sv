@@ -4,7 +4,8 @@
 // line leaving the decoder, for R) joins only at the final select, so the early
 // choice, and any read address taken from it, never waits for it. Slots are taken
 // lowest free first, so the age rows of a take are formed from valid_i alone and
-// take_i only enables their write.
+// take_i only enables their write. take_i may also be raised for a take that is
+// only offered, because the rows it writes concern a free slot until the take.
 module lzf_oldest_pick #(
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned ID_W    = 4,
