@@ -1578,8 +1578,9 @@ endtask
 // REFRESH_BITS 1 and lines ahead of the patrol given one corrected bit, reads
 // are offered during the saves: each waits for the save alone and goes
 // before its restore, with its AR accepted within tSENSE+13 cycles of the
-// save's last verify sense.
-task automatic test_scrub_host_latency();
+// save's last verify sense. With lending on the patrol part is the same, because a visit that
+// does not save its line never lends the macro.
+task automatic test_scrub_host_latency(input bit lending = 1'b0);
   int lines[$];
   int during = 0;
   longint worst_wait = 0;
@@ -1598,7 +1599,7 @@ task automatic test_scrub_host_latency();
   bring_up(0);
 
   // Lending off, so that every read waits for the visit as the bound assumes
-  write_reg(0, REG_ARB, 'h08);
+  if (!lending) write_reg(0, REG_ARB, 'h08);
   maint_log_on[0] = 1'b1;
   maint_ctrl(0, 1'b1, 1'b0);
   wait_cycles(300);
@@ -1635,7 +1636,7 @@ task automatic test_scrub_host_latency();
   $display("scrub_host_latency: %0d reads offered during a patrol sense, longest AR wait %0d cycles",
            during, worst_wait);
   if (during < 10) report_error($sformatf("only %0d reads met a patrol sense", during));
-  scrub_host_latency_saves(lines);
+  scrub_host_latency_saves(lines, lending);
   scrub_settle(0);
 endtask
 

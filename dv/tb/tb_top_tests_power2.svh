@@ -738,10 +738,18 @@ typedef struct {
   int handshake_after;
   int beat_after;
   int ar_wait;
+  int row;
+  longint unsigned job_cycle;
+  longint unsigned sense_at;
+  longint unsigned valid_at;
+  longint unsigned handshake_at;
+  longint unsigned response_at;
 } pwr2_behind_t;
 
+// With lending on a read may also be lent by the job, which only the job's later commands show,
+// so the bounds are left to the caller once the job has completed
 task automatic pwr2_read_behind_job(input int inst, input int la, input int id, input string what,
-                                    output pwr2_behind_t result);
+                                    output pwr2_behind_t result, input bit lending = 1'b0);
   lzf_axi_txn txn;
   int row = line_row(inst, la);
   int sense_index = -1;
@@ -772,6 +780,12 @@ task automatic pwr2_read_behind_job(input int inst, input int la, input int id, 
   end
   previous = maint_log[inst][sense_index-1];
   c = previous.cycle;
+  result.row = row;
+  result.job_cycle = c;
+  result.sense_at = maint_log[inst][sense_index].cycle;
+  result.valid_at = pwr_ar_probe[inst].valid_at;
+  result.handshake_at = pwr_ar_probe[inst].handshake_at;
+  result.response_at = pwr_ar_probe[inst].response_at;
   result.job_row = previous.row;
   result.verify_before = !previous.pulse && previous.refs != READ_REFS;
   result.valid_after = int'(longint'(pwr_ar_probe[inst].valid_at) - longint'(c));
@@ -783,13 +797,19 @@ task automatic pwr2_read_behind_job(input int inst, input int la, input int id, 
                            t_sense + 5));
   end
 
-  // A read that waited behind a job: the job's verify sense must come right before it
-  if (pwr_ar_probe[inst].valid_at <= c && !result.verify_before) begin
-    report_error($sformatf("instance %0d: %s: the command before the read's sense, on row %0d at cycle %0d, is not a verify sense",
-                           inst, what, previous.row, c));
-  end
   result.in_scope = result.verify_before && result.valid_after <= t_sense &&
                     pwr_ar_probe[inst].valid_at + 1 < pwr_ar_probe[inst].handshake_at;
+  if (!lending) pwr2_check_behind(inst, what, result);
+endtask
+
+// The 1.0 bounds of a read behind a job's last verify sense (cycle c)
+function automatic void pwr2_check_behind(input int inst, input string what,
+                                          input pwr2_behind_t result);
+  // A read that waited behind a job: the job's verify sense must come right before it
+  if (result.valid_at <= result.job_cycle && !result.verify_before) begin
+    report_error($sformatf("instance %0d: %s: the command before the read's sense, on row %0d at cycle %0d, is not a verify sense",
+                           inst, what, result.job_row, result.job_cycle));
+  end
   if (!result.in_scope) return;
   if (result.handshake_after > t_sense + 13) begin
     report_error($sformatf("instance %0d: %s: AR handshake %0d cycles after the job's last verify sense (ARVALID at %0d), bound %0d",
@@ -799,12 +819,14 @@ task automatic pwr2_read_behind_job(input int inst, input int la, input int id, 
     report_error($sformatf("instance %0d: %s: first R beat %0d cycles after the job's last verify sense, bound %0d",
                            inst, what, result.beat_after, 2 * t_sense + 18));
   end
-endtask
+endfunction
 
 // read_behind_move: GAP_INTERVAL 1, so every host program is followed by a gap move. A read of a
 // clean line is offered at a random time during the program. It waits for the program alone and
-// goes before the move, within the bound above.
-task automatic read_behind_move_instance(input int inst, input int rounds);
+// goes before the move, within the bound above. With lending on, every other read is offered
+// instead in the program's last verify pair, and reads that the jobs lend are held to the
+// write-pausing bound (see tb_top_tests_pause3.svh).
+task automatic read_behind_move_instance(input int inst, input int rounds, input bit lending = 1'b0);
   int behind_program = 0;
   int behind_move = 0;
   int out_of_scope = 0;
@@ -815,28 +837,37 @@ task automatic read_behind_move_instance(input int inst, input int rounds);
     int read_la = round % 10;
     int write_row = line_row(inst, write_la);
     int seq;
+    int from = lendbound_log_size(inst);
     string what = $sformatf("read_behind_move instance %0d round %0d", inst, round);
     bit seen;
     bit moved;
+    bit behind;
+    line_t data;
     pwr2_behind_t result;
     lzf_axi_txn write;
     read_reg(inst, REG_MAP_SEQ, seq);
-    write = write_line(inst, round % 4, write_la, random_line());
+    data = random_line();
+    write = write_line(inst, round % 4, write_la, data);
     wait_row_pulse(inst, write_row, write, seen);
     if (!seen) begin
       report_error($sformatf("%s: no pulse on row %0d", what, write_row));
       continue;
     end
-    wait_cycles($urandom % 240);
-    pwr2_read_behind_job(inst, read_la, 4 + round % 4, what, result);
+    if (lending && round % 2 == 1) begin
+      lendbound_wait_last_pair(inst, write_row, data, line_fmt(inst, write_la), seen);
+    end else begin
+      wait_cycles($urandom % 240);
+    end
+    pwr2_read_behind_job(inst, read_la, 4 + round % 4, what, result, lending);
     axi[inst].wait_txn(write, MAINT_LIMIT);
     if (!write.done || write.bresp != RESP_OKAY) report_error($sformatf("%s: write not OKAY", what));
     wait_map_seq(inst, (seq + 1) & 'hffff, what, moved);
     wait_quiet(inst);
-    if (!result.in_scope) out_of_scope++;
+    behind = lending ? lendbound_classify(inst, result, from, what) : result.in_scope;
+    if (!behind) out_of_scope++;
     else if (result.job_row == write_row) behind_program++;
     else behind_move++;
-    if (result.in_scope) begin
+    if (behind) begin
       if (result.handshake_after > worst_handshake) worst_handshake = result.handshake_after;
       if (result.beat_after > worst_beat) worst_beat = result.beat_after;
       $display("%s: ARVALID %0d, handshake %0d, first beat %0d cycles after the last verify sense of %s",
@@ -851,14 +882,14 @@ task automatic read_behind_move_instance(input int inst, input int rounds);
   $display("read_behind_move: instance %0d: %0d reads behind a host program, %0d behind a move, %0d out of scope; worst handshake %0d (bound %0d), worst first beat %0d (bound %0d) after the last verify",
            inst, behind_program, behind_move, out_of_scope, worst_handshake, t_sense + 13, worst_beat,
            2 * t_sense + 18);
-  if (behind_program < rounds / 3) begin
+  if (!lending && behind_program < rounds / 3) begin
     report_error($sformatf("instance %0d: read_behind_move: only %0d of %0d reads waited behind a host program",
                            inst, behind_program, rounds));
   end
   scan_map(inst, "read_behind_move");
 endtask
 
-task automatic test_read_behind_move();
+task automatic test_read_behind_move(input bit lending = 1'b0);
   int rounds = 24;
   void'($value$plusargs("OPS=%d", rounds));
   for (int i = 0; i < INSTANCES; i++) begin
@@ -867,17 +898,19 @@ task automatic test_read_behind_move();
     bring_up(i);
 
     // Lending off, so that every read waits for the job as the bound assumes
-    write_reg(i, REG_ARB, 'h08);
+    if (!lending) write_reg(i, REG_ARB, 'h08);
     maint_log_on[i] = 1'b1;
   end
   fork
-    read_behind_move_instance(0, rounds);
-    read_behind_move_instance(1, rounds);
+    read_behind_move_instance(0, rounds, lending);
+    read_behind_move_instance(1, rounds, lending);
   join
 endtask
 
-// scrub_host_latency, second part: reads offered during patrol visits that save their line
-task automatic scrub_host_latency_saves(input int lines[$]);
+// scrub_host_latency, second part: reads offered during patrol visits that save their line. With
+// lending on, every other read is offered in the save's last verify pair instead, and each
+// attempt waits for the restore, so that the read can be told lent or not.
+task automatic scrub_host_latency_saves(input int lines[$], input bit lending = 1'b0);
   localparam int SAVES = 12;
   int position = 0;
   int behind_save = 0;
@@ -888,6 +921,7 @@ task automatic scrub_host_latency_saves(input int lines[$]);
   int worst_wait = 0;
   int attempts = 0;
   int seq;
+  int damaged[$];
 
   // Lines ahead of the patrol, each with one corrected bit
   for (int c = maint_log[0].size() - 1; c >= 0; c--) begin
@@ -897,15 +931,22 @@ task automatic scrub_host_latency_saves(input int lines[$]);
     end
   end
   lzf_txn_map_hw_changed(0);
-  for (int k = 0; k < SAVES + 8; k++) damaged_line(0, position + 40 + 12 * k, 0, 1);
+  for (int k = 0; k < (lending ? 2 * SAVES : SAVES) + 8; k++) begin
+    damaged_line(0, position + 40 + 12 * k, 0, 1);
+    damaged.push_back(position + 40 + 12 * k);
+  end
   scrub_config(0, 4, 1);
 
-  while (behind_save < SAVES && attempts < 4 * SAVES) begin
+  while (lending ? attempts < 2 * SAVES : behind_save < SAVES && attempts < 4 * SAVES) begin
     int from = maint_log[0].size();
+    int log_from = lendbound_log_size(0);
+    int save_seq;
     bit saving = 1'b0;
+    bit behind;
     longint unsigned since = cycle;
     pwr2_behind_t result;
     attempts++;
+    if (lending) read_reg(0, REG_MAP_SEQ, save_seq);
     while (!saving && cycle - since < MAINT_LIMIT) begin
       for (int c = from; c < maint_log[0].size(); c++) begin
         if (maint_log[0][c].pulse && maint_log[0][c].row == MAINT_GAP_ROW) saving = 1'b1;
@@ -917,13 +958,29 @@ task automatic scrub_host_latency_saves(input int lines[$]);
       report_error("scrub_host_latency: the patrol made no save");
       break;
     end
-    wait_cycles($urandom % 160);
+    if (lending && attempts % 2 == 0) begin
+      int saved_la = lendbound_saved_line(0, damaged);
+      bit seen;
+      if (saved_la >= 0) begin
+        lendbound_wait_last_pair(0, MAINT_GAP_ROW, model_line(0, saved_la), line_fmt(0, saved_la),
+                                 seen);
+      end
+    end else begin
+      wait_cycles($urandom % 160);
+    end
     pwr2_read_behind_job(0, lines[attempts%16], attempts % 4,
-                         $sformatf("scrub_host_latency save %0d", attempts), result);
-    if (!result.in_scope) out_of_scope++;
+                         $sformatf("scrub_host_latency save %0d", attempts), result, lending);
+    if (lending) begin
+      bit restored;
+      wait_map_seq(0, (save_seq + 2) & 'hffff, "scrub_host_latency restore", restored);
+      behind = lendbound_classify(0, result, log_from, $sformatf("scrub_host_latency save %0d", attempts));
+    end else begin
+      behind = result.in_scope;
+    end
+    if (!behind) out_of_scope++;
     else if (result.job_row == MAINT_GAP_ROW) behind_save++;
     else behind_other++;
-    if (result.in_scope) begin
+    if (behind) begin
       if (result.handshake_after > worst_handshake) worst_handshake = result.handshake_after;
       if (result.beat_after > worst_beat) worst_beat = result.beat_after;
       if (result.ar_wait > worst_wait) worst_wait = result.ar_wait;
@@ -933,7 +990,7 @@ task automatic scrub_host_latency_saves(input int lines[$]);
   $display("scrub_host_latency: %0d reads behind a save, %0d behind a restore, %0d out of scope, %0d map changes; worst AR wait %0d cycles, handshake %0d (bound %0d) and first beat %0d (bound %0d) cycles after the last verify sense",
            behind_save, behind_other, out_of_scope, seq, worst_wait, worst_handshake, t_sense + 13,
            worst_beat, 2 * t_sense + 18);
-  if (behind_save < SAVES) begin
+  if (!lending && behind_save < SAVES) begin
     report_error($sformatf("scrub_host_latency: only %0d reads waited behind a save, expected %0d",
                            behind_save, SAVES));
   end
