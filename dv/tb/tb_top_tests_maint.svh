@@ -1578,8 +1578,8 @@ endtask
 // REFRESH_BITS 1 and lines ahead of the patrol given one corrected bit, reads
 // are offered during the saves: each waits for the save alone and goes
 // before its restore, with its AR accepted within tSENSE+13 cycles of the
-// save's last verify sense. With lending on the patrol part is the same, because a visit that
-// does not save its line never lends the macro.
+// save's last verify sense. With lending on the patrol part is the same,
+// because a visit that does not save its line never lends the macro.
 task automatic test_scrub_host_latency(input bit lending = 1'b0);
   int lines[$];
   int during = 0;

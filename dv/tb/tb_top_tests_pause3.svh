@@ -17,6 +17,7 @@ int lendbound_behind[INSTANCES];
 int lendbound_behind_worst_wait[INSTANCES];
 int lendbound_behind_worst_handshake[INSTANCES];
 int lendbound_behind_worst_beat[INSTANCES];
+int lendbound_behind_in_pair[INSTANCES];
 int lendbound_after_source[INSTANCES];
 int lendbound_other[INSTANCES];
 int lendbound_last_pairs[INSTANCES];
@@ -31,8 +32,10 @@ function automatic levels_t lendbound_peek(input int inst, input int row, input 
 endfunction
 
 // Wait for the verify pair on a row whose two senses find every cell at the line's target, the
-// last verify of a job without stuck cells. Returns within a cycle of its VERIFY_LO sense, or
-// with seen clear once a program command on another row shows that the job has ended.
+// last verify of a job without stuck cells. Returns at a random cycle from its VERIFY_LO sense to
+// about tSENSE cycles after its VERIFY_HI sense, so that an AR raised next rises in the pair or in
+// the job's completion. Returns with seen clear once a program command on another row shows that
+// the job has ended.
 task automatic lendbound_wait_last_pair(input int inst, input int row, input line_t data,
                                         input int fmt, output bit seen);
   levels_t target;
@@ -48,6 +51,7 @@ task automatic lendbound_wait_last_pair(input int inst, input int row, input lin
           lendbound_peek(inst, row, LENDING_VERIFY_HI) == target) begin
         seen = 1'b1;
         lendbound_last_pairs[inst]++;
+        wait_cycles($urandom % (2 * t_sense));
         return;
       end
     end
@@ -98,10 +102,28 @@ task automatic lendbound_start(input int inst);
   lendbound_behind_worst_wait[inst] = 0;
   lendbound_behind_worst_handshake[inst] = 0;
   lendbound_behind_worst_beat[inst] = 0;
+  lendbound_behind_in_pair[inst] = 0;
   lendbound_after_source[inst] = 0;
   lendbound_other[inst] = 0;
   lendbound_last_pairs[inst] = 0;
 endtask
+
+function automatic void lendbound_tally_behind(input int inst, input pwr2_behind_t result,
+                                               input string what);
+  int ar_wait = int'(result.handshake_at - result.valid_at);
+  lendbound_behind[inst]++;
+  if (ar_wait > lendbound_behind_worst_wait[inst]) lendbound_behind_worst_wait[inst] = ar_wait;
+  if (result.handshake_after > lendbound_behind_worst_handshake[inst]) begin
+    lendbound_behind_worst_handshake[inst] = result.handshake_after;
+  end
+  if (result.beat_after > lendbound_behind_worst_beat[inst]) begin
+    lendbound_behind_worst_beat[inst] = result.beat_after;
+  end
+  $display("%s: behind the last verify sense of row %0d (cycle %0d): ARVALID %0d, handshake %0d, first beat %0d cycles after it",
+           what, result.job_row, result.job_cycle, result.valid_after, result.handshake_after,
+           result.beat_after);
+  pwr2_check_behind(inst, what, result);
+endfunction
 
 // Sort one read of pwr2_read_behind_job once its job has completed and check it. Returns 1 when
 // the read waited behind a job's last verify sense.
@@ -140,23 +162,20 @@ function automatic bit lendbound_classify(input int inst, input pwr2_behind_t re
       lendbound_lent[inst]++;
       if (ar_wait > lendbound_lent_worst_wait[inst]) lendbound_lent_worst_wait[inst] = ar_wait;
       if (beat > lendbound_lent_worst_beat[inst]) lendbound_lent_worst_beat[inst] = beat;
+      $display("%s: lent by the job on row %0d (program part cycles %0d to %0d): ARVALID at cycle %0d, handshake %0d cycles later, first beat %0d after that",
+               what, spans[arrived].row, spans[arrived].first_cycle, spans[arrived].last_cycle,
+               result.valid_at, ar_wait, beat);
       if (ar_wait > lendbound_bound[inst]) begin
         report_error($sformatf("instance %0d: %s: read lent by the job on row %0d: ARVALID rose at cycle %0d in its program part (cycles %0d to %0d), AR handshake %0d cycles later, bound %0d",
-                               inst, what, spans[arrived].row, result.valid_at, spans[arrived].first_cycle,
-                               spans[arrived].last_cycle, ar_wait, lendbound_bound[inst]));
+                               inst, what, spans[arrived].row, result.valid_at,
+                               spans[arrived].first_cycle, spans[arrived].last_cycle, ar_wait,
+                               lendbound_bound[inst]));
       end
       return 1'b0;
     end
     if (lent < 0 && result.in_scope && result.job_cycle == spans[arrived].last_cycle) begin
-      lendbound_behind[inst]++;
-      if (ar_wait > lendbound_behind_worst_wait[inst]) lendbound_behind_worst_wait[inst] = ar_wait;
-      if (result.handshake_after > lendbound_behind_worst_handshake[inst]) begin
-        lendbound_behind_worst_handshake[inst] = result.handshake_after;
-      end
-      if (result.beat_after > lendbound_behind_worst_beat[inst]) begin
-        lendbound_behind_worst_beat[inst] = result.beat_after;
-      end
-      pwr2_check_behind(inst, what, result);
+      lendbound_behind_in_pair[inst]++;
+      lendbound_tally_behind(inst, result, what);
       return 1'b1;
     end
     report_error($sformatf("instance %0d: %s: ARVALID rose at cycle %0d in the program part of row %0d (cycles %0d to %0d), and the read, sensed at cycle %0d after a command on row %0d at cycle %0d, was neither lent by that job nor taken behind its last verify sense",
@@ -169,22 +188,19 @@ function automatic bit lendbound_classify(input int inst, input pwr2_behind_t re
   // Rose outside every program part
   if (lent >= 0) begin
     lendbound_after_source[inst]++;
+    $display("%s: lent by the job on row %0d after ARVALID rose at cycle %0d, before its program part",
+             what, spans[lent].row, result.valid_at);
     return 1'b0;
+  end
+  if (result.in_scope) begin
+    lendbound_tally_behind(inst, result, what);
+    return 1'b1;
   end
   pwr2_check_behind(inst, what, result);
-  if (!result.in_scope) begin
-    lendbound_other[inst]++;
-    return 1'b0;
-  end
-  lendbound_behind[inst]++;
-  if (ar_wait > lendbound_behind_worst_wait[inst]) lendbound_behind_worst_wait[inst] = ar_wait;
-  if (result.handshake_after > lendbound_behind_worst_handshake[inst]) begin
-    lendbound_behind_worst_handshake[inst] = result.handshake_after;
-  end
-  if (result.beat_after > lendbound_behind_worst_beat[inst]) begin
-    lendbound_behind_worst_beat[inst] = result.beat_after;
-  end
-  return 1'b1;
+  lendbound_other[inst]++;
+  $display("%s: ARVALID at cycle %0d, outside every program part and not behind a last verify sense",
+           what, result.valid_at);
+  return 1'b0;
 endfunction
 
 task automatic lendbound_finish(input int inst, input string what);
@@ -192,8 +208,9 @@ task automatic lendbound_finish(input int inst, input string what);
   $display("%s: instance %0d: %0d reads lent in the program part they arrived in, worst AR wait %0d cycles (bound %0d), worst first beat %0d cycles after the handshake (limit %0d)",
            what, inst, lendbound_lent[inst], lendbound_lent_worst_wait[inst], lendbound_bound[inst],
            lendbound_lent_worst_beat[inst], t_sense + 5);
-  $display("%s: instance %0d: %0d reads waited behind a job's last verify sense, worst AR wait %0d cycles, handshake %0d (bound %0d) and first beat %0d (bound %0d) cycles after that sense",
-           what, inst, lendbound_behind[inst], lendbound_behind_worst_wait[inst],
+  $display("%s: instance %0d: %0d reads waited behind a job's last verify sense (%0d rose in the last verify pair, %0d after it), worst AR wait %0d cycles, handshake %0d (bound %0d) and first beat %0d (bound %0d) cycles after that sense",
+           what, inst, lendbound_behind[inst], lendbound_behind_in_pair[inst],
+           lendbound_behind[inst] - lendbound_behind_in_pair[inst], lendbound_behind_worst_wait[inst],
            lendbound_behind_worst_handshake[inst], t_sense + 13, lendbound_behind_worst_beat[inst],
            2 * t_sense + 18);
   $display("%s: instance %0d: %0d reads lent after a source part, %0d others; %0d offers in a last verify pair",
