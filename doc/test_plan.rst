@@ -1359,6 +1359,47 @@ these tests makes a job rerun.
        PAUSE_READS n at most n before each verify sense; reads lent on both instances and at
        least two patrol map changes
 
+The 1.0 wait bounds with lending on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+scrub_host_latency and read_behind_move check the 1.0 bounds with ``PAUSE_READS`` 0. Their lending
+runs live in ``dv/tb/tb_top_tests_pause3.svh`` and run the same tasks at the reset value of ARB
+(``PAUSE_READS`` 4), which the test reads back first. Once the job of each read has completed, the
+read is placed against the job spans of the command log (as in the maintenance pausing tests). A
+read whose ARVALID rose between a span's first and last command is either lent by that job, and
+then accepted within max(tSENSE + W + 2, 3 tSENSE + 16) cycles of ARVALID rising (40 at the reset
+timing, W read from TIMING1), or its sense is the first command after the span's last verify sense
+and it keeps the 1.0 bound. Any other outcome fails. A read that rose after the program part and
+no later than tSENSE after the last verify sense keeps the 1.0 bound as well. Random offers nearly
+always land in a pause, so every other read is offered late: the testbench peeks at the row with
+both verify codes at each VERIFY_LO sense of the job, and the pair that finds every cell at the
+line's target is the last one. The read is raised at a random cycle from that sense to tSENSE after
+the pair's VERIFY_HI, in the pair or in the job's completion.
+
+.. list-table:: The 1.0 wait bounds with lending on
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - scrub_host_latency_lending
+     - scrub_host_latency at the reset ``PAUSE_READS``: the same 200 reads during patrol visits,
+       then 24 saves (32 lines with one corrected bit ahead of the patrol), a read 0 to 160 cycles
+       after the first pulse of every other save and in the last verify pair or the completion of
+       the others; each read waits for its restore before the next save
+     - the patrol part as in scrub_host_latency; each read of the saves lent in the program part it
+       rose in within the write-pausing bound, or taken behind the job's last verify sense c with the
+       handshake by c+tSENSE+13 and the first beat by c+2 tSENSE+18; every first beat within
+       tSENSE+5 of the handshake; at least one read in each group; the counts and worst waits of
+       both groups printed; PAUSE_COUNT equal to the reads lent at the port
+   * - read_behind_move_lending
+     - read_behind_move at the reset ``PAUSE_READS`` on both controllers: 24 whole-line writes
+       each, a read 0 to 240 cycles after the first pulse of every other write and in the last
+       verify pair or the completion of the others
+     - per controller, the checks of scrub_host_latency_lending on the host programs and gap moves;
+       START and GAP after each move, map scan
+
 Cover points
 ------------
 
