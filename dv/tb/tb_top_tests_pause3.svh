@@ -51,7 +51,7 @@ task automatic lendbound_wait_last_pair(input int inst, input int row, input lin
           lendbound_peek(inst, row, LENDING_VERIFY_HI) == target) begin
         seen = 1'b1;
         lendbound_last_pairs[inst]++;
-        wait_cycles($urandom % (2 * t_sense));
+        wait_cycles($urandom % (2 * t_sense - 1));
         return;
       end
     end
