@@ -824,8 +824,8 @@ endfunction
 // read_behind_move: GAP_INTERVAL 1, so every host program is followed by a gap move. A read of a
 // clean line is offered at a random time during the program. It waits for the program alone and
 // goes before the move, within the bound above. With lending on, every other read is offered
-// instead in the program's last verify pair, and reads that the jobs lend are held to the
-// write-pausing bound (see tb_top_tests_pause3.svh).
+// instead in the program's last verify pair or its completion, and reads that the jobs lend are
+// held to the write-pausing bound (see tb_top_tests_pause3.svh).
 task automatic read_behind_move_instance(input int inst, input int rounds, input bit lending = 1'b0);
   int behind_program = 0;
   int behind_move = 0;
@@ -908,8 +908,8 @@ task automatic test_read_behind_move(input bit lending = 1'b0);
 endtask
 
 // scrub_host_latency, second part: reads offered during patrol visits that save their line. With
-// lending on, every other read is offered in the save's last verify pair instead, and each
-// attempt waits for the restore, so that the read can be told lent or not.
+// lending on, every other read is offered in the save's last verify pair or its completion
+// instead, and each attempt waits for the restore, so that the read can be told lent or not.
 task automatic scrub_host_latency_saves(input int lines[$], input bit lending = 1'b0);
   localparam int SAVES = 12;
   int position = 0;
