@@ -1387,7 +1387,7 @@ the pair's VERIFY_HI, in the pair or in the job's completion.
      - scrub_host_latency at the reset ``PAUSE_READS``: the same 200 reads during patrol visits,
        then 24 saves (32 lines with one corrected bit ahead of the patrol), a read 0 to 160 cycles
        after the first pulse of every other save and in the last verify pair or the completion of
-       the others; each read waits for its restore before the next save
+       the others; after each read the test waits for the restore before the next save
      - the patrol part as in scrub_host_latency; each read of the saves lent in the program part it
        rose in within the write-pausing bound, or taken behind the job's last verify sense c with the
        handshake by c+tSENSE+13 and the first beat by c+2 tSENSE+18; every first beat within
@@ -1649,6 +1649,10 @@ on seeds that are not in the CI list. ``rand_traffic`` also ran with ``+OPS=3000
      - 1 to 3 (write_during_rewrite after the change of case 6), and scrub_patrol 9 with
        ``+FULL_PASS``
      - 34 of 34
+     -
+   * - scrub_host_latency_lending, read_behind_move_lending
+     - 1 to 3
+     - 6 of 6
      -
 
 Cases found:
