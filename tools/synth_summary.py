@@ -9,6 +9,9 @@ from pathlib import Path
 ENDPOINT_RE = re.compile(r"^Endpoint (\S+), slack (\S+), from (\S+)$")
 ESTIMATE_RE = re.compile(r"^Path from (\S+) to (\S+): .*slack (\S+)$")
 PATH_HEAD_RE = re.compile(r"^Endpoint (\S+), slack (\S+)$")
+# A message of gatesyn, such as its progress note on a long run (BASE-010), can land between
+# the lines of a section, because the log holds both of its output streams
+TOOL_MESSAGE_RE = re.compile(r"^(Note|Warning|Error): \[[A-Z]+-\d+\] ")
 STA_END_RE = re.compile(r"^(\S+) \((\S+)\)\s+(\S+)\s+(\S+)\s+(\S+) \((MET|VIOLATED)\)$")
 
 
@@ -28,6 +31,10 @@ def sections(text):
     found = {}
     current = None
     for line in text.splitlines():
+        if TOOL_MESSAGE_RE.match(line):
+            if line.startswith("Error"):
+                raise SummaryError(f"synthesis reported an error: {line}")
+            continue
         if line.startswith("== "):
             current = line[3:].strip()
             found[current] = []
