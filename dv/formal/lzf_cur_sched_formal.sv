@@ -1,7 +1,8 @@
 // Formal harness of the current scheduler: budget, request hold, exact cover and progress
 //
 // The scheduler sees a free sequencer, a free budget arbiter that keeps to the level protocol of
-// the current port, and a macro port model that holds pulse enable for the configured width.
+// the current port, and a macro port model that holds pulse enable for the configured width and
+// can be lent to reads for a pause of any length.
 // WINDOW and WIDTH_MAX can narrow the phase masks and pulse widths for quicker runs, and cells at
 // WINDOW and above must then never be pulsed.
 module lzf_cur_sched_formal
@@ -19,6 +20,7 @@ module lzf_cur_sched_formal
     input logic        [WINDOW-1:0] phase_mask_free,
     input units_t                   grant_free,
     input logic                     port_stall_free,
+    input logic                     pause_free,
     input logic        [      95:0] constants_free
 );
 
@@ -115,6 +117,7 @@ module lzf_cur_sched_formal
   units_t req_units;
   units_t req_min;
   units_t grant_units;
+  cs_pause_t pause_out;
   logic idle;
 
   lzf_cur_sched u_dut (
@@ -126,6 +129,7 @@ module lzf_cur_sched_formal
       .cs_mp_pulse_o      (pulse),
       .mp_cs_pulse_ready_i(port_ready),
       .mp_cs_pulse_done_i (port_done),
+      .cs_pv_pause_o      (pause_out),
       .cur_req_units      (req_units),
       .cur_req_min        (req_min),
       .cur_grant_units    (grant_units),
@@ -196,11 +200,22 @@ module lzf_cur_sched_formal
   logic [STALL_W-1:0] stall_run_q = '0;
   logic pulse_en;
   logic port_accept;
+  logic pause_q = 1'b0;
+  logic pause_point;
 
   assign pulse_en = remaining_q != '0;
   assign port_done = pulse_en_q && !pulse_en;
-  assign port_ready = rst_n && !pulse_en && !port_done && !port_stall_free;
+  assign port_ready = rst_n && !pulse_en && !port_done && !port_stall_free && !pause_q;
   assign port_accept = pulse.valid && port_ready;
+
+  // Pause: the arbiter lends the macro to reads in a cycle with no pulse in flight and none taken,
+  // and the port then takes no pulse until the lent senses are over. The lending rules bound the
+  // pause, but nothing here relies on that, so its length is left free.
+  assign pause_point = rst_n && !pulse_en && !port_done && !port_accept;
+
+  always @(posedge clk) begin
+    pause_q <= pause_free && (pause_q || pause_point);
+  end
 
   always @(posedge clk) begin
     pulse_en_q <= pulse_en;
@@ -222,6 +237,11 @@ module lzf_cur_sched_formal
   flight_t flight_units;
 
   assign flight_units = FLIGHT_W'($countones(flight_mask_q)) * FLIGHT_W'(weight_of(flight_kind_q));
+
+  // Units of the pulse offered
+  flight_t pulse_units;
+
+  assign pulse_units = FLIGHT_W'($countones(pulse.mask)) * FLIGHT_W'(weight_of(pulse.kind));
 
   // Exact cover of the watched cell
   logic [1:0] watch_count_q = '0;
@@ -362,7 +382,7 @@ module lzf_cur_sched_formal
     // otherwise not know in the reset cycle
     if (!started_q) begin
       assert (!phase_open_q && watch_count_q == '0 && !granted_q && quiet_q == '0);
-      assert (remaining_q == '0 && !pulse_en_q);
+      assert (remaining_q == '0 && !pulse_en_q && !pause_q);
       assert (req_units_q == '0 && req_min_q == '0 && grant_q == '0);
     end
 
@@ -476,6 +496,9 @@ module lzf_cur_sched_formal
       if (in_flight) begin
         assert (flight_mask_q == pulse.mask && flight_kind_q == pulse.kind);
       end
+      if (pause_q) begin
+        assert (!in_flight);
+      end
 
       // exact cover of the watched cell
       assert (watch_count_q <= 2'd1);
@@ -570,9 +593,33 @@ module lzf_cur_sched_formal
     end
   end
 
+  // Reachability: a pause of three cycles or more between two pulse groups of one phase, in which
+  // the next group waits at the port and the grant stays as it was before the pause
+  logic [1:0] pause_run_q = '0;
+  logic pause_between_q = 1'b0;
+  units_t pause_grant_q = '0;
+
+  always @(posedge clk) begin
+    if (!pause_q) begin
+      pause_run_q <= '0;
+    end else if (pause_run_q != 2'd3) begin
+      pause_run_q <= pause_run_q + 2'd1;
+    end
+    if (!pause_q) begin
+      pause_grant_q <= grant_units;
+    end
+    if (phase.valid) begin
+      pause_between_q <= 1'b0;
+    end else if (pause_q && pause_run_q == 2'd2 && pulses_q != '0 && pulse.valid
+        && grant_units == pause_grant_q) begin
+      pause_between_q <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cover (phase_done && pulses_q >= 2'd2 && split_seen_q);
+      cover (port_accept && pause_between_q && grant_units != '0 && grant_units == pause_grant_q);
     end
   end
 
@@ -618,6 +665,30 @@ module lzf_cur_sched_formal
 
       // progress
       assert (quiet_q <= QUIET_W'(QUIET_MAX));
+
+      // pause output: the waiting command is the pulse offered, and a current wait has no pulse
+      // offered or in flight while the request stands
+      assert (pause_out.command == pulse.valid);
+      if (pause_out.current_wait) begin
+        assert (phase_open_q && !pulse.valid && !pulse_en && !port_done);
+        assert (req_units != '0);
+      end
+
+      // through a pause the request stands while units are granted, and a pulse that waits for
+      // the port keeps its request and grant and fits that grant
+      if (pause_q && grant_q != '0) begin
+        assert (req_units == req_units_q);
+      end
+      if (pause_q && pulse.valid) begin
+        assert (req_units != '0 && grant_units != '0);
+        assert (pulse_units <= FLIGHT_W'(grant_units));
+      end
+
+      // units are returned only once every cell of the phase was pulsed and no pulse is offered
+      if (req_units_q != '0 && req_units == '0) begin
+        assert (!pause_q && !pulse.valid && !pulse_en);
+        assert (watch_count_q == 2'(phase_q.mask[watch_cell]));
+      end
     end
   end
 
