@@ -1,25 +1,30 @@
 Formal proofs
 =============
 
-Two units carry invariants that random simulation reaches only by luck: the current scheduler,
-which must never let more current flow than the budget arbiter granted, and the wear leveler,
-whose map from logical lines to rows must stay one-to-one whatever software loads into it and
-whatever gap moves and retirements the line jobs make. We prove both with SymbiYosys, on the unit
-RTL as it is, with a harness around each unit that plays its environment.
+Three units carry invariants that random simulation reaches only by luck: the current scheduler,
+which must never let more current flow than the budget arbiter granted, also while its job is
+paused for reads, the wear leveler, whose map from logical lines to rows must stay one-to-one
+whatever software loads into it and whatever gap moves and retirements the line jobs make, and the
+operation arbiter, which lends a running line job's macro to reads and must still let the job go
+on. We prove them with SymbiYosys, on the unit RTL as it is, with a harness around each unit that
+plays its environment. The scheduler and wear leveler proofs are unbounded, and the arbiter proof
+is bounded.
 
 ``make formal`` runs every task of the ``.sby`` files in ``dv/formal`` through
 ``dv/formal/run.sh``, four tasks at once (``FORMAL_JOBS``), and fails unless every task ends in
 PASS. Each task is also held to a wall-clock limit of 3,000 s (``FORMAL_TIMEOUT``), on top of the
 same ``timeout`` option in its ``.sby`` file. The limit leaves room for the scheduler's induction,
-which took up to 1,633 s while it shared the cores with the test runs. A bounded, undecided, failed or timed-out result, a task
+which took up to 1,633 s while it shared the cores with the test runs. A bounded task passes when
+no assertion fails up to its depth. An undecided, failed or timed-out result, a task
 that leaves no status and a missing ``sby`` all fail the target. ``make ci`` runs ``formal`` beside
 the unit, top-level and mutant runs, so the proofs add no time of their own unless they are the
 longest job.
 
-The harnesses are ``dv/formal/lzf_cur_sched_formal.sv`` and ``dv/formal/lzf_wear_lvl_formal.sv``,
-and their tasks are in the ``.sby`` file beside each. The proof engines take immediate assertions
-only, so each property is written that way in the harness, and its concurrent form sits in a
-bound checker for simulation (see `Properties in simulation`_).
+The harnesses are ``dv/formal/lzf_cur_sched_formal.sv``, ``dv/formal/lzf_wear_lvl_formal.sv`` and
+``dv/formal/lzf_op_arb_formal.sv``, and their tasks are in the ``.sby`` file beside each. The proof
+engines take immediate assertions only, so each property is written that way in the harness, with
+flops in the harness for any history it needs, and most have a concurrent form in a bound checker
+for simulation (see `Properties in simulation`_).
 
 Current scheduler
 -----------------
@@ -35,6 +40,13 @@ port:
 * The port accepts a pulse when it is idle, may stall for up to two cycles in a row, raises pulse
   enable for the width of the kind (cycles c+1 to c+W after a command in cycle c) and reports done
   in c+W+1.
+* The port may be lent to reads. Such a pause starts in any cycle with no pulse in flight and none
+  accepted, and the port then accepts no pulse until the pause ends. This is what the scheduler
+  sees of a pause inside a phase: the next group waits at the port, or is still being built in a
+  current wait, while the request and the grant stand. The pause length is free, so the
+  properties hold for any number of lent reads, and nothing here depends on the lending rules that
+  bound it (see `Operation arbiter`_). A read lent in the last cycle of a pulse looks the same to
+  the scheduler as a one-cycle stall followed by a pause.
 
 The configuration is symbolic and constant: every weight from 1 to 255, MAX_REQUEST at least the
 largest weight (the register rule), and pulse widths from 1 to 255 cycles. Phase masks are free
@@ -59,7 +71,21 @@ the widths for quicker experiments, but the proof runs without either restrictio
                                 pulse enable
    Progress                     Once a phase holds a grant, there are never more than 30 cycles in a
                                 row without a pulse offered or running, or the phase ending
+   Pause output                 The command flag of the pause output is the pulse offered, and a
+                                current wait has no pulse offered or in flight, in an open phase with
+                                the request standing
+   Request kept in a pause      In a pause, the request does not change while units are granted
+   Pulse waiting in a pause     A pulse that waits for the port in a pause has a nonzero request and
+                                grant, and its units fit the grant
+   Return at phase end          The request falls only outside a pause, with no pulse offered or
+                                flowing, once every cell of the phase was pulsed
    ===========================  ======================================================================
+
+The last four properties are those of a grant held through a pause. The request-change property
+already allows a request to fall to zero at any time, so without them a scheduler that returned
+its units while a group waited for the port would pass. Such a fault (the request cleared while a
+pulse waits) fails the pause properties and the return rule at once, and the older budget and
+request-held properties only once the waiting pulse has gone to the port.
 
 Progress is stated as a safety property so that it can be proven outright. The longest quiet
 stretch is the build of the first group of a phase. It starts 9 cycles after the grant, when the
@@ -94,6 +120,7 @@ hierarchical names, and each of them is proven together with the properties:
   bits of the grant, with the remainder below the weight.
 * The quiet count is bounded in every state. While a group is built it plus the busy chunks
   still ahead is at most 8 (9 with a split pending) plus the busy chunks of the phase.
+* No pulse is in flight during a pause.
 
 The harness registers start at their initial values, and an assertion ties them to those values
 in the cycle before reset is released, because an induction step could otherwise start there from
@@ -144,6 +171,81 @@ table size. Its induction also uses three lemmas: GAP reads back at most 32,768,
 hold equal START, GAP and table, and after a pre-translate the two registered sums differ by
 LA1 - LA2. Both tasks are unbounded proofs by k-induction of depth 2.
 
+Operation arbiter
+-----------------
+
+While a line job runs, the arbiter grants the macro to nothing else but may lend it to waiting
+reads at the job's pause points, at most ``PAUSE_READS`` of them between two of the job's commands
+unless the job waits for current. The harness gives the arbiter free inputs wherever its
+neighbours may drive anything, and models the rest:
+
+* Reads, retries, the oldest ready program job, the line buffer's full flag, MAP_SEQ, the
+  translation and the decoder's room are free in every cycle. An AR that waits keeps its line, as
+  AXI requires.
+* The wear leveler's maintenance offer and its first flag are free. A restore is offered only with
+  a valid REWRITE record, and the record and its line stay as they are while the restore runs,
+  because map writes wait for the job and only a save writes the record.
+* The sequencer shows its pause flags and its next command only while a job runs, from the cycle
+  after the grant to its done pulse. A current wait is a pause point with no command raised, a
+  command stays raised until the port takes it, and done comes with no command and no pause point.
+  Which command comes next, and when, is free.
+* The macro port model keeps the timing of ``lzf_macro_port`` with ``mac_ready`` high: the arbiter's
+  sense goes first, a command is issued in the cycle after it is loaded, the next one is loaded
+  tSENSE cycles after a sense's issue and W+1 cycles after a pulse's, and issue-ok rises a cycle
+  before load-ok. Each job command is a sense or a pulse, chosen freely.
+* The configuration is constant. HOST_EN, MAP_SYNC, MAP_ACK and READ_RUN_LIMIT are free, while
+  PAUSE_READS is held to 0 to 3, tSENSE to 2 (the register's minimum) to 4 and the job's pulse width
+  to 1 to 3, so that the longest command wait fits well inside the depth. The harness parameters
+  ``PAUSE_MAX``, ``TSENSE_MAX`` and ``WIDTH_MAX`` set these ranges.
+
+A job runs from its grant (``arb_pv_job_o.valid``) to the sequencer's done pulse, and a job command
+is one that the port takes (load-ok with the command raised).
+
+.. table:: Operation arbiter properties
+
+   ===========================  ======================================================================
+   Property                     Statement
+   ===========================  ======================================================================
+   One job                      While a job runs, no program job, restore, gap move or patrol job
+                                starts and no line buffer entry is started
+   Only lent reads              While a job runs, every decision is a read or retry, taken at a pause
+                                point with PAUSE_READS nonzero
+   Lend limit                   Outside a current wait, a read is lent only while fewer than
+                                PAUSE_READS reads were lent outside current waits since the job's
+                                last command
+   Command wait                 From the first read lent after a job command, the job's next
+                                command waits for the port at most PAUSE_READS x (tSENSE+1) + 1
+                                cycles in all before the port takes it
+   Restore line                 While a restore runs, no read or retry of its line (REWRITE.LA) is
+                                granted
+   Port free                    A granted read's sense is loaded by the port at once, never stacked
+                                behind a job command
+   Paused                       ``arb_paused_o`` is set from the grant of a lent read until the job's
+                                next command or its done pulse
+   ===========================  ======================================================================
+
+The command wait follows from the lending rules and the port timing. A read lent in cycle d is
+loaded in d+1 and issued in d+2, the port can take the next command in d+tSENSE+2, and a further
+read lent in d+tSENSE+1 keeps it for another tSENSE+1 cycles. Since the job's last command at most
+PAUSE_READS reads are lent with the command raised, because a current wait never has a command
+raised and the reads it lends count too. A command raised at the first lent read therefore waits
+from d to d + PAUSE_READS x (tSENSE+1) at most, which is PAUSE_READS x (tSENSE+1) + 1 cycles, 37 at
+the reset values. The property counts only the cycles in which the command is raised, so the time
+the sequencer takes to raise it (an encode, a verify evaluation, a pulse group being built) is left
+out, and so are the job's own pulse and sense, during which nothing is lent.
+
+"No map change" is covered on the arbiter's side by the one-job property, since a map change comes
+from a gap move, a restore or a register write, and the register file refuses map writes while a
+job keeps BUSY set. The restore property holds only with the AR's line compared a cycle ahead,
+which is why a new AR that appears during a restore is never lent in its first cycle.
+
+The proof is bounded: every property holds in every run of up to 50 cycles from reset. The cover
+task (depth 30) shows that the bound is tight and that the interesting runs are allowed: a command
+that waits exactly PAUSE_READS x (tSENSE+1) + 1 cycles with PAUSE_READS 3 and tSENSE 4 (step 22), a
+read lent during a restore (step 4), an AR of the restore's line held until the restore ends and
+then granted (step 5), and a read lent in a current wait with the count already at PAUSE_READS
+(step 7). Depth 50 leaves room for two full command waits after a job's grant.
+
 Assumptions
 -----------
 
@@ -157,7 +259,11 @@ We assume only what the specification asks of the environment:
 * Reset is applied in the first cycle only. Reset in mid-phase is left to simulation.
 * The arbiter and the port keep to their protocols as listed above. Port stalls last at most two
   cycles, which only the phase length bound depends on. The quiet bound does not, because a pulse
-  waiting for the port counts as offered.
+  waiting for the port counts as offered. A pause adds its own length to the phase length bound.
+* For the operation arbiter, the macro keeps ``mac_ready`` high and is powered, a waiting AR keeps
+  its line, the REWRITE record stands while its restore runs, and the sequencer keeps to the pause
+  flags of its interface (``job_pause_t``). PAUSE_READS, tSENSE and the pulse width are held to
+  the small ranges above, and the configuration does not change during the run.
 
 Results
 -------
@@ -204,6 +310,39 @@ Left out
   in simulation only (``a_map_seq``, ``a_maint_offer``).
 * Whether the moved line's data really sit in the destination row. That is the sequencer's copy,
   which the top-level tests check.
+* For the operation arbiter: runs longer than 50 cycles, PAUSE_READS above 3, tSENSE above 4, a
+  write of PAUSE_READS during a job, ``mac_ready`` held low, reset during a job, and the grant
+  order and READ_RUN_LIMIT rules when no job runs. The formula of the command wait is proven only
+  within those ranges, and the top-level tests measure it at tSENSE 2, 8 and 15.
+* The time a paused job takes to raise its next command. That belongs to the sequencer, and the
+  top-level tests bound a read's latency end to end.
+
+Seeded faults show that each new property can fail. Each fault was made in a copy of the unit and
+checked by hand against the committed harness, with the arbiter's task as it is and the
+scheduler's as a bounded check of 20 to 26 steps with masks of 16 cells and widths up to 3.
+
+.. table:: Seeded faults
+
+   ====================================================  =============================================
+   Fault                                                 Properties that fail
+   ====================================================  =============================================
+   Lend count compared with ``<=`` in place of ``<``     Lend limit, Command wait
+   Current wait taken from the pause point flag          Lend limit
+   Free macro without the job-busy term                  One job, Only lent reads, Lend limit, Command
+                                                         wait, Restore line, Port free, Paused
+   No restore hit for an AR                              Restore line (AR)
+   No restore hit for a retry                            Restore line (retry)
+   Lending without the pause point term                  Only lent reads
+   Lending with PAUSE_READS at zero in a current wait    Only lent reads
+   Lending in the cycle the port takes a job command     Port free, Paused
+   Paused flag not cleared by a job command              Paused
+   Request cleared while a pulse waits for the port      Request kept in a pause, Pulse waiting in a
+                                                         pause, Return at phase end, the budget and
+                                                         request-held properties and five invariants
+   Pause command flag raised by a ready group            Pause output
+   Current wait without the in-flight term               Pause output (at step 20, found with 24
+                                                         steps after a check of 20 steps passed)
+   ====================================================  =============================================
 
 A fault planted in the translation (the gap compare taking ``>`` in place of ``>=``) makes the map
 task fail. A retirement that stores spare SPARE_PTR + k in place of SPARE_PTR + k - 1 leaves the
@@ -217,8 +356,12 @@ proves. We did not find out which step of the flow mistranslated it.
 Properties in simulation
 ------------------------
 
-Every proven property also runs as a concurrent assertion in simulation. Most were already in the
-bound checkers of the two units. The progress bound was missing, so it is in
+Every proven property also runs as a concurrent assertion in simulation, except the arbiter's
+command wait and the scheduler's return rule, which are proven only, and the pause properties of
+the scheduler, whose simulation forms are weaker (see the table). The simulation form of the
+request kept in a pause lets the request fall to zero, because ``arb_paused_o`` can rise in the
+last cycle of a phase's last pulse, before the request falls, while a pause of the harness starts
+only with no pulse in flight. Most properties were already in the bound checkers of the units. The progress bound was missing, so it is in
 ``dv/chk/lzf_formal_props_chk.sv``, bound by ``dv/chk/lzf_formal_props_bind.sv``. It counts the
 same cycles as the harness: from the first nonzero grant of a phase, restarted by a pulse offered,
 by a pulse between its acceptance and its done cycle, and by the end of the phase. When a phase is
@@ -251,6 +394,17 @@ group accounting invariants also run in simulation, in ``lzf_cur_chk``.
    Move                         ``lzf_wear_lvl_chk.a_move_lands``, ``a_map_model``
    Table                        ``lzf_wear_lvl_chk.a_table_unique``, ``a_cam_unique``,
                                 ``a_table_model``
+   Pause output                 ``lzf_pv_chk.a_pause_command``, ``a_current_wait_is_point``
+                                (the sequencer's side)
+   Request kept in a pause      ``lzf_pause_chk.a_request_kept_in_pause`` (weaker)
+   Pulse waiting in a pause     ``lzf_pause_chk.a_units_in_grant`` (units in flight only)
+   One job                      ``lzf_arb_chk.a_one_job``
+   Only lent reads              ``lzf_arb_chk.a_decision_in_job_is_lend``,
+                                ``a_lend_at_pause_point``
+   Lend limit                   ``lzf_arb_chk.a_lend_limit``
+   Restore line                 ``lzf_arb_chk.a_lend_restore_line``
+   Port free                    ``lzf_arb_chk.a_decide_when_free`` (the decision side)
+   Paused                       ``lzf_arb_chk.a_paused``
    ===========================  =====================================================
 
 The simulation assertions count units in flight from the cycle a pulse is accepted to its done

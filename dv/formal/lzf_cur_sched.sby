@@ -9,6 +9,7 @@ prove: timeout 3000
 cover: mode cover
 cover: depth 40
 cover: timeout 3000
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla

@@ -9,6 +9,7 @@ bmc: timeout 3000
 cover: mode cover
 cover: depth 30
 cover: timeout 3000
+vcd_sim on
 
 [engines]
 smtbmc yices
