@@ -1,14 +1,13 @@
 Formal proofs
 =============
 
-Three units carry invariants that random simulation reaches only by luck: the current scheduler,
-which must never let more current flow than the budget arbiter granted, also while its job is
-paused for reads, the wear leveler, whose map from logical lines to rows must stay one-to-one
-whatever software loads into it and whatever gap moves and retirements the line jobs make, and the
-operation arbiter, which lends a running line job's macro to reads and must still let the job go
-on. We prove them with SymbiYosys, on the unit RTL as it is, with a harness around each unit that
-plays its environment. The scheduler and wear leveler proofs are unbounded, and the arbiter proof
-is bounded.
+Three units carry invariants that random simulation reaches only by luck. The current scheduler
+must never let more current flow than the budget arbiter granted, also while its job is paused for
+reads. The wear leveler's map from logical lines to rows must stay one-to-one whatever software
+loads into it and whatever gap moves and retirements the line jobs make. The operation arbiter
+lends a running line job's macro to reads and must still let the job go on. We prove them with
+SymbiYosys, on the unit RTL as it is, with a harness around each unit that plays its environment.
+The scheduler and wear leveler proofs are unbounded, and the arbiter proof is bounded.
 
 ``make formal`` runs every task of the ``.sby`` files in ``dv/formal`` through
 ``dv/formal/run.sh``, four tasks at once (``FORMAL_JOBS``), and fails unless every task ends in
@@ -226,11 +225,13 @@ is one that the port takes (load-ok with the command raised).
 
 The command wait follows from the lending rules and the port timing. A read lent in cycle d is
 loaded in d+1 and issued in d+2, the port can take the next command in d+tSENSE+2, and a further
-read lent in d+tSENSE+1 keeps it for another tSENSE+1 cycles. Since the job's last command at most
-PAUSE_READS reads are lent with the command raised, because a current wait never has a command
-raised and the reads it lends count too. A command raised at the first lent read therefore waits
-from d to d + PAUSE_READS x (tSENSE+1) at most, which is PAUSE_READS x (tSENSE+1) + 1 cycles, 37 at
-the reset values. The property counts only the cycles in which the command is raised, so the time
+read lent in d+tSENSE+1 keeps it for another tSENSE+1 cycles. A job with its command raised is
+never in a current wait, so a read is then lent only while the count since the job's last command,
+which includes the reads of a current wait, is below PAUSE_READS. At most PAUSE_READS reads hold
+the port while the command waits, and a command raised at the first of them waits from d to
+d + PAUSE_READS x (tSENSE+1) at most, which is PAUSE_READS x (tSENSE+1) + 1 cycles. The formula
+gives 37 at the reset values, which lie outside the proven ranges. The property counts only the
+cycles in which the command is raised, so the time
 the sequencer takes to raise it (an encode, a verify evaluation, a pulse group being built) is left
 out, and so are the job's own pulse and sense, during which nothing is lent.
 
@@ -273,28 +274,34 @@ Results
    ===============  ========================  ===============  =======================  ==========
    Task             Properties                Engine           Result                   Time
    ===============  ========================  ===============  =======================  ==========
-   wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    10 s
-   wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    119 s
-   cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    276 s
+   wear_lvl table   Table                     smtbmc yices     proven, k-induction 2    16 s
+   wear_lvl map     all other wear leveler    smtbmc bitwuzla  proven, k-induction 2    249 s
+   cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    818 s
                     and invariants
-   cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29      179 s
-                    pulses and a split group
+   cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29,     91 s
+                    pulses and a split group,                  and at cycle 26
+                    and a pause between two
+                    pulse groups
+   op_arb bmc       all arbiter properties    smtbmc yices     no failure in 50 cycles  84 s
+   op_arb cover     the four covers above     smtbmc yices     reached at cycles 4 to   3 s
+                                                               22
    ===============  ========================  ===============  =======================  ==========
 
-Run times are wall-clock times with one task at a time. The wear leveler times are from a later
-run that shared the machine with other jobs, in which the scheduler tasks took 731 s and 771 s, so
-they are upper figures.
+The times are from one ``make formal`` with ``FORMAL_JOBS=2``, which took 818 s in all, on a
+machine whose load average fell from about 15 to 6 on eight cores during the run. The same
+scheduler tasks took 1,045 s and 1,280 s when run one after the other beside the fault checks
+below, at a load average of 18 to 25. Almost all of that cover time went into writing the two traces, because the solver was
+asked for every signal of every step. The ``.sby`` files now set ``vcd_sim``, so the traces are
+made by simulating the witness, and the cover task fell to 91 s. The arbiter's bounded check took
+132 s at a load average of about 20, and 231 s at a depth of 60.
 
-The first ``make formal`` of CI's form (two tasks at once, on a machine whose load average stayed
-between 40 and 70 on eight cores) proved the wear leveler tasks in 42 s and 447 s, but both
-scheduler tasks hit the limit of 1,800 s and failed, so the target failed as it must. The tasks
-had used under four minutes of processor time between them by then. Run again alone, two at
-once and with the limit raised to 2,700 s for the measurement, on the same loaded machine, the
-scheduler proof passed in 1,633 s and the cover task in 1,121 s (588 s of processor time). The
-proofs themselves did not change, so these are figures of the machine's load: the limit of
-1,800 s holds only when the proofs get cores of their own, and CI should give them that. The cover task shows that the assumptions leave the interesting runs
-possible: a phase that is reported done after at least two pulses, one of whose groups ended
-inside a chunk.
+Before write pausing, the scheduler proof took 276 s alone, and 1,508 s to 1,633 s in runs that
+shared a loaded machine, while the cover took 179 s alone and 1,121 s to 1,643 s loaded. Those
+figures and the limit of 3,000 s were set by the load more than by the proofs. The cover task shows
+that the assumptions leave the interesting runs possible: a phase that is reported done after at
+least two pulses, one of whose groups ended inside a chunk, and a pause of three cycles or more
+between two pulse groups of one phase, in which the next group waits at the port and is then
+accepted with the grant it had before the pause.
 
 The same invariants with narrower masks prove faster, which helps while they are being changed:
 masks of 32 cells in 74 s and of 48 cells in 95 s (``-G WINDOW=n`` on ``read_slang``). A one-line
@@ -313,7 +320,9 @@ Left out
 * For the operation arbiter: runs longer than 50 cycles, PAUSE_READS above 3, tSENSE above 4, a
   write of PAUSE_READS during a job, ``mac_ready`` held low, reset during a job, and the grant
   order and READ_RUN_LIMIT rules when no job runs. The formula of the command wait is proven only
-  within those ranges, and the top-level tests measure it at tSENSE 2, 8 and 15.
+  within those ranges, and the top-level tests measure it at tSENSE 2, 8 and 15. A k-induction of
+  depth 24 on the same harness does not close (its step fails on the restore property), because
+  the harness carries no invariants that tie its own flops to the arbiter's.
 * The time a paused job takes to raise its next command. That belongs to the sequencer, and the
   top-level tests bound a read's latency end to end.
 
