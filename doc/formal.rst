@@ -279,7 +279,7 @@ Results
    cur_sched prove  all scheduler properties  smtbmc bitwuzla  proven, k-induction 2    818 s
                     and invariants
    cur_sched cover  a phase with two or more  smtbmc bitwuzla  reached at cycle 29,     91 s
-                    pulses and a split group,                  and at cycle 26
+                    pulses and a split group                   and at cycle 26
                     and a pause between two
                     pulse groups
    op_arb bmc       all arbiter properties    smtbmc yices     no failure in 50 cycles  84 s
