@@ -342,12 +342,12 @@ scheduler's as a bounded check of 20 to 26 steps with masks of 16 cells and widt
    No restore hit for an AR                              Restore line (AR)
    No restore hit for a retry                            Restore line (retry)
    Lending without the pause point term                  Only lent reads
-   Lending with PAUSE_READS at zero in a current wait    Only lent reads
+   Lending room without the PAUSE_READS-zero term        Only lent reads
    Lending in the cycle the port takes a job command     Port free, Paused
    Paused flag not cleared by a job command              Paused
    Request cleared while a pulse waits for the port      Request kept in a pause, Pulse waiting in a
                                                          pause, Return at phase end, the budget and
-                                                         request-held properties and five invariants
+                                                         request-held properties and six invariants 
    Pause command flag raised by a ready group            Pause output
    Current wait without the in-flight term               Pause output (at step 20, found with 24
                                                          steps after a check of 20 steps passed)
