@@ -292,8 +292,11 @@ machine whose load average fell from about 15 to 6 on eight cores during the run
 scheduler tasks took 1,045 s and 1,280 s when run one after the other beside the fault checks
 below, at a load average of 18 to 25. Almost all of that cover time went into writing the two traces, because the solver was
 asked for every signal of every step. The ``.sby`` files now set ``vcd_sim``, so the traces are
-made by simulating the witness, and the cover task fell to 91 s. The arbiter's bounded check took
-132 s at a load average of about 20, and 231 s at a depth of 60.
+made by simulating the witness, and the cover task fell to 91 s. Run alone at a load average of
+about 5, the extended scheduler proof took 634 s and its cover 58 s, while the proof of release 1.0
+(the harness without the pause) took 488 s alone at a load average of 7 to 11. The pause model
+therefore costs the induction about a third more time. The arbiter's bounded check took 132 s at
+a load average of about 20, and 231 s at a depth of 60.
 
 Before write pausing, the scheduler proof took 276 s alone, and 1,508 s to 1,633 s in runs that
 shared a loaded machine, while the cover took 179 s alone and 1,121 s to 1,643 s loaded. Those
