@@ -295,8 +295,9 @@ asked for every signal of every step. The ``.sby`` files now set ``vcd_sim``, so
 made by simulating the witness, and the cover task fell to 91 s. Run alone at a load average of
 about 5, the extended scheduler proof took 634 s and its cover 58 s, while the proof of release 1.0
 (the harness without the pause) took 488 s alone at a load average of 7 to 11. The pause model
-therefore costs the induction about a third more time. The arbiter's bounded check took 132 s at
-a load average of about 20, and 231 s at a depth of 60.
+therefore costs the induction roughly a third more time, as far as the two loads allow a
+comparison. The arbiter's bounded check took 132 s at a load average of about 20, and 231 s at a
+depth of 60.
 
 Before write pausing, the scheduler proof took 276 s alone, and 1,508 s to 1,633 s in runs that
 shared a loaded machine, while the cover took 179 s alone and 1,121 s to 1,643 s loaded. Those
