@@ -241,5 +241,6 @@ also on the known-issues list.
        it.
      - high
      - The hold of the restored line covers retries as well as new reads.
-     - the pause runs of the ordering model; the top-level test pause_restore_retry is planned
-       and not yet written
+     - pause_restore_retry (the retry held through the restore while reads of other lines are
+       lent, then sensed at step 0 on the rewritten slot), and the pause runs of the ordering
+       model (``make model``)

@@ -1086,7 +1086,7 @@ Write pausing cases from the ordering model
 
 The ordering model of write pausing found two cases in which a retry would be lent the macro while
 the running job programs the retry's own row. The first is pause_retry_own_line in `Write-pausing
-tests`_, and the second is planned and not yet written. It runs with
+tests`_, and the second is pause_restore_retry below (``dv/tb/tb_top_tests_pause4.svh``). It runs with
 ``PAUSE_READS`` 4, a stream of clean reads of other lines during the job so that its pauses are
 used, and a command log from the macro pins, in which the job's senses carry the verify references
 and lent senses the read references.
@@ -1099,15 +1099,28 @@ and lent senses the read references.
      - Stimulus
      - Checks beyond the scoreboard
    * - pause_restore_retry
-     - ``LADDER_STEPS`` 2, ``READ_RUN_LIMIT`` 1, ``REFRESH_BITS`` 1, line L aged under uniform
-       drift so that steps 0 and 1 are uncorrectable and step 2 decodes; the patrol saves L's slot
-       S; ``PAUSE_READS`` 0 until the save's last verify, and then 4; an AR of L whose ARVALID
-       rises with the save's last verify sense, so that it is granted after the save and its
-       retry meets the restore
-     - the AR of L passes the restore once, its retry is not lent during the restore (no sense
-       of slot S with read references between the restore's first and last command), other reads
-       are lent during it, and the retry senses the restored slot after it with the step-0
-       references and returns L's data with OKAY
+     - both instances (slot S 3 at tSENSE 8, slot 6 at tSENSE 12): ``LADDER_STEPS`` 2,
+       ``READ_RUN_LIMIT`` 1, ``REFRESH_BITS`` 1, line L of slot S aged under uniform drift so
+       that steps 0 and 1 are uncorrectable and step 2 decodes with a corrected bit; the patrol
+       saves S with ``PAUSE_READS`` 0; an AR of L at the save's first pulse on the gap row, and
+       ``PAUSE_READS`` 4 from its handshake with two clean reads of other lines kept open;
+       instance 1 also reads a second aged line as the restore starts
+     - L's AR accepted after the save's last command; between the save and the restore's source
+       sense only L's first attempt, at step 0 on slot S; no read sense of S between the
+       restore's first and last command; reads of other lines lent in the restore after L's retry
+       was due; after the restore one sense of S, at step 0, and L returned with OKAY; S reads
+       clean, MAP_SEQ 2, REWRITE.SLOT kept; the save lent nothing and PAUSE_COUNT grew by the
+       restore's lent reads. Instance 1: the second line's first attempt lent, its steps 1 and 2
+       only after the restore and after L's retry, reads lent while both retries waited, its data
+       OKAY
+
+The model's trace has the AR rise with the save's last verify, which the testbench cannot know in
+advance, so the AR rises at the save's first pulse and waits through the save because lending is
+off. A retry counts as due 36 cycles after its failed sense returned its levels, the corrected-read
+budget at t=2. Its decode is not seen at the pins, so only reads lent after that count as lent
+past the held retry. The second aged line's retry has to wait behind L's, because retries are
+offered one at a time, oldest first. That it waits while new reads are lent also shows that L's
+retry was pending in the restore.
 
 Tests for coverage holes
 ~~~~~~~~~~~~~~~~~~~~~~~~
