@@ -23,18 +23,6 @@ function automatic bit held_job_command(input maint_cmd_t entry);
   return entry.pulse || entry.refs == LENDING_VERIFY_LO || entry.refs == LENDING_VERIFY_HI;
 endfunction
 
-// First and last log index of the job commands on a row from index from; -1 when there are none
-function automatic void held_span(input int inst, input int row, input int from, input int stop,
-                                  output int first, output int last);
-  first = -1;
-  last = -1;
-  for (int c = from; c < stop; c++) begin
-    if (maint_log[inst][c].row != row || !held_job_command(maint_log[inst][c])) continue;
-    if (first < 0) first = c;
-    last = c;
-  end
-endfunction
-
 // Log index of the first read sense of a row in [from, stop); -1 when there is none
 function automatic int held_first_read(input int inst, input int row, input int from,
                                        input int stop);
@@ -63,7 +51,8 @@ task automatic held_instance(input int inst);
   int waited = 0;
   int restore_first;
   int restore_last;
-  int save_last = -1;
+  int save_first;
+  int save_last;
   int source = -1;
   int attempt = -1;
   int retry;
@@ -150,16 +139,10 @@ task automatic held_instance(input int inst);
   if (!reached) return;
 
   // Save, the read that passes the restore, the restore's source sense and program part
-  held_span(inst, slot_row, from, maint_log[inst].size(), restore_first, restore_last);
-  if (restore_first < 0) begin
-    report_error({what, ": no program part of the restore on slot S"});
-    return;
-  end
-  for (int c = from; c < restore_first; c++) begin
-    if (maint_log[inst][c].row == gap_row && held_job_command(maint_log[inst][c])) save_last = c;
-  end
-  if (save_last < 0) begin
-    report_error({what, ": no program part of the save on the gap row"});
+  corner_job_span(inst, slot_row, from, restore_first, restore_last);
+  corner_job_span(inst, gap_row, from, save_first, save_last);
+  if (restore_first < 0 || save_last < 0 || save_last > restore_first) begin
+    report_error({what, ": no program part of the save on the gap row followed by one of the restore on slot S"});
     return;
   end
   source = held_first_read(inst, gap_row, save_last + 1, restore_first);
