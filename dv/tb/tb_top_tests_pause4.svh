@@ -60,6 +60,7 @@ task automatic held_instance(input int inst);
   int passed = 0;
   int lent = 0;
   int lent_pending = 0;
+  int behind_lent = 0;
   int save_span;
   int restore_span;
   int steps_source[$];
@@ -78,6 +79,10 @@ task automatic held_instance(input int inst);
   line_t second_data;
   lzf_axi_txn read;
   lzf_axi_txn second;
+  lzf_axi_txn held;
+  longint unsigned held_rise = 0;
+  longint unsigned held_handshake = 0;
+  int retries_expected = inst == 0 ? 2 : 1;
   lending_span_t spans[$];
   string what = $sformatf("pause_restore_retry instance %0d", inst);
 
@@ -130,8 +135,19 @@ task automatic held_instance(input int inst);
   lending_reader_gap[inst] = 4;
   lending_reader_start(inst);
 
+  // Instance 0: a new AR of L once the restore has lent a read after a pulse
+  if (inst == 0) begin
+    lending_wait_pause(inst, slot_row, lend_from, seen);
+    if (seen) begin
+      held = read_line(inst, 2, slot);
+    end else begin
+      report_error({what, ": the restore lent no read after a pulse"});
+    end
+  end
+
   wait_map_seq(inst, 2, {what, ": restore"}, reached);
   axi[inst].wait_txn(read, HELD_LIMIT);
+  if (held != null) axi[inst].wait_txn(held, HELD_LIMIT);
   if (inst == 1) axi[inst].wait_txn(second, HELD_LIMIT);
   lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
@@ -185,6 +201,14 @@ task automatic held_instance(input int inst);
     report_error($sformatf("%s: %0d senses of slot S in the restore's source part", what,
                            steps_source.size()));
   end
+  if (held != null && held.handle >= 0) begin
+    foreach (lending_ars[inst][k]) begin
+      if (lending_ars[inst][k].la == slot) begin
+        held_rise = lending_ars[inst][k].rise;
+        held_handshake = lending_ars[inst][k].handshake;
+      end
+    end
+  end
   for (int c = restore_first + 1; c < restore_last; c++) begin
     maint_cmd_t entry = maint_log[inst][c];
     if (held_job_command(entry)) continue;
@@ -195,6 +219,7 @@ task automatic held_instance(input int inst);
     end
     lent++;
     if (entry.cycle > maint_log[inst][attempt].cycle + sense + HELD_DECODE_CYCLES) lent_pending++;
+    if (held != null && held_rise != 0 && entry.cycle > held_rise + 1) behind_lent++;
   end
   if (steps_inside.size() == 0) cover_hit("pause.restore_retry_held");
   if (lent == 0) report_error({what, ": the restore lent no read"});
@@ -204,11 +229,37 @@ task automatic held_instance(input int inst);
     cover_hit("pause.lent_past_held_retry");
   end
   retry = held_first_read(inst, slot_row, restore_last + 1, maint_log[inst].size());
-  if (steps_after.size() != 1 || steps_after[0] != 0 || retry < 0) begin
-    report_error($sformatf("%s: ladder steps after the restore %s, expected the retry alone at step 0",
-                           what, held_steps_text(steps_after)));
+  if (steps_after.size() != retries_expected || retry < 0 || steps_after.sum() != 0) begin
+    report_error($sformatf("%s: ladder steps after the restore %s, expected %s", what,
+                           held_steps_text(steps_after), inst == 0 ?
+                           "the retry and the held AR at step 0" : "the retry alone at step 0"));
   end
   expect_read(read, data, {what, ": read of the restored line"});
+
+  // The new AR of L waits at the head of the channel until the restore completes, and so do the
+  // ARs behind it
+  if (held != null) begin
+    if (held_rise == 0 || held_rise >= maint_log[inst][restore_last].cycle) begin
+      report_error($sformatf("%s: set-up: the new AR of the line rose at cycle %0d, not during the restore",
+                             what, held_rise));
+    end else if (held_handshake <= maint_log[inst][restore_last].cycle) begin
+      report_error($sformatf("%s: the new AR of the line was accepted at cycle %0d, the restore's last command was at %0d",
+                             what, held_handshake, maint_log[inst][restore_last].cycle));
+    end else begin
+      cover_hit("pause.restore_line_ar_held");
+    end
+    if (retry >= 0 && held_handshake < maint_log[inst][retry].cycle) begin
+      report_error($sformatf("%s: the held AR was accepted at cycle %0d, ahead of the retry sensed at %0d",
+                             what, held_handshake, maint_log[inst][retry].cycle));
+    end
+    if (behind_lent != 0) begin
+      report_error($sformatf("%s: %0d reads lent after the held AR rose at cycle %0d", what,
+                             behind_lent, held_rise));
+    end
+    expect_read(held, data, {what, ": new read of the restored line"});
+    $display("%s: new AR of slot %0d rose at cycle %0d in the restore and was accepted at %0d, %0d reads lent after it rose",
+             what, slot, held_rise, held_handshake, behind_lent);
+  end
   if (corrected_bits(inst, slot_row, 1'b0, uncorr, fmt) != 0 || uncorr) begin
     report_error({what, ": slot S does not read clean after the restore"});
   end
