@@ -1086,10 +1086,10 @@ Write pausing cases from the ordering model
 
 The ordering model of write pausing found two cases in which a retry would be lent the macro while
 the running job programs the retry's own row. The first is pause_retry_own_line in `Write-pausing
-tests`_, and the second is pause_restore_retry below (``dv/tb/tb_top_tests_pause4.svh``). It runs with
-``PAUSE_READS`` 4, a stream of clean reads of other lines during the job so that its pauses are
-used, and a command log from the macro pins, in which the job's senses carry the verify references
-and lent senses the read references.
+tests`_, and the second is pause_restore_retry below (``dv/tb/tb_top_tests_pause4.svh``). The
+restore runs with ``PAUSE_READS`` 4 and a stream of clean reads of other lines, so that its pauses
+are used, and the test reads a command log from the macro pins, in which the job's senses carry
+the verify references and lent senses the read references.
 
 .. list-table:: Write pausing tests from the ordering model
    :header-rows: 1
@@ -1104,15 +1104,17 @@ and lent senses the read references.
        that steps 0 and 1 are uncorrectable and step 2 decodes with a corrected bit; the patrol
        saves S with ``PAUSE_READS`` 0; an AR of L at the save's first pulse on the gap row, and
        ``PAUSE_READS`` 4 from its handshake with two clean reads of other lines kept open;
-       instance 1 also reads a second aged line as the restore starts
+       instance 0 issues a new AR of L once the restore has lent a read after a pulse, and
+       instance 1 reads a second aged line as the restore starts
      - L's AR accepted after the save's last command; between the save and the restore's source
        sense only L's first attempt, at step 0 on slot S; no read sense of S between the
        restore's first and last command; reads of other lines lent in the restore after L's retry
        was due; after the restore one sense of S, at step 0, and L returned with OKAY; S reads
        clean, MAP_SEQ 2, REWRITE.SLOT kept; the save lent nothing and PAUSE_COUNT grew by the
-       restore's lent reads. Instance 1: the second line's first attempt lent, its steps 1 and 2
-       only after the restore and after L's retry, reads lent while both retries waited, its data
-       OKAY
+       restore's lent reads. Instance 0: the new AR accepted after the restore's last command and
+       after the retry's sense, no read lent once it has risen, one more step-0 sense of S, L's
+       data. Instance 1: the second line's first attempt lent, its steps 1 and 2 only after the
+       restore and after L's retry, reads lent while both retries waited, its data OKAY
 
 The model's trace has the AR rise with the save's last verify, which the testbench cannot know in
 advance, so the AR rises at the save's first pulse and waits through the save because lending is
