@@ -4,8 +4,9 @@
 // step 2, while PAUSE_READS is 0. An AR of L that rises in the save passes the ready restore
 // (READ_RUN_LIMIT 1), fails at step 0 on the old row, and its retry meets the restore, which lends
 // the macro to reads of other lines (PAUSE_READS 4 from the AR handshake on). The retry must wait
-// for the whole restore and then sense the rewritten row at step 0 and return L. On instance 1 a
-// second aged line is read during the restore as well, and its retry waits behind the held one.
+// for the whole restore and then sense the rewritten row at step 0 and return L. On instance 0 a
+// new AR of L in the restore is held at the head of the channel until the retry has gone. On
+// instance 1 a second aged line is read in the restore, and its retry waits behind the held one.
 
 localparam int HELD_RUN_LIMIT = 1;
 localparam int HELD_PAUSE_READS = 4;
