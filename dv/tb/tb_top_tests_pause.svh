@@ -1151,6 +1151,131 @@ task automatic test_pause_retry_own_line();
            lend_row_log.size(), first, last, count_after - count_before);
   expect_read(read, data, {what, ": read of the line"});
   pause_timing(0, 8, 24);
+  retry_own_line_move();
+endtask
+
+// A gap move of a line X that decodes uncorrectable at every step, with two reads of X kept open
+// throughout, so they are lent in the move's pauses and sense the source row. X has only
+// even-bit errors, more than the code corrects, so its decode goes through the solver and a read
+// lent in the move's last pause is still in the decoder when the move completes. Every read of X
+// that reaches the new row has to start its ladder there at step 0, so after the move the new row
+// is sensed as often at step 0 as at step 1 (LADDER_STEPS 1).
+int move_source_row = -1;
+lend_row_command_t move_source_log[$];
+
+always @(posedge clk) begin
+  if (move_source_row >= 0 && mac_cmd_valid[0] === 1'b1 && mac_ready[0] === 1'b1 &&
+      int'(mac_cmd_row[0]) == move_source_row) begin
+    move_source_log.push_back('{cycle: cycle, pulse: mac_cmd_op[0] == MOP_PULSE,
+                                refs: mac_cmd_refs[0]});
+  end
+end
+
+task automatic retry_own_line_move();
+  int gap;
+  int interval_before = gap_interval[0];
+  int la_trigger;
+  int la_move;
+  int dest_row;
+  int first = -1;
+  int last = -1;
+  int step0 = 0;
+  int step1 = 0;
+  int late_source = 0;
+  longint unsigned last_pulse = 0;
+  int id = 0;
+  int open;
+  bit moved;
+  bit stop = 1'b0;
+  lzf_axi_txn trigger;
+  lzf_axi_txn reads[$];
+  string what = "pause_retry_own_line move";
+
+  // The move copies the slot below the gap, in the map that the earlier part left
+  wait_quiet(0);
+  host_enable(0, 1'b0);
+  gap = model_reg(0, REG_GAP);
+  gap_interval[0] = 1;
+  la_move = lzf_txn_slot_la(0, gap - 1);
+  dest_row = lzf_txn_slot_row(0, gap);
+  preload_line(0, la_move, random_line());
+  damage_line(0, la_move, 0, 9);
+  lzf_txn_mark_bad(0, la_move, now_ps());
+  la_trigger = pause_fresh_line();
+  preload_line(0, la_trigger, random_line());
+  bring_up(0);
+  pause_timing(0, 3, 24);
+  lend_log_row = dest_row;
+  lend_row_log.delete();
+  move_source_row = lzf_txn_slot_row(0, gap - 1);
+  move_source_log.delete();
+
+  // Reads of X until the move has completed and a little after
+  trigger = write_line(0, 0, la_trigger, random_line());
+  fork
+    begin
+      while (!stop) begin
+        open = 0;
+        foreach (reads[k]) if (!reads[k].done && !reads[k].aborted) open++;
+        if (open < 2) begin
+          reads.push_back(read_line(0, 9 + id % 4, la_move));
+          id++;
+        end
+        @(posedge clk);
+      end
+    end
+  join_none
+  wait_map_seq(0, 1, what, moved);
+  wait_cycles(200);
+  stop = 1'b1;
+  axi[0].wait_idle();
+  wait_quiet(0);
+  lend_log_row = -1;
+  move_source_row = -1;
+  if (!moved) begin
+    gap_interval[0] = interval_before;
+    pause_timing(0, 8, 24);
+    return;
+  end
+  lzf_txn_gap_move(0);
+  expect_start_gap(0, what);
+  if (!trigger.done || trigger.bresp != RESP_OKAY) report_error({what, ": trigger write not OKAY"});
+  foreach (reads[k]) begin
+    if (!reads[k].done) report_error($sformatf("%s: read %0d of the moved line not done", what, k));
+  end
+
+  // The new row: the move's commands, then reads at step 0 and step 1 in equal numbers
+  foreach (lend_row_log[k]) begin
+    if (!lend_job_command(lend_row_log[k])) continue;
+    if (first < 0) first = k;
+    last = k;
+  end
+  if (last < 0) begin
+    report_error({what, ": no move command on the new row"});
+    gap_interval[0] = interval_before;
+    pause_timing(0, 8, 24);
+    return;
+  end
+  for (int k = last + 1; k < lend_row_log.size(); k++) begin
+    if (lend_row_log[k].refs == READ_REFS) step0++;
+    else step1++;
+  end
+  if (step0 == 0 || step0 != step1) begin
+    report_error($sformatf("%s: the new row was sensed %0d times at step 0 and %0d times at step 1 after the move, expected equal numbers",
+                           what, step0, step1));
+  end
+
+  // A read lent after the move's last pulse, which is the one that can still be in the decoder
+  // when the move completes
+  foreach (lend_row_log[k]) if (lend_row_log[k].pulse) last_pulse = lend_row_log[k].cycle;
+  foreach (move_source_log[k]) begin
+    if (!move_source_log[k].pulse && move_source_log[k].cycle > last_pulse) late_source++;
+  end
+  if (late_source == 0) report_error({what, ": no read of the source row lent after the move's last pulse"});
+  $display("%s: %0d reads of the moved line, new row sensed %0d times at step 0 and %0d at step 1, %0d source senses after the last pulse",
+           what, reads.size(), step0, step1, late_source);
+  gap_interval[0] = interval_before;
+  pause_timing(0, 8, 24);
 endtask
 
 task automatic run_pause_test(input string name, output bit found);
