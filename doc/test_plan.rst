@@ -1266,11 +1266,15 @@ measured from the first cycle with ARVALID high, so an AR taken in that cycle wa
      - tSENSE 15, ``LADDER_STEPS`` 1, line X preloaded with two odd-bit errors; an AR of X, and
        two cycles after its handshake a full write to X with early W, which is ready before X's
        decode fails, so X's program is granted with the retry pending; a read stream once the
-       program has begun
+       program has begun; then, with tSENSE 3 and ``GAP_INTERVAL`` 1, a gap move of a line Y
+       with nine even-bit errors (uncorrectable at every step) behind a program of another line,
+       with two reads of Y open until after the move
      - X's row is sensed once with the read references before the program and not at all with
        them between the program's first and last command; the next sense of the row is the retry
        at step 0; reads are lent meanwhile (``PAUSE_COUNT`` rises); the read returns the written
-       line with OKAY
+       line with OKAY; a read of Y is lent after the move's last pulse, and after the move the new
+       row is sensed as often at step 0 as at step 1, so every read of Y that reached it restarted
+       its ladder, including one still in the decoder when the move completed
 
 The ordering model planned pause_retry_own_line with three writes whose W beats are held to fill
 the line buffer. AXI takes W data in AW order, so the write to X could not complete behind them,

@@ -1154,10 +1154,10 @@ task automatic test_pause_retry_own_line();
   retry_own_line_move();
 endtask
 
-// A gap move of a line X that decodes uncorrectable at every step, with two reads of X kept open
-// throughout, so they are lent in the move's pauses and sense the source row. X has only
+// A gap move of a line Y that decodes uncorrectable at every step, with two reads of Y kept open
+// throughout, so they are lent in the move's pauses and sense the source row. Y has only
 // even-bit errors, more than the code corrects, so its decode goes through the solver and a read
-// lent in the move's last pause is still in the decoder when the move completes. Every read of X
+// lent in the move's last pause is still in the decoder when the move completes. Every read of Y
 // that reaches the new row has to start its ladder there at step 0, so after the move the new row
 // is sensed as often at step 0 as at step 1 (LADDER_STEPS 1).
 int move_source_row = -1;
@@ -1171,6 +1171,25 @@ always @(posedge clk) begin
   end
 end
 
+bit move_reader_stop;
+lzf_axi_txn move_reader_txns[$];
+
+task automatic own_move_reader(input int la);
+  int open;
+  int id = 0;
+  while (!move_reader_stop) begin
+    open = 0;
+    foreach (move_reader_txns[k]) begin
+      if (!move_reader_txns[k].done && !move_reader_txns[k].aborted) open++;
+    end
+    if (open < 2) begin
+      move_reader_txns.push_back(read_line(0, 9 + id % 4, la));
+      id++;
+    end
+    @(posedge clk);
+  end
+endtask
+
 task automatic retry_own_line_move();
   int gap;
   int interval_before = gap_interval[0];
@@ -1183,12 +1202,8 @@ task automatic retry_own_line_move();
   int step1 = 0;
   int late_source = 0;
   longint unsigned last_pulse = 0;
-  int id = 0;
-  int open;
   bit moved;
-  bit stop = 1'b0;
   lzf_axi_txn trigger;
-  lzf_axi_txn reads[$];
   string what = "pause_retry_own_line move";
 
   // The move copies the slot below the gap, in the map that the earlier part left
@@ -1212,22 +1227,14 @@ task automatic retry_own_line_move();
 
   // Reads of X until the move has completed and a little after
   trigger = write_line(0, 0, la_trigger, random_line());
+  move_reader_stop = 1'b0;
+  move_reader_txns.delete();
   fork
-    begin
-      while (!stop) begin
-        open = 0;
-        foreach (reads[k]) if (!reads[k].done && !reads[k].aborted) open++;
-        if (open < 2) begin
-          reads.push_back(read_line(0, 9 + id % 4, la_move));
-          id++;
-        end
-        @(posedge clk);
-      end
-    end
+    own_move_reader(la_move);
   join_none
   wait_map_seq(0, 1, what, moved);
   wait_cycles(200);
-  stop = 1'b1;
+  move_reader_stop = 1'b1;
   axi[0].wait_idle();
   wait_quiet(0);
   lend_log_row = -1;
@@ -1240,8 +1247,8 @@ task automatic retry_own_line_move();
   lzf_txn_gap_move(0);
   expect_start_gap(0, what);
   if (!trigger.done || trigger.bresp != RESP_OKAY) report_error({what, ": trigger write not OKAY"});
-  foreach (reads[k]) begin
-    if (!reads[k].done) report_error($sformatf("%s: read %0d of the moved line not done", what, k));
+  foreach (move_reader_txns[k]) begin
+    if (!move_reader_txns[k].done) report_error($sformatf("%s: read %0d of the moved line not done", what, k));
   end
 
   // The new row: the move's commands, then reads at step 0 and step 1 in equal numbers
@@ -1273,7 +1280,7 @@ task automatic retry_own_line_move();
   end
   if (late_source == 0) report_error({what, ": no read of the source row lent after the move's last pulse"});
   $display("%s: %0d reads of the moved line, new row sensed %0d times at step 0 and %0d at step 1, %0d source senses after the last pulse",
-           what, reads.size(), step0, step1, late_source);
+           what, move_reader_txns.size(), step0, step1, late_source);
   gap_interval[0] = interval_before;
   pause_timing(0, 8, 24);
 endtask
