@@ -905,3 +905,176 @@ On the second run all seven rows were killed (116 s with two jobs).
      - CAUGHT
      - CAUGHT
      - KILLED
+
+Rows for write pausing in the read front end and telemetry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 97 to 113 cover the files that were left out of the first draw: the front-end files that
+write pausing changed (the own-line view of the line buffer and the holding of reads and retries
+of a line under program), the later timing change of the AR acceptance, and the PAUSE_COUNT
+counter and STATUS.PAUSED in the telemetry unit. They were drawn in the same way, from the lines
+changed since ``9440cda`` with the seed ``lzf-pause``, one draw per file and class, for example
+``bash dv/mutants/draw.sh --since 9440cda --rows 2 host_front lzf-pause data lzf_line_buf.sv``.
+``lzf_line_buf.sv`` and ``lzf_axi_rd.sv`` changed the most and were drawn with ``--rows 2``. The
+other files (``lzf_axi_rd_out.sv``, ``lzf_telemetry.sv``, ``lzf_oldest_pick.sv``,
+``lzf_age_order.sv`` of the flop unit and ``lzf_axi_rd_pace.sv``) got one row of each class.
+``lzf_oldest_pick.sv`` has no data row, because every changed statement names take, hold or
+valid, so all are control lines.
+
+The top-level test of each row was chosen from its line before the run. The line buffer rows go
+to ``pause_own_line`` (the view of a partial entry over the job's full entry) or to
+``pause_retry_own_line`` (the line of the running job, which holds retries of that line). The
+read slot rows go to ``pause_retry_own_line``, ``pause_retry`` and ``rand_traffic``, the rows
+of the R room pace (row 102 is its AR offer input) to ``perf_clean``, the R pick and age rows to ``per_id_order`` and ``rand_traffic``, and
+the telemetry rows to ``pause_phases``, which reads PAUSE_COUNT with lending on and off.
+``pause_own_line``, ``pause_retry_own_line``, ``pause_retry`` and ``perf_clean`` got cycle
+watchdogs in ``top_cycles.tsv`` from clean runs with seed 1.
+
+The rows were run with ``bash dv/mutants/run.sh <build folder> 2 97 98 ... 113``. On the first
+run every unit test caught its row and only row 103 survived, on ``pause_retry_own_line``. It is
+not equivalent. Its line notes a restart in a read slot whose sense is still on its way when a
+job completes on its line, and without it the decode goes back to pending at the next ladder
+step instead of step 0 (see the microarchitecture). In ``pause_retry_own_line`` the job
+completes while the retry waits in the slot, which takes the other branch, and a host program
+never completes with a sense of its own line on its way, because reads of the line are served
+from the line buffer or held. A gap move can, because a read of the moving line is lent and
+senses the source. ``pause_retry_own_line`` now ends with such a move, with tSENSE 3 and a line
+with nine even-bit errors, which stays uncorrectable and whose decode goes through the solver.
+Two reads of the line are kept open through the move, so one is lent after the move's last pulse
+and is still in the decoder when the move completes. With LADDER_STEPS 1 every read that reaches
+the new row must sense it at step 0 and then at step 1, so the test requires equal numbers of
+both after the move, and it requires a read of the source after the last pulse. With the fault
+the late read senses the new row only at step 1. The watchdog of the test was set again from
+its longer clean run (2,024 cycles).
+
+On the second run all seventeen rows were killed (61 s with two jobs).
+
+.. list-table:: Rows of write pausing in the read front end and telemetry, and their verdicts
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Top-level test
+     - Unit test
+     - Top-level
+     - Row
+   * - 97
+     - ``lzf_line_buf.sv``
+     - control
+     - ``pause_retry_own_line``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 98
+     - ``lzf_line_buf.sv``
+     - control
+     - ``pause_own_line``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 99
+     - ``lzf_line_buf.sv``
+     - data
+     - ``pause_own_line``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 100
+     - ``lzf_line_buf.sv``
+     - data
+     - ``pause_retry_own_line``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 101
+     - ``lzf_axi_rd.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 102
+     - ``lzf_axi_rd.sv``
+     - control
+     - ``perf_clean``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 103
+     - ``lzf_axi_rd.sv``
+     - data
+     - ``pause_retry_own_line``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 104
+     - ``lzf_axi_rd.sv``
+     - data
+     - ``pause_retry``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 105
+     - ``lzf_axi_rd_out.sv``
+     - control
+     - ``per_id_order``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 106
+     - ``lzf_axi_rd_out.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 107
+     - ``lzf_telemetry.sv``
+     - control
+     - ``pause_phases``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 108
+     - ``lzf_telemetry.sv``
+     - data
+     - ``pause_phases``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 109
+     - ``lzf_oldest_pick.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 110
+     - ``lzf_age_order.sv``
+     - control
+     - ``per_id_order``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 111
+     - ``lzf_age_order.sv``
+     - data
+     - ``per_id_order``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 112
+     - ``lzf_axi_rd_pace.sv``
+     - control
+     - ``perf_clean``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 113
+     - ``lzf_axi_rd_pace.sv``
+     - data
+     - ``perf_clean``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
