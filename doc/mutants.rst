@@ -939,7 +939,9 @@ completes while the retry waits in the slot, which takes the other branch, and a
 never completes with a sense of its own line on its way, because reads of the line are served
 from the line buffer or held. A gap move can, because a read of the moving line is lent and
 senses the source. ``pause_retry_own_line`` now ends with such a move, with tSENSE 3 and a line
-with nine even-bit errors, which stays uncorrectable and whose decode goes through the solver.
+with two odd-bit errors, which keep it uncorrectable at every step, and one even-bit error, which
+sends its decode through the solver. A first version used nine even-bit errors instead, and in a
+Verilator run of the test they were miscorrected into an OKAY read with wrong data.
 Two reads of the line are kept open through the move, so one is lent after the move's last pulse
 and is still in the decoder when the move completes. With LADDER_STEPS 1 every read that reaches
 the new row must sense it at step 0 and then at step 1, so the test requires equal numbers of

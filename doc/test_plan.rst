@@ -1267,7 +1267,8 @@ measured from the first cycle with ARVALID high, so an AR taken in that cycle wa
        two cycles after its handshake a full write to X with early W, which is ready before X's
        decode fails, so X's program is granted with the retry pending; a read stream once the
        program has begun; then, with tSENSE 3 and ``GAP_INTERVAL`` 1, a gap move of a line Y
-       with nine even-bit errors (uncorrectable at every step) behind a program of another line,
+       with two odd-bit errors and one even-bit error (uncorrectable at every step, decoded through
+       the solver) behind a program of another line,
        with two reads of Y open until after the move
      - X's row is sensed once with the read references before the program and not at all with
        them between the program's first and last command; the next sense of the row is the retry

@@ -1155,9 +1155,10 @@ task automatic test_pause_retry_own_line();
 endtask
 
 // A gap move of a line Y that decodes uncorrectable at every step, with two reads of Y kept open
-// throughout, so they are lent in the move's pauses and sense the source row. Y has only
-// even-bit errors, more than the code corrects, so its decode goes through the solver and a read
-// lent in the move's last pause is still in the decoder when the move completes. Every read of Y
+// throughout, so they are lent in the move's pauses and sense the source row. Y has two odd-bit
+// errors, which no step corrects, and one even-bit error, which sends its decode through the
+// solver, so a read lent in the move's last pause is still in the decoder when the move completes.
+// More even-bit errors than the code corrects would do as well, but they can be miscorrected. Every read of Y
 // that reaches the new row has to start its ladder there at step 0, so after the move the new row
 // is sensed as often at step 0 as at step 1 (LADDER_STEPS 1).
 int move_source_row = -1;
@@ -1214,7 +1215,7 @@ task automatic retry_own_line_move();
   la_move = lzf_txn_slot_la(0, gap - 1);
   dest_row = lzf_txn_slot_row(0, gap);
   preload_line(0, la_move, random_line());
-  damage_line(0, la_move, 0, 9);
+  damage_line(0, la_move, 2, 1);
   lzf_txn_mark_bad(0, la_move, now_ps());
   la_trigger = pause_fresh_line();
   preload_line(0, la_trigger, random_line());
