@@ -480,7 +480,7 @@ function automatic levels_t lending_old_levels(input int inst, input int slot);
   return levels;
 endfunction
 
-task automatic lending_maint_rewrite(input int inst);
+task automatic lending_maint_rewrite(input int inst, output int restored);
   int slot = 3;
   int gap_row;
   int from;
@@ -494,6 +494,8 @@ task automatic lending_maint_rewrite(input int inst);
   lzf_axi_txn held;
   lzf_axi_txn behind;
   string phase_names[LENDING_PHASES];
+
+  restored = slot;
 
   phase_names[PK_RESET] = "RESET";
   phase_names[PK_SET] = "SET";
@@ -597,13 +599,13 @@ task automatic lending_maint_rewrite(input int inst);
   end
   lending_check_count(inst, count_before, spans, "pause_maint rewrite");
 
-  lending_held_restore(inst, gap_row);
+  lending_held_restore(inst, gap_row, restored);
 endtask
 
 // Second rewrite on the same instance: a damaged slot ahead of the patrol, and a read of its line
 // whose ARVALID rises during the restore's source sense of the gap row. The restore holds it
 // through its pre-read and every pause point, and accepts it only after its last command.
-task automatic lending_held_restore(input int inst, input int gap_row);
+task automatic lending_held_restore(input int inst, input int gap_row, output int restored);
   int slot = 0;
   int from;
   int pulse_at;
@@ -624,6 +626,7 @@ task automatic lending_held_restore(input int inst, input int gap_row);
     end
   end
   slot += 3;
+  restored = slot;
   damaged_line(inst, slot, 1, 1);
   read_reg(inst, LENDING_REG_PAUSE_COUNT, count_before);
   from = lending_log[inst].size();
@@ -703,12 +706,14 @@ task automatic lending_maint_restored_retry(input int inst, input int la);
   write_reg(inst, REG_LADDER_STEPS, steps);
 endtask
 
+// The last line restored on instance 1 is the one that REWRITE still names
 task automatic test_pause_maint();
+  int restored;
   fork
     lending_maint_move(0);
-    lending_maint_rewrite(1);
+    lending_maint_rewrite(1, restored);
   join
-  lending_maint_restored_retry(1, 3);
+  lending_maint_restored_retry(1, restored);
 endtask
 
 // pause_tight_budget: both controllers program whole lines against a budget of 6 units (one
