@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build and run one unit testbench under Verilator with coverage: run_unit.sh <unit> <seed>
 # The build is redone when a source is newer. VERILATOR_JOBS sets the compile jobs.
+# VERILATOR_FLAGS adds options and gets a build of its own.
 set -u
 
 unit=${1:?usage: run_unit.sh <unit> <seed>}
@@ -10,7 +11,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
 out=$build/unit/verilator/$unit
+flags=${VERILATOR_FLAGS:-}
 obj=$out/obj
+[ -n "$flags" ] && obj=$out/obj$(echo "cover $flags" | cksum | cut -d' ' -f1)
 jobs=${VERILATOR_JOBS:-1}
 cd "$root"
 
@@ -35,7 +38,7 @@ if [ $stale -eq 1 ]; then
   rm -f "$obj/Vtb_$unit"
   verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
     --coverage-line --coverage-user dv/cov/coverage.vlt --top-module "tb_$unit" -Mdir "$obj" \
-    -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
+    -CFLAGS "-I$root/dv/model" $flags -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
     -f "dv/tb/$unit.f" $extra > "$out/build.log" 2>&1 || {
     tail -n 30 "$out/build.log"
     echo "FAIL: unit $unit seed $seed (build)"

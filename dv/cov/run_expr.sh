@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Expression coverage of the units that write pausing changed, over the runs of make test-verilator:
+# run_expr.sh [jobs] runs and reports, run_expr.sh report reports the data already there.
+# The testbenches are built a second time with --coverage-expr and run into BUILD/coverage_expr.
+# Fails on a failed or missing run, a run without data, an unparsed record or a file without
+# expression points. The figures are a report and are not judged.
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-$root/build}
+case $build in /*) ;; *) build=$root/$build ;; esac
+out=$build/coverage_expr
+results=$out/verilator/results.txt
+known=$root/dv/tb/known_failing.txt
+report=$out/report
+files="rtl/lzf_op_arb.sv rtl/lzf_pv_seq.sv rtl/lzf_cur_sched.sv rtl/lzf_line_buf.sv rtl/lzf_axi_rd.sv"
+cd "$root"
+
+command -v verilator_coverage > /dev/null || { echo "FAIL coverage-expr: verilator_coverage not found"; exit 1; }
+
+status=0
+if [ "${1:-}" != report ]; then
+  jobs=${1:-3}
+  mkdir -p "$out"
+  # The error-rate test judges its counts with the Python of the main build folder
+  BUILD=$out VERILATOR_FLAGS=--coverage-expr CHECK_PYTHON=${CHECK_PYTHON:-$build/venv/bin/python} \
+    bash dv/cov/run_tests.sh dv/tb/top_tests.txt dv/cov/units.txt "$jobs" > "$out/run.log" 2>&1 || status=1
+  grep -E '^(FAIL|known issue|Verilator|top-level build)' "$out/run.log"
+fi
+
+[ -s "$results" ] || { echo "FAIL coverage-expr: no results in $results"; exit 1; }
+rm -rf "$report"
+mkdir -p "$report"
+
+# Every run of the lists must have passed and left its data
+data=()
+expected=$(( $(grep -c -v -E '^\s*(#|$)' dv/tb/top_tests.txt) + $(grep -c -v -E '^\s*(#|$)' dv/cov/units.txt) ))
+[ "$(wc -l < "$results")" -eq "$expected" ] || { echo "FAIL coverage-expr: $(wc -l < "$results") runs in $results, $expected listed"; status=1; }
+while read -r verdict kind name seed _; do
+  if [ "$kind" = top ]; then file=$out/top/verilator/$name.$seed/coverage.dat
+  else file=$out/unit/verilator/$name/coverage.dat; fi
+  if [ "$verdict" != PASS ]; then
+    if [ "$kind" = top ] && [ -f "$known" ] && grep -q -E "^$name( |$)" "$known"; then
+      echo "known issue, left out of the coverage: $name seed $seed"
+    else
+      echo "FAIL coverage-expr: $kind $name seed $seed failed"
+      status=1
+    fi
+  elif [ -s "$file" ]; then
+    data+=("$file")
+  else
+    echo "FAIL coverage-expr: no data from $kind $name seed $seed"
+    status=1
+  fi
+done < "$results"
+[ ${#data[@]} -gt 0 ] || { echo "FAIL coverage-expr: no data"; exit 1; }
+
+# Expression points only, merged and annotated
+verilator_coverage --filter-type expr --write "$report/expr.dat" "${data[@]}" > "$report/merge.log" 2>&1 \
+  || { cat "$report/merge.log"; echo "FAIL coverage-expr: merge"; exit 1; }
+verilator_coverage --annotate "$report/annotated" --annotate-min 1 --annotate-all --annotate-points \
+  "$report/expr.dat" > "$report/annotate.log" 2>&1 \
+  || { cat "$report/annotate.log"; echo "FAIL coverage-expr: annotation"; exit 1; }
+
+python3 dv/cov/expr_summary.py "$report/expr.dat" --files $files --rst "$report/summary.rst" \
+  > "$report/summary.txt" 2>&1 || status=1
+sed -n '/^points not hit/q;p' "$report/summary.txt"
+
+echo
+echo "annotated sources in $report/annotated, points not hit in $report/summary.txt"
+[ $status -eq 0 ] && echo "coverage-expr: PASS" || echo "coverage-expr: FAILED"
+exit $status
