@@ -22,7 +22,7 @@ ci:
 	  $(MAKE) -k -j6 test-units test-top coverage mutants formal signoff-ci; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
+.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -100,6 +100,12 @@ coverage: test-verilator
 
 coverage-report:
 	BUILD=$(BUILD) bash dv/cov/run.sh
+
+# Expression coverage of the units that write pausing changed, from the lists of test-verilator
+# run again in a build with --coverage-expr, into $(BUILD)/coverage_expr. It reports the figures
+# per file and judges only that every run passed and left its data. Not part of ci.
+coverage-expr: $(VENV)/done
+	BUILD=$(BUILD) bash dv/cov/run_expr.sh $(VJOBS)
 
 # Sign-off for a release: the synthesized netlist proven equal to the RTL unit by unit, each job
 # within 900 s, and two top-level tests run on it from unknown flop values. The full set, and the
