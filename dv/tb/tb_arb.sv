@@ -2232,6 +2232,77 @@ module tb_arb;
     $display("restore after HOST_EN cleared and set: first, no read before it");
   endtask
 
+  // Retries waiting while a host job runs are lent at its pause points ahead of
+  // the AR stream
+  task automatic test_pause_retry();
+    int unsigned limit_cycle;
+    int unsigned retries_before;
+    int unsigned retries_lent;
+    cfg = default_cfg();
+    cfg.pause_reads = 8'd2;
+    apply_reset();
+    wait_up();
+    job_senses <= 3;
+    job_pulses <= 4;
+    job_hold_cycles <= 0;
+    job_gap_cycles = 3;
+    reads_left <= 100000;
+    repeat (20) @(posedge clk);
+    lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(93), partial: 1'b0};
+    limit_cycle = cycle + TIMEOUT;
+    do @(posedge clk); while ((jobs_started == 0) && (cycle < limit_cycle));
+    retries_before = retries_acked;
+    for (int s = 0; s < 6; s++) begin
+      retry_pending.push_back('{valid: 1'b1, slot: rd_slot_t'(s), la: la_t'(2000 + s),
+                              step: ladder_step_t'(1 + s % 3)});
+    end
+    do @(posedge clk); while (!pv_done && (cycle < limit_cycle));
+    if (!pv_done) fail("job did not complete with retries waiting");
+    retries_lent = retries_acked - retries_before;
+    if (retries_lent == 0) fail("no retry lent at a pause point");
+    stop_reads();
+    wait_idle();
+    if (retries_acked != retries_before + 6) begin
+      fail($sformatf("%0d retries acknowledged of 6", retries_acked - retries_before));
+    end
+    $display("pause with retries waiting: %0d of 6 retries lent during the job", retries_lent);
+  endtask
+
+  // A current wait long enough for the lent-read count to saturate: the count
+  // stays at its top, and after the wait no more than PAUSE_READS are lent
+  task automatic test_pause_count_top();
+    int unsigned limit_cycle;
+    logic count_top_seen;
+    cfg = default_cfg();
+    cfg.pause_reads = 8'd2;
+    apply_reset();
+    wait_up();
+    job_senses <= 1;
+    job_pulses <= 2;
+    job_hold_cycles <= 0;
+    job_gap_cycles = 3;
+    job_grant_wait_cycles = 256 * (int'(cfg.timing.t_sense) + 1) + 400;
+    reads_left <= 100000;
+    repeat (20) @(posedge clk);
+    lent_total = 0;
+    lent_in_wait = 0;
+    count_top_seen = 1'b0;
+    lb_job <= '{valid: 1'b1, entry: 2'd0, la: la_t'(94), partial: 1'b0};
+    limit_cycle = cycle + TIMEOUT;
+    do @(posedge clk); while ((jobs_started == 0) && (cycle < limit_cycle));
+    do begin
+      @(posedge clk);
+      if (u_op_arb.lend_count_q == '1) count_top_seen = 1'b1;
+    end while (!pv_done && (cycle < limit_cycle));
+    if (!pv_done) fail("job did not complete after a long current wait");
+    if (!count_top_seen) fail("lent-read count never reached its top");
+    if (lent_in_wait < 256) fail($sformatf("%0d reads lent in the current wait", lent_in_wait));
+    stop_reads();
+    wait_idle();
+    $display("pause count at its top: %0d reads lent in the current wait, %0d between commands",
+             lent_in_wait, lent_total);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -2270,6 +2341,8 @@ module tb_arb;
     test_pause(2, 60);
     test_pause_write();
     test_pause_restore();
+    test_pause_retry();
+    test_pause_count_top();
     if (errors == 0) begin
       $display("PASS tb_arb: %0d cycles", cycle);
       $finish;
