@@ -1061,6 +1061,57 @@ module tb_front;
       15'h0abc
   };
 
+  // Three entries of one line: a finished job's entry held for MAP_ACK, a second
+  // job of the line in program above it and a partial write on top. A read of the
+  // line is taken at acceptance from the view, without a sense.
+  task automatic own_line_over_held();
+    int la;
+    int r0;
+    int senses_before;
+    logic [MAP_SEQ_W-1:0] seq0;
+    la = 15'h0d00;
+    wait_all("before own line over held", 2000);
+    @(negedge clk);
+    cfg.map_sync = 1'b1;
+    cfg.map_ack = map_seq;
+    hold_jobs = 1'b1;
+    seq0 = map_seq;
+    queue_write(3, la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+    while (map_seq == seq0) @(posedge clk);
+    @(negedge clk);
+    hold_jobs = 1'b0;
+    prog_delay_force = 300;
+    queue_write(4, la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+    while (!(job_busy && seq_state == S_PROG && seq_la == la)) @(posedge clk);
+    @(negedge clk);
+    queue_write(5, la * 64 + 16, 1, 3, INCR, 0, 0, 0, 1'b1);
+    wait_cycles(20);
+    if ($countones(u_line_buf.valid) != 3 || $countones(lb_wr_held) != 1) begin
+      fail($sformatf("own line over held: %0d entries, %0d held, expected 3 and 1",
+                     $countones(u_line_buf.valid), $countones(lb_wr_held)));
+    end
+    senses_before = sense_count.exists(la) ? sense_count[la] : 0;
+    r0 = rd_done;
+    @(negedge clk);
+    queue_read(6, la * 64, 7, 3, INCR, 0);
+    queue_read(7, la * 64 + 8, 3, 2, INCR, 0);
+    while (rd_done < r0 + 2) @(posedge clk);
+    if ((sense_count.exists(la) ? sense_count[la] : 0) != senses_before) begin
+      fail("own line over held: read of the line sensed the macro");
+    end
+    @(negedge clk);
+    cfg.map_ack = seq0 + 1'b1;
+    wait_all("own line over held", 3000);
+    prog_delay_force = 0;
+    cfg.map_sync = 1'b0;
+    for (int b = 0; b < 64; b++) begin
+      if (array_get(la * 64 + b) != byte_acked(la * 64 + b)) begin
+        fail("own line over held: programmed line differs from the writes");
+      end
+    end
+    $display("own line over held: read served from three entries of the line");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       rng_master = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
@@ -1469,6 +1520,8 @@ module tb_front;
       cfg.map_sync = 1'b0;
       $display("held B: %0d writes held and released in MAP_ACK order", wr_done - w0);
     end
+
+    own_line_over_held();
 
     // Random traffic with backpressure and held senses
     rready_pct = 70;
