@@ -375,3 +375,137 @@ SLEEP_IDLE (``lzf_pwr_mgr`` line 104), and both are now hit. region_last_slot wa
 the region of a line whose slot sum is the last slot of a region and lies past the gap
 (``lzf_wear_lvl`` line 593): with START 0 and GAP 100, line 1023 sits in slot 1024, and the test
 checks that it is stored in region 1's format and counted in PCOUNT1.
+
+Expression coverage
+-------------------
+
+Most of the arbiter is continuous assignments, the lending decision of write pausing among them,
+so ``lzf_op_arb.sv`` carries only 4 line points and 10 branch points. To see whether the terms
+of those assignments are exercised, the five units that write pausing changed (``lzf_op_arb``,
+``lzf_pv_seq``, ``lzf_cur_sched``, ``lzf_line_buf`` and ``lzf_axi_rd``) are also measured with
+Verilator's expression coverage. This is a report beside the line and branch gate, not a gate
+of its own, and it is not part of ``make ci``.
+
+For every condition built from ``&&``, ``||``, ``!`` and the bits of a reduction, Verilator
+places one point on each combination of terms that decides the value on its own. For
+``a && b`` the points are ``(a==0) => 0``, ``(b==0) => 0`` and ``(a==1 && b==1) => 1``. A point
+that is never hit names a term that no test set to the value that would have decided the
+expression.
+
+``make coverage-expr`` runs ``dv/cov/run_expr.sh``. It runs ``dv/cov/run_tests.sh`` over the
+same two lists as ``make test-verilator`` (``VJOBS`` jobs) with ``VERILATOR_FLAGS`` set to
+``--coverage-expr`` and ``BUILD/coverage_expr`` as its build folder, so the top-level testbench
+and every unit testbench get a build of their own beside those of the line and branch coverage.
+The data of every run are merged by ``verilator_coverage --filter-type expr``, which keeps the
+expression points only, and annotated into ``BUILD/coverage_expr/report/annotated``.
+``dv/cov/expr_summary.py`` then counts the points of the five files, once per place in the
+source and term combination, whatever the instance or testbench, and lists the points never
+hit in ``summary.txt``. The script fails if a run failed, is missing or left no data, if a
+record cannot be parsed, or if one of the five files has no expression point in the data. It
+does not judge the figures. ``bash dv/cov/run_expr.sh report`` reports the data already there.
+
+The expression build of the top-level testbench is much slower to compile than the line and
+branch build. On the shared machine one of its two groups of C++ files was still compiling after
+80 minutes, where the whole line and branch build took 1,567 s in the CI run above.
+
+Results
+~~~~~~~
+
+The first measurement did not complete. The unit testbenches ran at commit ``2c67001``, whose
+RTL and testbenches are those of ``bbc536d``, and all eight passed. The expression build of the
+top-level testbench was still compiling when the measurement had to stop, so no top-level test
+ran, and the figures below come from the unit testbenches alone. They are lower bounds for the
+CI lists. ``make coverage-expr`` itself fails on such data, because the top-level runs are
+missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Unit testbenches at ``2c67001``
+     - With the tests added below
+   * - lzf_op_arb.sv
+     - 171/176 (97.2%)
+     - 175/176 (99.4%)
+   * - lzf_pv_seq.sv
+     - 170/184 (92.4%)
+     - 170/184 (92.4%)
+   * - lzf_cur_sched.sv
+     - 91/92 (98.9%)
+     - 91/92 (98.9%)
+   * - lzf_line_buf.sv
+     - 181/184 (98.4%)
+     - 182/184 (98.9%)
+   * - lzf_axi_rd.sv
+     - 161/177 (91.0%)
+     - 161/177 (91.0%)
+   * - Total
+     - 774/813 (95.2%)
+     - 779/813 (95.8%)
+
+The second column merges the runs of tb_arb and tb_front after the tests below were added
+(commit ``ac1b8f9``) with the other six unit runs of the first measurement. Every point missed
+in ``lzf_pv_seq`` belongs to the parity of the unused tag fields (``unused_tag``, line 747),
+which only keeps the lint quiet.
+
+Terms of the pause logic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pause logic is made of these terms:
+
+* in ``lzf_op_arb``, the lending decision (``job_load``, ``lend_free``, ``lend_room``,
+  ``lend_allowed``, ``lend_retry``, ``lend_sense``, ``lend_decide``), its inputs (the job's
+  ``point``, ``current_wait`` and ``command`` flags, ``PAUSE_READS``, the lent-read count, the
+  port's issue-ok and load-ok, the decoder's room, and the restore holds ``retry_restore_hit``,
+  ``sense_restore_hit``, ``ar_wait_q`` and ``ar_restore_q``), and the state it keeps
+  (``lend_count_q``, ``restore_run_q``, ``paused_q``);
+* in ``lzf_pv_seq``, the pause point (``program_part_q``, ``pause_state_d``) and its flag
+  register, and the flags sent to the arbiter;
+* in ``lzf_cur_sched``, ``current_wait`` and the command flag, and the request and grant that a
+  pause leaves held (``request_load``, ``grant_seen``, ``return_end``, ``pulse_accept``);
+* in ``lzf_line_buf``, the own-line view: the running job's line (``running``,
+  ``prog_line``), ``lb_rd_acc_prog_o`` and the view over a full entry below
+  (``below_full``, ``view_full``);
+* in ``lzf_axi_rd``, a new read of the running job's line waiting at acceptance
+  (``lb_rd_acc_prog_i``) and a retry of it held (``slot_prog_q``, ``retry_open``).
+
+These terms were not set both ways by the unit testbenches of the first measurement:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - File
+     - Term
+     - Which test sets it, or why it cannot be reached
+   * - lzf_op_arb.sv
+     - ``lend_retry`` at 1 (line 226), and with it the retry acknowledge and ``lend_decide``
+       through a lent retry (lines 229 and 233): a retry lent at a pause point.
+     - tb_arb ``test_pause_retry``: six retries arrive while a host job runs in a saturating
+       read stream, and every one is acknowledged during the job. The top-level test
+       pause_retry was written for the same case, but its data are not in this measurement.
+   * - lzf_op_arb.sv
+     - ``lend_count_q`` at its top value (line 399), which stops the count from wrapping.
+     - tb_arb ``test_pause_count_top``: a current wait of 2,704 cycles lends 301 reads, the
+       count reaches 255, and after the wait the checks of the testbench see no more than
+       ``PAUSE_READS`` reads lent before the next command.
+   * - lzf_line_buf.sv
+     - The middle-entry term of ``below_full`` at 0 (line 460): an older entry of the line with
+       another entry of the line between it and the reading entry.
+     - tb_front ``own_line_over_held``: a job's entry held for MAP_ACK, a second job of the line
+       in program above it and a partial write on top. Reads of the line are served from the
+       view without a sense.
+   * - lzf_cur_sched.sv
+     - ``phase_cells == 0`` in the request state (line 596), the phase with no request.
+     - Cannot be reached, as the entry of ``lzf_cur_sched`` under Uncovered explains.
+       ``request_load`` is set both ways.
+   * - lzf_axi_rd.sv
+     - The retry offer with ``retry_open`` of slots 4 to 7 at 1 (line 283).
+     - Not set by tb_front, whose retries stay in slots 0 to 3. The top-level tests were not
+       run, so whether they set it is not known. Open.
+
+Every other expression point on the lines of these terms was hit by tb_arb, tb_pv or
+tb_front. Each new test
+passes on the simulator (``make test-arb``, ``make test-front``) and under Verilator with
+expression coverage (``dv/cov/run_unit.sh`` with ``VERILATOR_FLAGS=--coverage-expr``), where the
+points it was written for are hit.
