@@ -401,8 +401,9 @@ expression points only, and annotated into ``BUILD/coverage_expr/report/annotate
 ``dv/cov/expr_summary.py`` then counts the points of the five files, once per place in the
 source and term combination, whatever the instance or testbench, and lists the points never
 hit in ``summary.txt``. The script fails if a run failed, is missing or left no data, if a
-record cannot be parsed, or if one of the five files has no expression point in the data. It
-does not judge the figures. ``bash dv/cov/run_expr.sh report`` reports the data already there.
+record cannot be parsed, or if one of the five files has no expression point in the data. A test
+named in ``dv/tb/known_failing.txt`` is left out of the data, as in ``make coverage``. The
+script does not judge the figures. ``bash dv/cov/run_expr.sh report`` reports the data already there.
 
 The expression build of the top-level testbench is much slower to compile than the line and
 branch build. On the shared machine one of its two groups of C++ files was still compiling after
