@@ -407,7 +407,9 @@ script does not judge the figures. ``bash dv/cov/run_expr.sh report`` reports th
 
 The expression build of the top-level testbench is much slower to compile than the line and
 branch build. On the shared machine one of its two groups of C++ files was still compiling after
-80 minutes, where the whole line and branch build took 1,567 s in the CI run above.
+110 minutes (98 minutes of CPU time at ``-O1``), where the whole line and branch build took
+1,567 s in the CI run above. Making the target usable in a working day will need that group
+compiled at a lower optimization level or split, which has not been tried.
 
 Results
 ~~~~~~~
