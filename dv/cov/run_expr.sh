@@ -22,8 +22,14 @@ status=0
 if [ "${1:-}" != report ]; then
   jobs=${1:-3}
   mkdir -p "$out"
+  # Every other design file is left out of the build's coverage: with all of it counted, the
+  # top-level model did not compile within two hours
+  { echo '`verilator_config'
+    for source in rtl/*.sv; do
+      case " $files " in *" $source "*) ;; *) echo "coverage_off -file \"*$source\"" ;; esac
+    done; } > "$out/expr_only.vlt"
   # The error-rate test judges its counts with the Python of the main build folder
-  BUILD=$out VERILATOR_FLAGS=--coverage-expr CHECK_PYTHON=${CHECK_PYTHON:-$build/venv/bin/python} \
+  BUILD=$out VERILATOR_FLAGS="--coverage-expr $out/expr_only.vlt" CHECK_PYTHON=${CHECK_PYTHON:-$build/venv/bin/python} \
     bash dv/cov/run_tests.sh dv/tb/top_tests.txt dv/cov/units.txt "$jobs" > "$out/run.log" 2>&1 || status=1
   grep -E '^(FAIL|known issue|Verilator|top-level build)' "$out/run.log"
 fi
