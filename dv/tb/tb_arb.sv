@@ -1335,14 +1335,10 @@ module tb_arb;
              lent_total);
   endtask
 
-  // A restore lends to other reads, but a retry and an AR of its own line wait
-  // for it, and the AR holds the channel behind it
-  task automatic test_pause_restore();
-    slot_t visit;
-    la_t restore_la;
-    int unsigned limit_cycle;
-    int unsigned retries_before;
-    int unsigned lent_before;
+  // A patrol save of slot 300 with reads waiting behind it, up to the start of
+  // its restore
+  task automatic start_pause_restore(output slot_t visit, output la_t restore_la,
+                                     output int unsigned limit_cycle);
     cfg = default_cfg();
     cfg.gap_interval = '0;
     cfg.pause_reads = 8'd2;
@@ -1365,6 +1361,17 @@ module tb_arb;
     limit_cycle = cycle + TIMEOUT;
     do @(posedge clk); while ((maint_started != 2) && (cycle < limit_cycle));
     if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
+  endtask
+
+  // A restore lends to other reads, but a retry and an AR of its own line wait
+  // for it, and the AR holds the channel behind it
+  task automatic test_pause_restore();
+    slot_t visit;
+    la_t restore_la;
+    int unsigned limit_cycle;
+    int unsigned retries_before;
+    int unsigned lent_before;
+    start_pause_restore(visit, restore_la, limit_cycle);
     watch_grants <= 0;
     lent_total = 0;
     retries_before = retries_acked;
@@ -2241,27 +2248,7 @@ module tb_arb;
     int unsigned retries_before;
     int unsigned overtaken;
     bit done_seen;
-    cfg = default_cfg();
-    cfg.gap_interval = '0;
-    cfg.pause_reads = 8'd2;
-    apply_reset();
-    wait_up();
-    map_setup(la_t'(40), slot_t'(7000));
-    cfg.host_en = 1'b1;
-    visit = slot_t'(300);
-    restore_la = model_slot_la(visit);
-    job_senses <= 3;
-    job_pulses <= 3;
-    job_hold_cycles <= 0;
-    job_gap_cycles = 3;
-    job_saved <= 1'b1;
-    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
-    wait_jobs(1);
-    job_saved <= 1'b0;
-    reads_left <= 100000;
-    limit_cycle = cycle + TIMEOUT;
-    do @(posedge clk); while ((maint_started != 2) && (cycle < limit_cycle));
-    if (job_now.kind != JOB_RESTORE) fail($sformatf("%s after a save", job_now.kind.name()));
+    start_pause_restore(visit, restore_la, limit_cycle);
     lent_total = 0;
     do @(posedge clk); while ((lent_total < 1) && !pv_done && (cycle < limit_cycle));
     if (pv_done) fail("restore ended before it lent a read");
