@@ -6,7 +6,8 @@ import collections
 import re
 import sys
 
-RECORD = re.compile(r"^C '(?P<keys>[^']*)' (?P<count>\d+)$")
+# A point's comment can quote an expression that holds a quote of its own (32'sh1)
+RECORD = re.compile(r"^C '(?P<keys>.*)' (?P<count>\d+)$")
 TYPES = ("line", "branch")
 
 

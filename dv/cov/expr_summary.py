@@ -3,35 +3,9 @@
 
 import argparse
 import collections
-import re
 import sys
 
-# An expression point's comment quotes the expression, which can hold a quote of its own (32'sh1)
-RECORD = re.compile(r"^C '(?P<keys>.*)' (?P<count>\d+)$")
-
-
-def read_points(path):
-    points = []
-    with open(path, encoding="latin-1") as data:
-        header = data.readline()
-        if not header.startswith("# SystemC::Coverage"):
-            sys.exit(f"{path}: not a coverage file")
-        for number, text in enumerate(data, start=2):
-            text = text.rstrip("\n")
-            if not text:
-                continue
-            match = RECORD.match(text)
-            if not match:
-                sys.exit(f"{path}:{number}: unparsed line")
-            fields = {}
-            for item in match.group("keys").split("\x01"):
-                if not item:
-                    continue
-                key, _, value = item.partition("\x02")
-                fields[key] = value
-            fields["count"] = int(match.group("count"))
-            points.append(fields)
-    return points
+from cov_summary import read_points
 
 
 def percent(hit, total):
