@@ -118,10 +118,9 @@ Results
 -------
 
 Points hit of total per RTL file, over every top-level test of the list and every unit
-testbench, with the excluded points left out, on the tree with write pausing (commit ``09babfc``).
-The data are those of the CI run of ``make ci`` at commit ``aae2c79``, judged again with the
-exclusion and waiver files of the next commit. Every file and the total are above 90% of their
-line and branch points. ``lzf_pcmc.sv``
+testbench, with the excluded points left out, on the RTL of release 1.1 (commit ``4e826fb``).
+The data are those of the CI run of ``make ci`` at commit ``94ce7ea``. Every file and the total
+are above 90% of their line and branch points. ``lzf_pcmc.sv``
 holds only instances and wires and has no point.
 
 .. list-table::
@@ -138,13 +137,13 @@ holds only instances and wires and has no point.
      - 4/4 (100.0%)
    * - lzf_axi_rd.sv
      - 21/21 (100.0%)
-     - 31/32 (96.9%)
+     - 29/30 (96.7%)
    * - lzf_axi_rd_out.sv
      - 2/2 (100.0%)
      - 12/12 (100.0%)
    * - lzf_axi_rd_pace.sv
      - 10/10 (100.0%)
-     - 10/10 (100.0%)
+     - 12/12 (100.0%)
    * - lzf_axi_wr.sv
      - 16/16 (100.0%)
      - 28/28 (100.0%)
@@ -185,8 +184,8 @@ holds only instances and wires and has no point.
      - 8/8 (100.0%)
      - 10/10 (100.0%)
    * - lzf_oldest_pick.sv
-     - 8/8 (100.0%)
-     - 8/8 (100.0%)
+     - 10/10 (100.0%)
+     - 10/10 (100.0%)
    * - lzf_op_arb.sv
      - 4/4 (100.0%)
      - 10/10 (100.0%)
@@ -233,8 +232,8 @@ holds only instances and wires and has no point.
      - 28/28 (100.0%)
      - 22/22 (100.0%)
    * - Total
-     - 397/397 (100.0%)
-     - 404/406 (99.5%)
+     - 399/399 (100.0%)
+     - 406/408 (99.5%)
 
 Exclusions
 ~~~~~~~~~~
@@ -243,12 +242,12 @@ Exclusions
 
 * lzf_pwr_mgr line 165, the ``default`` arm of the power state case. The four states fill the
   two-bit code.
-* lzf_pv_seq line 688, the ``default`` arm of the sequencer state case. After reset the state
+* lzf_pv_seq line 692, the ``default`` arm of the sequencer state case. After reset the state
   register only loads the twelve named states. From a random start (random_init) it can hold one
   of the four unused codes until the reset reaches it, but the three seeds of the list did not
   draw one.
 
-The ``default`` arm of the current scheduler's state case (lzf_cur_sched line 607) is not
+The ``default`` arm of the current scheduler's state case (lzf_cur_sched line 618) is not
 excluded, because random_init seed 1 reaches it in the same way, with the state flops at an unused
 code before the reset.
 
@@ -257,8 +256,8 @@ Cover points
 
 The covergroups of the test plan are counted from ``merged.dat`` by ``dv/cov/cover_report.py``,
 because ``get_coverage()`` returns 0 under Verilator. Coverpoints and crosses are counted as
-separate bins. Of 152 bins, 147 are hit. The 5 missed ones cannot be hit, and each is listed in
-``dv/cov/cover_waivers.txt`` with its reason.
+separate bins. In the same CI run 147 of 152 bins are hit. The 5 missed ones cannot be hit, and
+each is listed in ``dv/cov/cover_waivers.txt`` with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -332,7 +331,7 @@ These points of the RTL are hit by no test, unit or top level:
    * - Unit and place
      - What is not reached
      - Reason
-   * - lzf_axi_rd line 359
+   * - lzf_axi_rd line 391
      - The ``?:`` arm with ``dec_stage_hit``: a decoded line arriving for the slot whose
        line-buffer copy is still in the stage register.
      - Cannot be reached. The stage holds a copy for at most two cycles after its grant: the
@@ -340,7 +339,7 @@ These points of the RTL are hit by no test, unit or top level:
        store port in that cycle, because senses, and so decodes, are at least tSENSE+1 (3)
        cycles apart. The slot's own decoded line needs its sense (tSENSE, at least 2 cycles)
        and the decode after it, so it always arrives after the copy has left the stage.
-   * - lzf_cur_sched line 585
+   * - lzf_cur_sched line 596
      - A phase with no cells to pulse, which goes from the request straight to the return state.
      - Cannot be reached. The sequencer issues a phase only when the flag of its kind
        (``any_q`` in ``lzf_pv_seq``) is set, and that flag is taken from the same cell mask
