@@ -403,51 +403,42 @@ record cannot be parsed, or if one of the five files has no expression point in 
 named in ``dv/tb/known_failing.txt`` is left out of the data, as in ``make coverage``. The
 script does not judge the figures. ``bash dv/cov/run_expr.sh report`` reports the data already there.
 
-The expression build of the top-level testbench is much slower to compile than the line and
-branch build. On the shared machine one of its two groups of C++ files was still compiling after
-110 minutes (98 minutes of CPU time at ``-O1``), where the whole line and branch build took
-1,567 s in the CI run above. Making the target usable in a working day will need that group
-compiled at a lower optimization level or split, which has not been tried.
+The script leaves every other design file out of its build's coverage (a generated
+``coverage_off`` list), because with every file counted the top-level model was still compiling
+after 110 minutes. With the five files only, the top-level build took 2,913 s and the runs of both
+lists 3,675 s on three jobs, beside a CI run.
 
 Results
 ~~~~~~~
 
-The first measurement did not complete. The unit testbenches ran at commit ``2c67001``, whose
-RTL and testbenches are those of ``bbc536d``, and all eight passed. The expression build of the
-top-level testbench was still compiling when the measurement had to stop, so no top-level test
-ran, and the figures below come from the unit testbenches alone. They are lower bounds for the
-CI lists. ``make coverage-expr`` itself fails on such data, because the top-level runs are
-missing.
+``make coverage-expr`` at commit ``6bc80a7``, whose RTL is that of release 1.1 (``4e826fb``),
+passed every run of both lists and gives these expression points, hit of total:
 
 .. list-table::
    :header-rows: 1
 
    * - File
-     - Unit testbenches at ``2c67001``
-     - With the tests added below
+     - Expression points
    * - lzf_op_arb.sv
-     - 171/176 (97.2%)
-     - 175/176 (99.4%)
+     - 176/176 (100.0%)
    * - lzf_pv_seq.sv
-     - 170/184 (92.4%)
-     - 170/184 (92.4%)
+     - 173/184 (94.0%)
    * - lzf_cur_sched.sv
      - 91/92 (98.9%)
-     - 91/92 (98.9%)
    * - lzf_line_buf.sv
-     - 181/184 (98.4%)
-     - 182/184 (98.9%)
+     - 183/184 (99.5%)
    * - lzf_axi_rd.sv
-     - 161/177 (91.0%)
-     - 161/177 (91.0%)
+     - 173/178 (97.2%)
    * - Total
-     - 774/813 (95.2%)
-     - 779/813 (95.8%)
+     - 796/814 (97.8%)
 
-The second column merges the runs of tb_arb and tb_front after the tests below were added
-(commit ``ac1b8f9``) with the other six unit runs of the first measurement. Every point missed
-in ``lzf_pv_seq`` belongs to the parity of the unused tag fields (``unused_tag``, line 747),
-which only keeps the lint quiet.
+The 18 points not hit are these. In ``lzf_pv_seq`` all 11 belong to the parity of the unused tag
+fields (``unused_tag``, line 747), which only keeps the lint quiet. In ``lzf_line_buf`` the one
+point is the release of a held entry with MAP_SYNC cleared while its map number is not yet due
+(line 171), which belongs to the map hold of release 1.0. The other six are on lines of the read
+path and the current scheduler: the stage hit of the decoded line (``lzf_axi_rd`` line 391) and
+the phase with no cells (``lzf_cur_sched`` line 596), both unreachable as Uncovered explains, and
+the retry offer from slots 4 to 7 (``lzf_axi_rd`` line 287, four points), in the table below.
 
 Terms of the pause logic
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -470,7 +461,8 @@ The pause logic is made of these terms:
 * in ``lzf_axi_rd``, a new read of the running job's line waiting at acceptance
   (``lb_rd_acc_prog_i``) and a retry of it held (``slot_prog_q``, ``retry_open``).
 
-These terms were not set both ways by the unit testbenches of the first measurement:
+A first measurement, of the unit testbenches alone, left these terms of the pause logic set one
+way only. The table says which test sets them now, or why they cannot be reached:
 
 .. list-table::
    :header-rows: 1
@@ -501,12 +493,12 @@ These terms were not set both ways by the unit testbenches of the first measurem
      - Cannot be reached, as the entry of ``lzf_cur_sched`` under Uncovered explains.
        ``request_load`` is set both ways.
    * - lzf_axi_rd.sv
-     - The retry offer with ``retry_open`` of slots 4 to 7 at 1 (line 283).
-     - Not set by tb_front, whose retries stay in slots 0 to 3. The top-level tests were not
-       run, so whether they set it is not known. Open.
+     - The retry offer with ``retry_open`` of slots 4 to 7 at 1 (line 287).
+     - Not set by any test of the lists. A retry waits in the slot of its read, and slots are
+       taken lowest free first, so it needs five or more reads open and a failing one among
+       the last four slots. That can be reached, and no test has been written for it yet.
 
-Every other expression point on the lines of these terms was hit by tb_arb, tb_pv or
-tb_front. Each new test
+Every other expression point on the lines of these terms was hit in the measurement above. Each new test
 passes on the simulator (``make test-arb``, ``make test-front``) and under Verilator with
 expression coverage (``dv/cov/run_unit.sh`` with ``VERILATOR_FLAGS=--coverage-expr``), where the
 points it was written for are hit.
