@@ -10,9 +10,9 @@ build=${BUILD:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
 min=90
 results=$build/verilator/results.txt
-known=$root/dv/tb/known_failing.txt
 cov=$build/coverage
 cd "$root"
+. dv/cov/run_data.sh
 
 command -v verilator_coverage > /dev/null || { echo "FAIL coverage: verilator_coverage not found"; exit 1; }
 [ -s "$results" ] || { echo "FAIL coverage: no results of make test-verilator in $results"; exit 1; }
@@ -21,26 +21,7 @@ mkdir -p "$cov"
 
 # Every run of the lists must have passed and left its data
 status=0
-data=()
-expected=$(( $(grep -c -v -E '^\s*(#|$)' dv/tb/top_tests.txt) + $(grep -c -v -E '^\s*(#|$)' dv/cov/units.txt) ))
-[ "$(wc -l < "$results")" -eq "$expected" ] || { echo "FAIL coverage: $(wc -l < "$results") runs in $results, $expected listed"; status=1; }
-while read -r verdict kind name seed _; do
-  if [ "$kind" = top ]; then file=$build/top/verilator/$name.$seed/coverage.dat
-  else file=$build/unit/verilator/$name/coverage.dat; fi
-  if [ "$verdict" != PASS ]; then
-    if [ "$kind" = top ] && [ -f "$known" ] && grep -q -E "^$name( |$)" "$known"; then
-      echo "known issue, left out of the coverage: $name seed $seed"
-    else
-      echo "FAIL coverage: $kind $name seed $seed failed"
-      status=1
-    fi
-  elif [ -s "$file" ]; then
-    data+=("$file")
-  else
-    echo "FAIL coverage: no data from $kind $name seed $seed"
-    status=1
-  fi
-done < "$results"
+gather_run_data "$build" "$results" coverage || status=1
 [ ${#data[@]} -gt 0 ] || { echo "FAIL coverage: no data"; exit 1; }
 
 verilator_coverage --write "$cov/merged.dat" "${data[@]}" > "$cov/merge.log" 2>&1 \

@@ -11,10 +11,10 @@ build=${BUILD:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
 out=$build/coverage_expr
 results=$out/verilator/results.txt
-known=$root/dv/tb/known_failing.txt
 report=$out/report
 files="rtl/lzf_op_arb.sv rtl/lzf_pv_seq.sv rtl/lzf_cur_sched.sv rtl/lzf_line_buf.sv rtl/lzf_axi_rd.sv"
 cd "$root"
+. dv/cov/run_data.sh
 
 command -v verilator_coverage > /dev/null || { echo "FAIL coverage-expr: verilator_coverage not found"; exit 1; }
 
@@ -39,26 +39,7 @@ rm -rf "$report"
 mkdir -p "$report"
 
 # Every run of the lists must have passed and left its data
-data=()
-expected=$(( $(grep -c -v -E '^\s*(#|$)' dv/tb/top_tests.txt) + $(grep -c -v -E '^\s*(#|$)' dv/cov/units.txt) ))
-[ "$(wc -l < "$results")" -eq "$expected" ] || { echo "FAIL coverage-expr: $(wc -l < "$results") runs in $results, $expected listed"; status=1; }
-while read -r verdict kind name seed _; do
-  if [ "$kind" = top ]; then file=$out/top/verilator/$name.$seed/coverage.dat
-  else file=$out/unit/verilator/$name/coverage.dat; fi
-  if [ "$verdict" != PASS ]; then
-    if [ "$kind" = top ] && [ -f "$known" ] && grep -q -E "^$name( |$)" "$known"; then
-      echo "known issue, left out of the coverage: $name seed $seed"
-    else
-      echo "FAIL coverage-expr: $kind $name seed $seed failed"
-      status=1
-    fi
-  elif [ -s "$file" ]; then
-    data+=("$file")
-  else
-    echo "FAIL coverage-expr: no data from $kind $name seed $seed"
-    status=1
-  fi
-done < "$results"
+gather_run_data "$out" "$results" coverage-expr || status=1
 [ ${#data[@]} -gt 0 ] || { echo "FAIL coverage-expr: no data"; exit 1; }
 
 # Expression points only, merged and annotated
