@@ -1254,19 +1254,25 @@ module tb_arb;
     end
   endtask
 
-  // A job with idle cycles before each command lends exactly PAUSE_READS reads
-  // in each gap of a saturating stream, and more while it waits for a grant
-  task automatic test_pause(int unsigned limit, int unsigned wait_cycles);
-    int unsigned commands;
-    int unsigned limit_cycle;
+  // Reset with lending at the given PAUSE_READS, and the job shape of the
+  // pause tests: three senses and four pulses, no hold, a three-cycle gap
+  task automatic start_pause_config(input logic [7:0] pause_reads);
     cfg = default_cfg();
-    cfg.pause_reads = 8'(limit);
+    cfg.pause_reads = pause_reads;
     apply_reset();
     wait_up();
     job_senses <= 3;
     job_pulses <= 4;
     job_hold_cycles <= 0;
     job_gap_cycles = 3;
+  endtask
+
+  // A job with idle cycles before each command lends exactly PAUSE_READS reads
+  // in each gap of a saturating stream, and more while it waits for a grant
+  task automatic test_pause(int unsigned limit, int unsigned wait_cycles);
+    int unsigned commands;
+    int unsigned limit_cycle;
+    start_pause_config(8'(limit));
     job_grant_wait_cycles = wait_cycles;
     commands = 7;
     reads_left <= 100000;
@@ -1303,14 +1309,7 @@ module tb_arb;
   task automatic test_pause_write();
     int unsigned limit_cycle;
     int unsigned lent_before;
-    cfg = default_cfg();
-    cfg.pause_reads = 8'd4;
-    apply_reset();
-    wait_up();
-    job_senses <= 3;
-    job_pulses <= 4;
-    job_hold_cycles <= 0;
-    job_gap_cycles = 3;
+    start_pause_config(8'd4);
     reads_left <= 100000;
     repeat (20) @(posedge clk);
     lent_total = 0;
@@ -2283,14 +2282,7 @@ module tb_arb;
     int unsigned limit_cycle;
     int unsigned retries_before;
     int unsigned retries_lent;
-    cfg = default_cfg();
-    cfg.pause_reads = 8'd2;
-    apply_reset();
-    wait_up();
-    job_senses <= 3;
-    job_pulses <= 4;
-    job_hold_cycles <= 0;
-    job_gap_cycles = 3;
+    start_pause_config(8'd2);
     reads_left <= 100000;
     repeat (20) @(posedge clk);
     lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(93), partial: 1'b0};
