@@ -7,7 +7,9 @@ in the RTL selects one. A row names two tests: the unit test of the file (a ``ma
 a top-level test whose stimulus reaches the mutated line. Both must catch the fault, so a row is
 killed only when its unit test and its top-level test each report a failure. A test catches a
 mutant when it reports FAIL, including on its own cycle watchdog, or when an assertion or
-``$error`` fires in simulation. A build error or a wall-clock time-out is never a catch.
+``$error`` fires in simulation. A build error is never a catch. No run is held to a wall-clock
+limit, so a loaded machine cannot change a verdict: every testbench ends on its own cycle
+watchdog.
 
 ``make mutants`` runs every row of the units listed in ``dv/mutants/ci_units.txt``, one row per
 core (``MUTANT_JOBS`` sets another count), and fails unless every row is killed. It prints one
@@ -56,8 +58,6 @@ Verdicts
      - The test reported FAIL or an assertion or ``$error`` fired
    * - SURVIVED
      - The test passed
-   * - TIMEOUT
-     - The wall-clock limit passed first (``MUTANT_UNIT_TIMEOUT``, ``MUTANT_TOP_TIMEOUT``)
    * - BUILD-ERROR
      - The mutated tree did not compile
    * - NO-VERDICT

@@ -3,7 +3,8 @@
 # top-level test.
 # usage: run.sh <build folder> [jobs] [row id ...]
 # A test catches a mutant when it reports FAIL (its own cycle watchdog included) or an assertion
-# or $error fires in simulation. A build error or a wall-clock time-out is not a catch. A row is
+# or $error fires in simulation. A build error is not a catch. No run is held to a wall-clock
+# limit: the cycle watchdogs of the testbenches end every simulation. A row is
 # killed only when both of its tests catch it. A row of equivalent.tsv runs its equivalence proof
 # instead, and a row of waived.tsv (at most two) that survives is reported as WAIVED. A row whose
 # line is gone is reported as GONE and fails the run until it is replaced.
@@ -17,8 +18,6 @@ case $build in /*) ;; *) build=$root/$build ;; esac
 mkdir -p "$build"
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/ci_units.txt
-unit_timeout=${MUTANT_UNIT_TIMEOUT:-180}
-top_timeout=${MUTANT_TOP_TIMEOUT:-300}
 # Lines of a simulation log that report a failed assertion or $error, from the tool include
 fail_pattern=${SIM_FAIL_PATTERN:-$(make -s --no-print-directory -f "$root/tools/tools.mk" -f - print <<'MAKE'
 print:
@@ -45,8 +44,6 @@ verdict() {
   local rc=$1 log=$2 own=$3
   if [ -f "$log" ] && grep -q -E "$own|$fail_pattern" "$log"; then
     echo CAUGHT
-  elif [ "$rc" -eq 124 ]; then
-    echo TIMEOUT
   elif [ "$rc" -eq 0 ]; then
     echo SURVIVED
   elif [ -f "$log" ] && grep -q -E ': error:|^%Error' "$log"; then
@@ -56,25 +53,19 @@ verdict() {
   fi
 }
 
-# Run a command until it ends, its log shows a catch or the time limit passes; a run is stopped
-# at its first catch, because a mutant's failures tend to repeat until the cycle watchdog
+# Run a command until it ends or its log shows a catch; a run is stopped at its first catch,
+# because a mutant's failures tend to repeat until the cycle watchdog
 watch_run() {
-  local log=$1 limit=$2 own=$3
-  shift 3
+  local log=$1 own=$2
+  shift 2
   setsid "$@" &
-  local pid=$! waited=0
+  local pid=$!
   while kill -0 "$pid" 2>/dev/null; do
     sleep 1
-    waited=$((waited + 1))
     if [ -f "$log" ] && grep -q -E "$own|$fail_pattern" "$log"; then
       kill -TERM -- -"$pid" 2>/dev/null
       wait "$pid"
       return 0
-    fi
-    if [ "$waited" -ge "$limit" ]; then
-      kill -TERM -- -"$pid" 2>/dev/null
-      wait "$pid"
-      return 124
     fi
   done
   wait "$pid"
@@ -129,7 +120,7 @@ run_one() {
   # Unit test (the top level has none)
   local unit_verdict=NONE rc
   if [ "$unit_test" != "-" ]; then
-    watch_run "$copy/build/unit/${unit_test#test-}/run.log" "$unit_timeout" '^FAIL' \
+    watch_run "$copy/build/unit/${unit_test#test-}/run.log" '^FAIL' \
       make -C "$copy" "$unit_test" BUILD="$copy/build" > "$logs/unit_make.log" 2>&1
     rc=$?
     cp "$copy/build/unit/${unit_test#test-}/run.log" "$logs/unit.log" 2>/dev/null
@@ -143,7 +134,7 @@ run_one() {
   top_cycles=$(awk -F'\t' -v t="$top_name" '$1 == t { print $2 }' "$root/dv/mutants/top_cycles.tsv")
   top_cycles=${top_cycles:-3000000}
   BUILD="$copy/build" PLUSARGS="+TIMEOUT=$top_cycles" watch_run "$copy/build/top/sim/$top_name.$top_seed/run.log" \
-    "$top_timeout" "^FAIL: $top_name" bash "$copy/dv/tb/run_top.sh" "$top_name" "$top_seed" > "$logs/top_run.log" 2>&1
+    "^FAIL: $top_name" bash "$copy/dv/tb/run_top.sh" "$top_name" "$top_seed" > "$logs/top_run.log" 2>&1
   rc=$?
   cp "$copy/build/top/sim/$top_name.$top_seed/run.log" "$logs/top.log" 2>/dev/null
   local top_verdict
@@ -161,7 +152,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one verdict watch_run
-export build root unit_timeout top_timeout fail_pattern temp_patterns
+export build root fail_pattern temp_patterns
 
 start=$SECONDS
 grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit class file line old new unit_test top_test; do
