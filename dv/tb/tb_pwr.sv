@@ -45,6 +45,16 @@ module tb_pwr;
   always #(CLK_PERIOD / 2) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle watchdog: a run that has not finished by now is hung
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL tb_pwr: cycle watchdog at %0d cycles", cycle);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
   lzf_pwr_mgr dut (
       .clk                 (clk),
       .rst_n               (rst_n),
