@@ -677,6 +677,27 @@ module tb_top;
     end
   endtask
 
+  // Every test runs in an initial process of its own, started at the fourth edge after the
+  // reset release, and ends the run itself. Verilator turns each process into one function with every
+  // task it calls inlined, so one process per test keeps each generated function small enough for
+  // the C++ compiler. The process takes over the random state of the main one, so the stimulus is
+  // that of a test run inside the main process.
+  bit test_go;
+  int unsigned test_claims;
+  string test_randstate;
+
+`define LZF_TOP_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    @(posedge clk); \
+    if (test_name == NAME) begin \
+      test_claims++; \
+      process::self().set_randstate(test_randstate); \
+      CALL; \
+      end_test(); \
+    end \
+  end
+
   `include "tb_top_tests.svh"
   `include "tb_top_tests_flip.svh"
   `include "tb_top_tests_maint.svh"
@@ -692,6 +713,19 @@ module tb_top;
   `include "tb_top_tests_pause2.svh"
   `include "tb_top_tests_pause3.svh"
   `include "tb_top_tests_pause4.svh"
+`undef LZF_TOP_TEST
+
+  // Quiet controllers, the array scan and the verdict
+  task automatic end_test();
+    for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
+    if (scan_enable) scan_arrays();
+    for (int i = 0; i < INSTANCES; i++) begin
+      $display("instance %0d: %0d reads (%0d SLVERR), %0d writes (%0d SLVERR), %0d senses, %0d pulses",
+               i, axi[i].read_count, axi[i].slverr_reads, axi[i].write_count,
+               axi[i].slverr_writes, all_commands[i] - pulse_commands[i], pulse_commands[i]);
+    end
+    finish_test();
+  endtask
 
   task automatic finish_test();
     for (int k = 0; k < lzf_txn_cover(0); k++) cover_hit("read.byte_from_open_write");
@@ -748,18 +782,15 @@ module tb_top;
     repeat (4) @(posedge clk);
     mac_rst_n <= 1'b1;
     rst_n <= '1;
-    repeat (4) @(posedge clk);
+    repeat (3) @(posedge clk);
 
-    run_test(test_name);
-
-    for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
-    if (scan_enable) scan_arrays();
-    for (int i = 0; i < INSTANCES; i++) begin
-      $display("instance %0d: %0d reads (%0d SLVERR), %0d writes (%0d SLVERR), %0d senses, %0d pulses",
-               i, axi[i].read_count, axi[i].slverr_reads, axi[i].write_count,
-               axi[i].slverr_writes, all_commands[i] - pulse_commands[i], pulse_commands[i]);
+    test_randstate = process::self().get_randstate();
+    test_go = 1'b1;
+    repeat (2) @(posedge clk);
+    if (test_claims != 1) begin
+      report_error($sformatf("test %s is defined %0d times", test_name, test_claims));
+      finish_test();
     end
-    finish_test();
   end
 
 endmodule

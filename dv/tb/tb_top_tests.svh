@@ -3229,73 +3229,52 @@ task automatic test_mixed_decode();
   t_sense = 8;
 endtask
 
-task automatic run_test(input string name);
-  case (name)
-    "smoke", "random_init": test_smoke();
-    "rand_traffic": test_rand_traffic();
-    "bad_burst": test_bad_burst();
-    "host_en": test_host_en();
-    "reset_mid_traffic": test_reset_mid_traffic(1'b0);
-    "reset_after_move": test_reset_mid_traffic(1'b1);
-    "reset_mid_pulse": test_reset_mid_pulse();
-    "r1_combining": test_r1_combining();
-    "r2_w_waits_r": test_r2_w_waits_r();
-    "r3_read_during_program": test_r3_read_during_program();
-    "per_id_order": test_per_id_order();
-    "uncorrectable": test_uncorrectable();
-    "perf_clean": test_perf_clean();
-    "perf_corrected": test_perf_corrected();
-    "budget_stress": test_budget_stress();
-    "telemetry": test_telemetry();
-    "retry_ladder": test_retry_ladder();
-    "fill_ladder": test_fill_ladder();
-    "map_busy": test_map_busy();
-    "read_flood": test_read_flood();
-    "timing": test_timing();
-    "map_sync_hold": test_map_sync_hold();
-    "idle_activity": test_idle_activity();
-    "error_rate": test_error_rate();
-    "age_restore": test_age_restore();
-    "zero_strobes": test_zero_strobes();
-    "wrap_combine": test_wrap_combine();
-    "b_order_held_entry": test_b_order_held_entry();
-    "partial_program_read": test_partial_program_read();
-    "retry_across_write": test_retry_across_write();
-    "rand_map": test_rand_map();
-    "rand_damage": test_rand_damage();
-    "latency_after_hits": test_latency_after_hits();
-    "rand_errors": test_rand_errors();
-    "host_en_toggle": test_host_en_toggle();
-    "rand_hold": test_rand_hold();
-    "merge_at_select": test_merge_at_select();
-    "reset_rand_map": test_reset_mid_traffic(1'b0, 1'b1);
-    "retry_merge_full": test_retry_merge_full(1'b1);
-    "retry_program_between": test_retry_merge_full(1'b0);
-    "rand_timing": test_rand_timing();
-    "ref_buckets": test_ref_buckets();
-    "ladder_saturate": test_ladder_saturate();
-    "slot_32768": test_slot_32768();
-    "weights_verify": test_weights_verify();
-    "write_fail": test_write_fail(1'b0);
-    "write_fail_limit": test_write_fail(1'b1);
-    "mixed_decode": test_mixed_decode();
-    default: begin
-      bit found;
-      run_flip_test(name, found);
-      if (!found) run_maint_test(name, found);
-      if (!found) run_power_test(name, found);
-      if (!found) run_retry_test(name, found);
-      if (!found) run_corner_test(name, found);
-      if (!found) run_cov_test(name, found);
-      if (!found) run_mut_test(name, found);
-      if (!found) run_power2_test(name, found);
-      if (!found) run_retire_test(name, found);
-      if (!found) run_corner2_test(name, found);
-      if (!found) run_pause_test(name, found);
-      if (!found) run_pause2_test(name, found);
-      if (!found) run_pause3_test(name, found);
-      if (!found) run_pause4_test(name, found);
-      if (!found) report_error($sformatf("unknown test %s", name));
-    end
-  endcase
-endtask
+`LZF_TOP_TEST("smoke", test_smoke())
+`LZF_TOP_TEST("random_init", test_smoke())
+`LZF_TOP_TEST("rand_traffic", test_rand_traffic())
+`LZF_TOP_TEST("bad_burst", test_bad_burst())
+`LZF_TOP_TEST("host_en", test_host_en())
+`LZF_TOP_TEST("reset_mid_traffic", test_reset_mid_traffic(1'b0))
+`LZF_TOP_TEST("reset_after_move", test_reset_mid_traffic(1'b1))
+`LZF_TOP_TEST("reset_mid_pulse", test_reset_mid_pulse())
+`LZF_TOP_TEST("r1_combining", test_r1_combining())
+`LZF_TOP_TEST("r2_w_waits_r", test_r2_w_waits_r())
+`LZF_TOP_TEST("r3_read_during_program", test_r3_read_during_program())
+`LZF_TOP_TEST("per_id_order", test_per_id_order())
+`LZF_TOP_TEST("uncorrectable", test_uncorrectable())
+`LZF_TOP_TEST("perf_clean", test_perf_clean())
+`LZF_TOP_TEST("perf_corrected", test_perf_corrected())
+`LZF_TOP_TEST("budget_stress", test_budget_stress())
+`LZF_TOP_TEST("telemetry", test_telemetry())
+`LZF_TOP_TEST("retry_ladder", test_retry_ladder())
+`LZF_TOP_TEST("fill_ladder", test_fill_ladder())
+`LZF_TOP_TEST("map_busy", test_map_busy())
+`LZF_TOP_TEST("read_flood", test_read_flood())
+`LZF_TOP_TEST("timing", test_timing())
+`LZF_TOP_TEST("map_sync_hold", test_map_sync_hold())
+`LZF_TOP_TEST("idle_activity", test_idle_activity())
+`LZF_TOP_TEST("error_rate", test_error_rate())
+`LZF_TOP_TEST("age_restore", test_age_restore())
+`LZF_TOP_TEST("zero_strobes", test_zero_strobes())
+`LZF_TOP_TEST("wrap_combine", test_wrap_combine())
+`LZF_TOP_TEST("b_order_held_entry", test_b_order_held_entry())
+`LZF_TOP_TEST("partial_program_read", test_partial_program_read())
+`LZF_TOP_TEST("retry_across_write", test_retry_across_write())
+`LZF_TOP_TEST("rand_map", test_rand_map())
+`LZF_TOP_TEST("rand_damage", test_rand_damage())
+`LZF_TOP_TEST("latency_after_hits", test_latency_after_hits())
+`LZF_TOP_TEST("rand_errors", test_rand_errors())
+`LZF_TOP_TEST("host_en_toggle", test_host_en_toggle())
+`LZF_TOP_TEST("rand_hold", test_rand_hold())
+`LZF_TOP_TEST("merge_at_select", test_merge_at_select())
+`LZF_TOP_TEST("reset_rand_map", test_reset_mid_traffic(1'b0, 1'b1))
+`LZF_TOP_TEST("retry_merge_full", test_retry_merge_full(1'b1))
+`LZF_TOP_TEST("retry_program_between", test_retry_merge_full(1'b0))
+`LZF_TOP_TEST("rand_timing", test_rand_timing())
+`LZF_TOP_TEST("ref_buckets", test_ref_buckets())
+`LZF_TOP_TEST("ladder_saturate", test_ladder_saturate())
+`LZF_TOP_TEST("slot_32768", test_slot_32768())
+`LZF_TOP_TEST("weights_verify", test_weights_verify())
+`LZF_TOP_TEST("write_fail", test_write_fail(1'b0))
+`LZF_TOP_TEST("write_fail_limit", test_write_fail(1'b1))
+`LZF_TOP_TEST("mixed_decode", test_mixed_decode())

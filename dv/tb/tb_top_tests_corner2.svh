@@ -456,15 +456,9 @@ task automatic test_scrub_pass_host_en();
   axi[0].wait_idle();
 endtask
 
-task automatic run_corner2_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "restore_src_uncorr": test_restore_src_uncorr();
-    "flip_all_eight": test_flip_all_eight();
-    "flip_empty_write": test_flip_empty_write();
-    "region_last_slot": test_region_last_slot();
-    "pcount_saturate": test_pcount_saturate();
-    "scrub_pass_host_en": test_scrub_pass_host_en();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("restore_src_uncorr", test_restore_src_uncorr())
+`LZF_TOP_TEST("flip_all_eight", test_flip_all_eight())
+`LZF_TOP_TEST("flip_empty_write", test_flip_empty_write())
+`LZF_TOP_TEST("region_last_slot", test_region_last_slot())
+`LZF_TOP_TEST("pcount_saturate", test_pcount_saturate())
+`LZF_TOP_TEST("scrub_pass_host_en", test_scrub_pass_host_en())

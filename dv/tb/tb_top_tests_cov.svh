@@ -245,13 +245,7 @@ task automatic test_light_sleep_patrol();
   join
 endtask
 
-task automatic run_cov_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "sleep_idle_zero": test_sleep_idle_zero();
-    "age_saturate": test_age_saturate();
-    "retry_recovers": test_retry_recovers();
-    "light_sleep_patrol": test_light_sleep_patrol();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("sleep_idle_zero", test_sleep_idle_zero())
+`LZF_TOP_TEST("age_saturate", test_age_saturate())
+`LZF_TOP_TEST("retry_recovers", test_retry_recovers())
+`LZF_TOP_TEST("light_sleep_patrol", test_light_sleep_patrol())

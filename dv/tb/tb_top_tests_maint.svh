@@ -1681,27 +1681,21 @@ task automatic test_rand_scrub();
   end
 endtask
 
-task automatic run_maint_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "gap_move_walk": test_gap_move_walk();
-    "move_off": test_move_off();
-    "write_to_moving_line": test_write_to_moving_line();
-    "read_during_move": test_read_during_move();
-    "move_uncorrectable_source": test_move_uncorrectable_source();
-    "move_map_sync": test_move_map_sync();
-    "rand_map_moves": test_rand_map_moves();
-    "scrub_patrol": test_scrub_patrol();
-    "scrub_refresh_bits": test_scrub_refresh_bits();
-    "scrub_uncorr": test_scrub_uncorr();
-    "scrub_age_refresh": test_scrub_age_refresh();
-    "migrate_mixed": test_migrate_mixed();
-    "migrate_by_wear": test_migrate_by_wear();
-    "rewrite_reset": test_rewrite_reset();
-    "write_during_rewrite": test_write_during_rewrite();
-    "scrub_host_en_clear": test_scrub_host_en_clear();
-    "scrub_host_latency": test_scrub_host_latency();
-    "rand_scrub": test_rand_scrub();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("gap_move_walk", test_gap_move_walk())
+`LZF_TOP_TEST("move_off", test_move_off())
+`LZF_TOP_TEST("write_to_moving_line", test_write_to_moving_line())
+`LZF_TOP_TEST("read_during_move", test_read_during_move())
+`LZF_TOP_TEST("move_uncorrectable_source", test_move_uncorrectable_source())
+`LZF_TOP_TEST("move_map_sync", test_move_map_sync())
+`LZF_TOP_TEST("rand_map_moves", test_rand_map_moves())
+`LZF_TOP_TEST("scrub_patrol", test_scrub_patrol())
+`LZF_TOP_TEST("scrub_refresh_bits", test_scrub_refresh_bits())
+`LZF_TOP_TEST("scrub_uncorr", test_scrub_uncorr())
+`LZF_TOP_TEST("scrub_age_refresh", test_scrub_age_refresh())
+`LZF_TOP_TEST("migrate_mixed", test_migrate_mixed())
+`LZF_TOP_TEST("migrate_by_wear", test_migrate_by_wear())
+`LZF_TOP_TEST("rewrite_reset", test_rewrite_reset())
+`LZF_TOP_TEST("write_during_rewrite", test_write_during_rewrite())
+`LZF_TOP_TEST("scrub_host_en_clear", test_scrub_host_en_clear())
+`LZF_TOP_TEST("scrub_host_latency", test_scrub_host_latency())
+`LZF_TOP_TEST("rand_scrub", test_rand_scrub())

@@ -1286,17 +1286,11 @@ task automatic retry_own_line_move();
   pause_timing(0, 8, 24);
 endtask
 
-task automatic run_pause_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "pause_latency": test_pause_latency();
-    "pause_phases": test_pause_phases();
-    "pause_own_line": test_pause_own_line();
-    "pause_retry": test_pause_retry();
-    "pause_off": test_pause_off();
-    "pause_cfg_change": test_pause_cfg_change();
-    "pause_throughput": test_pause_throughput();
-    "pause_retry_own_line": test_pause_retry_own_line();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("pause_latency", test_pause_latency())
+`LZF_TOP_TEST("pause_phases", test_pause_phases())
+`LZF_TOP_TEST("pause_own_line", test_pause_own_line())
+`LZF_TOP_TEST("pause_retry", test_pause_retry())
+`LZF_TOP_TEST("pause_off", test_pause_off())
+`LZF_TOP_TEST("pause_cfg_change", test_pause_cfg_change())
+`LZF_TOP_TEST("pause_throughput", test_pause_throughput())
+`LZF_TOP_TEST("pause_retry_own_line", test_pause_retry_own_line())

@@ -1451,15 +1451,9 @@ task automatic test_rand_pause();
   end
 endtask
 
-task automatic run_pause2_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "pause_maint": test_pause_maint();
-    "pause_tight_budget": test_pause_tight_budget();
-    "pause_progress": test_pause_progress();
-    "pause_sleep": test_pause_sleep();
-    "pause_reset": test_pause_reset();
-    "rand_pause": test_rand_pause();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("pause_maint", test_pause_maint())
+`LZF_TOP_TEST("pause_tight_budget", test_pause_tight_budget())
+`LZF_TOP_TEST("pause_progress", test_pause_progress())
+`LZF_TOP_TEST("pause_sleep", test_pause_sleep())
+`LZF_TOP_TEST("pause_reset", test_pause_reset())
+`LZF_TOP_TEST("rand_pause", test_rand_pause())

@@ -350,10 +350,4 @@ task automatic test_pause_restore_retry();
   join
 endtask
 
-task automatic run_pause4_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "pause_restore_retry": test_pause_restore_retry();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("pause_restore_retry", test_pause_restore_retry())

@@ -996,17 +996,11 @@ task automatic scrub_host_latency_saves(input int lines[$], input bit lending = 
   end
 endtask
 
-task automatic run_power2_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "power_down_mac_ready_early": test_power_down_mac_ready_early();
-    "mac_ready_power_down": test_mac_ready_power_down();
-    "mac_ready_reset": test_mac_ready_reset();
-    "sleep_during_fill": test_sleep_during_fill();
-    "sleep_during_patrol": test_sleep_during_patrol();
-    "sleep_during_map_hold": test_sleep_during_map_hold();
-    "migrate_off": test_migrate_off();
-    "read_behind_move": test_read_behind_move();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("power_down_mac_ready_early", test_power_down_mac_ready_early())
+`LZF_TOP_TEST("mac_ready_power_down", test_mac_ready_power_down())
+`LZF_TOP_TEST("mac_ready_reset", test_mac_ready_reset())
+`LZF_TOP_TEST("sleep_during_fill", test_sleep_during_fill())
+`LZF_TOP_TEST("sleep_during_patrol", test_sleep_during_patrol())
+`LZF_TOP_TEST("sleep_during_map_hold", test_sleep_during_map_hold())
+`LZF_TOP_TEST("migrate_off", test_migrate_off())
+`LZF_TOP_TEST("read_behind_move", test_read_behind_move())

@@ -471,15 +471,9 @@ task automatic test_move_write_fail();
   join
 endtask
 
-task automatic run_retire_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "patrol_retires": test_patrol_retires();
-    "restore_retires": test_restore_retires();
-    "restore_retire_map_sync": test_restore_retire_map_sync();
-    "move_write_fail": test_move_write_fail();
-    "patrol_write_fail": test_patrol_write_fail();
-    "restore_write_fail": test_restore_write_fail();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("patrol_retires", test_patrol_retires())
+`LZF_TOP_TEST("restore_retires", test_restore_retires())
+`LZF_TOP_TEST("restore_retire_map_sync", test_restore_retire_map_sync())
+`LZF_TOP_TEST("move_write_fail", test_move_write_fail())
+`LZF_TOP_TEST("patrol_write_fail", test_patrol_write_fail())
+`LZF_TOP_TEST("restore_write_fail", test_restore_write_fail())

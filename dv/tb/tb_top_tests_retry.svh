@@ -314,11 +314,5 @@ task automatic test_rand_mac_ready();
            kinds[1], kinds[2]);
 endtask
 
-task automatic run_retry_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "retry_race": test_retry_race();
-    "rand_mac_ready": test_rand_mac_ready();
-    default: found = 1'b0;
-  endcase
-endtask
+`LZF_TOP_TEST("retry_race", test_retry_race())
+`LZF_TOP_TEST("rand_mac_ready", test_rand_mac_ready())
