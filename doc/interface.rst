@@ -18,6 +18,10 @@ sense, and a *line job* (a host program, a gap move, a refresh or a migration st
 sequence of senses and pulses on one row that keeps the macro until it completes, except that it
 may lend the macro to waiting reads between its commands (see `Write pausing`_).
 
+A parameter of the block selects a macro of two banks instead, in which host reads of one bank go
+on while a line job programs the other. That configuration is described in `Dual-bank
+configuration`_, and everywhere else this document describes the single bank.
+
 Clock and reset
 ---------------
 
@@ -38,8 +42,9 @@ controllers keep running, does the following:
 * No port accepts a transfer while the logic behind it is in reset: ``s_axi_awready``,
   ``s_axi_wready`` and ``s_axi_arready`` are low, ``s_axi_rvalid`` and ``s_axi_bvalid`` are low,
   ``pready`` is low, ``irq`` is low, ``cur_req_units`` and ``cur_req_min`` are zero,
-  ``mac_cmd_valid``, ``mac_pulse_en`` and ``mac_power_down`` are low. The request and the pulse
-  enable fall in the same instant, so the units are returned only when no current flows.
+  ``mac_cmd_valid``, ``mac_pulse_en`` and ``mac_power_down`` are low, every bit of them with two
+  banks. The request and the pulse enable fall in the same instant, so the units are returned only
+  when no current flows.
 * The ready signals rise no earlier than the first rising edge after the block has left reset.
   An APB access whose setup phase falls in reset is extended with wait states and completes once
   ``pready`` rises. The first AXI request after reset completes with SLVERR, because ``HOST_EN``
@@ -50,47 +55,59 @@ controllers keep running, does the following:
 Ports
 -----
 
+.. table:: Parameters of lzf_pcmc
+
+   =========  ======  =======  ========================================================
+   Parameter  Values  Default  Meaning
+   =========  ======  =======  ========================================================
+   BANKS      1, 2    1        banks of the macro (see `Dual-bank configuration`_)
+   =========  ======  =======  ========================================================
+
+Every macro port is a packed array over the banks, with bank b at index b and the bank as the
+outermost dimension, so with one bank each macro port has the width of a single bank's signal.
+
 .. table:: Top-level ports of lzf_pcmc
 
-   =====================  =======  =======  ================================================================================================================================
-   Port                   Dir      Width    Meaning
-   =====================  =======  =======  ================================================================================================================================
-   clk                    in       1        clock, rising edge
-   rst_n                  in       1        asynchronous reset, active low
-   s_axi_aw*              in/out            AXI4 write address: awid (4), awaddr (21), awlen (8), awsize (3), awburst (2), awlock, awcache (4), awprot (3), awvalid, awready
-   s_axi_w*               in/out            AXI4 write data: wdata (64), wstrb (8), wlast, wvalid, wready
-   s_axi_b*               in/out            AXI4 write response: bid (4), bresp (2), bvalid, bready
-   s_axi_ar*              in/out            AXI4 read address: arid (4), araddr (21), arlen (8), arsize (3), arburst (2), arlock, arcache (4), arprot (3), arvalid, arready
-   s_axi_r*               in/out            AXI4 read data: rid (4), rdata (64), rresp (2), rlast, rvalid, rready
-   psel, penable, pwrite  in       1 each   APB4 control
-   paddr                  in       12       APB4 byte address
-   pwdata, prdata         in, out  32 each  APB4 data
-   pstrb                  in       4        APB4 write strobes
-   pprot                  in       3        APB4 protection, ignored
-   pready, pslverr        out      1 each   APB4 response
-   irq                    out      1        interrupt, active-high level
-   cur_req_units          out      8        programming-current units requested
-   cur_req_min            out      8        smallest grant the controller can use
-   cur_grant_units        in       8        units granted by the chip-level arbiter
-   mac_cmd_valid          out      1        macro command strobe
-   mac_cmd_op             out      1        0 sense, 1 pulse
-   mac_cmd_row            out      16       row, 0 to 32,832
-   mac_cmd_refs           out      18       read reference codes: [5:0] r0, [11:6] r1, [17:12] r2
-   mac_cmd_kind           out      2        pulse kind: 0 RESET, 1 SET ramp, 2 partial-SET step
-   mac_cmd_mask           out      292      cells to pulse, bit i is cell i
-   mac_pulse_en           out      1        pulse enable, the macro draws current only while it is high
-   mac_levels             in       584      sensed levels, cell i at [2i+1:2i]
-   mac_power_down         out      1        macro power-down request
-   mac_ready              in       1        macro powered and idle
-   =====================  =======  =======  ================================================================================================================================
+   =====================  =======  ==================  ================================================================================================================================
+   Port                   Dir      Width               Meaning
+   =====================  =======  ==================  ================================================================================================================================
+   clk                    in       1                   clock, rising edge
+   rst_n                  in       1                   asynchronous reset, active low
+   s_axi_aw*              in/out                       AXI4 write address: awid (4), awaddr (21), awlen (8), awsize (3), awburst (2), awlock, awcache (4), awprot (3), awvalid, awready
+   s_axi_w*               in/out                       AXI4 write data: wdata (64), wstrb (8), wlast, wvalid, wready
+   s_axi_b*               in/out                       AXI4 write response: bid (4), bresp (2), bvalid, bready
+   s_axi_ar*              in/out                       AXI4 read address: arid (4), araddr (21), arlen (8), arsize (3), arburst (2), arlock, arcache (4), arprot (3), arvalid, arready
+   s_axi_r*               in/out                       AXI4 read data: rid (4), rdata (64), rresp (2), rlast, rvalid, rready
+   psel, penable, pwrite  in       1 each              APB4 control
+   paddr                  in       12                  APB4 byte address
+   pwdata, prdata         in, out  32 each             APB4 data
+   pstrb                  in       4                   APB4 write strobes
+   pprot                  in       3                   APB4 protection, ignored
+   pready, pslverr        out      1 each              APB4 response
+   irq                    out      1                   interrupt, active-high level
+   cur_req_units          out      8                   programming-current units requested
+   cur_req_min            out      8                   smallest grant the controller can use
+   cur_grant_units        in       8                   units granted by the chip-level arbiter
+   mac_cmd_valid          out      [BANKS-1:0]         macro command strobe, one per bank
+   mac_cmd_op             out      [BANKS-1:0]         0 sense, 1 pulse
+   mac_cmd_row            out      [BANKS-1:0][15:0]   row, 0 to 32,832 with one bank, 0 to 16,416 of its bank with two
+   mac_cmd_refs           out      [BANKS-1:0][17:0]   read reference codes: [5:0] r0, [11:6] r1, [17:12] r2
+   mac_cmd_kind           out      [BANKS-1:0][1:0]    pulse kind: 0 RESET, 1 SET ramp, 2 partial-SET step
+   mac_cmd_mask           out      [BANKS-1:0][291:0]  cells to pulse, bit i is cell i
+   mac_pulse_en           out      [BANKS-1:0]         pulse enable, the macro draws current only while it is high
+   mac_levels             in       [BANKS-1:0][583:0]  sensed levels, cell i at [2i+1:2i]
+   mac_power_down         out      [BANKS-1:0]         macro power-down request, the same for every bank
+   mac_ready              in       [BANKS-1:0]         macro powered and idle, one per bank
+   =====================  =======  ==================  ================================================================================================================================
 
 AXI4 slave
 ----------
 
 The slave has 64-bit data, 4-bit IDs and a 21-bit byte address covering the 2 MiB of one macro.
-Address bits [20:6] are the logical line (LA) and bits [5:0] the byte within it. Byte k of a line
-is user bits 8k to 8k+7, and beat j of a 64-byte INCR burst starting at the line base carries
-bytes 8j to 8j+7 little-endian (byte 8j on ``rdata[7:0]``).
+Address bits [20:6] are the logical line (LA) and bits [5:0] the byte within it. With two banks
+address bit 20 also selects the bank (see `Bank map`_). Byte k of a line is user bits 8k to 8k+7,
+and beat j of a 64-byte INCR burst starting at the line base carries bytes 8j to 8j+7 little-endian
+(byte 8j on ``rdata[7:0]``).
 
 Bursts
 ~~~~~~
@@ -148,14 +165,15 @@ Acceptance and timing
 ``s_axi_arready`` may depend on ``s_axi_arvalid`` and the AR fields in the same cycle. An AR whose
 line needs a sense is accepted only in a cycle in which the macro will be granted to it in the next
 cycle and the R channel will be free when its data arrive, so reads wait in front of the AR
-handshake while the macro or the R channel is busy. An AR whose line is served from the line
-buffer at acceptance (its youngest entry is full, or it is partial over the full entry of a running
-host program, see `Ordering`_) is accepted without waiting for the macro, also while a line job
-runs. An error burst is accepted as soon as a read slot is free. An AW is accepted
-when a write slot is free and the AW before it has found its line-buffer entry, at the latest in the
-same cycle. The AW is registered and reaches the line buffer in the next cycle, where it merges into
-an entry for the same line whose job has not started or opens a free entry. While neither is possible
-it waits in the register.
+handshake while the macro or the R channel is busy. With two banks an AR of the bank of a running
+line job may instead be parked in a read slot (see `Parked reads`_). An AR whose line is served from
+the line buffer at acceptance (its youngest entry is full, or it is partial over the full entry of a
+running host program, see `Ordering`_) is accepted without waiting for the macro, also while a line
+job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted when a write
+slot is free and the AW before it has found its line-buffer entry, at the latest in the same cycle.
+The AW is registered and reaches the line buffer in the next cycle, where it merges into an entry
+for the same line whose job has not started or opens a free entry. While neither is possible it
+waits in the register.
 
 For a clean line, with no R backpressure and with ``mac_ready`` high whenever the controller
 raises ``mac_cmd_valid``, the first R beat of a read comes tSENSE+5 cycles after the AR handshake,
@@ -178,10 +196,11 @@ APB4 register port
 The register port is an APB4 slave with a 12-bit byte address and 32-bit data. Every read, and every
 write to a register that is not a map register, completes in its first access cycle. A write to a
 map register (``START``, ``GAP``, ``SPARE_PTR``, ``REWRITE``, ``REGIONn``, ``RETIREn``, ``PCOUNTn``,
-``AGEn``) takes one wait state, whether it is accepted or refused: ``pready`` is low in its first
-access cycle and high in the second, in which it completes. Out of reset ``pready`` is high in every
-other cycle. ``paddr[1:0]`` are ignored. ``pprot`` is ignored. Writes honour ``pstrb`` per byte, and
-a write with no strobe set changes nothing. ``prdata`` is zero except during a read access.
+``AGEn``, and with two banks ``START1``, ``GAP1`` and ``SPARE_PTR1``) takes one wait state, whether
+it is accepted or refused: ``pready`` is low in its first access cycle and high in the second, in
+which it completes. Out of reset ``pready`` is high in every other cycle. ``paddr[1:0]`` are
+ignored. ``pprot`` is ignored. Writes honour ``pstrb`` per byte, and a write with no strobe set
+changes nothing. ``prdata`` is zero except during a read access.
 
 ``pslverr`` is raised, in the access phase, for:
 
@@ -189,8 +208,10 @@ a write with no strobe set changes nothing. ``prdata`` is zero except during a r
 * a write to a read-only register,
 * a write to a map register while ``CTRL.HOST_EN`` is set or ``STATUS.BUSY`` is set,
 * a write to ``RETIREn`` that would leave the entry valid with the SLOT or the SPARE of another
-  valid entry, or with a SPARE at or above ``SPARE_PTR`` (see `Retirement`_),
-* a write to ``SPARE_PTR`` at or below the SPARE of a valid ``RETIREn`` entry.
+  valid entry, or with a SPARE at or above ``SPARE_PTR`` (see `Retirement`_, and per bank with two
+  banks, see `Bank map`_),
+* a write to ``SPARE_PTR`` at or below the SPARE of a valid ``RETIREn`` entry (with two banks, a
+  write to ``SPARE_PTR`` or ``SPARE_PTR1`` at or below the SPARE of a valid entry of its bank).
 
 A write that gets ``pslverr`` has no effect. Writing a value outside a field's legal range stores
 the nearest legal value, as listed with the field. Reading ``LOG_POP`` removes the oldest entry
@@ -254,7 +275,8 @@ high. Until then the controller keeps ``mac_cmd_valid`` high and every field unc
 cycle after it ``mac_cmd_valid`` is low. ``mac_cmd_refs`` matters for senses and ``mac_cmd_kind``
 and ``mac_cmd_mask`` for pulses. Every macro output of the controller comes from a flop, so no
 output depends on ``mac_ready`` in the same cycle. The timing below counts from cycle c, the cycle
-in which the command is taken.
+in which the command is taken. With two banks each bank has such a port, with its own command
+timing (see `Macro banks`_).
 
 The controller raises ``mac_cmd_valid`` only when the macro will be ready by the rules below, so
 with ``mac_ready`` high at those times every command is taken in its first valid cycle. A macro
@@ -432,7 +454,8 @@ in slot 101, and slot 100 is the gap.
 The map registers (START, GAP, SPARE_PTR, REWRITE, REGIONn, RETIREn) hold the translation. They
 are registers, not rows of the macro, because every row holds user data, the gap or a spare. They
 reset to a fresh macro: START 0, GAP 32,768, no retirements and every region at t=2. Software saves
-them and restores them after a reset, as described in `Map persistence`_.
+them and restores them after a reset, as described in `Map persistence`_. With two banks each
+bank is a start-gap array of half this size, with map registers of its own (see `Bank map`_).
 
 Gap moves
 ~~~~~~~~~
@@ -523,7 +546,8 @@ A line job owns the macro from its first command to its last, apart from the rea
 macro to (see `Write pausing`_). Every line job translates its line
 when it is granted, and a map change that it makes (gap move, retirement, format change) takes
 effect only when it completes. The mapping therefore cannot change between a translation and the
-access that uses it.
+access that uses it. With two banks a line job holds only its own bank (see `Banks and the sense
+stream`_).
 
 Host programs
 ~~~~~~~~~~~~~
@@ -989,6 +1013,375 @@ Reads served from the line buffer at acceptance are not counted. It saturates at
 clears only at reset. STATUS.PAUSED reads 1 from the grant cycle of a lent read until the macro port
 takes the job's next command.
 
+Dual-bank configuration
+-----------------------
+
+The parameter BANKS of ``lzf_pcmc`` is 1 (the default) or 2. With one bank the block is the
+controller that the rest of this document describes, and every rule and figure in it stands as
+written. With two banks it drives a macro of two banks, each with its own command port, so that host
+reads of one bank go on at full speed while a line job programs the other. Software finds the
+configuration in ``VERSION.DUAL_BANK``, which reads 1 with two banks and 0 with one, so the number
+of banks is 1 + DUAL_BANK.
+
+The feature is read-while-program, not program-while-program. Two line jobs never run at once, so
+the encoder, the flip engine and the current request stay single, and only host reads run beside a
+job. With two banks the rest of this document holds as amended by this section, which gives every
+rule and figure that changes.
+
+Macro banks
+~~~~~~~~~~~
+
+Each bank is the macro of `Macro port`_ at half the rows. It has 16,417 rows, which hold 16,384
+lines, one gap and 32 spares, so the two banks together still store 2 MiB. Every macro port is a
+packed array over the banks (see `Ports`_), and bank b is driven and sensed on index b of each
+(``mac_cmd_row[b]``, ``mac_levels[b]`` and so on). The rules of `Macro port`_ for a command held
+until ready, a sense and a pulse hold for each bank on its own signals. Each bank keeps its own
+command timing: a command to one bank never waits for the other, and both banks can have a command
+in progress in the same cycle. tSENSE, T_RESET, T_SET, T_PSET and T_PWRUP are common to both banks.
+
+Only the running line job sends pulses, so ``mac_pulse_en`` is high in at most one bank, and the
+units in flight are counted as in `Programming-current port`_. The two bits of ``mac_power_down``
+are always equal, so both banks are powered down and up together. The power-up wait of `Macro port`_
+waits for both banks: u is the first cycle at or after f + T_PWRUP in which both bits of
+``mac_ready`` are high, and neither bank gets a command before cycle u + 2. A wake-up from
+power-down (see `Wake-up`_) likewise ends only with both bits high in the same cycle. After the wait
+each bank's commands wait only for its own ``mac_ready``. A macro that holds one bank's ready low
+delays the commands of that bank, and the sense stream while a stream sense waits for it (see `Banks
+and the sense stream`_), but never a command of a line job in the other bank.
+
+Bank map
+~~~~~~~~
+
+With two banks LA bit 14, which is AXI address bit 20, selects the bank. The lower MiB is bank 0 and
+the upper MiB is bank 1, so software can keep its code in one bank and the data it programs in the
+other. Each bank is a start-gap array of its own, with its own START, GAP, count of completed host
+programs and spare pointer, and its own 16 regions. A line stays in its bank: its gap moves, its
+spares and the gap row that holds it during an in-place rewrite are all in its bank.
+
+.. table:: Map sizes per configuration
+
+   ====================  =====================================  ======================================================
+   Quantity              One bank                               Two banks, for bank b
+   ====================  =====================================  ======================================================
+   Lines                 32,768, line LA                        16,384, the LAs with LA[14] = b, line l = LA[13:0]
+   Slots                 0 to 32,768                            0 to 16,384 of bank b
+   Spare rows            64, spare s is row 32,769 + s          32, spare s is row 16,385 + s of bank b
+   Rows                  32,833, rows 0 to 32,832               16,417, rows 0 to 16,416 on mac_cmd_row[b]
+   START                 0 to 32,767, in START                  0 to 16,383, in START (bank 0) or START1 (bank 1)
+   GAP                   0 to 32,768, reset 32,768, in GAP      0 to 16,384, reset 16,384, in GAP or GAP1
+   Spare pointer         0 to 64 (64 none left), in SPARE_PTR   0 to 32 (32 none left), in SPARE_PTR or SPARE_PTR1
+   Region of a slot      slot[15:10], slot 32,768 in 31         16 b + slot[13:10], slot 16,384 in 16 b + 15
+   Regions               32                                     16, regions 16 b to 16 b + 15
+   Retirement entries    64, keyed by slot                      64 shared by both banks, keyed by bank and slot
+   Gap-move count        one, against GAP_INTERVAL              one per bank, both against GAP_INTERVAL
+   ====================  =====================================  ======================================================
+
+A logical line LA of bank b, with l = LA[13:0], is translated in the three steps of `Address
+translation`_ at the bank's size:
+
+1. The base slot is (l + START_b) mod 16,384, where START_b is START in bank 0 and START1 in
+   bank 1.
+2. The slot is the base slot, plus one if the base slot is greater than or equal to GAP_b, which is
+   GAP in bank 0 and GAP1 in bank 1.
+3. If a valid RETIREn entry holds BANK b and this slot, the row is 16,385 + SPARE in bank b.
+   Otherwise the row is the slot number in bank b.
+
+For example, with START1 = 5 and GAP1 = 100, LA 16,478 (AXI address 0x101780) is line 94 of bank 1.
+Its base slot is 99 and it is in slot 99, LA 16,479 is in slot 101, and slot 100 of bank 1 is the
+gap. Both lines are in region 16. LA 94 (address 0x001780) is line 94 of bank 0 and goes through
+START and GAP, so with a fresh bank-0 map it is in slot 94 of bank 0.
+
+A gap move of bank b becomes due after every GAP_INTERVAL completed host programs of bank b, and it
+moves only bank b's gap. With GAP_b greater than 0 it copies slot GAP_b - 1 to slot GAP_b and
+decrements GAP_b. With GAP_b equal to 0 it copies slot 16,384 to slot 0, sets GAP_b to 16,384 and
+increments START_b (mod 16,384). The other rules of `Gap moves`_ hold for the moves of each bank,
+and moves that are due in both banks are ordered as described in `Maintenance, power and reset with
+two banks`_.
+
+Each bank retires into its own spares. A job of bank b claims the spare at bank b's pointer and
+advances that pointer, and a job that claimed k spares writes spare SPARE_PTR_b + k - 1 into its
+entry, as in `Retirement`_. A bank whose pointer has reached 32 cannot retire, whatever the other
+bank has left, and its programs then end as programs with no spare left (see `Errors`_). The 64
+RETIREn entries are shared. The BANK field of an entry gives the bank of its SLOT and of its SPARE,
+which is the spare within that bank (0 to 31, row 16,385 + SPARE). A retirement replaces the spare
+of the valid entry with the same bank and slot, or else takes the lowest-numbered entry that is not
+valid. A bank never has more than 32 valid entries, so a free entry is always found.
+
+The APB rules of `Retirement`_ hold per bank. Among the valid entries no bank and slot and no bank
+and spare appear twice. A write of RETIREn with VALID set and a SPARE at or above the pointer of its
+bank is refused, and so is a write of SPARE_PTR or SPARE_PTR1 at or below the SPARE of a valid entry
+of its bank. For example, take SPARE_PTR = 2, SPARE_PTR1 = 3 and RETIRE0 = {VALID, BANK 1, SPARE 1,
+SLOT 100} as the only valid entry. A write of {VALID, BANK 0, SPARE 1, SLOT 100} to RETIRE1 is
+accepted, because that slot and that spare are bank 0's, while a write of {VALID, BANK 1, SPARE 2,
+SLOT 100} to RETIRE1 is refused. A write of 1 to SPARE_PTR1 is refused, and a write of 1 to
+SPARE_PTR is accepted.
+
+An in-place rewrite stays in its bank. The save of the line in slot S of bank b programs bank b's
+gap row and completes by writing REWRITE = {VALID, BANK b, SLOT S}. The restore senses that gap row
+and programs slot S of bank b. There is one REWRITE record for the block, so one in-place rewrite at
+a time: while it is valid no gap move of either bank and no patrol job starts, and a host program of
+the line in slot REWRITE.SLOT of bank REWRITE.BANK is not ready.
+
+Region n is in bank n / 16, so regions 0 to 15 are bank 0's and 16 to 31 bank 1's. REGIONn, PCOUNTn
+and AGEn keep their addresses, and a region carries the format, migration state, program count and
+age of every row reached through its slots, spares included, as with one bank. A save advances the
+program count of the region of its own bank's gap slot.
+
+Map registers of two banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+START, GAP and SPARE_PTR hold bank 0's map, and START1, GAP1 and SPARE_PTR1 hold bank 1's. With two
+banks START stores the written value mod 16,384 (bit 14 reads 0), GAP stores values above 16,384 as
+16,384 and resets to 16,384, and SPARE_PTR stores values above 32 as 32. The three bank-1 registers
+follow every rule of the map registers: they reset to a fresh bank, a write takes one wait state,
+and a write while HOST_EN or STATUS.BUSY is set is refused with PSLVERR. BUSY is one bit for the
+whole block, so a write to a map register of either bank is refused while a line job or a read runs
+in either bank. With one bank the three addresses are unmapped: an access gets PSLVERR, a read
+returns 0, and the access completes in its first cycle. REWRITE.BANK and RETIREn.BANK read 0 and
+ignore writes with one bank.
+
+A line job changes only its own bank's START, GAP, spare pointer, RETIREn entries and regions, and
+only when it completes. MAP_SEQ counts the changes of both banks, one per job completion as before,
+and MAP_ACK, MAP_SYNC and the MAP_CHANGE cause work as with one bank. Software saves START1, GAP1
+and SPARE_PTR1 with the rest of the map (see `Map persistence`_), and after a reset it writes
+SPARE_PTR and SPARE_PTR1 before the RETIREn entries.
+
+The error log and the residual log give a line's LA with its bank bit. An address of bank 1 has bit
+20 of LOG_POP.ADDR, and bit 14 of RESID_POP.LA, set.
+
+Banks and the sense stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line job holds the bank of its rows from its grant to its completion. We call that bank the *job's
+bank* and the other one the *free bank*. At most one line job runs, so while none runs both banks
+are free.
+
+Host reads (new, parked and retries), the fill read of a partial entry and the source sense of a gap
+move, save, restore or patrol visit, each with its retry-ladder steps, all feed the one decoder.
+Together they form the *sense stream*, and the macro takes at most one stream sense every tSENSE + 1
+cycles, whichever bank it goes to. That is the spacing of back-to-back reads with one bank, so the
+decoder's room, the R pacing and the read timing of `Acceptance and timing`_ do not change. The
+commands of a job's program part (its pre-read, pulses and verify senses) go to its bank's port
+outside the stream and do not use the decoder. The macro therefore has at most two operations at
+once: a command of the job in its bank, and a stream sense in the free bank or, at a pause point, in
+the job's bank. A stream sense and a verify sense that return their levels in the same cycle are
+both taken, each from its own bank's ``mac_levels``, and neither is delayed.
+
+An *opening* is a cycle in which a stream sense may be commanded. It is at least tSENSE + 1 cycles
+after the cycle in which the previous stream sense was taken, the decoder has room, and for a host
+read the R window is free as described in `Acceptance and timing`_. The arbiter decides one cycle
+ahead which stream sense takes an opening, in this order:
+
+1. The source sense of the running job, or its next ladder step.
+2. At a pause point of the job at which it may lend its bank (see `Lending the macro`_), a read of
+   the job's bank: a pending retry, then a parked read, then the AR at the handshake.
+3. A read of the free bank, or of either bank while no job runs: a pending retry, then a parked
+   read, then the AR at the handshake.
+
+Among the retries, and among the parked reads, the oldest one that may go is chosen. A read that
+must wait for the job (a read of the job's bank outside item 2, or one that may not be lent, see
+`Reads of a line under a job with two banks`_) therefore never holds the reads behind it. A read of
+the job's bank is sensed only under item 2, so no host read is ever sensed in the job's bank in the
+job's source part, nor between its last verify and its completion.
+
+Reads of the free bank are granted as if no job ran, in the job's source part as well as in its
+program part, apart from the openings that items 1 and 2 take. While no read of the job's bank waits
+they never delay a command of the job's program part, and they delay each source sense of the job,
+and each of its ladder steps, by at most tSENSE cycles, the rest of the stream sense in flight.
+
+Reads of the job's bank follow `Write pausing`_, with the count of lent reads, the PAUSE_READS limit
+and the current waits unchanged. At a pause point at which such a read may be lent, the job holds
+its next command until the read is granted, and no other stream sense is granted meanwhile. The read
+takes the next opening, which for a host read also needs a free R window. With R free and clean
+lines in the decoder that comes within max(tSENSE, 7) cycles, once the stream sense in flight and
+the R bursts already booked (8 beats at most) have ended. The job holds for at most max(tSENSE, 7)
+cycles. If the read has not been granted by then, because the host holds R off or the decoder has no
+room, the job issues its next command and the read waits for a later pause point, so a job never
+waits longer than that on the R channel or the decoder. A hold is not a lent read and does not count
+towards PAUSE_READS. PAUSE_COUNT and STATUS.PAUSED count and show lent reads only, which are reads
+of the job's bank. A read of the free bank granted while the job is at a pause point is not lent.
+
+Starting a line job with two banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While no line job runs, the next job is the first ready one in the order of `Grant order`_: the
+restore, then the gap moves in the order in which they became due, then the oldest ready host
+program, then the patrol. Only reads of that job's bank can pass it. READ_RUN_LIMIT and the rule for
+a full line buffer count only those reads, and reads of the other bank neither advance nor restart
+the count. The job is granted in the first cycle in which no read of its bank is decided, and no
+earlier than the cycle after the previous job completed. A read of the other bank may be decided in
+the same cycle. The job's first command goes to its bank's port as soon as that port is ready (a
+read of its bank granted just before may still be sensing), or, when it is a source sense, takes the
+next opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once
+however many reads of the other bank wait, and a job that begins with a source sense waits at most
+tSENSE cycles for it while the decoder has room.
+
+For example, with reads of bank 0 arriving every 9 cycles at the reset values, a partial write to
+bank 1 is granted as soon as its entry is ready, and its fill read is sensed at most 8 cycles later
+than with no reads. With one bank the same program waits for READ_RUN_LIMIT reads, 8 reads or 72
+cycles, and with READ_RUN_LIMIT at 0 until the reads stop.
+
+In the cycle in which a line job completes, no read of its bank (new, parked or retry) is decided,
+because LA + START is formed in the decision cycle and would mix the job's old START with its new
+GAP at a wrap move. Reads of the other bank are decided as usual in that cycle, because nothing of
+their map changes. For example, with START1 = 5 and GAP1 = 0, line 100 of bank 1 is in slot 106. The
+wrap move copies slot 16,384 to slot 0 and sets GAP1 to 16,384 and START1 to 6, and line 100 stays
+in slot 106. A read of line 100 decided in the completion cycle would add the old START, compare
+with the new GAP and sense slot 105, which holds line 99 and decodes clean. The read is decided in a
+later cycle instead and senses slot 106.
+
+When no read of its bank waits, a gap move takes its bank within three cycles of the completion that
+made it due, whatever the reads of the other bank do.
+
+Parked reads
+~~~~~~~~~~~~
+
+The AR channel accepts in order. With one bank a read that waits at the handshake holds only reads
+that need the same busy macro, but with two banks it would hold the reads of the free bank behind a
+read of the job's bank. So with two banks an AR is *parked*, that is, accepted into a read slot
+without a grant, when all of these hold:
+
+* a line job runs and the AR's line is in the job's bank,
+* the AR needs a sense (HOST_EN is set, the burst is legal and the line is not served from the line
+  buffer at acceptance),
+* it will not be granted in the next cycle,
+* a read slot is free and fewer than 4 of the 8 read slots hold parked reads.
+
+An AR of the job's bank that cannot be parked, because 4 reads are parked or no slot is free, waits
+at the handshake as with one bank. It holds every AR behind it, those of the free bank included,
+until it is parked, lent or granted after the job. An AR of the free bank is never parked.
+
+A parked read is granted from its slot as a retry is: at a pause point of its bank under item 2 of
+`Banks and the sense stream`_, or, once its bank is free, under item 3, after the retries and ahead
+of the AR at the handshake. The oldest parked read that may go is chosen. A parked read translates
+and looks up the line buffer at its grant, as every grant does. Its R beats are booked at its grant,
+as an AR's are at its handshake, so it goes only into an opening whose R window is free. For the R
+pacing and the timing of `Acceptance and timing`_ the cycle in which a parked read is decided counts
+as its handshake. A parked read stops counting against the limit of 4 when it is granted, and from
+then on it is an ordinary read, whose retries are retries. As for every AR, the value of HOST_EN
+at the AR handshake decides, so a read parked with HOST_EN set is still granted and served after
+software has cleared HOST_EN.
+
+R keeps the order of one ID across the banks. A read accepted after a parked read with the same ID,
+in either bank, returns its burst after the parked read's, so its first beat can come later than
+tSENSE+5 cycles after its handshake. Reads with different IDs complete in any order, and a read of
+the free bank can pass a parked read.
+
+With one bank nothing is parked, because every read behind a waiting one needs the same bank.
+
+Reads of a line under a job with two banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules of `Reads of the job's own line`_ hold with two banks, with two changes that keep the AR
+channel moving.
+
+A read of the line of a running host program whose entry is full is served from the line buffer at
+acceptance and is never parked, as with one bank. An AR of that line that arrives while the job's
+entry is still partial, because its fill read has not merged, is parked. It needs no sense and no
+pause point. In the first cycle in which the job's entry is full, the read takes the job's entry
+with the bytes of the younger entry for the line, if there is one, laid over it, both as they are in
+that cycle, and it then completes like a line-buffer hit accepted in that cycle. The same holds for
+a read that was parked under an earlier job and whose line is that of the host program that starts.
+If the fill read is uncorrectable the job ends without a merge, and the parked read is granted after
+the job like any other. It senses the unchanged line and copies the line buffer at its grant. A read
+completed from the entry counts in neither the CNT_* counters nor PAUSE_COUNT.
+
+For example, a 4-byte store to line X in bank 1 opens the partial entry E1 and starts program J with
+a fill read. A load of X arrives while the fill read is in flight and is parked, and the loads of
+bank 0 behind it go on. When the fill merges, the load returns the 4 stored bytes and the 60 filled
+bytes of E1. If a later store to X opened the entry E2 before the merge, its bytes are laid over
+them.
+
+A read of the line of a running restore (slot REWRITE.SLOT of bank REWRITE.BANK) is parked until the
+restore completes, instead of holding the AR channel. The parked reads behind it that may be lent
+are granted at the restore's pause points, oldest first, and the ARs behind it are accepted, parked
+or granted as usual. After the restore has completed, and not in its completion cycle, the held read
+is granted, senses slot S and, if it is a retry, starts again at ladder step 0. Only when 4 reads
+are parked does the next AR of the restore's bank hold the AR channel, as described in `Parked
+reads`_.
+
+A pending retry of a line whose slot the job programs is still not lent and waits for the job, as
+with one bank, but the other retries that may go are not held behind it.
+
+Maintenance, power and reset with two banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Gap moves that are due in both banks are served in the order in which they became due. A move
+becomes due only when a host program of its bank completes, and one job completes at a time, so two
+moves never become due in the same cycle. Both can be due when the first has to wait, for example
+while HOST_EN is clear, which stops gap moves but not the programs of entries already in the line
+buffer. A pending restore still goes before both. Reads of the first move's bank pass it at most
+READ_RUN_LIMIT times, and the reads that pass the second are counted from the cycle after the first
+completes. With MAP_SYNC set each move waits until MAP_ACK equals MAP_SEQ, so the second also waits
+until software has acknowledged the first one's change.
+
+The patrol visits bank 0 and then bank 1. It visits slots 0 to 16,384 of bank 0 except bank 0's gap,
+then slots 0 to 16,384 of bank 1 except bank 1's gap, and then starts again at slot 0 of bank 0,
+where it also starts after a reset. Every visit reaches its slot's row through the translation, so
+the spares in use are visited in place of their retired slots. The rules of `Scrub, refresh and
+migration`_ hold per bank: the patrol skips the slot that is its bank's gap, the pass over
+region 16 b + 15 ends after slot 16,384 of bank b, and region ages and migrations stay per region.
+A visit is a line job of its slot's bank, and reads of the other bank go on during it. Regions worn
+at the same time start their migrations in increasing region number, so those of bank 0 first.
+
+With two banks a cycle is quiet (see `Sleep and power-down`_) only when neither bank has a command
+in progress and no read is parked. A parked read is an outstanding AXI transaction, so sleep and
+power-down entry wait for the job in one bank, the reads in the other and every parked read. The
+macro port's clock group is enabled while either bank has work.
+
+A reset clears every bit of ``mac_cmd_valid``, ``mac_pulse_en`` and ``mac_power_down`` at once,
+together with the current request, so it ends the commands of both banks. The outcomes of a reset in
+`Clock and reset`_ and `Moves, refreshes and migrations`_ hold bank by bank. The reads in flight in
+either bank, parked reads included, are dropped with no R beat, and a job in progress has the
+outcome it has with one bank. When software has written back a valid REWRITE record and sets
+HOST_EN, the restore is granted before any other line job and before any read of its bank, and the
+reads of the other bank are served meanwhile as reads of the free bank.
+
+Read latency and job progress with two banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A clean read of the free bank has the timing of `Acceptance and timing`_ whatever the job does. Its
+first R beat comes tSENSE+5 cycles after its handshake, and back-to-back reads keep R at least 80%
+busy. Only the openings taken by the job's source senses and by lent reads are lost to them.
+
+A read of the job's bank waits for a pause point as with one bank, then for an opening while the job
+holds, and is then sensed. Take the conditions of `Read latency and program progress`_: PAUSE_READS
+at least 1, LADDER_STEPS 0, R free, no other read of the job's bank waiting and ``mac_ready`` high
+whenever a command is raised. Beside a stream of clean reads of the free bank, the first R beat of a
+clean read of another line than a running restore's, whose ARVALID rises while the job is in its
+program part, comes within
+
+  max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) + tSENSE + 5
+
+cycles of ARVALID rising. The first term is the one-bank bound up to the pause point, the second the
+hold for an opening and an R window, and the third the read itself. W is the longest pulse width, as
+before.
+
+.. table:: Bound for a read of the job's bank
+
+   ======  =================  ======
+   tSENSE  W                  Cycles
+   ======  =================  ======
+   2       1                  36
+   2       24 (reset widths)  42
+   8       1                  61
+   8       24 (reset widths)  61
+   15      1                  96
+   15      24 (reset widths)  96
+   ======  =================  ======
+
+The bounds of `Host latency behind maintenance jobs`_ hold for reads of the job's bank while no read
+of the free bank waits, with the decision cycle of a parked read in place of its handshake.
+
+Each lent read can now cost the job a hold of up to max(tSENSE, 7) cycles besides its tSENSE + 1
+cycles of sensing. With two banks the units of a grant held through a pause therefore sit idle for
+at most PAUSE_READS x (tSENSE + 1 + max(tSENSE, 7)) cycles (68 at the reset values), and the
+progress bound of `Read latency and program progress`_ becomes the duration with PAUSE_READS at 0
+plus (C + G) x PAUSE_READS x (tSENSE + 1 + max(tSENSE, 7)) cycles. The program of 40 commands and 9
+current waits of that section is then delayed by at most 49 x 4 x 17 = 3,332 cycles. Reads of the
+free bank add nothing to either figure. They delay only the job's source part, by at most tSENSE
+cycles per source sense. The targets of two banks are listed in `Targets`_.
+
 Power states
 ------------
 
@@ -1150,6 +1543,19 @@ that the order is free.
    Gap move against reads                                  A read is translated at its grant, and the map changes only when the move completes, so every read uses the map of its own grant.
    Job completion and B                                    B is sent after the job that programmed the write completes. With MAP_SYNC and a map change made by that job, B waits for MAP_ACK.
    APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set, and PAUSE_READS, which every lending decision compares as it reads in that cycle.
+   Two banks: reads of one ID in both banks                R bursts in AR order, parked reads included. A read accepted after a parked read of its ID sends its burst after the parked read's (see Parked reads).
+   Two banks: stream senses at one opening                 The job's source sense and its ladder steps first, then reads of the job's bank at a pause point, then the other reads. Among reads, retries before parked reads before the AR at the handshake, and among retries and among parked reads the oldest that may go (see Banks and the sense stream).
+   Two banks: ready entries of both banks                  Programmed oldest first, one line job at a time, whatever their banks.
+   Two banks: read and verify sense ending together        A stream sense and a verify sense of the job that return levels in the same cycle are both taken, and neither is delayed.
+   Two banks: read of the free bank during a job           Granted as if no job ran, also in the job's source part and in its completion cycle, after the openings taken by the job's source senses and lent reads.
+   Two banks: read of the job's bank                       Sensed only when lent at a pause point, never in the job's source part or after its last verify. Otherwise it is parked (at most 4 parked reads) or waits at the handshake, and a parked read is granted after the job ahead of new ARs.
+   Two banks: read of a program's line in its fill         Parked, and completed without a sense from the job's entry with the younger entry over it, in the first cycle in which the job's entry is full. If the fill read fails, sensed after the job. A store then a load of a bank-1 line during its fill read returns the stored bytes over the filled line.
+   Two banks: read of a restore's line                     Parked until the restore completes, then sensed from slot S. The parked reads behind it that may go are lent at pause points, oldest first, and the ARs behind it are accepted as usual until 4 reads are parked.
+   Two banks: job completion cycle                         No read of the job's bank (new, parked or retry) is decided and no line job is granted. Reads of the free bank are decided with their unchanged map.
+   Two banks: ready job and reads of the other bank        The job is granted at once. Only reads of its bank pass it and count towards READ_RUN_LIMIT, and its source sense takes the next opening ahead of the reads of the other bank.
+   Two banks: gap moves due in both banks                  Served in the order in which they became due, which is never the same cycle. With MAP_SYNC each waits until MAP_ACK equals MAP_SEQ, so the second waits for the acknowledgement of the first one's change.
+   Two banks: retirement in both banks                     Each bank claims spares from its own pointer, and a bank with none left does not retire. New entries of either bank take the lowest-numbered entry that is not valid.
+   Two banks: APB write to a map register                  PSLVERR while HOST_EN or BUSY is set, for the registers of both banks, whichever bank holds the work.
    ======================================================  ===============================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
 Grant order
@@ -1189,6 +1595,9 @@ read:
 
 1. A pending read retry, then a new read, when the job may lend the macro.
 2. Otherwise the job's next command.
+
+With two banks, reads are granted in the order of `Banks and the sense stream`_, and line jobs in
+the order above, as described in `Starting a line job with two banks`_.
 
 Errors
 ------
@@ -1236,7 +1645,7 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x010           IRQ_ENABLE         RW      0x00000000              interrupt enables
    0x014           MAP_SEQ            RO      0x00000000              map change count
    0x018           MAP_ACK            RW      0x00000000              map change acknowledge
-   0x01C           VERSION            RO      0x00000101              release of the block
+   0x01C           VERSION            RO      0x00000101              release of the block, dual-bank flag
    0x020           TIMING0            RW      0x00001008              sense and power-up times
    0x024           TIMING1            RW      0x00081804              pulse widths
    0x028           PV_LIMITS          RW      0x00010844              verify rounds and retirement limits
@@ -1257,6 +1666,9 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x104           GAP                RW map  0x00008000              start-gap GAP
    0x108           SPARE_PTR          RW map  0x00000000              next spare to claim
    0x10C           REWRITE            RW map  0x00000000              slot being rewritten in place
+   0x110           START1             RW map  0x00000000              start-gap START of bank 1, two banks only
+   0x114           GAP1               RW map  0x00004000              start-gap GAP of bank 1, two banks only
+   0x118           SPARE_PTR1         RW map  0x00000000              next spare of bank 1 to claim, two banks only
    0x180 to 0x1FC  REGION0 to 31      RW map  0x00000000              region format and migration
    0x200 to 0x2FC  RETIRE0 to 63      RW map  0x00000000              retirement table
    0x300 to 0x37C  PCOUNT0 to 31      RW map  0x00000000              region program counts
@@ -1274,16 +1686,19 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x428           PAUSE_COUNT        RO      0x00000000              reads lent by paused line jobs
    ==============  =================  ======  ======================  ================================================================
 
-Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
+Every other address in 0x000 to 0xFFF is unmapped, and with one bank so are 0x110 to 0x118. The
+reset values are those of one bank. With two banks VERSION has DUAL_BANK set and GAP resets to
+0x00004000. The register fields follow.
 
 .. table:: Register fields
 
-   ================================  =====  ==============  ======  ======================  ================================================================================================================================
+   ================================  =====  ==============  ======  ======================  ============================================================================================================================================================================
    Register                          Bits   Field           Access  Reset                   Meaning
-   ================================  =====  ==============  ======  ======================  ================================================================================================================================
+   ================================  =====  ==============  ======  ======================  ============================================================================================================================================================================
    ID                                31:0   ID              RO      0x4C5A4601              identifies the block
    VERSION                           7:0    MINOR           RO      1                       minor release number
    VERSION                           15:8   MAJOR           RO      1                       major release number
+   VERSION                           16     DUAL_BANK       RO      BANKS - 1               1 with two banks, 0 with one, so software reads the number of banks as 1 + DUAL_BANK
    CTRL                              0      HOST_EN         RW      0                       AXI requests are served (clear: every request gets SLVERR and no maintenance job starts)
    CTRL                              1      MAP_SYNC        RW      0                       hold host programs and B responses for MAP_ACK
    CTRL                              2      SCRUB_PAUSE     RW      1                       patrol stopped
@@ -1310,7 +1725,7 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    CUR_WEIGHT                        15:8   SET_WEIGHT      RW      2                       units per cell in a SET ramp, 1 to 255 (0 is stored as 1)
    CUR_WEIGHT                        23:16  PSET_WEIGHT     RW      1                       units per cell in a partial-SET step, 1 to 255 (0 is stored as 1)
    CUR_WEIGHT                        31:24  MAX_REQUEST     RW      128                     largest request; must be at least the largest weight
-   ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job (0 for no limit) or a ready restore or gap move (0 for none)
+   ARB                               7:0    READ_RUN_LIMIT  RW      8                       reads that may pass a ready program job (0 for no limit) or a ready restore or gap move (0 for none), with two banks counting reads of that job's bank only
    ARB                               15:8   PAUSE_READS     RW      4                       reads lent per job command, 0 turns lending off (compared at every lending decision)
    WEAR                              15:0   GAP_INTERVAL    RW      100                     host programs between gap moves, 0 for no moves
    SCRUB                             15:0   SCRUB_IDLE      RW      1024                    idle cycles before each patrol job
@@ -1328,15 +1743,20 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    LADDERn                           5:0    D0              RW      0                       signed offset added to R0 at step n+1
    LADDERn                           13:8   D1              RW      0                       signed offset added to R1 at step n+1
    LADDERn                           21:16  D2              RW      0                       signed offset added to R2 at step n+1
-   START                             14:0   START           RW map  0                       start-gap rotation
-   GAP                               15:0   GAP             RW map  32768                   slot of the gap, 0 to 32,768 (larger values are stored as 32,768)
-   SPARE_PTR                         6:0    PTR             RW map  0                       next spare to claim, 0 to 64 (larger values are stored as 64), 64 when none is left
+   START                             14:0   START           RW map  0                       start-gap rotation, with two banks bank 0's, stored mod 16,384 so that bit 14 reads 0
+   GAP                               15:0   GAP             RW map  32768                   slot of the gap, 0 to 32,768 (larger values are stored as 32,768), with two banks bank 0's gap, 0 to 16,384 (larger values are stored as 16,384, reset 16,384)
+   SPARE_PTR                         6:0    PTR             RW map  0                       next spare to claim, 0 to 64 (larger values are stored as 64), 64 when none is left, with two banks bank 0's, 0 to 32 (larger values are stored as 32), 32 when none is left
    REWRITE                           15:0   SLOT            RW map  0                       slot whose line is saved in the gap row
+   REWRITE                           16     BANK            RW map  0                       bank of SLOT with two banks (reads 0 and ignores writes with one bank)
    REWRITE                           31     VALID           RW map  0                       an in-place rewrite of SLOT is in progress
+   START1                            13:0   START           RW map  0                       start-gap rotation of bank 1, two banks only
+   GAP1                              14:0   GAP             RW map  16384                   slot of bank 1's gap, 0 to 16,384 (larger values are stored as 16,384), two banks only
+   SPARE_PTR1                        5:0    PTR             RW map  0                       next spare of bank 1 to claim, 0 to 32 (larger values are stored as 32), 32 when none is left, two banks only
    REGIONn                           0      FORMAT          RW map  0                       format of new programs, 0 t=2, 1 t=4
    REGIONn                           1      MIGRATE         RW map  0                       migration to t=4 in progress
    RETIREn                           15:0   SLOT            RW map  0                       retired slot
-   RETIREn                           21:16  SPARE           RW map  0                       spare that replaces it (row 32,769 + SPARE)
+   RETIREn                           21:16  SPARE           RW map  0                       spare that replaces it (row 32,769 + SPARE, with two banks 0 to 31 and row 16,385 + SPARE of bank BANK)
+   RETIREn                           24     BANK            RW map  0                       bank of SLOT and SPARE with two banks (reads 0 and ignores writes with one bank)
    RETIREn                           31     VALID           RW map  0                       entry in use
    PCOUNTn                           23:0   COUNT           RW map  0                       completed programs of the region's rows, saturating
    AGEn                              15:0   AGE             RW map  0                       region age in epochs, saturating
@@ -1351,8 +1771,8 @@ Every other address in 0x000 to 0xFFF is unmapped. The register fields follow.
    RESID_POP                         27:24  ODD             RO      0                       residual stuck odd bits, saturating at 15
    RESID_POP                         31:28  EVEN            RO      0                       residual stuck even bits, saturating at 15
    RESID_TOTAL_*                     31:0   COUNT           RO      0                       saturating sums of the residual stuck bits per half
-   PAUSE_COUNT                       31:0   COUNT           RO      0                       reads granted at pause points, saturating at 0xFFFFFFFF
-   ================================  =====  ==============  ======  ======================  ================================================================================================================================
+   PAUSE_COUNT                       31:0   COUNT           RO      0                       reads granted at pause points, saturating at 0xFFFFFFFF, with two banks reads of the job's bank only
+   ================================  =====  ==============  ======  ======================  ============================================================================================================================================================================
 
 Targets
 -------
@@ -1362,18 +1782,29 @@ and the AR handshake cycle counts as cycle 0.
 
 .. table:: Targets
 
-   ===========================  =======================================================  ==================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
-   Target                       Limit                                                    Measurement
-   ===========================  =======================================================  ==================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
-   Clean-read latency           first R beat within tSENSE+5 cycles                      cycles from the AR handshake to the first cycle with RVALID high for that read; every read of a saturating stream of 64-byte INCR reads of random clean lines, one ID, RREADY always high, tSENSE 8, at least 1,000 reads
-   R utilization                at least 80%                                             in the same stream, cycles with RVALID and RREADY high divided by the cycles from the first R beat to the last
-   Corrected-read latency, t=2  first R beat within tSENSE+36 cycles                     as the clean-read latency, on a stream where every line has one odd error and two even errors, back to back, at least 200 reads, maximum over the reads
-   Corrected-read latency, t=4  first R beat within tSENSE+52 cycles                     the same with four even errors per line in t=4 regions
-   Host read behind a job       AR handshake within tSENSE+13 cycles                     cycles from the cycle in which the macro takes the last command of a program-ending maintenance job or host program (its last verify sense) to the AR handshake of a clean read whose ARVALID rose while the job held the macro and before that sense returned its levels; reads of clean lines as for the clean-read latency, one at a time, at random times while the patrol refreshes lines (REFRESH_BITS 1, SCRUB_IDLE 4), READ_RUN_LIMIT 8, at least 10 such reads, maximum over the reads
-   Host read during a program   AR handshake within max(tSENSE+W+2, 3 tSENSE+16) cycles  cycles from ARVALID rising to the AR handshake of a clean read of another line whose ARVALID rose while a job was in its program part, under the conditions of `Read latency and program progress`_, and the first R beat tSENSE+5 cycles after the handshake. Reads are issued one at a time at random times while host programs with stuck cells, subblock flips and reruns on spares run, PAUSE_READS 1 and 4, at tSENSE 2, 8 and 15 with every pulse width 1 and with the reset widths, at least 10 such reads per setting, maximum over the reads
-   Error rate                   within three sigma per half                              see below
-   Idle activity                at most 2% of flop enables per cycle                     enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
-   ===========================  =======================================================  ==================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
+   ===========================  ===================================================================================  ======================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
+   Target                       Limit                                                                                Measurement
+   ===========================  ===================================================================================  ======================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
+   Clean-read latency           first R beat within tSENSE+5 cycles                                                  cycles from the AR handshake to the first cycle with RVALID high for that read; every read of a saturating stream of 64-byte INCR reads of random clean lines, one ID, RREADY always high, tSENSE 8, at least 1,000 reads
+   R utilization                at least 80%                                                                         in the same stream, cycles with RVALID and RREADY high divided by the cycles from the first R beat to the last
+   Corrected-read latency, t=2  first R beat within tSENSE+36 cycles                                                 as the clean-read latency, on a stream where every line has one odd error and two even errors, back to back, at least 200 reads, maximum over the reads
+   Corrected-read latency, t=4  first R beat within tSENSE+52 cycles                                                 the same with four even errors per line in t=4 regions
+   Host read behind a job       AR handshake within tSENSE+13 cycles                                                 cycles from the cycle in which the macro takes the last command of a program-ending maintenance job or host program (its last verify sense) to the AR handshake of a clean read whose ARVALID rose while the job held the macro and before that sense returned its levels; reads of clean lines as for the clean-read latency, one at a time, at random times while the patrol refreshes lines (REFRESH_BITS 1, SCRUB_IDLE 4), READ_RUN_LIMIT 8, at least 10 such reads, maximum over the reads
+   Host read during a program   AR handshake within max(tSENSE+W+2, 3 tSENSE+16) cycles                              cycles from ARVALID rising to the AR handshake of a clean read of another line whose ARVALID rose while a job was in its program part, under the conditions of `Read latency and program progress`_, and the first R beat tSENSE+5 cycles after the handshake. Reads are issued one at a time at random times while host programs with stuck cells, subblock flips and reruns on spares run, PAUSE_READS 1 and 4, at tSENSE 2, 8 and 15 with every pulse width 1 and with the reset widths, at least 10 such reads per setting, maximum over the reads
+   Error rate                   within three sigma per half                                                          see below
+   Idle activity                at most 2% of flop enables per cycle                                                 enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
+   Free-bank read latency       first R beat within tSENSE+5 cycles                                                  two banks: as the clean-read latency, with every read in bank 0, while bank 1 runs back-to-back host programs of whole and partial lines with stuck cells, subblock flips and reruns on spares, and no read of bank 1
+   Free-bank R utilization      at least 80%                                                                         two banks: as the R utilization, in the same stream
+   Job progress, whole lines    within 1% of the run without reads                                                   two banks: cycles from the first AW handshake to the last B handshake of at least 100 host programs of whole lines in bank 1 with stuck cells, subblock flips and reruns on spares, BREADY always high, at the reset timing, run once with no reads and once beside a saturating stream of 64-byte INCR reads of clean bank-0 lines with RREADY always high, with the same programs and stuck cells in both runs
+   Job progress, partial lines  each source sense waits at most tSENSE cycles                                        two banks: the same two runs with partial-line writes, LADDER_STEPS 2 and some lines whose fill read needs a ladder step. The run beside the stream takes at most 1% plus tSENSE cycles per source sense (each fill read, each of its ladder steps and each source sense of a gap move) longer than the run without reads
+   Job-bank read latency        first R beat within max(tSENSE+W+2, 3 tSENSE+16) + max(tSENSE, 7) + tSENSE+5 cycles  two banks: cycles from ARVALID rising to the first cycle with RVALID high for a clean read of bank 1, of another line than a running restore's, whose ARVALID rose while a job of bank 1 was in its program part, under the conditions of `Read latency and job progress with two banks`_. The reads of bank 1 are issued one at a time at random times on their own ID, beside a saturating stream of 64-byte INCR reads of clean bank-0 lines on another ID, while host programs with stuck cells, subblock flips and reruns on spares run in bank 1, with PAUSE_READS 1 and 4, at tSENSE 2, 8 and 15 with every pulse width 1 and with the reset widths, at least 10 such reads per setting, maximum over the reads
+   ===========================  ===================================================================================  ======================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================================
+
+The rows whose measurement begins with "two banks" are measured with BANKS = 2, and the others
+with one bank. With two banks the clean-read latency, R utilization, corrected-read latency, error
+rate and idle activity are measured as well, with their lines spread over both banks and the same
+limits. The two rows of a host read behind or during a job are targets of one bank, and with two
+banks a read of the job's bank is measured by the job-bank row.
 
 The error-rate run preloads 20,000 lines through the macro model with the reference encoder, in
 t=2 regions with all flags clear, applies persistent and independent bit errors with a raw bit
