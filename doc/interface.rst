@@ -1750,7 +1750,7 @@ reset values are those of one bank. With two banks VERSION has DUAL_BANK set and
    REWRITE                           16     BANK            RW map  0                       bank of SLOT with two banks (reads 0 and ignores writes with one bank)
    REWRITE                           31     VALID           RW map  0                       an in-place rewrite of SLOT is in progress
    START1                            13:0   START           RW map  0                       start-gap rotation of bank 1, two banks only
-   GAP1                              14:0   GAP             RW map  16384                   slot of bank 1's gap, 0 to 16,384 (larger values are stored as 16,384), two banks only
+   GAP1                              15:0   GAP             RW map  16384                   slot of bank 1's gap, 0 to 16,384 (larger values are stored as 16,384), two banks only
    SPARE_PTR1                        5:0    PTR             RW map  0                       next spare of bank 1 to claim, 0 to 32 (larger values are stored as 32), 32 when none is left, two banks only
    REGIONn                           0      FORMAT          RW map  0                       format of new programs, 0 t=2, 1 t=4
    REGIONn                           1      MIGRATE         RW map  0                       migration to t=4 in progress
