@@ -49,7 +49,7 @@ if [ "$engine" = verilator ]; then
   jobs=${VERILATOR_JOBS:-2}
   obj=$build/top/verilator/obj$(echo "cover $flags" | cksum | cut -d' ' -f1)
   sources=$(cat "$rtl_list" "$chk_list" dv/chk/cover.f | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f
-    echo dv/tb/*.svh dv/tb/run_top.sh dv/tb/verilator_tb.mk dv/cov/coverage.vlt dv/chk/cover.f $c_sources dv/model/*.h)
+    echo dv/tb/*.svh dv/tb/run_top.sh dv/cov/coverage.vlt dv/chk/cover.f $c_sources dv/model/*.h)
   mkdir -p "$obj"
   exec 9> "$obj.lock"
   flock 9
@@ -62,11 +62,11 @@ if [ "$engine" = verilator ]; then
     build_start=$SECONDS
     rm -f "$obj/Vtb_top"
     # The C++ is compiled at -O1, which keeps the build to minutes and runs the tests about as
-    # fast as -O2
+    # fast as -O2. The compiler takes one group of files per job.
     verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
       --coverage-line --coverage-user dv/cov/coverage.vlt \
       --top-module tb_top -Mdir "$obj" -CFLAGS "-I$root/dv/model" $flags \
-      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $root/dv/tb/verilator_tb.mk" \
+      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       -f "$rtl_list" -f "$chk_list" -f dv/chk/cover.f -f dv/tb/top.f $c_sources > "$obj/build.log" 2>&1 || {
       cp "$obj/build.log" "$out/build.log"
       tail -n 30 "$obj/build.log"
