@@ -13,14 +13,18 @@ VENV := $(BUILD)/venv
 # Unit testbenches: name, top module, file list
 UNIT_TESTS := regs codec front arb pv models pwr scrub
 
-# Everything CI runs, the README's test command. The codec check runs first and alone, because it
-# holds itself to a run-time limit. Coverage pulls in test-verilator, whose runs it measures, and
-# the proofs and the sign-off of the synthesized netlist (its equivalence with the RTL, unit by
-# unit, and two tests on it) run beside the tests.
+# Everything CI runs, the README's test command. The quick checks come first. Coverage pulls in
+# test-verilator, whose runs it measures, and the proofs and the sign-off of the synthesized
+# netlist (its equivalence with the RTL, unit by unit, and two tests on it) run beside the tests.
+# No verdict depends on wall time, except that a proof or an equivalence job that runs out of its
+# time is undecided and fails. Those two run at normal priority and the tests at a lower one, so
+# that a loaded machine slows the tests rather than pushing a proof past its limit.
 ci:
-	$(MAKE) -k lint elab test-py test-sw; first=$$?; \
-	  $(MAKE) -k -j6 test-units test-top coverage mutants formal signoff-ci; second=$$?; \
-	  exit $$((first | second))
+	$(MAKE) -k -j4 lint elab test-sw; first=$$?; \
+	  $(MAKE) -k -j2 formal signoff-ci & proofs=$$!; \
+	  nice -n 10 $(MAKE) -k -j5 test-py test-units test-top coverage mutants; second=$$?; \
+	  wait $$proofs; third=$$?; \
+	  exit $$((first | second | third))
 
 .PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
@@ -117,10 +121,11 @@ signoff-ci:
 netlist-ci:
 	$(MAKE) netlist-test NETLIST_TESTS="smoke:1 rand_traffic:1"
 
-# Proofs of the current scheduler and the wear leveler, every task at once. Each task is held to
-# FORMAL_TIMEOUT seconds of wall time and fails past it. In CI the proofs share the cores with the
-# test runs, where the scheduler's induction has taken up to 1,633 s.
-FORMAL_JOBS ?= 4
+# Proofs of the current scheduler, the arbiter and the wear leveler, up to four tasks at once and
+# never more than there are cores. Each task is held to FORMAL_TIMEOUT seconds of wall time and
+# fails past it. In CI the proofs share the cores with the test runs, which run at a lower
+# priority; there the scheduler's induction has taken up to 1,633 s.
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 FORMAL_TIMEOUT ?= 3000
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash dv/formal/run.sh $(BUILD)/formal
