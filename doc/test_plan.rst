@@ -1585,9 +1585,21 @@ handshake, R beat, B response and macro command. Run-time options go in ``PLUSAR
 The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, built with any C
 compiler against the DPI header.
 
+Each test is a task, and ``tb_top.sv`` gives every test an initial process of its own through
+the ``LZF_TOP_TEST`` lines at the end of each test file. The process of the test named by
+``+TEST`` takes over the random state of the main process at the fourth clock edge after the
+reset release, runs the test and ends the run with the array scan. Verilator inlines every task
+into the process that calls it, so with one process per test no generated function holds more
+than one test. A new test needs its task and one ``LZF_TOP_TEST`` line.
+
 Line and branch coverage of the design is measured under Verilator by ``make coverage``, over
-the tests of ``dv/cov/cov_tests.txt`` and the unit testbenches. ``COVERAGE=1`` runs one test in
-that build. ``doc/coverage.rst`` gives the figures and the regions no test reaches.
+the tests of ``dv/tb/top_tests.txt`` and the unit testbenches. ``bash dv/tb/run_top.sh TEST SEED
+verilator`` runs one test in that build. ``doc/coverage.rst`` gives the figures and the regions no
+test reaches.
+
+No verdict of ``make ci`` depends on wall time: every test ends on its own cycle watchdog, the
+codec check is bounded by its pattern counts, and only a proof or an equivalence job that runs out
+of its time limit fails, because its result is undecided.
 
 Soak
 ----
