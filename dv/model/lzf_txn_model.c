@@ -24,10 +24,14 @@
 #define REG_GAP 0x104
 #define REG_SPARE_PTR 0x108
 #define REG_REWRITE 0x10c
+#define REG_START1 0x110
+#define REG_GAP1 0x114
+#define REG_SPARE_PTR1 0x118
 #define REG_TIMING0 0x020
 #define REG_TIMING1 0x024
 #define REG_CUR_WEIGHT 0x02c
 #define REG_LADDER_STEPS 0x064
+#define REG_VERSION 0x01c
 #define REG_REGION0 0x180
 #define REG_RETIRE0 0x200
 #define REG_PCOUNT0 0x300
@@ -35,6 +39,12 @@
 #define REG_SPACE 0x1000
 #define ID_VALUE 0x4c5a4601u
 #define VERSION_VALUE 0x00000101u
+#define VERSION_DUAL_BANK 0x00010000u
+
+// Retirement entry fields
+#define RETIRE_VALID 0x80000000u
+#define RETIRE_BANK_SHIFT 24
+#define RETIRE_SPARE_SHIFT 16
 
 // Map registers that the block also counts on its own (program counts and
 // ages) are written like map registers and read as live values
@@ -98,7 +108,28 @@ typedef struct {
   int64_t begin_time;
 } job_t;
 
+// Sizes of one bank's start-gap array: with one bank it is the whole macro
 typedef struct {
+  int lines;
+  int slots;
+  int spare_base;
+  int spares;
+  int regions;
+} geometry_t;
+
+static const geometry_t geometries[LZF_TXN_BANKS_MAX] = {
+    {LZF_TXN_LINES, LZF_TXN_SLOTS, LZF_TXN_SPARE_BASE, LZF_TXN_SPARES, LZF_TXN_REGIONS},
+    {LZF_TXN_BANK_LINES, LZF_TXN_BANK_SLOTS, LZF_TXN_BANK_SPARE_BASE, LZF_TXN_BANK_SPARES,
+     LZF_TXN_BANK_REGIONS},
+};
+
+// Map registers of each bank
+static const int start_regs[LZF_TXN_BANKS_MAX] = {REG_START, REG_START1};
+static const int gap_regs[LZF_TXN_BANKS_MAX] = {REG_GAP, REG_GAP1};
+static const int spare_ptr_regs[LZF_TXN_BANKS_MAX] = {REG_SPARE_PTR, REG_SPARE_PTR1};
+
+typedef struct {
+  int banks;
   uint32_t regs[REG_SPACE / 4];
   int map_hw_changed;
   int busy;
@@ -106,7 +137,8 @@ typedef struct {
   line_t *lines[LZF_TXN_LINES];
 } instance_t;
 
-static reg_def_t reg_defs[REG_SPACE / 4];
+// Register tables of the one-bank and the two-bank block
+static reg_def_t reg_defs[LZF_TXN_BANKS_MAX][REG_SPACE / 4];
 static instance_t instances[LZF_TXN_INSTANCES];
 static write_t *writes;
 static int write_count, write_capacity;
@@ -130,15 +162,18 @@ int lzf_txn_cover(int which) { return which == 0 ? cover_newer_bytes : cover_rea
 
 // Register map
 
+static reg_def_t *defining;
+
 static void define_reg(int addr, enum reg_kind kind, uint32_t mask, uint32_t reset) {
-  reg_defs[addr / 4].kind = kind;
-  reg_defs[addr / 4].mask = mask;
-  reg_defs[addr / 4].reset = reset;
+  defining[addr / 4].kind = kind;
+  defining[addr / 4].mask = mask;
+  defining[addr / 4].reset = reset;
 }
 
-static void define_regs(void) {
+static void define_regs(int banks) {
   const uint32_t ref_mask = 0x3f3f3fu;
-  memset(reg_defs, 0, sizeof reg_defs);
+  defining = reg_defs[banks - 1];
+  memset(defining, 0, sizeof reg_defs[0]);
   define_reg(REG_ID, REG_RO_CONST, 0xffffffffu, ID_VALUE);
   define_reg(REG_CTRL, REG_RW, 0x1fu, 0x04u);
   define_reg(0x008, REG_RO_LIVE, 0x7u, 0);
@@ -187,10 +222,32 @@ static void define_regs(void) {
   define_reg(0x420, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x424, REG_RO_LIVE, 0xffffffffu, 0);
   define_reg(0x428, REG_RO_LIVE, 0xffffffffu, 0);
+  if (banks == 1) return;
+
+  // Two banks: bank 1's map registers and the BANK fields. START keeps bits 13:0 only, so it
+  // holds its value mod 16,384; GAP and SPARE_PTR keep their fields and clamp lower.
+  define_reg(REG_VERSION, REG_RO_CONST, 0xffffffffu, VERSION_VALUE | VERSION_DUAL_BANK);
+  define_reg(REG_START, REG_MAP, 0x3fffu, 0);
+  define_reg(REG_GAP, REG_MAP, 0xffffu, LZF_TXN_BANK_GAP_RESET);
+  define_reg(REG_REWRITE, REG_MAP, 0x8001ffffu, 0);
+  define_reg(REG_START1, REG_MAP, 0x3fffu, 0);
+  define_reg(REG_GAP1, REG_MAP, 0x7fffu, LZF_TXN_BANK_GAP_RESET);
+  define_reg(REG_SPARE_PTR1, REG_MAP, 0x3fu, 0);
+  for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++)
+    define_reg(REG_RETIRE0 + 4 * k, REG_MAP, 0x813fffffu, 0);
+}
+
+static const reg_def_t *defs_of(const instance_t *instance) {
+  return reg_defs[instance->banks - 1];
+}
+
+static const geometry_t *geometry_of(const instance_t *instance) {
+  return &geometries[instance->banks - 1];
 }
 
 static void reset_regs(instance_t *instance) {
-  for (int k = 0; k < REG_SPACE / 4; k++) instance->regs[k] = reg_defs[k].reset;
+  const reg_def_t *defs = defs_of(instance);
+  for (int k = 0; k < REG_SPACE / 4; k++) instance->regs[k] = defs[k].reset;
   instance->map_hw_changed = 0;
   instance->busy = 0;
   instance->job.active = 0;
@@ -205,7 +262,8 @@ static uint32_t clamp_field(uint32_t value, int low_bit, int width, uint32_t low
   return (value & ~mask) | (field << low_bit);
 }
 
-static void clamp_fields(uint32_t *regs, int addr) {
+static void clamp_fields(const instance_t *instance, uint32_t *regs, int addr) {
+  const geometry_t *geometry = geometry_of(instance);
   uint32_t *reg = &regs[addr / 4];
   switch (addr) {
     case REG_TIMING0:
@@ -221,10 +279,16 @@ static void clamp_fields(uint32_t *regs, int addr) {
       *reg = clamp_field(*reg, 0, 4, 0, 8);
       break;
     case REG_GAP:
-      *reg = clamp_field(*reg, 0, 16, 0, LZF_TXN_GAP_RESET);
+      *reg = clamp_field(*reg, 0, 16, 0, (uint32_t)geometry->lines);
       break;
     case REG_SPARE_PTR:
-      *reg = clamp_field(*reg, 0, 7, 0, 64);
+      *reg = clamp_field(*reg, 0, 7, 0, (uint32_t)geometry->spares);
+      break;
+    case REG_GAP1:
+      *reg = clamp_field(*reg, 0, 15, 0, LZF_TXN_BANK_GAP_RESET);
+      break;
+    case REG_SPARE_PTR1:
+      *reg = clamp_field(*reg, 0, 6, 0, LZF_TXN_BANK_SPARES);
       break;
     default:
       break;
@@ -235,39 +299,48 @@ static int valid_inst(int inst) { return inst >= 0 && inst < LZF_TXN_INSTANCES; 
 
 int lzf_txn_host_en(int inst) { return instances[inst].regs[REG_CTRL / 4] & 1u; }
 
+// Retirement entry fields. BANK is masked off with one bank, so it reads 0.
+static int entry_valid(uint32_t entry) { return (entry & RETIRE_VALID) != 0; }
+static int entry_bank(uint32_t entry) { return (int)((entry >> RETIRE_BANK_SHIFT) & 1u); }
+static int entry_spare(uint32_t entry) { return (int)((entry >> RETIRE_SPARE_SHIFT) & 0x3fu); }
+static int entry_slot(uint32_t entry) { return (int)(entry & 0xffffu); }
+
 // A valid retirement entry may not repeat the slot or the spare of another
-// valid entry
+// valid entry of its bank
 static int retire_duplicate(const uint32_t *regs, int entry, uint32_t value) {
-  if (!(value >> 31)) return 0;
+  if (!entry_valid(value)) return 0;
   for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
     uint32_t other = regs[REG_RETIRE0 / 4 + k];
-    if (k == entry || !(other >> 31)) continue;
-    if ((other & 0xffffu) == (value & 0xffffu)) return 1;
-    if (((other >> 16) & 0x3fu) == ((value >> 16) & 0x3fu)) return 1;
+    if (k == entry || !entry_valid(other) || entry_bank(other) != entry_bank(value)) continue;
+    if (entry_slot(other) == entry_slot(value)) return 1;
+    if (entry_spare(other) == entry_spare(value)) return 1;
   }
   return 0;
 }
 
-// SPARE_PTR stays above the spare of every valid entry: a valid entry with a
-// spare at or above SPARE_PTR, or a SPARE_PTR at or below a valid entry's
-// spare, is refused
+// Each bank's spare pointer stays above the spare of every valid entry of the
+// bank: a valid entry with a spare at or above its bank's pointer, or a
+// pointer at or below a valid entry's spare, is refused
 static int spare_ptr_refused(const uint32_t *regs, int word, uint32_t value) {
-  if (word == REG_SPARE_PTR / 4) {
+  for (int bank = 0; bank < LZF_TXN_BANKS_MAX; bank++) {
+    if (word != spare_ptr_regs[bank] / 4) continue;
     for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
       uint32_t entry = regs[REG_RETIRE0 / 4 + k];
-      if ((entry >> 31) && (value & 0x7fu) <= ((entry >> 16) & 0x3fu)) return 1;
+      if (entry_valid(entry) && entry_bank(entry) == bank && (int)value <= entry_spare(entry))
+        return 1;
     }
     return 0;
   }
   if (word >= REG_RETIRE0 / 4 && word < REG_RETIRE0 / 4 + LZF_TXN_RETIRE_ENTRIES)
-    return (value >> 31) && ((value >> 16) & 0x3fu) >= (regs[REG_SPARE_PTR / 4] & 0x7fu);
+    return entry_valid(value) &&
+           entry_spare(value) >= (int)regs[spare_ptr_regs[entry_bank(value)] / 4];
   return 0;
 }
 
 int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
   instance_t *instance = &instances[inst];
   int word = (addr & (REG_SPACE - 1)) / 4;
-  const reg_def_t *def = &reg_defs[word];
+  const reg_def_t *def = &defs_of(instance)[word];
   uint32_t byte_mask = 0;
   uint32_t value;
 
@@ -294,14 +367,14 @@ int lzf_txn_apb_write(int inst, int addr, int wdata, int strb) {
     return 1;
   if ((def->kind == REG_MAP) && spare_ptr_refused(instance->regs, word, value)) return 1;
   instance->regs[word] = value;
-  clamp_fields(instance->regs, word * 4);
+  clamp_fields(instance, instance->regs, word * 4);
   return 0;
 }
 
 int lzf_txn_apb_read(int inst, int addr, int *data, int *check_mask) {
   instance_t *instance = &instances[inst];
   int word = (addr & (REG_SPACE - 1)) / 4;
-  const reg_def_t *def = &reg_defs[word];
+  const reg_def_t *def = &defs_of(instance)[word];
 
   *data = 0;
   *check_mask = 0;
@@ -327,34 +400,64 @@ int lzf_txn_apb_read(int inst, int addr, int *data, int *check_mask) {
 
 void lzf_txn_map_adopt(int inst, int addr, int value) {
   int word = (addr & (REG_SPACE - 1)) / 4;
-  if (reg_defs[word].kind == REG_MAP)
-    instances[inst].regs[word] = (uint32_t)value & reg_defs[word].mask;
+  const reg_def_t *def = &defs_of(&instances[inst])[word];
+  if (def->kind == REG_MAP) instances[inst].regs[word] = (uint32_t)value & def->mask;
 }
 
 void lzf_txn_map_hw_changed(int inst) { instances[inst].map_hw_changed = 1; }
 
 void lzf_txn_set_busy(int inst, int busy) { instances[inst].busy = busy; }
 
+// A new bank count is a new block, so the registers take its reset values
+int lzf_txn_set_banks(int inst, int banks) {
+  if (!valid_inst(inst)) return fail("instance %d does not exist", inst);
+  if (banks != 1 && banks != 2) return fail("instance %d: %d banks, expected 1 or 2", inst, banks);
+  instances[inst].banks = banks;
+  reset_regs(&instances[inst]);
+  return 0;
+}
+
+int lzf_txn_banks(int inst) { return instances[inst].banks; }
+
+int lzf_txn_la_bank(int inst, int la) {
+  return instances[inst].banks == 2 ? (la >> LZF_TXN_BANK_LA_BIT) & 1 : 0;
+}
+
+static int valid_bank(int inst, int bank) { return bank >= 0 && bank < instances[inst].banks; }
+
 // Address map
 
-int lzf_txn_translate(int inst, int la, int *row, int *region, int *fmt) {
-  const uint32_t *regs = instances[inst].regs;
-  int start = (int)regs[REG_START / 4];
-  int gap = (int)regs[REG_GAP / 4];
-  int slot = (la + start) % LZF_TXN_LINES;
+// Row within the line's bank; returns 1 when the slot is retired to a spare
+int lzf_txn_translate_bank(int inst, int la, int *bank, int *row, int *region, int *fmt) {
+  const instance_t *instance = &instances[inst];
+  const geometry_t *geometry = geometry_of(instance);
+  const uint32_t *regs = instance->regs;
+  int line = la & (geometry->lines - 1);
+  int start, gap, slot;
 
+  *bank = lzf_txn_la_bank(inst, la);
+  start = (int)regs[start_regs[*bank] / 4];
+  gap = (int)regs[gap_regs[*bank] / 4];
+  slot = (line + start) % geometry->lines;
   if (slot >= gap) slot += 1;
-  *region = slot >= LZF_TXN_LINES ? LZF_TXN_REGIONS - 1 : slot >> 10;
+
+  *region = *bank * geometry->regions;
+  *region += slot >= geometry->lines ? geometry->regions - 1 : slot >> 10;
   *fmt = (int)(regs[REG_REGION0 / 4 + *region] & 1u);
   *row = slot;
   for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
     uint32_t entry = regs[REG_RETIRE0 / 4 + k];
-    if ((entry >> 31) && (int)(entry & 0xffffu) == slot) {
-      *row = LZF_TXN_SPARE_BASE + (int)((entry >> 16) & 0x3fu);
+    if (entry_valid(entry) && entry_bank(entry) == *bank && entry_slot(entry) == slot) {
+      *row = geometry->spare_base + entry_spare(entry);
       return 1;
     }
   }
   return 0;
+}
+
+int lzf_txn_translate(int inst, int la, int *row, int *region, int *fmt) {
+  int bank;
+  return lzf_txn_translate_bank(inst, la, &bank, row, region, fmt);
 }
 
 // Burst rules
@@ -610,8 +713,12 @@ void lzf_txn_init(void) {
   reads = NULL;
   write_count = write_capacity = 0;
   read_count = read_capacity = 0;
-  define_regs();
-  for (int inst = 0; inst < LZF_TXN_INSTANCES; inst++) reset_regs(&instances[inst]);
+  define_regs(1);
+  define_regs(2);
+  for (int inst = 0; inst < LZF_TXN_INSTANCES; inst++) {
+    instances[inst].banks = 1;
+    reset_regs(&instances[inst]);
+  }
   message[0] = 0;
   cover_newer_bytes = 0;
   cover_read_during_write = 0;
@@ -859,65 +966,108 @@ int lzf_txn_line_expect(int inst, int la, svBitVecVal *data, svBitVecVal *known,
   return any_value ? LZF_LINE_KNOWN : LZF_LINE_UNKNOWN;
 }
 
-// Maintenance: gap moves, the map bijection and the patrol order
+// Maintenance: gap moves, the map bijection and the patrol order. The calls
+// without a bank act on bank 0, which is the whole map with one bank.
 
 static int map_reg(int inst, int addr) { return (int)instances[inst].regs[addr / 4]; }
 
-// One gap move as the specification gives it: GAP-1 to GAP and GAP down by
-// one, or from GAP 0 slot 32,768 to slot 0, GAP to 32,768 and START up by one
-void lzf_txn_gap_move(int inst) {
+// One gap move of a bank: GAP-1 to GAP and GAP down by one, or from GAP 0 the
+// bank's last slot to slot 0, GAP back to that last slot and START up by one
+void lzf_txn_gap_move_bank(int inst, int bank) {
   uint32_t *regs = instances[inst].regs;
-  if (regs[REG_GAP / 4] > 0) {
-    regs[REG_GAP / 4] -= 1;
+  uint32_t lines = (uint32_t)geometry_of(&instances[inst])->lines;
+  uint32_t *gap, *start;
+  if (!valid_bank(inst, bank)) return;
+  gap = &regs[gap_regs[bank] / 4];
+  start = &regs[start_regs[bank] / 4];
+  if (*gap > 0) {
+    *gap -= 1;
   } else {
-    regs[REG_GAP / 4] = LZF_TXN_GAP_RESET;
-    regs[REG_START / 4] = (regs[REG_START / 4] + 1) % LZF_TXN_LINES;
+    *gap = lines;
+    *start = (*start + 1) % lines;
   }
 }
 
-// Row of a slot through the retirement table
-int lzf_txn_slot_row(int inst, int slot) {
+void lzf_txn_gap_move(int inst) { lzf_txn_gap_move_bank(inst, 0); }
+
+// Row of a slot of a bank through the retirement table
+int lzf_txn_slot_row_bank(int inst, int bank, int slot) {
+  const geometry_t *geometry = geometry_of(&instances[inst]);
   for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++) {
     uint32_t entry = instances[inst].regs[REG_RETIRE0 / 4 + k];
-    if ((entry >> 31) && (int)(entry & 0xffffu) == slot)
-      return LZF_TXN_SPARE_BASE + (int)((entry >> 16) & 0x3fu);
+    if (entry_valid(entry) && entry_bank(entry) == bank && entry_slot(entry) == slot)
+      return geometry->spare_base + entry_spare(entry);
   }
   return slot;
 }
 
-// Logical line held by a slot, or -1 for the gap slot
-int lzf_txn_slot_la(int inst, int slot) {
-  int gap = map_reg(inst, REG_GAP);
-  int base;
+int lzf_txn_slot_row(int inst, int slot) { return lzf_txn_slot_row_bank(inst, 0, slot); }
+
+// Logical line held by a slot of a bank, or -1 for the bank's gap slot
+int lzf_txn_slot_la_bank(int inst, int bank, int slot) {
+  int lines = geometry_of(&instances[inst])->lines;
+  int gap, base;
+  if (!valid_bank(inst, bank)) return -1;
+  gap = map_reg(inst, gap_regs[bank]);
   if (slot == gap) return -1;
   base = slot > gap ? slot - 1 : slot;
-  return (base - map_reg(inst, REG_START) + LZF_TXN_LINES) % LZF_TXN_LINES;
+  return bank * lines + (base - map_reg(inst, start_regs[bank]) + lines) % lines;
 }
 
-// Next slot the patrol visits after slot (-1 for the first of a pass): in
-// increasing order, the gap slot left out; -1 past the last
-int lzf_txn_patrol_next(int inst, int slot) {
-  int gap = map_reg(inst, REG_GAP);
-  for (int next = slot + 1; next < LZF_TXN_SLOTS; next++)
+int lzf_txn_slot_la(int inst, int slot) { return lzf_txn_slot_la_bank(inst, 0, slot); }
+
+// Next slot of a bank the patrol visits after slot (-1 for the first of the
+// bank): in increasing order, the gap slot left out; -1 past the last
+int lzf_txn_patrol_next_bank(int inst, int bank, int slot) {
+  int slots = geometry_of(&instances[inst])->slots;
+  int gap;
+  if (!valid_bank(inst, bank)) return -1;
+  gap = map_reg(inst, gap_regs[bank]);
+  for (int next = slot + 1; next < slots; next++)
     if (next != gap) return next;
   return -1;
 }
 
-// Every logical line on its own row, none on the gap row, every row in
-// range; 0 when the map is a bijection, else 1 with the message set
-int lzf_txn_map_check(int inst) {
-  static int owner[LZF_TXN_SLOTS + 64];
-  int gap_row = lzf_txn_slot_row(inst, map_reg(inst, REG_GAP));
-  int row, region, fmt;
-  for (int k = 0; k < LZF_TXN_SLOTS + 64; k++) owner[k] = -1;
-  for (int la = 0; la < LZF_TXN_LINES; la++) {
-    lzf_txn_translate(inst, la, &row, &region, &fmt);
-    if (row < 0 || row >= LZF_TXN_SLOTS + 64)
+int lzf_txn_patrol_next(int inst, int slot) { return lzf_txn_patrol_next_bank(inst, 0, slot); }
+
+// Every logical line of a bank on its own row of the bank, none on the gap
+// row, every row in range; 0 when the bank's map is a bijection, else 1 with
+// the message set
+int lzf_txn_map_check_bank(int inst, int bank) {
+  static int owner[LZF_TXN_SLOTS + LZF_TXN_SPARES];
+  const geometry_t *geometry = geometry_of(&instances[inst]);
+  int rows = geometry->slots + geometry->spares;
+  int two = instances[inst].banks == 2;
+  int gap_row, row, region, fmt, line_bank;
+  if (!valid_bank(inst, bank)) return fail("instance %d has no bank %d", inst, bank);
+  gap_row = lzf_txn_slot_row_bank(inst, bank, map_reg(inst, gap_regs[bank]));
+  for (int k = 0; k < rows; k++) owner[k] = -1;
+  for (int line = 0; line < geometry->lines; line++) {
+    int la = bank * geometry->lines + line;
+    lzf_txn_translate_bank(inst, la, &line_bank, &row, &region, &fmt);
+    if (line_bank != bank)
+      return fail("line 0x%04x translates to bank %d, not %d", la, line_bank, bank);
+    if (row < 0 || row >= rows) {
+      if (two) return fail("line 0x%04x translates to row %d, outside bank %d", la, row, bank);
       return fail("line 0x%04x translates to row %d, outside the macro", la, row);
-    if (row == gap_row) return fail("line 0x%04x translates to the gap row %d", la, row);
-    if (owner[row] >= 0)
+    }
+    if (row == gap_row) {
+      if (two) return fail("line 0x%04x translates to the gap row %d of bank %d", la, row, bank);
+      return fail("line 0x%04x translates to the gap row %d", la, row);
+    }
+    if (owner[row] >= 0) {
+      if (two)
+        return fail("lines 0x%04x and 0x%04x translate to row %d of bank %d", owner[row], la, row,
+                    bank);
       return fail("lines 0x%04x and 0x%04x translate to row %d", owner[row], la, row);
+    }
     owner[row] = la;
   }
+  return 0;
+}
+
+int lzf_txn_map_check(int inst) {
+  for (int bank = 0; bank < instances[inst].banks; bank++)
+    if (lzf_txn_map_check_bank(inst, bank)) return 1;
   return 0;
 }

@@ -18,7 +18,19 @@ extern "C" {
 #define LZF_TXN_GAP_RESET 32768
 #define LZF_TXN_SPARE_BASE 32769
 #define LZF_TXN_RETIRE_ENTRIES 64
+#define LZF_TXN_SPARES 64
 #define LZF_TXN_REGIONS 32
+
+// Sizes of one bank of the two-bank block (LA bit 14 selects the bank)
+#define LZF_TXN_BANKS_MAX 2
+#define LZF_TXN_BANK_LA_BIT 14
+#define LZF_TXN_BANK_LINES 16384
+#define LZF_TXN_BANK_SLOTS 16385
+#define LZF_TXN_BANK_GAP_RESET 16384
+#define LZF_TXN_BANK_SPARE_BASE 16385
+#define LZF_TXN_BANK_SPARES 32
+#define LZF_TXN_BANK_ROWS 16417
+#define LZF_TXN_BANK_REGIONS 16
 
 // AXI response codes
 #define LZF_RESP_OKAY 0
@@ -31,9 +43,13 @@ extern "C" {
 #define LZF_LINE_BAD 1
 #define LZF_LINE_UNKNOWN 2
 
-// Setup and controller reset
+// Setup and controller reset. Every instance has one bank after init; a bank
+// count set with lzf_txn_set_banks (1 or 2, before any traffic) puts the
+// registers at that block's reset values and is kept through lzf_txn_reset.
 void lzf_txn_init(void);
 void lzf_txn_reset(int inst, int64_t time);
+int lzf_txn_set_banks(int inst, int banks);
+int lzf_txn_banks(int inst);
 
 // Registers: return the expected PSLVERR; reads give the expected data and
 // the bits that can be compared
@@ -44,8 +60,11 @@ void lzf_txn_map_hw_changed(int inst);
 void lzf_txn_set_busy(int inst, int busy);
 int lzf_txn_host_en(int inst);
 
-// Address map
+// Address map: the bank of a line (0 with one bank), and its row within that
+// bank's macro, region and format; 1 when the row is a spare
+int lzf_txn_la_bank(int inst, int la);
 int lzf_txn_translate(int inst, int la, int *row, int *region, int *fmt);
+int lzf_txn_translate_bank(int inst, int la, int *bank, int *row, int *region, int *fmt);
 
 // Burst rules
 int lzf_txn_burst_legal(int addr, int len, int size, int burst);
@@ -82,6 +101,8 @@ int lzf_txn_cover(int which);
 // read of the job's line follows the rule of the job's kind: under a host
 // program it is served from the line buffer at acceptance, under a move or
 // save it returns the source's data, and under a restore it is not accepted.
+// With two banks the same holds: only the job's own line has a rule, and
+// reads of other lines, in either bank, are plain.
 #define LZF_JOB_PROGRAM 0
 #define LZF_JOB_MOVE 1
 #define LZF_JOB_SAVE 2
@@ -99,12 +120,18 @@ int lzf_txn_entry_byte(int inst, int la, int offset, int64_t time);
 
 // Maintenance: a gap move applied to the model's START and GAP, the row of a
 // slot, the line a slot holds (-1 for the gap), the patrol order and the
-// bijection check of the map (0 when it holds)
+// bijection check of the map (0 when it holds). The calls without a bank act
+// on bank 0, and lzf_txn_map_check checks every bank.
 void lzf_txn_gap_move(int inst);
 int lzf_txn_slot_row(int inst, int slot);
 int lzf_txn_slot_la(int inst, int slot);
 int lzf_txn_patrol_next(int inst, int slot);
 int lzf_txn_map_check(int inst);
+void lzf_txn_gap_move_bank(int inst, int bank);
+int lzf_txn_slot_row_bank(int inst, int bank, int slot);
+int lzf_txn_slot_la_bank(int inst, int bank, int slot);
+int lzf_txn_patrol_next_bank(int inst, int bank, int slot);
+int lzf_txn_map_check_bank(int inst, int bank);
 
 // Text of the last mismatch
 const char *lzf_txn_message(void);

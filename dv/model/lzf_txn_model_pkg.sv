@@ -12,12 +12,17 @@ package lzf_txn_model_pkg;
   localparam int RESP_SLVERR = 2;
   localparam int RESP_DECERR = 3;
 
-  // Setup and controller reset
+  // Setup and controller reset; the bank count (1 or 2) is kept through a reset
   import "DPI-C" function void lzf_txn_init();
   import "DPI-C" function void lzf_txn_reset(
     input int inst,
     input longint time_ps
   );
+  import "DPI-C" function int lzf_txn_set_banks(
+    input int inst,
+    input int banks
+  );
+  import "DPI-C" function int lzf_txn_banks(input int inst);
 
   // Registers
   import "DPI-C" function int lzf_txn_apb_write(
@@ -45,9 +50,21 @@ package lzf_txn_model_pkg;
   import "DPI-C" function int lzf_txn_host_en(input int inst);
 
   // Address map and burst rules
+  import "DPI-C" function int lzf_txn_la_bank(
+    input int inst,
+    input int la
+  );
   import "DPI-C" function int lzf_txn_translate(
     input int inst,
     input int la,
+    output int row,
+    output int region,
+    output int fmt
+  );
+  import "DPI-C" function int lzf_txn_translate_bank(
+    input int inst,
+    input int la,
+    output int bank,
     output int row,
     output int region,
     output int fmt
@@ -193,6 +210,31 @@ package lzf_txn_model_pkg;
     input int slot
   );
   import "DPI-C" function int lzf_txn_map_check(input int inst);
+
+  // Maintenance of one bank
+  import "DPI-C" function void lzf_txn_gap_move_bank(
+    input int inst,
+    input int bank
+  );
+  import "DPI-C" function int lzf_txn_slot_row_bank(
+    input int inst,
+    input int bank,
+    input int slot
+  );
+  import "DPI-C" function int lzf_txn_slot_la_bank(
+    input int inst,
+    input int bank,
+    input int slot
+  );
+  import "DPI-C" function int lzf_txn_patrol_next_bank(
+    input int inst,
+    input int bank,
+    input int slot
+  );
+  import "DPI-C" function int lzf_txn_map_check_bank(
+    input int inst,
+    input int bank
+  );
 
   import "DPI-C" function string lzf_txn_message();
 

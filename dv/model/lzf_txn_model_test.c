@@ -54,7 +54,7 @@ static void test_registers(void) {
 
   lzf_txn_init();
   CHECK(lzf_txn_apb_read(0, 0x000, &data, &mask) == 0 && data == 0x4c5a4601 && mask == -1);
-  CHECK(lzf_txn_apb_read(0, 0x01c, &data, &mask) == 0 && data == 0x100 && mask == -1);
+  CHECK(lzf_txn_apb_read(0, 0x01c, &data, &mask) == 0 && data == 0x101 && mask == -1);
   CHECK(lzf_txn_apb_write(0, 0x01c, 0x200, 0xf) == 1);
   CHECK(lzf_txn_apb_read(0, 0x06c, &data, &mask) == 1 && data == 0);
   CHECK(lzf_txn_apb_write(0, 0x000, 1, 0xf) == 1);
@@ -320,12 +320,245 @@ static void test_job_reads(void) {
   CHECK(lzf_txn_read_rule(read) == 0);
 }
 
+// Retirement entry {VALID, BANK, SPARE, SLOT}
+static int entry(int bank, int spare, int slot) {
+  return (int)(0x80000000u | ((unsigned)bank << 24) | ((unsigned)spare << 16) | (unsigned)slot);
+}
+
+static int reads_as(int inst, int addr, int expected) {
+  int data, mask;
+  return lzf_txn_apb_read(inst, addr, &data, &mask) == 0 && data == expected;
+}
+
+// Registers of the two-bank block beside a one-bank instance
+static void test_bank_registers(void) {
+  int data, mask;
+
+  lzf_txn_init();
+  CHECK(lzf_txn_banks(0) == 1);
+  CHECK(lzf_txn_set_banks(0, 3) == 1 && lzf_txn_banks(0) == 1);
+  CHECK(lzf_txn_set_banks(0, 2) == 0 && lzf_txn_banks(0) == 2);
+
+  // VERSION.DUAL_BANK, reset values of both banks
+  CHECK(reads_as(0, 0x01c, 0x10101));
+  CHECK(reads_as(1, 0x01c, 0x101));
+  CHECK(reads_as(0, 0x104, 16384) && reads_as(0, 0x114, 16384));
+  CHECK(reads_as(0, 0x100, 0) && reads_as(0, 0x110, 0) && reads_as(0, 0x118, 0));
+  CHECK(reads_as(1, 0x104, 32768));
+
+  // Bank 1's registers are unmapped with one bank
+  CHECK(lzf_txn_apb_read(1, 0x110, &data, &mask) == 1 && data == 0 && mask == -1);
+  CHECK(lzf_txn_apb_read(1, 0x114, &data, &mask) == 1);
+  CHECK(lzf_txn_apb_read(1, 0x118, &data, &mask) == 1);
+  CHECK(lzf_txn_apb_write(1, 0x110, 1, 0xf) == 1);
+  CHECK(lzf_txn_apb_write(1, 0x114, 1, 0xf) == 1);
+  CHECK(lzf_txn_apb_write(1, 0x118, 1, 0xf) == 1);
+  lzf_txn_map_adopt(1, 0x110, 7);
+  CHECK(lzf_txn_apb_read(1, 0x110, &data, &mask) == 1 && data == 0);
+
+  // START mod 16,384, GAP at most 16,384, SPARE_PTR at most 32. GAP keeps its
+  // 16-bit field and GAP1 has 15 bits, so 0x8000 clamps in GAP and wraps in GAP1.
+  CHECK(lzf_txn_apb_write(0, 0x100, 0x4005, 0xf) == 0 && reads_as(0, 0x100, 5));
+  CHECK(lzf_txn_apb_write(0, 0x110, 0x7fff, 0xf) == 0 && reads_as(0, 0x110, 16383));
+  CHECK(lzf_txn_apb_write(0, 0x104, 20000, 0xf) == 0 && reads_as(0, 0x104, 16384));
+  CHECK(lzf_txn_apb_write(0, 0x104, 0x8000, 0xf) == 0 && reads_as(0, 0x104, 16384));
+  CHECK(lzf_txn_apb_write(0, 0x114, 20000, 0xf) == 0 && reads_as(0, 0x114, 16384));
+  CHECK(lzf_txn_apb_write(0, 0x114, 0x18005, 0xf) == 0 && reads_as(0, 0x114, 5));
+  CHECK(lzf_txn_apb_write(0, 0x108, 40, 0xf) == 0 && reads_as(0, 0x108, 32));
+  CHECK(lzf_txn_apb_write(0, 0x118, 40, 0xf) == 0 && reads_as(0, 0x118, 32));
+  CHECK(lzf_txn_apb_write(0, 0x118, 0x41, 0xf) == 0 && reads_as(0, 0x118, 1));
+
+  // REWRITE.BANK and RETIREn.BANK exist only with two banks
+  CHECK(lzf_txn_apb_write(0, 0x10c, -1, 0xf) == 0 && reads_as(0, 0x10c, (int)0x8001ffffu));
+  CHECK(lzf_txn_apb_write(1, 0x10c, -1, 0xf) == 0 && reads_as(1, 0x10c, (int)0x8000ffffu));
+  CHECK(lzf_txn_apb_write(0, 0x200, (int)(0x01000000u | (40u << 16) | 7u), 0xf) == 0 &&
+        reads_as(0, 0x200, (int)(0x01000000u | (40u << 16) | 7u)));
+  CHECK(lzf_txn_apb_write(1, 0x200, (int)(0x01000000u | (40u << 16) | 7u), 0xf) == 0 &&
+        reads_as(1, 0x200, (int)((40u << 16) | 7u)));
+
+  // Adopted values keep only their fields; after a hardware map change bits
+  // outside them are still compared
+  lzf_txn_map_adopt(0, 0x110, 0x12345);
+  CHECK(reads_as(0, 0x110, 0x2345));
+  lzf_txn_map_adopt(0, 0x204, (int)0xffffffffu);
+  CHECK(reads_as(0, 0x204, (int)0x813fffffu));
+  lzf_txn_map_hw_changed(0);
+  CHECK(lzf_txn_apb_read(0, 0x110, &data, &mask) == 0 && mask == (int)~0x3fffu);
+
+  // Bank 1's registers are map registers, and the bank count outlives a reset
+  CHECK(lzf_txn_apb_write(0, 0x004, 1, 0x1) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x114, 3, 0xf) == 1);
+  lzf_txn_reset(0, 100);
+  CHECK(lzf_txn_banks(0) == 2 && lzf_txn_banks(1) == 1);
+  CHECK(reads_as(0, 0x01c, 0x10101) && reads_as(0, 0x114, 16384) && reads_as(0, 0x110, 0));
+  CHECK(reads_as(0, 0x204, 0));
+}
+
+// Translation, gap moves and the patrol of each bank
+static void test_bank_map(void) {
+  int bank, row, region, fmt;
+
+  lzf_txn_init();
+  lzf_txn_set_banks(0, 2);
+  CHECK(lzf_txn_la_bank(0, 16383) == 0 && lzf_txn_la_bank(0, 16384) == 1);
+  CHECK(lzf_txn_la_bank(1, 16384) == 0);
+  CHECK(lzf_txn_translate_bank(1, 16384, &bank, &row, &region, &fmt) == 0 && bank == 0 &&
+        row == 16384 && region == 16);
+
+  // Bank 0: START 5, GAP 100. Bank 1: START 16,383, GAP 0, region 16 at t=4.
+  CHECK(lzf_txn_apb_write(0, 0x100, 5, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x104, 100, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x110, 16383, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x114, 0, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x180 + 4 * 16, 1, 0xf) == 0);
+  CHECK(lzf_txn_map_check(0) == 0);
+
+  // LA 0: base 5 below GAP. LA 95: base 100 at GAP, slot 101. LA 16,378:
+  // base 16,383, slot 16,384 in region 15.
+  CHECK(lzf_txn_translate_bank(0, 0, &bank, &row, &region, &fmt) == 0 && bank == 0 && row == 5 &&
+        region == 0 && fmt == 0);
+  CHECK(lzf_txn_translate_bank(0, 95, &bank, &row, &region, &fmt) == 0 && bank == 0 && row == 101);
+  CHECK(lzf_txn_translate_bank(0, 16378, &bank, &row, &region, &fmt) == 0 && bank == 0 &&
+        row == 16384 && region == 15);
+
+  // LA 16,384 (bank 1, line 0): base 16,383 at or above GAP 0, slot 16,384 in
+  // region 31. LA 16,385: base 0, slot 1 in region 16 (t=4). LA 32,767: base
+  // 16,382, slot 16,383 in region 31.
+  CHECK(lzf_txn_translate_bank(0, 16384, &bank, &row, &region, &fmt) == 0 && bank == 1 &&
+        row == 16384 && region == 31 && fmt == 0);
+  CHECK(lzf_txn_translate_bank(0, 16385, &bank, &row, &region, &fmt) == 0 && bank == 1 &&
+        row == 1 && region == 16 && fmt == 1);
+  CHECK(lzf_txn_translate_bank(0, 32767, &bank, &row, &region, &fmt) == 0 && bank == 1 &&
+        row == 16383 && region == 31);
+  CHECK(lzf_txn_translate(0, 16385, &row, &region, &fmt) == 0 && row == 1 && region == 16);
+  CHECK(lzf_txn_slot_la_bank(0, 1, 0) == -1 && lzf_txn_slot_la_bank(0, 1, 16384) == 16384);
+  CHECK(lzf_txn_slot_la_bank(0, 1, 1) == 16385);
+
+  // Wrap move of bank 1: slot 16,384 to slot 0, GAP1 16,384, START1 0. Line 0
+  // of the bank moves to slot 0 and line 16,383 stays at slot 16,383.
+  lzf_txn_gap_move_bank(0, 1);
+  CHECK(reads_as(0, 0x114, 16384) && reads_as(0, 0x110, 0));
+  CHECK(reads_as(0, 0x104, 100) && reads_as(0, 0x100, 5));
+  CHECK(lzf_txn_translate_bank(0, 16384, &bank, &row, &region, &fmt) == 0 && bank == 1 &&
+        row == 0 && region == 16);
+  CHECK(lzf_txn_translate_bank(0, 32767, &bank, &row, &region, &fmt) == 0 && row == 16383);
+  CHECK(lzf_txn_slot_la_bank(0, 1, 16384) == -1 && lzf_txn_slot_la_bank(0, 1, 5) == 16389);
+  CHECK(lzf_txn_map_check(0) == 0);
+
+  // Move of bank 0: slot 99 to slot 100, so LA 94 (base 99) moves there
+  CHECK(lzf_txn_translate_bank(0, 94, &bank, &row, &region, &fmt) == 0 && row == 99);
+  lzf_txn_gap_move(0);
+  CHECK(reads_as(0, 0x104, 99) && reads_as(0, 0x114, 16384));
+  CHECK(lzf_txn_translate_bank(0, 94, &bank, &row, &region, &fmt) == 0 && row == 100);
+  CHECK(lzf_txn_slot_la(0, 99) == -1 && lzf_txn_slot_la_bank(0, 0, 100) == 94);
+  CHECK(lzf_txn_map_check(0) == 0);
+
+  // Patrol: each bank's slots without its gap
+  CHECK(lzf_txn_patrol_next_bank(0, 0, 98) == 100);
+  CHECK(lzf_txn_patrol_next_bank(0, 0, 16383) == 16384);
+  CHECK(lzf_txn_patrol_next_bank(0, 0, 16384) == -1);
+  CHECK(lzf_txn_patrol_next(0, 16384) == -1);
+  CHECK(lzf_txn_patrol_next_bank(0, 1, -1) == 0);
+  CHECK(lzf_txn_patrol_next_bank(0, 1, 16383) == -1);
+  CHECK(lzf_txn_patrol_next_bank(1, 1, -1) == -1);
+  CHECK(lzf_txn_patrol_next(1, 16384) == 16385 && lzf_txn_patrol_next(1, 32767) == -1);
+
+  // Bank 0 wrap: START 16,383 and GAP 0 go to START 0 and GAP 16,384
+  CHECK(lzf_txn_apb_write(0, 0x100, 16383, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x104, 0, 0xf) == 0);
+  lzf_txn_gap_move_bank(0, 0);
+  CHECK(reads_as(0, 0x104, 16384) && reads_as(0, 0x100, 0) && reads_as(0, 0x114, 16384));
+}
+
+// Retirement in bank 1 with bank 0 out of spares, and the per-bank APB rules
+static void test_bank_retirement(void) {
+  int bank, row, region, fmt;
+
+  lzf_txn_init();
+  lzf_txn_set_banks(0, 2);
+  CHECK(lzf_txn_apb_write(0, 0x100, 5, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x104, 99, 0xf) == 0);
+
+  // Bank 0 has no spare left; bank 1 claims its spare 0 for slot 200
+  CHECK(lzf_txn_apb_write(0, 0x108, 32, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x200, entry(1, 0, 200), 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x118, 1, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x200, entry(1, 0, 200), 0xf) == 0);
+
+  // LA 16,584 is line 200 of bank 1 (START1 0, GAP1 16,384): spare row 16,385.
+  // LA 194 is at slot 200 of bank 0 (base 199 above GAP 99) and stays there.
+  CHECK(lzf_txn_translate_bank(0, 16584, &bank, &row, &region, &fmt) == 1 && bank == 1 &&
+        row == 16385 && region == 16);
+  CHECK(lzf_txn_translate_bank(0, 194, &bank, &row, &region, &fmt) == 0 && bank == 0 && row == 200);
+  CHECK(lzf_txn_slot_row_bank(0, 1, 200) == 16385 && lzf_txn_slot_row(0, 200) == 200);
+
+  // Bank 0 cannot take a spare beyond its pointer, whatever bank 1 has left;
+  // an entry restored from a claimed spare is accepted
+  CHECK(lzf_txn_apb_write(0, 0x204, entry(0, 32, 7), 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x204, entry(0, 31, 7), 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x208, entry(1, 31, 8), 0xf) == 1);
+
+  // Uniqueness per bank: slot 200 and spare 0 of bank 0 are free
+  CHECK(lzf_txn_apb_write(0, 0x208, entry(1, 0, 300), 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x208, entry(0, 0, 200), 0xf) == 0);
+  CHECK(lzf_txn_translate_bank(0, 194, &bank, &row, &region, &fmt) == 1 && bank == 0 &&
+        row == 16385);
+  CHECK(lzf_txn_apb_write(0, 0x118, 8, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x20c, entry(1, 5, 200), 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x20c, entry(1, 5, 201), 0xf) == 0);
+  CHECK(lzf_txn_map_check(0) == 0);
+
+  // Each pointer is held above its own bank's spares only
+  CHECK(lzf_txn_apb_write(0, 0x118, 5, 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x118, 6, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x108, 31, 0xf) == 1);
+  CHECK(lzf_txn_apb_write(0, 0x204, 0, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x208, 0, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x108, 0, 0xf) == 0);
+  CHECK(lzf_txn_apb_write(0, 0x118, 0, 0xf) == 1);
+
+  // Two bank-1 lines on spare 5, or a spare row past the bank, break the
+  // bijection of bank 1 only
+  lzf_txn_map_adopt(0, 0x210, entry(1, 5, 300));
+  CHECK(lzf_txn_map_check_bank(0, 0) == 0);
+  CHECK(lzf_txn_map_check_bank(0, 1) == 1 && lzf_txn_map_check(0) == 1);
+  lzf_txn_map_adopt(0, 0x210, entry(1, 40, 300));
+  CHECK(lzf_txn_map_check_bank(0, 1) == 1);
+  CHECK(strstr(lzf_txn_message(), "outside bank 1") != NULL);
+  lzf_txn_map_adopt(0, 0x210, 0);
+  CHECK(lzf_txn_map_check(0) == 0);
+  CHECK(lzf_txn_map_check_bank(0, 2) == 1 && lzf_txn_map_check_bank(1, 1) == 1);
+}
+
+// Lines of bank 1 through the host path, and the format of their region
+static void test_bank_data(void) {
+  uint8_t line[64];
+  svBitVecVal vector[16], known[2];
+  int fmt, read;
+
+  lzf_txn_init();
+  lzf_txn_set_banks(0, 2);
+  CHECK(lzf_txn_apb_write(0, 0x180 + 4 * 16, 1, 0xf) == 0);
+  lzf_txn_apb_write(0, 0x004, 1, 0x1);
+  for (int k = 0; k < 64; k++) line[k] = (uint8_t)(0x5a ^ k);
+  pack_line(line, vector);
+  lzf_txn_preload(0, 16384, vector, 1, 0);
+  read = lzf_txn_ar(0, 100, 1, 0x100000, 0, 3, 1);
+  CHECK(lzf_txn_r(read, 110, word_of(line, 0), 0, 1) == 0);
+  CHECK(lzf_txn_line_expect(0, 16384, vector, known, &fmt) == 0 && fmt == 1);
+  CHECK(lzf_txn_line_expect(0, 0, vector, known, &fmt) == 2 && fmt == 0);
+}
+
 int main(void) {
   test_bursts();
   test_registers();
   test_data();
   test_maintenance();
   test_job_reads();
+  test_bank_registers();
+  test_bank_map();
+  test_bank_retirement();
+  test_bank_data();
   printf("%s: transaction model self-check, %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures != 0;
 }
