@@ -22,7 +22,7 @@ ci:
 	  $(MAKE) -k -j6 test-units test-top coverage mutants formal signoff-ci; second=$$?; \
 	  exit $$((first | second))
 
-.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw elab model clean \
+.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw test-txn-model elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -57,6 +57,13 @@ test-sw:
 	mkdir -p $(BUILD)/sw
 	$(CC) -O2 -Wall -Wextra -Werror -I sw -o $(BUILD)/sw/test_regs_header dv/model/test_regs_header.c
 	$(BUILD)/sw/test_regs_header
+
+# Reference model against its self-check, built with the DPI header that Verilator ships
+test-txn-model:
+	mkdir -p $(BUILD)/model
+	$(CC) -O2 -Wall -Wextra -Werror -I "$$(verilator --getenv VERILATOR_ROOT)/include/vltstd" -I dv/model \
+	  -o $(BUILD)/model/lzf_txn_model_test dv/model/lzf_txn_model_test.c dv/model/lzf_txn_model.c
+	$(BUILD)/model/lzf_txn_model_test
 
 # C models that a unit testbench links beside its file list
 C_codec := dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c
