@@ -18,7 +18,8 @@ typedef struct {
 } lzf_row;
 
 struct lzf_macro {
-  lzf_row *rows[LZF_MACRO_ROWS];
+  lzf_row **rows;
+  int row_count;
   uint64_t rng[4];
   uint32_t seed;
 
@@ -93,9 +94,16 @@ static double draw_nu(double nu, double ratio, double z) {
 }
 
 /* Instance */
-lzf_macro *lzf_macro_new(uint32_t seed) {
+lzf_macro *lzf_macro_new_rows(uint32_t seed, int rows) {
+  if (rows < 1 || rows > LZF_MACRO_ROWS_MAX) return NULL;
   lzf_macro *m = (lzf_macro *)calloc(1, sizeof(*m));
   if (!m) return NULL;
+  m->rows = (lzf_row **)calloc((size_t)rows, sizeof(*m->rows));
+  if (!m->rows) {
+    free(m);
+    return NULL;
+  }
+  m->row_count = rows;
   m->seed = seed;
   uint64_t x = seed;
   for (int i = 0; i < 4; i++) {
@@ -118,9 +126,14 @@ lzf_macro *lzf_macro_new(uint32_t seed) {
   return m;
 }
 
+lzf_macro *lzf_macro_new(uint32_t seed) { return lzf_macro_new_rows(seed, LZF_MACRO_ROWS); }
+
+int lzf_macro_rows(const lzf_macro *m) { return m->row_count; }
+
 void lzf_macro_free(lzf_macro *m) {
   if (!m) return;
-  for (int r = 0; r < LZF_MACRO_ROWS; r++) free(m->rows[r]);
+  for (int r = 0; r < m->row_count; r++) free(m->rows[r]);
+  free(m->rows);
   free(m);
 }
 
@@ -139,7 +152,7 @@ void lzf_macro_set_time_scale(lzf_macro *m, double seconds_per_cycle) {
 void lzf_macro_advance(lzf_macro *m, double seconds) { m->advanced += seconds; }
 
 /* Row storage */
-static int row_ok(int row) { return row >= 0 && row < LZF_MACRO_ROWS; }
+static int row_ok(const lzf_macro *m, int row) { return row >= 0 && row < m->row_count; }
 static int cell_ok(int cell) { return cell >= 0 && cell < LZF_MACRO_CELLS; }
 
 static void draw_flips(lzf_macro *m, lzf_row *r, int row, double p, uint32_t seed) {
@@ -195,7 +208,7 @@ static lzf_row *get_row(lzf_macro *m, int row) {
 
 /* Loads */
 void lzf_macro_load_all(lzf_macro *m, const uint8_t *levels) {
-  for (int r = 0; r < LZF_MACRO_ROWS; r++) {
+  for (int r = 0; r < m->row_count; r++) {
     free(m->rows[r]);
     m->rows[r] = NULL;
   }
@@ -209,7 +222,7 @@ void lzf_macro_load_all(lzf_macro *m, const uint8_t *levels) {
 }
 
 void lzf_macro_load_row(lzf_macro *m, int row, const uint8_t *levels) {
-  if (!row_ok(row)) return;
+  if (!row_ok(m, row)) return;
   /* the default contents would be overwritten at once, so a new row skips them */
   lzf_row *r = m->rows[row] ? m->rows[row] : new_row(m, row);
   r->loads++;
@@ -239,14 +252,14 @@ void lzf_macro_set_age(lzf_macro *m, int row, double seconds) {
   double t = lzf_macro_now(m) - seconds;
   if (row < 0) {
     m->default_prog_time = t;
-    for (int k = 0; k < LZF_MACRO_ROWS; k++) {
+    for (int k = 0; k < m->row_count; k++) {
       lzf_row *r = m->rows[k];
       if (r)
         for (int i = 0; i < LZF_MACRO_CELLS; i++) r->prog_time[i] = t;
     }
     return;
   }
-  if (!row_ok(row)) return;
+  if (!row_ok(m, row)) return;
   lzf_row *r = get_row(m, row);
   for (int i = 0; i < LZF_MACRO_CELLS; i++) r->prog_time[i] = t;
 }
@@ -254,21 +267,21 @@ void lzf_macro_set_age(lzf_macro *m, int row, double seconds) {
 void lzf_macro_set_wear(lzf_macro *m, int row, int cell, uint32_t count) {
   if (row < 0) {
     m->default_wear = count;
-    for (int k = 0; k < LZF_MACRO_ROWS; k++) {
+    for (int k = 0; k < m->row_count; k++) {
       lzf_row *r = m->rows[k];
       if (r)
         for (int i = 0; i < LZF_MACRO_CELLS; i++) r->prog_count[i] = count;
     }
     return;
   }
-  if (!row_ok(row)) return;
+  if (!row_ok(m, row)) return;
   lzf_row *r = get_row(m, row);
   for (int i = 0; i < LZF_MACRO_CELLS; i++)
     if (cell < 0 || cell == i) r->prog_count[i] = count;
 }
 
 void lzf_macro_set_stuck(lzf_macro *m, int row, int cell, int level) {
-  if (!row_ok(row) || !cell_ok(cell)) return;
+  if (!row_ok(m, row) || !cell_ok(cell)) return;
   lzf_row *r = get_row(m, row);
   r->stuck[cell] = (level >= 0 && level < LZF_MACRO_LEVELS) ? (int8_t)level : -1;
 }
@@ -289,13 +302,13 @@ static double cell_resistance(const lzf_macro *m, const lzf_row *r, int i) {
 }
 
 double lzf_macro_resistance(lzf_macro *m, int row, int cell) {
-  if (!row_ok(row) || !cell_ok(cell)) return 0.0;
+  if (!row_ok(m, row) || !cell_ok(cell)) return 0.0;
   return cell_resistance(m, get_row(m, row), cell);
 }
 
 /* Sense */
 void lzf_macro_sense(lzf_macro *m, int row, int r0, int r1, int r2, uint8_t *levels) {
-  if (!row_ok(row)) {
+  if (!row_ok(m, row)) {
     memset(levels, 0, LZF_MACRO_CELLS);
     return;
   }
@@ -328,7 +341,7 @@ static double draw_log_r(lzf_macro *m, int level) {
 }
 
 static void apply_pulse(lzf_macro *m, int row, int kind, const uint8_t *mask, int cut_short) {
-  if (!row_ok(row) || kind < LZF_PULSE_RESET || kind > LZF_PULSE_PSET) return;
+  if (!row_ok(m, row) || kind < LZF_PULSE_RESET || kind > LZF_PULSE_PSET) return;
   lzf_row *r = get_row(m, row);
   double now = lzf_macro_now(m);
   for (int i = 0; i < LZF_MACRO_CELLS; i++) {
@@ -369,16 +382,16 @@ void lzf_macro_pulse_cut(lzf_macro *m, int row, int kind, const uint8_t *mask) {
 
 /* Counters */
 uint32_t lzf_macro_pulses(lzf_macro *m, int row, int cell) {
-  if (!row_ok(row) || !cell_ok(cell)) return 0;
+  if (!row_ok(m, row) || !cell_ok(cell)) return 0;
   return get_row(m, row)->pulses[cell];
 }
 
 uint32_t lzf_macro_program_count(lzf_macro *m, int row, int cell) {
-  if (!row_ok(row) || !cell_ok(cell)) return 0;
+  if (!row_ok(m, row) || !cell_ok(cell)) return 0;
   return get_row(m, row)->prog_count[cell];
 }
 
 int lzf_macro_flips(lzf_macro *m, int row, int cell) {
-  if (!row_ok(row) || !cell_ok(cell)) return 0;
+  if (!row_ok(m, row) || !cell_ok(cell)) return 0;
   return get_row(m, row)->flip[cell];
 }

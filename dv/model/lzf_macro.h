@@ -4,7 +4,10 @@
 
 #include <stdint.h>
 
+/* Rows of the one-bank macro, and of one bank of the two-bank macro */
 #define LZF_MACRO_ROWS 32833
+#define LZF_MACRO_BANK_ROWS 16417
+#define LZF_MACRO_ROWS_MAX 65536
 #define LZF_MACRO_CELLS 292
 #define LZF_MACRO_LEVELS 4
 
@@ -32,8 +35,12 @@ extern "C" {
 
 typedef struct lzf_macro lzf_macro;
 
-/* Instance */
+/* Instance: lzf_macro_new has LZF_MACRO_ROWS rows; lzf_macro_new_rows takes 1 to
+   LZF_MACRO_ROWS_MAX rows and returns NULL otherwise. Rows past the count read as level 00 and
+   ignore pulses, loads and knobs. */
 lzf_macro *lzf_macro_new(uint32_t seed);
+lzf_macro *lzf_macro_new_rows(uint32_t seed, int rows);
+int lzf_macro_rows(const lzf_macro *m);
 void lzf_macro_free(lzf_macro *m);
 
 /* Model time: cycles from the wrapper, seconds of retention from the testbench */

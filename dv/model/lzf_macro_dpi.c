@@ -26,6 +26,10 @@ static void unpack_mask(const svBitVecVal *v, uint8_t *mask) {
 
 void *lzf_macro_dpi_new(int seed) { return lzf_macro_new((uint32_t)seed); }
 
+void *lzf_macro_dpi_new_rows(int seed, int rows) { return lzf_macro_new_rows((uint32_t)seed, rows); }
+
+int lzf_macro_dpi_rows(void *h) { return lzf_macro_rows((lzf_macro *)h); }
+
 void lzf_macro_dpi_cycle(void *h, long long cycle) { lzf_macro_set_cycle((lzf_macro *)h, (uint64_t)cycle); }
 
 void lzf_macro_dpi_load_all(void *h, const svBitVecVal *levels) {

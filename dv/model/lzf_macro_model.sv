@@ -7,6 +7,7 @@ module lzf_macro_model
   import lzf_pkg::*;
 #(
     parameter int unsigned SEED = 1,
+    parameter int unsigned ROWS = lzf_pkg::ROWS,
     parameter int unsigned T_SENSE = 8,
     parameter int unsigned T_PWRUP = 16,
     parameter int unsigned T_RESET = 4,
@@ -36,7 +37,10 @@ module lzf_macro_model
 );
 
   // C array model
-  import "DPI-C" function chandle lzf_macro_dpi_new(input int seed);
+  import "DPI-C" function chandle lzf_macro_dpi_new_rows(
+    input int seed,
+    input int rows
+  );
   import "DPI-C" function void lzf_macro_dpi_cycle(
     input chandle h,
     input longint cycle
@@ -190,7 +194,7 @@ module lzf_macro_model
   logic width_flagged;
 
   function automatic chandle array();
-    if (handle == null) handle = lzf_macro_dpi_new(int'(SEED));
+    if (handle == null) handle = lzf_macro_dpi_new_rows(int'(SEED), int'(ROWS));
     lzf_macro_dpi_cycle(handle, longint'(cycle_count));
     return handle;
   endfunction
@@ -319,6 +323,12 @@ module lzf_macro_model
   function automatic int unsigned last_pwrup_gap();
     return pwrup_gap;
   endfunction
+
+  // One bank of the two-bank macro has 16,417 rows; the row port stays ROW_W bits
+  initial begin
+    if (ROWS == 0 || ROWS > (1 << ROW_W))
+      $fatal(1, "%s: ROWS %0d outside 1 to %0d", NAME, ROWS, 1 << ROW_W);
+  end
 
   initial begin
     string stall_arg;
@@ -491,7 +501,7 @@ module lzf_macro_model
         else if (!mac_ready) begin
           // held until ready
         end else if ($isunknown({mac_cmd_op, mac_cmd_row})) protocol_error("command pins unknown");
-        else if (mac_cmd_row >= row_t'(ROWS))
+        else if (int'(mac_cmd_row) >= int'(ROWS))
           protocol_error($sformatf("row %0d out of range", mac_cmd_row));
         else if (mac_cmd_op == MOP_SENSE) begin
           if ($isunknown(mac_cmd_refs)) protocol_error("sense references unknown");
