@@ -72,6 +72,13 @@
 #define LZF_PCMC_VERSION_MINOR_MASK             0x000000FFu
 #define LZF_PCMC_VERSION_MAJOR_SHIFT            8u
 #define LZF_PCMC_VERSION_MAJOR_MASK             0x0000FF00u
+/* DUAL_BANK is 1 in a two-bank block, so the bank count is 1 + DUAL_BANK. The reset value above
+   is the one-bank block's. */
+#define LZF_PCMC_VERSION_DUAL_BANK_SHIFT        16u
+#define LZF_PCMC_VERSION_DUAL_BANK_MASK         0x00010000u
+#define LZF_PCMC_BANKS(version)                 (1u + LZF_PCMC_FIELD_GET((version), \
+                                                 LZF_PCMC_VERSION_DUAL_BANK_MASK, \
+                                                 LZF_PCMC_VERSION_DUAL_BANK_SHIFT))
 
 /* TIMING0 */
 #define LZF_PCMC_TIMING0_OFFSET                 0x020u
@@ -207,34 +214,81 @@
 #define LZF_PCMC_LADDER_OFFSET(n)               (0x0C0u + 4u * (unsigned)(n))
 #define LZF_PCMC_LADDER_RESET                   0x00000000u
 
-/* START (map) */
+/* Map sizes. With one bank the map spans the macro. With two banks, LA bit 14 (AXI address bit
+   20) is the bank and each bank is a start-gap array of its own, with rows numbered within the
+   bank. */
+#define LZF_PCMC_LINES                          32768u
+#define LZF_PCMC_SLOTS                          32769u
+#define LZF_PCMC_SPARES                         64u
+#define LZF_PCMC_SPARE_BASE                     32769u
+#define LZF_PCMC_ROWS                           32833u
+#define LZF_PCMC_REGIONS                        32u
+#define LZF_PCMC_BANK_LA_BIT                    14u
+#define LZF_PCMC_BANK_ADDR_BIT                  20u
+#define LZF_PCMC_BANK_LINES                     16384u
+#define LZF_PCMC_BANK_SLOTS                     16385u
+#define LZF_PCMC_BANK_SPARES                    32u
+#define LZF_PCMC_BANK_SPARE_BASE                16385u
+#define LZF_PCMC_BANK_ROWS                      16417u
+#define LZF_PCMC_BANK_REGIONS                   16u
+
+/* START (map), bank 0's with two banks, then stored mod 16384 */
 #define LZF_PCMC_START_OFFSET                   0x100u
 #define LZF_PCMC_START_RESET                    0x00000000u
 #define LZF_PCMC_START_START_SHIFT              0u
 #define LZF_PCMC_START_START_MASK               0x00007FFFu
 
-/* GAP (map), stored as 32768 above 32768 */
+/* GAP (map), stored as 32768 above 32768, or as 16384 above 16384 with two banks */
 #define LZF_PCMC_GAP_OFFSET                     0x104u
 #define LZF_PCMC_GAP_RESET                      0x00008000u
 #define LZF_PCMC_GAP_GAP_SHIFT                  0u
 #define LZF_PCMC_GAP_GAP_MASK                   0x0000FFFFu
 
-/* SPARE_PTR (map), refused at or below the spare of a valid RETIREn entry, stored as 64 above 64 */
+/* SPARE_PTR (map), refused at or below the spare of a valid RETIREn entry of its bank, stored as 64
+   above 64, or as 32 above 32 with two banks */
 #define LZF_PCMC_SPARE_PTR_OFFSET               0x108u
 #define LZF_PCMC_SPARE_PTR_RESET                0x00000000u
 #define LZF_PCMC_SPARE_PTR_PTR_SHIFT            0u
 #define LZF_PCMC_SPARE_PTR_PTR_MASK             0x0000007Fu
 #define LZF_PCMC_SPARE_PTR_NONE                 64u
+#define LZF_PCMC_SPARE_PTR_BANK_NONE            32u
 
 /* REWRITE (map), slot whose line is saved in the gap row during an in-place rewrite */
 #define LZF_PCMC_REWRITE_OFFSET                 0x10Cu
 #define LZF_PCMC_REWRITE_RESET                  0x00000000u
 #define LZF_PCMC_REWRITE_SLOT_SHIFT             0u
 #define LZF_PCMC_REWRITE_SLOT_MASK              0x0000FFFFu
+#define LZF_PCMC_REWRITE_BANK_SHIFT             16u
+#define LZF_PCMC_REWRITE_BANK_MASK              0x00010000u
 #define LZF_PCMC_REWRITE_VALID_SHIFT            31u
 #define LZF_PCMC_REWRITE_VALID_MASK             0x80000000u
 
-/* REGION0..31 (map) */
+/* Bank 1's START, GAP and SPARE_PTR (map), two banks only: unmapped with one bank */
+#define LZF_PCMC_START1_OFFSET                  0x110u
+#define LZF_PCMC_START1_RESET                   0x00000000u
+#define LZF_PCMC_START1_START_SHIFT             0u
+#define LZF_PCMC_START1_START_MASK              0x00003FFFu
+#define LZF_PCMC_GAP1_OFFSET                    0x114u
+#define LZF_PCMC_GAP1_RESET                     0x00004000u
+#define LZF_PCMC_GAP1_GAP_SHIFT                 0u
+#define LZF_PCMC_GAP1_GAP_MASK                  0x00007FFFu
+#define LZF_PCMC_SPARE_PTR1_OFFSET              0x118u
+#define LZF_PCMC_SPARE_PTR1_RESET               0x00000000u
+#define LZF_PCMC_SPARE_PTR1_PTR_SHIFT           0u
+#define LZF_PCMC_SPARE_PTR1_PTR_MASK            0x0000003Fu
+
+/* Reset of GAP in a two-bank block, as GAP1 */
+#define LZF_PCMC_BANK_GAP_RESET                 0x00004000u
+
+/* Map registers of bank b (0 or 1) in a two-bank block */
+#define LZF_PCMC_BANK_START_OFFSET(b)           ((b) ? LZF_PCMC_START1_OFFSET \
+                                                     : LZF_PCMC_START_OFFSET)
+#define LZF_PCMC_BANK_GAP_OFFSET(b)             ((b) ? LZF_PCMC_GAP1_OFFSET \
+                                                     : LZF_PCMC_GAP_OFFSET)
+#define LZF_PCMC_BANK_SPARE_PTR_OFFSET(b)       ((b) ? LZF_PCMC_SPARE_PTR1_OFFSET \
+                                                     : LZF_PCMC_SPARE_PTR_OFFSET)
+
+/* REGION0..31 (map); with two banks region n is in bank n / 16 */
 #define LZF_PCMC_REGION_COUNT                   32u
 #define LZF_PCMC_REGION_OFFSET(n)               (0x180u + 4u * (unsigned)(n))
 #define LZF_PCMC_REGION_RESET                   0x00000000u
@@ -243,8 +297,9 @@
 #define LZF_PCMC_REGION_MIGRATE_SHIFT           1u
 #define LZF_PCMC_REGION_MIGRATE_MASK            0x00000002u
 
-/* RETIRE0..63 (map), a valid entry repeating the slot or spare of another valid entry, or with a
-   spare at or above SPARE_PTR, is refused */
+/* RETIRE0..63 (map), a valid entry repeating the slot or spare of another valid entry of its bank,
+   or with a spare at or above its bank's SPARE_PTR, is refused. With two banks SPARE is the spare
+   within the bank (row 16385 + SPARE of that bank); with one bank BANK reads 0. */
 #define LZF_PCMC_RETIRE_COUNT                   64u
 #define LZF_PCMC_RETIRE_OFFSET(n)               (0x200u + 4u * (unsigned)(n))
 #define LZF_PCMC_RETIRE_RESET                   0x00000000u
@@ -252,6 +307,8 @@
 #define LZF_PCMC_RETIRE_SLOT_MASK               0x0000FFFFu
 #define LZF_PCMC_RETIRE_SPARE_SHIFT             16u
 #define LZF_PCMC_RETIRE_SPARE_MASK              0x003F0000u
+#define LZF_PCMC_RETIRE_BANK_SHIFT              24u
+#define LZF_PCMC_RETIRE_BANK_MASK               0x01000000u
 #define LZF_PCMC_RETIRE_VALID_SHIFT             31u
 #define LZF_PCMC_RETIRE_VALID_MASK              0x80000000u
 

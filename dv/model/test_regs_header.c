@@ -82,6 +82,42 @@ int main(void)
     expect("PAUSE_COUNT reset", LZF_PCMC_PAUSE_COUNT_RESET, 0u);
     expect("PAUSE_COUNT saturation", LZF_PCMC_PAUSE_COUNT_MAX, 0xFFFFFFFFu);
 
+    /* Two banks */
+    expect("VERSION DUAL_BANK mask", LZF_PCMC_VERSION_DUAL_BANK_MASK, 1u << 16);
+    expect("banks of one-bank VERSION", LZF_PCMC_BANKS(LZF_PCMC_VERSION_RESET), 1u);
+    expect("banks of two-bank VERSION", LZF_PCMC_BANKS(0x00010101u), 2u);
+    expect("START1 offset", LZF_PCMC_START1_OFFSET, 0x110u);
+    expect("START1 mask", LZF_PCMC_START1_START_MASK, 0x3FFFu);
+    expect("GAP1 offset", LZF_PCMC_GAP1_OFFSET, 0x114u);
+    expect("GAP1 reset", LZF_PCMC_GAP1_RESET, 16384u);
+    expect("GAP1 mask", LZF_PCMC_GAP1_GAP_MASK, 0x7FFFu);
+    expect("SPARE_PTR1 offset", LZF_PCMC_SPARE_PTR1_OFFSET, 0x118u);
+    expect("SPARE_PTR1 mask", LZF_PCMC_SPARE_PTR1_PTR_MASK, 0x3Fu);
+    expect("SPARE_PTR1 none", LZF_PCMC_SPARE_PTR_BANK_NONE, 32u);
+    expect("two-bank GAP reset", LZF_PCMC_BANK_GAP_RESET, 16384u);
+    expect("bank 1 GAP offset", LZF_PCMC_BANK_GAP_OFFSET(1), 0x114u);
+    expect("bank 0 SPARE_PTR offset", LZF_PCMC_BANK_SPARE_PTR_OFFSET(0), 0x108u);
+    expect("REWRITE BANK mask", LZF_PCMC_REWRITE_BANK_MASK, 1u << 16);
+    expect("RETIRE BANK mask", LZF_PCMC_RETIRE_BANK_MASK, 1u << 24);
+    expect("RETIRE BANK shift", LZF_PCMC_RETIRE_BANK_SHIFT, 24u);
+    expect("RETIRE entry of bank 1", LZF_PCMC_RETIRE_VALID_MASK |
+                                         LZF_PCMC_FIELD_PREP(1u, LZF_PCMC_RETIRE_BANK_MASK,
+                                                             LZF_PCMC_RETIRE_BANK_SHIFT) |
+                                         LZF_PCMC_FIELD_PREP(31u, LZF_PCMC_RETIRE_SPARE_MASK,
+                                                             LZF_PCMC_RETIRE_SPARE_SHIFT) |
+                                         LZF_PCMC_FIELD_PREP(16384u, LZF_PCMC_RETIRE_SLOT_MASK,
+                                                             LZF_PCMC_RETIRE_SLOT_SHIFT),
+           0x811F4000u);
+    expect("bank lines", LZF_PCMC_BANK_LINES, 16384u);
+    expect("bank rows", LZF_PCMC_BANK_ROWS, 16417u);
+    expect("bank slots", LZF_PCMC_BANK_SLOTS, 16385u);
+    expect("bank spare base", LZF_PCMC_BANK_SPARE_BASE, 16385u);
+    expect("bank regions", LZF_PCMC_BANK_REGIONS, 16u);
+    expect("bank of AXI address 0x100000", (0x100000u >> LZF_PCMC_BANK_ADDR_BIT) & 1u, 1u);
+    expect("bank LA bit", LZF_PCMC_BANK_LA_BIT + 6u, LZF_PCMC_BANK_ADDR_BIT);
+    expect("one-bank rows", LZF_PCMC_ROWS, 32833u);
+    expect("one-bank spare base", LZF_PCMC_SPARE_BASE, 32769u);
+
     if (failures != 0) {
         printf("FAIL test_regs_header: %d mismatches\n", failures);
         return 1;
