@@ -11,7 +11,8 @@ Macro model
 -----------
 
 Each ``lzf_macro_model`` instance creates its own array in C (a handle per instance), so two
-controllers have two independent macros. The array has 32,833 rows of 292 cells. Every cell holds
+controllers have two independent macros. The array has ROWS rows of 292 cells, 32,833 by default
+and 16,417 for one bank of the dual-bank macro. Every cell holds
 its programmed level, a resistance drawn when it was last pulsed, its own drift exponent, the
 model time of its last pulse, a pulse count and a program count.
 
@@ -163,7 +164,7 @@ and counted but does not fail the test, which is how the self-test proves that e
   ``mac_ready``;
 * X on ``mac_cmd_valid``, on the operation or row of a command, on the references of a sense, or
   on the kind or mask of a pulse;
-* a row above 32,832, or pulse kind 3;
+* a row at or above ROWS (above 32,832 by default), or pulse kind 3;
 * ``mac_pulse_en`` high without a pulse command, or during a sense;
 * ``mac_pulse_en`` not raised in the cycle after a pulse command;
 * ``mac_pulse_en`` held longer than the width of the kind (T_RESET, T_SET, T_PSET);
@@ -191,6 +192,7 @@ Parameters and functions
    Parameter                                 Default    Meaning
    ========================================  =========  ===================================================
    SEED                                      1          seed of the instance's random draws
+   ROWS                                      32833      rows of the array, 16417 for one bank of two
    T_SENSE                                   8          sense latency, as TIMING0.T_SENSE
    T_PWRUP                                   16         power-up time, as TIMING0.T_PWRUP
    T_RESET, T_SET, T_PSET                    4, 24, 8   largest pulse width of each kind, as TIMING1
@@ -320,3 +322,24 @@ raw-error rate on 20,000 cells at 1.55e-3 and 1e-2 (within three deviations for 
 cut short, every protocol check in expect-error mode, the grant rules, round robin, the order rule
 with three ports and a random run of two protocol-correct controllers, also at a budget of 6. The
 four-state checks of X on the command pins run only on the simulator, because Verilator has no X.
+
+Two banks
+~~~~~~~~~
+
+A controller built with BANKS = 2 drives one macro model per bank, each with ROWS = 16,417 and
+its own seed, so each bank has its own port timing and its own protocol checks. Rows are numbered
+within the bank (slots 0 to 16,384, then spares 16,385 to 16,416), and a row from 16,417 up is
+flagged as out of range.
+
+The reference model takes the same map once it is told the bank count with
+``lzf_txn_set_banks(inst, 2)``, which puts its registers at the two-bank reset values and is kept
+through ``lzf_txn_reset``. LA bit 14 then selects the bank, and each bank translates with its own
+START, GAP and spare pointer (START1, GAP1 and SPARE_PTR1 for bank 1) and its own 16 regions.
+Retirement entries match on both BANK and SLOT. For example, with START1 = 16,383 and GAP1 = 0,
+LA 16,385 (line 1 of bank 1) sits in slot 1 of bank 1, and a wrap move of bank 1 sets GAP1 to
+16,384 and START1 to 0. ``lzf_txn_translate_bank`` returns the bank beside the row, and the
+maintenance calls have ``_bank`` forms (``gap_move``, ``slot_row``, ``slot_la``, ``patrol_next``,
+``map_check``). Without a bank they act on bank 0, except ``lzf_txn_map_check``, which checks every
+bank, so with one bank every result is the one of release 1.1. The read rules of a running job are
+unchanged. Only a read of the job's own line follows the rule of the job's kind, and every other
+read, in either bank, is checked as a plain read.
