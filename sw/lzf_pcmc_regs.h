@@ -271,7 +271,7 @@
 #define LZF_PCMC_GAP1_OFFSET                    0x114u
 #define LZF_PCMC_GAP1_RESET                     0x00004000u
 #define LZF_PCMC_GAP1_GAP_SHIFT                 0u
-#define LZF_PCMC_GAP1_GAP_MASK                  0x00007FFFu
+#define LZF_PCMC_GAP1_GAP_MASK                  0x0000FFFFu
 #define LZF_PCMC_SPARE_PTR1_OFFSET              0x118u
 #define LZF_PCMC_SPARE_PTR1_RESET               0x00000000u
 #define LZF_PCMC_SPARE_PTR1_PTR_SHIFT           0u

@@ -231,7 +231,7 @@ static void define_regs(int banks) {
   define_reg(REG_GAP, REG_MAP, 0xffffu, LZF_TXN_BANK_GAP_RESET);
   define_reg(REG_REWRITE, REG_MAP, 0x8001ffffu, 0);
   define_reg(REG_START1, REG_MAP, 0x3fffu, 0);
-  define_reg(REG_GAP1, REG_MAP, 0x7fffu, LZF_TXN_BANK_GAP_RESET);
+  define_reg(REG_GAP1, REG_MAP, 0xffffu, LZF_TXN_BANK_GAP_RESET);
   define_reg(REG_SPARE_PTR1, REG_MAP, 0x3fu, 0);
   for (int k = 0; k < LZF_TXN_RETIRE_ENTRIES; k++)
     define_reg(REG_RETIRE0 + 4 * k, REG_MAP, 0x813fffffu, 0);
@@ -285,7 +285,7 @@ static void clamp_fields(const instance_t *instance, uint32_t *regs, int addr) {
       *reg = clamp_field(*reg, 0, 7, 0, (uint32_t)geometry->spares);
       break;
     case REG_GAP1:
-      *reg = clamp_field(*reg, 0, 15, 0, LZF_TXN_BANK_GAP_RESET);
+      *reg = clamp_field(*reg, 0, 16, 0, LZF_TXN_BANK_GAP_RESET);
       break;
     case REG_SPARE_PTR1:
       *reg = clamp_field(*reg, 0, 6, 0, LZF_TXN_BANK_SPARES);

@@ -356,14 +356,15 @@ static void test_bank_registers(void) {
   lzf_txn_map_adopt(1, 0x110, 7);
   CHECK(lzf_txn_apb_read(1, 0x110, &data, &mask) == 1 && data == 0);
 
-  // START mod 16,384, GAP at most 16,384, SPARE_PTR at most 32. GAP keeps its
-  // 16-bit field and GAP1 has 15 bits, so 0x8000 clamps in GAP and wraps in GAP1.
+  // START mod 16,384, GAP and GAP1 at most 16,384 in their 16-bit fields,
+  // SPARE_PTR at most 32.
   CHECK(lzf_txn_apb_write(0, 0x100, 0x4005, 0xf) == 0 && reads_as(0, 0x100, 5));
   CHECK(lzf_txn_apb_write(0, 0x110, 0x7fff, 0xf) == 0 && reads_as(0, 0x110, 16383));
   CHECK(lzf_txn_apb_write(0, 0x104, 20000, 0xf) == 0 && reads_as(0, 0x104, 16384));
   CHECK(lzf_txn_apb_write(0, 0x104, 0x8000, 0xf) == 0 && reads_as(0, 0x104, 16384));
   CHECK(lzf_txn_apb_write(0, 0x114, 20000, 0xf) == 0 && reads_as(0, 0x114, 16384));
-  CHECK(lzf_txn_apb_write(0, 0x114, 0x18005, 0xf) == 0 && reads_as(0, 0x114, 5));
+  CHECK(lzf_txn_apb_write(0, 0x114, 0x18005, 0xf) == 0 && reads_as(0, 0x114, 16384));
+  CHECK(lzf_txn_apb_write(0, 0x114, 0x10005, 0xf) == 0 && reads_as(0, 0x114, 5));
   CHECK(lzf_txn_apb_write(0, 0x108, 40, 0xf) == 0 && reads_as(0, 0x108, 32));
   CHECK(lzf_txn_apb_write(0, 0x118, 40, 0xf) == 0 && reads_as(0, 0x118, 32));
   CHECK(lzf_txn_apb_write(0, 0x118, 0x41, 0xf) == 0 && reads_as(0, 0x118, 1));

@@ -90,7 +90,7 @@ int main(void)
     expect("START1 mask", LZF_PCMC_START1_START_MASK, 0x3FFFu);
     expect("GAP1 offset", LZF_PCMC_GAP1_OFFSET, 0x114u);
     expect("GAP1 reset", LZF_PCMC_GAP1_RESET, 16384u);
-    expect("GAP1 mask", LZF_PCMC_GAP1_GAP_MASK, 0x7FFFu);
+    expect("GAP1 mask", LZF_PCMC_GAP1_GAP_MASK, 0xFFFFu);
     expect("SPARE_PTR1 offset", LZF_PCMC_SPARE_PTR1_OFFSET, 0x118u);
     expect("SPARE_PTR1 mask", LZF_PCMC_SPARE_PTR1_PTR_MASK, 0x3Fu);
     expect("SPARE_PTR1 none", LZF_PCMC_SPARE_PTR_BANK_NONE, 32u);
