@@ -20,7 +20,7 @@ UNIT_TESTS := regs codec front arb pv models pwr scrub
 # time is undecided and fails. Those two run at normal priority and the tests at a lower one, so
 # that a loaded machine slows the tests rather than pushing a proof past its limit.
 ci:
-	$(MAKE) -k -j4 lint elab test-sw; first=$$?; \
+	$(MAKE) -k -j4 lint elab test-sw test-txn-model; first=$$?; \
 	  $(MAKE) -k -j2 formal signoff-ci & proofs=$$!; \
 	  nice -n 10 $(MAKE) -k -j5 test-py test-units test-top coverage mutants; second=$$?; \
 	  wait $$proofs; third=$$?; \

@@ -1582,8 +1582,8 @@ error_rate and of rand_traffic, ``+BUDGET=n`` the current budget of rand_traffic
 handshake, R beat, B response and macro command. Run-time options go in ``PLUSARGS``, for example
 ``PLUSARGS=+TRACE dv/tb/run_top.sh smoke 1``.
 
-The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, built with any C
-compiler against the DPI header.
+The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, which ``make
+test-txn-model`` builds against Verilator's DPI header and runs in CI.
 
 Each test is a task, and ``tb_top.sv`` gives every test an initial process of its own through
 the ``LZF_TOP_TEST`` lines at the end of each test file. The process of the test named by
