@@ -711,9 +711,9 @@ S, a save (job commands on the gap row), the restore's read of the gap row and j
 Retry races and macro stalls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests take the rule of the ordering table for a retry across a program, and a macro that
-holds ``mac_ready`` low while it is idle. Both controllers run the same stimulus on their own
-lines.
+These tests take the rule of the ordering table for a retry across a program, a macro that
+holds ``mac_ready`` low while it is idle, and retries of reads that wait behind up to seven open
+reads. Both controllers run the same stimulus on their own lines.
 
 .. list-table:: Retry race and macro stall tests
    :header-rows: 1
@@ -739,6 +739,29 @@ lines.
        ``mac_ready`` keeps ``mac_cmd_valid`` and its fields until it is taken, and valid is low in
        the cycle after (checked at the pins in every test, and by the macro model); a run in which
        no command waited fails
+   * - slots_retry
+     - eight ladder steps, step k raising r1 by k; lines aged under uniform drift in the macro
+       model so that they decode first (clean, or with one odd error corrected) at step 1, 2, 3
+       or 8; programs held with four full line-buffer entries; 32 rounds of 8 to 10 reads on
+       random IDs, one per position 0 to 7 of a failing read and variant. At positions 1 to 7
+       the failing read comes after a head read of one ID that climbs all eight steps and
+       one-beat clean, corrected or hit reads on that ID, and it takes the head's ID or
+       another. Clean, corrected, hit and more failing reads fill the round, with RREADY at 50%
+       in a third of the rounds
+     - the failing read of each round finds exactly its position's count of reads open at its
+       AR, and every count 0 to 7 is reached on both controllers; a failing line is sensed with
+       the codes of steps 0 to its step in order and returns its data OKAY, a clean or corrected
+       line is sensed once at step 0, a line-buffer hit never; eight reads open at once; every
+       read completes, none waiting 20,000 cycles; the aged lines are rewritten and read back
+       with one sense
+
+slots_retry cannot hold reads open with RREADY low, because a read that needs a sense is
+accepted only when R will be free when its data arrive. The reads behind the head wait for it in
+their slots instead, and they are one beat long so that the beats queued for R stay short and
+the failing read is still accepted while the head climbs the ladder. Which slot a read takes is
+not visible at the ports, so the test covers every count of open reads ahead of a failing read.
+The bus model hands each R burst to the oldest open read of its ID, and the reads of a round
+have distinct lines, so a burst out of AR order shows as wrong data or a wrong RLAST.
 
 The ladder codes of retry_race are chosen so that only a fresh row misreads. A preloaded cell
 sits at the mean of its level, and every code lies between two means, so the old line shows the

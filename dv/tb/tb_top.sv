@@ -713,6 +713,7 @@ module tb_top;
   `include "tb_top_tests_pause2.svh"
   `include "tb_top_tests_pause3.svh"
   `include "tb_top_tests_pause4.svh"
+  `include "tb_top_tests_slots.svh"
 `undef LZF_TOP_TEST
 
   // Quiet controllers, the array scan and the verdict
