@@ -1568,6 +1568,513 @@ reason in ``dv/cov/cover_waivers.txt``, and any other missed bin fails the run.
      - lzf_flip_eng, every flag choice
      - number of subblocks flipped: none, one to four, five to seven, all eight
 
+Dual-bank tests
+---------------
+
+Release 1.2 adds the dual-bank configuration (``BANKS`` = 2), in which host reads of one bank go on
+while a line job programs the other. The tests of this section are planned and not yet built,
+because the dual-bank RTL has not landed. They are written from the specification (its section on
+the dual-bank configuration, the dual-bank rows of its Ordering and Registers tables, and its
+Targets) and join ``make test`` in the landing that brings that RTL. Until then the top-level tests
+run only in the one-bank build, with the released list.
+
+Building both configurations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_top`` gets a parameter ``BANKS`` (1 by default) and passes it to both controllers. The
+testbench keeps its shape: two controllers, each with its own reset, against the one shared budget
+model. With ``BANKS`` = 2 each controller drives two macro models, one per bank on index b of every
+macro port, each with ROWS = 16,417 and a seed of its own, so that each bank keeps its own port
+timing and protocol checks. Only one bank of a controller pulses at a time, and the controller's
+units in flight, which go to the budget model, are the sum of its two models'
+``mac_units_in_flight``.
+
+Before any traffic the testbench calls ``lzf_txn_set_banks`` with ``BANKS`` for both instances.
+Every test of the list below reads VERSION first and fails unless DUAL_BANK equals ``BANKS`` - 1, so
+a dual-bank test started in the one-bank build fails instead of passing with nothing done. The
+helpers that reach the array (preload, stuck cells, ``peek_row``, the end-of-test scan and
+``scan_map``) take the bank and row from ``lzf_txn_translate_bank`` and act on that bank's model,
+and the map check covers both banks (``lzf_txn_map_check``). The command log records the bank of
+every command.
+
+``dv/tb/run_top.sh`` takes the configuration from ``BANKS`` in its environment (1 by default). The
+dual-bank testbench is built into a folder of its own (``build/top_banks/``) for the simulator and
+for Verilator, so the second Verilator build never shares objects with the first.
+``dv/tb/top_tests_banks.txt`` lists the dual-bank tests and seeds, and ``make test`` runs it with
+``BANKS=2`` beside the released list, which keeps one bank. ``make coverage`` merges the points of
+both Verilator builds, and ``make test-long`` adds the seeds of ``dv/tb/long_tests_banks.txt``.
+
+Checks of every dual-bank test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks of `Checking`_ hold in both configurations. With two banks the port monitors also check
+that:
+
+* ``mac_pulse_en`` is high in at most one bank, and a controller's units in flight, summed over its
+  banks, never exceed its grant;
+* the two bits of ``mac_power_down`` are equal in every cycle, and after a power-down or a reset
+  neither bank gets a command before cycle u + 2, where u is the first cycle at or after f + T_PWRUP
+  in which both bits of ``mac_ready`` are high;
+* every bit of ``mac_cmd_valid``, ``mac_pulse_en`` and ``mac_power_down`` falls in the instant of a
+  reset, with the current request;
+* stream senses are taken at least tSENSE + 1 cycles apart over both banks.
+
+A stream sense is any sense whose references are not those of VERIFY_LO or VERIFY_HI, so every
+dual-bank test keeps its read references and ladder codes apart from both verify sets.
+
+The tests follow the line jobs at the macro pins as the pausing tests do. A span is the run of
+verify senses and pulses on one row of one bank, and that bank is the job's bank. A stream sense in
+the job's bank between two commands of its span is a lent read, and a stream sense in the other bank
+is a free-bank read. A lent read must come at a pause point, never inside a verify pair of the job,
+while a free-bank read may come in any cycle. Where a test reads PAUSE_COUNT, it must equal the lent
+reads counted at the port, with no free-bank read among them. Where a test knows a job's source row
+(the written line's row for a fill read, slot GAP - 1 for a move, slot S for a save and the gap row
+for a restore), it also checks that no host read is sensed in the job's bank from the job's first
+source sense to its pre-read.
+
+Parked reads of a line under program
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model judges a read of a line under program by the bytes of the line's entries at the
+read's AR handshake (see `Reads during a line job`_ and ``doc/models.rst``). With two banks a read
+of that line that arrives while the program's fill read is in flight is parked, and it takes its
+bytes in the cycle in which the fill merges, with the younger entry as it is in that cycle. A write
+to the line whose data reach the line buffer between the handshake and the merge is therefore in the
+block's answer but not in the model's, and the model would fail a correct read. The merge cycle
+cannot be seen at the pins either. It comes after the levels of the last fill sense have returned
+and before the read's first R beat.
+
+The tests deal with this in two steps. First, they tell the model about a host program
+(``lzf_txn_job_begin``) only from its pre-read on, as pause_own_line does, so a read accepted during
+the fill is judged by the general rule of `Reads and writes`_, which accepts the bytes of any write
+whose AW came before the R beat. Second, the test checks such a read exactly itself. Let c be the
+cycle of the program's first fill sense. From c until the parked read's last R beat the test issues
+no AW to the line and holds its open W beats, and every byte of the read must then equal
+``lzf_txn_entry_byte`` at cycle c (the model's byte of the line's entries as they were before that
+cycle). Writes whose data arrive between the read's handshake and cycle c are allowed and are the
+point of the check, because the model's own rule would leave them out. The test tells the outcomes
+apart at the pins: a read completed from the entry adds no sense of the line's row to the fill
+senses before the pre-read. A read of the line that was sensed instead (its fill failed, it was
+granted before the program started, or it was parked under an earlier job and granted when that job
+completed) is judged by the general rule alone.
+
+Test list
+~~~~~~~~~
+
+Each test runs on both controllers with their own lines unless it says otherwise. Bank 1 is the
+job's bank and bank 0 the free bank where a test does not swap them, and W is the longest pulse
+width. The last column gives the review finding (``doc/design_review.rst``) or the dual-bank rows of
+the specification's Ordering table that the test covers.
+
+The patrol visits every slot of bank 0 before it reaches bank 1, so a test that needs a patrol job
+in bank 1 first lets it walk bank 0 with no traffic and ``SCRUB_IDLE`` 1. Visits are then tSENSE + 2
+cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
+
+.. list-table:: Dual-bank tests
+   :header-rows: 1
+   :widths: 14 36 36 14
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+     - Review or rule
+   * - perf_clean
+     - as perf_clean, with its 64 lines split between the banks and read in random order over both
+     - first beat at most tSENSE + 5 cycles (13) after the handshake for every read, R utilization
+       at least 80% from the first beat to the last, at least 1,000 reads
+     - R4
+   * - perf_corrected
+     - as perf_corrected, with half the lines of each set in each bank (regions 0 and 16 at t=2,
+       regions 1 and 17 at t=4)
+     - first beat at most tSENSE + 36 cycles after the handshake at t=2 and tSENSE + 52 at t=4, at
+       least 200 reads of each format
+     - R11
+   * - error_rate
+     - as error_rate, with 10,000 lines in the t=2 regions of each bank and the raw error rate set
+       in every bank model before the preload
+     - failed odd halves 1,265 to 1,479 and failed even halves 145 to 225 of 20,000
+       (``check_error_rate.py``); the block and the reference decoder agree on every SLVERR, on the
+       returned data and on the four error counters
+     - R12
+   * - idle_activity
+     - as idle_activity, with the smoke traffic spread over both banks of both controllers
+     - at most 2% of ``lzf_reg`` enable bits over 10,000 cycles that start 100 cycles after the last
+       activity, one controller at a time
+     -
+   * - rww_latency
+     - tSENSE 8; a saturating stream of 64-byte INCR reads of random clean bank-0 lines on one ID,
+       RREADY always high, at least 1,000 reads and until 20 programs have completed in it, while
+       bank 1 runs back-to-back host programs (four writes open, W early) of whole and partial
+       lines, a third of them on rows with stuck cells that call for flips and one in eight with a
+       stuck odd bit that makes it rerun on a spare; no read of bank 1. Then the same at tSENSE 2
+       and 15
+     - at tSENSE 8 every first beat within tSENSE + 5 cycles (13) of the handshake and R utilization
+       at least 80%; at tSENSE 2 and 15 the latency alone, because at tSENSE 15 one read every 16
+       cycles keeps R only half busy; a second write, a rerun and a fill read among the programs
+       inside the stream; the read count, the program count, the worst latency and the utilization
+       printed
+     - free-bank targets; read of the free bank during a job
+   * - rww_progress
+     - reset timing, budget 256 units so that neither controller waits for the other's current,
+       overshoot 0 and half the default spreads in every bank model, so that each pulse lands in its
+       verify band. Both controllers get the same 100 whole-line host programs in bank 1 (lines,
+       data and stuck cells with flips and reruns, four writes open, W early, BREADY high), and
+       controller 1 also runs a saturating stream of 64-byte INCR reads of clean bank-0 lines with
+       RREADY high. Then the same with partial-line writes, ``GAP_INTERVAL`` 25, ``LADDER_STEPS`` 2
+       and a quarter of the lines aged under uniform drift so that their fill read needs step 1 or
+       2, once at ``READ_RUN_LIMIT`` 8 and once at 0
+     - the same job commands in every program on both controllers, or the run fails as unmatched;
+       whole lines: the cycles from the first AW handshake to the last B handshake of controller 1
+       at most 1.01 times those of controller 0; partial lines: at most 1.01 times plus tSENSE per
+       source sense of controller 1 (each fill sense, ladder step and gap-move source sense, counted
+       at the port), at both ``READ_RUN_LIMIT`` values; both times and the ratio printed
+     - D4; ready job and reads of the other bank
+   * - rww_job_bank
+     - host programs one at a time in bank 1, whole and partial, a quarter with stuck cells that
+       call for flips and a quarter with a stuck odd bit that makes them rerun on a spare; a
+       saturating stream of 64-byte INCR reads of clean bank-0 lines on ID 0; single clean reads of
+       bank-1 lines on ID 1 at random times, one open at a time; ``LADDER_STEPS`` 0, RREADY always
+       high, ``PAUSE_READS`` 1 and 4; at tSENSE 2, 8 and 15, each with every pulse width 1 (the
+       minimum widths of both bank models set to 1) and with the reset widths (W 24). A last phase
+       at tSENSE 2 holds RREADY low for random stretches of up to 200 cycles
+     - every bank-1 read whose ARVALID rose in the program part of a bank-1 job has its first beat
+       within max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) + tSENSE + 5 cycles of ARVALID
+       rising (36 for W 1 and 42 for W 24 at tSENSE 2, 61 at tSENSE 8 and 96 at tSENSE 15 for both),
+       with at least 10 such reads per setting and the maximum printed; outside the last phase every
+       bank-0 first beat within tSENSE + 5 of its handshake; PAUSE_COUNT equal to the lent reads; in
+       the last phase each program's span no longer than its own commands (tSENSE + 1 per sense, the
+       width plus 2 per pulse), tSENSE + 1 + max(tSENSE, 7) cycles per lent read, its grant waits
+       and 16 cycles per command, so that no job waits on R
+     - D3; stream senses at one opening
+   * - rww_park
+     - ``PAUSE_READS`` 0 unless stated, a long bank-1 program running in each case.
+
+       (a) Five reads of bank-1 lines on IDs 1 to 5, then bank-0 reads on ID 0; then three bank-1
+           reads parked and five bank-0 reads held in R by RREADY low, so that the eight slots are
+           in use, and a fourth bank-1 read.
+
+       (b) A parked bank-1 read on ID 3, then bank-0 reads on IDs 3 and 6.
+
+       (c) A 4-byte store to bank-1 line X, whose program J starts with a fill read, and a load of X
+           at a random cycle from the store's last W beat to the fill's levels, with and without a
+           second store to X before the load; in other rounds the load of X at the fill sense with
+           four loads of other bank-1 lines right behind it and a bank-0 stream, with
+           ``PAUSE_READS`` 0 and 4; one fill that needs a ladder step and one that is uncorrectable.
+
+       (d) A load of X parked under an earlier bank-1 program K, with X's store queued behind K and,
+           in half the rounds, a second store to X whose data arrive while the load is parked.
+
+       (e) The patrol saves slot S of bank 1 (``REFRESH_BITS`` 1, one corrected bit), and at the
+           restore's pre-read come a read of S's line, three reads of other bank-1 lines and a
+           bank-0 stream, ``PAUSE_READS`` 4.
+
+       (f) A retry of bank-1 line X pending when X's program starts (as pause_retry_own_line), and
+           an aged bank-1 line Y whose retry is due behind it, ``PAUSE_READS`` 4.
+
+       (g) Four parked reads, then ``HOST_EN`` cleared.
+     - (a) The first four accepted before the job's last command, the fifth only after it and the
+           bank-0 AR behind it only after the fifth, the bank-0 reads between them served within
+           tSENSE + 5 of the handshake; after the job the parked reads sensed oldest first and ahead
+           of the fifth; with the slots in use the fourth bank-1 read waits until R frees a slot and
+           is then parked before the job's last command.
+
+       (b) The ID 3 bank-0 burst after the parked read's, the ID 6 burst before it.
+
+       (c) A load with no sense of X's row ahead of J's fill sense completes with no sense of that
+           row but the fill senses, its first beat before J's first pulse and its bytes by the rule
+           above, and a load sensed ahead of the fill is counted apart; in the rounds with four
+           loads behind it and ``PAUSE_READS`` 0 the fifth bank-1 load is accepted before J's first
+           pulse and no bank-0 read is held; CNT_* and PAUSE_COUNT unchanged by X's load; the
+           uncorrectable fill gives B SLVERR, and X's load is sensed after J and gets SLVERR with
+           zero data.
+
+       (d) X's load sensed after K, or completed from J's entry by the rule above with the second
+           store's bytes on top, each outcome counted and each seen at least once.
+
+       (e) No sense of slot S between the restore's first and last command, the held read sensed
+           after the last one at step 0 with OKAY and the line's data, the other bank-1 reads lent
+           at the restore's pause points in AR order, no bank-0 read held, REWRITE.VALID clear and
+           ``MAP_SEQ`` 2 up.
+
+       (f) Y's step-1 sense lent in X's program while X's retry waits for the job, X's retry sensed
+           at step 0 after the job, and X's read returns the written line.
+
+       (g) The parked reads return OKAY after the job, and new ARs get SLVERR.
+     - D1; reads of one ID in both banks, read of a program's line in its fill, read of a restore's
+       line, read of the job's bank
+   * - rww_wrap
+     - ``GAP_INTERVAL`` 1, ``READ_RUN_LIMIT`` 1, START1 5 and GAP1 0 restored with ``HOST_EN``
+       clear; lines 99 and 100 of bank 1 (slots 105 and 106) and line 16,378 (slot 16,384) preloaded
+       with distinct data; a whole-line write to another bank-1 line makes the wrap move due; reads
+       of the three lines on three IDs kept open from the write's first pulse until after the move,
+       and a saturating stream of clean bank-0 reads on a fourth ID; ``PAUSE_READS`` 0, then 4. Then
+       the same in bank 0 (START 5, GAP 0) with a bank-1 stream
+     - every read of the job's bank senses the row of its line under the map of its grant (slot 106
+       for line 100 before and after the move, never slot 105) and returns its line; at least one
+       read of the job's bank waits parked through the move's completion, and with ``PAUSE_READS`` 0
+       every read of that bank accepted during the move is sensed after its last command; free-bank
+       senses at most tSENSE + 1 cycles apart from the move's last verify sense to the first sense
+       in the job's bank after it, so free-bank reads were decided in the completion cycle; START1 6
+       and GAP1 16,384 (START and GAP in the mirror run), the other bank's map unchanged, map scan
+     - D2; job completion cycle
+   * - rww_phases
+     - bank 1 runs in turn a whole-line program, a partial-line program whose fill needs a ladder
+       step, a program whose stuck cell flips subblock 2, one whose stuck odd bit makes it rerun on
+       a spare, a gap move (``GAP_INTERVAL`` 1), and a patrol save of slot 3 with its restore
+       (``REFRESH_BITS`` 1, ``SCRUB_IDLE`` 4); a saturating stream of clean bank-0 reads runs
+       through every job, and for the patrol it starts at the patrol's sense of slot 3, because the
+       patrol waits for an idle host. Then the same with the banks swapped. A second pass adds reads
+       of the job's bank at random times, among them reads of the moving and of the saved line
+     - free-bank reads in the source part, in the pre-read, in the SET, RESET and partial-SET
+       rounds, in the second write and in the rerun of each job kind, at least one in each; every
+       free-bank first beat within tSENSE + 5 of its handshake; in the first pass free-bank senses
+       at most tSENSE + 1 cycles apart while the stream runs, or 2 (tSENSE + 1) across each source
+       sense of the job, PAUSE_COUNT unchanged and STATUS.PAUSED never read set; in the second pass
+       the reads of the moving and saved lines sensed from the source row, lent reads only at pause
+       points and PAUSE_COUNT equal to them; B OKAY, the flip, RETIREn with BANK 1 and SPARE_PTR1
+       one up, START1 and GAP1 after the move, REWRITE.BANK 1 after the save, map scan
+     - read of the free bank during a job, read and verify sense ending together
+   * - rww_moves_both
+     - first, four whole-line writes alternating between the banks, held by ``MAP_SYNC`` with
+       ``MAP_ACK`` one ahead of ``MAP_SEQ`` and then released. Then ``GAP_INTERVAL`` 1,
+       ``READ_RUN_LIMIT`` 2: a whole-line write to bank 0 and one to bank 1, ``HOST_EN`` cleared as
+       soon as both W are in, so both programs complete with it clear and both moves become due
+       (bank 0's first); ``HOST_EN`` set again with clean reads of both banks streaming. Then with
+       the writes in the other order, and once more with ``MAP_SYNC`` and a software thread that
+       saves the map on each map change and writes ``MAP_ACK`` 500 cycles later
+     - the four programs in AW order, one job at a time; both B responses while ``HOST_EN`` is clear
+       (else the round fails as missed) and no move meanwhile; the moves in the order in which they
+       became due, the second's first command after the first's last; at most 2 reads of the first
+       move's bank sensed between the ``HOST_EN`` write and its source sense, and at most 2 of the
+       second's bank between the first's last command and the second's source sense; with
+       ``MAP_SYNC`` no command of the second move before ``MAP_ACK`` covers the first one's change;
+       ``MAP_SEQ`` one up per move, START, GAP, START1 and GAP1 as the model moves them; map scan
+     - gap moves due in both banks, ready entries of both banks
+   * - rww_retire
+     - controller 0: SPARE_PTR 30, SPARE_PTR1 32 (bank 1 has no spare left) and RETIRE0
+       {VALID, BANK 1, SPARE 5, SLOT s} with its line in that spare; in bank 0 a program of the line
+       in slot s with one stuck cell of a wrong odd bit (over ``RETIRE_ODD`` 0), then one with such
+       a cell in its slot and in spare 31; in bank 1 programs with one such cell and with two (past
+       the code); an uncorrectable bank-1 line read. Controller 1 the same with the banks swapped
+     - in the bank with spares the first program reruns on spare 30 (row 16,415) and is retired
+       there, in RETIRE1 with its bank, the pointer 31, MAP_CHANGE and RETIRE, and the second ends
+       over the limit on spare 31 (row 16,416) with the pointer 32 and WRITE_FAIL; in the bank with
+       none no pulse on a spare row, its pointer and the table unchanged, WRITE_FAIL and RESIDUAL, B
+       OKAY within the code and SLVERR past it; the two entries of slot s lead each line to its own
+       bank's spare; bit 14 of RESID_POP.LA and bit 20 of LOG_POP.ADDR set for bank-1 lines; map
+       scan
+     - retirement in both banks
+   * - rww_map_restore
+     - ``MAP_SYNC`` and a map keeper that saves every map register of both banks on each change
+       (START, GAP, SPARE_PTR, START1, GAP1, SPARE_PTR1, REWRITE, RETIREn, REGIONn, PCOUNTn, AGEn);
+       ``GAP_INTERVAL`` 3, random traffic over both banks with stuck cells that retire a line in
+       each bank, and a patrol refresh of a bank-1 slot; each controller reset alone three times
+       while the sibling runs, once between the bank-1 save and its restore; after each reset the
+       saved map restored (SPARE_PTR and SPARE_PTR1 before RETIREn) and ``HOST_EN`` set
+     - moves and retirements in both banks before the first reset; every line of both banks read
+       back after each restore; after the reset between save and restore the restore of the bank-1
+       slot (REWRITE.BANK 1) is the first job and comes before any sense of a bank-1 read, bank-0
+       reads are served during it, REWRITE.VALID clears; map scan
+     - R6, S6
+   * - rww_regs
+     - ``HOST_EN`` clear: every map register read at reset; START, GAP and SPARE_PTR of both banks
+       written past their ranges; the RETIREn and SPARE_PTR writes of the specification's example; a
+       write of START1 while ``BUSY`` is set by an error read held in R and by a bank-0 program
+       queued before ``HOST_EN`` was cleared. Run in both builds
+     - two banks: VERSION at its reset value with DUAL_BANK set, GAP and GAP1 16,384, START1 and
+       SPARE_PTR1 0; START and START1 stored mod 16,384, GAP and GAP1 above 16,384 stored as 16,384,
+       SPARE_PTR and SPARE_PTR1 above 32 as 32; with SPARE_PTR 2, SPARE_PTR1 3 and RETIRE0
+       {VALID, BANK 1, SPARE 1, SLOT 100}, RETIRE1 {VALID, BANK 0, SPARE 1, SLOT 100} accepted,
+       {VALID, BANK 1, SPARE 2, SLOT 100} refused, SPARE_PTR1 1 refused and SPARE_PTR 1 accepted;
+       the START1 write refused while ``BUSY``; one wait state on every map write. One bank: 0x110
+       to 0x118 give PSLVERR, read 0 and complete in their first cycle, REWRITE.BANK and
+       RETIREn.BANK read 0 and ignore writes, DUAL_BANK 0
+     - APB write to a map register
+   * - rww_migrate
+     - tSENSE 2, ``SCRUB_IDLE`` 1. Instance 0: ``MIGRATE_WEAR`` 1 and PCOUNT17 one program below
+       WEAR_THRESH0, with a write in region 17 (bank-1 slots 1,024 to 2,047) once the patrol has
+       passed slot 1,424 of bank 1. Instance 1: ``HOST_EN`` cleared and REGION17 set to 3 at the
+       same point. Host reads of both banks and writes to bank 1 mid-pass
+     - visits of bank 0's slots and then bank 1's, each bank's gap left out and spares in use
+       visited at their slots; mid-pass lines of region 17 at both formats; MIGRATE clears with
+       MIGRATE_DONE only after the patrol has come round through bank 0, with every sampled row of
+       region 17 at t=4 and region 1 (the same slots of bank 0) untouched; map scan
+     - patrol and migration per bank
+   * - rww_sleep
+     - ``SLEEP_EN`` and ``PD_EN`` (``SLEEP_IDLE`` 32) written while a bank-1 program runs, in its
+       fill read, in a pause and in a pulse, with bank-0 reads streaming and two bank-1 reads
+       parked; T_PWRUP 16 with bank 0 ready 3 cycles and bank 1 ready 30 cycles after power-down
+       falls; wakes by a bank-0 AR, a bank-1 AR and clearing ``PD_EN``; then with the banks swapped
+     - power-down only after the job, the last free-bank read and the parked reads have completed,
+       within ``SLEEP_IDLE`` plus 8 cycles of the last busy cycle; no command in either bank before
+       u + 2 with both readies high, which is f + 32 here; the waking read's first beat within
+       max(T_PWRUP, 30) + tSENSE + 7 cycles (45) of its valid; B OKAY, the lines read back
+     - power and reset with two banks
+   * - rww_reset
+     - random traffic over both banks with a non-default map in each (START, GAP, START1, GAP1, a
+       t=4 region and a retirement per bank); each controller reset alone while the sibling runs: in
+       a pulse of a bank-1 program with bank-0 reads in flight and two bank-1 reads parked, in a
+       fill read with a parked load of its line, in a bank-0 gap move with bank-1 reads, and in the
+       restore of a bank-1 slot (``MAP_SYNC``, REWRITE saved)
+     - the reset checks above; no R for a read open at the reset, parked reads included, and no B
+       for the cut program; an AR and an AW valid in the first cycle after the reset ends get
+       SLVERR; after the map is restored every line of both banks reads back (the cut program's line
+       may hold anything); after the reset in the restore it is granted first and ahead of every
+       bank-1 read, bank-0 reads are served during it, and REWRITE.VALID clears
+     - R6, R7
+   * - rww_random
+     - random traffic over lines of both banks on both controllers (the mix of rand_traffic, error
+       bursts, RREADY and BREADY stalls), stuck cells on some rows, aged lines with two ladder
+       steps, ``GAP_INTERVAL`` 2 to 6, ``MAP_SYNC`` with a map keeper, the patrol in idle windows
+       (``SCRUB_IDLE`` 8, ``REFRESH_BITS`` 1), ``PAUSE_READS`` and ``READ_RUN_LIMIT`` written to
+       random values from 0 to 8 every 300 to 3,300 cycles, ready-low windows in every bank model;
+       more seeds in the long list
+     - no transaction open for 20,000 cycles without a completion; parked, lent and free-bank reads,
+       a read completed at a fill's merge, moves in both banks and a patrol map change, each at
+       least once or the run fails; map scan through the live map
+     - every dual-bank ordering row
+
+Cases from the ordering model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ordering model of the read and job path is being extended to two banks (``dv/murphi``), and
+``doc/ordering_models.rst`` will list its bank runs and the traces they find. Each counterexample
+becomes a directed test. The cases that the plan names and the tests they become:
+
+.. list-table:: Dual-bank cases of the ordering model
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Directed test
+   * - Parked reads up to the slot limit: four parked, and a fifth AR of the job's bank at the
+       handshake in front of an AR of the free bank
+     - rww_park (a)
+   * - A read of the restore's line, parked with reads behind it that may be lent
+     - rww_park (e)
+   * - A read of the program's line parked during its fill read, completed from the job's entry when
+       the fill merges, with and without a younger entry
+     - rww_park (c) and (d)
+   * - A wrap move completing while reads of both banks are decided
+     - rww_wrap
+   * - Two operations in one bank, and deadlock
+     - the port checks of every dual-bank test, and the watchdog of rww_random
+
+A trace that none of these tests follows gets a directed test of its own and a row here before the
+dual-bank RTL lands.
+
+Checkers and proofs
+~~~~~~~~~~~~~~~~~~~
+
+The dual-bank RTL will carry these concurrent assertions in its bound checkers, and ``make formal``
+gets two proofs. Both proofs run at a small size, which ``doc/formal.rst`` gives with the result,
+and a bounded one states its depth.
+
+.. list-table:: Dual-bank checkers and proofs
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Check
+     - Property
+     - Where
+   * - One operation per bank
+     - a command goes to a bank only while that bank has no command, sense or pulse in progress, and
+       a pulse runs in at most one bank
+     - checker of the macro port; every bank model
+   * - Host reads of the job's bank
+     - a host read (new, parked or retry) of the job's bank is decided only at a pause point of the
+       job at which it may lend, so never in its source part nor between its last verify and its
+       completion; the job's own source senses are not host reads
+     - checker of the arbiter (D5)
+   * - Park limit
+     - at most 4 of the 8 read slots hold parked reads; an AR is parked only while a job runs in its
+       bank, with a free slot and fewer than 4 parked; an AR of the free bank is never parked
+     - checker of the read front end
+   * - Stream spacing
+     - stream senses of both banks at least tSENSE + 1 cycles apart, each with decoder room, and no
+       command of a job's program part in the stream
+     - checker of the arbiter; the port monitors
+   * - Completion cycle
+     - no read of the job's bank (new, parked or retry) decided in the cycle in which the job
+       completes
+     - checker of the arbiter (D2)
+   * - Map bijection, two banks
+     - the wear leveler's map proof with ``BANKS`` = 2: two symbolic lines of any banks never share
+       a bank and row, each line stays in the bank of its LA bit 14, no line on its bank's gap slot,
+       rows at most 16,416 and slots at most 16,384, region 16 b + slot[13:10], a move or retirement
+       changes only its own bank, and per bank no slot or spare held twice, every valid spare below
+       its bank's pointer and the pointers at most 32
+     - ``make formal``, wear leveler
+   * - Host-read property
+     - the D5 property above on the operation arbiter's harness with two banks, reads of both banks
+       free and a sequencer with a source part, a program part with pause points and a tail after
+       its last verify; covers for a gap move's source sense in its own bank while a host read of
+       that bank waits, and for a read of the job's bank lent at a pause point
+     - ``make formal``, operation arbiter (D5)
+
+Dual-bank cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tests print these in the ``COVER name count`` form of `Cover points`_.
+
+.. list-table:: Dual-bank cover points
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Name
+     - Event
+     - Test
+   * - banks.free_read.fill, .source, .preread, .set, .reset, .pset, .second_write, .rerun
+     - a free-bank read sensed during a fill read, during the source sense of a move, save or
+       restore, or in that phase of the program part of a job in the other bank
+     - rww_phases
+   * - banks.free_read.program, .move, .save, .restore
+     - a free-bank read sensed during a job of that kind
+     - rww_phases
+   * - banks.verify_and_stream_together
+     - a verify sense of the job and a stream sense in the other bank returning levels in the same
+       cycle
+     - rww_phases, rww_latency
+   * - banks.lent_beside_stream, banks.job_bank_bound
+     - a read of the job's bank lent while free-bank reads stream, and one at each of the six
+       settings of the job-bank bound
+     - rww_job_bank
+   * - banks.park_limit, banks.slots_full
+     - four parked reads and a fifth AR of the job's bank at the handshake, and eight slots in use
+       with parked reads among them
+     - rww_park
+   * - banks.same_id_after_parked, banks.passes_parked
+     - a read with the ID of a parked read bursting after it, and one of another ID bursting first
+     - rww_park
+   * - banks.fill_merge_read, banks.fill_merge_younger, banks.fill_fail_parked
+     - a load of a program's line completed from its entry at the merge, the same with a younger
+       entry laid over it, and a parked load sensed after a failed fill
+     - rww_park
+   * - banks.restore_line_parked, banks.retry_passes_held_retry, banks.parked_host_en_clear
+     - a read of a restore's line parked with reads lent behind it, a retry lent past a held retry,
+       and a parked read served after ``HOST_EN`` was cleared
+     - rww_park
+   * - banks.wrap_parked.bank0, banks.wrap_parked.bank1
+     - a read of the job's bank parked through the completion of a wrap move in that bank
+     - rww_wrap
+   * - banks.moves_due_both, banks.retire_other_bank_empty
+     - gap moves due in both banks at once, and a retirement in one bank while the other has no
+       spare
+     - rww_moves_both, rww_retire
+   * - banks.patrol_bank_change, banks.migrate_bank1
+     - the patrol going from bank 0 to bank 1 and back, and a bank-1 region migrated
+     - rww_migrate
+   * - banks.sleep_with_parked, banks.ready_skew
+     - a sleep request with a job in one bank and reads parked, and a wake in which one bank's ready
+       came inside the power-up wait and the other's after it
+     - rww_sleep
+   * - banks.reset_with_parked, banks.reset_in_fill
+     - a reset with parked reads, and one in a fill read with a parked load of its line
+     - rww_reset
+   * - banks.job_command_other_ready_low
+     - a command of the job taken while the other bank holds ``mac_ready`` low
+     - rww_random
+
 Running
 -------
 
@@ -1760,7 +2267,8 @@ simulator did not show.
 Not covered
 -----------
 
-These parts of the specification have no top-level test yet: the error-rate run at t=4. The model knows ``STATUS.BUSY`` only where
-a test tells it (map_busy, scrub_host_en_clear), so the other tests write the map only when the
-block is idle. The maintenance tests do not cover a rewrite-all pass that meets a line needing a
-migration in the same visit.
+These parts of the specification have no top-level test yet: the error-rate run at t=4, and the
+dual-bank configuration, whose RTL has not landed (see `Dual-bank tests`_). The model knows
+``STATUS.BUSY`` only where a test tells it (map_busy, scrub_host_en_clear), so the other tests write
+the map only when the block is idle. The maintenance tests do not cover a rewrite-all pass that
+meets a line needing a migration in the same visit.
