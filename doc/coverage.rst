@@ -21,9 +21,15 @@ uses these options on top of ``--binary --timing --assert``:
   and ``dv/chk``, so only ``rtl/`` is counted. Covergroups and cover properties are counted
   wherever they are.
 * C++ at ``-O1``, compiled in as many groups of files as there are compile jobs
-  (``VERILATOR_JOBS``). Compiling one object per file, so that the testbench's large coroutine
-  could be left at ``-O0`` by ``dv/tb/verilator_tb.mk``, was tried and compiled several times
-  slower.
+  (``VERILATOR_JOBS``). The sequencer's unit testbench is compiled at ``-O0``.
+
+Verilator turns every initial process into one C++ function, with every task that the process
+calls inlined into it. The top-level testbench used to run every test from its one main process,
+so that function held all 15,000 lines of tests and the helpers they call, once per call. Both
+Verilator itself and the C++ compiler spent most of the build on it. Each top-level test now runs
+in an initial process of its own (``doc/test_plan.rst``, Running), and the sequencer's testbench
+runs its jobs from one process that takes them in turn, so no generated function holds more than
+one test.
 
 A build is redone only when one of its sources is newer than the model.
 
