@@ -677,25 +677,25 @@ module tb_top;
     end
   endtask
 
-  // Every test runs in an initial process of its own, started at the fourth edge after the
-  // reset release, and ends the run itself. Verilator turns each process into one function with every
-  // task it calls inlined, so one process per test keeps each generated function small enough for
-  // the C++ compiler. The process takes over the random state of the main one, so the stimulus is
-  // that of a test run inside the main process.
-  bit test_go;
-  int unsigned test_claims;
-  string test_randstate;
+  // Every test is a class of its own whose run method calls the test's task, and the main process
+  // runs the one that +TEST names. Verilator inlines every task into its caller, so a dispatch
+  // that called the tasks directly would put every test into one generated function, which takes
+  // the C++ compiler most of an hour. A method is compiled on its own.
+  virtual class lzf_top_test;
+    pure virtual task run();
+  endclass
+
+  lzf_top_test top_tests[string];
 
 `define LZF_TOP_TEST(NAME, CALL) \
-  initial begin \
-    wait (test_go); \
-    @(posedge clk); \
-    if (test_name == NAME) begin \
-      test_claims++; \
-      process::self().set_randstate(test_randstate); \
+  class lzf_top_test_``NAME extends lzf_top_test; \
+    virtual task run(); \
       CALL; \
-      end_test(); \
-    end \
+    endtask \
+  endclass \
+  initial begin \
+    lzf_top_test_``NAME test = new; \
+    top_tests[`"NAME`"] = test; \
   end
 
   `include "tb_top_tests.svh"
@@ -715,18 +715,6 @@ module tb_top;
   `include "tb_top_tests_pause4.svh"
   `include "tb_top_tests_slots.svh"
 `undef LZF_TOP_TEST
-
-  // Quiet controllers, the array scan and the verdict
-  task automatic end_test();
-    for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
-    if (scan_enable) scan_arrays();
-    for (int i = 0; i < INSTANCES; i++) begin
-      $display("instance %0d: %0d reads (%0d SLVERR), %0d writes (%0d SLVERR), %0d senses, %0d pulses",
-               i, axi[i].read_count, axi[i].slverr_reads, axi[i].write_count,
-               axi[i].slverr_writes, all_commands[i] - pulse_commands[i], pulse_commands[i]);
-    end
-    finish_test();
-  endtask
 
   task automatic finish_test();
     for (int k = 0; k < lzf_txn_cover(0); k++) cover_hit("read.byte_from_open_write");
@@ -783,15 +771,22 @@ module tb_top;
     repeat (4) @(posedge clk);
     mac_rst_n <= 1'b1;
     rst_n <= '1;
-    repeat (3) @(posedge clk);
+    repeat (4) @(posedge clk);
 
-    test_randstate = process::self().get_randstate();
-    test_go = 1'b1;
-    repeat (2) @(posedge clk);
-    if (test_claims != 1) begin
-      report_error($sformatf("test %s is defined %0d times", test_name, test_claims));
+    if (!top_tests.exists(test_name)) begin
+      report_error($sformatf("unknown test %s", test_name));
       finish_test();
     end
+    top_tests[test_name].run();
+
+    for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
+    if (scan_enable) scan_arrays();
+    for (int i = 0; i < INSTANCES; i++) begin
+      $display("instance %0d: %0d reads (%0d SLVERR), %0d writes (%0d SLVERR), %0d senses, %0d pulses",
+               i, axi[i].read_count, axi[i].slverr_reads, axi[i].write_count,
+               axi[i].slverr_writes, all_commands[i] - pulse_commands[i], pulse_commands[i]);
+    end
+    finish_test();
   end
 
 endmodule

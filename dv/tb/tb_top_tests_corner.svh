@@ -975,10 +975,10 @@ task automatic test_retry_after_rewrite();
   end
 endtask
 
-`LZF_TOP_TEST("move_retires_gap", test_move_retires_gap())
-`LZF_TOP_TEST("patrol_retired_slot", test_patrol_retired_slot())
-`LZF_TOP_TEST("migrate_during_patrol", test_migrate_during_patrol())
-`LZF_TOP_TEST("move_passes_patrol", test_move_passes_patrol())
-`LZF_TOP_TEST("rand_scrub_map_sync", test_rand_scrub_map_sync())
-`LZF_TOP_TEST("retry_after_move", test_retry_after_move())
-`LZF_TOP_TEST("retry_after_rewrite", test_retry_after_rewrite())
+`LZF_TOP_TEST(move_retires_gap, test_move_retires_gap())
+`LZF_TOP_TEST(patrol_retired_slot, test_patrol_retired_slot())
+`LZF_TOP_TEST(migrate_during_patrol, test_migrate_during_patrol())
+`LZF_TOP_TEST(move_passes_patrol, test_move_passes_patrol())
+`LZF_TOP_TEST(rand_scrub_map_sync, test_rand_scrub_map_sync())
+`LZF_TOP_TEST(retry_after_move, test_retry_after_move())
+`LZF_TOP_TEST(retry_after_rewrite, test_retry_after_rewrite())

@@ -456,9 +456,9 @@ task automatic test_scrub_pass_host_en();
   axi[0].wait_idle();
 endtask
 
-`LZF_TOP_TEST("restore_src_uncorr", test_restore_src_uncorr())
-`LZF_TOP_TEST("flip_all_eight", test_flip_all_eight())
-`LZF_TOP_TEST("flip_empty_write", test_flip_empty_write())
-`LZF_TOP_TEST("region_last_slot", test_region_last_slot())
-`LZF_TOP_TEST("pcount_saturate", test_pcount_saturate())
-`LZF_TOP_TEST("scrub_pass_host_en", test_scrub_pass_host_en())
+`LZF_TOP_TEST(restore_src_uncorr, test_restore_src_uncorr())
+`LZF_TOP_TEST(flip_all_eight, test_flip_all_eight())
+`LZF_TOP_TEST(flip_empty_write, test_flip_empty_write())
+`LZF_TOP_TEST(region_last_slot, test_region_last_slot())
+`LZF_TOP_TEST(pcount_saturate, test_pcount_saturate())
+`LZF_TOP_TEST(scrub_pass_host_en, test_scrub_pass_host_en())

@@ -245,7 +245,7 @@ task automatic test_light_sleep_patrol();
   join
 endtask
 
-`LZF_TOP_TEST("sleep_idle_zero", test_sleep_idle_zero())
-`LZF_TOP_TEST("age_saturate", test_age_saturate())
-`LZF_TOP_TEST("retry_recovers", test_retry_recovers())
-`LZF_TOP_TEST("light_sleep_patrol", test_light_sleep_patrol())
+`LZF_TOP_TEST(sleep_idle_zero, test_sleep_idle_zero())
+`LZF_TOP_TEST(age_saturate, test_age_saturate())
+`LZF_TOP_TEST(retry_recovers, test_retry_recovers())
+`LZF_TOP_TEST(light_sleep_patrol, test_light_sleep_patrol())

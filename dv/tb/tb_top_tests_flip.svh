@@ -1163,11 +1163,11 @@ task automatic test_spare_ptr_restore_refused();
   read_expect(0, 1, 300, data, "line of a restored entry after the reset");
 endtask
 
-`LZF_TOP_TEST("flip_visible_invisible", test_flip_visible_invisible())
-`LZF_TOP_TEST("flip_random", test_flip_random())
-`LZF_TOP_TEST("retire_spare", test_retire_spare())
-`LZF_TOP_TEST("retire_rerun_twice", test_retire_rerun_twice())
-`LZF_TOP_TEST("retire_spares_exhausted", test_retire_spares_exhausted())
-`LZF_TOP_TEST("retire_b_hold", test_retire_b_hold())
-`LZF_TOP_TEST("retire_reset", test_retire_reset())
-`LZF_TOP_TEST("spare_ptr_restore_refused", test_spare_ptr_restore_refused())
+`LZF_TOP_TEST(flip_visible_invisible, test_flip_visible_invisible())
+`LZF_TOP_TEST(flip_random, test_flip_random())
+`LZF_TOP_TEST(retire_spare, test_retire_spare())
+`LZF_TOP_TEST(retire_rerun_twice, test_retire_rerun_twice())
+`LZF_TOP_TEST(retire_spares_exhausted, test_retire_spares_exhausted())
+`LZF_TOP_TEST(retire_b_hold, test_retire_b_hold())
+`LZF_TOP_TEST(retire_reset, test_retire_reset())
+`LZF_TOP_TEST(spare_ptr_restore_refused, test_spare_ptr_restore_refused())

@@ -129,7 +129,7 @@ task automatic test_resid_overflow_pop();
   expect_reg(0, REG_RESID_STATUS, 'h10f, 0, {what, ": RESID_STATUS after the log emptied"});
 endtask
 
-`LZF_TOP_TEST("gap_move_wrap_t4", test_gap_move_wrap_t4())
-`LZF_TOP_TEST("even_pad_t2", test_even_pad_t2())
-`LZF_TOP_TEST("even_error_t4_tail", test_even_error_t4_tail())
-`LZF_TOP_TEST("resid_overflow_pop", test_resid_overflow_pop())
+`LZF_TOP_TEST(gap_move_wrap_t4, test_gap_move_wrap_t4())
+`LZF_TOP_TEST(even_pad_t2, test_even_pad_t2())
+`LZF_TOP_TEST(even_error_t4_tail, test_even_error_t4_tail())
+`LZF_TOP_TEST(resid_overflow_pop, test_resid_overflow_pop())

@@ -1286,11 +1286,11 @@ task automatic retry_own_line_move();
   pause_timing(0, 8, 24);
 endtask
 
-`LZF_TOP_TEST("pause_latency", test_pause_latency())
-`LZF_TOP_TEST("pause_phases", test_pause_phases())
-`LZF_TOP_TEST("pause_own_line", test_pause_own_line())
-`LZF_TOP_TEST("pause_retry", test_pause_retry())
-`LZF_TOP_TEST("pause_off", test_pause_off())
-`LZF_TOP_TEST("pause_cfg_change", test_pause_cfg_change())
-`LZF_TOP_TEST("pause_throughput", test_pause_throughput())
-`LZF_TOP_TEST("pause_retry_own_line", test_pause_retry_own_line())
+`LZF_TOP_TEST(pause_latency, test_pause_latency())
+`LZF_TOP_TEST(pause_phases, test_pause_phases())
+`LZF_TOP_TEST(pause_own_line, test_pause_own_line())
+`LZF_TOP_TEST(pause_retry, test_pause_retry())
+`LZF_TOP_TEST(pause_off, test_pause_off())
+`LZF_TOP_TEST(pause_cfg_change, test_pause_cfg_change())
+`LZF_TOP_TEST(pause_throughput, test_pause_throughput())
+`LZF_TOP_TEST(pause_retry_own_line, test_pause_retry_own_line())

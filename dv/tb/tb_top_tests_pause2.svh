@@ -1451,9 +1451,9 @@ task automatic test_rand_pause();
   end
 endtask
 
-`LZF_TOP_TEST("pause_maint", test_pause_maint())
-`LZF_TOP_TEST("pause_tight_budget", test_pause_tight_budget())
-`LZF_TOP_TEST("pause_progress", test_pause_progress())
-`LZF_TOP_TEST("pause_sleep", test_pause_sleep())
-`LZF_TOP_TEST("pause_reset", test_pause_reset())
-`LZF_TOP_TEST("rand_pause", test_rand_pause())
+`LZF_TOP_TEST(pause_maint, test_pause_maint())
+`LZF_TOP_TEST(pause_tight_budget, test_pause_tight_budget())
+`LZF_TOP_TEST(pause_progress, test_pause_progress())
+`LZF_TOP_TEST(pause_sleep, test_pause_sleep())
+`LZF_TOP_TEST(pause_reset, test_pause_reset())
+`LZF_TOP_TEST(rand_pause, test_rand_pause())

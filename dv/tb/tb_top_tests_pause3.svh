@@ -241,5 +241,5 @@ task automatic test_read_behind_move_lending();
   for (int i = 0; i < INSTANCES; i++) lendbound_finish(i, "read_behind_move_lending");
 endtask
 
-`LZF_TOP_TEST("scrub_host_latency_lending", test_scrub_host_latency_lending())
-`LZF_TOP_TEST("read_behind_move_lending", test_read_behind_move_lending())
+`LZF_TOP_TEST(scrub_host_latency_lending, test_scrub_host_latency_lending())
+`LZF_TOP_TEST(read_behind_move_lending, test_read_behind_move_lending())

@@ -350,4 +350,4 @@ task automatic test_pause_restore_retry();
   join
 endtask
 
-`LZF_TOP_TEST("pause_restore_retry", test_pause_restore_retry())
+`LZF_TOP_TEST(pause_restore_retry, test_pause_restore_retry())

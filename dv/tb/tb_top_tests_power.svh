@@ -722,10 +722,10 @@ task automatic test_reset_in_sleep();
   end
 endtask
 
-`LZF_TOP_TEST("sleep_during_verify", test_sleep_during_verify())
-`LZF_TOP_TEST("sleep_wake_ar", test_sleep_wake(1'b0))
-`LZF_TOP_TEST("sleep_wake_aw", test_sleep_wake(1'b1))
-`LZF_TOP_TEST("power_down_pwrup", test_power_down_pwrup())
-`LZF_TOP_TEST("sleep_patrol_wake", test_sleep_patrol_wake())
-`LZF_TOP_TEST("sleep_apb", test_sleep_apb())
-`LZF_TOP_TEST("reset_in_sleep", test_reset_in_sleep())
+`LZF_TOP_TEST(sleep_during_verify, test_sleep_during_verify())
+`LZF_TOP_TEST(sleep_wake_ar, test_sleep_wake(1'b0))
+`LZF_TOP_TEST(sleep_wake_aw, test_sleep_wake(1'b1))
+`LZF_TOP_TEST(power_down_pwrup, test_power_down_pwrup())
+`LZF_TOP_TEST(sleep_patrol_wake, test_sleep_patrol_wake())
+`LZF_TOP_TEST(sleep_apb, test_sleep_apb())
+`LZF_TOP_TEST(reset_in_sleep, test_reset_in_sleep())

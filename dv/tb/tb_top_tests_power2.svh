@@ -996,11 +996,11 @@ task automatic scrub_host_latency_saves(input int lines[$], input bit lending = 
   end
 endtask
 
-`LZF_TOP_TEST("power_down_mac_ready_early", test_power_down_mac_ready_early())
-`LZF_TOP_TEST("mac_ready_power_down", test_mac_ready_power_down())
-`LZF_TOP_TEST("mac_ready_reset", test_mac_ready_reset())
-`LZF_TOP_TEST("sleep_during_fill", test_sleep_during_fill())
-`LZF_TOP_TEST("sleep_during_patrol", test_sleep_during_patrol())
-`LZF_TOP_TEST("sleep_during_map_hold", test_sleep_during_map_hold())
-`LZF_TOP_TEST("migrate_off", test_migrate_off())
-`LZF_TOP_TEST("read_behind_move", test_read_behind_move())
+`LZF_TOP_TEST(power_down_mac_ready_early, test_power_down_mac_ready_early())
+`LZF_TOP_TEST(mac_ready_power_down, test_mac_ready_power_down())
+`LZF_TOP_TEST(mac_ready_reset, test_mac_ready_reset())
+`LZF_TOP_TEST(sleep_during_fill, test_sleep_during_fill())
+`LZF_TOP_TEST(sleep_during_patrol, test_sleep_during_patrol())
+`LZF_TOP_TEST(sleep_during_map_hold, test_sleep_during_map_hold())
+`LZF_TOP_TEST(migrate_off, test_migrate_off())
+`LZF_TOP_TEST(read_behind_move, test_read_behind_move())

@@ -471,9 +471,9 @@ task automatic test_move_write_fail();
   join
 endtask
 
-`LZF_TOP_TEST("patrol_retires", test_patrol_retires())
-`LZF_TOP_TEST("restore_retires", test_restore_retires())
-`LZF_TOP_TEST("restore_retire_map_sync", test_restore_retire_map_sync())
-`LZF_TOP_TEST("move_write_fail", test_move_write_fail())
-`LZF_TOP_TEST("patrol_write_fail", test_patrol_write_fail())
-`LZF_TOP_TEST("restore_write_fail", test_restore_write_fail())
+`LZF_TOP_TEST(patrol_retires, test_patrol_retires())
+`LZF_TOP_TEST(restore_retires, test_restore_retires())
+`LZF_TOP_TEST(restore_retire_map_sync, test_restore_retire_map_sync())
+`LZF_TOP_TEST(move_write_fail, test_move_write_fail())
+`LZF_TOP_TEST(patrol_write_fail, test_patrol_write_fail())
+`LZF_TOP_TEST(restore_write_fail, test_restore_write_fail())

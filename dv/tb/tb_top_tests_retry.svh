@@ -314,5 +314,5 @@ task automatic test_rand_mac_ready();
            kinds[1], kinds[2]);
 endtask
 
-`LZF_TOP_TEST("retry_race", test_retry_race())
-`LZF_TOP_TEST("rand_mac_ready", test_rand_mac_ready())
+`LZF_TOP_TEST(retry_race, test_retry_race())
+`LZF_TOP_TEST(rand_mac_ready, test_rand_mac_ready())

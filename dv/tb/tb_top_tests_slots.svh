@@ -488,4 +488,4 @@ task automatic test_slots_retry();
   end
 endtask
 
-`LZF_TOP_TEST("slots_retry", test_slots_retry())
+`LZF_TOP_TEST(slots_retry, test_slots_retry())
