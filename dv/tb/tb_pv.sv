@@ -557,7 +557,7 @@ module tb_pv;
     arb_pv_job = '0;
   endtask
 
-  // Verilator inlines a task at every call, and the job task is called from dozens of places, so
+  // The job task is called from dozens of places, and Verilator inlines a task at every call, so
   // the callers go through a class method, which is compiled once.
   class job_runner;
     static task run(string name, int pool, bit partial, int fill_result, fmt_e fmt,
