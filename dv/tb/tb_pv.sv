@@ -557,19 +557,38 @@ module tb_pv;
     arb_pv_job = '0;
   endtask
 
-  // The job task is called from dozens of places, and Verilator inlines a task at every call, so
-  // the callers go through a class method, which is compiled once.
-  class job_runner;
-    static task run(string name, int pool, bit partial, int fill_result, fmt_e fmt,
-                    faults_t faults);
-      do_job(name, pool, partial, fill_result, fmt, faults);
-    endtask
-  endclass
+  // Jobs are run by one process that takes them in turn. Verilator inlines a task at every call,
+  // and this one is called from dozens of places, so the callers only hand the job over.
+  typedef struct {
+    string name;
+    int pool;
+    bit partial;
+    int fill_result;
+    fmt_e fmt;
+    faults_t faults;
+  } job_request_t;
+
+  job_request_t job_request;
+  bit job_requested = 1'b0;
+  bit job_finished = 1'b0;
 
   task automatic run_job(string name, int pool, bit partial, int fill_result, fmt_e fmt,
                          faults_t faults);
-    job_runner::run(name, pool, partial, fill_result, fmt, faults);
+    job_request = '{name, pool, partial, fill_result, fmt, faults};
+    job_requested = 1'b1;
+    wait (job_finished);
+    job_finished = 1'b0;
   endtask
+
+  initial begin
+    forever begin
+      wait (job_requested);
+      job_requested = 1'b0;
+      do_job(job_request.name, job_request.pool, job_request.partial, job_request.fill_result,
+             job_request.fmt, job_request.faults);
+      job_finished = 1'b1;
+    end
+  end
 
   task automatic do_job(string name, int pool, bit partial, int fill_result, fmt_e fmt,
                         faults_t faults);
