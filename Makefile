@@ -17,14 +17,17 @@ UNIT_TESTS := regs codec front arb pv models pwr scrub
 # test-verilator, whose runs it measures, and the proofs and the sign-off of the synthesized
 # netlist (its equivalence with the RTL, unit by unit, and two tests on it) run beside the tests.
 # No verdict depends on wall time, except that a proof or an equivalence job that runs out of its
-# time is undecided and fails. Those two run at normal priority and the tests at a lower one, so
-# that a loaded machine slows the tests rather than pushing a proof past its limit.
+# time is undecided and fails. Those two run at normal priority and the tests at lower ones, so
+# that a loaded machine slows the tests rather than pushing a proof past its limit. Coverage, whose
+# Verilator build is the longest chain of the run, comes before the other tests.
 ci:
-	$(MAKE) -k -j4 lint elab test-sw test-txn-model; first=$$?; \
+	$(MAKE) -k -j5 lint elab test-sw test-txn-model $(VENV)/done; first=$$?; \
 	  $(MAKE) -k -j2 formal signoff-ci & proofs=$$!; \
-	  nice -n 10 $(MAKE) -k -j5 test-py test-units test-top coverage mutants; second=$$?; \
+	  nice -n 5 $(MAKE) -k coverage & coverage=$$!; \
+	  nice -n 10 $(MAKE) -k -j4 test-py test-units test-top mutants; second=$$?; \
 	  wait $$proofs; third=$$?; \
-	  exit $$((first | second | third))
+	  wait $$coverage; fourth=$$?; \
+	  exit $$((first | second | third | fourth))
 
 .PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw test-txn-model elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
