@@ -503,9 +503,9 @@ way only. The table says which test sets them now, or why they cannot be reached
      - The top-level test slots_retry, written after this measurement. A retry waits in the slot
        of its read, and slots are taken lowest free first, so it needs five or more reads open
        and a failing one among the last four slots. slots_retry puts a failing read behind 0 to
-       7 open reads in turn. A probe of the offer in its seed 1 on the simulator saw retries
-       granted from every slot, 5, 7, 12 and 8 of them from slots 4 to 7. The expression build
-       was not run again, so the figures above are those without the test.
+       7 open reads in turn. The expression build of ``make coverage-expr``, run on seed 1 of
+       slots_retry alone, hit the term for slots 4 to 7 (102, 120, 120 and 84 times). The full
+       expression run was not repeated, so the figures above are those without the test.
 
 Every other expression point on the lines of these terms was hit in the measurement above. Each new test
 passes on the simulator (``make test-arb``, ``make test-front``) and under Verilator with
