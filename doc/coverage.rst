@@ -24,12 +24,13 @@ uses these options on top of ``--binary --timing --assert``:
   (``VERILATOR_JOBS``). The sequencer's unit testbench is compiled at ``-O0``.
 
 Verilator turns every initial process into one C++ function, with every task that the process
-calls inlined into it. The top-level testbench used to run every test from its one main process,
-so that function held all 15,000 lines of tests and the helpers they call, once per call. Both
-Verilator itself and the C++ compiler spent most of the build on it. Each top-level test now runs
-in an initial process of its own (``doc/test_plan.rst``, Running), and the sequencer's testbench
-runs its jobs from one process that takes them in turn, so no generated function holds more than
-one test.
+calls inlined into it, but compiles a class method on its own. The top-level testbench used to
+call every test from its one main process, so that function held all 15,000 lines of tests and
+the helpers they call, once per call. Both Verilator itself and the C++ compiler spent most of the
+build on it. Each top-level test is now called through a class method (``doc/test_plan.rst``,
+Running), and the sequencer's testbench runs its jobs from one process that takes them in turn,
+so no generated function holds more than one test or job. (A class in the sequencer's testbench
+made Verilator lose the calls of its submodule into the budget model, hence the process there.)
 
 A build is redone only when one of its sources is newer than the model.
 

@@ -2115,12 +2115,12 @@ handshake, R beat, B response and macro command. Run-time options go in ``PLUSAR
 The reference model has its own self-check, ``dv/model/lzf_txn_model_test.c``, which ``make
 test-txn-model`` builds against Verilator's DPI header and runs in CI.
 
-Each test is a task, and ``tb_top.sv`` gives every test an initial process of its own through
-the ``LZF_TOP_TEST`` lines at the end of each test file. The process of the test named by
-``+TEST`` takes over the random state of the main process at the fourth clock edge after the
-reset release, runs the test and ends the run with the array scan. Verilator inlines every task
-into the process that calls it, so with one process per test no generated function holds more
-than one test. A new test needs its task and one ``LZF_TOP_TEST`` line.
+Each test is a task, and the ``LZF_TOP_TEST`` lines at the end of each test file wrap every test
+in a class of its own, whose ``run`` method calls the task. The classes register themselves by
+name, and the main process of ``tb_top.sv`` calls the method of the test named by ``+TEST`` at
+the fourth clock edge after the reset release, as it used to call the task. Verilator inlines
+every task into its caller but compiles each method on its own, so no generated function holds
+more than one test. A new test needs its task and one ``LZF_TOP_TEST`` line.
 
 Line and branch coverage of the design is measured under Verilator by ``make coverage``, over
 the tests of ``dv/tb/top_tests.txt`` and the unit testbenches. ``bash dv/tb/run_top.sh TEST SEED

@@ -679,8 +679,8 @@ module tb_top;
 
   // Every test is a class of its own whose run method calls the test's task, and the main process
   // runs the one that +TEST names. Verilator inlines every task into its caller, so a dispatch
-  // that called the tasks directly would put every test into one generated function, which takes
-  // the C++ compiler most of an hour. A method is compiled on its own.
+  // that called the tasks directly would put every test into one generated function, which took
+  // over half an hour to build. A method is compiled on its own.
   virtual class lzf_top_test;
     pure virtual task run();
   endclass
