@@ -36,11 +36,12 @@ run_unit() {
 }
 export -f run_top run_unit
 
-# The top-level model compiles on most of the jobs while the unit testbenches build and run
-# beside it, one or two at a time, each on one job
+# The top-level model compiles on most of the jobs, and on two at least, because each compile job
+# takes one group of its files, while the unit testbenches build and run beside it, one or two at a
+# time, each on one job
 start=$SECONDS
 unit_jobs=$(( jobs >= 6 ? 2 : 1 ))
-top_jobs=$(( jobs > unit_jobs ? jobs - unit_jobs : 1 ))
+top_jobs=$(( jobs - unit_jobs > 2 ? jobs - unit_jobs : 2 ))
 echo "$units" | xargs -P "$unit_jobs" -L 1 bash -c 'run_unit "$0" "$1"' > "$results/units.txt" &
 units_pid=$!
 if VERILATOR_JOBS=$top_jobs VERILATOR_BUILD_ONLY=1 bash dv/tb/run_top.sh smoke 1 verilator \
