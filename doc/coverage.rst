@@ -39,8 +39,8 @@ Running
 
 ``make test-verilator`` runs ``dv/cov/run_tests.sh`` over ``dv/tb/top_tests.txt`` and the unit
 testbenches of ``dv/cov/units.txt`` (all eight, ``tb_models`` included, although it holds no
-design code). The top-level model is built first, on all but one or two of the ``VJOBS`` jobs,
-while the unit testbenches build and run beside it, each on one job. Then the top-level tests run
+design code). The top-level model is built first, on all but one or two of the ``VJOBS`` jobs
+and on two at least, while the unit testbenches build and run beside it, each on one job. Then the top-level tests run
 ``VJOBS`` at a time. ``VJOBS`` is 3 by default, and ``.ci/run`` sets it to the number of cores.
 Verdicts and run times go to ``build/verilator/results.txt``. A test named in
 ``dv/tb/known_failing.txt`` is reported but does not fail the target, as on the simulator.
