@@ -378,7 +378,9 @@ endtask
 
 // pause_maint: reads lent by a gap move (instance 0) and by two patrol saves and their restores
 // (instance 1). The read of the moving line is sensed from the source row during the move and
-// returns the source's data, and so is the read of the saved line during the save. The first
+// returns the source's data, and so is the read of the saved line during the save. The move's gap
+// row holds an old line, so the move runs all three pulse phases. Reads of other lines wait from
+// its first pulse on, and it lends them in every pulse phase. The first
 // restore finds a cell of level 10 at level 01, so it runs SET, RESET and partial-SET phases.
 // The gap row holds an old line, so the save runs all three phases too. Reads of other lines
 // wait from the save's source sense on, and the save and the restore each lend them in the
@@ -401,6 +403,7 @@ task automatic lending_maint_move(input int inst);
   lending_span_t spans[$];
   lzf_axi_txn trigger;
   lzf_axi_txn own;
+  pulse_kind_e pulse_kinds[3] = '{PK_SET, PK_RESET, PK_PSET};
 
   move_setup(inst, 0, gap, 1);
   la_move = lzf_txn_slot_la(inst, gap - 1);
@@ -408,6 +411,7 @@ task automatic lending_maint_move(input int inst);
   dest_row = lzf_txn_slot_row(inst, gap);
   preload_line(inst, la_move, random_line());
   preload_line(inst, la_trigger, random_line());
+  mac_poke(inst, dest_row, lending_old_levels(inst, la_move));
   lending_lines(inst, 'h1000, 12);
   bring_up(inst);
   lending_set_pause_reads(inst, 4);
@@ -423,10 +427,14 @@ task automatic lending_maint_move(input int inst);
     return;
   end
   own = read_line(inst, 1, la_move);
+  lending_reader_open[inst] = 3;
+  lending_reader_gap[inst] = 2;
   lending_reader_start(inst);
   wait_map_seq(inst, 1, "pause_maint move", moved);
   lending_reader_stop[inst] = 1'b1;
   axi[inst].wait_idle();
+  lending_reader_open[inst] = 1;
+  lending_reader_gap[inst] = 8;
   wait_quiet(inst);
   if (!moved) return;
   if (!trigger.done || trigger.bresp != RESP_OKAY) report_error("pause_maint: trigger write not OKAY");
@@ -444,6 +452,12 @@ task automatic lending_maint_move(input int inst);
            spans[index].commands, spans[index].lent, lending_phase_text(spans[index]));
   if (spans[index].lent == 0) report_error("pause_maint: the move lent no read");
   else cover_hit("pause.move_lent");
+  foreach (pulse_kinds[p]) begin
+    if (spans[index].lent_phase[pulse_kinds[p]] == 0) begin
+      report_error($sformatf("pause_maint: the move lent no read in its %s phase",
+                             pulse_kinds[p].name()));
+    end
+  end
   if (lending_row_reads(inst, spans[index], source_row) == 0) begin
     report_error($sformatf("pause_maint: no read sense of the source row %0d inside the move",
                            source_row));
