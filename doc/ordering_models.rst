@@ -1,19 +1,21 @@
 Ordering models
 ===============
 
-Three Murphi models check the ordering rules of the host front end, the line
+Four Murphi models check the ordering rules of the host front end, the line
 buffer and the operation arbiter before their RTL. The message model
 (``dv/murphi/lzf_order_msg.m``) follows transactions as messages between the
 master, the front end, the line buffer, the arbiter and the line jobs. The
 pipeline model (``dv/murphi/lzf_order_pipe.m``) follows the arbiter cycle by
 cycle, with the acceptance decision one cycle ahead of the grant and the AW
 registered one cycle ahead of the line buffer. The pause model
-(``dv/murphi/lzf_order_pause.m``) adds write pausing to the read and job path.
-All three run under Rumur, outside CI::
+(``dv/murphi/lzf_order_pause.m``) adds write pausing to the read and job path,
+and the bank model (``dv/murphi/lzf_order_bank.m``) the second bank of release
+1.2. All four run under Rumur, outside CI::
 
    dv/murphi/run.sh [build folder]      # default build/murphi
 
-The script generates each model variant, compiles it with ``-O2 -mcx16``,
+The script generates each model variant, compiles it with ``-O2 -mcx16``
+(``-O1`` for the seeded faults of the bank model, which stop within seconds),
 runs it with a limit of 300 s, and exits nonzero on any error, deadlock,
 failed liveness property, cover property that is never reached, or time-out.
 It also runs every review fix turned off, and fails if the model does not
@@ -301,6 +303,163 @@ The pause model leaves out:
 * ``PAUSE_READS`` above 2, reads of more than two lines, and more than two
   writes in a round.
 
+Bank model
+----------
+
+With two banks a line job holds only its own bank, and reads of the other
+bank go on beside it. The bank model follows that path at message level. It
+is a sibling of the pause model rather than an extension, so that the pause
+runs keep their size, and it reuses the pause model's job script, line buffer
+and data check. Bank 0 holds one line and bank 1 two, each bank with its own
+START, GAP and start-gap slots (two in bank 0, three in bank 1), and bank 1
+has one spare row. Lines have two byte groups. Gap moves, saves and restores
+run in bank 1, host programs in bank 1 or, in bank_host, in both banks.
+
+The model is scaled down from the design as follows.
+
+.. list-table:: Bank model scaling
+   :header-rows: 1
+
+   * - Quantity
+     - Design
+     - Model
+   * - Lines per bank
+     - 16,384
+     - 1 in bank 0, 2 in bank 1
+   * - Read slots, of which parked at most
+     - 8, 4
+     - 2, 1 (3, 2 in the restore runs)
+   * - Line-buffer entries
+     - 4
+     - 2
+   * - Spares per bank
+     - 32
+     - none in bank 0, 1 in bank 1
+   * - ``PAUSE_READS``, ``READ_RUN_LIMIT``
+     - 4, 8 at reset
+     - 1, 1
+   * - Ladder steps
+     - up to 8
+     - 1
+
+A park limit of one in two slots keeps the design's ratio, so a full set of
+parked reads still leaves a slot for a read of the free bank. The restore
+runs take two of three slots, the fewest in which one parked read can pass
+another.
+
+It contains:
+
+* One sense stream. A host read, a fill read or a job's source sense holds it
+  from its grant to its result, whichever bank it senses, so there is at most
+  one stream sense per opening. The commands of the job's program part go to
+  its own bank's port and not through the stream.
+* The order at each opening: the job's source sense and its ladder retries
+  first, then at a pause point the reads of the job's bank (retries oldest
+  first, then the oldest parked read that may go, then the AR), then the
+  reads of the free bank (retries, parked reads and the AR, each the oldest
+  that may go). At a pause point the job holds for a read of its bank while
+  the stream is busy, and only while an R window is free.
+* Reads of the free bank granted as if no job ran, in the source part as well
+  as in the program part. A job waits only for reads of its own bank, and
+  ``READ_RUN_LIMIT`` counts only those.
+* Parked reads. An AR of the job's bank that cannot be lent at once is
+  accepted as a parked read while the park limit allows, and otherwise waits
+  at the handshake with every AR behind it. A parked read is lent at a pause
+  point of its bank or granted once the job has completed, and it forms
+  LA + START and looks up the line buffer at that grant.
+* A read of the program's line that arrives during the fill read is parked,
+  and it completes from the job's entry, with the younger entries laid over
+  it, when the fill merges. A read of the restore's line stays parked until
+  the restore completes, and the parked reads behind it pass it.
+* The completion cycle. A read decided in the cycle in which a job completes
+  forms LA + START with the map before the completion and is translated with
+  the map after it. Reads of the free bank are decided there, reads of the
+  job's bank are not.
+* R windows (``R_WINDOWS``). The master can hold R at any time, and a read is
+  granted only while R is free, because its window is booked at its grant.
+* Uncorrectable senses with a one-step ladder for host reads, fill reads and
+  the source senses of moves and saves. A source that stays uncorrectable is
+  copied as sensed.
+
+The checks are those of the pause model (data, R in AR order per ID, no read
+on the row under program, the map and the garbage rows, deadlock and the
+liveness of the job), and these:
+
+* one stream sense at a time, and no command of the job while a stream sense
+  is in its bank, so a bank never has two operations at once;
+* no host read (new, parked or retry) sensed in the job's bank outside a
+  pause point, so never in its source part nor between its last verify and
+  its completion;
+* the job's source sense is passed by no host read;
+* at most the park limit of parked reads, and no read of the program's line
+  still parked once its fill has merged;
+* a parked read that may go (any read but one of the restore's line) and is
+  first in line is never passed by a job command at a pause point with a
+  free R window;
+* the map of each bank stays a bijection onto that bank's own rows.
+
+We check the map and the garbage rows where they change (at a pulse and at a
+completion) rather than in every state, which roughly halves the run time.
+
+.. list-table:: Bank model runs
+   :header-rows: 1
+
+   * - Variant
+     - Features
+     - States
+     - Time
+   * - bank_host
+     - host programs in both banks with reruns, R held by the master, one
+       write per round
+     - 374,688
+     - 13 s
+   * - bank_host_two_writes
+     - host programs in bank 1, two writes per round, no reruns
+     - 835,688
+     - 31 s
+   * - bank_errors
+     - host programs without reruns, uncorrectable reads and fill reads, one
+       write per round
+     - 323,640
+     - 11 s
+   * - bank_moves_ids
+     - gap moves, two IDs, no writes
+     - 366,228
+     - 13 s
+   * - bank_moves_errors
+     - gap moves, uncorrectable reads and source senses, no writes
+     - 636,264
+     - 20 s
+   * - bank_restore_parked
+     - save and restore, three read slots with two parked, reads of bank 1
+       only
+     - 265,005
+     - 12 s
+
+The times were measured with ``MURPHI_THREADS=1`` on one core of a shared
+machine, with the load at 20 to 40 on eight cores. Generating and compiling a
+variant takes another 20 to 30 s there, longer than most runs, so the
+features are grouped into six runs rather than split further. The bank
+variants take six and a half minutes in all, and the whole script takes 34
+minutes on such a core, where msg_map_r1w2 does not finish within its limit.
+The seeded faults of the bank model are each caught within 2 s.
+
+The bank model leaves out:
+
+* moves, saves and restores in bank 0, moves due in both banks at once, and a
+  bank out of spares beside one that has some;
+* ``PAUSE_READS`` other than 1 and writes of it, ``READ_RUN_LIMIT`` above 1,
+  and more than two parked reads;
+* decoder room and the timing of openings, so also the wait of at most tSENSE
+  for the stream and the job-bank latency bound (the top-level tests measure
+  them). An R window is free or not as the master decides, and the model
+  books none ahead;
+* the one-cycle-ahead decision outside the completion cycle, and the
+  translation stage;
+* AW, W, B, MAP_SYNC, HOST_EN, the patrol, sleep, power-down and reset;
+* what the pause model leaves out of the job (flips, second writes, more than
+  one rerun, pulse groups and the current budget).
+
 Rules the models fixed
 ----------------------
 
@@ -354,16 +513,27 @@ rules of the specification.
 #. (Pause model) At a pause point a lendable read always goes before the
    job's next command. If the job may go first, a read that arrives as a
    pause has used up its reads waits through two commands, not one.
+#. (Bank model) A job is granted only when no stream sense is in flight in
+   its bank. Without that, a read of that bank granted just before the job
+   still senses during the job's source part. Nothing breaks, but the
+   property that no host read is sensed in the job's bank outside a pause
+   point fails, and the job's first command must wait for the bank anyway.
+#. (Bank model) Retries are offered oldest first within each bank. The rule
+   that a retry behind a held one waits with it applies in the job's bank,
+   so a retry of the free bank never waits for a job in the other bank.
+#. (Bank model) A parked read forms LA + START again at its decision and does
+   not keep the sum of its acceptance. A sum kept from before a wrap move in
+   its bank is mixed with the GAP after it (see the counterexamples).
 
 Counterexamples
 ---------------
 
 Every review fix and every rule above was turned off in turn, except pause
-rule 2, which has no seeded fault. Each row gives the shortest trace Rumur
+rule 2 and bank rules 1 and 2, which have no seeded fault. Each row gives the shortest trace Rumur
 found, the fix and the directed test it becomes. The first two pause rows are
 cases that the plan's own rules let through, and the specification now holds
-such retries. The other pause rows are seeded faults that show the model
-catches what the review found.
+such retries. The other pause rows and the bank rows are seeded faults that
+show the models catch what the reviews found.
 
 .. list-table::
    :header-rows: 1
@@ -464,5 +634,40 @@ catches what the review found.
      - A read is lent between the two senses of the pre-read.
      - Pause points exclude the second sense of a pair (in the plan)
      - The read-latency measurement, which the bound rests on
+   * - Bank, parked read of the program's line held to completion (D1)
+     - A partial write to line 1 in bank 1 starts its program with a fill
+       read, and an AR of line 1 is parked. The fill merges, and the read
+       stays parked as a held own-line read for the whole program.
+     - Parked reads of the program's line complete from the job's entry when
+       the fill merges
+     - Store then load of a line in bank 1 during its fill read, with bank-0
+       reads streaming
+   * - Bank, oldest parked read picked although it may not go (D1)
+     - The restore of slot 0 is granted, and ARs of line 1 (slot 0) and then
+       line 2 are parked. At the first pause point the oldest parked read is
+       the restore's own, so nothing is lent and the job issues its pulse
+       past the read of line 2.
+     - The oldest parked read that may go is picked
+     - A read of a restore's line with parked reads behind it
+   * - Bank, read of the job's bank decided in the completion cycle (D2)
+     - Two gap moves take bank 1 to GAP 0. The wrap move copies slot 2 to
+       slot 0, and an AR of line 1 is decided in its completion cycle.
+       LA + START is 0 with the old START, the new GAP is 2, and the read
+       senses slot 0, which holds line 2.
+     - No read of the job's bank is decided in the completion cycle
+     - Reads of both banks decided at the completion of wrap moves
+   * - Bank, parked read keeping the sum of its acceptance
+     - The same wrap move, with the AR of line 1 parked during it. After the
+       completion the parked read is granted with the sum 0 of its
+       acceptance and the new GAP, and it senses slot 0.
+     - Bank rule 3
+     - A read of bank 1 parked during a wrap move of bank 1
+   * - Bank, source sense passed by a free-bank read (D4)
+     - A partial write to line 1 starts its program, and an AR of line 0 in
+       bank 0 is granted ahead of the fill read.
+     - The source sense takes the next opening ahead of every read
+     - Program throughput of partial lines beside a saturating free-bank
+       stream
 
-With these fixes and rules in place, every variant passes.
+With these fixes and rules in place, every variant passes. The bank model
+found no case that the plan's own dual-bank rules let through.

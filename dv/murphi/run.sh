@@ -12,6 +12,7 @@ build=$(cd "$build" && pwd)
 limit=${MURPHI_TIME_LIMIT:-300}
 threads=${MURPHI_THREADS:+--threads $MURPHI_THREADS}
 only=${MURPHI_ONLY:-}
+optimize=-O2
 failed=0
 
 # variant NAME MODEL EXPECT 'CONSTANT=VALUE ...' [MESSAGE]
@@ -49,7 +50,7 @@ variant() {
   # shellcheck disable=SC2086
   if ! rumur $threads --deadlock-detection stuck --set-capacity 1000000000 \
       --output "$build/$name.c" "$source" > "$build/$name.gen.log" 2>&1 ||
-     ! gcc -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread \
+     ! gcc -std=gnu11 $optimize -mcx16 -o "$build/$name" "$build/$name.c" -lpthread \
       > "$build/$name.cc.log" 2>&1; then
     echo "FAIL $name: generation or compilation failed (see $build/$name.*.log)"
     failed=1
@@ -127,6 +128,32 @@ variant pause_fault_pair lzf_order_pause.m fail \
   "FIX_PAIR=false MAXW=1" "senses of a verify pair"
 variant pause_fault_lend_first lzf_order_pause.m fail \
   "FIX_LEND_FIRST=false MAXW=1" "passed by at most one job command"
+
+# Bank model: two banks, one job holding its bank, reads of both banks
+# through the one sense stream, parked reads
+variant bank_host lzf_order_bank.m pass "HOST0=true R_WINDOWS=true MAXW=1"
+variant bank_host_two_writes lzf_order_bank.m pass "MAXW=2 RERUNS=false"
+variant bank_errors lzf_order_bank.m pass "ERRORS=true MAXW=1 RERUNS=false"
+variant bank_moves_ids lzf_order_bank.m pass "HOST=false MOVES=true NID=2"
+variant bank_moves_errors lzf_order_bank.m pass "HOST=false MOVES=true ERRORS=true"
+variant bank_restore_parked lzf_order_bank.m pass \
+  "HOST=false REWRITES=true NRSLOT=3 PARK_LIMIT=2 READS0=false"
+
+# These faults are caught within seconds, so a quicker compile saves more
+# time than the slower checker loses
+optimize=-O1
+variant bank_fault_fill_hold lzf_order_bank.m fail \
+  "FIX_FILL_SERVE=false MAXW=1" "program's line parked once its fill has merged"
+variant bank_fault_park_pick lzf_order_bank.m fail \
+  "FIX_PARK_PICK=false HOST=false REWRITES=true NRSLOT=3 PARK_LIMIT=2 READS0=false" \
+  "never passed at a pause point"
+variant bank_fault_done_decide lzf_order_bank.m fail \
+  "FIX_DONE_DECIDE=false HOST=false MOVES=true" "never written to its line"
+variant bank_fault_park_sum lzf_order_bank.m fail \
+  "FIX_PARK_SUM=false HOST=false MOVES=true" "never written to its line"
+variant bank_fault_source_first lzf_order_bank.m fail \
+  "FIX_SOURCE_FIRST=false MAXW=1" "source sense is passed by no host read"
+optimize=-O2
 
 if [ "$failed" -ne 0 ]; then
   echo "FAIL murphi models"
