@@ -92,34 +92,37 @@ list of points hit in some variants only, under its instance name.
 Verdicts
 --------
 
-Every top-level test of ``dv/tb/top_tests.txt`` (94 runs of 89 tests) passes under Verilator with
+Every top-level test of ``dv/tb/top_tests.txt`` (145 runs of 137 tests) passes under Verilator with
 ``--assert``, as it does on the simulator, and so do all eight unit testbenches. No test needed a
 change to run there, and none is left out, so the list of tests that cannot run under Verilator
 is empty.
 
-The runs were taken on a machine shared with other work, at a load average of 35 to 65 on eight
-cores, so the times are upper bounds:
+The times below come from two runs of ``bash .ci/run`` on clean clones, taken side by side on
+one machine of eight cores: one confined to six cores (commit ``e755219``) and one to the other
+two (commit ``6e2c4ac``, whose top-level build ran on one compile job). Both shared the machine
+with each other and with other work, at load averages of 20 to 55, so the times are upper bounds.
+In CI the Verilator build runs at a lower priority than the proofs and the equivalence jobs.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Wall time
-   * - top-level model (three compile jobs)
-     - 1,567 s, of which about 12 minutes in Verilator itself; 817 s (two jobs) at a load
-       average of about 25
+     - Six cores
+     - Two cores
+   * - top-level model: Verilator, then C++
+     - 1,940 s: 834 s and 1,076 s on six compile jobs
+     - 4,047 s on one compile job
    * - unit testbenches, build and run, one job each
-     - 32 s (pwr) to 197 s (front), and 4,813 s for tb_pv, of which 4,758 s to build
-   * - 94 top-level runs, two or three at a time
-     - 2,080 s in all; longest migrate_by_wear 169 s, migrate_mixed 166 s, flip_random 125 s;
-       66 runs under 10 s
-   * - error_rate, for scale
-     - 71 s wall for 45 s of CPU time
+     - 66 s (pwr) to 1,247 s (regs); pv 1,117 s
+     - 26 s (pwr) to 1,357 s (pv)
+   * - 145 top-level runs after the build (``Verilator runs took``, build included)
+     - 2,735 s on six jobs
+     - 5,529 s on two jobs
 
-On the quiet machine of the earlier measurement the top-level model compiled in about 200 s and
-tb_pv built and ran in about 6 minutes. With eight jobs ``make test-verilator`` should then take
-about ten minutes, with the tb_pv build as the longest step: it compiles the whole testbench as one
-group of files at ``-O1``. This estimate was not measured.
+Before the tests were called through class methods, the one function that held them made the
+build the longest step of CI: 2,408 s of a CI run on eight cores, and in a run on a loaded machine
+Verilator alone had not finished after 40 minutes. The sequencer's testbench took 1,791 s to build
+(955 s in Verilator) and now takes about 470 s.
 
 Results
 -------
