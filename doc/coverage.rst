@@ -119,6 +119,13 @@ In CI the Verilator build runs at a lower priority than the proofs and the equiv
      - 2,735 s on six jobs
      - 5,529 s on two jobs
 
+Alone on an idle machine of eight cores, with eight compile jobs, the top-level build of commit
+``375147f`` took 336 s, 60 s in Verilator and 269 s in the C++ compiler, with at most 0.85 GB in
+Verilator and 7.1 GB over the eight compiles (sampled every 3 s). The dual-bank configuration
+will need a build of its own, which ``VERILATOR_FLAGS`` already gives a folder of its own. Two
+builds side by side then need at most about 16 GB at eight jobs each, within the 24 GiB of a CI
+machine, and CI can split its jobs between them.
+
 Before the tests were called through class methods, the one function that held them made the
 build the longest step of CI: 2,408 s of a CI run on eight cores, and in a run on a loaded machine
 Verilator alone had not finished after 40 minutes. The sequencer's testbench took 1,791 s to build
