@@ -1346,8 +1346,9 @@ these tests makes a job rerun.
      - Stimulus
      - Checks
    * - pause_maint
-     - instance 0: GAP_INTERVAL 1 and a whole-line write; at the move's first pulse on the gap row
-       a read of the moving line, then single reads of other lines. Instance 1: the patrol
+     - instance 0: GAP_INTERVAL 1 and a whole-line write, the gap row holding an old line; at the
+       move's first pulse on the gap row a read of the moving line, then up to three reads of
+       other lines waiting. Instance 1: the patrol
        (SCRUB_IDLE 4, REFRESH_BITS 2) saves slot 3, which has two corrected bits, one of them a
        cell of level 10 at 01, so that the restore runs SET, RESET and partial-SET rounds, into a
        gap row that holds an old line, so that the save runs all three as well; from
@@ -1355,8 +1356,8 @@ these tests makes a job rerun.
        first pulse a read of the line; once the restore has lent a read after a partial-SET
        pulse, a read of the line and one of another line behind it. Then a second damaged slot
        ahead of the patrol, and a read of its line during its restore's sense of the gap row
-     - the move, the save and the restore each lend reads, the save and the first restore in
-       their pre-read and in every phase; the read of the moving line is sensed from the source
+     - the move, the save and the restore each lend reads, the move in every pulse phase, the
+       save and the first restore in their pre-read and in every phase; the read of the moving line is sensed from the source
        row inside the move and the read of the saved line from slot 3 inside the save, both
        accepted before the job's last command and returning the line's data; no read senses the
        slot inside either restore; the read of the line and the AR behind it are accepted only
