@@ -873,6 +873,36 @@ begin
     rd_used() = 0 & lb_count() = 0;
 end;
 
+-- Writes, moves and saves of a round forgotten; each line's initial value is its own
+procedure clear_round();
+begin
+  writes_used := 0;
+  moves := 0;
+  saves := 0;
+  for v: val_t do
+    acked[v] := v < NLINE;
+    if v < NLINE then
+      val_line[v] := v;
+    else
+      undefine val_line[v];
+    end;
+  end;
+  for w: wv_t do
+    wv_state[w] := WV_NONE;
+    undefine wv_entry[w];
+    undefine wv_strobe[w];
+    undefine wv_prior[w];
+  end;
+  for l: line_t do
+    for g: grp_t do
+      for v: val_t do
+        started[l][g][v] := v = l;
+        stale[l][g][v] := false;
+      end;
+    end;
+  end;
+end;
+
 startstate "fresh map"
 begin
   ar_valid := false;
@@ -892,8 +922,6 @@ begin
   undefine stream_bank;
   passed := 0;
   move_due := false;
-  moves := 0;
-  saves := 0;
   clear_job();
   for b: bank_t do
     start[b] := 0;
@@ -917,29 +945,7 @@ begin
       arr[row_of(l)][g] := l;
     end;
   end;
-  writes_used := 0;
-  for v: val_t do
-    acked[v] := v < NLINE;
-    if v < NLINE then
-      val_line[v] := v;
-    else
-      undefine val_line[v];
-    end;
-  end;
-  for w: wv_t do
-    wv_state[w] := WV_NONE;
-    undefine wv_entry[w];
-    undefine wv_strobe[w];
-    undefine wv_prior[w];
-  end;
-  for l: line_t do
-    for g: grp_t do
-      for v: val_t do
-        started[l][g][v] := v = l;
-        stale[l][g][v] := false;
-      end;
-    end;
-  end;
+  clear_round();
 end;
 
 -- Master: AR, without end
@@ -1387,29 +1393,7 @@ begin
       end;
     end;
   end;
-  writes_used := 0;
-  moves := 0;
-  saves := 0;
-  for v: val_t do
-    acked[v] := v < NLINE;
-    if v >= NLINE then
-      undefine val_line[v];
-    end;
-  end;
-  for w: wv_t do
-    wv_state[w] := WV_NONE;
-    undefine wv_entry[w];
-    undefine wv_strobe[w];
-    undefine wv_prior[w];
-  end;
-  for l: line_t do
-    for g: grp_t do
-      for v: val_t do
-        started[l][g][v] := v = l;
-        stale[l][g][v] := false;
-      end;
-    end;
-  end;
+  clear_round();
   undefine rewrite_slot;
 end;
 
