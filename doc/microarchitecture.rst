@@ -925,3 +925,178 @@ The sweep of ``lzf_read_ref`` already computes the buckets of one region per cyc
 them in two bucket registers per region, enabled only when they change, which the patrol reads. The
 epoch step is exported as it is. The patrol's age write takes the age register of its region. A
 counter restore over APB landing in the same cycle wins over it, and it wins over the epoch step.
+
+Two banks
+---------
+
+With ``BANKS`` = 2 the units keep their one-bank structure and gain the bank where the map, the
+port or the read slots need it. Every unit that changes takes the parameter ``BANKS`` (1 or 2,
+default 1) from ``lzf_pcmc``, and with one bank every new input is constant and every new output
+is unused, so the logic that remains is that of one bank. The package gives the bank of a line
+(``la_bank``), the bank-local LA + START (``la_plus_start``), the region of a bank slot
+(``bank_slot_region``) and the sizes of one bank. An LA keeps its 15 bits and carries the bank in
+bit 14, so every interface that passes an LA (the REWRITE line, line events, the log) needs no
+new field. Slots and rows are numbered within their bank, and ``xlate_t``, ``sense_cmd_t``,
+``pulse_cmd_t``, ``patrol_req_t`` and ``job_result_t`` carry the bank beside them.
+
+Interfaces between units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tables list the signals between units that are new or that change shape with the bank.
+Arrays are packed and indexed by bank. With one bank index 0 carries the one-bank signal.
+
+.. list-table:: Read front end and arbiter
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``rd_arb_sense`` (read front end out)
+     - ``rd_sense_req_t``
+     - the AR at the handshake that needs a sense, as with one bank; its bank is LA bit 14
+   * - ``arb_rd_sense_ok`` (arbiter out)
+     - ``[BANKS-1:0]``
+     - bit b: an AR of bank b at the handshake is granted in the next cycle. Formed from
+       registered state only, so the read front end selects the bit with the AR's address bit 20
+       and ARREADY depends on registered state and that bit
+   * - ``arb_rd_park_ok`` (arbiter out)
+     - ``[BANKS-1:0]``
+     - bit b: a line job holds bank b, so an AR of bank b that needs a sense and is not granted
+       next cycle may be parked (from flops). Constant 0 with one bank
+   * - ``rd_arb_retry`` (read front end out)
+     - ``rd_sense_req_t [BANKS-1:0]``
+     - per bank, the oldest pending retry that may go: not the line of ``arb_rd_hold``, and not
+       the line of a running host program, as with one bank
+   * - ``rd_arb_retry_older``
+     - ``logic``
+     - both retries valid and bank 1's is the older
+   * - ``arb_rd_retry_ack`` (arbiter out)
+     - ``[BANKS-1:0]``
+     - the offered retry of bank b is granted (at most one bit set)
+   * - ``rd_arb_park`` (read front end out)
+     - ``rd_sense_req_t [BANKS-1:0]``
+     - per bank, the oldest parked read that may go (not the line of ``arb_rd_hold``), offered
+       only while R has a window for it, so that its grant can book it. Constant invalid with one
+       bank
+   * - ``rd_arb_park_older``
+     - ``logic``
+     - both parked offers valid and bank 1's is the older
+   * - ``arb_rd_park_ack`` (arbiter out)
+     - ``[BANKS-1:0]``
+     - the offered parked read of bank b is granted; its R window is booked in this cycle, which
+       counts as its handshake
+   * - ``arb_rd_hold`` (arbiter out)
+     - ``line_event_t``
+     - valid while a restore runs, with the REWRITE line; no retry or parked read of it is offered
+
+.. list-table:: Arbiter and map
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``arb_wl_pre_host``
+     - ``logic``
+     - the decided read is the AR at the handshake (``rd_wl_host_la``), as with one bank
+   * - ``arb_wl_pre_retry``
+     - ``logic``
+     - the decided read is a retry or a parked read, whose LA is ``arb_wl_slot_la``
+   * - ``arb_wl_slot_la``
+     - ``la_t``
+     - LA of the decided retry or parked read (replaces the retry LA from the read front end)
+   * - ``wl_xlate``
+     - ``xlate_t``
+     - translation with its bank; slot and row are the bank's
+   * - ``wl_lb_start`` (map out)
+     - ``la_t [BANKS-1:0]``
+     - START of each bank, below 16,384 with two banks; the line buffer forms
+       ``la_plus_start(la, start[la_bank(la)])``
+   * - ``wl_pv_spare_ptr`` (map out)
+     - ``[BANKS-1:0][SPARE_W:0]``
+     - each bank's spare pointer; the sequencer uses its job's bank
+   * - ``wl_scrub_gap`` (map out)
+     - ``slot_t [BANKS-1:0]``
+     - each bank's GAP
+
+.. list-table:: Arbiter, macro port, sequencer and scheduler
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``arb_mp_sense``
+     - ``sense_cmd_t``
+     - the granted read with its bank, a stream sense
+   * - ``pv_mp_sense``
+     - ``sense_cmd_t``
+     - the job's sense in its bank: with source SRC_JOB a stream sense (fill read, source sense
+       and their ladder steps), with SRC_VERIFY a command of the program part
+   * - ``cs_mp_pulse``
+     - ``pulse_cmd_t``
+     - the job's pulse in its bank
+   * - ``mp_arb_issue_ok`` (port out)
+     - ``[BANKS-1:0]``
+     - bit b: bank b's port can load a command in the next cycle, as with one bank
+   * - ``mp_arb_stream_ok`` (port out)
+     - ``logic``
+     - the stream's spacing allows a stream sense to load in the next cycle: no stream sense is
+       loaded and waiting for ready, and the last one was taken at least tSENSE + 1 cycles
+       before the cycle it would be taken in. Constant 1 with one bank, where the port's own
+       timing gives the same spacing
+   * - ``arb_mp_hold`` (arbiter out)
+     - ``logic``
+     - the port loads no command of the job in this cycle, because a read of the job's bank is
+       waiting for the next opening at a pause point (at most max(tSENSE, 7) cycles per pause).
+       Constant 0 with one bank
+   * - ``mp_pv_sense_ready``
+     - ``logic``
+     - the job's sense loads in this cycle; for a stream sense this also needs the stream's
+       spacing and no read loading in either bank
+   * - ``mp_sense`` (port out)
+     - ``sense_res_t``
+     - stream captures (SRC_HOST and SRC_JOB), toward the decoder and the sequencer. With one
+       bank it also carries the verify captures, as before
+   * - ``mp_verify`` (port out)
+     - ``sense_res_t``
+     - captures of the job's SRC_VERIFY senses, toward the sequencer. With one bank it is the
+       same capture as ``mp_sense``
+   * - ``pv_arb_pause.stream``
+     - ``logic``
+     - from flops: the job's next command is a stream sense that waits for the port. The arbiter
+       decides no read while it is set, so the job's source sense takes the next opening
+
+.. list-table:: Line buffer and read front end
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``lb_rd_full``
+     - ``line_event_t``
+     - the first cycle in which the running host program's entry is full (its start with a full
+       entry, or the merge of its fill read), with the job's LA. Constant invalid with one bank
+   * - ``lb_rd_full_line``
+     - ``lb_line_t``
+     - in that cycle the job's entry with the younger entry of its line laid over it; parked reads
+       of the line complete from it as line-buffer hits accepted in that cycle
+
+.. list-table:: Macro and power
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``mac_*``
+     - ``[BANKS-1:0]`` arrays
+     - the macro ports of the top, bank b at index b, driven by the macro port's channel b
+   * - ``mac_ready`` (power manager in)
+     - ``[BANKS-1:0]``
+     - a wake-up ends with every bit high in the same cycle
+   * - ``mac_power_down`` (power manager out)
+     - ``[BANKS-1:0]``
+     - every bit equal

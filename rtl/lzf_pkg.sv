@@ -57,6 +57,13 @@ package lzf_pkg;
   localparam int unsigned REGION_W = 5;
   localparam int unsigned REGION_SHIFT = 10;
 
+  // Banks. With two banks LA bit 14 selects the bank, and each bank holds half the lines, spares
+  // and regions of the one-bank map. Widths stay those of one bank.
+  localparam int unsigned BANKS_MAX = 2;
+  localparam int unsigned BANK_W = 1;
+  localparam int unsigned BANK_LA_BIT = LA_W - 1;
+  localparam int unsigned PARK_LIMIT = 4;
+
   // Queues
   localparam int unsigned RD_SLOTS = 8;
   localparam int unsigned RD_SLOT_W = 3;
@@ -97,6 +104,7 @@ package lzf_pkg;
   typedef logic [RD_SLOT_W-1:0] rd_slot_t;
   typedef logic [LB_IDX_W-1:0] lb_idx_t;
   typedef logic [LADDER_W-1:0] ladder_step_t;
+  typedef logic [BANK_W-1:0] bank_t;
 
   // Cell levels as seen on the macro port
   typedef enum logic [LEVEL_W-1:0] {
@@ -155,6 +163,7 @@ package lzf_pkg;
   // Sense command toward the macro port
   typedef struct packed {
     logic       valid;
+    bank_t      bank;
     row_t       row;
     ref_set_t   refs;
     sense_tag_t tag;
@@ -163,6 +172,7 @@ package lzf_pkg;
   // Pulse command toward the macro port
   typedef struct packed {
     logic        valid;
+    bank_t       bank;
     row_t        row;
     pulse_kind_e kind;
     cell_mask_t  mask;
@@ -171,11 +181,13 @@ package lzf_pkg;
   // Pause state of the running line job toward the arbiter, all from flops. point: the job is
   // between two commands of its program part with no sense owed; a pulse still on the port is
   // left to the port's issue-ok. current_wait: the job waits for its current grant or for the
-  // next pulse group to be built. command: the job's next command waits for the port.
+  // next pulse group to be built. command: the job's next command waits for the port. stream: the
+  // job's next command is a stream sense (a source sense or its ladder step) that waits for the port.
   typedef struct packed {
     logic point;
     logic current_wait;
     logic command;
+    logic stream;
   } job_pause_t;
 
   // Pause state of the current scheduler toward the sequencer
@@ -223,8 +235,9 @@ package lzf_pkg;
     levels_t levels;
   } enc_res_t;
 
-  // Translation of one logical line
+  // Translation of one logical line. slot and row are numbered within the bank.
   typedef struct packed {
+    bank_t   bank;
     slot_t   slot;
     row_t    row;
     region_t region;
@@ -283,6 +296,7 @@ package lzf_pkg;
   typedef struct packed {
     logic               valid;
     job_kind_e          kind;
+    bank_t              bank;
     la_t                la;
     slot_t              slot;
     logic               programmed;
@@ -310,6 +324,7 @@ package lzf_pkg;
   // Patrol visit requested by the scrub unit, held until the arbiter takes it
   typedef struct packed {
     logic  valid;
+    bank_t bank;
     slot_t slot;
     logic  rewrite_all;
     logic  migrating;
@@ -508,6 +523,44 @@ package lzf_pkg;
   // Region of a start-gap slot: slot[15:10], with slot 32,768 in the last region
   function automatic region_t slot_region(slot_t slot);
     return slot[SLOT_W-1] ? region_t'(REGIONS - 1) : slot[REGION_SHIFT+:REGION_W];
+  endfunction
+
+  // Bank of a logical line
+  function automatic bank_t la_bank(la_t la, int unsigned banks);
+    return (banks > 1) ? bank_t'(la[BANK_LA_BIT]) : '0;
+  endfunction
+
+  // LA + START within the line's bank, where start is the START of the line's bank. With two banks
+  // START is below 16,384, and the carry out of the bank's lines must not reach the bank bit.
+  function automatic la_t la_plus_start(la_t la, la_t start, int unsigned banks);
+    la_t sum;
+    sum = la + start;
+    if (banks > 1) begin
+      sum[BANK_LA_BIT] = la[BANK_LA_BIT];
+    end
+    return sum;
+  endfunction
+
+  // Map sizes of one bank
+  function automatic int unsigned bank_lines(int unsigned banks);
+    return LINES / banks;
+  endfunction
+
+  function automatic int unsigned bank_spares(int unsigned banks);
+    return SPARES / banks;
+  endfunction
+
+  function automatic int unsigned bank_regions(int unsigned banks);
+    return REGIONS / banks;
+  endfunction
+
+  // Region of slot within bank: 16 bank + slot[13:10] with two banks, the gap slot 16,384 in the
+  // bank's last region
+  function automatic region_t bank_slot_region(bank_t bank, slot_t slot, int unsigned banks);
+    if (banks > 1) begin
+      return (slot[SLOT_W-2]) ? region_t'({bank, 4'hf}) : region_t'({bank, slot[REGION_SHIFT+:REGION_W-1]});
+    end
+    return slot_region(slot);
   endfunction
 
   function automatic ref_set_t ladder_refs(ref_set_t base, ref_offset_t offset);
