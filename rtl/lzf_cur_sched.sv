@@ -531,7 +531,7 @@ module lzf_cur_sched
   always_comb begin
     pulse_d = pulse_q;
     if (move) begin
-      pulse_d = '{valid: 1'b1, row: row_q, kind: kind_q, mask: group_q.mask};
+      pulse_d = '{valid: 1'b1, bank: '0, row: row_q, kind: kind_q, mask: group_q.mask};
     end else if (pulse_accept) begin
       pulse_d.valid = 1'b0;
     end

@@ -146,6 +146,7 @@ module lzf_maint_job
     region = slot_region(slot);
     return
     '{
+        bank: '0,
         slot: slot,
         row: hit ? SPARE_ROW_BASE + row_t'(spare) : row_t'(slot),
         region: region,

@@ -349,6 +349,7 @@ module lzf_op_arb
 
   assign arb_mp_sense_o = '{
           valid: read_grant,
+          bank: wl_xlate_i.bank,
           row: wl_xlate_i.row,
           refs: ref_arb_codes_i,
           tag: '{src: SRC_HOST, slot: grant_q.slot, fmt: wl_xlate_i.fmt, step: grant_q.step}

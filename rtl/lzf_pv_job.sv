@@ -227,6 +227,7 @@ module lzf_pv_job
   assign pv_job_result_o = '{
           valid: outcome_q.done,
           kind: job_q.kind,
+          bank: job_q.xl.bank,
           la: job_q.la,
           slot: job_q.xl.slot,
           programmed: outcome_q.programmed,

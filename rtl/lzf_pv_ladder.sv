@@ -80,6 +80,7 @@ module lzf_pv_ladder
     if (sense_load) begin
       sense_d = '{
           valid: 1'b1,
+          bank: '0,
           row: pv_ladder_row_i,
           refs: step_refs,
           tag: '{

@@ -313,6 +313,7 @@ module lzf_pv_seq
     if (verify_start) begin
       sense_d = '{
           valid: 1'b1,
+          bank: '0,
           row: row_q,
           refs: cfg_i.verify_lo,
           tag: '{src: SRC_VERIFY, slot: VERIFY_SLOT_LO, fmt: fmt_q, step: '0}
@@ -320,6 +321,7 @@ module lzf_pv_seq
     end else if (sense_hi_load) begin
       sense_d = '{
           valid: 1'b1,
+          bank: '0,
           row: row_q,
           refs: cfg_i.verify_hi,
           tag: '{src: SRC_VERIFY, slot: VERIFY_SLOT_HI, fmt: fmt_q, step: '0}
@@ -552,7 +554,7 @@ module lzf_pv_seq
   always_comb begin
     phase_d = phase_q;
     if (phase_issue) begin
-      phase_d = '{valid: 1'b1, row: row_q, kind: phase_kind, mask: phase_mask};
+      phase_d = '{valid: 1'b1, bank: '0, row: row_q, kind: phase_kind, mask: phase_mask};
     end else begin
       phase_d.valid = 1'b0;
     end
@@ -728,7 +730,8 @@ module lzf_pv_seq
   assign pv_arb_pause_o = '{
           point: pause_state_q,
           current_wait: pause_state_q && cs_pv_pause_i.current_wait,
-          command: pv_mp_sense_o.valid || cs_pv_pause_i.command
+          command: pv_mp_sense_o.valid || cs_pv_pause_i.command,
+          stream: 1'b0
       };
 
   lzf_reg #(

@@ -211,6 +211,7 @@ module lzf_scrub
 
   assign scrub_arb_patrol_o = '{
           valid: (state_q == PATROL_REQ) && patrol_enabled && !slot_is_gap,
+          bank: '0,
           slot: slot_q,
           rewrite_all: visit_q.rewrite_all,
           migrating: visit_q.migrating

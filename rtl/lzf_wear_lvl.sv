@@ -631,6 +631,7 @@ module lzf_wear_lvl
   assign retired_grant = |retire_hit_grant;
 
   assign wl_xlate_o = '{
+          bank: '0,
           slot: slot_grant,
           row: retired_grant ? SPARE_ROW_BASE + row_t'(spare_grant) : slot_grant,
           region: region_grant,
