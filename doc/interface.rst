@@ -1208,9 +1208,10 @@ While no line job runs, the next job is the first ready one in the order of `Gra
 restore, then the gap moves in the order in which they became due, then the oldest ready host
 program, then the patrol. Only reads of that job's bank can pass it. READ_RUN_LIMIT and the rule for
 a full line buffer count only those reads, and reads of the other bank neither advance nor restart
-the count. The job is granted in the first cycle in which no read of its bank is decided, and no
-earlier than the cycle after the previous job completed. A read of the other bank may be decided in
-the same cycle. The job's first command goes to its bank's port as soon as that port is ready (a
+the count. The job is decided in the first cycle in which no read is decided, and no earlier than
+the cycle after the previous job completed. Reads share one translation per cycle with the job, and
+they are decided at most once every tSENSE + 1 cycles, so a read of the other bank delays the job's
+decision by one cycle at most. The job's first command goes to its bank's port as soon as that port is ready (a
 read of its bank granted just before may still be sensing), or, when it is a source sense, takes the
 next opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once
 however many reads of the other bank wait, and a job that begins with a source sense waits at most
