@@ -1211,9 +1211,9 @@ a full line buffer count only those reads, and reads of the other bank neither a
 the count. The job is decided in the first cycle in which no read is decided, and no earlier than
 the cycle after the previous job completed. Reads share one translation per cycle with the job, and
 they are decided at most once every tSENSE + 1 cycles, so a read of the other bank delays the job's
-decision by one cycle at most. The job's first command goes to its bank's port as soon as that port is ready (a
-read of its bank granted just before may still be sensing), or, when it is a source sense, takes the
-next opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once
+decision by one cycle at most. The job's first command goes to its bank's port as soon as that
+port is ready (a read of its bank granted just before may still be sensing), or, when it is a source
+sense, takes the next opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once
 however many reads of the other bank wait, and a job that begins with a source sense waits at most
 tSENSE cycles for it while the decoder has room.
 
