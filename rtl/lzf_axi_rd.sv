@@ -9,7 +9,9 @@
 // until the job completes. lzf_axi_rd_out turns finished slots into R beats.
 module lzf_axi_rd
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t cfg_i,
@@ -33,10 +35,16 @@ module lzf_axi_rd
     input  logic                  s_axi_rready,
 
     // Arbiter
-    output rd_sense_req_t rd_arb_sense_o,
-    input  logic          arb_rd_sense_ok_i,
-    output rd_sense_req_t rd_arb_retry_o,
-    input  logic          arb_rd_retry_ack_i,
+    output rd_sense_req_t             rd_arb_sense_o,
+    input  logic          [BANKS-1:0] arb_rd_sense_ok_i,
+    input  logic          [BANKS-1:0] arb_rd_park_ok_i,
+    output rd_sense_req_t [BANKS-1:0] rd_arb_retry_o,
+    output logic                      rd_arb_retry_older_o,
+    input  logic          [BANKS-1:0] arb_rd_retry_ack_i,
+    output rd_sense_req_t [BANKS-1:0] rd_arb_park_o,
+    output logic                      rd_arb_park_older_o,
+    input  logic          [BANKS-1:0] arb_rd_park_ack_i,
+    input  line_event_t               arb_rd_hold_i,
 
     // Line buffer lookups
     output la_t         rd_lb_acc_la_o,
@@ -47,6 +55,8 @@ module lzf_axi_rd
     input  lb_line_t    lb_rd_grant_line_i,
     input  logic        lb_rd_acc_prog_i,
     input  line_event_t lb_rd_prog_line_i,
+    input  line_event_t lb_rd_full_i,
+    input  lb_line_t    lb_rd_full_line_i,
 
     // Decoded lines, sense stalls and line changes
     input dec_res_t    dec_rd_res_i,
@@ -277,18 +287,27 @@ module lzf_axi_rd
   assign ar_take_err = !ar_ok;
   assign ar_take_hit = ar_ok && lb_rd_acc_hit_i && !port_busy;
   assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !lb_rd_acc_prog_i && !stage_q.valid && r_room
-      && arb_rd_sense_ok_i;
+      && arb_rd_sense_ok_i[0];
   assign s_axi_arready = pwr_rd_host_open_i && alive_q && slot_room && (ar_take_err || ar_take_hit || ar_take_sense);
   assign ar_fire = ar_valid && s_axi_arready;
   assign sense_fire = ar_fire && ar_take_sense;
   assign hit_fire = ar_fire && ar_take_hit;
 
   // Retry offer
-  assign rd_arb_retry_o.valid = alive_q && (|retry_open) && !stage_q.valid;
-  assign rd_arb_retry_o.slot = retry_idx;
-  assign rd_arb_retry_o.la = slot_q[retry_idx].la;
-  assign rd_arb_retry_o.step = slot_event[retry_idx] ? '0 : slot_q[retry_idx].step;
-  assign retry_fire = rd_arb_retry_o.valid && arb_rd_retry_ack_i;
+  always_comb begin
+    rd_arb_retry_o = '0;
+    rd_arb_retry_o[0] = '{
+        valid: alive_q && (|retry_open) && !stage_q.valid,
+        slot: retry_idx,
+        la: slot_q[retry_idx].la,
+        step: slot_event[retry_idx] ? '0 : slot_q[retry_idx].step
+    };
+  end
+
+  assign rd_arb_retry_older_o = 1'b0;
+  assign rd_arb_park_o = '0;
+  assign rd_arb_park_older_o = 1'b0;
+  assign retry_fire = rd_arb_retry_o[0].valid && arb_rd_retry_ack_i[0];
 
   // Retries held behind a host program of their line
   // The compare is registered to keep it off the offer. It lags the job's start
@@ -665,7 +684,8 @@ module lzf_axi_rd
 
   // Seen only by the bound checker
   logic unused_observed;
-  assign unused_observed = ^{slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire};
+  assign unused_observed = ^{arb_rd_park_ok_i, arb_rd_park_ack_i, arb_rd_hold_i, lb_rd_full_i,
+      lb_rd_full_line_i, arb_rd_sense_ok_i, arb_rd_retry_ack_i, slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire};
 
   // Exclusive access is served as a normal read and answered OKAY
   logic unused_rd;

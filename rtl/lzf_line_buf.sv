@@ -10,7 +10,9 @@
 // that change, and the write slots keep the entry's B responses back meanwhile.
 module lzf_line_buf
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t cfg_i,
@@ -24,6 +26,8 @@ module lzf_line_buf
     output lb_line_t    lb_rd_grant_line_o,
     output logic        lb_rd_acc_prog_o,
     output line_event_t lb_rd_prog_line_o,
+    output line_event_t lb_rd_full_o,
+    output lb_line_t    lb_rd_full_line_o,
 
     // Write side
     input  logic                     wr_lb_open_valid_i,
@@ -40,7 +44,7 @@ module lzf_line_buf
     // Program jobs
     output lb_job_t lb_arb_job_o,
     output logic    lb_arb_full_o,
-    input  la_t     wl_lb_start_i,
+    input  la_t     [BANKS-1:0] wl_lb_start_i,
     output la_t     lb_wl_job_sum_o,
     input  logic    arb_lb_start_valid_i,
     input  lb_idx_t arb_lb_start_entry_i,
@@ -256,7 +260,7 @@ module lzf_line_buf
   // offered in that cycle, so a decision never takes a stale sum.
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      entry_sum_d[i] = (open_new[i] ? wr_lb_open_la_i : entry_ctl_q[i].la) + wl_lb_start_i;
+      entry_sum_d[i] = (open_new[i] ? wr_lb_open_la_i : entry_ctl_q[i].la) + wl_lb_start_i[0];
     end
   end
 
@@ -266,11 +270,11 @@ module lzf_line_buf
       .clk  (clk),
       .rst_n(rst_n),
       .en   (start_moved),
-      .d    (wl_lb_start_i),
+      .d    (wl_lb_start_i[0]),
       .q    (start_seen_q)
   );
 
-  assign start_moved = (start_seen_q != wl_lb_start_i);
+  assign start_moved = (start_seen_q != wl_lb_start_i[0]);
 
   for (genvar i = 0; i < LB_ENTRIES; i++) begin : g_sum
     lzf_reg #(
@@ -521,6 +525,10 @@ module lzf_line_buf
     end
     lb_pv_line_o.mask = entry_mask_q[pv_lb_rd_entry_i];
   end
+
+  // Completion of parked reads, two banks only
+  assign lb_rd_full_o = '0;
+  assign lb_rd_full_line_o = '0;
 
   // The completion status is answered by the write slots
   logic unused_done_slverr;

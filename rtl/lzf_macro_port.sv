@@ -10,31 +10,36 @@
 // power manager reports the macro unusable.
 module lzf_macro_port
   import lzf_pkg::*;
-(
-    input  logic        clk,
-    input  logic        rst_n,
-    input  cfg_t        cfg_i,
-    input  logic        pwr_mp_usable_i,
-    input  sense_cmd_t  arb_mp_sense_i,
-    output logic        mp_arb_issue_ok_o,
-    input  sense_cmd_t  pv_mp_sense_i,
-    output logic        mp_pv_sense_ready_o,
-    input  pulse_cmd_t  cs_mp_pulse_i,
-    output logic        mp_cs_pulse_ready_o,
-    output logic        mp_cs_pulse_done_o,
-    output sense_res_t  mp_sense_o,
-    output logic        mp_rd_stall_o,
-    output rd_slot_t    mp_rd_stall_slot_o,
-    output logic        mac_cmd_valid,
-    output macro_op_e   mac_cmd_op,
-    output row_t        mac_cmd_row,
-    output ref_set_t    mac_cmd_refs,
-    output pulse_kind_e mac_cmd_kind,
-    output cell_mask_t  mac_cmd_mask,
-    output logic        mac_pulse_en,
-    input  levels_t     mac_levels,
-    input  logic        mac_ready,
-    output logic        mp_idle_o
+#(
+    parameter int unsigned BANKS = 1
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  cfg_t                    cfg_i,
+    input  logic                    pwr_mp_usable_i,
+    input  sense_cmd_t              arb_mp_sense_i,
+    output logic        [BANKS-1:0] mp_arb_issue_ok_o,
+    output logic                    mp_arb_stream_ok_o,
+    input  logic                    arb_mp_hold_i,
+    input  sense_cmd_t              pv_mp_sense_i,
+    output logic                    mp_pv_sense_ready_o,
+    input  pulse_cmd_t              cs_mp_pulse_i,
+    output logic                    mp_cs_pulse_ready_o,
+    output logic                    mp_cs_pulse_done_o,
+    output sense_res_t              mp_sense_o,
+    output sense_res_t              mp_verify_o,
+    output logic                    mp_rd_stall_o,
+    output rd_slot_t                mp_rd_stall_slot_o,
+    output logic        [BANKS-1:0] mac_cmd_valid,
+    output macro_op_e   [BANKS-1:0] mac_cmd_op,
+    output row_t        [BANKS-1:0] mac_cmd_row,
+    output ref_set_t    [BANKS-1:0] mac_cmd_refs,
+    output pulse_kind_e [BANKS-1:0] mac_cmd_kind,
+    output cell_mask_t  [BANKS-1:0] mac_cmd_mask,
+    output logic        [BANKS-1:0] mac_pulse_en,
+    input  levels_t     [BANKS-1:0] mac_levels,
+    input  logic        [BANKS-1:0] mac_ready,
+    output logic                    mp_idle_o
 );
 
   localparam int unsigned WIDTH_W = 8;
@@ -79,7 +84,7 @@ module lzf_macro_port
   // its power-up time is over, so we load nothing until the power manager
   // reports it usable.
   assign load_ok = pwr_mp_usable_i && !cmd_valid_q && (wait_q == '0);
-  assign mp_arb_issue_ok_o = pwr_mp_usable_i && !cmd_valid_q && (wait_q <= width_t'(1));
+  assign mp_arb_issue_ok_o[0] = pwr_mp_usable_i && !cmd_valid_q && (wait_q <= width_t'(1));
   assign mp_pv_sense_ready_o = load_ok && !arb_mp_sense_i.valid;
   assign mp_cs_pulse_ready_o = load_ok && !arb_mp_sense_i.valid && !pv_mp_sense_i.valid;
 
@@ -94,7 +99,7 @@ module lzf_macro_port
 
   // Handshake on the pins. Valid and the fields stay in their flops until the
   // macro takes them, so no macro output depends on mac_ready.
-  assign cmd_issue = cmd_valid_q && mac_ready;
+  assign cmd_issue = cmd_valid_q && mac_ready[0];
   assign sense_issue = cmd_issue && (cmd_op_q == MOP_SENSE);
   assign pulse_issue = cmd_issue && (cmd_op_q == MOP_PULSE);
 
@@ -192,12 +197,12 @@ module lzf_macro_port
       .q    (cmd_mask_q)
   );
 
-  assign mac_cmd_valid = cmd_valid_q;
-  assign mac_cmd_op = cmd_op_q;
-  assign mac_cmd_row = cmd_row_q;
-  assign mac_cmd_refs = cmd_refs_q;
-  assign mac_cmd_kind = cmd_kind_q;
-  assign mac_cmd_mask = cmd_mask_q;
+  assign mac_cmd_valid[0] = cmd_valid_q;
+  assign mac_cmd_op[0] = cmd_op_q;
+  assign mac_cmd_row[0] = cmd_row_q;
+  assign mac_cmd_refs[0] = cmd_refs_q;
+  assign mac_cmd_kind[0] = cmd_kind_q;
+  assign mac_cmd_mask[0] = cmd_mask_q;
 
   // Pulse enable for the kind's width after the issue, then the done pulse.
   // pulse_left_q counts the enable cycles still to come after this one. The
@@ -232,7 +237,7 @@ module lzf_macro_port
       .q    (pulse_done_q)
   );
 
-  assign mac_pulse_en = pulse_en_q;
+  assign mac_pulse_en[0] = pulse_en_q;
   assign mp_cs_pulse_done_o = pulse_done_q;
 
   // Sense in flight and level capture
@@ -286,11 +291,13 @@ module lzf_macro_port
       .clk  (clk),
       .rst_n(rst_n),
       .en   (capture),
-      .d    (mac_levels),
+      .d    (mac_levels[0]),
       .q    (capture_levels_q)
   );
 
   assign mp_sense_o = '{valid: capture_valid_q, tag: capture_tag_q, levels: capture_levels_q};
+  assign mp_verify_o = mp_sense_o;
+  assign mp_arb_stream_ok_o = 1'b1;
 
   // Host sense held by mac_ready low, a cycle late, so the read front end can move
   // the R window of that read by the stalled cycles
@@ -302,7 +309,7 @@ module lzf_macro_port
   stall_t stall_q;
   logic   host_stall;
 
-  assign host_stall = cmd_valid_q && !mac_ready && (cmd_op_q == MOP_SENSE)
+  assign host_stall = cmd_valid_q && !mac_ready[0] && (cmd_op_q == MOP_SENSE)
       && (sense_tag_q.src == SRC_HOST);
 
   lzf_reg #(
@@ -323,7 +330,9 @@ module lzf_macro_port
 
   // Configuration fields for other units
   logic unused_cfg;
+  logic unused_banks;
 
   assign unused_cfg = ^cfg_i;
+  assign unused_banks = ^{arb_mp_hold_i, arb_mp_sense_i.bank, pv_mp_sense_i.bank, cs_mp_pulse_i.bank};
 
 endmodule

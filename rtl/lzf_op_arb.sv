@@ -10,14 +10,22 @@
 // only on registered state, so the AR handshake never waits on its own valid.
 module lzf_op_arb
   import lzf_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  cfg_t                          cfg_i,
-    input  rd_sense_req_t                 rd_arb_sense_i,
-    output logic                          arb_rd_sense_ok_o,
-    input  rd_sense_req_t                 rd_arb_retry_i,
-    output logic                          arb_rd_retry_ack_o,
+#(
+    parameter int unsigned BANKS = 1
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  cfg_t                                cfg_i,
+    input  rd_sense_req_t                       rd_arb_sense_i,
+    output logic                    [BANKS-1:0] arb_rd_sense_ok_o,
+    output logic                    [BANKS-1:0] arb_rd_park_ok_o,
+    input  rd_sense_req_t           [BANKS-1:0] rd_arb_retry_i,
+    input  logic                                rd_arb_retry_older_i,
+    output logic                    [BANKS-1:0] arb_rd_retry_ack_o,
+    input  rd_sense_req_t           [BANKS-1:0] rd_arb_park_i,
+    input  logic                                rd_arb_park_older_i,
+    output logic                    [BANKS-1:0] arb_rd_park_ack_o,
+    output line_event_t                         arb_rd_hold_o,
     input  lb_job_t                       lb_arb_job_i,
     input  logic                          lb_arb_full_i,
     output logic                          arb_lb_start_valid_o,
@@ -25,13 +33,17 @@ module lzf_op_arb
     input  logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
     output logic                          arb_wl_pre_valid_o,
     output logic                          arb_wl_pre_host_o,
+    output logic                          arb_wl_pre_retry_o,
+    output la_t                           arb_wl_slot_la_o,
     input  xlate_t                        wl_xlate_i,
     output region_t                       arb_ref_region_o,
     output ladder_step_t                  arb_ref_step_o,
     input  ref_set_t                      ref_arb_codes_i,
     input  logic                          dec_arb_ready_i,
     output sense_cmd_t                    arb_mp_sense_o,
-    input  logic                          mp_arb_issue_ok_i,
+    input  logic              [BANKS-1:0] mp_arb_issue_ok_i,
+    input  logic                          mp_arb_stream_ok_i,
+    output logic                          arb_mp_hold_o,
     input  logic                          mp_arb_job_load_ok_i,
     output job_grant_t                    arb_pv_job_o,
     input  logic                          pv_arb_done_i,
@@ -64,6 +76,13 @@ module lzf_op_arb
     lb_idx_t      entry;
     la_t          la;
   } grant_t;
+
+  // One-bank view of the per-bank read interface. The two-bank stream is built on top of it.
+  rd_sense_req_t rd_retry;
+  logic          rd_sense_ok;
+  logic          rd_retry_ack;
+
+  assign rd_retry = rd_arb_retry_i[0];
 
   grant_kind_e grant_kind_q;
   grant_t      grant_q;
@@ -148,7 +167,7 @@ module lzf_op_arb
   assign job_ready = lb_arb_job_i.valid && !map_hold && !rewrite_hold;
   assign run_limit_hit = (cfg_i.read_run_limit != '0) && (pass_count_q >= cfg_i.read_run_limit);
   assign job_due = job_ready && (run_limit_hit || lb_arb_full_i);
-  assign macro_free = mp_arb_issue_ok_i && !job_busy_q && (grant_kind_q == GRANT_NONE);
+  assign macro_free = mp_arb_issue_ok_i[0] && !job_busy_q && (grant_kind_q == GRANT_NONE);
 
   // Lending to reads at the running job's pause points. The job's flags and
   // the port's load-ok come from flops, so this decision is as short as the
@@ -167,7 +186,7 @@ module lzf_op_arb
   lend_count_t lend_count_q;
 
   assign job_load = mp_arb_job_load_ok_i && pv_arb_pause_i.command;
-  assign lend_free = mp_arb_issue_ok_i && job_busy_q && (grant_kind_q == GRANT_NONE)
+  assign lend_free = mp_arb_issue_ok_i[0] && job_busy_q && (grant_kind_q == GRANT_NONE)
       && pv_arb_pause_i.point && !job_load;
 
   // The count is compared with the register as it is now, so a write of 0 or a
@@ -189,10 +208,10 @@ module lzf_op_arb
   logic ar_wait_q;
   logic ar_restore_q;
 
-  assign retry_restore_hit = restore_run_q && rd_arb_retry_i.valid
-      && (rd_arb_retry_i.la == wl_arb_rewrite_la_i);
+  assign retry_restore_hit = restore_run_q && rd_retry.valid
+      && (rd_retry.la == wl_arb_rewrite_la_i);
   assign sense_restore_hit = restore_run_q && !(ar_wait_q && !ar_restore_q);
-  assign ar_wait_d = rd_arb_sense_i.valid && !arb_rd_sense_ok_o;
+  assign ar_wait_d = rd_arb_sense_i.valid && !rd_sense_ok;
 
   lzf_reg #(
       .T(logic)
@@ -221,15 +240,15 @@ module lzf_op_arb
   logic lend_sense;
 
   assign read_turn = !job_due && !maint_block;
-  assign read_waiting = rd_arb_retry_i.valid || rd_arb_sense_i.valid;
+  assign read_waiting = rd_retry.valid || rd_arb_sense_i.valid;
   assign read_allowed = macro_free && dec_arb_ready_i && read_turn;
-  assign lend_retry = lend_allowed && rd_arb_retry_i.valid && !retry_restore_hit;
-  assign lend_sense = lend_allowed && (!rd_arb_retry_i.valid || retry_restore_hit)
+  assign lend_retry = lend_allowed && rd_retry.valid && !retry_restore_hit;
+  assign lend_sense = lend_allowed && (!rd_retry.valid || retry_restore_hit)
       && !sense_restore_hit;
-  assign arb_rd_retry_ack_o = (read_allowed && rd_arb_retry_i.valid) || lend_retry;
-  assign arb_rd_sense_ok_o = (read_allowed && !rd_arb_retry_i.valid) || lend_sense;
-  assign read_take = arb_rd_sense_ok_o && rd_arb_sense_i.valid;
-  assign read_decide = arb_rd_retry_ack_o || read_take;
+  assign rd_retry_ack = (read_allowed && rd_retry.valid) || lend_retry;
+  assign rd_sense_ok = (read_allowed && !rd_retry.valid) || lend_sense;
+  assign read_take = rd_sense_ok && rd_arb_sense_i.valid;
+  assign read_decide = rd_retry_ack || read_take;
   assign lend_decide = lend_retry || (lend_sense && rd_arb_sense_i.valid);
 
   // Reads decided on a free macro, the only ones that pass a ready job
@@ -254,7 +273,7 @@ module lzf_op_arb
   // only say which of them was picked: the read here, the retry by its
   // acknowledge, else the job.
   assign arb_wl_pre_host_o = rd_arb_sense_i.valid
-      && ((!rd_arb_retry_i.valid && (job_busy_q || !job_due)) || retry_restore_hit);
+      && ((!rd_retry.valid && (job_busy_q || !job_due)) || retry_restore_hit);
 
   grant_kind_e grant_kind_next;
   grant_t grant_next;
@@ -263,10 +282,10 @@ module lzf_op_arb
   // entry and line only a job
   logic grant_retry;
 
-  assign grant_retry = rd_arb_retry_i.valid && !retry_restore_hit;
+  assign grant_retry = rd_retry.valid && !retry_restore_hit;
   assign grant_next = '{
-          slot: grant_retry ? rd_arb_retry_i.slot : rd_arb_sense_i.slot,
-          step: grant_retry ? rd_arb_retry_i.step : rd_arb_sense_i.step,
+          slot: grant_retry ? rd_retry.slot : rd_arb_sense_i.slot,
+          step: grant_retry ? rd_retry.step : rd_arb_sense_i.step,
           entry: lb_arb_job_i.entry,
           la: lb_arb_job_i.la
       };
@@ -436,9 +455,27 @@ module lzf_op_arb
   assign arb_tel_lend_o = lend_decide;
   assign arb_paused_o   = paused_q;
 
+  // Read interface of the banks
+  always_comb begin
+    arb_rd_sense_ok_o = '0;
+    arb_rd_retry_ack_o = '0;
+    arb_rd_sense_ok_o[0] = rd_sense_ok;
+    arb_rd_retry_ack_o[0] = rd_retry_ack;
+  end
+
+  assign arb_rd_park_ok_o = '0;
+  assign arb_rd_park_ack_o = '0;
+  assign arb_rd_hold_o = '{valid: restore_run_q, la: wl_arb_rewrite_la_i};
+  assign arb_wl_pre_retry_o = rd_retry_ack;
+  assign arb_wl_slot_la_o = rd_retry.la;
+  assign arb_mp_hold_o = 1'b0;
+
   // Configuration fields for other units
   logic unused_cfg;
+  logic unused_banks;
 
   assign unused_cfg = ^cfg_i;
+  assign unused_banks = ^{rd_arb_retry_i, rd_arb_retry_older_i, rd_arb_park_i, rd_arb_park_older_i,
+      mp_arb_issue_ok_i, mp_arb_stream_ok_i, pv_arb_pause_i.stream};
 
 endmodule

@@ -6,7 +6,9 @@
 // current granted through the current scheduler.
 module lzf_pcmc
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -74,18 +76,22 @@ module lzf_pcmc
     output units_t cur_req_min,
     input  units_t cur_grant_units,
 
-    // Macro
-    output logic                         mac_cmd_valid,
-    output macro_op_e                    mac_cmd_op,
-    output row_t                         mac_cmd_row,
-    output ref_set_t                     mac_cmd_refs,
-    output pulse_kind_e                  mac_cmd_kind,
-    output cell_mask_t                   mac_cmd_mask,
-    output logic                         mac_pulse_en,
-    input  levels_t                      mac_levels,
-    output logic                         mac_power_down,
-    input  logic                         mac_ready
+    // Macro, one set per bank
+    output logic        [BANKS-1:0] mac_cmd_valid,
+    output macro_op_e   [BANKS-1:0] mac_cmd_op,
+    output row_t        [BANKS-1:0] mac_cmd_row,
+    output ref_set_t    [BANKS-1:0] mac_cmd_refs,
+    output pulse_kind_e [BANKS-1:0] mac_cmd_kind,
+    output cell_mask_t  [BANKS-1:0] mac_cmd_mask,
+    output logic        [BANKS-1:0] mac_pulse_en,
+    input  levels_t     [BANKS-1:0] mac_levels,
+    output logic        [BANKS-1:0] mac_power_down,
+    input  logic        [BANKS-1:0] mac_ready
 );
+
+  if ((BANKS != 1) && (BANKS != 2)) begin : g_banks_check
+    $error("lzf_pcmc: BANKS must be 1 or 2");
+  end
 
   logic rst_sync_n;
 
@@ -93,9 +99,15 @@ module lzf_pcmc
 
   // Read side
   rd_sense_req_t rd_arb_sense;
-  logic arb_rd_sense_ok;
-  rd_sense_req_t rd_arb_retry;
-  logic arb_rd_retry_ack;
+  logic [BANKS-1:0] arb_rd_sense_ok;
+  logic [BANKS-1:0] arb_rd_park_ok;
+  rd_sense_req_t [BANKS-1:0] rd_arb_retry;
+  logic rd_arb_retry_older;
+  logic [BANKS-1:0] arb_rd_retry_ack;
+  rd_sense_req_t [BANKS-1:0] rd_arb_park;
+  logic rd_arb_park_older;
+  logic [BANKS-1:0] arb_rd_park_ack;
+  line_event_t arb_rd_hold;
   la_t rd_lb_acc_la;
   logic lb_rd_acc_hit;
   lb_line_t lb_rd_acc_line;
@@ -104,6 +116,8 @@ module lzf_pcmc
   lb_line_t lb_rd_grant_line;
   logic lb_rd_acc_prog;
   line_event_t lb_rd_prog_line;
+  line_event_t lb_rd_full;
+  lb_line_t lb_rd_full_line;
   rd_event_t rd_tel_event;
   logic rd_idle;
 
@@ -124,7 +138,7 @@ module lzf_pcmc
   lb_job_t lb_arb_job;
   logic lb_arb_full;
   la_t lb_wl_job_sum;
-  la_t wl_lb_start;
+  la_t [BANKS-1:0] wl_lb_start;
   logic arb_lb_start_valid;
   lb_idx_t arb_lb_start_entry;
   lb_idx_t pv_lb_rd_entry;
@@ -137,6 +151,8 @@ module lzf_pcmc
   // Arbiter, translation and references
   logic arb_wl_pre_valid;
   logic arb_wl_pre_host;
+  logic arb_wl_pre_retry;
+  la_t arb_wl_slot_la;
   xlate_t wl_xlate;
   region_t arb_ref_region;
   ladder_step_t arb_ref_step;
@@ -152,13 +168,16 @@ module lzf_pcmc
 
   // Macro port
   sense_cmd_t arb_mp_sense;
-  logic mp_arb_issue_ok;
+  logic [BANKS-1:0] mp_arb_issue_ok;
+  logic mp_arb_stream_ok;
+  logic arb_mp_hold;
   sense_cmd_t pv_mp_sense;
   logic mp_pv_sense_ready;
   pulse_cmd_t cs_mp_pulse;
   logic mp_cs_pulse_ready;
   logic mp_cs_pulse_done;
   sense_res_t mp_sense;
+  sense_res_t mp_verify;
   logic mp_rd_stall;
   rd_slot_t mp_rd_stall_slot;
   logic mp_idle;
@@ -196,7 +215,7 @@ module lzf_pcmc
   job_result_t pv_job_result;
   line_event_t pv_line_event;
   resid_event_t pv_resid_event;
-  logic [SPARE_W:0] wl_pv_spare_ptr;
+  logic [BANKS-1:0][SPARE_W:0] wl_pv_spare_ptr;
   patrol_req_t scrub_arb_patrol;
   logic arb_scrub_patrol_ack;
   region_cmd_t scrub_wl_region;
@@ -236,7 +255,7 @@ module lzf_pcmc
   logic arb_wl_maint_start;
   logic [REGIONS-1:0] wl_scrub_format;
   logic [REGIONS-1:0] wl_scrub_migrate;
-  slot_t wl_scrub_gap;
+  slot_t [BANKS-1:0] wl_scrub_gap;
 
   // Patrol inputs
   logic block_busy;
@@ -256,7 +275,9 @@ module lzf_pcmc
   );
 
   // Registers
-  lzf_regs u_regs (
+  lzf_regs #(
+      .BANKS(BANKS)
+  ) u_regs (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .psel               (psel),
@@ -316,7 +337,9 @@ module lzf_pcmc
   );
 
   // Power manager
-  lzf_pwr_mgr u_pwr_mgr (
+  lzf_pwr_mgr #(
+      .BANKS(BANKS)
+  ) u_pwr_mgr (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .cfg_i               (cfg),
@@ -380,7 +403,9 @@ module lzf_pcmc
   );
 
   // Host front end
-  lzf_axi_rd u_axi_rd (
+  lzf_axi_rd #(
+      .BANKS(BANKS)
+  ) u_axi_rd (
       .clk               (clk_front),
       .rst_n             (rst_sync_n),
       .cfg_i             (cfg),
@@ -400,8 +425,14 @@ module lzf_pcmc
       .s_axi_rready      (s_axi_rready),
       .rd_arb_sense_o    (rd_arb_sense),
       .arb_rd_sense_ok_i (arb_rd_sense_ok),
+      .arb_rd_park_ok_i  (arb_rd_park_ok),
       .rd_arb_retry_o    (rd_arb_retry),
+      .rd_arb_retry_older_o(rd_arb_retry_older),
       .arb_rd_retry_ack_i(arb_rd_retry_ack),
+      .rd_arb_park_o     (rd_arb_park),
+      .rd_arb_park_older_o(rd_arb_park_older),
+      .arb_rd_park_ack_i (arb_rd_park_ack),
+      .arb_rd_hold_i     (arb_rd_hold),
       .rd_lb_acc_la_o    (rd_lb_acc_la),
       .lb_rd_acc_hit_i   (lb_rd_acc_hit),
       .lb_rd_acc_line_i  (lb_rd_acc_line),
@@ -410,6 +441,8 @@ module lzf_pcmc
       .lb_rd_grant_line_i(lb_rd_grant_line),
       .lb_rd_acc_prog_i  (lb_rd_acc_prog),
       .lb_rd_prog_line_i (lb_rd_prog_line),
+      .lb_rd_full_i      (lb_rd_full),
+      .lb_rd_full_line_i (lb_rd_full_line),
       .dec_rd_res_i      (dec_res),
       .mp_rd_stall_i     (mp_rd_stall),
       .mp_rd_stall_slot_i(mp_rd_stall_slot),
@@ -456,7 +489,9 @@ module lzf_pcmc
       .pwr_wr_host_open_i(pwr_host_open)
   );
 
-  lzf_line_buf u_line_buf (
+  lzf_line_buf #(
+      .BANKS(BANKS)
+  ) u_line_buf (
       .clk               (clk_front),
       .rst_n             (rst_sync_n),
       .cfg_i             (cfg),
@@ -468,6 +503,8 @@ module lzf_pcmc
       .lb_rd_grant_line_o(lb_rd_grant_line),
       .lb_rd_acc_prog_o  (lb_rd_acc_prog),
       .lb_rd_prog_line_o (lb_rd_prog_line),
+      .lb_rd_full_o      (lb_rd_full),
+      .lb_rd_full_line_o (lb_rd_full_line),
       .wr_lb_open_valid_i(wr_lb_open_valid),
       .wr_lb_open_la_i   (wr_lb_open_la),
       .lb_wr_open_ready_o(lb_wr_open_ready),
@@ -494,14 +531,22 @@ module lzf_pcmc
   );
 
   // Operation arbiter
-  lzf_op_arb u_op_arb (
+  lzf_op_arb #(
+      .BANKS(BANKS)
+  ) u_op_arb (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .cfg_i               (cfg),
       .rd_arb_sense_i      (rd_arb_sense),
       .arb_rd_sense_ok_o   (arb_rd_sense_ok),
+      .arb_rd_park_ok_o    (arb_rd_park_ok),
       .rd_arb_retry_i      (rd_arb_retry),
+      .rd_arb_retry_older_i(rd_arb_retry_older),
       .arb_rd_retry_ack_o  (arb_rd_retry_ack),
+      .rd_arb_park_i       (rd_arb_park),
+      .rd_arb_park_older_i (rd_arb_park_older),
+      .arb_rd_park_ack_o   (arb_rd_park_ack),
+      .arb_rd_hold_o       (arb_rd_hold),
       .lb_arb_job_i        (lb_arb_job),
       .lb_arb_full_i       (lb_arb_full),
       .arb_lb_start_valid_o(arb_lb_start_valid),
@@ -509,6 +554,8 @@ module lzf_pcmc
       .wl_map_seq_i        (wl_map_seq),
       .arb_wl_pre_valid_o  (arb_wl_pre_valid),
       .arb_wl_pre_host_o   (arb_wl_pre_host),
+      .arb_wl_pre_retry_o  (arb_wl_pre_retry),
+      .arb_wl_slot_la_o    (arb_wl_slot_la),
       .wl_xlate_i          (wl_xlate),
       .arb_ref_region_o    (arb_ref_region),
       .arb_ref_step_o      (arb_ref_step),
@@ -516,6 +563,8 @@ module lzf_pcmc
       .dec_arb_ready_i     (dec_arb_ready),
       .arb_mp_sense_o      (arb_mp_sense),
       .mp_arb_issue_ok_i   (mp_arb_issue_ok),
+      .mp_arb_stream_ok_i  (mp_arb_stream_ok),
+      .arb_mp_hold_o       (arb_mp_hold),
       .mp_arb_job_load_ok_i(mp_pv_sense_ready),
       .arb_pv_job_o        (arb_pv_job),
       .pv_arb_done_i       (pv_arb_done),
@@ -532,15 +581,17 @@ module lzf_pcmc
   );
 
   // Translation
-  lzf_wear_lvl u_wear_lvl (
+  lzf_wear_lvl #(
+      .BANKS(BANKS)
+  ) u_wear_lvl (
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(arb_wl_pre_valid),
       .arb_wl_pre_host_i (arb_wl_pre_host),
-      .arb_wl_pre_retry_i(arb_rd_retry_ack),
+      .arb_wl_pre_retry_i(arb_wl_pre_retry),
       .rd_wl_host_la_i   (rd_lb_acc_la),
-      .rd_wl_retry_la_i  (rd_arb_retry.la),
+      .arb_wl_slot_la_i  (arb_wl_slot_la),
       .lb_wl_job_sum_i   (lb_wl_job_sum),
       .wl_lb_start_o     (wl_lb_start),
       .wl_xlate_o        (wl_xlate),
@@ -590,7 +641,9 @@ module lzf_pcmc
   // Patrol, refresh and migration. It stays on the free-running clock, because
   // its idle count and the epoch steps it follows must advance in sleep.
 
-  lzf_scrub u_scrub (
+  lzf_scrub #(
+      .BANKS(BANKS)
+  ) u_scrub (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .cfg_i                    (cfg),
@@ -615,19 +668,24 @@ module lzf_pcmc
   );
 
   // Macro port
-  lzf_macro_port u_macro_port (
+  lzf_macro_port #(
+      .BANKS(BANKS)
+  ) u_macro_port (
       .clk                (clk_port),
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
       .pwr_mp_usable_i    (pwr_mp_usable),
       .arb_mp_sense_i     (arb_mp_sense),
       .mp_arb_issue_ok_o  (mp_arb_issue_ok),
+      .mp_arb_stream_ok_o (mp_arb_stream_ok),
+      .arb_mp_hold_i      (arb_mp_hold),
       .pv_mp_sense_i      (pv_mp_sense),
       .mp_pv_sense_ready_o(mp_pv_sense_ready),
       .cs_mp_pulse_i      (cs_mp_pulse),
       .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
       .mp_sense_o         (mp_sense),
+      .mp_verify_o        (mp_verify),
       .mp_rd_stall_o      (mp_rd_stall),
       .mp_rd_stall_slot_o (mp_rd_stall_slot),
       .mac_cmd_valid      (mac_cmd_valid),
@@ -660,7 +718,9 @@ module lzf_pcmc
   );
 
   // Program-and-verify sequencer
-  lzf_pv_seq u_pv_seq (
+  lzf_pv_seq #(
+      .BANKS(BANKS)
+  ) u_pv_seq (
       .clk                (clk_job),
       .rst_n              (rst_sync_n),
       .cfg_i              (cfg),
@@ -676,6 +736,7 @@ module lzf_pcmc
       .pv_mp_sense_o      (pv_mp_sense),
       .mp_pv_sense_ready_i(mp_pv_sense_ready),
       .mp_sense_i         (mp_sense),
+      .mp_verify_i        (mp_verify),
       .dec_pv_res_i       (dec_res),
       .pv_ref_region_o    (pv_ref_region),
       .ref_pv_codes_i     (ref_pv_codes),

@@ -11,12 +11,14 @@
 // to reads. Our commands then simply wait at the port, which takes the arbiter's sense first.
 module lzf_pv_seq
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  cfg_t                      cfg_i,
     input  job_grant_t                arb_pv_job_i,
-    input  logic          [SPARE_W:0] wl_pv_spare_ptr_i,
+    input  logic [BANKS-1:0][SPARE_W:0] wl_pv_spare_ptr_i,
     output logic                      pv_arb_done_o,
     output lb_idx_t                   pv_lb_rd_entry_o,
     input  lb_line_t                  lb_pv_line_i,
@@ -27,6 +29,7 @@ module lzf_pv_seq
     output sense_cmd_t                pv_mp_sense_o,
     input  logic                      mp_pv_sense_ready_i,
     input  sense_res_t                mp_sense_i,
+    input  sense_res_t                mp_verify_i,
     input  dec_res_t                  dec_pv_res_i,
     output region_t                   pv_ref_region_o,
     input  ref_set_t                  ref_pv_codes_i,
@@ -138,7 +141,7 @@ module lzf_pv_seq
       .rst_n                  (rst_n),
       .cfg_i                  (cfg_i),
       .arb_pv_job_i           (arb_pv_job_i),
-      .wl_pv_spare_ptr_i      (wl_pv_spare_ptr_i),
+      .wl_pv_spare_ptr_i      (wl_pv_spare_ptr_i[0]),
       .job_seq_host_o         (host),
       .job_seq_entry_o        (entry),
       .job_seq_fmt_o          (fmt_q),
@@ -170,10 +173,10 @@ module lzf_pv_seq
   assign job_start = (state_q == PV_IDLE) && arb_pv_job_i.valid;
   assign need_source = !host || (lb_pv_line_i.mask != '1);
   assign sense_taken = sense_q.valid && mp_pv_sense_ready_i;
-  assign verify_lo_result = mp_sense_i.valid && (mp_sense_i.tag.src == SRC_VERIFY)
-      && (mp_sense_i.tag.slot == VERIFY_SLOT_LO);
-  assign verify_hi_result = mp_sense_i.valid && (mp_sense_i.tag.src == SRC_VERIFY)
-      && (mp_sense_i.tag.slot == VERIFY_SLOT_HI);
+  assign verify_lo_result = mp_verify_i.valid && (mp_verify_i.tag.src == SRC_VERIFY)
+      && (mp_verify_i.tag.slot == VERIFY_SLOT_LO);
+  assign verify_hi_result = mp_verify_i.valid && (mp_verify_i.tag.src == SRC_VERIFY)
+      && (mp_verify_i.tag.slot == VERIFY_SLOT_HI);
   assign verify_done = (state_q == PV_VERIFY_WAIT) && (verify_got_q == 2'b11);
 
   assign pv_lb_rd_entry_o = entry;
@@ -747,6 +750,6 @@ module lzf_pv_seq
 
   // Tag fields that only the decoder reads
   logic unused_tag;
-  assign unused_tag = ^{mp_sense_i.tag.fmt, mp_sense_i.tag.step};
+  assign unused_tag = ^{mp_sense_i.tag.fmt, mp_sense_i.tag.step, mp_verify_i.tag.fmt, mp_verify_i.tag.step};
 
 endmodule

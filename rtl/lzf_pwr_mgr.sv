@@ -10,7 +10,9 @@
 // from the power-up time and mac_ready after a reset or a power-down.
 module lzf_pwr_mgr
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t cfg_i,
@@ -50,8 +52,8 @@ module lzf_pwr_mgr
     // Host port and macro
     output logic pwr_host_open_o,
     output logic pwr_mp_usable_o,
-    input  logic mac_ready_i,
-    output logic mac_power_down
+    input  logic [BANKS-1:0] mac_ready_i,
+    output logic [BANKS-1:0] mac_power_down
 );
 
   localparam int unsigned WARM_W = 2;
@@ -158,7 +160,7 @@ module lzf_pwr_mgr
         end
       end
       PWR_WAKE: begin
-        if (pwrup_done_s0 && mac_ready_i) begin
+        if (pwrup_done_s0 && (&mac_ready_i)) begin
           state_d = PWR_RUN;
         end
       end
@@ -187,7 +189,7 @@ module lzf_pwr_mgr
       .q    (power_down_q)
   );
 
-  assign mac_power_down  = power_down_q;
+  assign mac_power_down  = {BANKS{power_down_q}};
   assign pwr_host_open_o = host_open_s0;
 
   // Macro usable. It falls as power-down starts and rises with the move from
@@ -195,7 +197,7 @@ module lzf_pwr_mgr
   logic usable_d;
 
   assign usable_d = (state_d != PWR_DOWN) && (state_d != PWR_WAKE)
-      && (usable_q || (pwrup_done_s0 && mac_ready_i));
+      && (usable_q || (pwrup_done_s0 && (&mac_ready_i)));
 
   lzf_reg #(
       .T(logic)

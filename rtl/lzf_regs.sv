@@ -8,7 +8,9 @@
 // word and its address, so the units check and store it from flops.
 module lzf_regs
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic clk,
     input logic rst_n,
 

@@ -9,14 +9,16 @@
 // unless software has turned that off.
 module lzf_scrub
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  cfg_t                                           cfg_i,
     input  logic                                           busy_i,
     input  logic                                           s_axi_arvalid_i,
     input  logic                                           s_axi_awvalid_i,
-    input  slot_t                                          wl_scrub_gap_i,
+    input  slot_t                                [BANKS-1:0] wl_scrub_gap_i,
     input  logic        [REGIONS-1:0]                      wl_scrub_format_i,
     input  logic        [REGIONS-1:0]                      wl_scrub_migrate_i,
     input  logic        [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket_i,
@@ -129,7 +131,7 @@ module lzf_scrub
   logic region_ends;
 
   assign slot_region_now = slot_region(slot_q);
-  assign slot_is_gap = (slot_q == wl_scrub_gap_i);
+  assign slot_is_gap = (slot_q == wl_scrub_gap_i[0]);
   assign slot_after = (slot_q == LAST_SLOT) ? '0 : slot_q + 1'b1;
   assign region_ends = (slot_region(slot_after) != slot_region_now);
 

@@ -8,7 +8,9 @@
 // over APB only while host access is off.
 module lzf_wear_lvl
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  cfg_t                         cfg_i,
@@ -16,9 +18,9 @@ module lzf_wear_lvl
     input  logic                         arb_wl_pre_host_i,
     input  logic                         arb_wl_pre_retry_i,
     input  la_t                          rd_wl_host_la_i,
-    input  la_t                          rd_wl_retry_la_i,
+    input  la_t                          arb_wl_slot_la_i,
     input  la_t                          lb_wl_job_sum_i,
-    output la_t                          wl_lb_start_o,
+    output la_t             [BANKS-1:0] wl_lb_start_o,
     output xlate_t                       wl_xlate_o,
     input  map_wr_t                      reg_unit_wr_i,
     input  logic        [APB_ADDR_W-1:2] reg_unit_addr_i,
@@ -35,10 +37,10 @@ module lzf_wear_lvl
     output logic                         wl_arb_maint_first_o,
     output logic                         wl_arb_rewrite_valid_o,
     output la_t                          wl_arb_rewrite_la_o,
-    output logic        [     SPARE_W:0] wl_pv_spare_ptr_o,
+    output logic [BANKS-1:0][  SPARE_W:0] wl_pv_spare_ptr_o,
     output logic        [   REGIONS-1:0] wl_scrub_format_o,
     output logic        [   REGIONS-1:0] wl_scrub_migrate_o,
-    output slot_t                        wl_scrub_gap_o
+    output slot_t           [BANKS-1:0] wl_scrub_gap_o
 );
 
   localparam int unsigned SPARE_PTR_W = SPARE_W + 1;
@@ -374,11 +376,11 @@ module lzf_wear_lvl
       .q    (save_seq_q)
   );
 
-  assign wl_lb_start_o = start_q;
+  assign wl_lb_start_o[0] = start_q;
   assign wl_map_seq_o = map_seq_q;
   assign wl_map_change_o = map_change_q;
-  assign wl_pv_spare_ptr_o = spare_ptr_q;
-  assign wl_scrub_gap_o = gap_q;
+  assign wl_pv_spare_ptr_o[0] = spare_ptr_q;
+  assign wl_scrub_gap_o[0] = gap_q;
 
   always_comb begin
     for (int r = 0; r < REGIONS; r++) begin
@@ -558,7 +560,7 @@ module lzf_wear_lvl
       '{
           host: arb_wl_pre_host_i,
           host_sum: add_la(rd_wl_host_la_i, start_q),
-          other_sum: arb_wl_pre_retry_i ? add_la(rd_wl_retry_la_i, start_q) : lb_wl_job_sum_i
+          other_sum: arb_wl_pre_retry_i ? add_la(arb_wl_slot_la_i, start_q) : lb_wl_job_sum_i
       }
       ),
       .q(pre_sum_q)
