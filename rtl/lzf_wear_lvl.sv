@@ -11,48 +11,62 @@ module lzf_wear_lvl
 #(
     parameter int unsigned BANKS = 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  cfg_t                         cfg_i,
-    input  logic                         arb_wl_pre_valid_i,
-    input  logic                         arb_wl_pre_host_i,
-    input  logic                         arb_wl_pre_retry_i,
-    input  la_t                          rd_wl_host_la_i,
-    input  la_t                          arb_wl_slot_la_i,
-    input  la_t                          lb_wl_job_sum_i,
-    output la_t             [BANKS-1:0] wl_lb_start_o,
-    output xlate_t                       wl_xlate_o,
-    input  map_wr_t                      reg_unit_wr_i,
-    input  logic        [APB_ADDR_W-1:2] reg_unit_addr_i,
-    output logic        [APB_DATA_W-1:0] wl_reg_rdata_o,
-    output logic                         wl_reg_hit_o,
-    output logic                         wl_reg_wr_err_o,
-    output logic        [ MAP_SEQ_W-1:0] wl_map_seq_o,
-    output logic                         wl_map_change_o,
-    input  job_result_t                  pv_job_result_i,
-    input  region_cmd_t                  scrub_wl_region_i,
-    input  patrol_req_t                  scrub_arb_patrol_i,
-    input  logic                         arb_wl_maint_start_i,
-    output job_grant_t                   wl_arb_maint_o,
-    output logic                         wl_arb_maint_first_o,
-    output logic                         wl_arb_rewrite_valid_o,
-    output la_t                          wl_arb_rewrite_la_o,
-    output logic [BANKS-1:0][  SPARE_W:0] wl_pv_spare_ptr_o,
-    output logic        [   REGIONS-1:0] wl_scrub_format_o,
-    output logic        [   REGIONS-1:0] wl_scrub_migrate_o,
-    output slot_t           [BANKS-1:0] wl_scrub_gap_o
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  cfg_t                                    cfg_i,
+    input  logic                                    arb_wl_pre_valid_i,
+    input  logic                                    arb_wl_pre_host_i,
+    input  logic                                    arb_wl_pre_retry_i,
+    input  la_t                                     rd_wl_host_la_i,
+    input  la_t                                     arb_wl_slot_la_i,
+    input  la_t                                     lb_wl_job_sum_i,
+    output la_t         [     BANKS-1:0]            wl_lb_start_o,
+    output xlate_t                                  wl_xlate_o,
+    input  map_wr_t                                 reg_unit_wr_i,
+    input  logic        [APB_ADDR_W-1:2]            reg_unit_addr_i,
+    output logic        [APB_DATA_W-1:0]            wl_reg_rdata_o,
+    output logic                                    wl_reg_hit_o,
+    output logic                                    wl_reg_wr_err_o,
+    output logic        [ MAP_SEQ_W-1:0]            wl_map_seq_o,
+    output logic                                    wl_map_change_o,
+    input  job_result_t                             pv_job_result_i,
+    input  region_cmd_t                             scrub_wl_region_i,
+    input  patrol_req_t                             scrub_arb_patrol_i,
+    input  logic                                    arb_wl_maint_start_i,
+    output job_grant_t                              wl_arb_maint_o,
+    output logic                                    wl_arb_maint_first_o,
+    output logic                                    wl_arb_rewrite_valid_o,
+    output la_t                                     wl_arb_rewrite_la_o,
+    output logic        [     BANKS-1:0][SPARE_W:0] wl_pv_spare_ptr_o,
+    output logic        [   REGIONS-1:0]            wl_scrub_format_o,
+    output logic        [   REGIONS-1:0]            wl_scrub_migrate_o,
+    output slot_t       [     BANKS-1:0]            wl_scrub_gap_o
 );
 
   localparam int unsigned SPARE_PTR_W = SPARE_W + 1;
   localparam int unsigned REGION_INDEX_W = 5;
   localparam int unsigned RETIRE_INDEX_W = 6;
   localparam int unsigned RETIRE_VALID_BIT = 31;
+  localparam int unsigned RETIRE_BANK_BIT = 24;
   localparam int unsigned RETIRE_SPARE_LSB = 16;
   localparam int unsigned REGION_FORMAT_BIT = 0;
   localparam int unsigned REGION_MIGRATE_BIT = 1;
   localparam int unsigned REWRITE_VALID_BIT = 31;
+  localparam int unsigned REWRITE_BANK_BIT = 16;
   localparam region_t LAST_REGION = region_t'(REGIONS - 1);
-  localparam row_t SPARE_ROW_BASE = row_t'(SPARE_BASE);
+
+  // Map sizes of one bank
+  localparam int unsigned BANK_LINES = bank_lines(BANKS);
+  localparam int unsigned BANK_SPARES = bank_spares(BANKS);
+  localparam row_t SPARE_ROW_BASE = row_t'(BANK_LINES + 1);
+  localparam int unsigned START_W = (BANKS > 1) ? BANK_LA_BIT : LA_W;
+  localparam int unsigned SPARE_FIELD_W = SPARE_PTR_W;
+  localparam int unsigned SPARE1_FIELD_W = SPARE_W;
+
+  // Bank 1's map registers, after REWRITE
+  localparam logic [APB_ADDR_W-1:2] RA_START1 = RA_REWRITE + 10'd1;
+  localparam logic [APB_ADDR_W-1:2] RA_GAP1 = RA_REWRITE + 10'd2;
+  localparam logic [APB_ADDR_W-1:2] RA_SPARE_PTR1 = RA_REWRITE + 10'd3;
 
   typedef logic [SPARE_PTR_W-1:0] spare_ptr_t;
   typedef logic [SPARE_W-1:0] spare_t;
@@ -74,15 +88,30 @@ module lzf_wear_lvl
     slot_t slot;
   } rewrite_t;
 
+  // Bank as an index of the per-bank registers, constant with one bank
+  function automatic int unsigned bank_index(bank_t bank);
+    return (BANKS > 1) ? int'(bank) : 0;
+  endfunction
+
+  la_t [BANKS-1:0] start_bank;
+  slot_t [BANKS-1:0] gap_bank;
+  spare_ptr_t [BANKS-1:0] spare_ptr_bank;
   la_t start_q;
   slot_t gap_q;
   spare_ptr_t spare_ptr_q;
   rewrite_t rewrite_q;
+  bank_t rewrite_bank;
   region_entry_t region_q[REGIONS];
   retire_entry_t retire_q[SPARES];
+  bank_t [SPARES-1:0] retire_bank;
   logic [MAP_SEQ_W-1:0] map_seq_q;
   logic map_change_q;
   la_t sum_grant;
+
+  // Bank 0's registers under their one-bank names
+  assign start_q = start_bank[0];
+  assign gap_q = gap_bank[0];
+  assign spare_ptr_q = spare_ptr_bank[0];
 
   // Register decode
   localparam int unsigned REGION_BLOCK_LSB = 2 + REGION_INDEX_W;
@@ -99,10 +128,15 @@ module lzf_wear_lvl
     return block == RA_RETIRE0[APB_ADDR_W-1:RETIRE_BLOCK_LSB];
   endfunction
 
+  // With one bank the addresses of bank 1's registers stay unmapped
+  function automatic logic is_bank1(word_addr_t addr);
+    return (BANKS > 1) && ((addr == RA_START1) || (addr == RA_GAP1) || (addr == RA_SPARE_PTR1));
+  endfunction
+
   function automatic logic is_map(word_addr_t addr);
     return (addr == RA_START) || (addr == RA_GAP) || (addr == RA_SPARE_PTR)
         || (addr == RA_REWRITE) || is_region(addr[APB_ADDR_W-1:REGION_BLOCK_LSB]) ||
-        is_retire(addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]);
+        is_retire(addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]) || is_bank1(addr);
   endfunction
 
   word_addr_t wr_addr;
@@ -112,6 +146,7 @@ module lzf_wear_lvl
   logic [REGION_INDEX_W-1:0] wr_region;
   logic [RETIRE_INDEX_W-1:0] wr_retire;
   retire_entry_t wr_retire_entry;
+  bank_t wr_retire_bank;
   logic retire_conflict;
 
   assign wr_addr = reg_unit_wr_i.addr;
@@ -124,32 +159,47 @@ module lzf_wear_lvl
           spare: wr_data[RETIRE_SPARE_LSB+:SPARE_W],
           slot: wr_data[SLOT_W-1:0]
       };
+  assign wr_retire_bank = (BANKS > 1) ? bank_t'(wr_data[RETIRE_BANK_BIT]) : '0;
 
-  // A valid retirement entry whose slot or spare another valid entry holds, or
-  // whose spare has not been claimed yet, is refused, and so is a SPARE_PTR
-  // that would hand out a spare a valid entry holds. The register file hands us
-  // the written word and its address from flops after a wait state, which leaves
-  // the cycle to these compares.
+  // Written START, GAP and SPARE_PTR of either bank, out-of-range values stored
+  // as the nearest legal value. With two banks START keeps its bank's lines.
+  la_t start_write;
   slot_t gap_write;
+  spare_ptr_t spare_ptr_field;
   spare_ptr_t spare_ptr_write;
+  bank_t wr_ptr_bank;
+
+  assign start_write = la_t'(wr_data[START_W-1:0]);
+  assign gap_write = (wr_data[SLOT_W-1:0] > slot_t'(BANK_LINES)) ? slot_t'(BANK_LINES)
+      : wr_data[SLOT_W-1:0];
+  assign spare_ptr_field = (wr_addr == RA_SPARE_PTR1) ? spare_ptr_t'(wr_data[SPARE1_FIELD_W-1:0])
+      : wr_data[SPARE_FIELD_W-1:0];
+  assign spare_ptr_write = (spare_ptr_field > spare_ptr_t'(BANK_SPARES)) ?
+      spare_ptr_t'(BANK_SPARES) : spare_ptr_field;
+  assign wr_ptr_bank = bank_t'(is_bank1(wr_addr));
+
+  // A valid retirement entry whose bank and slot or bank and spare another
+  // valid entry holds, or whose spare its bank has not claimed yet, is refused,
+  // and so is a spare pointer that would hand out a spare a valid entry of its
+  // bank holds. The register file hands us the written word and its address
+  // from flops after a wait state, which leaves the cycle to these compares.
   logic spare_ptr_conflict;
   logic retire_refused;
   logic spare_ptr_refused;
-
-  assign gap_write = (wr_data[SLOT_W-1:0] > slot_t'(LINES)) ? slot_t'(LINES) : wr_data[SLOT_W-1:0];
-  assign spare_ptr_write = (wr_data[SPARE_PTR_W-1:0] > spare_ptr_t'(SPARES)) ? spare_ptr_t'(SPARES)
-      : wr_data[SPARE_PTR_W-1:0];
+  logic spare_ptr1_refused;
 
   always_comb begin
     retire_conflict = 1'b0;
     spare_ptr_conflict = 1'b0;
     for (int i = 0; i < SPARES; i++) begin
       if (retire_q[i].valid && (wr_retire != RETIRE_INDEX_W'(i))
+          && (retire_bank[i] == wr_retire_bank)
           && ((retire_q[i].slot == wr_retire_entry.slot)
           || (retire_q[i].spare == wr_retire_entry.spare))) begin
         retire_conflict = 1'b1;
       end
-      if (retire_q[i].valid && (spare_ptr_write <= spare_ptr_t'(retire_q[i].spare))) begin
+      if (retire_q[i].valid && (spare_ptr_write <= spare_ptr_t'(retire_q[i].spare))
+          && (retire_bank[i] == wr_ptr_bank)) begin
         spare_ptr_conflict = 1'b1;
       end
     end
@@ -158,20 +208,25 @@ module lzf_wear_lvl
   assign retire_refused = is_retire(
       wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
   ) && wr_retire_entry.valid &&
-      (retire_conflict || (spare_ptr_t'(wr_retire_entry.spare) >= spare_ptr_q));
+      (retire_conflict || (spare_ptr_t'(wr_retire_entry.spare) >= spare_ptr_bank[bank_index(
+      wr_retire_bank
+  )]));
   assign spare_ptr_refused = (wr_addr == RA_SPARE_PTR) && spare_ptr_conflict;
-  assign wl_reg_wr_err_o = wr_hit && (cfg_i.host_en || retire_refused || spare_ptr_refused);
+  assign spare_ptr1_refused = is_bank1(wr_addr) && (wr_addr == RA_SPARE_PTR1) && spare_ptr_conflict;
+  assign wl_reg_wr_err_o = wr_hit
+      && (cfg_i.host_en || retire_refused || spare_ptr_refused || spare_ptr1_refused);
   assign wr_allowed = wr_hit && !wl_reg_wr_err_o;
 
-  // Job completions. A retirement claims spares from SPARE_PTR on and retires
-  // the destination slot to the last of them: the slot's own entry when it has
-  // one, else the lowest-numbered invalid entry.
+  // Job completions. A retirement claims spares from its bank's pointer on and
+  // retires the destination slot to the last of them: the entry of the bank and
+  // slot when there is one, else the lowest-numbered invalid entry.
   typedef struct packed {
     slot_t slot;
     la_t   la;
   } visit_t;
 
   job_result_t result;
+  bank_t result_bank;
   logic result_retire;
   logic result_move;
   logic result_save;
@@ -188,10 +243,11 @@ module lzf_wear_lvl
   visit_t visit_q;
 
   assign result = pv_job_result_i;
-  assign claim_end = spare_ptr_q + spare_ptr_t'(result.spares);
+  assign result_bank = (BANKS > 1) ? result.bank : '0;
+  assign claim_end = spare_ptr_bank[bank_index(result_bank)] + spare_ptr_t'(result.spares);
   assign claim_spare = spare_t'(claim_end - 1'b1);
   assign result_retire = result.valid && (result.spares != '0)
-      && (claim_end <= spare_ptr_t'(SPARES));
+      && (claim_end <= spare_ptr_t'(BANK_SPARES));
   assign result_move = result.valid && (result.kind == JOB_MOVE);
   assign result_save = result.valid && (result.kind == JOB_PATROL) && result.saved;
   assign result_restore = result.valid && (result.kind == JOB_RESTORE);
@@ -201,7 +257,8 @@ module lzf_wear_lvl
   always_comb begin
     for (int i = 0; i < SPARES; i++) begin
       retire_valid[i] = retire_q[i].valid;
-      result_hit[i]   = retire_q[i].valid && (retire_q[i].slot == result.slot);
+      result_hit[i]   = retire_q[i].valid && (retire_q[i].slot == result.slot)
+          && (retire_bank[i] == result_bank);
     end
   end
 
@@ -224,47 +281,66 @@ module lzf_wear_lvl
   assign result_target = (|result_hit) ? result_hit : first_free;
   assign result_entry = '{valid: 1'b1, spare: claim_spare, slot: result.slot};
 
-  // Start and gap, out-of-range writes stored as the nearest legal value
-  logic start_write;
-  logic gap_apb_write;
-  logic spare_ptr_apb_write;
+  // Start, gap and spare pointer of each bank. A job changes only its own
+  // bank's registers.
+  localparam logic [BANKS_MAX-1:0][APB_ADDR_W-1:2] RA_START_BANK = {RA_START1, RA_START};
+  localparam logic [BANKS_MAX-1:0][APB_ADDR_W-1:2] RA_GAP_BANK = {RA_GAP1, RA_GAP};
+  localparam logic [BANKS_MAX-1:0][APB_ADDR_W-1:2] RA_SPARE_PTR_BANK = {
+    RA_SPARE_PTR1, RA_SPARE_PTR
+  };
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic start_apb_write;
+    logic gap_apb_write;
+    logic spare_ptr_apb_write;
+    logic move_done;
+    logic retire_done;
+    la_t  start_next;
+
+    assign start_apb_write = wr_allowed && (wr_addr == RA_START_BANK[b]);
+    assign gap_apb_write = wr_allowed && (wr_addr == RA_GAP_BANK[b]);
+    assign spare_ptr_apb_write = wr_allowed && (wr_addr == RA_SPARE_PTR_BANK[b]);
+    assign move_done = result_move && (result_bank == bank_t'(b));
+    assign retire_done = result_retire && (result_bank == bank_t'(b));
+    assign start_next = la_t'(start_bank[b][START_W-1:0] + 1'b1);
+
+    lzf_reg #(
+        .T(la_t)
+    ) u_start (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (start_apb_write || (move_done && (gap_bank[b] == '0))),
+        .d    (start_apb_write ? start_write : start_next),
+        .q    (start_bank[b])
+    );
+
+    lzf_reg #(
+        .T          (slot_t),
+        .RESET_VALUE(slot_t'(BANK_LINES))
+    ) u_gap (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(gap_apb_write || move_done),
+        .d    (gap_apb_write ? gap_write :
+               ((gap_bank[b] == '0) ? slot_t'(BANK_LINES) : gap_bank[b] - 1'b1)),
+        .q(gap_bank[b])
+    );
+
+    lzf_reg #(
+        .T(spare_ptr_t)
+    ) u_spare_ptr (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (spare_ptr_apb_write || retire_done),
+        .d    (spare_ptr_apb_write ? spare_ptr_write : claim_end),
+        .q    (spare_ptr_bank[b])
+    );
+  end
+
+  // REWRITE record. A save records the bank of its visit.
   logic rewrite_write;
 
-  assign start_write = wr_allowed && (wr_addr == RA_START);
-  assign gap_apb_write = wr_allowed && (wr_addr == RA_GAP);
-  assign spare_ptr_apb_write = wr_allowed && (wr_addr == RA_SPARE_PTR);
   assign rewrite_write = wr_allowed && (wr_addr == RA_REWRITE);
-
-  lzf_reg #(
-      .T(la_t)
-  ) u_start (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (start_write || (result_move && (gap_q == '0))),
-      .d    (start_write ? wr_data[LA_W-1:0] : start_q + 1'b1),
-      .q    (start_q)
-  );
-
-  lzf_reg #(
-      .T          (slot_t),
-      .RESET_VALUE(slot_t'(GAP_RESET))
-  ) u_gap (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (gap_apb_write || result_move),
-      .d    (gap_apb_write ? gap_write : ((gap_q == '0) ? slot_t'(LINES) : gap_q - 1'b1)),
-      .q    (gap_q)
-  );
-
-  lzf_reg #(
-      .T(spare_ptr_t)
-  ) u_spare_ptr (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (spare_ptr_apb_write || result_retire),
-      .d    (spare_ptr_apb_write ? spare_ptr_write : claim_end),
-      .q    (spare_ptr_q)
-  );
 
   lzf_reg #(
       .T(rewrite_t)
@@ -279,6 +355,20 @@ module lzf_wear_lvl
       ),
       .q(rewrite_q)
   );
+
+  if (BANKS > 1) begin : g_rewrite_bank
+    lzf_reg #(
+        .T(bank_t)
+    ) u_rewrite_bank (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (rewrite_write || result_save),
+        .d    (rewrite_write ? bank_t'(wr_data[REWRITE_BANK_BIT]) : la_bank(visit_q.la, BANKS)),
+        .q    (rewrite_bank)
+    );
+  end else begin : g_rewrite_one
+    assign rewrite_bank = '0;
+  end
 
   // Slot and line of the patrol job in flight, for its REWRITE record
   lzf_reg #(
@@ -319,23 +409,39 @@ module lzf_wear_lvl
     );
   end
 
-  // Retirement table
+  // Retirement table. The bank of each entry is kept with two banks only.
   for (genvar e = 0; e < SPARES; e++) begin : g_retire
     logic apb_en;
+    logic job_en;
 
     assign apb_en = wr_allowed && is_retire(
         wr_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB]
     ) && (wr_retire == RETIRE_INDEX_W'(e));
+    assign job_en = result_retire && result_target[e];
 
     lzf_reg #(
         .T(retire_entry_t)
     ) u_retire (
         .clk(clk),
         .rst_n(rst_n),
-        .en(apb_en || (result_retire && result_target[e])),
+        .en(apb_en || job_en),
         .d(apb_en ? wr_retire_entry : result_entry),
         .q(retire_q[e])
     );
+
+    if (BANKS > 1) begin : g_bank
+      lzf_reg #(
+          .T(bank_t)
+      ) u_retire_bank (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (apb_en || job_en),
+          .d    (apb_en ? wr_retire_bank : result_bank),
+          .q    (retire_bank[e])
+      );
+    end else begin : g_one
+      assign retire_bank[e] = '0;
+    end
   end
 
   // Map sequence. A job completion is one change whatever it changed, and a
@@ -376,11 +482,11 @@ module lzf_wear_lvl
       .q    (save_seq_q)
   );
 
-  assign wl_lb_start_o[0] = start_q;
+  assign wl_lb_start_o = start_bank;
   assign wl_map_seq_o = map_seq_q;
   assign wl_map_change_o = map_change_q;
-  assign wl_pv_spare_ptr_o[0] = spare_ptr_q;
-  assign wl_scrub_gap_o[0] = gap_q;
+  assign wl_pv_spare_ptr_o = spare_ptr_bank;
+  assign wl_scrub_gap_o = gap_bank;
 
   always_comb begin
     for (int r = 0; r < REGIONS; r++) begin
@@ -389,58 +495,17 @@ module lzf_wear_lvl
     end
   end
 
-  // Gap-move count of completed host programs. With GAP_INTERVAL at 0 the
-  // count holds and no move starts.
-  typedef logic [15:0] move_count_t;
-
-  move_count_t move_count_q;
-  logic move_due_q;
-  logic host_programmed;
-  logic move_count_en;
-  logic move_count_reach;
-
-  assign host_programmed = result.valid && (result.kind == JOB_HOST) && result.programmed;
-  assign move_count_en = host_programmed && (cfg_i.gap_interval != '0);
-  assign move_count_reach = ({1'b0, move_count_q} + 17'd1) >= {1'b0, cfg_i.gap_interval};
-
-  lzf_reg #(
-      .T(move_count_t)
-  ) u_move_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (move_count_en),
-      .d    (move_count_reach ? '0 : move_count_q + 1'b1),
-      .q    (move_count_q)
-  );
-
-  lzf_reg #(
-      .T(logic)
-  ) u_move_due (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   ((move_count_en && move_count_reach) || result_move),
-      .d    (!result_move),
-      .q    (move_due_q)
-  );
-
-  // Maintenance readiness. With MAP_SYNC a move waits for MAP_ACK like a host
-  // program, and a restore until MAP_ACK covers the change of its save.
+  // Maintenance readiness. With MAP_SYNC a restore waits until MAP_ACK covers
+  // the change of its save.
   logic map_hold;
   logic save_covered;
   logic restore_ready;
-  logic move_ready;
   map_seq_t ack_distance;
 
   assign map_hold = cfg_i.map_sync && (map_seq_q != cfg_i.map_ack);
   assign ack_distance = cfg_i.map_ack - save_seq_q;
   assign save_covered = !ack_distance[MAP_SEQ_W-1];
   assign restore_ready = rewrite_q.valid && cfg_i.host_en && (!cfg_i.map_sync || save_covered);
-  assign move_ready = move_due_q && cfg_i.host_en && !rewrite_q.valid
-      && (cfg_i.gap_interval != '0) && !map_hold;
-
-  // A ready restore or move stops host programs at once, while its offer is
-  // still being built. Reads waiting behind a line job may still go first.
-  assign wl_arb_maint_first_o = restore_ready || move_ready;
 
   // Table views for the maintenance translation
   logic map_update;
@@ -460,23 +525,29 @@ module lzf_wear_lvl
     end
   end
 
-  lzf_maint_job u_maint_job (
+  lzf_maint_job #(
+      .BANKS(BANKS)
+  ) u_maint_job (
       .clk            (clk),
       .rst_n          (rst_n),
       .host_en_i      (cfg_i.host_en),
-      .start_i        (start_q),
-      .gap_i          (gap_q),
+      .gap_interval_i (cfg_i.gap_interval),
+      .map_hold_i     (map_hold),
+      .result_i       (result),
+      .start_i        (start_bank),
+      .gap_i          (gap_bank),
       .rewrite_valid_i(rewrite_q.valid),
+      .rewrite_bank_i (rewrite_bank),
       .rewrite_slot_i (rewrite_q.slot),
       .restore_ready_i(restore_ready),
-      .move_due_i     (move_due_q),
-      .move_ready_i   (move_ready),
       .patrol_i       (scrub_arb_patrol_i),
       .map_update_i   (map_update),
       .retire_valid_i (retire_valid),
+      .retire_bank_i  (retire_bank),
       .retire_slot_i  (retire_slot),
       .retire_spare_i (retire_spare),
       .region_format_i(region_format),
+      .maint_first_o  (wl_arb_maint_first_o),
       .maint_job_o    (wl_arb_maint_o)
   );
 
@@ -487,8 +558,20 @@ module lzf_wear_lvl
   logic apb_update_q;
   la_t  rewrite_la_q;
   la_t  rewrite_la_apb;
+  la_t  rewrite_base;
 
-  assign rewrite_la_apb = la_t'(rewrite_q.slot[LA_W-1:0] - la_t'(rewrite_q.slot > gap_q)) - start_q;
+  assign rewrite_base = la_t'(rewrite_q.slot[LA_W-1:0] - la_t'(rewrite_q.slot > gap_bank[bank_index(
+      rewrite_bank
+  )])) - start_bank[bank_index(
+      rewrite_bank
+  )];
+
+  always_comb begin
+    rewrite_la_apb = rewrite_base;
+    if (BANKS > 1) begin
+      rewrite_la_apb[BANK_LA_BIT] = rewrite_bank;
+    end
+  end
 
   lzf_reg #(
       .T(logic)
@@ -550,6 +633,32 @@ module lzf_wear_lvl
     return (a ^ b) ^ {carry_generate[LA_W-2:0], 1'b0};
   endfunction
 
+  // LA + START of the line's bank. With two banks the sum wraps within the
+  // bank's lines and keeps the bank bit, and the AR's bank bit only picks one
+  // of two finished sums.
+  function automatic la_t bank_sum(la_t la, la_t start);
+    la_t sum;
+
+    sum = add_la(la, start);
+    if (BANKS > 1) begin
+      sum[BANK_LA_BIT] = la[BANK_LA_BIT];
+    end
+    return sum;
+  endfunction
+
+  la_t [BANKS-1:0] host_sum_bank;
+  la_t host_sum;
+  la_t slot_sum;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_host_sum
+    assign host_sum_bank[b] = bank_sum(rd_wl_host_la_i, start_bank[b]);
+  end
+
+  assign host_sum = host_sum_bank[bank_index(la_bank(rd_wl_host_la_i, BANKS))];
+  assign slot_sum = bank_sum(
+      arb_wl_slot_la_i, start_bank[bank_index(la_bank(arb_wl_slot_la_i, BANKS))]
+  );
+
   lzf_reg #(
       .T(pre_sum_t)
   ) u_sum (
@@ -559,8 +668,8 @@ module lzf_wear_lvl
       .d(
       '{
           host: arb_wl_pre_host_i,
-          host_sum: add_la(rd_wl_host_la_i, start_q),
-          other_sum: arb_wl_pre_retry_i ? add_la(arb_wl_slot_la_i, start_q) : lb_wl_job_sum_i
+          host_sum: host_sum,
+          other_sum: arb_wl_pre_retry_i ? slot_sum : lb_wl_job_sum_i
       }
       ),
       .q(pre_sum_q)
@@ -569,10 +678,21 @@ module lzf_wear_lvl
   assign sum_grant = pre_sum_q.host ? pre_sum_q.host_sum : pre_sum_q.other_sum;
 
   // Grant cycle: skip the gap
-  // Both registered sums are compared with GAP, in halves, and give their region
-  // for both outcomes before the pick, so the pick and the compare only select
-  // on the way to the reference lookup.
+  // Both registered sums are compared with their bank's GAP, in halves, and give
+  // their region for both outcomes before the pick, so the pick and the compare
+  // only select on the way to the reference lookup.
   localparam int unsigned GAP_SPLIT = 8;
+
+  // Base slot of a sum within its bank
+  function automatic la_t base_of(la_t sum);
+    la_t base;
+
+    base = sum;
+    if (BANKS > 1) begin
+      base[BANK_LA_BIT] = 1'b0;
+    end
+    return base;
+  endfunction
 
   function automatic logic is_past_gap(la_t sum, slot_t gap);
     logic high_gt;
@@ -585,13 +705,19 @@ module lzf_wear_lvl
     return !gap[SLOT_W-1] && (high_gt || (high_eq && low_ge));
   endfunction
 
-  // The slot past the last line belongs to the last region, so the region of
-  // slot + 1 is a saturating increment
+  // The slot past the last line belongs to the bank's last region, so the
+  // region of slot + 1 is a saturating increment
   function automatic region_t region_of(la_t sum, logic past_gap);
     region_t region;
+    logic    last;
 
     region = sum[REGION_SHIFT+:REGION_W];
-    if (past_gap && (&sum[REGION_SHIFT-1:0]) && (region != LAST_REGION)) begin
+    last   = (region == LAST_REGION);
+    if (BANKS > 1) begin
+      region = {sum[BANK_LA_BIT], sum[REGION_SHIFT+:REGION_W-1]};
+      last   = &sum[REGION_SHIFT+:REGION_W-1];
+    end
+    if (past_gap && (&sum[REGION_SHIFT-1:0]) && !last) begin
       region = region + 1'b1;
     end
     return region;
@@ -600,6 +726,7 @@ module lzf_wear_lvl
   logic past_host;
   logic past_other;
   logic past_gap;
+  bank_t bank_grant;
   slot_t slot_plain;
   slot_t slot_inc;
   slot_t slot_grant;
@@ -608,8 +735,12 @@ module lzf_wear_lvl
   spare_t spare_grant;
   logic retired_grant;
 
-  assign past_host = is_past_gap(pre_sum_q.host_sum, gap_q);
-  assign past_other = is_past_gap(pre_sum_q.other_sum, gap_q);
+  assign past_host = is_past_gap(
+      base_of(pre_sum_q.host_sum), gap_bank[bank_index(la_bank(pre_sum_q.host_sum, BANKS))]
+  );
+  assign past_other = is_past_gap(
+      base_of(pre_sum_q.other_sum), gap_bank[bank_index(la_bank(pre_sum_q.other_sum, BANKS))]
+  );
   assign past_gap = pre_sum_q.host ? past_host : past_other;
   assign region_grant = pre_sum_q.host ? region_of(
       pre_sum_q.host_sum, past_host
@@ -617,15 +748,17 @@ module lzf_wear_lvl
       pre_sum_q.other_sum, past_other
   );
 
-  assign slot_plain = {1'b0, sum_grant};
+  assign bank_grant = la_bank(sum_grant, BANKS);
+  assign slot_plain = {1'b0, base_of(sum_grant)};
   assign slot_inc = slot_plain + slot_t'(1);
   assign slot_grant = ({SLOT_W{past_gap}} & slot_inc) | ({SLOT_W{!past_gap}} & slot_plain);
 
-  // Retirement CAM
+  // Retirement CAM, on the bank and the slot
   always_comb begin
     spare_grant = '0;
     for (int i = 0; i < SPARES; i++) begin
       retire_hit_grant[i] = retire_q[i].valid && (retire_q[i].slot == slot_grant);
+      retire_hit_grant[i] = retire_hit_grant[i] && (retire_bank[i] == bank_grant);
       spare_grant |= retire_hit_grant[i] ? retire_q[i].spare : '0;
     end
   end
@@ -633,7 +766,7 @@ module lzf_wear_lvl
   assign retired_grant = |retire_hit_grant;
 
   assign wl_xlate_o = '{
-          bank: '0,
+          bank: bank_grant,
           slot: slot_grant,
           row: retired_grant ? SPARE_ROW_BASE + row_t'(spare_grant) : slot_grant,
           region: region_grant,
@@ -644,10 +777,12 @@ module lzf_wear_lvl
   // Register readback
   word_addr_t rd_addr;
   retire_entry_t rd_retire;
+  bank_t rd_retire_bank;
   region_entry_t rd_region;
 
   assign rd_addr = reg_unit_addr_i;
   assign rd_retire = retire_q[rd_addr[2+:RETIRE_INDEX_W]];
+  assign rd_retire_bank = retire_bank[rd_addr[2+:RETIRE_INDEX_W]];
   assign rd_region = region_q[rd_addr[2+:REGION_INDEX_W]];
   assign wl_reg_hit_o = is_map(rd_addr);
 
@@ -661,12 +796,22 @@ module lzf_wear_lvl
       wl_reg_rdata_o[SPARE_PTR_W-1:0] = spare_ptr_q;
     end else if (rd_addr == RA_REWRITE) begin
       wl_reg_rdata_o[REWRITE_VALID_BIT] = rewrite_q.valid;
+      wl_reg_rdata_o[REWRITE_BANK_BIT] = rewrite_bank;
       wl_reg_rdata_o[SLOT_W-1:0] = rewrite_q.slot;
+    end else if (is_bank1(rd_addr)) begin
+      if (rd_addr == RA_START1) begin
+        wl_reg_rdata_o[LA_W-1:0] = start_bank[BANKS-1];
+      end else if (rd_addr == RA_GAP1) begin
+        wl_reg_rdata_o[SLOT_W-1:0] = gap_bank[BANKS-1];
+      end else begin
+        wl_reg_rdata_o[SPARE_PTR_W-1:0] = spare_ptr_bank[BANKS-1];
+      end
     end else if (is_region(rd_addr[APB_ADDR_W-1:REGION_BLOCK_LSB])) begin
       wl_reg_rdata_o[REGION_FORMAT_BIT]  = rd_region.fmt;
       wl_reg_rdata_o[REGION_MIGRATE_BIT] = rd_region.migrate;
     end else if (is_retire(rd_addr[APB_ADDR_W-1:RETIRE_BLOCK_LSB])) begin
       wl_reg_rdata_o[RETIRE_VALID_BIT] = rd_retire.valid;
+      wl_reg_rdata_o[RETIRE_BANK_BIT] = rd_retire_bank;
       wl_reg_rdata_o[RETIRE_SPARE_LSB+:SPARE_W] = rd_retire.spare;
       wl_reg_rdata_o[SLOT_W-1:0] = rd_retire.slot;
     end
