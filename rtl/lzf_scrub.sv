@@ -1,7 +1,8 @@
 // Patrol, refresh passes and t=2 to t=4 migration.
 //
-// We walk the slots in increasing order, skipping the gap, and request one
-// patrol visit from the arbiter each time the block has been idle for
+// We walk the slots in increasing order, bank 0 and then bank 1, skipping each
+// bank's gap, and request one patrol visit from the arbiter each time the block
+// has been idle for
 // SCRUB_IDLE cycles. A region pass that starts at its first visited slot with
 // an old enough age is a rewrite-all pass and rewrites the region's age when it
 // ends, and a pass that starts with MIGRATE set ends the region's migration.
@@ -18,7 +19,7 @@ module lzf_scrub
     input  logic                                           busy_i,
     input  logic                                           s_axi_arvalid_i,
     input  logic                                           s_axi_awvalid_i,
-    input  slot_t                                [BANKS-1:0] wl_scrub_gap_i,
+    input  slot_t       [  BANKS-1:0]                      wl_scrub_gap_i,
     input  logic        [REGIONS-1:0]                      wl_scrub_format_i,
     input  logic        [REGIONS-1:0]                      wl_scrub_migrate_i,
     input  logic        [REGIONS-1:0][$clog2(BUCKETS)-1:0] ref_scrub_age_bucket_i,
@@ -36,12 +37,17 @@ module lzf_scrub
 );
 
   localparam int unsigned IDLE_W = 16;
-  localparam slot_t LAST_SLOT = slot_t'(LINES);
+  localparam slot_t LAST_SLOT = slot_t'(bank_lines(BANKS));
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   typedef logic [IDLE_W-1:0] idle_t;
   typedef logic [AGE_W-1:0] age_t;
   typedef logic [$clog2(BUCKETS)-1:0] bucket_t;
+
+  // Bank as an index of the per-bank gaps, constant with one bank
+  function automatic int unsigned bank_index(bank_t bank);
+    return (BANKS > 1) ? int'(bank) : 0;
+  endfunction
 
   typedef enum logic [1:0] {
     PATROL_WAIT = 2'd0,
@@ -124,16 +130,20 @@ module lzf_scrub
       .q    (idle_q)
   );
 
-  // Current slot and its region
+  // Current bank, slot and region. The walk leaves a bank after its last slot,
+  // for slot 0 of the other bank.
+  bank_t bank_q;
   region_t slot_region_now;
   logic slot_is_gap;
+  logic bank_ends;
   slot_t slot_after;
   logic region_ends;
 
-  assign slot_region_now = slot_region(slot_q);
-  assign slot_is_gap = (slot_q == wl_scrub_gap_i[0]);
-  assign slot_after = (slot_q == LAST_SLOT) ? '0 : slot_q + 1'b1;
-  assign region_ends = (slot_region(slot_after) != slot_region_now);
+  assign slot_region_now = bank_slot_region(bank_q, slot_q, BANKS);
+  assign slot_is_gap = (slot_q == wl_scrub_gap_i[bank_index(bank_q)]);
+  assign bank_ends = (slot_q == LAST_SLOT);
+  assign slot_after = bank_ends ? '0 : slot_q + 1'b1;
+  assign region_ends = (bank_slot_region(bank_q, slot_after, BANKS) != slot_region_now);
 
   // Patrol steps
   logic visit_result;
@@ -187,6 +197,20 @@ module lzf_scrub
       .q    (slot_q)
   );
 
+  if (BANKS > 1) begin : g_bank
+    lzf_reg #(
+        .T(bank_t)
+    ) u_bank (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (advance && bank_ends),
+        .d    (~bank_q),
+        .q    (bank_q)
+    );
+  end else begin : g_one
+    assign bank_q = '0;
+  end
+
   // Visit fields, taken when the visit is offered. The first visit of a region
   // decides from the region's age bucket whether the pass rewrites every line.
   visit_t  visit_next;
@@ -213,7 +237,7 @@ module lzf_scrub
 
   assign scrub_arb_patrol_o = '{
           valid: (state_q == PATROL_REQ) && patrol_enabled && !slot_is_gap,
-          bank: '0,
+          bank: bank_q,
           slot: slot_q,
           rewrite_all: visit_q.rewrite_all,
           migrating: visit_q.migrating
@@ -382,6 +406,7 @@ module lzf_scrub
   logic unused_result;
 
   assign unused_result = ^{
+      pv_job_result_i.bank,
       pv_job_result_i.slot,
       pv_job_result_i.programmed,
       pv_job_result_i.spares,

@@ -1,5 +1,7 @@
 // Bind of the patrol checker
-bind lzf_scrub lzf_scrub_chk u_lzf_scrub_chk (
+bind lzf_scrub lzf_scrub_chk #(
+    .BANKS(BANKS)
+) u_lzf_scrub_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .cfg_i                   (cfg_i),

@@ -1,20 +1,22 @@
 // Checker bound to lzf_scrub: patrol request handshake, visits in flight and event pulses
 module lzf_scrub_chk
   import lzf_pkg::*;
-(
-    input logic        clk,
-    input logic        rst_n,
-    input cfg_t        cfg_i,
-    input slot_t       wl_scrub_gap_i,
-    input patrol_req_t scrub_arb_patrol_o,
-    input logic        arb_scrub_patrol_ack_i,
-    input job_result_t pv_job_result_i,
-    input region_cmd_t scrub_wl_region_o,
-    input age_set_t    scrub_ref_age_o,
-    input line_event_t scrub_tel_uncorr_o,
-    input logic        scrub_tel_migrate_done_o,
-    input logic        scrub_pwr_due_o,
-    input logic        scrub_pwr_idle_o
+#(
+    parameter int unsigned BANKS = 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input cfg_t                    cfg_i,
+    input slot_t       [BANKS-1:0] wl_scrub_gap_i,
+    input patrol_req_t             scrub_arb_patrol_o,
+    input logic                    arb_scrub_patrol_ack_i,
+    input job_result_t             pv_job_result_i,
+    input region_cmd_t             scrub_wl_region_o,
+    input age_set_t                scrub_ref_age_o,
+    input line_event_t             scrub_tel_uncorr_o,
+    input logic                    scrub_tel_migrate_done_o,
+    input logic                    scrub_pwr_due_o,
+    input logic                    scrub_pwr_idle_o
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -22,8 +24,14 @@ module lzf_scrub_chk
 
   always @(posedge clk) first_edge_seen_q <= 1'b1;
 
-  logic patrol_enabled;
-  logic patrol_result;
+  localparam int unsigned BANK_LINES = bank_lines(BANKS);
+
+  logic  patrol_enabled;
+  logic  patrol_result;
+  slot_t req_gap;
+
+  // Gap of the requested slot's bank
+  assign req_gap = wl_scrub_gap_i[(BANKS>1)?int'(scrub_arb_patrol_o.bank) : 0];
   logic running_q;
   logic offered_q;
   logic offered_before_q;
@@ -54,7 +62,7 @@ module lzf_scrub_chk
   assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
     (scrub_arb_patrol_o.valid && !arb_scrub_patrol_ack_i)
     |=> (scrub_arb_patrol_o.valid || !patrol_enabled
-         || (scrub_arb_patrol_o.slot == wl_scrub_gap_i)))
+         || (scrub_arb_patrol_o.slot == req_gap)))
   else $error("patrol request dropped before its ack");
 
   a_req_stable :
@@ -67,13 +75,42 @@ module lzf_scrub_chk
 
   a_req_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
-    scrub_arb_patrol_o.valid |-> (scrub_arb_patrol_o.slot <= slot_t'(LINES)))
-  else $error("patrol slot beyond slot 32,768");
+    scrub_arb_patrol_o.valid |-> (scrub_arb_patrol_o.slot <= slot_t'(BANK_LINES))
+                                 && ((BANKS > 1) || (scrub_arb_patrol_o.bank == '0)))
+  else $error("patrol slot beyond the bank's last slot, or in a bank that does not exist");
 
   a_req_not_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
-    scrub_arb_patrol_o.valid |-> (scrub_arb_patrol_o.slot != wl_scrub_gap_i))
+    scrub_arb_patrol_o.valid |-> (scrub_arb_patrol_o.slot != req_gap))
   else $error("patrol request names the gap slot");
+
+  // Walk order: bank 0's slots, then bank 1's. A request after another names a
+  // later place, or starts a new lap at bank 0 after the last bank.
+  logic walked_q;
+  int unsigned last_place_q;
+  int unsigned last_bank_q;
+  int unsigned place;
+
+  assign place = int'(scrub_arb_patrol_o.bank) * (BANK_LINES + 1) + int'(scrub_arb_patrol_o.slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= 1'b0;
+      last_place_q <= 0;
+      last_bank_q <= 0;
+    end else if (scrub_arb_patrol_o.valid) begin
+      walked_q <= 1'b1;
+      last_place_q <= place;
+      last_bank_q <= int'(scrub_arb_patrol_o.bank);
+    end
+  end
+
+  a_walk_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)
+    (scrub_arb_patrol_o.valid && walked_q && (place != last_place_q))
+    |-> ((place > last_place_q)
+         || ((last_bank_q == BANKS - 1) && (scrub_arb_patrol_o.bank == '0))))
+  else $error("patrol walked from place %0d back to %0d", last_place_q, place);
 
   a_req_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || !first_edge_seen_q)

@@ -1,12 +1,11 @@
 // Unit testbench for the patrol, with the read references and stand-ins for the arbiter, the
-// sequencer and the wear leveler
+// sequencer and the wear leveler. The same run is made with one bank and then with two.
 module tb_scrub;
   import lzf_pkg::*;
 
   localparam time CLK_PERIOD = 10ns;
-  localparam int unsigned WATCHDOG_CYCLES = 1_500_000;
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned EPOCH_SHIFT = 10;
-  localparam int unsigned LAST_SLOT = LINES;
   localparam int unsigned BUCKET_BITS = $clog2(BUCKETS);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
@@ -19,9 +18,11 @@ module tb_scrub;
   localparam int unsigned REGION_LATE = 10;  // worn in the middle of its first pass
   localparam int unsigned REGION_SPOILED = 20;  // rewrite-all pass spoiled by HOST_EN
   localparam int unsigned REGION_GAP_LAST = 25;  // rewrite-all, last slot is the gap
-  localparam int unsigned REGION_LAST = 31;  // rewrite-all, holds slot 32,768
+  localparam int unsigned REGION_LATE_HIGH = 28;  // as REGION_LATE, in bank 1 with two banks
+  localparam int unsigned REGION_LAST = 31;  // rewrite-all, holds the last slot
 
   int unsigned seed = 1;
+  int unsigned banks = 1;
   logic clk = 1'b0;
   logic rst_n;
   longint unsigned cycle = 0;
@@ -42,12 +43,17 @@ module tb_scrub;
     $error("%0d: %s", cycle, msg);
   endfunction
 
-  // DUT connections
+  // Map of the configuration under test
+  function automatic int unsigned last_slot();
+    return LINES / banks;
+  endfunction
+
+  // DUT connections. Each configuration has its own patrol, held in reset while the other runs.
   cfg_t cfg;
   logic busy;
   logic arvalid;
   logic awvalid;
-  slot_t gap;
+  slot_t [BANKS_MAX-1:0] gap;
   logic [REGIONS-1:0] region_fmt;
   logic [REGIONS-1:0] region_migrate;
   logic [REGIONS-1:0][BUCKET_BITS-1:0] age_bucket;
@@ -71,9 +77,47 @@ module tb_scrub;
   ref_set_t arb_codes;
   ref_set_t pv_codes;
 
+  typedef struct packed {
+    patrol_req_t patrol;
+    region_cmd_t region_cmd;
+    age_set_t    age_set;
+    line_event_t uncorr;
+    logic        migrate_done;
+    logic        pwr_due;
+    logic        pwr_idle;
+  } scrub_out_t;
+
+  scrub_out_t [BANKS_MAX-1:0] scrub_out;
+
   lzf_scrub u_scrub (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (rst_n && (banks == 1)),
+      .cfg_i                   (cfg),
+      .busy_i                  (busy),
+      .s_axi_arvalid_i         (arvalid),
+      .s_axi_awvalid_i         (awvalid),
+      .wl_scrub_gap_i          (gap[0]),
+      .wl_scrub_format_i       (region_fmt),
+      .wl_scrub_migrate_i      (region_migrate),
+      .ref_scrub_age_bucket_i  (age_bucket),
+      .ref_scrub_wear_bucket_i (wear_bucket),
+      .ref_scrub_epoch_i       (epoch),
+      .scrub_arb_patrol_o      (scrub_out[0].patrol),
+      .arb_scrub_patrol_ack_i  (patrol_ack && (banks == 1)),
+      .pv_job_result_i         (result),
+      .scrub_wl_region_o       (scrub_out[0].region_cmd),
+      .scrub_ref_age_o         (scrub_out[0].age_set),
+      .scrub_tel_uncorr_o      (scrub_out[0].uncorr),
+      .scrub_tel_migrate_done_o(scrub_out[0].migrate_done),
+      .scrub_pwr_due_o         (scrub_out[0].pwr_due),
+      .scrub_pwr_idle_o        (scrub_out[0].pwr_idle)
+  );
+
+  lzf_scrub #(
+      .BANKS(2)
+  ) u_scrub_banks (
+      .clk                     (clk),
+      .rst_n                   (rst_n && (banks == 2)),
       .cfg_i                   (cfg),
       .busy_i                  (busy),
       .s_axi_arvalid_i         (arvalid),
@@ -84,16 +128,24 @@ module tb_scrub;
       .ref_scrub_age_bucket_i  (age_bucket),
       .ref_scrub_wear_bucket_i (wear_bucket),
       .ref_scrub_epoch_i       (epoch),
-      .scrub_arb_patrol_o      (patrol),
-      .arb_scrub_patrol_ack_i  (patrol_ack),
+      .scrub_arb_patrol_o      (scrub_out[1].patrol),
+      .arb_scrub_patrol_ack_i  (patrol_ack && (banks == 2)),
       .pv_job_result_i         (result),
-      .scrub_wl_region_o       (region_cmd),
-      .scrub_ref_age_o         (age_set),
-      .scrub_tel_uncorr_o      (uncorr),
-      .scrub_tel_migrate_done_o(migrate_done),
-      .scrub_pwr_due_o         (pwr_due),
-      .scrub_pwr_idle_o        (pwr_idle)
+      .scrub_wl_region_o       (scrub_out[1].region_cmd),
+      .scrub_ref_age_o         (scrub_out[1].age_set),
+      .scrub_tel_uncorr_o      (scrub_out[1].uncorr),
+      .scrub_tel_migrate_done_o(scrub_out[1].migrate_done),
+      .scrub_pwr_due_o         (scrub_out[1].pwr_due),
+      .scrub_pwr_idle_o        (scrub_out[1].pwr_idle)
   );
+
+  assign patrol = scrub_out[banks-1].patrol;
+  assign region_cmd = scrub_out[banks-1].region_cmd;
+  assign age_set = scrub_out[banks-1].age_set;
+  assign uncorr = scrub_out[banks-1].uncorr;
+  assign migrate_done = scrub_out[banks-1].migrate_done;
+  assign pwr_due = scrub_out[banks-1].pwr_due;
+  assign pwr_idle = scrub_out[banks-1].pwr_idle;
 
   lzf_read_ref u_read_ref (
       .clk                    (clk),
@@ -141,12 +193,20 @@ module tb_scrub;
     return c;
   endfunction
 
-  function automatic int unsigned region_of(int unsigned slot);
-    return (slot == LAST_SLOT) ? REGIONS - 1 : slot >> REGION_SHIFT;
+  // The patrol's place is a bank and a slot of that bank
+  function automatic int unsigned region_of(int unsigned bank, int unsigned slot);
+    int unsigned regions;
+    regions = REGIONS / banks;
+    return bank * regions + ((slot == last_slot()) ? regions - 1 : slot >> REGION_SHIFT);
   endfunction
 
-  function automatic int unsigned slot_next(int unsigned slot);
-    return (slot == LAST_SLOT) ? 0 : slot + 1;
+  // First slot of a region, and its bank
+  function automatic int unsigned region_bank(int unsigned r);
+    return r / (REGIONS / banks);
+  endfunction
+
+  function automatic int unsigned region_slot(int unsigned r);
+    return (r % (REGIONS / banks)) << REGION_SHIFT;
   endfunction
 
   function automatic int unsigned bucket_of(int unsigned value, int unsigned t0, int unsigned t1,
@@ -162,6 +222,7 @@ module tb_scrub;
   int unsigned epoch_count;
 
   // Model of the patrol
+  int unsigned model_bank;
   int unsigned model_slot;
   bit model_fresh;
   bit model_active;
@@ -200,6 +261,8 @@ module tb_scrub;
   int unsigned job_left;
   int unsigned restore_left;
   slot_t job_slot;
+  int unsigned job_bank;
+  int unsigned move_bank;
   logic job_uncorr;
   logic job_saved;
   int unsigned wl_delay;
@@ -209,8 +272,11 @@ module tb_scrub;
   bit moves_on;
   int unsigned uncorr_percent;
 
-  function automatic la_t la_of(slot_t slot);
-    return la_t'(slot) ^ 15'h2a5b;
+  function automatic la_t la_of(int unsigned bank, slot_t slot);
+    la_t la;
+    la = la_t'(slot) ^ 15'h2a5b;
+    if (banks > 1) la[BANK_LA_BIT] = bank[0];
+    return la;
   endfunction
 
   // Arbiter, sequencer and wear leveler stand-ins, and the host
@@ -246,13 +312,14 @@ module tb_scrub;
       if (move_busy > 0) begin
         move_busy--;
         if (move_busy == 0) begin
-          gap <= (gap == 0) ? slot_t'(LAST_SLOT) : gap - 1'b1;
+          gap[move_bank] <= (gap[move_bank] == 0) ? slot_t'(last_slot()) : gap[move_bank] - 1'b1;
         end
       end else if (moves_on && (host_burst > 0) && (job_left == 0) && !patrol_ack
                    && ($urandom_range(
               0, 99
           ) == 0)) begin
         move_busy = $urandom_range(3, 12);
+        move_bank = $urandom_range(0, banks - 1);
       end
 
       // Patrol grant: taken only while the host and the macro are quiet
@@ -266,6 +333,7 @@ module tb_scrub;
             patrol_ack <= 1'b1;
             ack_armed = 1'b0;
             job_slot = patrol.slot;
+            job_bank = patrol.bank;
             job_left = $urandom_range(1, 6);
             job_uncorr = ($urandom_range(0, 99) < uncorr_percent);
             job_saved = !job_uncorr &&
@@ -279,17 +347,21 @@ module tb_scrub;
       end else if (job_left > 0) begin
         // The last visit of the first rewrite-all region completes in the cycle of an epoch
         // step, and the age write of the last region lands in one. Both steps count.
-        if (!((job_left == 1) && (job_slot == slot_t'(((REGION_OLD + 1) << REGION_SHIFT) - 1))
-              && (stand_epoch_count != (1 << EPOCH_SHIFT) - 2))
-            && !((job_left == 1) && (job_slot == slot_t'(LAST_SLOT))
-              && (stand_epoch_count != (1 << EPOCH_SHIFT) - 3))) begin
+        if (!((job_left == 1) && (job_bank == region_bank(
+                REGION_OLD
+            )) && (job_slot == slot_t'(region_slot(
+                REGION_OLD + 1
+            ) - 1)) && (stand_epoch_count != (1 << EPOCH_SHIFT) - 2)) &&
+                !((job_left == 1) && (job_bank == banks - 1) && (job_slot == slot_t'(last_slot()))
+                  && (stand_epoch_count != (1 << EPOCH_SHIFT) - 3))) begin
           job_left--;
         end
         if (job_left == 0) begin
           result <= '{
               valid: 1'b1,
               kind: JOB_PATROL,
-              la: la_of(job_slot),
+              bank: bank_t'(job_bank),
+              la: la_of(job_bank, job_slot),
               slot: job_slot,
               programmed: job_saved,
               spares: '0,
@@ -307,7 +379,8 @@ module tb_scrub;
           result <= '{
               valid: 1'b1,
               kind: JOB_RESTORE,
-              la: la_of(job_slot),
+              bank: bank_t'(job_bank),
+              la: la_of(job_bank, job_slot),
               slot: job_slot,
               programmed: 1'b1,
               spares: '0,
@@ -355,6 +428,7 @@ module tb_scrub;
     if (!rst_n) begin
       epoch_count = 0;
       epochs_total = 0;
+      model_bank = 0;
       model_slot = 0;
       model_fresh = 1'b1;
       model_active = 1'b0;
@@ -382,8 +456,14 @@ module tb_scrub;
         if (!patrol_enabled) begin
           fail("patrol request while the patrol is off");
         end
-        if (patrol.slot != slot_t'(model_slot)) begin
-          fail($sformatf("patrol offers slot %0d, expected %0d", patrol.slot, model_slot));
+        if ((patrol.slot != slot_t'(model_slot)) || (int'(patrol.bank) != model_bank)) begin
+          fail($sformatf(
+               "patrol offers slot %0d of bank %0d, expected %0d of bank %0d",
+               patrol.slot,
+               patrol.bank,
+               model_slot,
+               model_bank
+               ));
         end
         if (!offered_q) begin
           if (model_idle_before < cfg.scrub_idle) begin
@@ -396,7 +476,7 @@ module tb_scrub;
           pacing_checks++;
         end
       end else if (!visit_open && patrol_enabled && (model_idle >= cfg.scrub_idle) && offered_q
-                   && (slot_t'(model_slot) != gap) && !patrol_ack) begin
+                   && (slot_t'(model_slot) != gap[model_bank]) && !patrol_ack) begin
         fail("patrol request withdrawn while due");
       end
       if (pwr_due != (patrol_enabled && (model_idle >= cfg.scrub_idle))) begin
@@ -429,7 +509,7 @@ module tb_scrub;
               ));
         end
       end
-      r = region_of(model_slot);
+      r = region_of(model_bank, model_slot);
       expect_rewrite_all = model_fresh ?
           (bucket_of(model_age[r], cfg.age_thresh[0], cfg.age_thresh[1], cfg.age_thresh[2]) >=
            cfg.refresh_age) : (model_active && model_rewrite_all);
@@ -483,7 +563,7 @@ module tb_scrub;
         end
         if (result.saved) saves++;
         model_advance();
-      end else if (!visit_open && patrol_enabled && (slot_t'(model_slot) == gap)
+      end else if (!visit_open && patrol_enabled && (slot_t'(model_slot) == gap[model_bank])
                    && !patrol_ack) begin
         skips++;
         model_advance();
@@ -578,15 +658,18 @@ module tb_scrub;
   // The patrol leaves model_slot. Leaving a region ends its pass: a rewrite-all pass sets the
   // age to the epochs since its first visit, and a pass that began migrating ends the migration.
   task automatic model_advance();
-    int unsigned from;
     int unsigned r;
-    from = model_slot;
-    r = region_of(from);
-    model_slot = slot_next(from);
-    if (model_slot == 0) begin
-      laps++;
+    r = region_of(model_bank, model_slot);
+    if (model_slot == last_slot()) begin
+      model_slot = 0;
+      model_bank = (model_bank + 1) % banks;
+      if (model_bank == 0) begin
+        laps++;
+      end
+    end else begin
+      model_slot++;
     end
-    if (region_of(model_slot) != r) begin
+    if (region_of(model_bank, model_slot) != r) begin
       if (model_active) begin
         if (model_rewrite_all) begin
           age_writes++;
@@ -634,8 +717,13 @@ module tb_scrub;
     end
   endtask
 
-  task automatic wait_slot(int unsigned slot, int unsigned lap);
-    while (!((laps == lap) && (model_slot >= slot) && (model_slot < slot + 64))) begin
+  // Waits until the patrol is just past the given slot of a region
+  task automatic wait_slot(int unsigned r, int unsigned offset, int unsigned lap);
+    int unsigned slot;
+    slot = region_slot(r) + offset;
+    while (!((laps == lap) && (model_bank == region_bank(
+        r
+    )) && (model_slot >= slot) && (model_slot < slot + 64))) begin
       @(posedge clk);
     end
   endtask
@@ -647,14 +735,27 @@ module tb_scrub;
     prog = '0;
   endtask
 
-  initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+  // One run of the scenario in the configuration of bank_count banks
+  task automatic run(int unsigned bank_count);
+    rst_n = 1'b0;
+    @(negedge clk);
+    banks = bank_count;
     cfg = default_cfg();
     reg_wr = '0;
     reg_addr = '0;
     prog = '0;
-    gap = slot_t'(REGION_GAP_FIRST << REGION_SHIFT);
+    gap[0] = slot_t'(region_slot(REGION_GAP_FIRST));
+    gap[1] = slot_t'(last_slot());
+    visits = 0;
+    laps = 0;
+    rewrite_visits = 0;
+    migrating_visits = 0;
+    uncorr_visits = 0;
+    saves = 0;
+    skips = 0;
+    age_writes = 0;
+    pacing_checks = 0;
+    uncorr_wanted = 0;
     region_fmt = '0;
     region_migrate = '0;
     host_activity = 1'b0;
@@ -688,6 +789,7 @@ module tb_scrub;
     restore_age(REGION_LAST, 'h800);
     restore_pcount(REGION_WORN, 'h40000);
     restore_pcount(REGION_LATE, 'h3ffff);
+    restore_pcount(REGION_LATE_HIGH, 'h3ffff);
     repeat (200) @(posedge clk);
     if (visits != 0 || start_count[REGION_WORN] != 0) begin
       fail("patrol or migration with HOST_EN clear");
@@ -726,16 +828,16 @@ module tb_scrub;
     // once the gap at the first slot of its region has been passed.
     @(negedge clk);
     cfg.scrub_idle = 16'd2;
-    wait_slot((REGION_GAP_FIRST + 1) << REGION_SHIFT, 0);
+    wait_slot(REGION_GAP_FIRST + 1, 0, 0);
     moves_on = 1'b1;
-    wait_slot((REGION_LATE << REGION_SHIFT) + 300, 0);
+    wait_slot(REGION_LATE, 300, 0);
     if (done_count[REGION_WORN] != 1 || done_count[REGION_NAMED] != 1) begin
       fail("a migration in progress did not end with migration off");
     end
     @(negedge clk);
     cfg.migrate_off = 1'b0;
     program_event(REGION_LATE);
-    wait_slot((REGION_SPOILED << REGION_SHIFT) + 500, 0);
+    wait_slot(REGION_SPOILED, 500, 0);
     @(negedge clk);
     cfg.host_en = 1'b0;
     moves_on = 1'b0;
@@ -743,10 +845,10 @@ module tb_scrub;
     // Software moves the gap to the last slot of a region while host access is off
     while (move_busy != 0) @(posedge clk);
     @(negedge clk);
-    gap = slot_t'(((REGION_GAP_LAST + 1) << REGION_SHIFT) - 1);
+    gap[region_bank(REGION_GAP_LAST)] = slot_t'(region_slot(REGION_GAP_LAST) + 1023);
     @(negedge clk);
     cfg.host_en = 1'b1;
-    wait_slot(((REGION_SPOILED + 2) << REGION_SHIFT) + 100, 0);
+    wait_slot(REGION_SPOILED + 2, 100, 0);
     @(negedge clk);
     cfg.scrub_pause = 1'b1;
     repeat (300) @(posedge clk);
@@ -756,11 +858,14 @@ module tb_scrub;
     cfg.scrub_idle = 16'd0;
     host_activity = 1'b0;
     moves_on = 1'b0;
+    wait_slot(REGION_LATE_HIGH, 300, 0);
+    program_event(REGION_LATE_HIGH);
 
     // Second lap up to past the late region, then a last look at every age
-    wait_slot(64, 1);
+    wait_slot(0, 64, 1);
     check_ages("after the first lap");
-    wait_slot(((REGION_LATE + 1) << REGION_SHIFT) + 64, 1);
+    if (model_age[REGION_SPOILED] < 'h600) fail("a spoiled pass rewrote its region's age");
+    wait_slot(REGION_LATE_HIGH + 1, 64, 1);
     repeat (100) @(posedge clk);
     check_ages("at the end");
 
@@ -770,6 +875,10 @@ module tb_scrub;
     if (done_count[REGION_NAMED] != 1) fail("named region: migration not ended once");
     if (done_count[REGION_LATE] != 1) fail("late region: migration not ended once");
     if (start_count[REGION_LATE] != 1) fail("late region: migration not started once");
+    if (done_count[REGION_LATE_HIGH] != 1) fail("late high region: migration not ended once");
+    if (start_count[REGION_LATE_HIGH] != 1) begin
+      fail("late high region: migration not started once");
+    end
     for (int r = 0; r < REGIONS; r++) begin
       if (done_count[r] != done_expected[r]) begin
         fail($sformatf(
@@ -786,7 +895,6 @@ module tb_scrub;
            model_age[REGION_GAP_LAST]
            ));
     end
-    if (model_age[REGION_SPOILED] < 'h600) fail("a spoiled pass rewrote its region's age");
     if (pacing_checks < 300 || uncorr_visits == 0 || saves == 0 || skips == 0
         || age_writes < 4 || rewrite_visits == 0 || migrating_visits == 0) begin
       fail($sformatf(
@@ -799,10 +907,18 @@ module tb_scrub;
            ));
     end
 
-    $display("visits %0d in %0d laps, rewrite-all %0d, migrating %0d, uncorrectable %0d, saves %0d",
-             visits, laps, rewrite_visits, migrating_visits, uncorr_visits, saves);
-    $display("gap skips %0d, age writes %0d, requests paced %0d, epochs %0d", skips, age_writes,
-             pacing_checks, epochs_total);
+    $display(
+        "%0d bank(s): visits %0d in %0d laps, rewrite-all %0d, migrating %0d, uncorrectable %0d, saves %0d",
+        banks, visits, laps, rewrite_visits, migrating_visits, uncorr_visits, saves);
+    $display("%0d bank(s): gap skips %0d, age writes %0d, requests paced %0d, epochs %0d", banks,
+             skips, age_writes, pacing_checks, epochs_total);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    run(1);
+    run(2);
     if (errors == 0) begin
       $display("PASS tb_scrub: %0d cycles", cycle);
     end else begin
