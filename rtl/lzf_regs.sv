@@ -134,11 +134,16 @@ module lzf_regs
   assign hit_status_ro = hit_id | hit_version | hit_status | hit_map_seq;
   assign map_hold_s0 = cfg_o.map_sync && (cfg_o.map_ack != wl_map_seq_i);
 
+  // VERSION.DUAL_BANK gives software the number of banks less one
+  logic dual_bank;
+
+  assign dual_bank = (BANKS > 1);
+
   always_comb begin
     status_rdata_s0 = '0;
     unique case (1'b1)
       hit_id: status_rdata_s0 = LZF_ID_VALUE;
-      hit_version: status_rdata_s0 = word_t'({LZF_VERSION_MAJOR, LZF_VERSION_MINOR});
+      hit_version: status_rdata_s0 = word_t'({dual_bank, LZF_VERSION_MAJOR, LZF_VERSION_MINOR});
       hit_status: status_rdata_s0 = word_t'({arb_paused_i, map_hold_s0, busy_i});
       hit_map_seq: status_rdata_s0 = word_t'(wl_map_seq_i);
       default: status_rdata_s0 = '0;

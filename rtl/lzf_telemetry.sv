@@ -408,6 +408,7 @@ module lzf_telemetry
       rd_tel_event_i.addr[LINE_OFFSET_W-1:0],
       rd_tel_event_i.even_bits,
       pv_job_result_i.kind,
+      pv_job_result_i.bank,
       pv_job_result_i.la,
       pv_job_result_i.slot,
       pv_job_result_i.programmed,

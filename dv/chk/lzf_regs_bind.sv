@@ -1,5 +1,7 @@
 // Bind of the register file checker
-bind lzf_regs lzf_regs_chk u_lzf_regs_chk (
+bind lzf_regs lzf_regs_chk #(
+    .BANKS(BANKS)
+) u_lzf_regs_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .psel           (psel),

@@ -1,7 +1,9 @@
 // Checker bound to lzf_regs: APB protocol, reset values and unit side doors
 module lzf_regs_chk
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             psel,
@@ -142,7 +144,10 @@ module lzf_regs_chk
 
   assign word_addr = paddr[APB_ADDR_W-1:2];
   // The word after SPARE_PTR is REWRITE
-  assign map_range = (word_addr inside {[RA_START : RA_SPARE_PTR + 10'd1]}) ||
+  // With two banks the map registers of bank 1 follow REWRITE
+  localparam logic [APB_ADDR_W-1:2] MAP_LAST = RA_REWRITE + ((BANKS > 1) ? 10'd3 : 10'd0);
+
+  assign map_range = (word_addr inside {[RA_START : MAP_LAST]}) ||
       (word_addr inside {[RA_REGION0 : RA_REGION0 + 10'd31]}) ||
       (word_addr inside {[RA_RETIRE0 : RA_RETIRE0 + 10'd63]});
   assign ref_range = word_addr inside {[RA_PCOUNT0 : RA_AGE0 + 10'd31]};
@@ -156,8 +161,23 @@ module lzf_regs_chk
   a_version_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       (access && !pwrite && (word_addr == RA_VERSION)) |->
-      (prdata == {16'd0, LZF_VERSION_MAJOR, LZF_VERSION_MINOR}) && !pslverr)
+      (prdata == {15'd0, (BANKS > 1), LZF_VERSION_MAJOR, LZF_VERSION_MINOR}) && !pslverr)
   else $error("VERSION read differs from its constant");
+
+  // With one bank the addresses of bank 1's map registers are unmapped: PSLVERR, read 0 and no
+  // wait state
+  a_bank1_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((BANKS == 1) && access && (word_addr inside {[RA_REWRITE + 10'd1 : RA_REWRITE + 10'd3]}))
+      |-> pslverr && (prdata == '0))
+  else $error("bank 1 map register answered with one bank");
+
+  a_bank1_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((BANKS == 1) && psel && !penable
+       && (paddr[APB_ADDR_W-1:2] inside {[RA_REWRITE + 10'd1 : RA_REWRITE + 10'd3]}))
+      |=> pready)
+  else $error("bank 1 map register took a wait state with one bank");
 
   a_read_only_refused :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Unit test of the APB register file against the register table
+// Unit test of the APB register file against the register table, with one bank and then with two
 
 module tb_regs;
   import lzf_pkg::*;
@@ -21,6 +21,10 @@ module tb_regs;
   } reg_row_t;
 
   reg_row_t reg_table[$];
+
+  // Configuration under test. Each has its own register file and map unit, and the other
+  // units follow the one selected.
+  int unsigned banks = 1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -87,40 +91,128 @@ module tb_regs;
     end
   end
 
-  lzf_regs dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .pprot          (pprot),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .cfg_o          (cfg),
-      .reg_unit_wr_o  (reg_unit_wr),
-      .reg_unit_addr_o(reg_unit_addr),
-      .wl_reg_rdata_i (wl_reg_rdata),
-      .wl_reg_hit_i   (wl_reg_hit),
-      .wl_reg_wr_err_i(wl_reg_wr_err),
-      .ref_reg_rdata_i(ref_reg_rdata),
-      .ref_reg_hit_i  (ref_reg_hit),
-      .ref_reg_wr_err_i(ref_reg_wr_err),
-      .reg_tel_read_o (reg_tel_read),
-      .reg_tel_write_o(reg_tel_write),
-      .reg_tel_addr_o (reg_tel_addr),
-      .reg_tel_wdata_o(reg_tel_wdata),
-      .reg_tel_wmask_o(reg_tel_wmask),
-      .tel_reg_rdata_i(tel_reg_rdata),
-      .tel_reg_hit_i  (tel_reg_hit),
-      .tel_reg_read_only_i(tel_reg_read_only),
-      .wl_map_seq_i   (wl_map_seq),
-      .busy_i         (busy),
-      .arb_paused_i   (paused)
-  );
+  // Outputs of the register file of each configuration
+  typedef struct packed {
+    logic [31:0]      prdata;
+    logic             pready;
+    logic             pslverr;
+    cfg_t             cfg;
+    map_wr_t          reg_unit_wr;
+    logic [11:2]      reg_unit_addr;
+    logic             reg_tel_read;
+    logic             reg_tel_write;
+    logic [11:2]      reg_tel_addr;
+    logic [IRQ_W-1:0] reg_tel_wdata;
+    logic [IRQ_W-1:0] reg_tel_wmask;
+  } regs_out_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        hit;
+    logic        wr_err;
+  } wl_out_t;
+
+  regs_out_t [1:0] regs_out;
+  wl_out_t [1:0] wl_out;
+  xlate_t [1:0] xlate_out;
+
+  for (genvar config_index = 0; config_index < 2; config_index++) begin : g_config
+    localparam int unsigned CONFIG_BANKS = config_index + 1;
+
+    logic selected;
+
+    assign selected = (banks == CONFIG_BANKS);
+
+    lzf_regs #(
+        .BANKS(CONFIG_BANKS)
+    ) dut (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .psel               (psel && selected),
+        .penable            (penable && selected),
+        .pwrite             (pwrite),
+        .paddr              (paddr),
+        .pwdata             (pwdata),
+        .pstrb              (pstrb),
+        .pprot              (pprot),
+        .prdata             (regs_out[config_index].prdata),
+        .pready             (regs_out[config_index].pready),
+        .pslverr            (regs_out[config_index].pslverr),
+        .cfg_o              (regs_out[config_index].cfg),
+        .reg_unit_wr_o      (regs_out[config_index].reg_unit_wr),
+        .reg_unit_addr_o    (regs_out[config_index].reg_unit_addr),
+        .wl_reg_rdata_i     (wl_out[config_index].rdata),
+        .wl_reg_hit_i       (wl_out[config_index].hit),
+        .wl_reg_wr_err_i    (wl_out[config_index].wr_err),
+        .ref_reg_rdata_i    (ref_reg_rdata),
+        .ref_reg_hit_i      (ref_reg_hit),
+        .ref_reg_wr_err_i   (ref_reg_wr_err),
+        .reg_tel_read_o     (regs_out[config_index].reg_tel_read),
+        .reg_tel_write_o    (regs_out[config_index].reg_tel_write),
+        .reg_tel_addr_o     (regs_out[config_index].reg_tel_addr),
+        .reg_tel_wdata_o    (regs_out[config_index].reg_tel_wdata),
+        .reg_tel_wmask_o    (regs_out[config_index].reg_tel_wmask),
+        .tel_reg_rdata_i    (tel_reg_rdata),
+        .tel_reg_hit_i      (tel_reg_hit),
+        .tel_reg_read_only_i(tel_reg_read_only),
+        .wl_map_seq_i       (wl_map_seq),
+        .busy_i             (busy),
+        .arb_paused_i       (paused)
+    );
+
+    // The unit that holds the map registers. MAP_SEQ comes from the testbench, so the unit's own
+    // count is left unconnected.
+    lzf_wear_lvl #(
+        .BANKS(CONFIG_BANKS)
+    ) u_wear_lvl (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .cfg_i                 (regs_out[config_index].cfg),
+        .arb_wl_pre_valid_i    (1'b0),
+        .arb_wl_pre_host_i     (1'b0),
+        .arb_wl_pre_retry_i    (1'b0),
+        .rd_wl_host_la_i       ('0),
+        .arb_wl_slot_la_i      ('0),
+        .lb_wl_job_sum_i       ('0),
+        .wl_lb_start_o         (),
+        .wl_xlate_o            (xlate_out[config_index]),
+        .reg_unit_wr_i         (regs_out[config_index].reg_unit_wr),
+        .reg_unit_addr_i       (regs_out[config_index].reg_unit_addr),
+        .wl_reg_rdata_o        (wl_out[config_index].rdata),
+        .wl_reg_hit_o          (wl_out[config_index].hit),
+        .wl_reg_wr_err_o       (wl_out[config_index].wr_err),
+        .wl_map_seq_o          (),
+        .wl_map_change_o       (),
+        .pv_job_result_i       (selected ? pv_job_result : '0),
+        .scrub_wl_region_i     ('0),
+        .scrub_arb_patrol_i    ('0),
+        .arb_wl_maint_start_i  (1'b0),
+        .wl_arb_maint_o        (),
+        .wl_arb_maint_first_o  (),
+        .wl_arb_rewrite_valid_o(),
+        .wl_arb_rewrite_la_o   (),
+        .wl_pv_spare_ptr_o     (),
+        .wl_scrub_format_o     (),
+        .wl_scrub_migrate_o    (),
+        .wl_scrub_gap_o        ()
+    );
+  end
+
+  assign prdata = regs_out[banks-1].prdata;
+  assign pready = regs_out[banks-1].pready;
+  assign pslverr = regs_out[banks-1].pslverr;
+  assign cfg = regs_out[banks-1].cfg;
+  assign reg_unit_wr = regs_out[banks-1].reg_unit_wr;
+  assign reg_unit_addr = regs_out[banks-1].reg_unit_addr;
+  assign reg_tel_read = regs_out[banks-1].reg_tel_read;
+  assign reg_tel_write = regs_out[banks-1].reg_tel_write;
+  assign reg_tel_addr = regs_out[banks-1].reg_tel_addr;
+  assign reg_tel_wdata = regs_out[banks-1].reg_tel_wdata;
+  assign reg_tel_wmask = regs_out[banks-1].reg_tel_wmask;
+  assign wl_reg_rdata = wl_out[banks-1].rdata;
+  assign wl_reg_hit = wl_out[banks-1].hit;
+  assign wl_reg_wr_err = wl_out[banks-1].wr_err;
+  assign xlate = xlate_out[banks-1];
 
   // Counters, logs and interrupt causes
   lzf_telemetry u_telemetry (
@@ -146,41 +238,7 @@ module tb_regs;
       .irq_o                   (irq)
   );
 
-  // The units that hold the map registers and the region counters. MAP_SEQ
-  // comes from the testbench, so the unit's own count is left unconnected.
-  lzf_wear_lvl u_wear_lvl (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_i             (cfg),
-      .arb_wl_pre_valid_i(1'b0),
-      .arb_wl_pre_host_i (1'b0),
-      .arb_wl_pre_retry_i(1'b0),
-      .rd_wl_host_la_i   ('0),
-      .rd_wl_retry_la_i  ('0),
-      .lb_wl_job_sum_i   ('0),
-      .wl_lb_start_o     (),
-      .wl_xlate_o        (xlate),
-      .reg_unit_wr_i     (reg_unit_wr),
-      .reg_unit_addr_i   (reg_unit_addr),
-      .wl_reg_rdata_o    (wl_reg_rdata),
-      .wl_reg_hit_o      (wl_reg_hit),
-      .wl_reg_wr_err_o   (wl_reg_wr_err),
-      .wl_map_seq_o      (),
-      .wl_map_change_o   (),
-      .pv_job_result_i   ('0),
-      .scrub_wl_region_i ('0),
-      .scrub_arb_patrol_i('0),
-      .arb_wl_maint_start_i(1'b0),
-      .wl_arb_maint_o    (),
-      .wl_arb_maint_first_o(),
-      .wl_arb_rewrite_valid_o(),
-      .wl_arb_rewrite_la_o(),
-      .wl_pv_spare_ptr_o (),
-      .wl_scrub_format_o (),
-      .wl_scrub_migrate_o(),
-      .wl_scrub_gap_o    ()
-  );
-
+  // The unit that holds the region counters, shared by both configurations
   lzf_read_ref u_read_ref (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -200,7 +258,8 @@ module tb_regs;
 
   // Registers held by the units: map registers and region counters
   function automatic bit unit_register(input logic [11:0] addr);
-    return (addr >= 12'h100 && addr <= 12'h10c) || (addr >= 12'h180 && addr < 12'h3fc + 12'd4);
+    return (addr >= 12'h100 && addr <= ((banks > 1) ? 12'h118 : 12'h10c))
+        || (addr >= 12'h180 && addr < 12'h3fc + 12'd4);
   endfunction
 
   // Checks
@@ -398,12 +457,19 @@ module tb_regs;
   task automatic check_reset_values(input string when);
     logic [31:0] data;
     foreach (reg_table[i]) begin
+      logic [31:0] expected;
+      expected = reg_table[i].reset_value;
+      if ((reg_table[i].name == "VERSION") && (banks > 1)) expected[16] = 1'b1;
       apb_read(reg_table[i].addr, data);
-      check_equal($sformatf("%s reset value of %s", when, reg_table[i].name), data,
-                  reg_table[i].reset_value);
+      check_equal($sformatf("%s reset value of %s", when, reg_table[i].name), data, expected);
     end
     read_check(12'h100, 32'h0, "START");
-    read_check(12'h104, 32'h0000_8000, "GAP");
+    read_check(12'h104, (banks > 1) ? 32'h0000_4000 : 32'h0000_8000, "GAP");
+    if (banks > 1) begin
+      read_check(12'h110, 32'h0, "START1");
+      read_check(12'h114, 32'h0000_4000, "GAP1");
+      read_check(12'h118, 32'h0, "SPARE_PTR1");
+    end
     read_check(12'h108, 32'h0, "SPARE_PTR");
     read_check(12'h10c, 32'h0, "REWRITE");
     for (int r = 0; r < 32; r++) begin
@@ -458,18 +524,24 @@ module tb_regs;
   endtask
 
   task automatic check_unmapped();
-    logic [11:0] holes[] = '{
+    logic [11:0] holes[$] = '{
         12'h068,
         12'h07c,
         12'h0e0,
         12'h0fc,
-        12'h110,
+        12'h11c,
         12'h17c,
         12'h42c,
         12'h500,
         12'hffc
     };
     logic [31:0] data;
+    // Bank 1's map registers exist only with two banks
+    if (banks == 1) begin
+      holes.push_back(12'h110);
+      holes.push_back(12'h114);
+      holes.push_back(12'h118);
+    end
     foreach (holes[i]) begin
       apb_read(holes[i], data, 1'b1);
       check_equal($sformatf("unmapped read 0x%03x data", holes[i]), data, 32'h0);
@@ -623,7 +695,7 @@ module tb_regs;
     for (int k = 0; k < 4; k++) begin
       if (strb[k]) expected[8*k+:8] = word[8*k+:8];
     end
-    expected &= 32'h803f_ffff;
+    expected &= (banks > 1) ? 32'h813f_ffff : 32'h803f_ffff;
     read_check(12'h200 + 12'(4 * entry), refused ? prior_word : expected, what);
   endtask
 
@@ -1102,6 +1174,131 @@ module tb_regs;
     check_reset_values("after reset in traffic");
   endtask
 
+  // Map registers of two banks
+  function automatic logic [31:0] bank_retire_word(input bit valid, input int bank,
+                                                   input int spare, input int slot);
+    return {valid, 6'd0, 1'(bank), 2'd0, 6'(spare), 16'(slot)};
+  endfunction
+
+  task automatic job_done(input job_kind_e kind, input int bank, input int slot, input int spares);
+    @(negedge clk);
+    pv_job_result = '{
+        valid: 1'b1,
+        kind: kind,
+        bank: bank_t'(bank),
+        la: '0,
+        slot: slot_t'(slot),
+        programmed: 1'b1,
+        spares: RERUN_W'(spares),
+        src_uncorr: 1'b0,
+        saved: 1'b0,
+        write_fail: 1'b0
+    };
+    @(negedge clk);
+    pv_job_result = '0;
+  endtask
+
+  task automatic check_two_banks();
+    busy = 1'b0;
+
+    // Ranges of one bank
+    apb_write(12'h100, 32'hffff_ffff);
+    read_check(12'h100, 32'h0000_3fff, "START stored mod 16,384");
+    apb_write(12'h110, 32'hffff_ffff);
+    read_check(12'h110, 32'h0000_3fff, "START1 stored mod 16,384");
+    apb_write(12'h104, 32'h0000_ffff);
+    read_check(12'h104, 32'h0000_4000, "GAP above 16,384 stored as 16,384");
+    apb_write(12'h114, 32'h0000_4001);
+    read_check(12'h114, 32'h0000_4000, "GAP1 above 16,384 stored as 16,384");
+    apb_write(12'h114, 32'h0000_0123);
+    read_check(12'h114, 32'h0000_0123, "GAP1 written");
+    read_check(12'h104, 32'h0000_4000, "GAP kept by a write of GAP1");
+    apb_write(12'h108, 32'h0000_007f);
+    read_check(12'h108, 32'd32, "SPARE_PTR above 32 stored as 32");
+    apb_write(12'h118, 32'h0000_0021);
+    read_check(12'h118, 32'd32, "SPARE_PTR1 above 32 stored as 32");
+    apb_write(12'h118, 32'h0000_0045);
+    read_check(12'h118, 32'd5, "SPARE_PTR1 keeps bits 5:0");
+
+    // REWRITE.BANK and RETIREn.BANK
+    apb_write(12'h10c, 32'hffff_ffff);
+    read_check(12'h10c, 32'h8001_ffff, "REWRITE with BANK");
+    apb_write(12'h10c, 32'h0);
+    retire_write(9, 32'hffff_ffff, 1, "spare 63 refused with two banks");
+    retire_write(9, bank_retire_word(1, 1, 4, 16384), 0, "bank 1 entry of the last slot");
+    retire_write(9, 32'h0, 0, "entry cleared");
+
+    // Map registers of bank 1 refused while HOST_EN is set or while busy
+    apb_write(12'h004, 32'h0000_0001);
+    apb_write(12'h110, 32'h0000_0005, 4'hf, 1'b1);
+    apb_write(12'h118, 32'h0000_0001, 4'hf, 1'b1);
+    apb_write(12'h004, 32'h0000_0004);
+    read_check(12'h110, 32'h0000_3fff, "START1 kept while HOST_EN set");
+    busy = 1'b1;
+    apb_write(12'h114, 32'h0000_0007, 4'hf, 1'b1);
+    busy = 1'b0;
+    read_check(12'h114, 32'h0000_0123, "GAP1 kept while busy");
+
+    // The example of the specification: SPARE_PTR 2, SPARE_PTR1 3 and one valid entry, each write
+    // judged against that state
+    apb_write(12'h108, 32'd2);
+    apb_write(12'h118, 32'd3);
+    retire_write(0, bank_retire_word(1, 1, 1, 100), 0, "bank 1 entry");
+    retire_write(1, bank_retire_word(1, 0, 1, 100), 0, "bank 0 with the slot and spare of bank 1");
+    retire_write(1, 32'h0, 0, "bank 0 entry cleared");
+    retire_write(1, bank_retire_word(1, 1, 2, 100), 1, "slot of bank 1 twice refused");
+    apb_write(12'h118, 32'd1, 4'hf, 1'b1);
+    read_check(12'h118, 32'd3, "SPARE_PTR1 at a spare of bank 1 refused");
+    apb_write(12'h108, 32'd1);
+    read_check(12'h108, 32'd1, "SPARE_PTR below a spare of bank 1 accepted");
+    apb_write(12'h108, 32'd2);
+
+    // Spares against the pointer of their own bank
+    retire_write(2, bank_retire_word(1, 1, 3, 300), 1, "spare at SPARE_PTR1 refused");
+    retire_write(2, bank_retire_word(1, 0, 2, 300), 1, "spare at SPARE_PTR refused");
+    retire_write(2, bank_retire_word(1, 1, 2, 300), 0, "spare below SPARE_PTR1");
+    retire_write(3, bank_retire_word(1, 1, 1, 400), 1, "spare of bank 1 twice refused");
+    retire_write(3, bank_retire_word(1, 0, 1, 400), 0, "same spare in bank 0");
+    retire_write(4, bank_retire_word(1, 0, 0, 400), 1, "slot of bank 0 twice refused");
+    retire_write(4, bank_retire_word(1, 1, 0, 400), 0, "same slot in bank 1");
+    apb_write(12'h108, 32'd1, 4'hf, 1'b1);
+    apb_write(12'h118, 32'd2, 4'hf, 1'b1);
+    retire_write(0, bank_retire_word(1, 0, 1, 100), 1, "entry moved to bank 0 onto a used spare");
+
+    // Job completions change only their own bank: a move of bank 1 and a retirement in bank 1
+    job_done(JOB_MOVE, 1, 0, 0);
+    read_check(12'h114, 32'h0000_0122, "GAP1 after a move of bank 1");
+    read_check(12'h104, 32'h0000_4000, "GAP after a move of bank 1");
+    job_done(JOB_HOST, 1, 777, 2);
+    read_check(12'h118, 32'd5, "SPARE_PTR1 after two spares of bank 1");
+    read_check(12'h108, 32'd2, "SPARE_PTR after a retirement in bank 1");
+    read_check(12'h204, bank_retire_word(1, 1, 4, 777), "retirement of bank 1 in the first free entry");
+    job_done(JOB_HOST, 0, 777, 1);
+    read_check(12'h108, 32'd3, "SPARE_PTR after a spare of bank 0");
+    read_check(12'h214, bank_retire_word(1, 0, 2, 777), "retirement of bank 0, same slot");
+    job_done(JOB_HOST, 1, 777, 1);
+    read_check(12'h204, bank_retire_word(1, 1, 5, 777), "bank 1 entry of the slot replaced");
+    read_check(12'h214, bank_retire_word(1, 0, 2, 777), "bank 0 entry of the slot kept");
+    job_done(JOB_MOVE, 0, 0, 0);
+    read_check(12'h104, 32'h0000_3fff, "GAP after a move of bank 0");
+    read_check(12'h114, 32'h0000_0122, "GAP1 after a move of bank 0");
+    apb_write(12'h118, 32'd32);
+    job_done(JOB_HOST, 1, 888, 1);
+    read_check(12'h118, 32'd32, "bank 1 out of spares");
+    read_check(12'h218, 32'h0, "no retirement with bank 1 out of spares");
+
+    for (int e = 0; e < 8; e++) begin
+      apb_write(12'h200 + 12'(4 * e), 32'h0);
+    end
+    apb_write(12'h108, 32'h0);
+    apb_write(12'h118, 32'h0);
+    apb_write(12'h104, 32'h0000_4000);
+    apb_write(12'h114, 32'h0000_4000);
+    apb_write(12'h100, 32'h0);
+    apb_write(12'h110, 32'h0);
+    apb_write(12'h00c, 32'h0000_01ff);
+  endtask
+
   // An access started in the first cycle after reset
   task automatic check_first_cycle();
     logic [31:0] data;
@@ -1153,6 +1350,16 @@ module tb_regs;
     check_reset_mid_traffic();
     check_first_cycle();
     check_reset_values("final");
+
+    // The same block with two banks
+    @(negedge clk);
+    banks = 2;
+    do_reset(3);
+    check_cfg_reset();
+    check_reset_values("two banks");
+    check_unmapped();
+    check_two_banks();
+    check_reset_values("two banks, final");
 
     cycles(5);
     if (errors != 0) begin
