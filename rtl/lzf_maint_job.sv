@@ -6,33 +6,41 @@
 // through the retirement CAM and the logical line is worked out from its slot,
 // into the grant register. The grant is offered only while nothing has changed
 // since it was built, so the arbiter never sees a stale translation. We also
-// count the completed host programs of each bank towards its next gap move.
+// count the completed host programs of each bank towards its next gap move,
+// and keep the line of the REWRITE slot, which host programs must not reach
+// before its restore.
 module lzf_maint_job
   import lzf_pkg::*;
 #(
     parameter int unsigned BANKS = 1
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   host_en_i,
-    input  logic        [       15:0]              gap_interval_i,
-    input  logic                                   map_hold_i,
-    input  job_result_t                            result_i,
-    input  la_t         [  BANKS-1:0]              start_i,
-    input  slot_t       [  BANKS-1:0]              gap_i,
-    input  logic                                   rewrite_valid_i,
-    input  bank_t                                  rewrite_bank_i,
-    input  slot_t                                  rewrite_slot_i,
-    input  logic                                   restore_ready_i,
-    input  patrol_req_t                            patrol_i,
-    input  logic                                   map_update_i,
-    input  logic        [ SPARES-1:0]              retire_valid_i,
-    input  bank_t       [ SPARES-1:0]              retire_bank_i,
-    input  slot_t       [ SPARES-1:0]              retire_slot_i,
-    input  logic        [ SPARES-1:0][SPARE_W-1:0] retire_spare_i,
-    input  logic        [REGIONS-1:0]              region_format_i,
-    output logic                                   maint_first_o,
-    output job_grant_t                             maint_job_o
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     host_en_i,
+    input  logic                                     map_sync_i,
+    input  logic        [MAP_SEQ_W-1:0]              map_ack_i,
+    input  logic        [         15:0]              gap_interval_i,
+    input  logic        [MAP_SEQ_W-1:0]              map_seq_i,
+    input  logic                                     map_write_i,
+    input  job_result_t                              result_i,
+    input  la_t         [    BANKS-1:0]              start_i,
+    input  slot_t       [    BANKS-1:0]              gap_i,
+    input  logic                                     rewrite_valid_i,
+    input  bank_t                                    rewrite_bank_i,
+    input  slot_t                                    rewrite_slot_i,
+    input  logic                                     rewrite_write_i,
+    input  logic                                     save_done_i,
+    input  la_t                                      save_la_i,
+    input  patrol_req_t                              patrol_i,
+    input  logic                                     map_update_i,
+    input  logic        [   SPARES-1:0]              retire_valid_i,
+    input  bank_t       [   SPARES-1:0]              retire_bank_i,
+    input  slot_t       [   SPARES-1:0]              retire_slot_i,
+    input  logic        [   SPARES-1:0][SPARE_W-1:0] retire_spare_i,
+    input  logic        [  REGIONS-1:0]              region_format_i,
+    output logic                                     maint_first_o,
+    output la_t                                      rewrite_la_o,
+    output job_grant_t                               maint_job_o
 );
 
   localparam int unsigned BANK_LINES = bank_lines(BANKS);
@@ -126,12 +134,38 @@ module lzf_maint_job
     assign move_bank = '0;
   end
 
-  // With MAP_SYNC a move waits for MAP_ACK like a host program. A ready restore
-  // or move stops host programs at once, while its offer is still being built.
+  // Number of the change that set REWRITE. A record written over APB counts as
+  // saved already.
+  typedef logic [MAP_SEQ_W-1:0] map_seq_t;
+
+  map_seq_t save_seq_q;
+
+  lzf_reg #(
+      .T(map_seq_t)
+  ) u_save_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (save_done_i || rewrite_write_i),
+      .d    (save_done_i ? map_seq_i + 1'b1 : map_seq_i),
+      .q    (save_seq_q)
+  );
+
+  // With MAP_SYNC a move waits for MAP_ACK like a host program, and a restore
+  // until MAP_ACK covers the change of its save. A ready restore or move stops
+  // host programs at once, while its offer is still being built.
+  logic map_hold;
+  logic save_covered;
+  logic restore_ready;
+  map_seq_t ack_distance;
+
+  assign map_hold = map_sync_i && (map_seq_i != map_ack_i);
+  assign ack_distance = map_ack_i - save_seq_q;
+  assign save_covered = !ack_distance[MAP_SEQ_W-1];
+  assign restore_ready = rewrite_valid_i && host_en_i && (!map_sync_i || save_covered);
   assign any_move_due = |move_due_q;
   assign move_ready = any_move_due && host_en_i && !rewrite_valid_i && (gap_interval_i != '0)
-      && !map_hold_i;
-  assign maint_first_o = restore_ready_i || move_ready;
+      && !map_hold;
+  assign maint_first_o = restore_ready || move_ready;
 
   // Pick
   // A patrol request for the gap slot waits, because its destination would be
@@ -153,7 +187,7 @@ module lzf_maint_job
 
   always_comb begin
     candidate_next = '0;
-    if (restore_ready_i) begin
+    if (restore_ready) begin
       candidate_next = '{
           valid: 1'b1,
           kind: JOB_RESTORE,
@@ -341,6 +375,45 @@ module lzf_maint_job
     maint_job_o = grant_q;
     maint_job_o.valid = ready_q;
   end
+
+  // Line of the REWRITE slot. A save hands it over from the patrol grant, and
+  // after software has written the map it is worked out from the slot in the
+  // next cycle, which is before HOST_EN can be set again.
+  logic map_write_q;
+  la_t  rewrite_la_q;
+  la_t  rewrite_la_apb;
+
+  assign rewrite_la_apb = line_of(
+      rewrite_bank_i,
+      rewrite_slot_i,
+      gap_i[bank_index(
+          rewrite_bank_i
+      )],
+      start_i[bank_index(
+          rewrite_bank_i)]
+  );
+
+  lzf_reg #(
+      .T(logic)
+  ) u_apb_update (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (map_write_i || map_write_q),
+      .d    (map_write_i),
+      .q    (map_write_q)
+  );
+
+  lzf_reg #(
+      .T(la_t)
+  ) u_rewrite_la (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (save_done_i || map_write_q),
+      .d    (save_done_i ? save_la_i : rewrite_la_apb),
+      .q    (rewrite_la_q)
+  );
+
+  assign rewrite_la_o = rewrite_la_q;
 
   // Result fields of other units
   logic unused_result;

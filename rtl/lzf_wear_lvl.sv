@@ -448,8 +448,6 @@ module lzf_wear_lvl
   // region command in the same cycle is a second one.
   typedef logic [MAP_SEQ_W-1:0] map_seq_t;
 
-  map_seq_t save_seq_q;
-
   lzf_reg #(
       .T(map_seq_t)
   ) u_map_seq (
@@ -470,18 +468,6 @@ module lzf_wear_lvl
       .q    (map_change_q)
   );
 
-  // Number of the change that set REWRITE. A record written over APB counts as
-  // saved already.
-  lzf_reg #(
-      .T(map_seq_t)
-  ) u_save_seq (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (result_save || rewrite_write),
-      .d    (result_save ? map_seq_q + 1'b1 : map_seq_q),
-      .q    (save_seq_q)
-  );
-
   assign wl_lb_start_o = start_bank;
   assign wl_map_seq_o = map_seq_q;
   assign wl_map_change_o = map_change_q;
@@ -494,18 +480,6 @@ module lzf_wear_lvl
       wl_scrub_migrate_o[r] = region_q[r].migrate;
     end
   end
-
-  // Maintenance readiness. With MAP_SYNC a restore waits until MAP_ACK covers
-  // the change of its save.
-  logic map_hold;
-  logic save_covered;
-  logic restore_ready;
-  map_seq_t ack_distance;
-
-  assign map_hold = cfg_i.map_sync && (map_seq_q != cfg_i.map_ack);
-  assign ack_distance = cfg_i.map_ack - save_seq_q;
-  assign save_covered = !ack_distance[MAP_SEQ_W-1];
-  assign restore_ready = rewrite_q.valid && cfg_i.host_en && (!cfg_i.map_sync || save_covered);
 
   // Table views for the maintenance translation
   logic map_update;
@@ -531,15 +505,20 @@ module lzf_wear_lvl
       .clk            (clk),
       .rst_n          (rst_n),
       .host_en_i      (cfg_i.host_en),
+      .map_sync_i     (cfg_i.map_sync),
+      .map_ack_i      (cfg_i.map_ack),
       .gap_interval_i (cfg_i.gap_interval),
-      .map_hold_i     (map_hold),
+      .map_seq_i      (map_seq_q),
+      .map_write_i    (wr_allowed),
       .result_i       (result),
       .start_i        (start_bank),
       .gap_i          (gap_bank),
       .rewrite_valid_i(rewrite_q.valid),
       .rewrite_bank_i (rewrite_bank),
       .rewrite_slot_i (rewrite_q.slot),
-      .restore_ready_i(restore_ready),
+      .rewrite_write_i(rewrite_write),
+      .save_done_i    (result_save),
+      .save_la_i      (visit_q.la),
       .patrol_i       (scrub_arb_patrol_i),
       .map_update_i   (map_update),
       .retire_valid_i (retire_valid),
@@ -548,53 +527,11 @@ module lzf_wear_lvl
       .retire_spare_i (retire_spare),
       .region_format_i(region_format),
       .maint_first_o  (wl_arb_maint_first_o),
+      .rewrite_la_o   (wl_arb_rewrite_la_o),
       .maint_job_o    (wl_arb_maint_o)
   );
 
-  // Line of the REWRITE slot, which host programs must not reach before the
-  // restore. A save hands it over from the patrol grant, and after software
-  // has written the map it is worked out from the slot in the next cycle, which
-  // is before HOST_EN can be set again.
-  logic apb_update_q;
-  la_t  rewrite_la_q;
-  la_t  rewrite_la_apb;
-  la_t  rewrite_base;
-
-  assign rewrite_base = la_t'(rewrite_q.slot[LA_W-1:0] - la_t'(rewrite_q.slot > gap_bank[bank_index(
-      rewrite_bank
-  )])) - start_bank[bank_index(
-      rewrite_bank
-  )];
-
-  always_comb begin
-    rewrite_la_apb = rewrite_base;
-    if (BANKS > 1) begin
-      rewrite_la_apb[BANK_LA_BIT] = rewrite_bank;
-    end
-  end
-
-  lzf_reg #(
-      .T(logic)
-  ) u_apb_update (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (wr_allowed || apb_update_q),
-      .d    (wr_allowed),
-      .q    (apb_update_q)
-  );
-
-  lzf_reg #(
-      .T(la_t)
-  ) u_rewrite_la (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (result_save || apb_update_q),
-      .d    (result_save ? visit_q.la : rewrite_la_apb),
-      .q    (rewrite_la_q)
-  );
-
   assign wl_arb_rewrite_valid_o = rewrite_q.valid;
-  assign wl_arb_rewrite_la_o = rewrite_la_q;
 
   // Decision cycle: rotate by START
   // The arbiter picks the AXI read late in the cycle, after the burst checks, so
