@@ -295,14 +295,16 @@ module lzf_wear_lvl
     logic spare_ptr_apb_write;
     logic move_done;
     logic retire_done;
-    la_t  start_next;
+    logic [START_W-1:0] start_inc;
 
     assign start_apb_write = wr_allowed && (wr_addr == RA_START_BANK[b]);
     assign gap_apb_write = wr_allowed && (wr_addr == RA_GAP_BANK[b]);
     assign spare_ptr_apb_write = wr_allowed && (wr_addr == RA_SPARE_PTR_BANK[b]);
     assign move_done = result_move && (result_bank == bank_t'(b));
     assign retire_done = result_retire && (result_bank == bank_t'(b));
-    assign start_next = la_t'(start_bank[b][START_W-1:0] + 1'b1);
+
+    // A wrap move advances START within the bank's lines
+    assign start_inc = start_bank[b][START_W-1:0] + 1'b1;
 
     lzf_reg #(
         .T(la_t)
@@ -310,7 +312,7 @@ module lzf_wear_lvl
         .clk  (clk),
         .rst_n(rst_n),
         .en   (start_apb_write || (move_done && (gap_bank[b] == '0))),
-        .d    (start_apb_write ? start_write : start_next),
+        .d    (start_apb_write ? start_write : la_t'(start_inc)),
         .q    (start_bank[b])
     );
 
