@@ -1,6 +1,8 @@
 [tasks]
 table
 map
+table_banks
+map_banks
 
 [options]
 table: mode prove
@@ -9,14 +11,24 @@ table: timeout 3000
 map: mode prove
 map: depth 2
 map: timeout 3000
+table_banks: mode prove
+table_banks: depth 2
+table_banks: timeout 3000
+map_banks: mode prove
+map_banks: depth 2
+map_banks: timeout 3000
 
 [engines]
 table: smtbmc yices
 map: smtbmc bitwuzla
+table_banks: smtbmc yices
+map_banks: smtbmc bitwuzla
 
 [script]
 table: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=1 lzf_pkg.sv lzf_reg.sv lzf_maint_job.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
 map: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=0 lzf_pkg.sv lzf_reg.sv lzf_maint_job.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
+table_banks: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=1 -G BANKS=2 lzf_pkg.sv lzf_reg.sv lzf_maint_job.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
+map_banks: read_slang --top lzf_wear_lvl_formal -G TABLE_PROOF=0 -G BANKS=2 lzf_pkg.sv lzf_reg.sv lzf_maint_job.sv lzf_wear_lvl.sv lzf_wear_lvl_formal.sv
 prep -top lzf_wear_lvl_formal
 
 [files]

@@ -1,11 +1,13 @@
-// Formal harness of the translation: two logical lines never share a row
+// Formal harness of the translation: two logical lines never share a row of one bank
 //
 // Two copies of the wear leveler take the same register writes and the same job completions, so
 // they hold the same map, and each translates its own symbolic line in the same cycles, offered
-// on all of its LA inputs. Software writes and job completions are free.
+// on all of its LA inputs. Software writes and job completions are free, and with two banks so
+// is the bank of each completion.
 module lzf_wear_lvl_formal
   import lzf_pkg::*;
 #(
+    parameter int unsigned BANKS = 1,
     parameter int unsigned RETIRE_INDEX_W = 6,
     // 1: prove that the table never repeats a slot or a spare. 0: assume that and prove the map.
     parameter bit TABLE_PROOF = 1'b0
@@ -27,9 +29,16 @@ module lzf_wear_lvl_formal
 
   localparam int unsigned RETIRE_VALID_BIT = 31;
   localparam int unsigned RETIRE_SPARE_LSB = 16;
-  localparam row_t LAST_ROW = row_t'(ROWS - 1);
-  localparam row_t SPARE_ROW_BASE = row_t'(SPARE_BASE);
-  localparam region_t LAST_REGION = region_t'(REGIONS - 1);
+  localparam int unsigned BANK_LINES = bank_lines(BANKS);
+  localparam int unsigned BANK_SPARES = bank_spares(BANKS);
+  localparam row_t LAST_ROW = row_t'(BANK_LINES + BANK_SPARES);
+  localparam row_t SPARE_ROW_BASE = row_t'(BANK_LINES + 1);
+  localparam slot_t LAST_SLOT = slot_t'(BANK_LINES);
+  localparam la_t LINE_MASK = la_t'(BANK_LINES - 1);
+
+  function automatic int unsigned bank_index(bank_t bank);
+    return (BANKS > 1) ? int'(bank) : 0;
+  endfunction
 
   // Reset in the first cycle only
   logic started_q = 1'b0;
@@ -87,16 +96,22 @@ module lzf_wear_lvl_formal
   logic [MAP_SEQ_W-1:0] map_seq_b;
   logic map_change_a;
   logic map_change_b;
-  la_t start_a;
-  la_t start_b;
+  la_t [BANKS-1:0] start_a;
+  la_t [BANKS-1:0] start_b;
   la_t job_sum_a;
   la_t job_sum_b;
+  bank_t bank_a;
+  bank_t bank_b;
 
-  // A job's line comes with START added, as the line buffer offers it
-  assign job_sum_a = line_a + start_a;
-  assign job_sum_b = line_b + start_b;
+  // A job's line comes with its bank's START added, as the line buffer offers it
+  assign bank_a = la_bank(line_a, BANKS);
+  assign bank_b = la_bank(line_b, BANKS);
+  assign job_sum_a = la_plus_start(line_a, start_a[bank_index(bank_a)], BANKS);
+  assign job_sum_b = la_plus_start(line_b, start_b[bank_index(bank_b)], BANKS);
 
-  lzf_wear_lvl u_dut_a (
+  lzf_wear_lvl #(
+      .BANKS(BANKS)
+  ) u_dut_a (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_i             (cfg),
@@ -104,7 +119,7 @@ module lzf_wear_lvl_formal
       .arb_wl_pre_host_i (pre_host_free),
       .arb_wl_pre_retry_i(pre_retry_free),
       .rd_wl_host_la_i   (line_a),
-      .rd_wl_retry_la_i  (line_a),
+      .arb_wl_slot_la_i  (line_a),
       .lb_wl_job_sum_i   (job_sum_a),
       .wl_lb_start_o     (start_a),
       .wl_xlate_o        (xlate_a),
@@ -129,7 +144,9 @@ module lzf_wear_lvl_formal
       .wl_scrub_gap_o    ()
   );
 
-  lzf_wear_lvl u_dut_b (
+  lzf_wear_lvl #(
+      .BANKS(BANKS)
+  ) u_dut_b (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_i             (cfg),
@@ -137,7 +154,7 @@ module lzf_wear_lvl_formal
       .arb_wl_pre_host_i (pre_host_free),
       .arb_wl_pre_retry_i(pre_retry_free),
       .rd_wl_host_la_i   (line_b),
-      .rd_wl_retry_la_i  (line_b),
+      .arb_wl_slot_la_i  (line_b),
       .lb_wl_job_sum_i   (job_sum_b),
       .wl_lb_start_o     (start_b),
       .wl_xlate_o        (xlate_b),
@@ -162,6 +179,7 @@ module lzf_wear_lvl_formal
       .wl_scrub_gap_o    ()
   );
 
+
   // Grant cycle follows a pre-translate
   logic grant_q = 1'b0;
 
@@ -169,34 +187,49 @@ module lzf_wear_lvl_formal
 
   // Properties
   slot_t gap;
+  slot_t gap_of_a;
+  slot_t gap_of_b;
 
   assign gap = rdata_a[SLOT_W-1:0];
+  assign gap_of_a = u_dut_a.gap_bank[bank_index(xlate_a.bank)];
+  assign gap_of_b = u_dut_a.gap_bank[bank_index(xlate_b.bank)];
+
+  function automatic region_t region_rule(bank_t bank, slot_t slot);
+    if (BANKS > 1) begin
+      return (slot == LAST_SLOT) ? region_t'({bank, 4'hf})
+          : region_t'({bank, slot[REGION_SHIFT+:REGION_W-1]});
+    end
+    return slot[SLOT_W-1] ? region_t'(REGIONS - 1) : slot[REGION_SHIFT+:REGION_W];
+  endfunction
 
   always @(posedge clk) begin
     if (!TABLE_PROOF && rst_n && grant_q) begin
-      // injective: two lines never share a row
-      assert (xlate_a.row != xlate_b.row);
+      // injective: two lines never share a row of one bank
+      assert ((xlate_a.row != xlate_b.row) || (xlate_a.bank != xlate_b.bank));
 
-      // rows inside the macro, never the gap slot
+      // each line in its own bank
+      assert (xlate_a.bank == bank_a);
+      assert (xlate_b.bank == bank_b);
+
+      // rows inside the bank, never the gap slot
       assert (xlate_a.row <= LAST_ROW);
       assert (xlate_b.row <= LAST_ROW);
-      assert (xlate_a.slot <= slot_t'(LINES) && xlate_a.slot != gap);
-      assert (xlate_b.slot <= slot_t'(LINES) && xlate_b.slot != gap);
-      assert (xlate_a.row != row_t'(gap));
-      assert (xlate_b.row != row_t'(gap));
+      assert (xlate_a.slot <= LAST_SLOT && xlate_a.slot != gap_of_a);
+      assert (xlate_b.slot <= LAST_SLOT && xlate_b.slot != gap_of_b);
+      assert (xlate_a.row != row_t'(gap_of_a));
+      assert (xlate_b.row != row_t'(gap_of_b));
 
       // a retired slot goes to a spare row, any other slot to its own row
       assert (xlate_a.retired ? xlate_a.row >= SPARE_ROW_BASE : xlate_a.row == row_t'(xlate_a.slot));
       assert (xlate_b.retired ? xlate_b.row >= SPARE_ROW_BASE : xlate_b.row == row_t'(xlate_b.slot));
 
-      // region of the slot, the last slot in the last region
-      assert (xlate_a.region == (xlate_a.slot[SLOT_W-1] ? LAST_REGION
-          : xlate_a.slot[REGION_SHIFT+:REGION_W]));
+      // region of the slot, the bank's last slot in the bank's last region
+      assert (xlate_a.region == region_rule(xlate_a.bank, xlate_a.slot));
     end
   end
 
-  // Table invariant. The table proof watches one symbolic pair of entries, which is inductive on
-  // its own, so it holds for every pair.
+  // Table invariant, per bank. The table proof watches one symbolic pair of entries, which is
+  // inductive on its own, so it holds for every pair.
   logic [RETIRE_INDEX_W-1:0] pair_q;
   logic [RETIRE_INDEX_W-1:0] entry_e;
   logic [RETIRE_INDEX_W-1:0] entry_f;
@@ -214,25 +247,36 @@ module lzf_wear_lvl_formal
   end
 
   if (TABLE_PROOF) begin : g_table
+    bank_t bank_e;
+    bank_t bank_f;
+
+    assign bank_e = u_dut_a.retire_bank[entry_e];
+    assign bank_f = u_dut_a.retire_bank[entry_f];
+
     always @(posedge clk) begin
-      if (rst_n && u_dut_a.retire_q[entry_e].valid && u_dut_a.retire_q[entry_f].valid) begin
+      if (rst_n && u_dut_a.retire_q[entry_e].valid && u_dut_a.retire_q[entry_f].valid
+          && (bank_e == bank_f)) begin
         assert (u_dut_a.retire_q[entry_e].slot != u_dut_a.retire_q[entry_f].slot);
         assert (u_dut_a.retire_q[entry_e].spare != u_dut_a.retire_q[entry_f].spare);
       end
       if (rst_n && u_dut_a.retire_q[entry_e].valid) begin
-        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_e].spare) < u_dut_a.spare_ptr_q);
+        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_e].spare)
+            < u_dut_a.spare_ptr_bank[bank_index(bank_e)]);
       end
       if (rst_n && u_dut_a.retire_q[entry_f].valid) begin
-        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_f].spare) < u_dut_a.spare_ptr_q);
+        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_f].spare)
+            < u_dut_a.spare_ptr_bank[bank_index(bank_f)]);
       end
       if (rst_n) begin
-        assert (u_dut_a.spare_ptr_q <= (SPARE_W + 1)'(SPARES));
+        for (int b = 0; b < BANKS; b++) begin
+          assert (u_dut_a.spare_ptr_bank[b] <= (SPARE_W + 1)'(BANK_SPARES));
+        end
       end
     end
   end else begin : g_map
     // Instances of the table invariant for the two slots being translated: each slot hits at most
-    // one entry, and the entries hit for the two lines hold different spares. This keeps the map
-    // proof linear in the table size.
+    // one entry, its spare is one of its bank's, and the entries hit for the two lines of one bank
+    // hold different spares. This keeps the map proof linear in the table size.
     logic [SPARES-1:0] hits_a;
     logic [SPARES-1:0] hits_b;
     logic [RETIRE_INDEX_W-1:0] index_a;
@@ -258,67 +302,93 @@ module lzf_wear_lvl_formal
       if (rst_n) begin
         assume ((hits_a & (hits_a - 1'b1)) == '0);
         assume ((hits_b & (hits_b - 1'b1)) == '0);
-        if (hits_a != '0 && hits_b != '0 && index_a != index_b) begin
+        if (hits_a != '0) begin
+          assume ((SPARE_W + 1)'(u_dut_a.retire_q[index_a].spare) < (SPARE_W + 1)'(BANK_SPARES));
+        end
+        if (hits_b != '0) begin
+          assume ((SPARE_W + 1)'(u_dut_a.retire_q[index_b].spare) < (SPARE_W + 1)'(BANK_SPARES));
+        end
+        if (hits_a != '0 && hits_b != '0 && index_a != index_b
+            && (u_dut_a.retire_bank[index_a] == u_dut_a.retire_bank[index_b])) begin
           assume (u_dut_a.retire_q[index_a].spare != u_dut_a.retire_q[index_b].spare);
         end
       end
     end
   end
 
-  // Slot of a line by the start-gap rule, from the map registers
+  // Slot of a line by the start-gap rule of its bank, from the map registers
   function automatic slot_t slot_rule(la_t la, la_t start, slot_t gap);
     la_t base;
-    base = la + start;
+    base = (la + start) & LINE_MASK;
     return {1'b0, base} + slot_t'({1'b0, base} >= gap);
   endfunction
 
   // The translated slot follows the rule when START and GAP held still from the decision to the
   // grant, and a gap move carries the line of its source slot to the old gap slot while every
-  // other line keeps its slot
+  // other line keeps its slot. A move of the other bank leaves the line where it was.
   la_t start_prev_q;
   slot_t gap_prev_q;
   logic move_prev_q = 1'b0;
+  la_t start_now;
+  slot_t gap_now;
+
+  assign start_now = u_dut_a.start_bank[bank_index(bank_a)];
+  assign gap_now = u_dut_a.gap_bank[bank_index(bank_a)];
 
   always @(posedge clk) begin
-    start_prev_q <= u_dut_a.start_q;
-    gap_prev_q <= u_dut_a.gap_q;
+    start_prev_q <= start_now;
+    gap_prev_q <= gap_now;
     move_prev_q <= rst_n && result_free.valid && (result_free.kind == JOB_MOVE)
         && !(wr_free.write && !wr_err_a);
   end
 
   always @(posedge clk) begin
-    if (!TABLE_PROOF && rst_n && grant_q && (start_prev_q == u_dut_a.start_q)
-        && (gap_prev_q == u_dut_a.gap_q)) begin
-      assert (xlate_a.slot == slot_rule(line_a, u_dut_a.start_q, u_dut_a.gap_q));
+    if (!TABLE_PROOF && rst_n && grant_q && (start_prev_q == start_now)
+        && (gap_prev_q == gap_now)) begin
+      assert (xlate_a.slot == slot_rule(line_a, start_now, gap_now));
     end
     if (!TABLE_PROOF && rst_n && move_prev_q) begin
       if (slot_rule(line_a, start_prev_q, gap_prev_q)
-          == ((gap_prev_q == '0) ? slot_t'(LINES) : gap_prev_q - 1'b1)) begin
-        assert (slot_rule(line_a, u_dut_a.start_q, u_dut_a.gap_q) == gap_prev_q);
+          == ((gap_prev_q == '0) ? LAST_SLOT : gap_prev_q - 1'b1)) begin
+        assert ((slot_rule(line_a, start_now, gap_now) == gap_prev_q)
+            || ((start_now == start_prev_q) && (gap_now == gap_prev_q)));
       end else begin
-        assert (slot_rule(line_a, u_dut_a.start_q, u_dut_a.gap_q)
+        assert (slot_rule(line_a, start_now, gap_now)
             == slot_rule(line_a, start_prev_q, gap_prev_q));
       end
     end
   end
 
-  // Lemmas for induction: GAP in range, the two sums apart by the line distance, and both copies
-  // hold one map
+  // Lemmas for induction: GAP and START in range, the two sums apart by the line distance within
+  // their bank, and both copies hold one map
   always @(posedge clk) begin
     if (!TABLE_PROOF && rst_n) begin
-      assert (gap <= slot_t'(LINES));
+      assert (gap <= LAST_SLOT);
+      for (int b = 0; b < BANKS; b++) begin
+        assert (u_dut_a.gap_bank[b] <= LAST_SLOT);
+        assert ((u_dut_a.start_bank[b] & ~LINE_MASK) == '0);
+      end
       if (grant_q) begin
         assert (u_dut_a.pre_sum_q.host == u_dut_b.pre_sum_q.host);
-        assert (la_t'(u_dut_a.pre_sum_q.host_sum - u_dut_b.pre_sum_q.host_sum)
-            == la_t'(line_a - line_b));
-        assert (la_t'(u_dut_a.pre_sum_q.other_sum - u_dut_b.pre_sum_q.other_sum)
-            == la_t'(line_a - line_b));
+        assert (la_bank(u_dut_a.pre_sum_q.host_sum, BANKS) == bank_a);
+        assert (la_bank(u_dut_b.pre_sum_q.host_sum, BANKS) == bank_b);
+        assert (la_bank(u_dut_a.pre_sum_q.other_sum, BANKS) == bank_a);
+        assert (la_bank(u_dut_b.pre_sum_q.other_sum, BANKS) == bank_b);
+        if (bank_a == bank_b) begin
+          assert ((la_t'(u_dut_a.pre_sum_q.host_sum - u_dut_b.pre_sum_q.host_sum) & LINE_MASK)
+              == (la_t'(line_a - line_b) & LINE_MASK));
+          assert ((la_t'(u_dut_a.pre_sum_q.other_sum - u_dut_b.pre_sum_q.other_sum) & LINE_MASK)
+              == (la_t'(line_a - line_b) & LINE_MASK));
+        end
       end
-      assert (u_dut_a.start_q == u_dut_b.start_q);
-      assert (u_dut_a.gap_q == u_dut_b.gap_q);
-      assert (u_dut_a.spare_ptr_q == u_dut_b.spare_ptr_q);
+      for (int b = 0; b < BANKS; b++) begin
+        assert (u_dut_a.start_bank[b] == u_dut_b.start_bank[b]);
+        assert (u_dut_a.gap_bank[b] == u_dut_b.gap_bank[b]);
+        assert (u_dut_a.spare_ptr_bank[b] == u_dut_b.spare_ptr_bank[b]);
+      end
       for (int e = 0; e < SPARES; e++) begin
         assert (u_dut_a.retire_q[e] == u_dut_b.retire_q[e]);
+        assert (u_dut_a.retire_bank[e] == u_dut_b.retire_bank[e]);
       end
     end
   end
