@@ -2,12 +2,11 @@
 //
 // We walk the slots in increasing order, bank 0 and then bank 1, skipping each
 // bank's gap, and request one patrol visit from the arbiter each time the block
-// has been idle for
-// SCRUB_IDLE cycles. A region pass that starts at its first visited slot with
-// an old enough age is a rewrite-all pass and rewrites the region's age when it
-// ends, and a pass that starts with MIGRATE set ends the region's migration.
-// Regions worn past MIGRATE_WEAR are handed to the wear leveler for migration,
-// unless software has turned that off.
+// has been idle for SCRUB_IDLE cycles. A region pass that starts at its first
+// visited slot with an old enough age is a rewrite-all pass and rewrites the
+// region's age when it ends, and a pass that starts with MIGRATE set ends the
+// region's migration. Regions worn past MIGRATE_WEAR are handed to the wear
+// leveler for migration, unless software has turned that off.
 module lzf_scrub
   import lzf_pkg::*;
 #(
