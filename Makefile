@@ -34,14 +34,16 @@ ci:
 
 all: lint test elab
 
-# Lint every shipped build
+# Lint every shipped build, with one bank and with two
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module lzf_pcmc
+	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module lzf_pcmc -GBANKS=2
 
 lint-slang:
 	slang --top lzf_pcmc -f $(RTL_F) --error-limit=50 -Werror
+	slang --top lzf_pcmc -f $(RTL_F) --error-limit=50 -Werror -G BANKS=2
 
 # Synthesis lint: latches, loops, undriven and multiply driven nets
 elab:
