@@ -10,6 +10,8 @@ SIM_RANDOM_INIT_OPT = --two-state=random:$(1) --two-state-module lzf_pcmc
 # Synthesis lint of the whole design: no latch outside the clock gate, no loop, no undriven
 # or multiply driven net
 ELAB ?= gatesyn lint --top lzf_pcmc --rules chip --no-latches --blackbox lzf_clk_gate
+# A parameter of the top for the synthesis lint, as NAME=VALUE
+ELAB_PARAM_OPT = -G $(1)
 
 # Lines of a simulation log that report a failed assertion or $error at run time
 SIM_FAIL_PATTERN = ^(ERROR: |FATAL)
