@@ -45,9 +45,10 @@ lint-slang:
 	slang --top lzf_pcmc -f $(RTL_F) --error-limit=50 -Werror
 	slang --top lzf_pcmc -f $(RTL_F) --error-limit=50 -Werror -G BANKS=2
 
-# Synthesis lint: latches, loops, undriven and multiply driven nets
+# Synthesis lint, with one bank and with two: latches, loops, undriven and multiply driven nets
 elab:
 	$(ELAB) -f $(RTL_F)
+	$(ELAB) $(call ELAB_PARAM_OPT,BANKS=2) -f $(RTL_F)
 
 # Tests
 test: test-py test-sw test-units test-top test-verilator
