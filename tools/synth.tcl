@@ -1,9 +1,9 @@
 # Synthesis of one top at the slow corner, and its reports
 # Words: top, file list, SDC, output folder, reset input, effort (medium if left out), a folder
-# for the inner stages and hints that guide eqcheck (none if left out), and the modules that stay
-# whole in the netlist (none if left out)
+# for the inner stages and hints that guide eqcheck (none if left out), the modules that stay
+# whole in the netlist (none if left out), and parameters of the top as NAME=VALUE (none if left out)
 
-lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir kept_modules
+lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir kept_modules parameters
 if {$effort eq ""} {
   set effort medium
 }
@@ -56,7 +56,11 @@ if {[llength $kept_modules] > 0} {
 if {$stages_dir ne ""} {
   set_register_policy free
 }
-read_rtl -top $top {*}$sources
+set parameter_options {}
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top {*}$parameter_options {*}$sources
 link_design $top
 read_sdc $sdc_file
 

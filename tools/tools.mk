@@ -37,7 +37,11 @@ SYN_TOP ?= lzf_pcmc
 SYN_SDC ?= syn/lzf_pcmc.sdc
 SYN_RESET ?= rst_n
 SYN_EFFORT ?= medium
-SYN_BUILD = $(BUILD)/syn
+# SYN_BANKS=2 synthesizes the two-bank controller into a build folder of its own, and the
+# sign-off steps below then take that netlist
+SYN_BANKS ?= 1
+SYN_PARAMS = $(if $(filter-out 1,$(SYN_BANKS)),BANKS=$(SYN_BANKS))
+SYN_BUILD = $(BUILD)/syn$(if $(SYN_PARAMS),_banks$(SYN_BANKS))
 SYN_NETLIST = $(SYN_BUILD)/$(SYN_TOP).v
 SYN_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
@@ -53,7 +57,7 @@ SYN_UNITS ?= lzf_regs lzf_telemetry lzf_pwr_mgr lzf_axi_rd lzf_axi_wr lzf_line_b
 define syn_run
 	mkdir -p $(SYN_BUILD)
 	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
-	  $(SYN_BUILD)/stages "$(SYN_UNITS)" > $(SYN_BUILD)/synth.log 2>&1 \
+	  $(SYN_BUILD)/stages "$(SYN_UNITS)" "$(SYN_PARAMS)" > $(SYN_BUILD)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYN_BUILD)/synth.log; echo "FAIL synthesis"; exit 1; }
 endef
 
