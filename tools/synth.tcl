@@ -88,9 +88,11 @@ puts "== endpoints"
 report_checks -path_count 200 -format end -digits 3
 puts "== paths"
 report_checks -path_count 10 -digits 3
-# A kept unit joins its cell names with a slash, a flattened one with a dot
+# A kept unit joins its cell names with a slash, a flattened one with a dot, and the command
+# registers of a bank sit in its generate block
 puts "== grant path"
-report_checks -to [get_cells -quiet {u_macro_port/u_cmd_* u_macro_port.u_cmd_*}] -path_count 3 \
+report_checks -to [get_cells -quiet {u_macro_port/u_cmd_* u_macro_port.u_cmd_*
+  u_macro_port/g_bank*.u_cmd_* u_macro_port.g_bank*.u_cmd_*}] -path_count 3 \
   -digits 3
 puts "== unit paths"
 set units {}
