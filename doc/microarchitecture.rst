@@ -1049,8 +1049,10 @@ Arrays are packed and indexed by bank. With one bank index 0 carries the one-ban
    * - ``arb_mp_hold`` (arbiter out)
      - ``logic``
      - the port loads no command of the job in this cycle, because a read of the job's bank is
-       waiting for the next opening at a pause point (at most max(tSENSE, 7) cycles per pause).
-       Constant 0 with one bank
+       waiting for the next opening at a pause point (at most max(tSENSE, 7) cycles per lent
+       read), or because the job's stream sense waits while the decoder has no room. A stream
+       sense of the job follows no decision of the arbiter that checked the decoder's room, so
+       the hold keeps it from overrunning the decoder. Constant 0 with one bank
    * - ``mp_pv_sense_ready``
      - ``logic``
      - the job's sense loads in this cycle; for a stream sense this also needs the stream's
