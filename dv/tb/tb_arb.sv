@@ -44,6 +44,11 @@ module tb_arb;
   la_t wl_start;
   la_t lb_job_sum;
   logic pre_host;
+  logic pre_retry;
+  la_t slot_la;
+  logic stream_ok;
+  logic mp_hold;
+  sense_res_t mp_verify;
   xlate_t xlate;
   region_t ref_region;
   ladder_step_t ref_step;
@@ -105,8 +110,14 @@ module tb_arb;
       .cfg_i               (cfg),
       .rd_arb_sense_i      (rd_sense),
       .arb_rd_sense_ok_o   (sense_ok),
+      .arb_rd_park_ok_o    (),
       .rd_arb_retry_i      (rd_retry),
+      .rd_arb_retry_older_i(1'b0),
       .arb_rd_retry_ack_o  (retry_ack),
+      .rd_arb_park_i       ('0),
+      .rd_arb_park_older_i (1'b0),
+      .arb_rd_park_ack_o   (),
+      .arb_rd_hold_o       (),
       .lb_arb_job_i        (lb_job),
       .lb_arb_full_i       (lb_full),
       .arb_lb_start_valid_o(lb_start_valid),
@@ -114,6 +125,8 @@ module tb_arb;
       .wl_map_seq_i        (map_seq),
       .arb_wl_pre_valid_o  (pre_valid),
       .arb_wl_pre_host_o   (pre_host),
+      .arb_wl_pre_retry_o  (pre_retry),
+      .arb_wl_slot_la_o    (slot_la),
       .wl_xlate_i          (xlate),
       .arb_ref_region_o    (ref_region),
       .arb_ref_step_o      (ref_step),
@@ -121,6 +134,8 @@ module tb_arb;
       .dec_arb_ready_i     (dec_ready),
       .arb_mp_sense_o      (arb_sense),
       .mp_arb_issue_ok_i   (issue_ok),
+      .mp_arb_stream_ok_i  (stream_ok),
+      .arb_mp_hold_o       (mp_hold),
       .mp_arb_job_load_ok_i(pv_sense_ready),
       .arb_pv_job_o        (pv_job),
       .pv_arb_done_i       (pv_done),
@@ -145,9 +160,9 @@ module tb_arb;
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid),
       .arb_wl_pre_host_i (pre_host),
-      .arb_wl_pre_retry_i(retry_ack),
+      .arb_wl_pre_retry_i(pre_retry),
       .rd_wl_host_la_i   (rd_sense.la),
-      .rd_wl_retry_la_i  (rd_retry.la),
+      .arb_wl_slot_la_i  (slot_la),
       .lb_wl_job_sum_i   (lb_job_sum),
       .wl_lb_start_o     (wl_start),
       .wl_xlate_o        (xlate),
@@ -209,12 +224,17 @@ module tb_arb;
       .pwr_mp_usable_i    (mp_usable),
       .arb_mp_sense_i     (arb_sense),
       .mp_arb_issue_ok_o  (issue_ok),
+      .mp_arb_stream_ok_o (stream_ok),
+      .arb_mp_hold_i      (mp_hold),
       .pv_mp_sense_i      (pv_sense),
       .mp_pv_sense_ready_o(pv_sense_ready),
       .cs_mp_pulse_i      (cs_pulse),
       .mp_cs_pulse_ready_o(cs_pulse_ready),
       .mp_cs_pulse_done_o (cs_pulse_done),
       .mp_sense_o         (mp_sense),
+      .mp_verify_o        (mp_verify),
+      .mp_rd_stall_o      (),
+      .mp_rd_stall_slot_o (),
       .mac_cmd_valid      (mac_cmd_valid),
       .mac_cmd_op         (mac_cmd_op),
       .mac_cmd_row        (mac_cmd_row),
