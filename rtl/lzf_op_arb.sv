@@ -13,19 +13,19 @@ module lzf_op_arb
 #(
     parameter int unsigned BANKS = 1
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  cfg_t                                cfg_i,
-    input  rd_sense_req_t                       rd_arb_sense_i,
-    output logic                    [BANKS-1:0] arb_rd_sense_ok_o,
-    output logic                    [BANKS-1:0] arb_rd_park_ok_o,
-    input  rd_sense_req_t           [BANKS-1:0] rd_arb_retry_i,
-    input  logic                                rd_arb_retry_older_i,
-    output logic                    [BANKS-1:0] arb_rd_retry_ack_o,
-    input  rd_sense_req_t           [BANKS-1:0] rd_arb_park_i,
-    input  logic                                rd_arb_park_older_i,
-    output logic                    [BANKS-1:0] arb_rd_park_ack_o,
-    output line_event_t                         arb_rd_hold_o,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  cfg_t                          cfg_i,
+    input  rd_sense_req_t                 rd_arb_sense_i,
+    output logic          [    BANKS-1:0] arb_rd_sense_ok_o,
+    output logic          [    BANKS-1:0] arb_rd_park_ok_o,
+    input  rd_sense_req_t [    BANKS-1:0] rd_arb_retry_i,
+    input  logic                          rd_arb_retry_older_i,
+    output logic          [    BANKS-1:0] arb_rd_retry_ack_o,
+    input  rd_sense_req_t [    BANKS-1:0] rd_arb_park_i,
+    input  logic                          rd_arb_park_older_i,
+    output logic          [    BANKS-1:0] arb_rd_park_ack_o,
+    output line_event_t                   arb_rd_hold_o,
     input  lb_job_t                       lb_arb_job_i,
     input  logic                          lb_arb_full_i,
     output logic                          arb_lb_start_valid_o,
@@ -41,7 +41,7 @@ module lzf_op_arb
     input  ref_set_t                      ref_arb_codes_i,
     input  logic                          dec_arb_ready_i,
     output sense_cmd_t                    arb_mp_sense_o,
-    input  logic              [BANKS-1:0] mp_arb_issue_ok_i,
+    input  logic          [    BANKS-1:0] mp_arb_issue_ok_i,
     input  logic                          mp_arb_stream_ok_i,
     output logic                          arb_mp_hold_o,
     input  logic                          mp_arb_job_load_ok_i,
@@ -75,14 +75,9 @@ module lzf_op_arb
     ladder_step_t step;
     lb_idx_t      entry;
     la_t          la;
+    bank_t        bank;
+    logic         source;
   } grant_t;
-
-  // One-bank view of the per-bank read interface. The two-bank stream is built on top of it.
-  rd_sense_req_t rd_retry;
-  logic          rd_sense_ok;
-  logic          rd_retry_ack;
-
-  assign rd_retry = rd_arb_retry_i[0];
 
   grant_kind_e grant_kind_q;
   grant_t      grant_q;
@@ -150,55 +145,41 @@ module lzf_op_arb
   logic job_ready;
   logic run_limit_hit;
   logic job_due;
-  logic macro_free;
-  logic read_allowed;
-  logic read_take;
   logic read_decide;
-  logic job_credit;
   logic job_decide;
+  logic maint_decide;
+  logic job_start;
+  logic maint_start;
 
   // A host program of the line whose slot is being rewritten in place waits
   // for the restore
   logic rewrite_hold;
-  logic maint_decide;
 
   assign map_hold = cfg_i.map_sync && (wl_map_seq_i != cfg_i.map_ack);
   assign rewrite_hold = wl_arb_rewrite_valid_i && (lb_arb_job_i.la == wl_arb_rewrite_la_i);
   assign job_ready = lb_arb_job_i.valid && !map_hold && !rewrite_hold;
   assign run_limit_hit = (cfg_i.read_run_limit != '0) && (pass_count_q >= cfg_i.read_run_limit);
   assign job_due = job_ready && (run_limit_hit || lb_arb_full_i);
-  assign macro_free = mp_arb_issue_ok_i[0] && !job_busy_q && (grant_kind_q == GRANT_NONE);
 
-  // Lending to reads at the running job's pause points. The job's flags and
-  // the port's load-ok come from flops, so this decision is as short as the
-  // free-macro one. A job command that the port would load in this cycle ends
-  // the pause point, because our grant would reach the port a cycle after it.
+  // Lending to reads at the running job's pause points
   typedef logic [PASS_W-1:0] lend_count_t;
 
-  logic        lend_free;
   logic        lend_room;
-  logic        lend_allowed;
   logic        lend_decide;
   logic        job_load;
   logic        restore_run_q;
-  logic        retry_restore_hit;
-  logic        sense_restore_hit;
   lend_count_t lend_count_q;
 
   assign job_load = mp_arb_job_load_ok_i && pv_arb_pause_i.command;
-  assign lend_free = mp_arb_issue_ok_i[0] && job_busy_q && (grant_kind_q == GRANT_NONE)
-      && pv_arb_pause_i.point && !job_load;
 
   // The count is compared with the register as it is now, so a write of 0 or a
   // lower limit takes effect at the next decision and never waits for equality.
   // A job that waits for its current could not use the macro anyway.
   assign lend_room = (cfg_i.pause_reads != '0)
       && ((lend_count_q < cfg_i.pause_reads) || pv_arb_pause_i.current_wait);
-  assign lend_allowed = lend_free && lend_room && dec_arb_ready_i;
 
   // A restore rewrites its slot in place, so its line is never sensed while it
-  // runs. A retry of that line waits and lets a new read go, and an AR of that
-  // line waits at the head of the channel, which keeps the ARs behind it in order.
+  // runs. An AR of that line waits (or with two banks is parked).
   //
   // The AR's line is compared a cycle ahead and registered, so ARREADY still
   // depends on flops only, and an undriven line never reaches it. AXI keeps a
@@ -207,11 +188,11 @@ module lzf_op_arb
   logic ar_wait_d;
   logic ar_wait_q;
   logic ar_restore_q;
+  logic ar_granted;
+  logic sense_restore_hit;
 
-  assign retry_restore_hit = restore_run_q && rd_retry.valid
-      && (rd_retry.la == wl_arb_rewrite_la_i);
   assign sense_restore_hit = restore_run_q && !(ar_wait_q && !ar_restore_q);
-  assign ar_wait_d = rd_arb_sense_i.valid && !rd_sense_ok;
+  assign ar_wait_d = rd_arb_sense_i.valid && !ar_granted;
 
   lzf_reg #(
       .T(logic)
@@ -233,61 +214,172 @@ module lzf_op_arb
       .q    (ar_restore_q)
   );
 
-  // Retries first, then new reads, each with room in the decoder
-  logic read_turn;
-  logic read_waiting;
-  logic lend_retry;
-  logic lend_sense;
+  // Outcome of the read decision, from either bank structure below
+  logic         read_pass_job;
+  logic         read_pass_maint;
+  rd_slot_t     grant_slot;
+  ladder_step_t grant_step;
+  logic         job_hold;
 
-  assign read_turn = !job_due && !maint_block;
-  assign read_waiting = rd_retry.valid || rd_arb_sense_i.valid;
-  assign read_allowed = macro_free && dec_arb_ready_i && read_turn;
-  assign lend_retry = lend_allowed && rd_retry.valid && !retry_restore_hit;
-  assign lend_sense = lend_allowed && (!rd_retry.valid || retry_restore_hit)
-      && !sense_restore_hit;
-  assign rd_retry_ack = (read_allowed && rd_retry.valid) || lend_retry;
-  assign rd_sense_ok = (read_allowed && !rd_retry.valid) || lend_sense;
-  assign read_take = rd_sense_ok && rd_arb_sense_i.valid;
-  assign read_decide = rd_retry_ack || read_take;
-  assign lend_decide = lend_retry || (lend_sense && rd_arb_sense_i.valid);
+  if (BANKS == 1) begin : g_one_bank
+    // Retries first, then new reads, each with room in the decoder. The job's
+    // flags and the port's load-ok come from flops, so lending is decided as
+    // fast as a read on a free macro. A job command that the port would load in
+    // this cycle ends the pause point, because our grant would reach the port a
+    // cycle after it.
+    rd_sense_req_t rd_retry;
+    logic          macro_free;
+    logic          read_allowed;
+    logic          read_turn;
+    logic          read_waiting;
+    logic          read_take;
+    logic          lend_free;
+    logic          lend_allowed;
+    logic          lend_retry;
+    logic          lend_sense;
+    logic          retry_restore_hit;
+    logic          job_credit;
+    logic          rd_sense_ok;
+    logic          rd_retry_ack;
 
-  // Reads decided on a free macro, the only ones that pass a ready job
-  logic read_pass;
+    assign rd_retry = rd_arb_retry_i[0];
+    assign macro_free = mp_arb_issue_ok_i[0] && !job_busy_q && (grant_kind_q == GRANT_NONE);
+    assign lend_free = mp_arb_issue_ok_i[0] && job_busy_q && (grant_kind_q == GRANT_NONE)
+        && pv_arb_pause_i.point && !job_load;
+    assign lend_allowed = lend_free && lend_room && dec_arb_ready_i;
 
-  assign read_pass = read_allowed && read_waiting;
+    // A retry of the restore's line waits and lets a new read go, and the
+    // retries behind it wait with it, because the front end offers one retry at
+    // a time
+    assign retry_restore_hit = restore_run_q && rd_retry.valid
+        && (rd_retry.la == wl_arb_rewrite_la_i);
 
-  // A job whose entry needs a fill read also needs decoder room
-  assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
-  assign job_decide = macro_free && job_ready && job_credit && !maint_first
-      && (job_due || !read_waiting);
+    assign read_turn = !job_due && !maint_block;
+    assign read_waiting = rd_retry.valid || rd_arb_sense_i.valid;
+    assign read_allowed = macro_free && dec_arb_ready_i && read_turn;
+    assign lend_retry = lend_allowed && rd_retry.valid && !retry_restore_hit;
+    assign lend_sense = lend_allowed && (!rd_retry.valid || retry_restore_hit)
+        && !sense_restore_hit;
+    assign rd_retry_ack = (read_allowed && rd_retry.valid) || lend_retry;
+    assign rd_sense_ok = (read_allowed && !rd_retry.valid) || lend_sense;
+    assign read_take = rd_sense_ok && rd_arb_sense_i.valid;
+    assign read_decide = rd_retry_ack || read_take;
+    assign lend_decide = lend_retry || (lend_sense && rd_arb_sense_i.valid);
+    assign ar_granted = rd_sense_ok;
 
-  // Every maintenance job senses its source first, so it needs decoder room. A
-  // read decided in the same cycle takes the grant over a restore or move.
-  assign maint_decide = macro_free && dec_arb_ready_i && wl_arb_maint_i.valid
-      && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL))
-      || (maint_last && !job_ready && !read_waiting));
+    // Reads decided on a free macro, the only ones that pass a ready job
+    assign read_pass_job = read_allowed && read_waiting;
+    assign read_pass_maint = read_pass_job;
 
-  assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
+    // A job whose entry needs a fill read also needs decoder room
+    assign job_credit = dec_arb_ready_i || !lb_arb_job_i.partial;
+    assign job_decide = macro_free && job_ready && job_credit && !maint_first
+        && (job_due || !read_waiting);
 
-  // START is added to the AXI read, the retry and the job in parallel, so we
-  // only say which of them was picked: the read here, the retry by its
-  // acknowledge, else the job.
-  assign arb_wl_pre_host_o = rd_arb_sense_i.valid
-      && ((!rd_retry.valid && (job_busy_q || !job_due)) || retry_restore_hit);
+    // Every maintenance job senses its source first, so it needs decoder room. A
+    // read decided in the same cycle takes the grant over a restore or move.
+    assign maint_decide = macro_free && dec_arb_ready_i && wl_arb_maint_i.valid
+        && ((maint_first && (wl_arb_maint_i.kind != JOB_PATROL))
+        || (maint_last && !job_ready && !read_waiting));
+
+    // START is added to the AXI read, the retry and the job in parallel, so we
+    // only say which of them was picked: the read here, the retry by its
+    // acknowledge, else the job.
+    assign arb_wl_pre_host_o = rd_arb_sense_i.valid
+        && ((!rd_retry.valid && (job_busy_q || !job_due)) || retry_restore_hit);
+    assign arb_wl_pre_retry_o = rd_retry_ack;
+    assign arb_wl_slot_la_o = rd_retry.la;
+
+    // The fields do not wait for the decision: slot and step serve only a read
+    logic grant_retry;
+
+    assign grant_retry = rd_retry.valid && !retry_restore_hit;
+    assign grant_slot = grant_retry ? rd_retry.slot : rd_arb_sense_i.slot;
+    assign grant_step = grant_retry ? rd_retry.step : rd_arb_sense_i.step;
+
+    assign arb_rd_sense_ok_o = rd_sense_ok;
+    assign arb_rd_retry_ack_o = rd_retry_ack;
+    assign arb_rd_park_ok_o = 1'b0;
+    assign arb_rd_park_ack_o = 1'b0;
+    assign job_hold = 1'b0;
+
+    logic unused_one_bank;
+
+    assign unused_one_bank = ^{rd_arb_retry_older_i, rd_arb_park_i, rd_arb_park_older_i,
+        mp_arb_stream_ok_i, pv_arb_pause_i.stream, grant_q.bank, grant_q.source};
+  end else begin : g_two_banks
+    lzf_op_arb_stream #(
+        .BANKS(BANKS)
+    ) u_stream (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .cfg_i               (cfg_i),
+        .rd_arb_sense_i      (rd_arb_sense_i),
+        .arb_rd_sense_ok_o   (arb_rd_sense_ok_o),
+        .arb_rd_park_ok_o    (arb_rd_park_ok_o),
+        .rd_arb_retry_i      (rd_arb_retry_i),
+        .rd_arb_retry_older_i(rd_arb_retry_older_i),
+        .arb_rd_retry_ack_o  (arb_rd_retry_ack_o),
+        .rd_arb_park_i       (rd_arb_park_i),
+        .rd_arb_park_older_i (rd_arb_park_older_i),
+        .arb_rd_park_ack_o   (arb_rd_park_ack_o),
+        .lb_arb_job_i        (lb_arb_job_i),
+        .job_ready_i         (job_ready),
+        .job_due_i           (job_due),
+        .maint_first_i       (maint_first),
+        .maint_last_i        (maint_last),
+        .maint_block_i       (maint_block),
+        .wl_arb_maint_i      (wl_arb_maint_i),
+        .dec_arb_ready_i     (dec_arb_ready_i),
+        .mp_arb_issue_ok_i   (mp_arb_issue_ok_i),
+        .mp_arb_stream_ok_i  (mp_arb_stream_ok_i),
+        .pv_arb_pause_i      (pv_arb_pause_i),
+        .pv_arb_done_i       (pv_arb_done_i),
+        .job_load_i          (job_load),
+        .lend_room_i         (lend_room),
+        .read_granted_i      (grant_kind_q == GRANT_READ),
+        .job_granted_i       ((grant_kind_q == GRANT_JOB) || (grant_kind_q == GRANT_MAINT)),
+        .grant_bank_i        (grant_q.bank),
+        .grant_source_i      (grant_q.source),
+        .job_busy_i          (job_busy_q),
+        .job_start_i         (job_start || maint_start),
+        .ar_wait_i           (ar_wait_q),
+        .sense_restore_hit_i (sense_restore_hit),
+        .read_decide_o       (read_decide),
+        .lend_decide_o       (lend_decide),
+        .ar_granted_o        (ar_granted),
+        .job_decide_o        (job_decide),
+        .maint_decide_o      (maint_decide),
+        .read_pass_job_o     (read_pass_job),
+        .read_pass_maint_o   (read_pass_maint),
+        .pre_host_o          (arb_wl_pre_host_o),
+        .pre_retry_o         (arb_wl_pre_retry_o),
+        .slot_la_o           (arb_wl_slot_la_o),
+        .grant_slot_o        (grant_slot),
+        .grant_step_o        (grant_step),
+        .job_hold_o          (job_hold)
+    );
+  end
+
+  assign arb_mp_hold_o = job_hold;
 
   grant_kind_e grant_kind_next;
   grant_t grant_next;
 
   // The fields do not wait for the decision: slot and step serve only a read,
-  // entry and line only a job
-  logic grant_retry;
+  // entry, line and source only a job
+  bank_t job_bank_next;
 
-  assign grant_retry = rd_retry.valid && !retry_restore_hit;
+  assign job_bank_next = job_decide ? la_bank(
+      lb_arb_job_i.la, BANKS
+  ) : ((BANKS > 1) ? wl_arb_maint_i.xl.bank : '0);
   assign grant_next = '{
-          slot: grant_retry ? rd_retry.slot : rd_arb_sense_i.slot,
-          step: grant_retry ? rd_retry.step : rd_arb_sense_i.step,
+          slot: grant_slot,
+          step: grant_step,
           entry: lb_arb_job_i.entry,
-          la: lb_arb_job_i.la
+          la: lb_arb_job_i.la,
+          bank: job_bank_next,
+          source: !job_decide || lb_arb_job_i.partial
       };
 
   always_comb begin
@@ -300,6 +392,8 @@ module lzf_op_arb
       grant_kind_next = GRANT_MAINT;
     end
   end
+
+  assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
 
   lzf_reg #(
       .T(grant_kind_e)
@@ -322,15 +416,15 @@ module lzf_op_arb
   );
 
   // Reads granted past a ready job, cleared when a job starts. Reads lent by a
-  // running job pass nothing, so they are not counted.
-  logic job_start;
+  // running job pass nothing, so they are not counted, and with two banks
+  // neither are the reads of the other bank.
 
   lzf_reg #(
       .T(pass_count_t)
   ) u_pass_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (job_start || (read_pass && job_ready && (pass_count_q != '1))),
+      .en   (job_start || (read_pass_job && job_ready && (pass_count_q != '1))),
       .d    (job_start ? '0 : pass_count_q + 1'b1),
       .q    (pass_count_q)
   );
@@ -340,7 +434,6 @@ module lzf_op_arb
   // same holds for a maintenance job whose pick or map changed, which the wear
   // leveler shows by dropping its offer for a cycle.
   logic read_grant;
-  logic maint_start;
 
   assign read_grant = (grant_kind_q == GRANT_READ);
   assign job_start = (grant_kind_q == GRANT_JOB) && lb_arb_job_i.valid
@@ -349,7 +442,7 @@ module lzf_op_arb
 
   // Reads granted past a ready restore or move, cleared when it starts or
   // stops being ready
-  assign maint_pass_count_en = (read_pass && maint_first)
+  assign maint_pass_count_en = (read_pass_maint && maint_first)
       || ((maint_start || !maint_first) && (maint_pass_count_q != '0));
   assign maint_pass_count_d = (maint_first && !maint_start) ? maint_pass_count_q + 1'b1 : '0;
 
@@ -398,7 +491,7 @@ module lzf_op_arb
   assign arb_lb_start_valid_o   = job_start;
   assign arb_lb_start_entry_o   = grant_q.entry;
 
-  // The sequencer owns the macro from job start to its done pulse
+  // The sequencer owns the job's bank from job start to its done pulse
   lzf_reg #(
       .T(logic)
   ) u_job_busy (
@@ -439,7 +532,10 @@ module lzf_op_arb
       .q    (restore_run_q)
   );
 
-  // The job has lent the macro and not yet issued its next own command
+  // No retry or parked read of the restore's line is offered while it runs
+  assign arb_rd_hold_o = '{valid: restore_run_q, la: wl_arb_rewrite_la_i};
+
+  // The job has lent its bank and not yet issued its next own command
   logic paused_q;
 
   lzf_reg #(
@@ -455,27 +551,9 @@ module lzf_op_arb
   assign arb_tel_lend_o = lend_decide;
   assign arb_paused_o   = paused_q;
 
-  // Read interface of the banks
-  always_comb begin
-    arb_rd_sense_ok_o = '0;
-    arb_rd_retry_ack_o = '0;
-    arb_rd_sense_ok_o[0] = rd_sense_ok;
-    arb_rd_retry_ack_o[0] = rd_retry_ack;
-  end
-
-  assign arb_rd_park_ok_o = '0;
-  assign arb_rd_park_ack_o = '0;
-  assign arb_rd_hold_o = '{valid: restore_run_q, la: wl_arb_rewrite_la_i};
-  assign arb_wl_pre_retry_o = rd_retry_ack;
-  assign arb_wl_slot_la_o = rd_retry.la;
-  assign arb_mp_hold_o = 1'b0;
-
   // Configuration fields for other units
   logic unused_cfg;
-  logic unused_banks;
 
   assign unused_cfg = ^cfg_i;
-  assign unused_banks = ^{rd_arb_retry_i, rd_arb_retry_older_i, rd_arb_park_i, rd_arb_park_older_i,
-      mp_arb_issue_ok_i, mp_arb_stream_ok_i, pv_arb_pause_i.stream};
 
 endmodule

@@ -4,6 +4,7 @@ rtl/lzf_fifo.sv
 rtl/lzf_ram.sv
 rtl/lzf_rst_sync.sv
 rtl/lzf_clk_gate.sv
+rtl/lzf_op_arb_stream.sv
 rtl/lzf_op_arb.sv
 rtl/lzf_maint_job.sv
 rtl/lzf_wear_lvl.sv
