@@ -19,6 +19,7 @@ rtl/lzf_axi_rd_out.sv
 rtl/lzf_axi_rd.sv
 rtl/lzf_axi_wr.sv
 rtl/lzf_line_buf.sv
+rtl/lzf_op_arb_stream.sv
 rtl/lzf_op_arb.sv
 rtl/lzf_maint_job.sv
 rtl/lzf_wear_lvl.sv
