@@ -1,5 +1,7 @@
 // Unit testbench for the arbiter, translation, read references and macro port
-module tb_arb;
+module tb_arb #(
+    parameter int unsigned BANKS = 1
+);
   import lzf_pkg::*;
 
   localparam time CLK_PERIOD = 10ns;
@@ -11,6 +13,8 @@ module tb_arb;
   logic rst_n;
   int unsigned cycle = 0;
   int unsigned errors = 0;
+  logic banks_start = 1'b0;
+  logic banks_done = 1'b0;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
@@ -2365,6 +2369,18 @@ module tb_arb;
     void'($urandom(seed));
     $display("tb_arb seed %0d", seed);
     cfg = default_cfg();
+    if (BANKS > 1) begin
+      apply_reset();
+      banks_start = 1'b1;
+      wait (banks_done);
+      if (errors == 0) begin
+        $display("PASS tb_arb two banks: %0d cycles", cycle);
+        $finish;
+      end else begin
+        $display("FAIL tb_arb two banks: %0d errors", errors);
+        $fatal(1, "tb_arb failed");
+      end
+    end
     test_pwrup(16, 5);
     test_pwrup(3, 30);
     test_pacing(8, 60);
@@ -2407,6 +2423,719 @@ module tb_arb;
     end else begin
       $display("FAIL tb_arb: %0d errors", errors);
       $fatal(1, "tb_arb failed");
+    end
+  end
+
+
+  // Two banks: arbiter and macro port against stand-ins for the read front end, the translation,
+  // the macro banks and the job. The bound checkers watch the stream, the pause points and the
+  // banks, and this block checks every read and job sense for its bank, row and levels.
+  if (BANKS > 1) begin : g_banks
+    localparam int unsigned NB = 2;
+    localparam int unsigned SLOTS = 8;
+    localparam int unsigned PARK_MAX = 4;
+
+    typedef enum logic [2:0] {
+      RD_FREE    = 3'd0,
+      RD_PARKED  = 3'd1,
+      RD_RETRY   = 3'd2,
+      RD_GRANTED = 3'd3,
+      RD_SENSING = 3'd4
+    } rd_state_e;
+
+    logic rst2_n;
+    rd_sense_req_t ar;
+    logic [NB-1:0] b_sense_ok;
+    logic [NB-1:0] b_park_ok;
+    logic [NB-1:0] b_retry_ack;
+    logic [NB-1:0] b_park_ack;
+    rd_sense_req_t [NB-1:0] b_retry;
+    rd_sense_req_t [NB-1:0] b_park;
+    logic b_retry_older;
+    logic b_park_older;
+    line_event_t b_rd_hold;
+    lb_job_t b_lb_job;
+    logic b_lb_start_valid;
+    lb_idx_t b_lb_start_entry;
+    logic b_pre_valid;
+    logic b_pre_host;
+    logic b_pre_retry;
+    la_t b_slot_la;
+    xlate_t b_xlate;
+    region_t b_ref_region;
+    ladder_step_t b_ref_step;
+    ref_set_t b_ref_codes;
+    logic b_dec_ready;
+    sense_cmd_t b_arb_sense;
+    logic [NB-1:0] b_issue_ok;
+    logic b_stream_ok;
+    logic b_hold;
+    job_grant_t b_pv_job;
+    logic b_pv_done;
+    job_pause_t b_pause;
+    logic b_lend;
+    logic b_paused;
+    job_grant_t b_maint;
+    logic b_maint_first;
+    logic b_maint_start;
+    logic b_patrol_ack;
+    logic b_arb_idle;
+    sense_cmd_t b_pv_sense;
+    logic b_pv_sense_ready;
+    pulse_cmd_t b_cs_pulse;
+    logic b_cs_pulse_ready;
+    logic b_cs_pulse_done;
+    sense_res_t b_mp_sense;
+    sense_res_t b_mp_verify;
+    logic b_mp_idle;
+    logic b_usable;
+    logic [NB-1:0] b_cmd_valid;
+    macro_op_e [NB-1:0] b_cmd_op;
+    row_t [NB-1:0] b_cmd_row;
+    ref_set_t [NB-1:0] b_cmd_refs;
+    pulse_kind_e [NB-1:0] b_cmd_kind;
+    cell_mask_t [NB-1:0] b_cmd_mask;
+    logic [NB-1:0] b_pulse_en;
+    levels_t [NB-1:0] b_levels;
+    logic [NB-1:0] b_ready;
+
+    lzf_op_arb #(
+        .BANKS(NB)
+    ) u_op_arb (
+        .clk                   (clk),
+        .rst_n                 (rst2_n),
+        .cfg_i                 (cfg),
+        .rd_arb_sense_i        (ar),
+        .arb_rd_sense_ok_o     (b_sense_ok),
+        .arb_rd_park_ok_o      (b_park_ok),
+        .rd_arb_retry_i        (b_retry),
+        .rd_arb_retry_older_i  (b_retry_older),
+        .arb_rd_retry_ack_o    (b_retry_ack),
+        .rd_arb_park_i         (b_park),
+        .rd_arb_park_older_i   (b_park_older),
+        .arb_rd_park_ack_o     (b_park_ack),
+        .arb_rd_hold_o         (b_rd_hold),
+        .lb_arb_job_i          (b_lb_job),
+        .lb_arb_full_i         (1'b0),
+        .arb_lb_start_valid_o  (b_lb_start_valid),
+        .arb_lb_start_entry_o  (b_lb_start_entry),
+        .wl_map_seq_i          ('0),
+        .arb_wl_pre_valid_o    (b_pre_valid),
+        .arb_wl_pre_host_o     (b_pre_host),
+        .arb_wl_pre_retry_o    (b_pre_retry),
+        .arb_wl_slot_la_o      (b_slot_la),
+        .wl_xlate_i            (b_xlate),
+        .arb_ref_region_o      (b_ref_region),
+        .arb_ref_step_o        (b_ref_step),
+        .ref_arb_codes_i       (b_ref_codes),
+        .dec_arb_ready_i       (b_dec_ready),
+        .arb_mp_sense_o        (b_arb_sense),
+        .mp_arb_issue_ok_i     (b_issue_ok),
+        .mp_arb_stream_ok_i    (b_stream_ok),
+        .arb_mp_hold_o         (b_hold),
+        .mp_arb_job_load_ok_i  (b_pv_sense_ready),
+        .arb_pv_job_o          (b_pv_job),
+        .pv_arb_done_i         (b_pv_done),
+        .pv_arb_pause_i        (b_pause),
+        .arb_tel_lend_o        (b_lend),
+        .arb_paused_o          (b_paused),
+        .wl_arb_maint_i        (b_maint),
+        .wl_arb_maint_first_i  (b_maint_first),
+        .wl_arb_rewrite_valid_i(1'b0),
+        .wl_arb_rewrite_la_i   ('0),
+        .arb_wl_maint_start_o  (b_maint_start),
+        .arb_scrub_patrol_ack_o(b_patrol_ack),
+        .arb_idle_o            (b_arb_idle)
+    );
+
+    lzf_macro_port #(
+        .BANKS(NB)
+    ) u_macro_port (
+        .clk                (clk),
+        .rst_n              (rst2_n),
+        .cfg_i              (cfg),
+        .pwr_mp_usable_i    (b_usable),
+        .arb_mp_sense_i     (b_arb_sense),
+        .mp_arb_issue_ok_o  (b_issue_ok),
+        .mp_arb_stream_ok_o (b_stream_ok),
+        .arb_mp_hold_i      (b_hold),
+        .pv_mp_sense_i      (b_pv_sense),
+        .mp_pv_sense_ready_o(b_pv_sense_ready),
+        .cs_mp_pulse_i      (b_cs_pulse),
+        .mp_cs_pulse_ready_o(b_cs_pulse_ready),
+        .mp_cs_pulse_done_o (b_cs_pulse_done),
+        .mp_sense_o         (b_mp_sense),
+        .mp_verify_o        (b_mp_verify),
+        .mp_rd_stall_o      (),
+        .mp_rd_stall_slot_o (),
+        .mac_cmd_valid      (b_cmd_valid),
+        .mac_cmd_op         (b_cmd_op),
+        .mac_cmd_row        (b_cmd_row),
+        .mac_cmd_refs       (b_cmd_refs),
+        .mac_cmd_kind       (b_cmd_kind),
+        .mac_cmd_mask       (b_cmd_mask),
+        .mac_pulse_en       (b_pulse_en),
+        .mac_levels         (b_levels),
+        .mac_ready          (b_ready),
+        .mp_idle_o          (b_mp_idle)
+    );
+
+    // Translation stand-in: the line's bank is LA bit 14 and its row the rest
+    la_t pick_la_q;
+
+    always @(posedge clk) begin
+      if (b_pre_valid) begin
+        pick_la_q <= b_pre_host ? ar.la : (b_pre_retry ? b_slot_la : b_lb_job.la);
+      end
+    end
+
+    assign b_xlate = '{
+            bank: bank_t'(pick_la_q[BANK_LA_BIT]),
+            slot: slot_t'(pick_la_q[BANK_LA_BIT-1:0]),
+            row: row_t'(pick_la_q[BANK_LA_BIT-1:0]),
+            region: region_t'({pick_la_q[BANK_LA_BIT], pick_la_q[BANK_LA_BIT-1-:4]}),
+            fmt: FMT_T2,
+            retired: 1'b0
+        };
+    assign b_ref_codes = '{r2: 6'd40, r1: 6'(b_ref_region), r0: 6'(b_ref_step)};
+
+    // Macro banks, each busy for its own sense or pulse, with ready drops when asked
+    int unsigned drop_rate;
+    int unsigned mac_senses[NB];
+    int unsigned mac_pulses[NB];
+
+    for (genvar b = 0; b < NB; b++) begin : g_mac
+      logic sensing;
+      int unsigned sense_left;
+      row_t sense_row;
+      ref_set_t sense_refs;
+      logic pulsing;
+      int unsigned pulse_count;
+      int unsigned drop_left;
+
+      assign b_ready[b] = !sensing && !pulsing && (drop_left == 0);
+      assign b_levels[b] = (sensing && (sense_left == 0)) ? level_pattern(sense_row, sense_refs)
+          : {LEVELS_W / 2{2'b10}};
+
+      always @(posedge clk or negedge rst2_n) begin
+        if (!rst2_n) begin
+          sensing <= 1'b0;
+          sense_left <= 0;
+          pulsing <= 1'b0;
+          pulse_count <= 0;
+          drop_left <= 0;
+          mac_senses[b] <= 0;
+          mac_pulses[b] <= 0;
+        end else begin
+          if (drop_left != 0) begin
+            drop_left <= drop_left - 1;
+          end else if ((drop_rate != 0) && ($urandom_range(drop_rate - 1, 0) == 0)) begin
+            drop_left <= $urandom_range(4, 1);
+          end
+          if (b_cmd_valid[b] && b_ready[b]) begin
+            if (b_cmd_op[b] == MOP_SENSE) begin
+              sensing <= 1'b1;
+              sense_left <= cfg.timing.t_sense - 1;
+              sense_row <= b_cmd_row[b];
+              sense_refs <= b_cmd_refs[b];
+              mac_senses[b] <= mac_senses[b] + 1;
+            end else begin
+              pulsing <= 1'b1;
+              pulse_count <= 0;
+              mac_pulses[b] <= mac_pulses[b] + 1;
+            end
+          end
+          if (sensing) begin
+            if (sense_left == 0) sensing <= 1'b0;
+            else sense_left <= sense_left - 1;
+          end
+          if (pulsing) begin
+            if (b_pulse_en[b]) begin
+              pulse_count <= pulse_count + 1;
+            end else if (pulse_count != 0) begin
+              pulsing <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // Read front end stand-in: eight slots, ARs in order, parking in a held bank, retries and
+    // parked reads offered per bank oldest first
+    rd_state_e rd_state[SLOTS];
+    la_t rd_la[SLOTS];
+    ladder_step_t rd_step[SLOTS];
+    int unsigned rd_age[SLOTS];
+    int unsigned rd_accept_cycle[SLOTS];
+    row_t rd_row[SLOTS];
+    ref_set_t rd_refs[SLOTS];
+    logic rd_lent[SLOTS];
+    int unsigned age_next;
+    int unsigned ar_left;
+    int unsigned ar_rate;
+    int unsigned bank1_share;
+    int unsigned retry_rate;
+    int unsigned dec_drop_rate;
+    int unsigned reads_done;
+    int unsigned reads_parked;
+    int unsigned reads_lent;
+    int unsigned retries_done;
+    int unsigned free_latency_max;
+    int unsigned parked_now;
+    la_t ar_la_fixed;
+    logic ar_fixed;
+
+    function automatic int oldest(rd_state_e state, int unsigned bank);
+      int best;
+      best = -1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((rd_state[s] == state) && (rd_la[s][BANK_LA_BIT] == bank[0])
+            && ((best < 0) || (rd_age[s] < rd_age[best]))) begin
+          best = s;
+        end
+      end
+      return best;
+    endfunction
+
+    always_comb begin
+      int pick[NB];
+      int ppick[NB];
+      parked_now = 0;
+      for (int s = 0; s < SLOTS; s++) if (rd_state[s] == RD_PARKED) parked_now++;
+      for (int b = 0; b < NB; b++) begin
+        pick[b] = oldest(RD_RETRY, b);
+        ppick[b] = oldest(RD_PARKED, b);
+        b_retry[b] = '0;
+        b_park[b] = '0;
+        if (pick[b] >= 0) begin
+          b_retry[b] = '{valid: 1'b1, slot: rd_slot_t'(pick[b]), la: rd_la[pick[b]],
+                         step: rd_step[pick[b]]};
+        end
+        if (ppick[b] >= 0) begin
+          b_park[b] = '{valid: 1'b1, slot: rd_slot_t'(ppick[b]), la: rd_la[ppick[b]],
+                        step: rd_step[ppick[b]]};
+        end
+      end
+      b_retry_older = (pick[0] >= 0) && (pick[1] >= 0) && (rd_age[pick[1]] < rd_age[pick[0]]);
+      b_park_older = (ppick[0] >= 0) && (ppick[1] >= 0) && (rd_age[ppick[1]] < rd_age[ppick[0]]);
+    end
+
+    // Grants, senses and results of the reads
+    int  grant_slot_q;
+    logic grant_lent_q;
+
+    always @(posedge clk or negedge rst2_n) begin
+      if (!rst2_n) begin
+        for (int s = 0; s < SLOTS; s++) rd_state[s] <= RD_FREE;
+        grant_slot_q <= -1;
+        reads_done <= 0;
+        reads_parked <= 0;
+        reads_lent <= 0;
+        retries_done <= 0;
+        free_latency_max <= 0;
+      end else begin
+        grant_slot_q <= -1;
+        grant_lent_q <= b_lend;
+        if (ar.valid && b_sense_ok[ar.la[BANK_LA_BIT]]) begin
+          rd_state[ar.slot] <= RD_GRANTED;
+          grant_slot_q <= ar.slot;
+        end else if (ar.valid && b_park_ok[ar.la[BANK_LA_BIT]] && (parked_now < PARK_MAX)) begin
+          rd_state[ar.slot] <= RD_PARKED;
+          reads_parked <= reads_parked + 1;
+        end
+        for (int b = 0; b < NB; b++) begin
+          if (b_retry_ack[b]) begin
+            if (!b_retry[b].valid) fail("retry acknowledged without an offer");
+            rd_state[b_retry[b].slot] <= RD_GRANTED;
+            grant_slot_q <= b_retry[b].slot;
+          end
+          if (b_park_ack[b]) begin
+            if (!b_park[b].valid) fail("parked read acknowledged without an offer");
+            rd_state[b_park[b].slot] <= RD_GRANTED;
+            grant_slot_q <= b_park[b].slot;
+          end
+        end
+        if (b_lend) reads_lent <= reads_lent + 1;
+        if (b_arb_sense.valid) begin
+          if ((grant_slot_q < 0) || (b_arb_sense.tag.slot != rd_slot_t'(grant_slot_q))) begin
+            fail("read sense without its decision");
+          end else if ((b_arb_sense.bank != bank_t'(rd_la[grant_slot_q][BANK_LA_BIT]))
+                       || (b_arb_sense.row != row_t'(rd_la[grant_slot_q][BANK_LA_BIT-1:0]))
+                       || (b_arb_sense.tag.step != rd_step[grant_slot_q])) begin
+            fail($sformatf("read sense of slot %0d in bank %0d row %0d, line %05h",
+                           grant_slot_q, b_arb_sense.bank, b_arb_sense.row,
+                           rd_la[grant_slot_q]));
+          end
+          rd_state[grant_slot_q] <= RD_SENSING;
+          rd_row[grant_slot_q] <= b_arb_sense.row;
+          rd_refs[grant_slot_q] <= b_arb_sense.refs;
+        end
+        if (b_mp_sense.valid && (b_mp_sense.tag.src == SRC_HOST)) begin
+          int s;
+          s = b_mp_sense.tag.slot;
+          if (rd_state[s] != RD_SENSING) begin
+            fail($sformatf("read result for slot %0d that senses nothing", s));
+          end else if (b_mp_sense.levels != level_pattern(rd_row[s], rd_refs[s])) begin
+            fail($sformatf("read levels of slot %0d differ from its row's", s));
+          end
+          if ((retry_rate != 0) && (rd_step[s] < 3) && ($urandom_range(retry_rate - 1, 0) == 0))
+          begin
+            rd_state[s] <= RD_RETRY;
+            rd_step[s] <= rd_step[s] + 1'b1;
+            retries_done <= retries_done + 1;
+          end else begin
+            rd_state[s] <= RD_FREE;
+            reads_done <= reads_done + 1;
+          end
+        end
+      end
+    end
+
+    // AR source: one AR at a time, held until it is granted or parked
+    always @(negedge clk) begin
+      if (!rst2_n) begin
+        ar <= '0;
+        ar_left <= 0;
+      end else if (ar.valid && (rd_state[ar.slot] != RD_FREE)) begin
+        ar <= '0;
+      end else if (!ar.valid && (ar_left != 0) && ($urandom_range(ar_rate, 1) == 1)) begin
+        int free_slot;
+        free_slot = -1;
+        for (int s = SLOTS - 1; s >= 0; s--) if (rd_state[s] == RD_FREE) free_slot = s;
+        if (free_slot >= 0) begin
+          la_t la;
+          la = la_t'($urandom);
+          la[BANK_LA_BIT] = ($urandom_range(99, 0) < bank1_share);
+          if (ar_fixed) la = ar_la_fixed;
+          ar <= '{valid: 1'b1, slot: rd_slot_t'(free_slot), la: la, step: '0};
+          rd_la[free_slot] <= la;
+          rd_step[free_slot] <= '0;
+          rd_age[free_slot] <= age_next;
+          age_next <= age_next + 1;
+          ar_left <= ar_left - 1;
+        end
+      end
+      b_dec_ready <= (dec_drop_rate == 0) || ($urandom_range(dec_drop_rate - 1, 0) != 0);
+    end
+
+    // Job stand-in: a source sense when the job has one, then verify pairs and pulses in its
+    // own bank with pause points between them and current waits now and then
+    typedef struct packed {
+      logic  maint;
+      logic  partial;
+      la_t   la;
+    } job_req_t;
+
+    job_req_t job_queue[$];
+    int unsigned job_ops;
+    int unsigned job_wait_rate;
+    int unsigned jobs_done;
+    int unsigned job_cycles;
+    int unsigned source_wait_max;
+    logic job_running;
+    logic job_offered;
+    bank_t job_bank;
+    logic job_partial_q;
+    event job_go;
+    job_grant_t job_now;
+
+    task automatic job_sense(row_t row, sense_src_e src, rd_slot_t slot, logic point_after);
+      int unsigned t0;
+      b_pv_sense <= '{
+          valid: 1'b1,
+          bank: job_bank,
+          row: row,
+          refs: '{r2: 6'd1, r1: 6'd2, r0: 6'(slot)},
+          tag: '{src: src, slot: slot, fmt: FMT_T2, step: '0}
+      };
+      b_pause.command <= 1'b1;
+      b_pause.stream <= (src == SRC_JOB);
+      t0 = cycle;
+      do @(posedge clk); while (!b_pv_sense_ready);
+      if ((src == SRC_JOB) && (cycle - t0 > source_wait_max)) source_wait_max = cycle - t0;
+      @(negedge clk);
+      b_pv_sense <= '0;
+      b_pause.command <= 1'b0;
+      b_pause.stream <= 1'b0;
+      b_pause.point <= point_after;
+    endtask
+
+    task automatic wait_result(logic verify, rd_slot_t slot, row_t row, ref_set_t refs);
+      sense_res_t res;
+      do begin
+        @(posedge clk);
+        res = verify ? b_mp_verify : b_mp_sense;
+      end while (!(res.valid && (res.tag.src == (verify ? SRC_VERIFY : SRC_JOB))
+                   && (res.tag.slot == slot)));
+      if (res.levels != level_pattern(row, refs)) begin
+        fail($sformatf("job sense levels differ from row %0d of bank %0d", row, job_bank));
+      end
+    endtask
+
+    task automatic run_job(job_grant_t job, logic partial);
+      int unsigned t0;
+      row_t row;
+      t0 = cycle;
+      job_bank = job.xl.bank;
+      row = job.xl.row;
+      @(negedge clk);
+      if ((job.kind != JOB_HOST) || partial) begin
+        job_sense(job.kind == JOB_HOST ? row : job.src.row, SRC_JOB, '0, 1'b0);
+        wait_result(1'b0, '0, job.kind == JOB_HOST ? row : job.src.row,
+                    '{r2: 6'd1, r1: 6'd2, r0: 6'd0});
+        @(negedge clk);
+      end
+      for (int op = 0; op < job_ops; op++) begin
+        b_pause.point <= 1'b1;
+        if ((job_wait_rate != 0) && ($urandom_range(job_wait_rate - 1, 0) == 0)) begin
+          b_pause.current_wait <= 1'b1;
+          repeat ($urandom_range(30, 4)) @(negedge clk);
+          b_pause.current_wait <= 1'b0;
+        end
+        if ((op % 3) == 0) begin
+          job_sense(row, SRC_VERIFY, rd_slot_t'(0), 1'b0);
+          job_sense(row, SRC_VERIFY, rd_slot_t'(1), 1'b0);
+          wait_result(1'b1, rd_slot_t'(1), row, '{r2: 6'd1, r1: 6'd2, r0: 6'd1});
+          @(negedge clk);
+        end else begin
+          b_cs_pulse <= '{
+              valid: 1'b1,
+              bank: job_bank,
+              row: row,
+              kind: pulse_kind_e'(op % 3),
+              mask: cell_mask_t'({$urandom, $urandom})
+          };
+          b_pause.command <= 1'b1;
+          do @(posedge clk); while (!b_cs_pulse_ready);
+          @(negedge clk);
+          b_cs_pulse <= '0;
+          b_pause.command <= 1'b0;
+          do @(posedge clk); while (!b_cs_pulse_done);
+          @(negedge clk);
+        end
+      end
+      b_pause.point <= 1'b0;
+      repeat (2) @(negedge clk);
+      b_pv_done <= 1'b1;
+      @(negedge clk);
+      b_pv_done <= 1'b0;
+      job_cycles = cycle - t0;
+      jobs_done++;
+      job_running = 1'b0;
+    endtask
+
+    initial begin
+      forever begin
+        @(job_go);
+        run_job(job_now, job_partial_q);
+      end
+    end
+
+    // Job offers: host jobs through the line buffer's offer, moves through the map's, which
+    // comes two cycles after the move becomes ready
+    int unsigned maint_delay;
+    logic job_taken;
+
+    always @(posedge clk) begin
+      if (rst2_n && (b_pv_job.valid)) begin
+        if (job_running) fail("job granted while another runs");
+        job_running = 1'b1;
+        job_now = b_pv_job;
+        job_taken <= 1'b1;
+        job_partial_q = b_lb_job.partial;
+        job_offered <= 1'b0;
+        ->job_go;
+      end
+    end
+
+    always @(negedge clk) begin
+      if (!rst2_n) begin
+        b_lb_job <= '0;
+        b_maint <= '0;
+        b_maint_first <= 1'b0;
+        job_offered <= 1'b0;
+        job_taken <= 1'b0;
+        maint_delay <= 0;
+      end else begin
+        if (job_taken) begin
+          job_taken <= 1'b0;
+          b_lb_job <= '0;
+          b_maint <= '0;
+          b_maint_first <= 1'b0;
+          void'(job_queue.pop_front());
+        end else if (!job_offered && !job_running && (job_queue.size() != 0)) begin
+          job_req_t req;
+          req = job_queue[0];
+          job_offered <= 1'b1;
+          if (req.maint) begin
+            b_maint_first <= 1'b1;
+            maint_delay <= 2;
+          end else begin
+            b_lb_job <= '{valid: 1'b1, entry: '0, la: req.la, partial: req.partial};
+          end
+        end else if (maint_delay != 0) begin
+          maint_delay <= maint_delay - 1;
+          if (maint_delay == 1) begin
+            job_req_t req;
+            xlate_t xl;
+            req = job_queue[0];
+            xl = '{
+                bank: bank_t'(req.la[BANK_LA_BIT]),
+                slot: slot_t'(req.la[BANK_LA_BIT-1:0]),
+                row: row_t'(req.la[BANK_LA_BIT-1:0]),
+                region: '0,
+                fmt: FMT_T2,
+                retired: 1'b0
+            };
+            b_maint <= '{
+                valid: 1'b1,
+                kind: JOB_MOVE,
+                entry: '0,
+                la: req.la,
+                xl: xl,
+                src: xl,
+                rewrite_all: 1'b0,
+                migrating: 1'b0
+            };
+          end
+        end
+      end
+    end
+
+    // A read decided in one cycle is on the port in the next
+    always @(posedge clk) begin
+      if (rst2_n && (grant_slot_q >= 0) && !b_arb_sense.valid) begin
+        fail("decided read not granted in the next cycle");
+      end
+    end
+
+    // Reset, configuration and waits
+    task automatic banks_reset(int unsigned t_sense);
+      rst2_n <= 1'b0;
+      b_usable <= 1'b0;
+      b_pv_sense <= '0;
+      b_cs_pulse <= '0;
+      b_pause <= '0;
+      b_pv_done <= 1'b0;
+      job_queue.delete();
+      job_running = 1'b0;
+      ar_left = 0;
+      ar_rate = 1;
+      bank1_share = 50;
+      retry_rate = 0;
+      dec_drop_rate = 0;
+      drop_rate = 0;
+      job_ops = 12;
+      job_wait_rate = 0;
+      jobs_done = 0;
+      source_wait_max = 0;
+      age_next = 0;
+      ar_fixed = 1'b0;
+      cfg = default_cfg();
+      cfg.timing.t_sense = 4'(t_sense);
+      cfg.pause_reads = 8'd2;
+      repeat (3) @(posedge clk);
+      @(negedge clk);
+      rst2_n <= 1'b1;
+      repeat (4) @(negedge clk);
+      b_usable <= 1'b1;
+      @(negedge clk);
+    endtask
+
+    task automatic banks_wait_idle(string what);
+      int unsigned limit;
+      logic busy;
+      limit = cycle + 200000;
+      do begin
+        @(posedge clk);
+        busy = (ar_left != 0) || ar.valid || job_running || (job_queue.size() != 0)
+            || !b_arb_idle || !b_mp_idle;
+        for (int s = 0; s < SLOTS; s++) if (rd_state[s] != RD_FREE) busy = 1'b1;
+      end while (busy && (cycle < limit));
+      if (busy) fail($sformatf("%s: no progress, %0d reads and %0d jobs done", what, reads_done,
+                               jobs_done));
+    endtask
+
+    function automatic job_req_t host_req(int unsigned bank, logic partial);
+      la_t la;
+      la = la_t'($urandom);
+      la[BANK_LA_BIT] = bank[0];
+      return '{maint: 1'b0, partial: partial, la: la};
+    endfunction
+
+    // The job's time beside a saturating stream of reads of the other bank equals its time alone
+    task automatic test_banks_progress(int unsigned t_sense, logic partial);
+      int unsigned alone;
+      int unsigned beside;
+      int unsigned reads;
+      banks_reset(t_sense);
+      job_queue.push_back(host_req(1, partial));
+      banks_wait_idle("progress alone");
+      alone = job_cycles;
+      banks_reset(t_sense);
+      bank1_share = 0;
+      ar_left = 1000;
+      repeat (30) @(negedge clk);
+      job_queue.push_back(host_req(1, partial));
+      do @(posedge clk); while (job_queue.size() != 0 || job_running);
+      reads = reads_done;
+      beside = job_cycles;
+      ar_left = 0;
+      banks_wait_idle("progress beside reads");
+      if (!partial && (beside != alone)) begin
+        fail($sformatf("job took %0d cycles beside free-bank reads, %0d alone", beside, alone));
+      end
+      if (partial && (source_wait_max > t_sense + 1)) begin
+        fail($sformatf("source sense waited %0d cycles for the stream", source_wait_max));
+      end
+      $display("banks progress tSENSE=%0d %s: %0d cycles alone, %0d beside %0d %s, source wait %0d",
+               t_sense, partial ? "partial" : "full", alone, beside, reads, "free-bank reads",
+               source_wait_max);
+    endtask
+
+    // Reads of both banks beside jobs of both banks, parked and lent in the job's bank
+    task automatic test_banks_mixed(int unsigned t_sense, int unsigned jobs, int unsigned reads,
+                                    int unsigned retries, int unsigned drops);
+      banks_reset(t_sense);
+      ar_left = reads;
+      ar_rate = 2;
+      retry_rate = retries;
+      dec_drop_rate = drops;
+      drop_rate = drops;
+      job_wait_rate = 4;
+      cfg.read_run_limit = 8'd3;
+      for (int j = 0; j < jobs; j++) begin
+        job_req_t req;
+        req = host_req($urandom_range(1, 0), $urandom_range(1, 0));
+        if ((j % 4) == 3) req.maint = 1'b1;
+        job_queue.push_back(req);
+      end
+      banks_wait_idle("mixed");
+      if (reads_done != reads) fail($sformatf("%0d of %0d reads done", reads_done, reads));
+      if (jobs_done != jobs) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs));
+      $display("banks mixed tSENSE=%0d: %0d reads (%0d parked, %0d lent, %0d retries), %0d jobs",
+               t_sense, reads_done, reads_parked, reads_lent, retries_done, jobs_done);
+    endtask
+
+    initial begin
+      rst2_n = 1'b0;
+      b_usable = 1'b0;
+      b_pv_sense = '0;
+      b_cs_pulse = '0;
+      b_pause = '0;
+      b_pv_done = 1'b0;
+      b_dec_ready = 1'b1;
+      wait (banks_start);
+      test_banks_progress(8, 1'b0);
+      test_banks_progress(2, 1'b0);
+      test_banks_progress(15, 1'b0);
+      test_banks_progress(8, 1'b1);
+      test_banks_progress(2, 1'b1);
+      test_banks_mixed(8, 20, 400, 0, 0);
+      test_banks_mixed(2, 20, 400, 5, 0);
+      test_banks_mixed(15, 16, 300, 5, 6);
+      test_banks_mixed(8, 30, 600, 4, 5);
+      banks_done = 1'b1;
     end
   end
 
