@@ -8,6 +8,8 @@
 // a job runs, we lend the macro to waiting reads at the job's pause points, up
 // to PAUSE_READS of them between two of its commands. Read acceptance depends
 // only on registered state, so the AR handshake never waits on its own valid.
+// With two banks the job holds only its own bank, and lzf_op_arb_stream decides
+// the reads of both banks through the one sense stream.
 module lzf_op_arb
   import lzf_pkg::*;
 #(

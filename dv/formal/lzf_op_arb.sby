@@ -15,11 +15,12 @@ vcd_sim on
 smtbmc yices
 
 [script]
-read_slang --top lzf_op_arb_formal lzf_pkg.sv lzf_reg.sv lzf_op_arb.sv lzf_op_arb_formal.sv
+read_slang --top lzf_op_arb_formal lzf_pkg.sv lzf_reg.sv lzf_op_arb_stream.sv lzf_op_arb.sv lzf_op_arb_formal.sv
 prep -top lzf_op_arb_formal
 
 [files]
 ../../rtl/lzf_pkg.sv
 ../../rtl/lzf_reg.sv
+../../rtl/lzf_op_arb_stream.sv
 ../../rtl/lzf_op_arb.sv
 lzf_op_arb_formal.sv
