@@ -1,11 +1,15 @@
 [tasks]
 bmc
+prove
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 30
 bmc: timeout 3000
+prove: mode prove
+prove: depth 20
+prove: timeout 3000
 cover: mode cover
 cover: depth 20
 cover: timeout 3000

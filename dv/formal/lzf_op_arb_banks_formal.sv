@@ -6,7 +6,8 @@
 // the rules of their interfaces. The translation gives each line the bank of its LA bit 14, as
 // the map does. A read decided for the job's bank must come at a pause point of the job and not
 // in its completion cycle, and none is decided for a job's bank in the job's grant cycle, so none
-// is sensed in the job's source part or after its last verify.
+// is sensed in the job's source part or after its last verify. The prove task closes by
+// induction at depth 20, at two banks, PAUSE_READS up to 3 and tSENSE up to 4.
 module lzf_op_arb_banks_formal
   import lzf_pkg::*;
 #(
@@ -237,8 +238,14 @@ module lzf_op_arb_banks_formal
         assert (!decided[job.xl.bank]);
       end
 
+      // the harness's view of the job agrees with the arbiter's, which lets induction close
+      assert (job_run_q == u_dut.job_busy_q);
+      if (job_run_q) begin
+        assert (job_bank_q == u_dut.g_two_banks.u_stream.job_bank_q);
+      end
+
       // one read at a time, and none while the job's source sense waits for the stream
-      assert ($onehot0(decided));
+      assert ((decided & (decided - 1'b1)) == '0);
       if (job_run_q && pause_free.stream) begin
         assert (decided == '0);
       end
