@@ -194,7 +194,12 @@ module lzf_op_arb
   logic sense_restore_hit;
 
   assign sense_restore_hit = restore_run_q && !(ar_wait_q && !ar_restore_q);
-  assign ar_wait_d = rd_arb_sense_i.valid && !ar_granted;
+  // With two banks an AR that may be parked leaves the handshake without a
+  // grant, so the AR there in the next cycle counts as a new one.
+  logic ar_parkable;
+
+  assign ar_parkable = arb_rd_park_ok_o[la_bank(rd_arb_sense_i.la, BANKS)];
+  assign ar_wait_d = rd_arb_sense_i.valid && !ar_granted && !ar_parkable;
 
   lzf_reg #(
       .T(logic)

@@ -254,7 +254,7 @@ module lzf_op_arb_stream
   assign ar_granted_o = rd_arb_sense_i.valid && arb_rd_sense_ok_o[ar_bank];
   assign read_decide_o = (|retry_ack) || (|park_ack) || ar_granted_o;
   assign lend_decide_o = lend_retry || lend_park
-      || (lend_sense && rd_arb_sense_i.valid && (ar_bank == job_bank_q));
+      || (lend_sense && ar_granted_o && (ar_bank == job_bank_q));
 
   assign pre_host_o = ar_granted_o;
   assign pre_retry_o = (|retry_ack) || (|park_ack);

@@ -1,5 +1,5 @@
 // Formal harness of the arbiter with two banks: no host read is sensed in the job's bank outside
-// a pause point
+// a pause point, and no read of a running restore's line is granted
 //
 // Reads of both banks (the AR at the handshake, retries and parked reads), program jobs,
 // maintenance offers, the pause flags, decoder room and the port's readiness are all free within
@@ -35,7 +35,8 @@ module lzf_op_arb_banks_formal
     input job_grant_t                          maint_free,
     input logic                                maint_first_free,
     input logic                                rewrite_valid_free,
-    input la_t                                 rewrite_la_free
+    input la_t                                 rewrite_la_free,
+    input logic                                park_room_free
 );
 
   // Configuration, free in the first cycle and constant after it
@@ -180,14 +181,50 @@ module lzf_op_arb_banks_formal
 
   // Line job, from its grant to the sequencer's done pulse, in the bank of its rows
   logic job_run_q = 1'b0;
+  logic restore_run_q = 1'b0;
   bank_t job_bank_q = '0;
 
   always @(posedge clk) begin
     if (job.valid) begin
-      job_run_q  <= 1'b1;
+      job_run_q <= 1'b1;
+      restore_run_q <= (job.kind == JOB_RESTORE);
       job_bank_q <= job.xl.bank;
     end else if (done_free) begin
       job_run_q <= 1'b0;
+      restore_run_q <= 1'b0;
+    end
+  end
+
+  // AXI and the read front end: an AR that is neither granted nor parked (a park needs a free
+  // place, park_room_free) stays with its line. A ready restore comes from a valid REWRITE
+  // record, whose line stays while the restore runs, and no retry or parked read of the held
+  // line is offered.
+  logic sense_wait_q = 1'b0;
+  logic sense_valid_q = 1'b0;
+  la_t sense_la_q;
+  la_t rewrite_la_q;
+  bank_t sense_bank;
+
+  assign sense_bank = la_bank(sense_free.la, BANKS);
+
+  always @(posedge clk) begin
+    sense_wait_q <= rst_n && sense_free.valid && !sense_ok[sense_bank]
+        && !(park_ok[sense_bank] && park_room_free);
+    sense_valid_q <= rst_n && sense_free.valid;
+    sense_la_q <= sense_free.la;
+    rewrite_la_q <= rewrite_la_free;
+  end
+
+  always_comb begin
+    if (sense_wait_q) begin
+      assume (sense_free.valid && sense_free.la == sense_la_q);
+    end
+    if (maint_free.valid && maint_free.kind == JOB_RESTORE) begin
+      assume (rewrite_valid_free);
+      assume (maint_free.xl.bank == la_bank(rewrite_la_free, BANKS));
+    end
+    if (restore_run_q) begin
+      assume (rewrite_valid_free && rewrite_la_free == rewrite_la_q);
     end
   end
 
@@ -205,11 +242,17 @@ module lzf_op_arb_banks_formal
     end
   end
 
-  // Offers of the read front end are of their own bank
+  // Offers of the read front end are of their own bank and not of the held line
   for (genvar b = 0; b < BANKS; b++) begin : g_offer
     always_comb begin
-      if (retry_free[b].valid) assume (la_bank(retry_free[b].la, BANKS) == bank_t'(b));
-      if (park_free[b].valid) assume (la_bank(park_free[b].la, BANKS) == bank_t'(b));
+      if (retry_free[b].valid) begin
+        assume (la_bank(retry_free[b].la, BANKS) == bank_t'(b));
+        assume (!(rd_hold.valid && (retry_free[b].la == rd_hold.la)));
+      end
+      if (park_free[b].valid) begin
+        assume (la_bank(park_free[b].la, BANKS) == bank_t'(b));
+        assume (!(rd_hold.valid && (park_free[b].la == rd_hold.la)));
+      end
     end
   end
 
@@ -242,6 +285,21 @@ module lzf_op_arb_banks_formal
       assert (job_run_q == u_dut.job_busy_q);
       if (job_run_q) begin
         assert (job_bank_q == u_dut.g_two_banks.u_stream.job_bank_q);
+      end
+      assert (restore_run_q == u_dut.restore_run_q);
+      if (restore_run_q) begin
+        assert (job_run_q && (job_bank_q == la_bank(rewrite_la_q, BANKS)));
+      end
+      if (u_dut.ar_wait_q) begin
+        assert (sense_wait_q);
+      end
+      if (sense_valid_q) begin
+        assert (u_dut.ar_restore_q == (sense_la_q == rewrite_la_q));
+      end
+
+      // the line of a running restore is never decided
+      if (restore_run_q && sense_free.valid && sense_ok[sense_bank]) begin
+        assert (sense_free.la != rewrite_la_free);
       end
 
       // one read at a time, and none while the job's source sense waits for the stream
