@@ -84,8 +84,15 @@ module lzf_macro_port
   // The job's commands go to its bank, behind the arbiter's sense to that bank. With two banks
   // the arbiter may hold them while a read of the job's bank waits for the stream.
   logic job_port_ok;
+  logic job_load_ok;
 
-  assign job_port_ok = load_ok[job_bank] && !((BANKS > 1) && arb_mp_hold_i)
+  if (BANKS > 1) begin : g_job_bank
+    assign job_load_ok = load_ok[job_bank];
+  end else begin : g_job_one_bank
+    assign job_load_ok = load_ok[0];
+  end
+
+  assign job_port_ok = job_load_ok && !((BANKS > 1) && arb_mp_hold_i)
       && !(arb_mp_sense_i.valid && (arb_bank == job_bank));
   assign mp_pv_sense_ready_o = job_port_ok
       && (!pv_stream || (stream_load_ok && !arb_mp_sense_i.valid));
