@@ -60,6 +60,12 @@ module lzf_cur_sched
     div_step_t step;
   } divide_t;
 
+  // Bank and row of the phase
+  typedef struct packed {
+    bank_t bank;
+    row_t  row;
+  } phase_row_t;
+
   // Pulse group under construction
   typedef struct packed {
     logic       ready;
@@ -70,7 +76,7 @@ module lzf_cur_sched
 
   cs_state_e state_q;
   cs_state_e state_d;
-  row_t row_q;
+  phase_row_t row_q;
   pulse_kind_e kind_q;
   units_t weight_q;
   cell_mask_t phase_mask_q;
@@ -119,13 +125,14 @@ module lzf_cur_sched
     end
   end
 
+  // The bank rides with the row, so with one bank its constant bit adds no enable of its own
   lzf_reg #(
-      .T(row_t)
+      .T(phase_row_t)
   ) u_row (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (phase_start),
-      .d    (pv_cs_phase_i.row),
+      .d    ('{bank: pv_cs_phase_i.bank, row: pv_cs_phase_i.row}),
       .q    (row_q)
   );
 
@@ -531,7 +538,13 @@ module lzf_cur_sched
   always_comb begin
     pulse_d = pulse_q;
     if (move) begin
-      pulse_d = '{valid: 1'b1, bank: '0, row: row_q, kind: kind_q, mask: group_q.mask};
+      pulse_d = '{
+          valid: 1'b1,
+          bank: row_q.bank,
+          row: row_q.row,
+          kind: kind_q,
+          mask: group_q.mask
+      };
     end else if (pulse_accept) begin
       pulse_d.valid = 1'b0;
     end

@@ -99,8 +99,9 @@ module lzf_cur_chk
 
   a_pulse_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> phase_active
-      && cs_mp_pulse_o.row == phase.row && cs_mp_pulse_o.kind == phase.kind)
-  else report("cur: pulse outside its phase or with the wrong row or kind");
+      && cs_mp_pulse_o.bank == phase.bank && cs_mp_pulse_o.row == phase.row
+      && cs_mp_pulse_o.kind == phase.kind)
+  else report("cur: pulse outside its phase or with the wrong bank, row or kind");
 
   a_pulse_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) cs_mp_pulse_o.valid |-> cs_mp_pulse_o.mask != '0)

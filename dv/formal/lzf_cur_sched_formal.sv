@@ -15,6 +15,7 @@ module lzf_cur_sched_formal
 ) (
     input logic                     clk,
     input logic                     phase_valid_free,
+    input bank_t                    phase_bank_free,
     input row_t                     phase_row_free,
     input pulse_kind_e              phase_kind_free,
     input logic        [WINDOW-1:0] phase_mask_free,
@@ -143,6 +144,7 @@ module lzf_cur_sched_formal
   always_comb begin
     phase = '0;
     phase.valid = phase_valid_free && rst_n && !phase_open_q;
+    phase.bank = phase_bank_free;
     phase.row = phase_row_free;
     phase.kind = phase_kind_free;
     phase.mask[WINDOW-1:0] = phase_mask_free;
@@ -394,7 +396,8 @@ module lzf_cur_sched_formal
         assert (st_idle);
       end
       if (phase_open_q) begin
-        assert (phase_q.row == u_dut.row_q);
+        assert (phase_q.bank == u_dut.row_q.bank);
+        assert (phase_q.row == u_dut.row_q.row);
         assert (phase_q.kind == u_dut.kind_q);
         assert (phase_q.mask == u_dut.phase_mask_q);
         assert (weight == weight_of(u_dut.kind_q));
@@ -483,7 +486,8 @@ module lzf_cur_sched_formal
       assert (in_flight == (pulse_en || port_done));
       if (pulse.valid) begin
         assert (!in_flight);
-        assert (pulse.row == u_dut.row_q);
+        assert (pulse.bank == u_dut.row_q.bank);
+        assert (pulse.row == u_dut.row_q.row);
       end
       if (pulse.valid || in_flight) begin
         assert (st_pulse);
@@ -642,9 +646,10 @@ module lzf_cur_sched_formal
         assert (req_units == '0 || grant_q == '0);
       end
 
-      // pulses only inside a phase, with its row and kind
+      // pulses only inside a phase, with its bank, row and kind
       if (pulse.valid) begin
         assert (phase_open_q);
+        assert (pulse.bank == phase_q.bank);
         assert (pulse.row == phase_q.row);
         assert (pulse.kind == phase_q.kind);
       end
