@@ -8,44 +8,51 @@
 // is registered in its done cycle.
 module lzf_pv_job
   import lzf_pkg::*;
-(
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  cfg_t                        cfg_i,
-    input  job_grant_t                  arb_pv_job_i,
-    input  logic          [  SPARE_W:0] wl_pv_spare_ptr_i,
-    output logic                        job_seq_host_o,
-    output lb_idx_t                     job_seq_entry_o,
-    output fmt_e                        job_seq_fmt_o,
-    output row_t                        job_seq_source_row_o,
-    output fmt_e                        job_seq_source_fmt_o,
-    output row_t                        job_seq_row_o,
-    output region_t                     pv_ref_region_o,
-    input  logic                        seq_job_source_done_i,
-    input  logic                        seq_job_source_uncorr_i,
-    input  dec_res_t                    dec_pv_res_i,
-    output logic                        job_seq_program_o,
-    output logic                        job_seq_raw_o,
-    input  logic                        seq_job_program_end_i,
-    input  logic          [RESID_W-1:0] seq_job_odd_count_i,
-    input  logic          [RESID_W-1:0] seq_job_even_count_i,
-    input  flags_t                      seq_job_flags_i,
-    output logic                        job_seq_rerun_o,
-    output logic                        job_seq_done_o,
-    output logic                        pv_arb_done_o,
-    output job_done_t                   pv_job_done_o,
-    output job_result_t                 pv_job_result_o,
-    output line_event_t                 pv_line_event_o,
-    output resid_event_t                pv_resid_event_o,
-    output region_event_t               pv_ref_prog_o,
-    output logic                        pv_fill_fail_o,
-    output logic                        pv_write_fail_o
+#(
+    parameter int unsigned BANKS = 1
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  cfg_t                                   cfg_i,
+    input  job_grant_t                             arb_pv_job_i,
+    input  logic          [  BANKS-1:0][SPARE_W:0] wl_pv_spare_ptr_i,
+    output logic                                   job_seq_host_o,
+    output bank_t                                  job_seq_bank_o,
+    output lb_idx_t                                job_seq_entry_o,
+    output fmt_e                                   job_seq_fmt_o,
+    output row_t                                   job_seq_source_row_o,
+    output fmt_e                                   job_seq_source_fmt_o,
+    output row_t                                   job_seq_row_o,
+    output region_t                                pv_ref_region_o,
+    input  logic                                   seq_job_source_done_i,
+    input  logic                                   seq_job_source_uncorr_i,
+    input  dec_res_t                               dec_pv_res_i,
+    output logic                                   job_seq_program_o,
+    output logic                                   job_seq_raw_o,
+    input  logic                                   seq_job_program_end_i,
+    input  logic          [RESID_W-1:0]            seq_job_odd_count_i,
+    input  logic          [RESID_W-1:0]            seq_job_even_count_i,
+    input  flags_t                                 seq_job_flags_i,
+    output logic                                   job_seq_rerun_o,
+    output logic                                   job_seq_done_o,
+    output logic                                   pv_arb_done_o,
+    output job_done_t                              pv_job_done_o,
+    output job_result_t                            pv_job_result_o,
+    output line_event_t                            pv_line_event_o,
+    output resid_event_t                           pv_resid_event_o,
+    output region_event_t                          pv_ref_prog_o,
+    output logic                                   pv_fill_fail_o,
+    output logic                                   pv_write_fail_o
 );
 
   localparam int unsigned ODD_LIMIT = 1;
   localparam int unsigned EVEN_LIMIT_T2 = 2;
   localparam int unsigned EVEN_LIMIT_T4 = 4;
   localparam int unsigned CORR_BITS_W = 4;
+
+  // Spares of one bank sit above its lines and its gap row
+  localparam int unsigned BANK_SPARES = bank_spares(BANKS);
+  localparam int unsigned SPARE_ROW_BASE = bank_lines(BANKS) + 1;
 
   typedef logic [RESID_W-1:0] resid_t;
   typedef logic [RERUN_W-1:0] rerun_t;
@@ -67,6 +74,23 @@ module lzf_pv_job
 
   assign host = (job_q.kind == JOB_HOST);
   assign job_seq_host_o = host;
+
+  // Job's bank, the destination's: a move, save or restore reads and writes rows of one bank
+  bank_t bank;
+  logic [SPARE_W:0] spare_ptr;
+
+  if (BANKS > 1) begin : g_banks
+    assign bank = job_q.xl.bank;
+    assign spare_ptr = wl_pv_spare_ptr_i[bank];
+  end else begin : g_one_bank
+    logic unused_bank;
+
+    assign bank = '0;
+    assign spare_ptr = wl_pv_spare_ptr_i[0];
+    assign unused_bank = ^job_q.xl.bank;
+  end
+
+  assign job_seq_bank_o = bank;
   assign job_seq_entry_o = job_q.entry;
   assign job_seq_fmt_o = job_q.xl.fmt;
 
@@ -121,7 +145,7 @@ module lzf_pv_job
       || (seq_job_even_count_i > resid_t'((job_q.xl.fmt == FMT_T4) ? EVEN_LIMIT_T4 : EVEN_LIMIT_T2));
   assign over_limit = (seq_job_odd_count_i > resid_t'(cfg_i.pv.retire_odd))
       || (seq_job_even_count_i > resid_t'(cfg_i.pv.retire_even));
-  assign spare_left = (spare_sum_t'(wl_pv_spare_ptr_i) + spare_sum_t'(reruns_q)) < spare_sum_t'(SPARES);
+  assign spare_left = (spare_sum_t'(spare_ptr) + spare_sum_t'(reruns_q)) < spare_sum_t'(BANK_SPARES);
   assign job_seq_rerun_o = seq_job_program_end_i && over_limit && spare_left
       && (reruns_q < rerun_t'(RERUNS_MAX));
 
@@ -135,11 +159,11 @@ module lzf_pv_job
       .q    (reruns_q)
   );
 
-  // Program row: the destination, then the k-th spare past SPARE_PTR
+  // Program row: the destination, then the k-th spare past the bank's spare pointer
   row_t row_q;
   row_t spare_row;
 
-  assign spare_row = row_t'(SPARE_BASE) + row_t'(wl_pv_spare_ptr_i) + row_t'(reruns_q);
+  assign spare_row = row_t'(SPARE_ROW_BASE) + row_t'(spare_ptr) + row_t'(reruns_q);
 
   lzf_reg #(
       .T(row_t)
@@ -227,7 +251,7 @@ module lzf_pv_job
   assign pv_job_result_o = '{
           valid: outcome_q.done,
           kind: job_q.kind,
-          bank: job_q.xl.bank,
+          bank: bank,
           la: job_q.la,
           slot: job_q.xl.slot,
           programmed: outcome_q.programmed,
@@ -253,6 +277,7 @@ module lzf_pv_job
   assign unused_fields = ^{
       job_q.valid,
       job_q.xl.retired,
+      job_q.src.bank,
       job_q.src.slot,
       job_q.src.retired,
       dec_pv_res_i.valid,

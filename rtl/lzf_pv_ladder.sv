@@ -11,6 +11,7 @@ module lzf_pv_ladder
     input  logic       rst_n,
     input  cfg_t       cfg_i,
     input  logic       pv_ladder_start_i,
+    input  bank_t      pv_ladder_bank_i,
     input  row_t       pv_ladder_row_i,
     input  fmt_e       pv_ladder_fmt_i,
     input  ref_set_t   ref_ladder_codes_i,
@@ -80,7 +81,7 @@ module lzf_pv_ladder
     if (sense_load) begin
       sense_d = '{
           valid: 1'b1,
-          bank: '0,
+          bank: pv_ladder_bank_i,
           row: pv_ladder_row_i,
           refs: step_refs,
           tag: '{

@@ -9,41 +9,44 @@
 // whether a program over the retirement limit runs again on a spare, and reports the outcome.
 // From the pre-read on, the job shows the arbiter its pause points, where the macro may be lent
 // to reads. Our commands then simply wait at the port, which takes the arbiter's sense first.
+// With two banks every command goes to the bank of the job's destination. The source senses then
+// join the sense stream beside reads of the other bank, and verify levels come back on a capture
+// of their own.
 module lzf_pv_seq
   import lzf_pkg::*;
 #(
     parameter int unsigned BANKS = 1
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  cfg_t                      cfg_i,
-    input  job_grant_t                arb_pv_job_i,
-    input  logic [BANKS-1:0][SPARE_W:0] wl_pv_spare_ptr_i,
-    output logic                      pv_arb_done_o,
-    output lb_idx_t                   pv_lb_rd_entry_o,
-    input  lb_line_t                  lb_pv_line_i,
-    output lb_fill_t                  pv_lb_fill_o,
-    output job_done_t                 pv_job_done_o,
-    output enc_req_t                  pv_enc_req_o,
-    input  enc_res_t                  enc_pv_res_i,
-    output sense_cmd_t                pv_mp_sense_o,
-    input  logic                      mp_pv_sense_ready_i,
-    input  sense_res_t                mp_sense_i,
-    input  sense_res_t                mp_verify_i,
-    input  dec_res_t                  dec_pv_res_i,
-    output region_t                   pv_ref_region_o,
-    input  ref_set_t                  ref_pv_codes_i,
-    output region_event_t             pv_ref_prog_o,
-    output pulse_cmd_t                pv_cs_phase_o,
-    input  logic                      cs_pv_phase_done_i,
-    input  cs_pause_t                 cs_pv_pause_i,
-    output job_pause_t                pv_arb_pause_o,
-    output logic                      pv_fill_fail_o,
-    output logic                      pv_write_fail_o,
-    output job_result_t               pv_job_result_o,
-    output line_event_t               pv_line_event_o,
-    output resid_event_t              pv_resid_event_o,
-    output logic                      pv_idle_o
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  cfg_t                                 cfg_i,
+    input  job_grant_t                           arb_pv_job_i,
+    input  logic          [BANKS-1:0][SPARE_W:0] wl_pv_spare_ptr_i,
+    output logic                                 pv_arb_done_o,
+    output lb_idx_t                              pv_lb_rd_entry_o,
+    input  lb_line_t                             lb_pv_line_i,
+    output lb_fill_t                             pv_lb_fill_o,
+    output job_done_t                            pv_job_done_o,
+    output enc_req_t                             pv_enc_req_o,
+    input  enc_res_t                             enc_pv_res_i,
+    output sense_cmd_t                           pv_mp_sense_o,
+    input  logic                                 mp_pv_sense_ready_i,
+    input  sense_res_t                           mp_sense_i,
+    input  sense_res_t                           mp_verify_i,
+    input  dec_res_t                             dec_pv_res_i,
+    output region_t                              pv_ref_region_o,
+    input  ref_set_t                             ref_pv_codes_i,
+    output region_event_t                        pv_ref_prog_o,
+    output pulse_cmd_t                           pv_cs_phase_o,
+    input  logic                                 cs_pv_phase_done_i,
+    input  cs_pause_t                            cs_pv_pause_i,
+    output job_pause_t                           pv_arb_pause_o,
+    output logic                                 pv_fill_fail_o,
+    output logic                                 pv_write_fail_o,
+    output job_result_t                          pv_job_result_o,
+    output line_event_t                          pv_line_event_o,
+    output resid_event_t                         pv_resid_event_o,
+    output logic                                 pv_idle_o
 );
 
   localparam int unsigned COUNT_W = $clog2(CELLS + 1);
@@ -124,6 +127,7 @@ module lzf_pv_seq
   logic program_end;
 
   // Job-kind control
+  bank_t bank;
   lb_idx_t entry;
   row_t source_row;
   fmt_e source_fmt;
@@ -136,13 +140,16 @@ module lzf_pv_seq
   cell_count_t odd_residual;
   cell_count_t even_residual;
 
-  lzf_pv_job u_job (
+  lzf_pv_job #(
+      .BANKS(BANKS)
+  ) u_job (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg_i                  (cfg_i),
       .arb_pv_job_i           (arb_pv_job_i),
-      .wl_pv_spare_ptr_i      (wl_pv_spare_ptr_i[0]),
+      .wl_pv_spare_ptr_i      (wl_pv_spare_ptr_i),
       .job_seq_host_o         (host),
+      .job_seq_bank_o         (bank),
       .job_seq_entry_o        (entry),
       .job_seq_fmt_o          (fmt_q),
       .job_seq_source_row_o   (source_row),
@@ -191,6 +198,7 @@ module lzf_pv_seq
       .rst_n                  (rst_n),
       .cfg_i                  (cfg_i),
       .pv_ladder_start_i      (fill_start),
+      .pv_ladder_bank_i       (bank),
       .pv_ladder_row_i        (source_row),
       .pv_ladder_fmt_i        (source_fmt),
       .ref_ladder_codes_i     (ref_pv_codes_i),
@@ -316,7 +324,7 @@ module lzf_pv_seq
     if (verify_start) begin
       sense_d = '{
           valid: 1'b1,
-          bank: '0,
+          bank: bank,
           row: row_q,
           refs: cfg_i.verify_lo,
           tag: '{src: SRC_VERIFY, slot: VERIFY_SLOT_LO, fmt: fmt_q, step: '0}
@@ -324,7 +332,7 @@ module lzf_pv_seq
     end else if (sense_hi_load) begin
       sense_d = '{
           valid: 1'b1,
-          bank: '0,
+          bank: bank,
           row: row_q,
           refs: cfg_i.verify_hi,
           tag: '{src: SRC_VERIFY, slot: VERIFY_SLOT_HI, fmt: fmt_q, step: '0}
@@ -354,7 +362,7 @@ module lzf_pv_seq
       .clk  (clk),
       .rst_n(rst_n),
       .en   (verify_lo_result),
-      .d    (mp_sense_i.levels),
+      .d    (mp_verify_i.levels),
       .q    (verify_lo_q)
   );
 
@@ -364,7 +372,7 @@ module lzf_pv_seq
       .clk  (clk),
       .rst_n(rst_n),
       .en   (verify_hi_result),
-      .d    (mp_sense_i.levels),
+      .d    (mp_verify_i.levels),
       .q    (verify_hi_q)
   );
 
@@ -557,7 +565,7 @@ module lzf_pv_seq
   always_comb begin
     phase_d = phase_q;
     if (phase_issue) begin
-      phase_d = '{valid: 1'b1, bank: '0, row: row_q, kind: phase_kind, mask: phase_mask};
+      phase_d = '{valid: 1'b1, bank: bank, row: row_q, kind: phase_kind, mask: phase_mask};
     end else begin
       phase_d.valid = 1'b0;
     end
@@ -730,11 +738,17 @@ module lzf_pv_seq
       .q    (pause_state_q)
   );
 
+  // A source sense waiting for the port is a stream sense, which only the other bank's reads can
+  // pass with two banks. With one bank the job owns the port and nothing needs the flag.
+  logic stream_wait;
+
+  assign stream_wait = (BANKS > 1) && fill_sense.valid;
+
   assign pv_arb_pause_o = '{
           point: pause_state_q,
           current_wait: pause_state_q && cs_pv_pause_i.current_wait,
           command: pv_mp_sense_o.valid || cs_pv_pause_i.command,
-          stream: 1'b0
+          stream: stream_wait
       };
 
   lzf_reg #(
@@ -750,6 +764,8 @@ module lzf_pv_seq
 
   // Tag fields that only the decoder reads
   logic unused_tag;
-  assign unused_tag = ^{mp_sense_i.tag.fmt, mp_sense_i.tag.step, mp_verify_i.tag.fmt, mp_verify_i.tag.step};
+  assign unused_tag = ^{
+      mp_sense_i.tag.fmt, mp_sense_i.tag.step, mp_verify_i.tag.fmt, mp_verify_i.tag.step
+  };
 
 endmodule

@@ -1,5 +1,7 @@
 // Bind of the program-and-verify sequencer checker
-bind lzf_pv_seq lzf_pv_chk u_lzf_pv_chk (
+bind lzf_pv_seq lzf_pv_chk #(
+    .BANKS(BANKS)
+) u_lzf_pv_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .cfg_i              (cfg_i),
@@ -13,6 +15,7 @@ bind lzf_pv_seq lzf_pv_chk u_lzf_pv_chk (
     .pv_mp_sense_o      (pv_mp_sense_o),
     .mp_pv_sense_ready_i(mp_pv_sense_ready_i),
     .mp_sense_i         (mp_sense_i),
+    .mp_verify_i        (mp_verify_i),
     .dec_pv_res_i       (dec_pv_res_i),
     .pv_ref_prog_o      (pv_ref_prog_o),
     .pv_cs_phase_o      (pv_cs_phase_o),

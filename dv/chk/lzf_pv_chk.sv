@@ -1,7 +1,9 @@
 // Checker bound to lzf_pv_seq: job handshakes, sense and phase order, and no pulse at target
 module lzf_pv_chk
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic          clk,
     input logic          rst_n,
     input cfg_t          cfg_i,
@@ -15,6 +17,7 @@ module lzf_pv_chk
     input sense_cmd_t    pv_mp_sense_o,
     input logic          mp_pv_sense_ready_i,
     input sense_res_t    mp_sense_i,
+    input sense_res_t    mp_verify_i,
     input dec_res_t      dec_pv_res_i,
     input region_event_t pv_ref_prog_o,
     input pulse_cmd_t    pv_cs_phase_o,
@@ -22,7 +25,7 @@ module lzf_pv_chk
     input logic          pv_fill_fail_o,
     input logic          pv_write_fail_o,
     input logic          pv_idle_o,
-    input logic [SPARE_W:0] wl_pv_spare_ptr_i,
+    input logic [BANKS-1:0][SPARE_W:0] wl_pv_spare_ptr_i,
     input job_result_t   pv_job_result_o,
     input line_event_t   pv_line_event_o,
     input resid_event_t  pv_resid_event_o,
@@ -33,6 +36,10 @@ module lzf_pv_chk
     input cs_pause_t     cs_pv_pause_i,
     input job_pause_t    pv_arb_pause_o
 );
+
+  // Spares of one bank sit above its lines and its gap row
+  localparam int BANK_SPARES = int'(bank_spares(BANKS));
+  localparam int SPARE_ROW_BASE = int'(bank_lines(BANKS)) + 1;
 
   // The first sampled edge can precede any reset edge in a run from a random start
   bit first_edge_seen_q = 1'b0;
@@ -106,12 +113,12 @@ module lzf_pv_chk
         target <= enc_pv_res_i.levels;
         target_valid <= 1'b1;
       end
-      if (mp_sense_i.valid && mp_sense_i.tag.src == SRC_VERIFY) begin
-        if (mp_sense_i.tag.slot == '0) begin
-          verify_lo <= mp_sense_i.levels;
+      if (mp_verify_i.valid && mp_verify_i.tag.src == SRC_VERIFY) begin
+        if (mp_verify_i.tag.slot == '0) begin
+          verify_lo <= mp_verify_i.levels;
           verify_fresh[0] <= 1'b1;
         end else begin
-          verify_hi <= mp_sense_i.levels;
+          verify_hi <= mp_verify_i.levels;
           verify_fresh[1] <= 1'b1;
         end
       end
@@ -133,6 +140,13 @@ module lzf_pv_chk
       end
     end
   end
+
+  // Bank and spare pointer of the running job
+  bank_t job_bank;
+  logic [SPARE_W:0] spare_ptr;
+
+  assign job_bank  = (BANKS > 1) ? job.xl.bank : '0;
+  assign spare_ptr = wl_pv_spare_ptr_i[(BANKS>1)?int'(job.xl.bank) : 0];
 
   // Cells that read at their target, or at RESET, on both verify senses
   cell_mask_t at_target;
@@ -284,7 +298,7 @@ module lzf_pv_chk
   a_result_spares :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_job_result_o.valid |-> int'(pv_job_result_o.spares) <= RERUNS_MAX
-      && (pv_job_result_o.spares == '0 || int'(wl_pv_spare_ptr_i) + int'(pv_job_result_o.spares) <= SPARES)
+      && (pv_job_result_o.spares == '0 || int'(spare_ptr) + int'(pv_job_result_o.spares) <= BANK_SPARES)
       && pv_job_done_o.map_hold == (pv_job_done_o.valid && cfg_i.map_sync && pv_job_result_o.spares != '0))
   else report("pv: spares claimed past the table or the map hold wrong");
 
@@ -309,12 +323,39 @@ module lzf_pv_chk
       && (pv_resid_event_o.odd_count != '0 || pv_resid_event_o.even_count != '0))
   else report("pv: residual event outside the done cycle of a program, or without residuals");
 
-  // Rows: the destination, then spares past SPARE_PTR
+  // Rows: the destination, then spares past the spare pointer of the job's bank
   a_program_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      target_ready |-> row_q == job.xl.row
-      || (int'(row_q) >= int'(SPARE_BASE) + int'(wl_pv_spare_ptr_i) && int'(row_q) < int'(SPARE_BASE) + SPARES))
-  else report("pv: program on a row other than the destination or a free spare");
+      target_ready |-> row_q == job.xl.row || (int'(row_q) >= SPARE_ROW_BASE + int'(spare_ptr)
+      && int'(row_q) < SPARE_ROW_BASE + BANK_SPARES))
+  else report("pv: program on a row other than the destination or a free spare of its bank");
+
+  // Banks: a job reads and writes in the bank of its destination, and so does each command
+  a_grant_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_pv_job_i.valid && arb_pv_job_i.kind != JOB_HOST |-> arb_pv_job_i.src.bank == arb_pv_job_i.xl.bank)
+  else report("pv: maintenance job granted with its source in another bank");
+
+  a_sense_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_mp_sense_o.valid |-> pv_mp_sense_o.bank == job_bank)
+  else report("pv: sense in a bank other than the job's");
+
+  a_phase_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_cs_phase_o.valid |-> pv_cs_phase_o.bank == job_bank)
+  else report("pv: phase in a bank other than the job's");
+
+  a_result_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_job_result_o.valid |-> pv_job_result_o.bank == job_bank)
+  else report("pv: job result with a bank other than the job's");
+
+  // A source sense waiting for the port is shown as a stream sense, with two banks only
+  a_stream_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_arb_pause_o.stream == ((BANKS > 1) && pv_mp_sense_o.valid && (pv_mp_sense_o.tag.src == SRC_JOB)))
+  else report("pv: stream flag differs from the job's waiting source sense");
 
   a_fill_fail_slverr :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -420,8 +461,8 @@ module lzf_pv_chk
     end else begin
       if (pv_mp_sense_o.valid && mp_pv_sense_ready_i) begin
         sense_owed_q <= 1'b1;
-      end else if (mp_sense_i.valid && ((mp_sense_i.tag.src == SRC_JOB)
-          || ((mp_sense_i.tag.src == SRC_VERIFY) && (mp_sense_i.tag.slot != '0)))) begin
+      end else if ((mp_sense_i.valid && (mp_sense_i.tag.src == SRC_JOB)) || (mp_verify_i.valid
+          && (mp_verify_i.tag.src == SRC_VERIFY) && (mp_verify_i.tag.slot != '0))) begin
         sense_owed_q <= 1'b0;
       end
       if (arb_pv_job_i.valid) begin

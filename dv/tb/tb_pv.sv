@@ -109,6 +109,7 @@ module tb_pv;
       .pv_mp_sense_o      (pv_mp_sense),
       .mp_pv_sense_ready_i(mp_pv_sense_ready),
       .mp_sense_i         (mp_sense),
+      .mp_verify_i        (mp_sense),
       .dec_pv_res_i       (dec_res),
       .pv_ref_region_o    (pv_ref_region),
       .ref_pv_codes_i     (ref_pv_codes),
@@ -548,7 +549,7 @@ module tb_pv;
         kind: JOB_HOST,
         entry: entry,
         la: la_t'(next_random()),
-        xl: '{slot: slot_t'(row), row: row, region: region, fmt: fmt, retired: 1'b0},
+        xl: '{bank: '0, slot: slot_t'(row), row: row, region: region, fmt: fmt, retired: 1'b0},
         src: '0,
         rewrite_all: 1'b0,
         migrating: 1'b0
@@ -969,6 +970,9 @@ module tb_pv;
   );
 
   cell_mask_t solo_pulsed;
+  bank_t solo_bank;
+  int solo_bank_errors = 0;
+  int solo_bank1_groups = 0;
   int solo_overlaps = 0;
   int solo_groups = 0;
   int solo_phases_done = 0;
@@ -981,6 +985,9 @@ module tb_pv;
         if ((solo_pulse.mask & solo_pulsed) != '0) solo_overlaps++;
         solo_pulsed = solo_pulsed | solo_pulse.mask;
         solo_groups++;
+        // Phases go to either bank, and every group must stay in its phase's bank
+        if (solo_pulse.bank != solo_bank) solo_bank_errors++;
+        if (solo_pulse.bank == 1'b1) solo_bank1_groups++;
       end
       if (solo_pulse_en) begin
         int unsigned drawn_units;
@@ -1028,8 +1035,15 @@ module tb_pv;
       end
       if (mask == '0) mask[n%CELLS] = 1'b1;
       solo_pulsed = '0;
+      solo_bank = bank_t'(solo_below(2));
       @(negedge clk);
-      solo_phase = '{valid: 1'b1, row: u_solo_port.pool_row[n%POOL], kind: kind, mask: mask};
+      solo_phase = '{
+          valid: 1'b1,
+          bank: solo_bank,
+          row: u_solo_port.pool_row[n%POOL],
+          kind: kind,
+          mask: mask
+      };
       @(negedge clk);
       solo_phase = '0;
       guard = 0;
@@ -1375,6 +1389,8 @@ module tb_pv;
              solo_phases_done, solo_groups, solo_overlaps, solo_peak_units);
     if (solo_phases_done != SOLO_PHASES) fail("scheduler alone: phases missing");
     if (solo_overlaps != 0) fail("scheduler alone: a cell pulsed twice in one phase");
+    if (solo_bank_errors != 0) fail("scheduler alone: a pulse group left its phase's bank");
+    if (solo_bank1_groups == 0) fail("scheduler alone: no group in bank 1");
     checker_failures = u_pv_seq.u_lzf_pv_chk.failures + u_pv_seq.u_flip_eng.u_lzf_flip_chk.failures
         + u_real.u_pv_seq.u_flip_eng.u_lzf_flip_chk.failures + u_cur_sched.u_lzf_cur_chk.failures
         + u_solo.u_lzf_cur_chk.failures + u_real.u_pv_seq.u_lzf_pv_chk.failures

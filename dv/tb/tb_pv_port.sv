@@ -202,6 +202,7 @@ module tb_pv_port
           if (lend_now) begin
             sense_cmd <= '{
                 valid: 1'b1,
+                bank: '0,
                 row: '0,
                 refs: '0,
                 tag: '{src: SRC_HOST, slot: 3'(next_random()), fmt: FMT_T2, step: '0}

@@ -48,6 +48,8 @@ module tb_pv_real
   sense_cmd_t pv_mp_sense;
   logic mp_pv_sense_ready;
   sense_res_t mp_sense;
+  sense_res_t mp_verify;
+  logic mp_arb_stream_ok;
   dec_res_t dec_res;
   logic dec_arb_ready;
   logic dec_idle;
@@ -102,6 +104,7 @@ module tb_pv_real
       .pv_mp_sense_o      (pv_mp_sense),
       .mp_pv_sense_ready_i(mp_pv_sense_ready),
       .mp_sense_i         (mp_sense),
+      .mp_verify_i        (mp_verify),
       .dec_pv_res_i       (dec_res),
       .pv_ref_region_o    (pv_ref_region),
       .ref_pv_codes_i     (READ_REFS),
@@ -170,12 +173,15 @@ module tb_pv_real
       .pwr_mp_usable_i    (mp_usable),
       .arb_mp_sense_i     ('0),
       .mp_arb_issue_ok_o  (mp_arb_issue_ok),
+      .mp_arb_stream_ok_o (mp_arb_stream_ok),
+      .arb_mp_hold_i      (1'b0),
       .pv_mp_sense_i      (pv_mp_sense),
       .mp_pv_sense_ready_o(mp_pv_sense_ready),
       .cs_mp_pulse_i      (cs_mp_pulse),
       .mp_cs_pulse_ready_o(mp_cs_pulse_ready),
       .mp_cs_pulse_done_o (mp_cs_pulse_done),
       .mp_sense_o         (mp_sense),
+      .mp_verify_o        (mp_verify),
       .mac_cmd_valid      (mac_cmd_valid),
       .mac_cmd_op         (mac_cmd_op),
       .mac_cmd_row        (mac_cmd_row),
@@ -534,6 +540,7 @@ module tb_pv_real
         entry: entry,
         la: la_t'(row),
         xl: '{
+            bank: '0,
             slot: slot_t'(row),
             row: row,
             region: region_t'(row >> REGION_SHIFT),
@@ -712,8 +719,22 @@ module tb_pv_real
         kind: kind,
         entry: lb_idx_t'(below(LB_ENTRIES)),
         la: la_t'(below(LINES)),
-        xl: '{slot: slot_t'(dst_row), row: dst_row, region: dst_region, fmt: dst_fmt, retired: 1'b0},
-        src: '{slot: slot_t'(src_row), row: src_row, region: src_region, fmt: src_fmt, retired: 1'b0},
+        xl: '{
+            bank: '0,
+            slot: slot_t'(dst_row),
+            row: dst_row,
+            region: dst_region,
+            fmt: dst_fmt,
+            retired: 1'b0
+        },
+        src: '{
+            bank: '0,
+            slot: slot_t'(src_row),
+            row: src_row,
+            region: src_region,
+            fmt: src_fmt,
+            retired: 1'b0
+        },
         rewrite_all: rewrite_all,
         migrating: migrating
     };
