@@ -7,7 +7,9 @@
 // enter light sleep, or power-down with PD_EN. A request, a due patrol or a
 // cleared SLEEP_EN wakes the block, after the macro's power-up time if it was down.
 // The macro port gets commands only while we report the macro usable, which is
-// from the power-up time and mac_ready after a reset or a power-down.
+// from the power-up time and mac_ready after a reset or a power-down. With two
+// banks both are powered down together, and both ready bits must be high in the
+// same cycle.
 module lzf_pwr_mgr
   import lzf_pkg::*;
 #(
@@ -52,7 +54,7 @@ module lzf_pwr_mgr
     // Host port and macro
     output logic pwr_host_open_o,
     output logic pwr_mp_usable_o,
-    input  logic [BANKS-1:0] mac_ready_i,
+    input logic [BANKS-1:0] mac_ready_i,
     output logic [BANKS-1:0] mac_power_down
 );
 

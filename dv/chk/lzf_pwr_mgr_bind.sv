@@ -1,5 +1,7 @@
 // Bind of the power manager checker
-bind lzf_pwr_mgr lzf_pwr_mgr_chk u_lzf_pwr_mgr_chk (
+bind lzf_pwr_mgr lzf_pwr_mgr_chk #(
+    .BANKS(BANKS)
+) u_lzf_pwr_mgr_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .cfg_i               (cfg_i),

@@ -1,7 +1,9 @@
 // Checker bound to lzf_pwr_mgr: sleep entry, wake-up, power-up time and the free-clock activity count
 module lzf_pwr_mgr_chk
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t cfg_i,
@@ -11,8 +13,8 @@ module lzf_pwr_mgr_chk
     input logic scrub_pwr_due_i,
     input logic pwr_host_open_o,
     input logic pwr_mp_usable_o,
-    input logic mac_ready_i,
-    input logic mac_power_down,
+    input logic [BANKS-1:0] mac_ready_i,
+    input logic [BANKS-1:0] mac_power_down,
     input logic arb_mp_sense_valid_i,
     input logic pv_mp_sense_valid_i,
     input logic cs_mp_pulse_valid_i,
@@ -22,6 +24,20 @@ module lzf_pwr_mgr_chk
     input logic pwr_dec_clk_en_o,
     input logic pwr_job_clk_en_o
 );
+
+  // The first sampled edge can precede any reset edge in a run from a random start
+  bit first_edge_seen_q = 1'b0;
+
+  always @(posedge clk) first_edge_seen_q <= 1'b1;
+
+  // Every bank is powered down and up together, also in reset
+  logic power_down;
+
+  assign power_down = mac_power_down[0];
+
+  a_power_down_equal :
+  assert property (@(posedge clk) first_edge_seen_q |-> mac_power_down == '0 || mac_power_down == '1)
+  else $error("power-down bits of the banks differ");
 
   // The host port closes only on a quiet block
   a_close_when_quiet :
@@ -35,7 +51,7 @@ module lzf_pwr_mgr_chk
   // A request, a due patrol or a cleared SLEEP_EN leaves light sleep in the next cycle
   a_wake_from_sleep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!pwr_host_open_o && !mac_power_down && pwr_mp_usable_o &&
+      (!pwr_host_open_o && !power_down && pwr_mp_usable_o &&
        (s_axi_arvalid_i || s_axi_awvalid_i || scrub_pwr_due_i || !cfg_i.sleep_en)) |=>
       pwr_host_open_o)
   else $error("light sleep not left on a wake-up condition");
@@ -43,7 +59,7 @@ module lzf_pwr_mgr_chk
   // Powered down only while asleep, and never usable while down
   a_down_asleep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mac_power_down |-> (!pwr_host_open_o && !pwr_mp_usable_o))
+      power_down |-> (!pwr_host_open_o && !pwr_mp_usable_o))
   else $error("macro powered down while the block is awake");
 
   // Work toward a gated group opens its clock in the same cycle
@@ -69,7 +85,7 @@ module lzf_pwr_mgr_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_up_q <= '0;
-    end else if (mac_power_down) begin
+    end else if (power_down) begin
       since_up_q <= '0;
     end else if (since_up_q != '1) begin
       since_up_q <= since_up_q + 1'b1;
@@ -77,18 +93,18 @@ module lzf_pwr_mgr_chk
   end
 
   // The macro becomes usable no earlier than T_PWRUP cycles after reset or after
-  // power-down falls, and only after a cycle with mac_ready high, also when the
-  // macro raises mac_ready before the wait is over
+  // power-down falls, and only after a cycle with every bank's mac_ready high, also
+  // when the macro raises mac_ready before the wait is over
   a_usable_after_pwrup :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       pwr_mp_usable_o
   ) |-> (since_up_q > SINCE_W'(cfg_i.timing.t_pwrup)) && $past(
-      mac_ready_i
+      &mac_ready_i
   ))
   else $error("macro usable before T_PWRUP cycles and mac_ready");
 
   a_usable_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(pwr_mp_usable_o) |-> mac_power_down)
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(pwr_mp_usable_o) |-> power_down)
   else $error("macro usable fell without a power-down");
 
   // Activity count: every flop bit of this controller counts on each free-clock edge

@@ -89,6 +89,75 @@ module tb_pwr;
       .mac_power_down      (power_down)
   );
 
+  // The same inputs on a two-bank power manager. It follows the one-bank one while both ready bits
+  // copy mac_ready, and check_two_banks then drives them apart.
+  logic pair_split = 1'b0;
+  logic [1:0] ready_pair = 2'b11;
+  logic [1:0] mac_ready2;
+  logic front_en2;
+  logic port_en2;
+  logic dec_en2;
+  logic job_en2;
+  logic host_open2;
+  logic mp_usable2;
+  logic [1:0] power_down2;
+
+  assign mac_ready2 = pair_split ? ready_pair : {2{mac_ready}};
+
+  lzf_pwr_mgr #(
+      .BANKS(2)
+  ) dut2 (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_i               (cfg),
+      .s_axi_arvalid_i     (arvalid),
+      .s_axi_awvalid_i     (awvalid),
+      .s_axi_wvalid_i      (wvalid),
+      .rd_idle_i           (rd_idle),
+      .wr_idle_i           (wr_idle),
+      .lb_empty_i          (lb_empty),
+      .arb_idle_i          (arb_idle),
+      .mp_idle_i           (mp_idle),
+      .dec_idle_i          (dec_idle),
+      .pv_idle_i           (pv_idle),
+      .cs_idle_i           (cs_idle),
+      .cur_req_units_i     (req_units),
+      .cur_grant_units_i   (grant_units),
+      .scrub_pwr_idle_i    (scrub_idle),
+      .scrub_pwr_due_i     (scrub_due),
+      .arb_mp_sense_valid_i(arb_mp_sense_valid),
+      .pv_mp_sense_valid_i (pv_mp_sense_valid),
+      .cs_mp_pulse_valid_i (cs_mp_pulse_valid),
+      .mp_sense_valid_i    (sense_valid),
+      .arb_pv_job_valid_i  (job_valid),
+      .pwr_front_clk_en_o  (front_en2),
+      .pwr_port_clk_en_o   (port_en2),
+      .pwr_dec_clk_en_o    (dec_en2),
+      .pwr_job_clk_en_o    (job_en2),
+      .pwr_host_open_o     (host_open2),
+      .pwr_mp_usable_o     (mp_usable2),
+      .mac_ready_i         (mac_ready2),
+      .mac_power_down      (power_down2)
+  );
+
+  int mirror_errors = 0;
+  int split_cycles = 0;
+
+  always @(posedge clk) begin
+    if (power_down2[0] !== power_down2[1]) begin
+      mirror_errors++;
+      $error("two banks: power-down bits differ (cycle %0d)", cycle);
+    end
+    if (!pair_split && rst_n && ({front_en2, port_en2, dec_en2, job_en2, host_open2, mp_usable2,
+                                  power_down2[0]} !== {front_en, port_en, dec_en, job_en, host_open,
+                                                       mp_usable, power_down})) begin
+      mirror_errors++;
+      $error("two banks: outputs differ from one bank with both ready bits equal (cycle %0d)",
+             cycle);
+    end
+    if (pair_split) split_cycles++;
+  end
+
   task automatic fail(input string message);
     errors++;
     $error("%s (cycle %0d)", message, cycle);
@@ -307,6 +376,58 @@ module tb_pwr;
     step(3);
   endtask
 
+  // Two banks: a wake-up and the wait after reset end only in a cycle with both ready bits high
+  task automatic check_two_banks();
+    int count;
+    cfg.timing.t_pwrup = 8'd4;
+    cfg.pd_en = 1'b1;
+    cfg.sleep_en = 1'b1;
+    step(8);
+    if (power_down2 !== 2'b11) fail("two banks: not both banks powered down");
+    pair_split = 1'b1;
+    ready_pair = 2'b00;
+    arvalid = 1'b1;
+    step();
+    arvalid = 1'b0;
+    #4;
+    if (power_down2 !== 2'b00) fail("two banks: not both banks released together");
+    // Each bank ready in turn, never both in one cycle
+    for (int k = 0; k < 20; k++) begin
+      ready_pair = (k % 2 == 0) ? 2'b01 : 2'b10;
+      step();
+      #4;
+      if (host_open2 || mp_usable2) fail("two banks: awake with one bank ready");
+    end
+    ready_pair = 2'b11;
+    count = 0;
+    while (!host_open2 && count < 10) begin
+      step();
+      #4;
+      count++;
+    end
+    if (count != 1) fail($sformatf("two banks: awake %0d cycles after both ready, expected 1",
+                                   count));
+    if (!mp_usable2) fail("two banks: not usable after the wake-up");
+    // Reset wait with one bank late
+    cfg.sleep_en = 1'b0;
+    cfg.pd_en = 1'b0;
+    ready_pair = 2'b01;
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    count = 0;
+    while (mp_usable2 !== 1'b1 && count < 100) begin
+      @(posedge clk);
+      #1;
+      count++;
+      if (count == 30) ready_pair = 2'b11;
+    end
+    if (count != 31) fail($sformatf("two banks: usable %0d edges after reset, expected 31", count));
+    if (mp_usable !== 1'b1) fail("one bank: not usable after reset");
+    pair_split = 1'b0;
+    step(3);
+  endtask
+
   initial begin
     cfg.sleep_idle = 16'd256;
     cfg.timing.t_pwrup = 8'd16;
@@ -319,7 +440,10 @@ module tb_pwr;
     check_sleep_entry();
     check_power_down();
     check_reset_wait();
+    check_two_banks();
     step(5);
+    errors += mirror_errors;
+    if (split_cycles == 0) fail("two banks: ready bits never driven apart");
     if (errors != 0) begin
       $fatal(1, "FAIL tb_pwr: %0d errors", errors);
     end else begin
