@@ -41,4 +41,5 @@ dv/tb/tb_pv_port.sv
 dv/tb/tb_pv_budget.sv
 dv/tb/lzf_tb_pwrup_wait.sv
 dv/tb/tb_pv_real.sv
+dv/tb/tb_pv_dual.sv
 dv/tb/tb_pv.sv

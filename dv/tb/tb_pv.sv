@@ -969,6 +969,22 @@ module tb_pv;
       .errors_o(real_errors)
   );
 
+  // Sequencer and scheduler with two banks
+  logic dual_start = 1'b0;
+  logic dual_done;
+  int   dual_errors;
+
+  tb_pv_dual #(
+      .SEED(5)
+  ) u_dual (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg_i   (cfg),
+      .start_i (dual_start),
+      .done_o  (dual_done),
+      .errors_o(dual_errors)
+  );
+
   cell_mask_t solo_pulsed;
   bank_t solo_bank;
   int solo_bank_errors = 0;
@@ -1377,8 +1393,9 @@ module tb_pv;
     test_grant_wait_pause();
 
     real_start = 1'b1;
-    wait (real_done);
-    errors += real_errors;
+    dual_start = 1'b1;
+    wait (real_done && dual_done);
+    errors += real_errors + dual_errors;
 
     $display(
         "jobs %0d (partial %0d, fill failures %0d, write failures %0d, second writes %0d), cells checked exactly %0d",
@@ -1394,7 +1411,9 @@ module tb_pv;
     checker_failures = u_pv_seq.u_lzf_pv_chk.failures + u_pv_seq.u_flip_eng.u_lzf_flip_chk.failures
         + u_real.u_pv_seq.u_flip_eng.u_lzf_flip_chk.failures + u_cur_sched.u_lzf_cur_chk.failures
         + u_solo.u_lzf_cur_chk.failures + u_real.u_pv_seq.u_lzf_pv_chk.failures
-        + u_real.u_cur_sched.u_lzf_cur_chk.failures;
+        + u_real.u_cur_sched.u_lzf_cur_chk.failures + u_dual.u_pv_seq.u_lzf_pv_chk.failures
+        + u_dual.u_pv_seq.u_flip_eng.u_lzf_flip_chk.failures
+        + u_dual.u_cur_sched.u_lzf_cur_chk.failures;
     $display("checker failures %0d", checker_failures);
     if (errors == 0 && checker_failures == 0) begin
       $display("PASS tb_pv");
