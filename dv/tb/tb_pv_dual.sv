@@ -551,12 +551,15 @@ module tb_pv_dual
     else $display("ok  : dual no spare left in bank 1, write failure with bank 0 spares left");
   endtask
 
+  int run_seed;
+
   initial begin
     done_o = 1'b0;
     spare_ptr = '0;
     for (int e = 0; e < LB_ENTRIES; e++) lb_entry[e] = '0;
     wait (start_i);
-    rng = SEED * 32'd2654435761 + 32'd12345;
+    if (!$value$plusargs("seed=%d", run_seed)) run_seed = 1;
+    rng = (SEED + 32'(run_seed)) * 32'd2654435761 + 32'd12345;
     stream_pct = 20;
     cfg = cfg_i;
     cfg.timing.t_sense = 4'd8;
