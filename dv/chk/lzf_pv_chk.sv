@@ -440,6 +440,19 @@ module lzf_pv_chk
   c_fill_retry :
   cover property (@(posedge clk) disable iff (!rst_n) pv_lb_fill_o.valid && fill_step != '0);
 
+  // Two banks: jobs of bank 1, a rerun on a bank-1 spare and a source sense waiting for the stream
+  if (BANKS > 1) begin : g_banks_cover
+    c_bank1_job :
+    cover property (@(posedge clk) disable iff (!rst_n) pv_job_result_o.valid && pv_job_result_o.bank == 1'b1);
+
+    c_bank1_rerun :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        pv_job_result_o.valid && pv_job_result_o.bank == 1'b1 && pv_job_result_o.spares != '0);
+
+    c_stream_wait :
+    cover property (@(posedge clk) disable iff (!rst_n) pv_arb_pause_o.stream && !mp_pv_sense_ready_i);
+  end
+
   // Failures, counted so a testbench can print its verdict
   int unsigned failures = 0;
 
