@@ -1,9 +1,9 @@
 # Synthesis of one top at the slow corner, and its reports
 # Words: top, file list, SDC, output folder, reset input, effort (medium if left out), a folder
-# for the inner stages and hints that guide eqcheck (none if left out), and the modules that stay
-# whole in the netlist (none if left out)
+# for the inner stages and hints that guide eqcheck (none if left out), the modules that stay
+# whole in the netlist (none if left out), and parameters of the top as NAME=VALUE (none if left out)
 
-lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir kept_modules
+lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir kept_modules parameters
 if {$effort eq ""} {
   set effort medium
 }
@@ -56,7 +56,11 @@ if {[llength $kept_modules] > 0} {
 if {$stages_dir ne ""} {
   set_register_policy free
 }
-read_rtl -top $top {*}$sources
+set parameter_options {}
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top {*}$parameter_options {*}$sources
 link_design $top
 read_sdc $sdc_file
 
@@ -84,9 +88,11 @@ puts "== endpoints"
 report_checks -path_count 200 -format end -digits 3
 puts "== paths"
 report_checks -path_count 10 -digits 3
-# A kept unit joins its cell names with a slash, a flattened one with a dot
+# A kept unit joins its cell names with a slash, a flattened one with a dot, and the command
+# registers of a bank sit in its generate block
 puts "== grant path"
-report_checks -to [get_cells -quiet {u_macro_port/u_cmd_* u_macro_port.u_cmd_*}] -path_count 3 \
+report_checks -to [get_cells -quiet {u_macro_port/u_cmd_* u_macro_port.u_cmd_*
+  u_macro_port/g_bank*.u_cmd_* u_macro_port.g_bank*.u_cmd_*}] -path_count 3 \
   -digits 3
 puts "== unit paths"
 set units {}
