@@ -714,6 +714,8 @@ module tb_top;
   `include "tb_top_tests_pause3.svh"
   `include "tb_top_tests_pause4.svh"
   `include "tb_top_tests_slots.svh"
+  `include "tb_top_tests_banks.svh"
+  `include "tb_top_tests_banks2.svh"
 `undef LZF_TOP_TEST
 
   task automatic finish_test();
