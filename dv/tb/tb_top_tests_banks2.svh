@@ -1,1 +1,1015 @@
 // Top-level tests of the two-bank configuration, second set, included in tb_top
+
+localparam int B2_REG_VERSION = 'h01c;
+localparam int B2_REG_START1 = 'h110;
+localparam int B2_REG_GAP1 = 'h114;
+localparam int B2_REG_SPARE_PTR1 = 'h118;
+localparam int B2_LINES = 16384;
+localparam int B2_SPARE_ROW = 16385;
+localparam int B2_SPARES = 32;
+localparam int B2_DUAL_BANK = 32'h0001_0000;
+localparam int B2_RETIRE_BANK = 32'h0100_0000;
+localparam int B2_REWRITE_VALID = 32'h8000_0000;
+localparam int B2_REWRITE_BANK = 32'h0001_0000;
+localparam int B2_CTRL_SLEEP_EN = 'h8;
+localparam int B2_CTRL_PD_EN = 'h10;
+localparam int B2_STATUS_BUSY = 'h1;
+localparam int B2_STATUS_PAUSED = 'h4;
+localparam int B2_LIMIT = 60000;
+
+// Free-bank read pool and the lines that the tests program, as line numbers within a bank
+localparam int B2_POOL = 'h2000;
+localparam int B2_POOL_LINES = 64;
+localparam int B2_WRITES = 'h1000;
+
+// Map registers of a bank
+
+function automatic int b2_start_reg(input int bank);
+  return bank == 0 ? REG_START : B2_REG_START1;
+endfunction
+
+function automatic int b2_gap_reg(input int bank);
+  return bank == 0 ? REG_GAP : B2_REG_GAP1;
+endfunction
+
+function automatic int b2_spare_reg(input int bank);
+  return bank == 0 ? REG_SPARE_PTR : B2_REG_SPARE_PTR1;
+endfunction
+
+function automatic int b2_retire(input int bank, input int spare, input int slot);
+  return RETIRE_VALID | (bank << 24) | (spare << 16) | slot;
+endfunction
+
+function automatic int b2_model_reg(input int inst, input int addr);
+  int value;
+  int mask;
+  void'(lzf_txn_apb_read(inst, addr, value, mask));
+  return value;
+endfunction
+
+function automatic int b2_cycles(input longint ps);
+  return int'(ps / longint'(CLK_PERIOD * 1000.0));
+endfunction
+
+// Cycle counter value at the edge of a bus-model time stamp
+longint b2_ps_base;
+bit b2_ps_known;
+always @(posedge clk) begin
+  if (!b2_ps_known) begin
+    b2_ps_base = now_ps() - longint'(cycle) * longint'(CLK_PERIOD * 1000.0);
+    b2_ps_known = 1'b1;
+  end
+end
+
+function automatic longint unsigned b2_cycle_of(input longint ps);
+  return longint'((ps - b2_ps_base) / longint'(CLK_PERIOD * 1000.0));
+endfunction
+
+// Read the live map of both banks into the model after hardware changes
+task automatic b2_adopt_map(input int inst);
+  int value;
+  int addrs[$];
+  lzf_txn_map_hw_changed(inst);
+  for (int addr = REG_START; addr <= B2_REG_SPARE_PTR1; addr += 4) addrs.push_back(addr);
+  for (int k = 0; k < 32; k++) addrs.push_back(REG_REGION0 + 4 * k);
+  for (int k = 0; k < 64; k++) addrs.push_back(REG_RETIRE0 + 4 * k);
+  foreach (addrs[k]) begin
+    read_reg(inst, addrs[k], value);
+    lzf_txn_map_adopt(inst, addrs[k], value);
+  end
+endtask
+
+// Backdoor of one bank's model with any references
+function automatic levels_t b2_peek(input int inst, input int trow, input ref_set_t refs);
+  int bank = row_bank(trow);
+  int row = bank_row(trow);
+  if (inst == 0 && bank == 0) return g_inst[0].u_macro.peek_row(row, refs);
+  if (inst == 0) return g_inst[0].u_macro1.peek_row(row, refs);
+  if (bank == 0) return g_inst[1].u_macro.peek_row(row, refs);
+  return g_inst[1].u_macro1.peek_row(row, refs);
+endfunction
+
+// Stuck cells, kept where the flip checks of the end-of-test scan find them
+function automatic void b2_stick(input int inst, input int trow, input int cell_index,
+                                 input int level);
+  mac_set_stuck(inst, trow, cell_index, level);
+  if (!flip_stuck_mask[inst].exists(trow)) begin
+    flip_stuck_mask[inst][trow] = '0;
+    flip_stuck_levels[inst][trow] = '0;
+  end
+  flip_stuck_mask[inst][trow][cell_index] = 1'b1;
+  flip_stuck_levels[inst][trow][2*cell_index+:2] = 2'(level);
+  stuck_injected[inst] = 1'b1;
+endfunction
+
+function automatic void b2_unstick(input int inst, input int trow);
+  if (!flip_stuck_mask[inst].exists(trow)) return;
+  for (int cell_index = 0; cell_index < CELLS; cell_index++) begin
+    if (flip_stuck_mask[inst][trow][cell_index]) mac_set_stuck(inst, trow, cell_index, -1);
+  end
+  flip_stuck_mask[inst].delete(trow);
+  flip_stuck_levels[inst].delete(trow);
+endfunction
+
+// Stuck cells whose odd bit is wrong for the data, which no flip helps
+function automatic void b2_stick_odd(input int inst, input int trow, input line_t data,
+                                     input int fmt, input int count);
+  levels_t target;
+  int cell_index;
+  lzf_ref_encode(data, 8'h00, 1'(fmt), target);
+  for (int k = 0; k < count; k++) begin
+    do cell_index = $urandom % DATA_CELLS;
+    while (flip_stuck_mask[inst].exists(trow) && flip_stuck_mask[inst][trow][cell_index]);
+    b2_stick(inst, trow, cell_index, int'(target[2*cell_index+:2] ^ 2'b11));
+  end
+endfunction
+
+// A stuck cell with a wrong even bit in one subblock, so that the subblock is flipped and a
+// second write follows that leaves no residual
+function automatic bit b2_stick_flip(input int inst, input int la, input line_t data,
+                                     input int subblock);
+  levels_t target;
+  int flags;
+  int odd_bits;
+  int even_bits;
+  int ties;
+  int trow = line_row(inst, la);
+  int fmt = line_fmt(inst, la);
+  lzf_ref_encode(data, 8'h00, 1'(fmt), target);
+  for (int attempt = 0; attempt < 32; attempt++) begin
+    int cell_index = 32 * subblock + $urandom % 32;
+    b2_stick(inst, trow, cell_index, int'(target[2*cell_index+:2] ^ 2'b01));
+    flip_expect(inst, trow, data, fmt, flags, odd_bits, even_bits, ties);
+    if (flags[subblock] && odd_bits == 0 && even_bits == 0) return 1'b1;
+    b2_unstick(inst, trow);
+  end
+  return 1'b0;
+endfunction
+
+// Macro commands taken, both banks, while enabled
+
+typedef struct {
+  longint unsigned cycle;
+  int bank;
+  bit pulse;
+  bit stream;
+  bit verify_lo;
+  bit verify_hi;
+  int row;
+  ref_set_t refs;
+  pulse_kind_e kind;
+} b2_cmd_t;
+
+b2_cmd_t b2_log[INSTANCES][$];
+bit b2_log_on[INSTANCES];
+
+always @(posedge clk) begin
+  for (int i = 0; i < INSTANCES; i++) begin
+    for (int b = 0; b < 2; b++) begin
+      if (b2_log_on[i] && port_cmd_valid[i][b] === 1'b1 && port_ready[i][b] === 1'b1) begin
+        b2_cmd_t entry;
+        entry.cycle = cycle;
+        entry.bank = b;
+        entry.pulse = port_cmd_op[i][b] == MOP_PULSE;
+        entry.row = int'(port_cmd_row[i][b]);
+        entry.refs = port_cmd_refs[i][b];
+        entry.kind = pulse_kind_e'(port_cmd_kind[i][b]);
+        entry.verify_lo = !entry.pulse && entry.refs == VERIFY_LO_RESET;
+        entry.verify_hi = !entry.pulse && entry.refs == VERIFY_HI_RESET;
+        entry.stream = !entry.pulse && !entry.verify_lo && !entry.verify_hi;
+        b2_log[i].push_back(entry);
+      end
+    end
+  end
+end
+
+// Free-bank read stream: two ARs waiting at all times on one ID
+bit b2_stream_on[INSTANCES];
+int b2_stream_lines[INSTANCES][$];
+lzf_axi_txn b2_stream_reads[INSTANCES][$];
+
+task automatic b2_pool(input int inst, input int bank);
+  b2_stream_lines[inst].delete();
+  for (int k = 0; k < B2_POOL_LINES; k++) begin
+    int la = bank_la(bank, B2_POOL + k);
+    preload_line(inst, la, random_line());
+    b2_stream_lines[inst].push_back(la);
+  end
+endtask
+
+task automatic b2_stream(input int inst, input int id);
+  while (b2_stream_on[inst]) begin
+    if (axi[inst].ar_queue.size() < 2) begin
+      b2_stream_reads[inst].push_back(read_line(
+          inst, id, b2_stream_lines[inst][$urandom%b2_stream_lines[inst].size()]));
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic b2_stream_start(input int inst, input int id);
+  b2_stream_on[inst] = 1'b1;
+  fork
+    b2_stream(inst, id);
+  join_none
+endtask
+
+// Every completed stream read has its first beat within tSENSE + 5 of its handshake
+function automatic int b2_stream_latency(input int inst, input int sense, input string what);
+  int worst = 0;
+  int count = 0;
+  foreach (b2_stream_reads[inst][k]) begin
+    lzf_axi_txn txn = b2_stream_reads[inst][k];
+    int latency;
+    if (!txn.done || txn.aborted) continue;
+    latency = b2_cycles(txn.first_beat_ps - txn.start_ps);
+    count++;
+    if (latency > worst) worst = latency;
+    if (latency > sense + 5) begin
+      report_error($sformatf("%s: free-bank read %s first beat %0d cycles after its handshake, limit %0d",
+                             what, txn.describe(), latency, sense + 5));
+    end
+  end
+  $display("%s: %0d free-bank reads, first beat at most %0d cycles after the handshake (limit %0d)",
+           what, count, worst, sense + 5);
+  return count;
+endfunction
+
+// Gaps between the free-bank stream senses from one cycle to another: one opening per sense,
+// and one more for every stream sense of the other bank between two of them
+function automatic int b2_stream_gaps(input int inst, input int free_bank, input int sense,
+                                      input longint unsigned from, input longint unsigned to,
+                                      input string what);
+  longint unsigned previous = 0;
+  bit have_previous = 1'b0;
+  int others = 0;
+  int worst = 0;
+  int errors_seen = 0;
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < from || entry.cycle > to || !entry.stream) continue;
+    if (entry.bank != free_bank) begin
+      others++;
+      continue;
+    end
+    if (have_previous) begin
+      int gap = int'(entry.cycle - previous);
+      if (gap > worst && others == 0) worst = gap;
+      if (gap > (others + 1) * (sense + 1) && errors_seen++ < 5) begin
+        report_error($sformatf("%s: free-bank senses at cycles %0d and %0d are %0d cycles apart with %0d job-bank senses between, limit %0d",
+                               what, previous, entry.cycle, gap, others,
+                               (others + 1) * (sense + 1)));
+      end
+    end
+    previous = entry.cycle;
+    have_previous = 1'b1;
+    others = 0;
+  end
+  return worst;
+endfunction
+
+// Job windows and what the port shows in them
+
+typedef enum int {
+  B2_SOURCE,
+  B2_PREREAD,
+  B2_SET,
+  B2_RESET,
+  B2_PSET,
+  B2_SECOND,
+  B2_SPARE,
+  B2_PHASES
+} b2_phase_e;
+
+typedef struct {
+  string name;
+  int bank;
+  longint unsigned begin_cycle;
+  longint unsigned end_cycle;
+  int source_row;
+  bit need_source;
+  bit need_second;
+  bit need_spare;
+} b2_job_t;
+
+typedef struct {
+  int free_reads[B2_PHASES];
+  bit job_has[B2_PHASES];
+  int source_senses;
+  int lent;
+  int job_commands;
+  longint unsigned first_cycle;
+  longint unsigned last_cycle;
+} b2_span_t;
+
+function automatic string b2_phase_name(input int phase);
+  case (phase)
+    B2_SOURCE: return "source";
+    B2_PREREAD: return "pre-read";
+    B2_SET: return "SET";
+    B2_RESET: return "RESET";
+    B2_PSET: return "partial-SET";
+    B2_SECOND: return "second write";
+    default: return "spare rerun";
+  endcase
+endfunction
+
+// Walk the log through one job window. A stream sense of the job's bank on the source row
+// before the pre-read is a source sense, any other before it is a read that the job had not
+// yet started for, and one between two commands of the program part is a lent read. Reads of
+// the other bank are counted in the phase the job is in.
+function automatic void b2_span(input int inst, input b2_job_t job, output b2_span_t span,
+                                input string what);
+  int last = -1;
+  int phase = -1;
+  bit in_pair = 1'b0;
+  bit late = 1'b0;
+  bit second = 1'b0;
+  bit spare = 1'b0;
+  int program_row = -1;
+  foreach (span.free_reads[p]) begin
+    span.free_reads[p] = 0;
+    span.job_has[p] = 1'b0;
+  end
+  span.source_senses = 0;
+  span.lent = 0;
+  span.job_commands = 0;
+  span.first_cycle = 0;
+  span.last_cycle = 0;
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < job.begin_cycle || entry.cycle > job.end_cycle) continue;
+    if (entry.bank == job.bank && !entry.stream) last = k;
+  end
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < job.begin_cycle || entry.cycle > job.end_cycle || k > last) continue;
+    if (entry.bank == job.bank) begin
+      if (entry.stream) begin
+        if (phase < B2_PREREAD) begin
+          if (entry.row == job.source_row) begin
+            if (phase < 0) span.first_cycle = entry.cycle;
+            phase = B2_SOURCE;
+            span.source_senses++;
+            span.job_has[B2_SOURCE] = 1'b1;
+          end else if (phase == B2_SOURCE) begin
+            report_error($sformatf("%s: read of row %0d sensed in the job's bank at cycle %0d, in the job's source part",
+                                   what, entry.row, entry.cycle));
+          end
+        end else begin
+          if (in_pair) begin
+            report_error($sformatf("%s: read of row %0d sensed inside a verify pair at cycle %0d",
+                                   what, entry.row, entry.cycle));
+          end
+          span.lent++;
+        end
+        continue;
+      end
+      span.job_commands++;
+      span.last_cycle = entry.cycle;
+      if (phase < 0) span.first_cycle = entry.cycle;
+      if (entry.row != program_row) begin
+        program_row = entry.row;
+        spare = entry.row >= B2_SPARE_ROW;
+        late = 1'b0;
+        second = 1'b0;
+        if (!entry.verify_lo) begin
+          report_error($sformatf("%s: the write of row %0d begins with no pre-read", what,
+                                 entry.row));
+        end
+        phase = B2_PREREAD;
+      end
+      if (entry.verify_lo) begin
+        if (in_pair) report_error($sformatf("%s: two VERIFY_LO senses in a row", what));
+        in_pair = 1'b1;
+      end else if (entry.verify_hi) begin
+        in_pair = 1'b0;
+      end else begin
+        if (entry.kind == PK_SET && late) second = 1'b1;
+        if (entry.kind != PK_SET) late = 1'b1;
+        phase = entry.kind == PK_SET ? B2_SET : entry.kind == PK_RESET ? B2_RESET : B2_PSET;
+      end
+      span.job_has[phase] = 1'b1;
+      if (second) span.job_has[B2_SECOND] = 1'b1;
+      if (spare) span.job_has[B2_SPARE] = 1'b1;
+    end else if (entry.stream && phase >= 0) begin
+      span.free_reads[phase]++;
+      if (second && phase != B2_SOURCE) span.free_reads[B2_SECOND]++;
+      if (spare && phase != B2_SOURCE) span.free_reads[B2_SPARE]++;
+    end
+  end
+endfunction
+
+// Free-bank reads in every phase that the job went through
+function automatic void b2_check_phases(input b2_job_t job, input b2_span_t span,
+                                        input string what);
+  string text = "";
+  if (span.job_commands == 0) begin
+    report_error($sformatf("%s: %s: no command of the job in bank %0d", what, job.name, job.bank));
+    return;
+  end
+  if (job.need_source && !span.job_has[B2_SOURCE]) begin
+    report_error($sformatf("%s: %s: no source sense of row %0d", what, job.name, job.source_row));
+  end
+  if (job.need_second && !span.job_has[B2_SECOND]) begin
+    report_error($sformatf("%s: %s: corner not reached: no second write", what, job.name));
+  end
+  if (job.need_spare && !span.job_has[B2_SPARE]) begin
+    report_error($sformatf("%s: %s: corner not reached: no rerun on a spare", what, job.name));
+  end
+  for (int p = 0; p < B2_PHASES; p++) begin
+    if (!span.job_has[p]) continue;
+    text = {text, $sformatf(" %s %0d", b2_phase_name(p), span.free_reads[p])};
+    if (span.free_reads[p] == 0) begin
+      report_error($sformatf("%s: %s: no free-bank read in its %s", what, job.name,
+                             b2_phase_name(p)));
+    end
+  end
+  $display("%s: %s, %0d job commands, %0d source senses, %0d lent; free-bank reads:%s", what,
+           job.name, span.job_commands, span.source_senses, span.lent, text);
+endfunction
+
+// Register access of these tests, one access at a time per controller across their threads
+semaphore b2_apb_key[INSTANCES];
+initial foreach (b2_apb_key[i]) b2_apb_key[i] = new(1);
+
+task automatic b2_rd(input int inst, input int addr, output int value);
+  b2_apb_key[inst].get(1);
+  read_reg(inst, addr, value);
+  b2_apb_key[inst].put(1);
+endtask
+
+task automatic b2_wr(input int inst, input int addr, input int value);
+  b2_apb_key[inst].get(1);
+  write_reg(inst, addr, value);
+  b2_apb_key[inst].put(1);
+endtask
+
+task automatic b2_expect(input int inst, input int addr, input int mask, input int value,
+                         input string what);
+  int seen;
+  b2_rd(inst, addr, seen);
+  if ((seen & mask) != (value & mask)) begin
+    report_error($sformatf("instance %0d: %s: register 0x%03x reads 0x%08x, expected 0x%08x under 0x%08x",
+                           inst, what, addr, seen, value, mask));
+  end
+endtask
+
+function automatic int b2_ctrl(input int inst, input bit host_en, input bit scrub_pause);
+  return (host_en ? CTRL_HOST_EN : 0) | (map_sync[inst] ? CTRL_MAP_SYNC : 0) |
+      (scrub_pause ? CTRL_SCRUB_PAUSE : 0);
+endfunction
+
+// MAP_SEQ reaches a value; the cycle in which it was seen, 0 when not within the limit
+task automatic b2_wait_seq(input int inst, input int target, input int limit,
+                           output longint unsigned seen_cycle, input string what);
+  int value;
+  longint unsigned since = cycle;
+  seen_cycle = 0;
+  do begin
+    b2_rd(inst, REG_MAP_SEQ, value);
+    if ((value & 'hffff) == (target & 'hffff)) begin
+      seen_cycle = cycle;
+      return;
+    end
+    wait_cycles(4);
+  end while (cycle - since < limit);
+  report_error($sformatf("instance %0d: %s: MAP_SEQ 0x%04x, expected 0x%04x within %0d cycles",
+                         inst, what, value, target, limit));
+endtask
+
+// First stream sense of a bank row from a cycle on; 0 when not within the limit
+task automatic b2_wait_sense(input int inst, input int bank, input int row,
+                             input longint unsigned from, input int limit,
+                             output longint unsigned seen_cycle);
+  int index = 0;
+  longint unsigned since = cycle;
+  seen_cycle = 0;
+  while (cycle - since < limit) begin
+    for (; index < b2_log[inst].size(); index++) begin
+      b2_cmd_t entry = b2_log[inst][index];
+      if (entry.cycle >= from && entry.stream && entry.bank == bank && entry.row == row) begin
+        seen_cycle = entry.cycle;
+        return;
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Whether a line's row decodes to its data with the given references, or is uncorrectable
+function automatic bit b2_decodes(input int inst, input int la, input ref_set_t refs,
+                                  input line_t expected, input bit good);
+  line_t data;
+  int odd_status;
+  int even_status;
+  int even_bits;
+  bit fmt;
+  bit [7:0] flags;
+  bit uncorrectable;
+  lzf_ref_decode(b2_peek(inst, line_row(inst, la), refs), 1'(line_fmt(inst, la)), data,
+                 odd_status, even_status, even_bits, fmt, flags);
+  uncorrectable = odd_status == REF_UNCORR || even_status == REF_UNCORR;
+  return good ? !uncorrectable && data == expected : uncorrectable;
+endfunction
+
+// A line aged so that its first sense is uncorrectable and the sense with r1 raised by 5
+// (LADDER0 5 << 8) decodes it
+localparam ref_set_t B2_STEP1_REFS = '{r2: 6'd40, r1: 6'd27, r0: 6'd17};
+
+function automatic bit b2_aged_line(input int inst, input int la, output line_t data);
+  for (int draw = 0; draw < 40; draw++) begin
+    data = random_line();
+    preload_line(inst, la, data);
+    mac_set_age(inst, line_row(inst, la), 1000.0);
+    if (b2_decodes(inst, la, READ_REFS, data, 1'b0) && b2_decodes(inst, la, B2_STEP1_REFS, data,
+                                                                   1'b1)) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Lowest retirement entry that is not valid, from the model's copy of the table
+function automatic int b2_free_entry(input int inst);
+  for (int k = 0; k < 64; k++) begin
+    if ((b2_model_reg(inst, REG_RETIRE0 + 4 * k) & RETIRE_VALID) == 0) return k;
+  end
+  return -1;
+endfunction
+
+// rww_phases: bank J runs a whole-line program, a partial program whose fill read needs a
+// ladder step, a program whose stuck cell flips subblock 2, one that reruns on a spare, the gap
+// move that the fifth program makes due, and a patrol save with its restore, while a stream of
+// clean reads of the other bank runs. The first pass has no read of bank J; the second adds
+// single reads of bank J at random times, among them reads of the moving and of the saved line.
+// Instance 0 has bank 1 as its job's bank and instance 1 bank 0.
+
+b2_job_t b2_jobs[INSTANCES][$];
+int b2_done_lines[INSTANCES][$];
+int b2_paused_seen[INSTANCES];
+bit b2_poll_on[INSTANCES];
+bit b2_reader_on[INSTANCES];
+longint unsigned b2_stream_from[INSTANCES][$];
+longint unsigned b2_stream_to[INSTANCES][$];
+
+task automatic b2_status_poller(input int inst);
+  int value;
+  while (b2_poll_on[inst]) begin
+    b2_rd(inst, REG_STATUS, value);
+    if ((value & B2_STATUS_PAUSED) != 0) b2_paused_seen[inst]++;
+    wait_cycles(20 + $urandom % 20);
+  end
+endtask
+
+task automatic b2_reader(input int inst, input int id);
+  lzf_axi_txn txn;
+  while (b2_reader_on[inst]) begin
+    wait_cycles($urandom % 80);
+    if (!b2_reader_on[inst] || b2_done_lines[inst].size() == 0) continue;
+    txn = read_line(inst, id, b2_done_lines[inst][$urandom%b2_done_lines[inst].size()]);
+    axi[inst].wait_txn(txn);
+  end
+endtask
+
+task automatic b2_stream_stop(input int inst);
+  b2_stream_on[inst] = 1'b0;
+  b2_stream_to[inst].push_back(cycle);
+  axi[inst].wait_idle();
+endtask
+
+task automatic b2_stream_go(input int inst);
+  b2_stream_from[inst].push_back(cycle + 20);
+  b2_stream_start(inst, 0);
+endtask
+
+function automatic b2_job_t b2_job(input string name, input int bank, input longint unsigned begin_cycle,
+                                  input longint unsigned end_cycle, input int source_row,
+                                  input bit need_source, input bit need_second,
+                                  input bit need_spare);
+  b2_job_t job;
+  job.name = name;
+  job.bank = bank;
+  job.begin_cycle = begin_cycle;
+  job.end_cycle = end_cycle;
+  job.source_row = source_row;
+  job.need_source = need_source;
+  job.need_second = need_second;
+  job.need_spare = need_spare;
+  return job;
+endfunction
+
+task automatic b2_phase_write(input int inst, input int bank, input string name,
+                              input lzf_axi_txn txn, input int la, input int source_row,
+                              input bit need_source, input bit need_second, input bit need_spare,
+                              input string what);
+  wait_write(inst, txn, RESP_OKAY, $sformatf("%s: %s", what, name));
+  if (!txn.done) return;
+  b2_jobs[inst].push_back(b2_job(name, bank, b2_cycle_of(txn.start_ps), b2_cycle_of(txn.done_ps),
+                                 source_row, need_source, need_second, need_spare));
+  b2_done_lines[inst].push_back(la);
+endtask
+
+task automatic b2_phases_pass(input int inst, input int bank, input int pass);
+  string what = $sformatf("rww_phases instance %0d pass %0d", inst, pass);
+  int base = B2_WRITES + 8 * pass;
+  int slot = pass == 0 ? 3 : 5;
+  int la;
+  int fmt;
+  int trow;
+  int value;
+  int spare_ptr;
+  int entry;
+  int gap;
+  int moving_la;
+  int saved_la;
+  int seq;
+  int pause_before;
+  longint unsigned seen;
+  longint unsigned saved;
+  longint unsigned restored;
+  line_t data;
+  lzf_axi_txn txn;
+
+  b2_rd(inst, REG_PAUSE_COUNT, pause_before);
+  b2_paused_seen[inst] = 0;
+  b2_stream_go(inst);
+  if (pass == 0) begin
+    b2_poll_on[inst] = 1'b1;
+    fork
+      b2_status_poller(inst);
+    join_none
+  end else begin
+    b2_reader_on[inst] = 1'b1;
+    fork
+      b2_reader(inst, 1);
+    join_none
+  end
+
+  // Whole line
+  la = bank_la(bank, base);
+  txn = write_line(inst, 2, la, random_line());
+  b2_phase_write(inst, bank, "whole-line program", txn, la, -1, 1'b0, 1'b0, 1'b0, what);
+
+  // Partial line whose fill read needs one ladder step
+  la = bank_la(bank, base + 1);
+  if (!b2_aged_line(inst, la, data)) report_error({what, ": set-up: no aged line for the fill"});
+  txn = axi[inst].write(3, la * 64 + 8, 1, 3, BURST_INCR, no_beats, no_strobes);
+  b2_phase_write(inst, bank, "partial program with a ladder step", txn, la,
+                 bank_row(line_row(inst, la)), 1'b1, 1'b0, 1'b0, what);
+
+  // Stuck cell that flips subblock 2
+  la = bank_la(bank, base + 2);
+  data = random_line();
+  if (!b2_stick_flip(inst, la, data, 2)) report_error({what, ": set-up: no stuck cell that flips"});
+  txn = write_line(inst, 4, la, data);
+  b2_phase_write(inst, bank, "program with a flip", txn, la, -1, 1'b0, 1'b1, 1'b0, what);
+
+  // Stuck odd bit over RETIRE_ODD: the program reruns on the bank's next spare
+  la = bank_la(bank, base + 3);
+  data = random_line();
+  trow = line_row(inst, la);
+  fmt = line_fmt(inst, la);
+  b2_stick_odd(inst, trow, data, fmt, 1);
+  spare_ptr = b2_model_reg(inst, b2_spare_reg(bank));
+  entry = b2_free_entry(inst);
+  b2_rd(inst, REG_MAP_SEQ, seq);
+  txn = write_line(inst, 5, la, data);
+  b2_phase_write(inst, bank, "program rerun on a spare", txn, la, -1, 1'b0, 1'b0, 1'b1, what);
+  b2_expect(inst, b2_spare_reg(bank), -1, spare_ptr + 1, {what, ": spare pointer after the rerun"});
+  b2_expect(inst, REG_RETIRE0 + 4 * entry, -1, b2_retire(bank, spare_ptr, bank_row(trow)),
+            {what, ": entry of the retired slot"});
+  b2_expect(inst, REG_IRQ_STATUS, (1 << IRQ_RETIRE) | (1 << IRQ_MAP_CHANGE),
+            (1 << IRQ_RETIRE) | (1 << IRQ_MAP_CHANGE), {what, ": RETIRE and MAP_CHANGE"});
+  b2_wr(inst, REG_IRQ_STATUS, 'h1ff);
+  b2_adopt_map(inst);
+  seq++;
+
+  // The fifth program of the pass makes a gap move due, which copies slot GAP - 1 to GAP
+  gap = b2_model_reg(inst, b2_gap_reg(bank));
+  moving_la = lzf_txn_slot_la_bank(inst, bank, gap - 1);
+  preload_line(inst, moving_la, random_line());
+  la = bank_la(bank, base + 4);
+  txn = write_line(inst, 6, la, random_line());
+  axi[inst].wait_txn(txn);
+  if (pass == 1) void'(read_line(inst, 1, moving_la));
+  b2_wait_seq(inst, seq + 1, B2_LIMIT, seen, {what, ": gap move"});
+  b2_phase_write(inst, bank, "program that makes a move due", txn, la, -1, 1'b0, 1'b0, 1'b0, what);
+  b2_jobs[inst].push_back(b2_job("gap move", bank, b2_cycle_of(txn.done_ps), seen,
+                                 lzf_txn_slot_row_bank(inst, bank, gap - 1), 1'b1, 1'b0, 1'b0));
+  b2_adopt_map(inst);
+  b2_expect(inst, b2_gap_reg(bank), -1, gap - 1, {what, ": GAP of the job's bank after the move"});
+  b2_expect(inst, b2_start_reg(bank), -1, 0, {what, ": START of the job's bank after the move"});
+  b2_done_lines[inst].push_back(moving_la);
+  seq++;
+
+  // Patrol save of a slot with one corrected bit and its restore. The patrol waits for an idle
+  // host, so the stream stops until the patrol senses the slot.
+  saved_la = lzf_txn_slot_la_bank(inst, bank, slot);
+  data = random_line();
+  preload_line(inst, saved_la, data);
+  damage_line(inst, saved_la, 1, 0);
+  b2_reader_on[inst] = 1'b0;
+  b2_stream_stop(inst);
+  scrub_config(inst, 4, 1);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
+  b2_wait_sense(inst, bank, lzf_txn_slot_row_bank(inst, bank, slot), cycle, 600000, seen);
+  if (seen == 0) begin
+    report_error($sformatf("%s: the patrol did not reach slot %0d of bank %0d", what, slot, bank));
+    b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+    return;
+  end
+  b2_stream_go(inst);
+  if (pass == 1) begin
+    void'(read_line(inst, 1, saved_la));
+    b2_reader_on[inst] = 1'b1;
+    fork
+      b2_reader(inst, 1);
+    join_none
+  end
+  b2_wait_seq(inst, seq + 1, B2_LIMIT, saved, {what, ": patrol save"});
+  b2_expect(inst, REG_REWRITE, -1, B2_REWRITE_VALID | (bank << 16) | slot,
+            {what, ": REWRITE after the save"});
+  gap = b2_model_reg(inst, b2_gap_reg(bank));
+  b2_jobs[inst].push_back(b2_job("patrol save", bank, seen, saved,
+                                 lzf_txn_slot_row_bank(inst, bank, slot), 1'b1, 1'b0, 1'b0));
+  b2_wait_seq(inst, seq + 2, B2_LIMIT, restored, {what, ": restore"});
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  b2_jobs[inst].push_back(b2_job("restore", bank, saved, restored,
+                                 lzf_txn_slot_row_bank(inst, bank, gap), 1'b1, 1'b0, 1'b0));
+  b2_expect(inst, REG_REWRITE, -1, (bank << 16) | slot, {what, ": REWRITE after the restore"});
+  b2_done_lines[inst].push_back(saved_la);
+  wait_cycles(200);
+
+  b2_reader_on[inst] = 1'b0;
+  b2_poll_on[inst] = 1'b0;
+  b2_stream_stop(inst);
+  wait_quiet(inst);
+  b2_adopt_map(inst);
+  b2_rd(inst, REG_PAUSE_COUNT, value);
+  b2_phases_check(inst, bank, pass, value - pause_before, what);
+endtask
+
+function automatic void b2_phases_check(input int inst, input int bank, input int pass,
+                                        input int pause_count, input string what);
+  b2_span_t span;
+  int lent = 0;
+  int worst = 0;
+  longint unsigned previous_last = 0;
+  foreach (b2_jobs[inst][k]) begin
+    b2_job_t job = b2_jobs[inst][k];
+
+    // A move or restore follows its job at once, so its window opens after that job's last
+    // command
+    if (job.begin_cycle <= previous_last) job.begin_cycle = previous_last + 1;
+    b2_span(inst, job, span, what);
+    b2_check_phases(job, span, what);
+    lent += span.lent;
+    previous_last = span.last_cycle;
+    if (pass == 0 && span.lent != 0) begin
+      report_error($sformatf("%s: %s: %0d reads sensed in the job's bank with no read of it",
+                             what, job.name, span.lent));
+    end
+  end
+  b2_jobs[inst].delete();
+  if (pause_count != lent) begin
+    report_error($sformatf("%s: PAUSE_COUNT went up by %0d, %0d lent reads at the port", what,
+                           pause_count, lent));
+  end
+  if (pass == 0 && b2_paused_seen[inst] != 0) begin
+    report_error($sformatf("%s: STATUS.PAUSED read set %0d times with no read of the job's bank",
+                           what, b2_paused_seen[inst]));
+  end
+  if (pass == 0) begin
+    foreach (b2_stream_from[inst][k]) begin
+      int gap = b2_stream_gaps(inst, 1 - bank, t_sense, b2_stream_from[inst][k],
+                               b2_stream_to[inst][k], what);
+      if (gap > worst) worst = gap;
+    end
+    $display("%s: free-bank senses at most %0d cycles apart with no job sense between (limit %0d)",
+             what, worst, t_sense + 1);
+  end
+  b2_stream_from[inst].delete();
+  b2_stream_to[inst].delete();
+  void'(b2_stream_latency(inst, t_sense, what));
+  b2_stream_reads[inst].delete();
+  $display("%s: PAUSE_COUNT up by %0d, %0d lent reads at the port", what, pause_count, lent);
+endfunction
+
+task automatic b2_phases_instance(input int inst, input int bank);
+  gap_interval[inst] = 5;
+  b2_pool(inst, 1 - bank);
+  mac_set_drift(inst, 0.11, 0.0, 1.0);
+  b2_wr(inst, REG_LADDER_STEPS, 1);
+  b2_wr(inst, REG_LADDER0, 5 << 8);
+  b2_wr(inst, REG_IRQ_ENABLE, 'h1ff);
+  b2_log_on[inst] = 1'b1;
+  bring_up(inst);
+  for (int pass = 0; pass < 2; pass++) b2_phases_pass(inst, bank, pass);
+  scan_map(inst, $sformatf("rww_phases instance %0d", inst));
+  b2_log_on[inst] = 1'b0;
+  b2_log[inst].delete();
+endtask
+
+task automatic test_rww_phases();
+  require_banks(2);
+  fork
+    b2_phases_instance(0, 1);
+    b2_phases_instance(1, 0);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_phases, test_rww_phases())
+
+// rww_regs: reset values, stored ranges, the retirement rules per bank, refusals while BUSY and
+// the wait state of every map write. In the one-bank build the bank-1 addresses are unmapped and
+// the BANK fields read 0.
+
+// One APB access driven here, so that its access cycles can be counted
+task automatic b2_apb(input int inst, input bit write, input int addr, input int wdata,
+                      output int rdata, output bit slverr, output int access_cycles);
+  virtual lzf_apb_if vif = apb_vif[inst];
+  b2_apb_key[inst].get(1);
+  @(posedge clk);
+  vif.psel <= 1'b1;
+  vif.penable <= 1'b0;
+  vif.pwrite <= write;
+  vif.paddr <= 12'(addr);
+  vif.pwdata <= wdata;
+  vif.pstrb <= write ? 4'hf : 4'h0;
+  vif.pprot <= 3'($urandom);
+  @(posedge clk);
+  vif.penable <= 1'b1;
+  access_cycles = 0;
+  do begin
+    @(posedge clk);
+    access_cycles++;
+  end while (vif.pready !== 1'b1 && access_cycles < 64);
+  rdata = vif.prdata;
+  slverr = vif.pslverr === 1'b1;
+  vif.psel <= 1'b0;
+  vif.penable <= 1'b0;
+  b2_apb_key[inst].put(1);
+endtask
+
+// A write whose outcome the specification gives: refused or not, the access cycles, and the
+// value read back; the model must agree on the outcome
+task automatic b2_reg_write(input int inst, input int addr, input int value, input bit refused,
+                            input int cycles, input int read_back, input string what);
+  int rdata;
+  bit slverr;
+  int access_cycles;
+  bit model_refused;
+  b2_apb(inst, 1'b1, addr, value, rdata, slverr, access_cycles);
+  model_refused = lzf_txn_apb_write(inst, addr, value, 'hf) != 0;
+  if (slverr != refused) begin
+    report_error($sformatf("instance %0d: %s: write of 0x%08x to 0x%03x got PSLVERR %0d, expected %0d",
+                           inst, what, value, addr, slverr, refused));
+  end
+  if (model_refused != refused) begin
+    report_error($sformatf("instance %0d: %s: the model gives PSLVERR %0d for 0x%08x to 0x%03x",
+                           inst, what, model_refused, value, addr));
+  end
+  if (access_cycles != cycles) begin
+    report_error($sformatf("instance %0d: %s: write to 0x%03x took %0d access cycles, expected %0d",
+                           inst, what, addr, access_cycles, cycles));
+  end
+  if (read_back >= 0) b2_expect(inst, addr, -1, read_back, {what, ": read back"});
+endtask
+
+task automatic b2_regs_one_bank(input int inst);
+  int rdata;
+  bit slverr;
+  int access_cycles;
+  string what = $sformatf("rww_regs one bank, instance %0d", inst);
+  b2_expect(inst, B2_REG_VERSION, -1, 'h101, {what, ": VERSION"});
+  for (int addr = B2_REG_START1; addr <= B2_REG_SPARE_PTR1; addr += 4) begin
+    b2_apb(inst, 1'b0, addr, 0, rdata, slverr, access_cycles);
+    if (!slverr || rdata != 0 || access_cycles != 1) begin
+      report_error($sformatf("%s: read of 0x%03x: PSLVERR %0d, data 0x%08x, %0d access cycles; expected PSLVERR, 0, 1",
+                             what, addr, slverr, rdata, access_cycles));
+    end
+    b2_reg_write(inst, addr, 5, 1'b1, 1, -1, $sformatf("%s: unmapped 0x%03x", what, addr));
+  end
+  b2_reg_write(inst, REG_REWRITE, B2_REWRITE_BANK | 5, 1'b0, 2, 5, {what, ": REWRITE.BANK"});
+  b2_reg_write(inst, REG_SPARE_PTR, 2, 1'b0, 2, 2, {what, ": SPARE_PTR"});
+  b2_reg_write(inst, REG_RETIRE0, b2_retire(1, 1, 100), 1'b0, 2, retire_value(1, 100),
+               {what, ": RETIRE0.BANK"});
+endtask
+
+task automatic b2_regs_two_banks(input int inst);
+  string what = $sformatf("rww_regs instance %0d", inst);
+  int value;
+  int la = bank_la(0, B2_WRITES);
+  longint unsigned since;
+  lzf_axi_txn txn;
+
+  // Reset values
+  b2_expect(inst, B2_REG_VERSION, -1, 'h101 | B2_DUAL_BANK, {what, ": VERSION"});
+  b2_expect(inst, REG_START, -1, 0, {what, ": START at reset"});
+  b2_expect(inst, REG_GAP, -1, B2_LINES, {what, ": GAP at reset"});
+  b2_expect(inst, REG_SPARE_PTR, -1, 0, {what, ": SPARE_PTR at reset"});
+  b2_expect(inst, REG_REWRITE, -1, 0, {what, ": REWRITE at reset"});
+  b2_expect(inst, B2_REG_START1, -1, 0, {what, ": START1 at reset"});
+  b2_expect(inst, B2_REG_GAP1, -1, B2_LINES, {what, ": GAP1 at reset"});
+  b2_expect(inst, B2_REG_SPARE_PTR1, -1, 0, {what, ": SPARE_PTR1 at reset"});
+  for (int k = 0; k < 64; k++) b2_expect(inst, REG_RETIRE0 + 4 * k, -1, 0, {what, ": RETIREn at reset"});
+
+  // Stored ranges, one wait state each
+  b2_reg_write(inst, REG_START, 'h7fff, 1'b0, 2, 'h3fff, {what, ": START 0x7fff"});
+  b2_reg_write(inst, REG_START, 'h4005, 1'b0, 2, 5, {what, ": START 0x4005"});
+  b2_reg_write(inst, B2_REG_START1, 'h7fff, 1'b0, 2, 'h3fff, {what, ": START1 0x7fff"});
+  b2_reg_write(inst, B2_REG_START1, 'h4006, 1'b0, 2, 6, {what, ": START1 0x4006"});
+  b2_reg_write(inst, REG_GAP, 40000, 1'b0, 2, B2_LINES, {what, ": GAP 40000"});
+  b2_reg_write(inst, REG_GAP, 16385, 1'b0, 2, B2_LINES, {what, ": GAP 16385"});
+  b2_reg_write(inst, REG_GAP, 16383, 1'b0, 2, 16383, {what, ": GAP 16383"});
+  b2_reg_write(inst, B2_REG_GAP1, 'hffff, 1'b0, 2, B2_LINES, {what, ": GAP1 0xffff"});
+  b2_reg_write(inst, B2_REG_GAP1, 7, 1'b0, 2, 7, {what, ": GAP1 7"});
+  b2_reg_write(inst, REG_SPARE_PTR, 100, 1'b0, 2, B2_SPARES, {what, ": SPARE_PTR 100"});
+  b2_reg_write(inst, REG_SPARE_PTR, 33, 1'b0, 2, B2_SPARES, {what, ": SPARE_PTR 33"});
+  b2_reg_write(inst, B2_REG_SPARE_PTR1, 'h3f, 1'b0, 2, B2_SPARES, {what, ": SPARE_PTR1 63"});
+  b2_reg_write(inst, B2_REG_SPARE_PTR1, 31, 1'b0, 2, 31, {what, ": SPARE_PTR1 31"});
+  b2_reg_write(inst, REG_REWRITE, B2_REWRITE_BANK | 'h64, 1'b0, 2, B2_REWRITE_BANK | 'h64,
+               {what, ": REWRITE with BANK"});
+  b2_reg_write(inst, REG_REWRITE, 0, 1'b0, 2, 0, {what, ": REWRITE cleared"});
+  b2_reg_write(inst, REG_CTRL, CTRL_SCRUB_PAUSE, 1'b0, 1, CTRL_SCRUB_PAUSE,
+               {what, ": CTRL, not a map register"});
+
+  // The example of the specification
+  b2_reg_write(inst, REG_SPARE_PTR, 2, 1'b0, 2, 2, {what, ": SPARE_PTR 2"});
+  b2_reg_write(inst, B2_REG_SPARE_PTR1, 3, 1'b0, 2, 3, {what, ": SPARE_PTR1 3"});
+  b2_reg_write(inst, REG_RETIRE0, b2_retire(1, 1, 100), 1'b0, 2, b2_retire(1, 1, 100),
+               {what, ": RETIRE0 bank 1 spare 1 slot 100"});
+  b2_reg_write(inst, B2_REG_SPARE_PTR1, 1, 1'b1, 2, 3, {what, ": SPARE_PTR1 1 below bank 1's spare"});
+  b2_reg_write(inst, REG_SPARE_PTR, 1, 1'b0, 2, 1, {what, ": SPARE_PTR 1 with no bank-0 entry"});
+  b2_reg_write(inst, REG_SPARE_PTR, 2, 1'b0, 2, 2, {what, ": SPARE_PTR back to 2"});
+  b2_reg_write(inst, REG_RETIRE0 + 4, b2_retire(0, 1, 100), 1'b0, 2, b2_retire(0, 1, 100),
+               {what, ": RETIRE1 bank 0 spare 1 slot 100"});
+  b2_reg_write(inst, REG_RETIRE0 + 4, b2_retire(1, 2, 100), 1'b1, 2, b2_retire(0, 1, 100),
+               {what, ": RETIRE1 bank 1 slot 100 again"});
+  b2_reg_write(inst, REG_RETIRE0 + 8, b2_retire(1, 3, 7), 1'b1, 2, 0,
+               {what, ": RETIRE2 bank 1 spare at SPARE_PTR1"});
+  b2_reg_write(inst, REG_RETIRE0 + 8, b2_retire(0, 1, 8), 1'b1, 2, 0,
+               {what, ": RETIRE2 bank 0 spare 1 again"});
+  b2_reg_write(inst, REG_RETIRE0 + 8, b2_retire(1, 2, 8), 1'b0, 2, b2_retire(1, 2, 8),
+               {what, ": RETIRE2 bank 1 spare 2 slot 8"});
+  b2_reg_write(inst, REG_SPARE_PTR, 1, 1'b1, 2, 2, {what, ": SPARE_PTR 1 below bank 0's spare"});
+  b2_reg_write(inst, B2_REG_SPARE_PTR1, 2, 1'b1, 2, 3, {what, ": SPARE_PTR1 2 at bank 1's spare"});
+  b2_reg_write(inst, REG_RETIRE0 + 8, b2_retire(1, 2, 8) & ~RETIRE_VALID, 1'b0, 2,
+               b2_retire(1, 2, 8) & ~RETIRE_VALID, {what, ": RETIRE2 invalidated"});
+  b2_reg_write(inst, B2_REG_SPARE_PTR1, 2, 1'b0, 2, 2, {what, ": SPARE_PTR1 2 above every spare"});
+
+  // Back to a plain map for the traffic below
+  for (int k = 0; k < 3; k++) b2_reg_write(inst, REG_RETIRE0 + 4 * k, 0, 1'b0, 2, 0, what);
+  b2_reg_write(inst, REG_START, 0, 1'b0, 2, 0, what);
+  b2_reg_write(inst, B2_REG_START1, 0, 1'b0, 2, 0, what);
+  b2_reg_write(inst, REG_GAP, B2_LINES, 1'b0, 2, B2_LINES, what);
+  b2_reg_write(inst, B2_REG_GAP1, B2_LINES, 1'b0, 2, B2_LINES, what);
+
+  // BUSY from an error read held in R
+  axi[inst].r_ready_percent = 0;
+  txn = read_line(inst, 0, bank_la(1, 5));
+  since = cycle;
+  do b2_rd(inst, REG_STATUS, value); while ((value & B2_STATUS_BUSY) == 0 && cycle - since < 200);
+  if ((value & B2_STATUS_BUSY) == 0) report_error({what, ": BUSY not set by a read held in R"});
+  lzf_txn_set_busy(inst, 1);
+  b2_reg_write(inst, B2_REG_START1, 9, 1'b1, 2, 0, {what, ": START1 while a read is held in R"});
+  b2_reg_write(inst, REG_GAP, 9, 1'b1, 2, B2_LINES, {what, ": GAP while a read is held in R"});
+  axi[inst].r_ready_percent = 100;
+  axi[inst].wait_txn(txn);
+  check_all_slverr(txn);
+  wait_quiet(inst);
+  lzf_txn_set_busy(inst, 0);
+
+  // BUSY from a bank-0 program queued before HOST_EN was cleared
+  b2_wr(inst, REG_CTRL, CTRL_HOST_EN | CTRL_SCRUB_PAUSE);
+  txn = write_line(inst, 1, la, random_line());
+  while (!txn.aw_done) @(posedge clk);
+  b2_wr(inst, REG_CTRL, CTRL_SCRUB_PAUSE);
+  b2_rd(inst, REG_STATUS, value);
+  if ((value & B2_STATUS_BUSY) == 0) begin
+    report_error({what, ": BUSY not set while a queued program runs"});
+  end else begin
+    lzf_txn_set_busy(inst, 1);
+    b2_reg_write(inst, B2_REG_START1, 9, 1'b1, 2, 0, {what, ": START1 while a bank-0 program runs"});
+    b2_reg_write(inst, B2_REG_SPARE_PTR1, 9, 1'b1, 2, 2,
+                 {what, ": SPARE_PTR1 while a bank-0 program runs"});
+  end
+  wait_write(inst, txn, RESP_OKAY, {what, ": program queued before HOST_EN was cleared"});
+  wait_quiet(inst);
+  lzf_txn_set_busy(inst, 0);
+  b2_reg_write(inst, B2_REG_START1, 9, 1'b0, 2, 9, {what, ": START1 once BUSY is clear"});
+  b2_reg_write(inst, B2_REG_START1, 0, 1'b0, 2, 0, what);
+  $display("%s: register rules checked", what);
+endtask
+
+task automatic test_rww_regs();
+  int value;
+  read_reg(0, B2_REG_VERSION, value);
+  for (int inst = 0; inst < INSTANCES; inst++) begin
+    if ((value & B2_DUAL_BANK) != 0) b2_regs_two_banks(inst);
+    else b2_regs_one_bank(inst);
+  end
+endtask
+
+`LZF_TOP_TEST(rww_regs, test_rww_regs())
