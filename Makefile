@@ -29,7 +29,7 @@ ci:
 	  wait $$coverage; fourth=$$?; \
 	  exit $$((first | second | third | fourth))
 
-.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-long test-py test-sw test-txn-model elab model clean \
+.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-top-banks test-long test-py test-sw test-txn-model elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -89,6 +89,10 @@ test-units: $(addprefix test-,$(UNIT_TESTS))
 # The error-rate test judges its counts with SciPy from the same environment
 test-top: $(VENV)/done
 	SIM="$(SIM)" BUILD=$(BUILD) bash dv/tb/run_list.sh dv/tb/top_tests.txt
+
+# The tests of the two-bank configuration, in a build of their own
+test-top-banks: $(VENV)/done
+	SIM="$(SIM)" BUILD=$(BUILD) BANKS=2 bash dv/tb/run_list.sh dv/tb/top_tests_banks.txt
 
 # More seeds of the random, race and power tests, outside CI, three at a time
 test-long: $(VENV)/done

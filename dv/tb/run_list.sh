@@ -8,8 +8,10 @@ jobs=${2:-4}
 known=$root/dv/tb/known_failing.txt
 build=${BUILD:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
-mkdir -p "$build/top"
-results=$build/top/results.txt
+top_dir=$build/top
+[ "${BANKS:-1}" = 2 ] && top_dir=$build/top_banks
+mkdir -p "$top_dir"
+results=$top_dir/results.txt
 
 grep -v -E '^\s*(#|$)' "$list" \
   | xargs -P "$jobs" -L 1 bash -c 'if bash "'"$root"'/dv/tb/run_top.sh" "$0" "$1" > /dev/null 2>&1; then echo "PASS $0 $1"; else echo "FAIL $0 $1"; fi' \

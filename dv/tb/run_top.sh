@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build and run one top-level test: run_top.sh <test> <seed> [sim|verilator]
 # PLUSARGS adds run-time options, for example PLUSARGS=+OPS=2000
+# BANKS=2 builds the controllers with two banks, in build folders of their own
 set -u
 
 test_name=${1:?usage: run_top.sh <test> <seed> [sim|verilator]}
@@ -10,7 +11,13 @@ engine=${3:-sim}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-$root/build}
 case $build in /*) ;; *) build=$root/$build ;; esac
-out=$build/top/$engine/$test_name.$seed
+banks=${BANKS:-1}
+case $banks in
+  1) top_dir=$build/top; banks_list="" ;;
+  2) top_dir=$build/top_banks; banks_list="-f dv/tb/banks2.f" ;;
+  *) echo "FAIL: $test_name seed $seed (BANKS=$banks, expected 1 or 2)"; exit 1 ;;
+esac
+out=$top_dir/$engine/$test_name.$seed
 mkdir -p "$out"
 cd "$root"
 
@@ -47,9 +54,9 @@ if [ "$engine" = verilator ]; then
   # VERILATOR_JOBS sets the compile jobs; VERILATOR_BUILD_ONLY=1 stops after the build.
   flags=${VERILATOR_FLAGS:-}
   jobs=${VERILATOR_JOBS:-2}
-  obj=$build/top/verilator/obj$(echo "cover $flags" | cksum | cut -d' ' -f1)
+  obj=$top_dir/verilator/obj$(echo "cover $flags" | cksum | cut -d' ' -f1)
   sources=$(cat "$rtl_list" "$chk_list" dv/chk/cover.f | grep -v '^[+-]'; grep -v '^[+-]' dv/tb/top.f
-    echo dv/tb/*.svh dv/tb/run_top.sh dv/cov/coverage.vlt dv/chk/cover.f $c_sources dv/model/*.h)
+    echo dv/tb/*.svh dv/tb/*.f dv/tb/run_top.sh dv/cov/coverage.vlt dv/chk/cover.f $c_sources dv/model/*.h)
   mkdir -p "$obj"
   exec 9> "$obj.lock"
   flock 9
@@ -67,7 +74,7 @@ if [ "$engine" = verilator ]; then
       --coverage-line --coverage-user dv/cov/coverage.vlt \
       --top-module tb_top -Mdir "$obj" -CFLAGS "-I$root/dv/model" $flags \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-      -f "$rtl_list" -f "$chk_list" -f dv/chk/cover.f -f dv/tb/top.f $c_sources > "$obj/build.log" 2>&1 || {
+      -f "$rtl_list" -f "$chk_list" -f dv/chk/cover.f $banks_list -f dv/tb/top.f $c_sources > "$obj/build.log" 2>&1 || {
       cp "$obj/build.log" "$out/build.log"
       tail -n 30 "$obj/build.log"
       echo "FAIL: $test_name seed $seed (build)"
@@ -92,7 +99,7 @@ else
   top_opt=$(tool_var SIM_TOP_OPT)
   random_opt=""
   [ "$test_name" = random_init ] && random_opt=$(tool_var SIM_RANDOM_INIT_OPT "$seed")
-  $sim -f "$rtl_list" -f "$chk_list" -f dv/tb/top.f $c_sources --c-include dv/model \
+  $sim -f "$rtl_list" -f "$chk_list" $banks_list -f dv/tb/top.f $c_sources --c-include dv/model \
     $top_opt tb_top $seed_opt "$seed" $random_opt +TEST="$test_name" +SEED="$seed" +OUT="$out" ${PLUSARGS:-} \
     > "$out/run.log" 2>&1 || status=$?
 fi
@@ -107,7 +114,7 @@ fi
 
 # The error-rate counts are judged against binomial predictions, with SciPy
 # from the venv that the Makefile builds from dv/py/requirements.txt
-if [ $status -eq 0 ] && [ "$test_name" = error_rate ]; then
+if [ $status -eq 0 ] && { [ "$test_name" = error_rate ] || [ "$test_name" = banks_error_rate ]; }; then
   python=${CHECK_PYTHON:-$build/venv/bin/python}
   if [ -x "$python" ]; then
     "$python" dv/py/check_error_rate.py "$out/error_rate.txt" 2>&1 | tee "$out/check.log"

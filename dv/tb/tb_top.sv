@@ -1,7 +1,14 @@
 // Top-level testbench: two controllers with their own macros and resets, one current budget
 `timescale 1ns / 1ps
 
-module tb_top;
+// The two-bank build defines LZF_BANKS as 2, and the controllers then get the parameter
+module tb_top #(
+`ifdef LZF_BANKS
+    parameter int BANKS = `LZF_BANKS
+`else
+    parameter int BANKS = 1
+`endif
+);
   import lzf_pkg::*;
   import tb_top_pkg::*;
   import lzf_txn_model_pkg::*;
@@ -36,6 +43,18 @@ module tb_top;
   localparam int REG_REWRITE = 'h10c;
   localparam int REG_REGION0 = 'h180;
   localparam int REG_RETIRE0 = 'h200;
+  localparam int REG_VERSION = 'h01c;
+  localparam int REG_START1 = 'h110;
+  localparam int REG_GAP1 = 'h114;
+  localparam int REG_SPARE_PTR1 = 'h118;
+  localparam int ADDR_VERIFY_LO = 'h05c;
+  localparam int ADDR_VERIFY_HI = 'h060;
+  localparam int VERSION_DUAL_BANK = 1 << 16;
+
+  // Rows of one bank of the two-bank macro, and of each macro model
+  localparam int BANK_ROWS = 16417;
+  localparam int BANK_LINES = 16384;
+  localparam int MODEL_ROWS = (BANKS == 2) ? BANK_ROWS : int'(lzf_pkg::ROWS);
 
   localparam int CTRL_HOST_EN = 'h1;
   localparam int CTRL_MAP_SYNC = 'h2;
@@ -70,6 +89,19 @@ module tb_top;
   logic mac_ready[INSTANCES];
   logic irq[INSTANCES];
 
+  // Macro pins by bank, bank 1 idle with one bank. The arrays above are bank 0.
+  logic port_cmd_valid[INSTANCES][2];
+  macro_op_e port_cmd_op[INSTANCES][2];
+  row_t port_cmd_row[INSTANCES][2];
+  ref_set_t port_cmd_refs[INSTANCES][2];
+  pulse_kind_e port_cmd_kind[INSTANCES][2];
+  cell_mask_t port_cmd_mask[INSTANCES][2];
+  logic port_pulse_en[INSTANCES][2];
+  levels_t port_levels[INSTANCES][2];
+  logic port_power_down[INSTANCES][2];
+  logic port_ready[INSTANCES][2];
+  logic [31:0] port_units_in_flight[INSTANCES][2];
+
   longint unsigned no_beats[$];
   bit [7:0] no_strobes[$];
 
@@ -82,12 +114,66 @@ module tb_top;
 
     assign axi_bus.rst_n = rst_n[i];
 
+    // Macro port of the controller, bank b at index b
+    logic [BANKS-1:0] dut_cmd_valid;
+    logic [BANKS-1:0] dut_cmd_op;
+    row_t [BANKS-1:0] dut_cmd_row;
+    ref_set_t [BANKS-1:0] dut_cmd_refs;
+    logic [BANKS-1:0][1:0] dut_cmd_kind;
+    cell_mask_t [BANKS-1:0] dut_cmd_mask;
+    logic [BANKS-1:0] dut_pulse_en;
+    levels_t [BANKS-1:0] dut_levels;
+    logic [BANKS-1:0] dut_power_down;
+    logic [BANKS-1:0] dut_ready;
+
+    for (genvar b = 0; b < 2; b++) begin : g_port
+      if (b < BANKS) begin : g_used
+        assign port_cmd_valid[i][b] = dut_cmd_valid[b];
+        assign port_cmd_op[i][b] = macro_op_e'(dut_cmd_op[b]);
+        assign port_cmd_row[i][b] = dut_cmd_row[b];
+        assign port_cmd_refs[i][b] = dut_cmd_refs[b];
+        assign port_cmd_kind[i][b] = pulse_kind_e'(dut_cmd_kind[b]);
+        assign port_cmd_mask[i][b] = dut_cmd_mask[b];
+        assign port_pulse_en[i][b] = dut_pulse_en[b];
+        assign port_power_down[i][b] = dut_power_down[b];
+        assign dut_levels[b] = port_levels[i][b];
+        assign dut_ready[b] = port_ready[i][b];
+      end else begin : g_idle
+        assign port_cmd_valid[i][b] = 1'b0;
+        assign port_cmd_op[i][b] = MOP_SENSE;
+        assign port_cmd_row[i][b] = '0;
+        assign port_cmd_refs[i][b] = '0;
+        assign port_cmd_kind[i][b] = PK_RESET;
+        assign port_cmd_mask[i][b] = '0;
+        assign port_pulse_en[i][b] = 1'b0;
+        assign port_power_down[i][b] = 1'b0;
+      end
+    end
+
+    assign mac_cmd_valid[i] = port_cmd_valid[i][0];
+    assign mac_cmd_op[i] = port_cmd_op[i][0];
+    assign mac_cmd_row[i] = port_cmd_row[i][0];
+    assign mac_cmd_refs[i] = port_cmd_refs[i][0];
+    assign mac_cmd_kind[i] = port_cmd_kind[i][0];
+    assign mac_cmd_mask[i] = port_cmd_mask[i][0];
+    assign mac_pulse_en[i] = port_pulse_en[i][0];
+    assign mac_levels[i] = port_levels[i][0];
+    assign mac_power_down[i] = port_power_down[i][0];
+    assign mac_ready[i] = port_ready[i][0];
+    assign units_in_flight[i] = port_units_in_flight[i][0] + port_units_in_flight[i][1];
+
     initial begin
       axi_vif[i] = axi_bus;
       apb_vif[i] = apb_bus;
     end
 
-    lzf_pcmc u_dut (
+    lzf_pcmc
+`ifdef LZF_BANKS
+    #(
+        .BANKS(BANKS)
+    )
+`endif
+    u_dut (
         .clk            (clk),
         .rst_n          (rst_n[i]),
         .s_axi_awid     (axi_bus.awid),
@@ -139,35 +225,58 @@ module tb_top;
         .cur_req_units  (cur_req_units[i]),
         .cur_req_min    (cur_req_min[i]),
         .cur_grant_units(cur_grant_units[i]),
-        .mac_cmd_valid  (mac_cmd_valid[i]),
-        .mac_cmd_op     (mac_cmd_op[i]),
-        .mac_cmd_row    (mac_cmd_row[i]),
-        .mac_cmd_refs   (mac_cmd_refs[i]),
-        .mac_cmd_kind   (mac_cmd_kind[i]),
-        .mac_cmd_mask   (mac_cmd_mask[i]),
-        .mac_pulse_en   (mac_pulse_en[i]),
-        .mac_levels     (mac_levels[i]),
-        .mac_power_down (mac_power_down[i]),
-        .mac_ready      (mac_ready[i])
+        .mac_cmd_valid  (dut_cmd_valid),
+        .mac_cmd_op     (dut_cmd_op),
+        .mac_cmd_row    (dut_cmd_row),
+        .mac_cmd_refs   (dut_cmd_refs),
+        .mac_cmd_kind   (dut_cmd_kind),
+        .mac_cmd_mask   (dut_cmd_mask),
+        .mac_pulse_en   (dut_pulse_en),
+        .mac_levels     (dut_levels),
+        .mac_power_down (dut_power_down),
+        .mac_ready      (dut_ready)
     );
 
+    // Bank 0, the whole macro with one bank
     lzf_macro_model #(
         .SEED(1 + i),
+        .ROWS(MODEL_ROWS),
         .NAME(i == 0 ? "macro0" : "macro1")
     ) u_macro (
         .clk                (clk),
         .rst_n              (mac_rst_n),
-        .mac_cmd_valid      (mac_cmd_valid[i]),
-        .mac_cmd_op         (mac_cmd_op[i]),
-        .mac_cmd_row        (mac_cmd_row[i]),
-        .mac_cmd_refs       (mac_cmd_refs[i]),
-        .mac_cmd_kind       (mac_cmd_kind[i]),
-        .mac_cmd_mask       (mac_cmd_mask[i]),
-        .mac_pulse_en       (mac_pulse_en[i]),
-        .mac_levels         (mac_levels[i]),
-        .mac_power_down     (mac_power_down[i]),
-        .mac_ready          (mac_ready[i]),
-        .mac_units_in_flight(units_in_flight[i])
+        .mac_cmd_valid      (port_cmd_valid[i][0]),
+        .mac_cmd_op         (port_cmd_op[i][0]),
+        .mac_cmd_row        (port_cmd_row[i][0]),
+        .mac_cmd_refs       (port_cmd_refs[i][0]),
+        .mac_cmd_kind       (port_cmd_kind[i][0]),
+        .mac_cmd_mask       (port_cmd_mask[i][0]),
+        .mac_pulse_en       (port_pulse_en[i][0]),
+        .mac_levels         (port_levels[i][0]),
+        .mac_power_down     (port_power_down[i][0]),
+        .mac_ready          (port_ready[i][0]),
+        .mac_units_in_flight(port_units_in_flight[i][0])
+    );
+
+    // Bank 1, present in both builds so that the helpers can name it, idle with one bank
+    lzf_macro_model #(
+        .SEED(11 + i),
+        .ROWS(BANK_ROWS),
+        .NAME(i == 0 ? "macro0 bank 1" : "macro1 bank 1")
+    ) u_macro1 (
+        .clk                (clk),
+        .rst_n              (mac_rst_n),
+        .mac_cmd_valid      (port_cmd_valid[i][1]),
+        .mac_cmd_op         (port_cmd_op[i][1]),
+        .mac_cmd_row        (port_cmd_row[i][1]),
+        .mac_cmd_refs       (port_cmd_refs[i][1]),
+        .mac_cmd_kind       (port_cmd_kind[i][1]),
+        .mac_cmd_mask       (port_cmd_mask[i][1]),
+        .mac_pulse_en       (port_pulse_en[i][1]),
+        .mac_levels         (port_levels[i][1]),
+        .mac_power_down     (port_power_down[i][1]),
+        .mac_ready          (port_ready[i][1]),
+        .mac_units_in_flight(port_units_in_flight[i][1])
     );
   end
 
@@ -219,37 +328,127 @@ module tb_top;
   longint unsigned current_peak;
   longint unsigned last_activity[INSTANCES];
 
+  // Per bank: commands taken, stream senses (not a verify sense), units of the last pulse
+  int unsigned bank_senses[INSTANCES][2];
+  int unsigned bank_pulses[INSTANCES][2];
+  int unsigned bank_stream_senses[INSTANCES][2];
+  int unsigned bank_pulse_units[INSTANCES][2];
+  longint last_stream_sense[INSTANCES] = '{-1000, -1000};
+  bit check_stream_spacing = (BANKS == 2);
+
+  // Controller settings that the monitors need, kept by write_reg
+  int sense_cycles[INSTANCES] = '{8, 8};
+  ref_set_t verify_lo[INSTANCES] = '{2{'{r2: 6'd38, r1: 6'd21, r0: 6'd16}}};
+  ref_set_t verify_hi[INSTANCES] = '{2{'{r2: 6'd42, r1: 6'd23, r0: 6'd18}}};
+
+  // Command log: every command taken by a bank, while cmd_log_on is set
+  typedef struct {
+    longint unsigned cycle;
+    int bank;
+    bit pulse;
+    int row;
+    ref_set_t refs;
+    pulse_kind_e kind;
+    int cells;
+  } port_cmd_t;
+  port_cmd_t cmd_log[INSTANCES][$];
+  bit cmd_log_on[INSTANCES];
+
   always @(posedge clk) cycle <= cycle + 1;
 
   bit trace;
   initial trace = $test$plusargs("TRACE");
 
   for (genvar i = 0; i < INSTANCES; i++) begin : g_mon
+    // Rows are testbench rows (see tb_row), so with two banks row_senses and the watched row
+    // tell the banks apart
     always @(posedge clk) begin
-      if (mac_cmd_valid[i] === 1'b1) begin
-        if (trace) begin
-          $display("%0d: instance %0d macro %s row %0d refs %0d/%0d/%0d kind %0d cells %0d", cycle, i,
-                   mac_cmd_op[i] == MOP_SENSE ? "sense" : "pulse", mac_cmd_row[i],
-                   mac_cmd_refs[i].r2, mac_cmd_refs[i].r1, mac_cmd_refs[i].r0, mac_cmd_kind[i],
-                   $countones(mac_cmd_mask[i]));
-        end
-        all_commands[i]++;
-        if (mac_cmd_op[i] == MOP_SENSE) begin
-          if (mac_cmd_refs[i] == READ_REFS) read_senses[i]++;
-          if (mac_cmd_refs[i] == READ_REFS && int'(mac_cmd_row[i]) == watch_row[i]) begin
-            watch_row_senses[i]++;
+      int row;
+      for (int b = 0; b < BANKS; b++) begin
+        if (port_cmd_valid[i][b] === 1'b1) begin
+          row = tb_row(b, int'(port_cmd_row[i][b]));
+          if (trace) begin
+            $display("%0d: instance %0d macro %s%s row %0d refs %0d/%0d/%0d kind %0d cells %0d",
+                     cycle, i, port_cmd_op[i][b] == MOP_SENSE ? "sense" : "pulse",
+                     BANKS == 2 ? $sformatf(" bank %0d", b) : "", port_cmd_row[i][b],
+                     port_cmd_refs[i][b].r2, port_cmd_refs[i][b].r1, port_cmd_refs[i][b].r0,
+                     port_cmd_kind[i][b], $countones(port_cmd_mask[i][b]));
           end
-          if (int'(mac_cmd_row[i]) == watch_row[i]) watch_row_refs[i].push_back(mac_cmd_refs[i]);
-          if (row_senses[i].exists(int'(mac_cmd_row[i]))) row_senses[i][int'(mac_cmd_row[i])]++;
-          else row_senses[i][int'(mac_cmd_row[i])] = 1;
-        end else begin
-          pulse_commands[i]++;
-          if (row_pulses[i].exists(int'(mac_cmd_row[i]))) row_pulses[i][int'(mac_cmd_row[i])]++;
-          else row_pulses[i][int'(mac_cmd_row[i])] = 1;
-          last_pulse_row[i] <= int'(mac_cmd_row[i]);
-          last_pulse_cycle[i] <= cycle;
-          last_pulse_kind[i] <= mac_cmd_kind[i];
-          pulse_units[i] <= $countones(mac_cmd_mask[i]) * weights[i][mac_cmd_kind[i]];
+          all_commands[i]++;
+          if (port_cmd_op[i][b] == MOP_SENSE) begin
+            if (port_cmd_refs[i][b] == READ_REFS) read_senses[i]++;
+            if (port_cmd_refs[i][b] == READ_REFS && row == watch_row[i]) begin
+              watch_row_senses[i]++;
+            end
+            if (row == watch_row[i]) watch_row_refs[i].push_back(port_cmd_refs[i][b]);
+            if (row_senses[i].exists(row)) row_senses[i][row]++;
+            else row_senses[i][row] = 1;
+          end else begin
+            pulse_commands[i]++;
+            if (row_pulses[i].exists(row)) row_pulses[i][row]++;
+            else row_pulses[i][row] = 1;
+            last_pulse_row[i] <= row;
+            last_pulse_cycle[i] <= cycle;
+            last_pulse_kind[i] <= port_cmd_kind[i][b];
+            pulse_units[i] <= $countones(port_cmd_mask[i][b]) * weights[i][port_cmd_kind[i][b]];
+            bank_pulse_units[i][b] <= $countones(port_cmd_mask[i][b]) *
+                weights[i][port_cmd_kind[i][b]];
+          end
+        end
+      end
+    end
+
+    // Commands taken, by bank: counts, the command log and the spacing of stream senses
+    always @(posedge clk) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (port_cmd_valid[i][b] === 1'b1 && port_ready[i][b] === 1'b1 &&
+            port_power_down[i][b] !== 1'b1) begin
+          if (cmd_log_on[i]) begin
+            cmd_log[i].push_back('{cycle: cycle, bank: b, pulse: port_cmd_op[i][b] != MOP_SENSE,
+                                   row: int'(port_cmd_row[i][b]), refs: port_cmd_refs[i][b],
+                                   kind: port_cmd_kind[i][b],
+                                   cells: $countones(port_cmd_mask[i][b])});
+          end
+          if (port_cmd_op[i][b] != MOP_SENSE) bank_pulses[i][b]++;
+          else begin
+            bank_senses[i][b]++;
+            if (stream_sense(i, port_cmd_refs[i][b])) begin
+              bank_stream_senses[i][b]++;
+              if (check_stream_spacing && longint'(cycle) - last_stream_sense[i] <
+                  sense_cycles[i] + 1) begin
+                report_error($sformatf(
+                             "instance %0d: stream sense of bank %0d row %0d %0d cycles after the last one, tSENSE %0d",
+                             i, b, port_cmd_row[i][b], longint'(cycle) - last_stream_sense[i],
+                             sense_cycles[i]));
+              end
+              last_stream_sense[i] = longint'(cycle);
+            end
+          end
+        end
+      end
+    end
+
+    // Two banks: pulse enable in one bank at most, power-down the same in both
+    if (BANKS == 2) begin : g_two_banks
+      always @(posedge clk) begin
+        if (rst_n[i] === 1'b1 && port_pulse_en[i][0] === 1'b1 && port_pulse_en[i][1] === 1'b1) begin
+          report_error($sformatf("instance %0d: pulse enable high in both banks", i));
+        end
+        if (port_power_down[i][0] !== port_power_down[i][1]) begin
+          report_error($sformatf("instance %0d: power-down %b in bank 0 and %b in bank 1", i,
+                                 port_power_down[i][0], port_power_down[i][1]));
+        end
+        if (port_cmd_valid[i][0] === 1'b1 && port_ready[i][0] === 1'b1 &&
+            port_cmd_valid[i][1] === 1'b1 && port_ready[i][1] === 1'b1) begin
+          cover_hit("banks.commands_in_both");
+        end
+        if (port_pulse_en[i][1] === 1'b1 && port_cmd_valid[i][0] === 1'b1 &&
+            port_cmd_op[i][0] == MOP_SENSE) begin
+          cover_hit("banks.bank0_sense_in_bank1_pulse");
+        end
+        if (port_pulse_en[i][0] === 1'b1 && port_cmd_valid[i][1] === 1'b1 &&
+            port_cmd_op[i][1] == MOP_SENSE) begin
+          cover_hit("banks.bank1_sense_in_bank0_pulse");
         end
       end
     end
@@ -264,8 +463,9 @@ module tb_top;
         if (g_inst[i].apb_bus.pready !== 1'b0) begin
           report_error($sformatf("instance %0d: PREADY high in reset", i));
         end
-        if (mac_pulse_en[i] !== 1'b0 || cur_req_units[i] !== '0 || cur_req_min[i] !== '0 ||
-            mac_cmd_valid[i] !== 1'b0 || mac_power_down[i] !== 1'b0 || irq[i] !== 1'b0) begin
+        if (g_inst[i].dut_pulse_en !== '0 || cur_req_units[i] !== '0 || cur_req_min[i] !== '0 ||
+            g_inst[i].dut_cmd_valid !== '0 || g_inst[i].dut_power_down !== '0 ||
+            irq[i] !== 1'b0) begin
           report_error($sformatf("instance %0d: pulse, request, command, power-down or irq in reset",
                                  i));
         end
@@ -302,8 +502,10 @@ module tb_top;
       if (g_inst[i].axi_bus.awvalid === 1'b1 || g_inst[i].axi_bus.wvalid === 1'b1 ||
           g_inst[i].axi_bus.arvalid === 1'b1 || g_inst[i].axi_bus.rvalid === 1'b1 ||
           g_inst[i].axi_bus.bvalid === 1'b1 || g_inst[i].apb_bus.psel === 1'b1 ||
-          mac_cmd_valid[i] === 1'b1 || mac_ready[i] !== 1'b1 || mac_pulse_en[i] === 1'b1 ||
-          cur_req_units[i] !== '0 || rst_n[i] !== 1'b1) begin
+          port_cmd_valid[i][0] === 1'b1 || port_cmd_valid[i][1] === 1'b1 ||
+          port_ready[i][0] !== 1'b1 || (BANKS == 2 && port_ready[i][1] !== 1'b1) ||
+          port_pulse_en[i][0] === 1'b1 || port_pulse_en[i][1] === 1'b1 || cur_req_units[i] !== '0 ||
+          rst_n[i] !== 1'b1) begin
         last_activity[i] <= cycle;
       end
     end
@@ -323,11 +525,16 @@ module tb_top;
       traced_grant <= cur_grant_units[i];
     end
 
-    // Units in flight never above the grant
+    // Units in flight never above the grant, summed over the banks
     always @(posedge clk) begin
-      if (rst_n[i] === 1'b1 && mac_pulse_en[i] === 1'b1 && pulse_units[i] > cur_grant_units[i]) begin
+      int unsigned flight;
+      flight = 0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (port_pulse_en[i][b] === 1'b1) flight += (BANKS == 1) ? pulse_units[i] : bank_pulse_units[i][b];
+      end
+      if (rst_n[i] === 1'b1 && flight > cur_grant_units[i]) begin
         report_error($sformatf("instance %0d: %0d units in flight with a grant of %0d", i,
-                               pulse_units[i], cur_grant_units[i]));
+                               flight, cur_grant_units[i]));
       end
     end
 
@@ -335,9 +542,11 @@ module tb_top;
     // left out: from a random start the synchronized reset may already be
     // low, and the flops then clear only at the first clock edge.
     always @(negedge rst_n[i]) begin
-      if (mac_pulse_en[i] === 1'b1) cover_hit("reset.in_pulse");
+      if (port_pulse_en[i][0] === 1'b1 || port_pulse_en[i][1] === 1'b1) cover_hit("reset.in_pulse");
       #1ps;
-      if (cycle > 0 && (mac_pulse_en[i] !== 1'b0 || cur_req_units[i] !== '0)) begin
+      if (cycle > 0 && (g_inst[i].dut_pulse_en !== '0 || cur_req_units[i] !== '0 ||
+                        (BANKS == 2 && (g_inst[i].dut_cmd_valid !== '0 ||
+                                        g_inst[i].dut_power_down !== '0)))) begin
         report_error($sformatf("instance %0d: pulse enable or request still high after reset", i));
       end
     end
@@ -353,10 +562,15 @@ module tb_top;
         cover_hit("current.grant_at_minimum");
       end
     end
-    if (mac_pulse_en[0] === 1'b1 && mac_pulse_en[1] === 1'b1) cover_hit("current.both_pulsing");
+    if ((port_pulse_en[0][0] === 1'b1 || port_pulse_en[0][1] === 1'b1) &&
+        (port_pulse_en[1][0] === 1'b1 || port_pulse_en[1][1] === 1'b1)) begin
+      cover_hit("current.both_pulsing");
+    end
     total = 0;
     for (int i = 0; i < INSTANCES; i++) begin
-      if (mac_pulse_en[i] === 1'b1) total += pulse_units[i];
+      for (int b = 0; b < BANKS; b++) begin
+        if (port_pulse_en[i][b] === 1'b1) total += (BANKS == 1) ? pulse_units[i] : bank_pulse_units[i][b];
+      end
     end
     if (total > current_peak) current_peak = total;
     if (total > budget_units) begin
@@ -390,7 +604,19 @@ module tb_top;
   task automatic write_reg(input int inst, input int addr, input int value);
     apb[inst].write(addr, value);
     if (addr == REG_CUR_WEIGHT) load_weights(inst);
+    if (addr == REG_TIMING0) sense_cycles[inst] = (value & 'hff) == 0 ? 1 : value & 'hff;
+    if (addr == ADDR_VERIFY_LO) verify_lo[inst] = ref_set_from_reg(value);
+    if (addr == ADDR_VERIFY_HI) verify_hi[inst] = ref_set_from_reg(value);
   endtask
+
+  function automatic ref_set_t ref_set_from_reg(input int value);
+    return '{r2: 6'(value >> 16), r1: 6'(value >> 8), r0: 6'(value)};
+  endfunction
+
+  // A sense of the stream: any sense whose references are not a verify set
+  function automatic bit stream_sense(input int inst, input ref_set_t refs);
+    return refs != verify_lo[inst] && refs != verify_hi[inst];
+  endfunction
 
   task automatic read_reg(input int inst, input int addr, output int value);
     apb[inst].read(addr, value);
@@ -433,7 +659,7 @@ module tb_top;
     saved_map[inst].delete();
     read_reg(inst, REG_MAP_SEQ, value);
     if (value != 0) lzf_txn_map_hw_changed(inst);
-    for (addr = REG_START; addr <= REG_REWRITE; addr += 4) begin
+    for (addr = REG_START; addr <= (BANKS == 2 ? REG_SPARE_PTR1 : REG_REWRITE); addr += 4) begin
       read_reg(inst, addr, value);
       saved_map[inst][addr] = value;
     end
@@ -454,29 +680,202 @@ module tb_top;
     int addr;
     if (saved_map[inst].first(addr)) begin
       do begin
-        if (saved_map[inst][addr] != 0 || addr == REG_GAP) write_reg(inst, addr, saved_map[inst][addr]);
+        if (saved_map[inst][addr] != 0 || addr == REG_GAP || addr == REG_GAP1) begin
+          write_reg(inst, addr, saved_map[inst][addr]);
+        end
       end while (saved_map[inst].next(addr));
     end
   endtask
 
-  // Backdoor access to the arrays
+  // Banks. A testbench row is bank * BANK_ROWS + row with two banks and the row with one, so
+  // that one number names a row of either bank's macro model.
+
+  function automatic int tb_row(input int bank, input int row);
+    return (BANKS == 2) ? bank * BANK_ROWS + row : row;
+  endfunction
+
+  function automatic int row_bank(input int row);
+    return (BANKS == 2) ? row / BANK_ROWS : 0;
+  endfunction
+
+  function automatic int bank_row(input int row);
+    return (BANKS == 2) ? row % BANK_ROWS : row;
+  endfunction
+
+  function automatic int bank_la(input int bank, input int line);
+    return (bank << 14) | (line & (BANK_LINES - 1));
+  endfunction
+
+  function automatic int line_bank(input int inst, input int la);
+    return lzf_txn_la_bank(inst, la);
+  endfunction
+
+  // Testbench row of a slot of a bank under the model's map
+  function automatic int slot_row(input int inst, input int bank, input int slot);
+    return tb_row(bank, lzf_txn_slot_row_bank(inst, bank, slot));
+  endfunction
+
+  // The test fails at once unless both controllers have the banks it was written for
+  task automatic require_banks(input int banks);
+    int value;
+    if (BANKS != banks) begin
+      report_error($sformatf("%s needs %0d bank(s), the testbench was built with %0d", test_name,
+                             banks, BANKS));
+      finish_test();
+    end
+    for (int i = 0; i < INSTANCES; i++) begin
+      read_reg(i, REG_VERSION, value);
+      if (((value & VERSION_DUAL_BANK) != 0) != (banks == 2)) begin
+        report_error($sformatf("%s needs %0d bank(s), instance %0d has VERSION 0x%08x", test_name,
+                               banks, i, value));
+        finish_test();
+      end
+    end
+  endtask
+
+  // Backdoor access to the arrays, by testbench row
 
   function automatic levels_t mac_peek(input int inst, input int row);
+    if (row_bank(row) == 1) begin
+      if (inst == 0) return g_inst[0].u_macro1.peek_row(bank_row(row), READ_REFS);
+      return g_inst[1].u_macro1.peek_row(bank_row(row), READ_REFS);
+    end
     if (inst == 0) return g_inst[0].u_macro.peek_row(row, READ_REFS);
     return g_inst[1].u_macro.peek_row(row, READ_REFS);
   endfunction
 
   function automatic void mac_poke(input int inst, input int row, input levels_t levels);
-    if (inst == 0) g_inst[0].u_macro.load_row(row, levels);
+    if (row_bank(row) == 1) begin
+      if (inst == 0) g_inst[0].u_macro1.load_row(bank_row(row), levels);
+      else g_inst[1].u_macro1.load_row(bank_row(row), levels);
+    end else if (inst == 0) g_inst[0].u_macro.load_row(row, levels);
     else g_inst[1].u_macro.load_row(row, levels);
   endfunction
 
-  function automatic int line_row(input int inst, input int la);
+  // Testbench row, region and format of a line under the model's map
+  function automatic int line_place(input int inst, input int la, output int region, output int fmt);
+    int bank;
     int row;
+    if (BANKS == 1) begin
+      void'(lzf_txn_translate(inst, la, row, region, fmt));
+      return row;
+    end
+    void'(lzf_txn_translate_bank(inst, la, bank, row, region, fmt));
+    return tb_row(bank, row);
+  endfunction
+
+  function automatic int line_row(input int inst, input int la);
     int region;
     int fmt;
-    void'(lzf_txn_translate(inst, la, row, region, fmt));
-    return row;
+    return line_place(inst, la, region, fmt);
+  endfunction
+
+  // Macro model settings of every bank of a controller
+
+  task automatic mac_set_timing(input int inst, input int sense, input int reset_width,
+                                input int set_width, input int pset_width);
+    write_reg(inst, REG_TIMING0, (16 << 8) | sense);
+    write_reg(inst, REG_TIMING1, (pset_width << 16) | (set_width << 8) | reset_width);
+    if (inst == 0) begin
+      g_inst[0].u_macro.set_timing(sense, 16, reset_width, set_width, pset_width);
+      g_inst[0].u_macro1.set_timing(sense, 16, reset_width, set_width, pset_width);
+      t_sense = sense;
+    end else begin
+      g_inst[1].u_macro.set_timing(sense, 16, reset_width, set_width, pset_width);
+      g_inst[1].u_macro1.set_timing(sense, 16, reset_width, set_width, pset_width);
+    end
+  endtask
+
+  function automatic void mac_set_min_widths(input int inst, input int reset_width,
+                                             input int set_width, input int pset_width);
+    if (inst == 0) begin
+      g_inst[0].u_macro.set_min_widths(reset_width, set_width, pset_width);
+      g_inst[0].u_macro1.set_min_widths(reset_width, set_width, pset_width);
+    end else begin
+      g_inst[1].u_macro.set_min_widths(reset_width, set_width, pset_width);
+      g_inst[1].u_macro1.set_min_widths(reset_width, set_width, pset_width);
+    end
+  endfunction
+
+  function automatic void mac_set_overshoot(input int inst, input real p);
+    if (inst == 0) begin
+      g_inst[0].u_macro.set_overshoot(p);
+      g_inst[0].u_macro1.set_overshoot(p);
+    end else begin
+      g_inst[1].u_macro.set_overshoot(p);
+      g_inst[1].u_macro1.set_overshoot(p);
+    end
+  endfunction
+
+  function automatic void mac_set_spread(input int inst, input int level, input real sigma);
+    if (inst == 0) begin
+      g_inst[0].u_macro.set_spread(level, sigma);
+      g_inst[0].u_macro1.set_spread(level, sigma);
+    end else begin
+      g_inst[1].u_macro.set_spread(level, sigma);
+      g_inst[1].u_macro1.set_spread(level, sigma);
+    end
+  endfunction
+
+  function automatic void mac_set_drift(input int inst, input real nu, input real ratio,
+                                        input real t0);
+    if (inst == 0) begin
+      g_inst[0].u_macro.set_drift(nu, ratio, t0);
+      g_inst[0].u_macro1.set_drift(nu, ratio, t0);
+    end else begin
+      g_inst[1].u_macro.set_drift(nu, ratio, t0);
+      g_inst[1].u_macro1.set_drift(nu, ratio, t0);
+    end
+  endfunction
+
+  // Each bank draws its errors from a seed of its own
+  function automatic void mac_set_raw_ber(input int inst, input real p, input int unsigned seed);
+    if (inst == 0) begin
+      g_inst[0].u_macro.set_raw_ber(p, seed);
+      g_inst[0].u_macro1.set_raw_ber(p, seed + 7919);
+    end else begin
+      g_inst[1].u_macro.set_raw_ber(p, seed);
+      g_inst[1].u_macro1.set_raw_ber(p, seed + 7919);
+    end
+  endfunction
+
+  function automatic void mac_set_stuck(input int inst, input int row, input int cell_index,
+                                        input int level);
+    if (row_bank(row) == 1) begin
+      if (inst == 0) g_inst[0].u_macro1.set_stuck(bank_row(row), cell_index, level);
+      else g_inst[1].u_macro1.set_stuck(bank_row(row), cell_index, level);
+    end else if (inst == 0) g_inst[0].u_macro.set_stuck(row, cell_index, level);
+    else g_inst[1].u_macro.set_stuck(row, cell_index, level);
+  endfunction
+
+  function automatic void mac_set_age(input int inst, input int row, input real seconds);
+    if (row_bank(row) == 1) begin
+      if (inst == 0) g_inst[0].u_macro1.set_age(bank_row(row), seconds);
+      else g_inst[1].u_macro1.set_age(bank_row(row), seconds);
+    end else if (inst == 0) g_inst[0].u_macro.set_age(row, seconds);
+    else g_inst[1].u_macro.set_age(row, seconds);
+  endfunction
+
+  function automatic void mac_set_ready_stalls(input int inst, input int bank, input int percent,
+                                               input int max_cycles);
+    if (bank == 1) begin
+      if (inst == 0) g_inst[0].u_macro1.set_ready_stalls(percent, max_cycles);
+      else g_inst[1].u_macro1.set_ready_stalls(percent, max_cycles);
+    end else if (inst == 0) g_inst[0].u_macro.set_ready_stalls(percent, max_cycles);
+    else g_inst[1].u_macro.set_ready_stalls(percent, max_cycles);
+  endfunction
+
+  function automatic void mac_set_pwrup_ready(input int inst, input int bank, input int cycles);
+    if (bank == 1) begin
+      if (inst == 0) g_inst[0].u_macro1.set_pwrup_ready(cycles);
+      else g_inst[1].u_macro1.set_pwrup_ready(cycles);
+    end else if (inst == 0) g_inst[0].u_macro.set_pwrup_ready(cycles);
+    else g_inst[1].u_macro.set_pwrup_ready(cycles);
+  endfunction
+
+  function automatic int unsigned mac_errors(input int inst);
+    if (inst == 0) return g_inst[0].u_macro.errors() + g_inst[0].u_macro1.errors();
+    return g_inst[1].u_macro.errors() + g_inst[1].u_macro1.errors();
   endfunction
 
   function automatic int line_fmt(input int inst, input int la);
@@ -591,7 +990,7 @@ module tb_top;
       la = lzf_txn_next_line(inst, -1);
       while (la >= 0) begin
         state = lzf_txn_line_expect(inst, la, expected, known, fmt);
-        void'(lzf_txn_translate(inst, la, row, region, fmt));
+        row = line_place(inst, la, region, fmt);
         if (owner.exists(row)) begin
           report_error($sformatf("instance %0d: lines 0x%04x and 0x%04x share row %0d", inst,
                                  owner[row], la, row));
@@ -656,7 +1055,7 @@ module tb_top;
     la = lzf_txn_next_line(inst, -1);
     while (la >= 0) begin
       state = lzf_txn_line_expect(inst, la, expected, known, fmt);
-      void'(lzf_txn_translate(inst, la, row, region, fmt));
+      row = line_place(inst, la, region, fmt);
       if (state == LINE_KNOWN) begin
         lzf_ref_decode(mac_peek(inst, row), 1'(fmt), data, odd_status, even_status, even_bits,
                        decoded_fmt, flags);
@@ -739,6 +1138,11 @@ module tb_top;
     rst_n = '0;
     mac_rst_n = 1'b0;
     lzf_txn_init();
+    if (BANKS != 1) begin
+      for (int i = 0; i < INSTANCES; i++) begin
+        if (lzf_txn_set_banks(i, BANKS) != 0) report_error(lzf_txn_message());
+      end
+    end
     for (int i = 0; i < INSTANCES; i++) load_weights(i);
 
     #1ps;

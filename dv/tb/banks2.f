@@ -1,0 +1,1 @@
++define+LZF_BANKS=2
