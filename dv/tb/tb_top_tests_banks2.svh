@@ -1004,10 +1004,9 @@ task automatic b2_regs_two_banks(input int inst);
 endtask
 
 task automatic test_rww_regs();
-  int value;
-  read_reg(0, B2_REG_VERSION, value);
+  $display("rww_regs: %0d bank(s)", BANKS);
   for (int inst = 0; inst < INSTANCES; inst++) begin
-    if ((value & B2_DUAL_BANK) != 0) b2_regs_two_banks(inst);
+    if (BANKS == 2) b2_regs_two_banks(inst);
     else b2_regs_one_bank(inst);
   end
 endtask
