@@ -1012,3 +1012,315 @@ task automatic test_rww_regs();
 endtask
 
 `LZF_TOP_TEST(rww_regs, test_rww_regs())
+
+// rww_moves_both: four programs alternating between the banks, held by MAP_SYNC and released,
+// run in AW order one at a time. Then with GAP_INTERVAL 1 a program in each bank completes while
+// HOST_EN is clear, so that both moves are due, and the moves run in the order in which they
+// became due once HOST_EN is set again with reads of both banks streaming.
+
+// Job commands (verify senses and pulses) from a cycle on, as runs of one bank and row
+task automatic b2_job_runs(input int inst, input longint unsigned from, output int banks[$],
+                           output int rows[$], output longint unsigned first[$],
+                           output longint unsigned last[$]);
+  banks.delete();
+  rows.delete();
+  first.delete();
+  last.delete();
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < from || entry.stream) continue;
+    if (banks.size() != 0 && banks[$] == entry.bank && rows[$] == entry.row) begin
+      last[$] = entry.cycle;
+    end else begin
+      banks.push_back(entry.bank);
+      rows.push_back(entry.row);
+      first.push_back(entry.cycle);
+      last.push_back(entry.cycle);
+    end
+  end
+endtask
+
+// Stream senses of a bank in a range of cycles, and the first on a row
+function automatic int b2_reads_between(input int inst, input int bank,
+                                        input longint unsigned from, input longint unsigned to);
+  int count = 0;
+  foreach (b2_log[inst][k]) begin
+    if (b2_log[inst][k].cycle > from && b2_log[inst][k].cycle < to && b2_log[inst][k].stream &&
+        b2_log[inst][k].bank == bank) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic longint unsigned b2_first_sense(input int inst, input int bank, input int row,
+                                                   input longint unsigned from);
+  foreach (b2_log[inst][k]) begin
+    if (b2_log[inst][k].cycle >= from && b2_log[inst][k].stream && b2_log[inst][k].bank == bank &&
+        b2_log[inst][k].row == row) begin
+      return b2_log[inst][k].cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// Software's map keeper: on each map change it reads the whole map of both banks and writes
+// MAP_ACK a set time later; the cycle of each acknowledgement is kept
+bit b2_keeper_on[INSTANCES];
+int b2_keeper_delay[INSTANCES];
+longint unsigned b2_ack_cycle[INSTANCES][int];
+bit b2_keeper_hold[INSTANCES];
+bit b2_keeper_busy[INSTANCES];
+
+task automatic b2_keeper(input int inst);
+  int seq;
+  int again;
+  int acked = -1;
+  while (b2_keeper_on[inst]) begin
+    wait_cycles(8);
+    if (b2_keeper_hold[inst] || rst_n[inst] !== 1'b1) continue;
+    b2_keeper_busy[inst] = 1'b1;
+    b2_rd(inst, REG_MAP_SEQ, seq);
+    if (seq != acked && seq != b2_model_reg(inst, REG_MAP_ACK)) begin
+      do begin
+        b2_save(inst);
+        again = seq;
+        b2_rd(inst, REG_MAP_SEQ, seq);
+      end while (again != seq);
+      if (b2_keeper_delay[inst] > 0) wait_cycles(b2_keeper_delay[inst]);
+      if (!b2_keeper_hold[inst] && rst_n[inst] === 1'b1) begin
+        b2_wr(inst, REG_MAP_ACK, seq);
+        b2_wr(inst, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
+        b2_ack_cycle[inst][seq] = cycle;
+        acked = seq;
+      end
+    end
+    b2_keeper_busy[inst] = 1'b0;
+  end
+endtask
+
+// The saved map of both banks, with the counts and ages
+int b2_saved[INSTANCES][int];
+
+task automatic b2_save(input int inst);
+  int value;
+  int addrs[$];
+  lzf_txn_map_hw_changed(inst);
+  for (int addr = REG_START; addr <= B2_REG_SPARE_PTR1; addr += 4) addrs.push_back(addr);
+  for (int k = 0; k < 32; k++) addrs.push_back(REG_REGION0 + 4 * k);
+  for (int k = 0; k < 64; k++) addrs.push_back(REG_RETIRE0 + 4 * k);
+  for (int k = 0; k < 32; k++) addrs.push_back(REG_PCOUNT0 + 4 * k);
+  for (int k = 0; k < 32; k++) addrs.push_back(REG_AGE0 + 4 * k);
+  foreach (addrs[k]) begin
+    b2_rd(inst, addrs[k], value);
+    b2_saved[inst][addrs[k]] = value;
+    lzf_txn_map_adopt(inst, addrs[k], value);
+  end
+endtask
+
+// Counts and ages first, then both spare pointers, then the rest of the map
+task automatic b2_restore(input int inst);
+  int addr;
+  for (int k = 0; k < 32; k++) begin
+    if (b2_saved[inst].exists(REG_PCOUNT0 + 4 * k)) begin
+      b2_wr(inst, REG_PCOUNT0 + 4 * k, b2_saved[inst][REG_PCOUNT0+4*k]);
+      b2_wr(inst, REG_AGE0 + 4 * k, b2_saved[inst][REG_AGE0+4*k]);
+    end
+  end
+  if (b2_saved[inst].exists(REG_SPARE_PTR)) begin
+    b2_wr(inst, REG_SPARE_PTR, b2_saved[inst][REG_SPARE_PTR]);
+    b2_wr(inst, B2_REG_SPARE_PTR1, b2_saved[inst][B2_REG_SPARE_PTR1]);
+  end
+  if (b2_saved[inst].first(addr)) begin
+    do begin
+      if (addr == REG_SPARE_PTR || addr == B2_REG_SPARE_PTR1 || addr >= REG_PCOUNT0) continue;
+      if (b2_saved[inst][addr] != 0 || addr == REG_GAP || addr == B2_REG_GAP1) begin
+        b2_wr(inst, addr, b2_saved[inst][addr]);
+      end
+    end while (b2_saved[inst].next(addr));
+  end
+endtask
+
+task automatic b2_moves_round(input int inst, input int first_bank, input bit sync,
+                              input int round);
+  string what = $sformatf("rww_moves_both instance %0d round %0d", inst, round);
+  int second_bank = 1 - first_bank;
+  int gaps[2];
+  int seq;
+  int banks[$];
+  int rows[$];
+  longint unsigned first[$];
+  longint unsigned last[$];
+  longint unsigned host_on;
+  longint unsigned done;
+  longint unsigned source[2];
+  longint unsigned end_of[2];
+  int source_row[2];
+  int order = 0;
+  lzf_axi_txn writes[2];
+
+  for (int b = 0; b < 2; b++) begin
+    gaps[b] = b2_model_reg(inst, b2_gap_reg(b));
+    source_row[b] = lzf_txn_slot_row_bank(inst, b, gaps[b] - 1);
+  end
+  b2_rd(inst, REG_MAP_SEQ, seq);
+
+  // Both programs complete with HOST_EN clear
+  writes[0] = write_line(inst, 1, bank_la(first_bank, B2_WRITES + 16 + 2 * round), random_line());
+  writes[1] = write_line(inst, 2, bank_la(second_bank, B2_WRITES + 17 + 2 * round), random_line());
+  while (writes[1].w_sent < 8 || !writes[1].aw_done) @(posedge clk);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b0, 1'b1));
+  for (int k = 0; k < 2; k++) axi[inst].wait_txn(writes[k], 20000);
+  for (int k = 0; k < 2; k++) begin
+    if (!writes[k].done || writes[k].bresp != RESP_OKAY) begin
+      report_error($sformatf("%s: program %0d missed: no OKAY while HOST_EN is clear", what, k));
+    end
+  end
+  wait_cycles(300);
+  b2_expect(inst, REG_MAP_SEQ, -1, seq, {what, ": no move while HOST_EN is clear"});
+
+  // Reads of both banks stream while the moves run
+  host_on = cycle;
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  b2_stream_start(inst, 0);
+  b2_wait_seq(inst, seq + 2, B2_LIMIT, done, {what, ": both moves"});
+  b2_stream_stop(inst);
+  b2_job_runs(inst, host_on, banks, rows, first, last);
+
+  // Each move: its source sense, then its runs on the gap row
+  for (int k = 0; k < 2; k++) begin
+    int bank = k == 0 ? first_bank : second_bank;
+    int gap_row = lzf_txn_slot_row_bank(inst, bank, gaps[bank]);
+    source[k] = b2_first_sense(inst, bank, source_row[bank], k == 0 ? host_on : end_of[0]);
+    end_of[k] = 0;
+    foreach (banks[r]) if (banks[r] == bank && rows[r] == gap_row) end_of[k] = last[r];
+    if (source[k] == 0 || end_of[k] == 0) begin
+      report_error($sformatf("%s: move %0d of bank %0d: source sense at %0d, last command at %0d",
+                             what, k, bank, source[k], end_of[k]));
+      return;
+    end
+  end
+  if (banks.size() == 0 || banks[0] != first_bank) begin
+    report_error($sformatf("%s: the first job after HOST_EN is not bank %0d's move", what,
+                           first_bank));
+  end
+  if (source[1] <= end_of[0]) begin
+    report_error($sformatf("%s: the second move's source sense at %0d comes before the first move's last command at %0d",
+                           what, source[1], end_of[0]));
+  end
+  if (b2_reads_between(inst, first_bank, host_on, source[0]) > 2) begin
+    report_error($sformatf("%s: %0d reads of bank %0d passed its move, READ_RUN_LIMIT 2", what,
+                           b2_reads_between(inst, first_bank, host_on, source[0]), first_bank));
+  end
+  if (b2_reads_between(inst, second_bank, end_of[0], source[1]) > 2) begin
+    report_error($sformatf("%s: %0d reads of bank %0d passed its move, READ_RUN_LIMIT 2", what,
+                           b2_reads_between(inst, second_bank, end_of[0], source[1]),
+                           second_bank));
+  end
+  if (sync) begin
+    if (!b2_ack_cycle[inst].exists(seq + 1)) begin
+      report_error($sformatf("%s: no acknowledgement of MAP_SEQ %0d", what, seq + 1));
+    end else if (source[1] <= b2_ack_cycle[inst][seq+1]) begin
+      report_error($sformatf("%s: the second move's source sense at %0d comes before MAP_ACK covers the first's change at %0d",
+                             what, source[1], b2_ack_cycle[inst][seq+1]));
+    end
+  end
+
+  // The map as the model moves it
+  lzf_txn_gap_move_bank(inst, first_bank);
+  lzf_txn_gap_move_bank(inst, second_bank);
+  lzf_txn_map_hw_changed(inst);
+  b2_expect(inst, REG_MAP_SEQ, -1, seq + 2, {what, ": MAP_SEQ"});
+  for (int b = 0; b < 2; b++) begin
+    b2_expect(inst, b2_gap_reg(b), -1, gaps[b] - 1, $sformatf("%s: GAP of bank %0d", what, b));
+    b2_expect(inst, b2_start_reg(b), -1, 0, $sformatf("%s: START of bank %0d", what, b));
+  end
+  $display("%s: moves of bank %0d (source %0d to %0d) and bank %0d (source %0d to %0d), %0d and %0d reads passed them",
+           what, first_bank, source[0], end_of[0], second_bank, source[1], end_of[1],
+           b2_reads_between(inst, first_bank, host_on, source[0]),
+           b2_reads_between(inst, second_bank, end_of[0], source[1]));
+  wait_quiet(inst);
+  scan_map(inst, what);
+endtask
+
+task automatic b2_moves_instance(input int inst);
+  string what = $sformatf("rww_moves_both instance %0d", inst);
+  lzf_axi_txn writes[$];
+  int banks[$];
+  int rows[$];
+  longint unsigned first[$];
+  longint unsigned last[$];
+  longint unsigned from;
+
+  b2_stream_lines[inst].delete();
+  for (int k = 0; k < 32; k++) begin
+    for (int b = 0; b < 2; b++) begin
+      int la = bank_la(b, B2_POOL + k);
+      preload_line(inst, la, random_line());
+      b2_stream_lines[inst].push_back(la);
+    end
+  end
+  gap_interval[inst] = 0;
+  map_sync[inst] = 1'b1;
+  b2_log_on[inst] = 1'b1;
+  bring_up(inst);
+
+  // Held by MAP_SYNC with MAP_ACK ahead of MAP_SEQ, then released
+  b2_wr(inst, REG_MAP_ACK, 1);
+  from = cycle;
+  for (int k = 0; k < 4; k++) begin
+    writes.push_back(write_line(inst, k, bank_la(k % 2, B2_WRITES + k), random_line()));
+  end
+  foreach (writes[k]) while (writes[k].w_sent < 8) @(posedge clk);
+  wait_cycles(200);
+  b2_job_runs(inst, from, banks, rows, first, last);
+  if (banks.size() != 0) report_error({what, ": a program started while MAP_ACK differs from MAP_SEQ"});
+  b2_wr(inst, REG_MAP_ACK, 0);
+  foreach (writes[k]) wait_write(inst, writes[k], RESP_OKAY, {what, ": released program"});
+  b2_job_runs(inst, from, banks, rows, first, last);
+  if (banks.size() != 4) begin
+    report_error($sformatf("%s: %0d runs of job commands for 4 programs", what, banks.size()));
+  end else begin
+    foreach (writes[k]) begin
+      int la = bank_la(k % 2, B2_WRITES + k);
+      if (banks[k] != k % 2 || rows[k] != bank_row(line_row(inst, la))) begin
+        report_error($sformatf("%s: job %0d on bank %0d row %0d, expected the program of line 0x%04x in bank %0d row %0d",
+                               what, k, banks[k], rows[k], la, k % 2, bank_row(line_row(inst, la))));
+      end
+    end
+  end
+  $display("%s: four held programs ran in AW order, one at a time", what);
+
+  // Moves due in both banks
+  map_sync[inst] = 1'b0;
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  b2_wr(inst, REG_WEAR, 1);
+  b2_wr(inst, REG_ARB, (4 << 8) | 2);
+  b2_moves_round(inst, 0, 1'b0, 0);
+  b2_moves_round(inst, 1, 1'b0, 1);
+
+  // With MAP_SYNC the second move waits for the acknowledgement of the first one's change
+  map_sync[inst] = 1'b1;
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  b2_keeper_delay[inst] = 500;
+  b2_keeper_on[inst] = 1'b1;
+  fork
+    b2_keeper(inst);
+  join_none
+  b2_moves_round(inst, $urandom % 2, 1'b1, 2);
+  b2_keeper_on[inst] = 1'b0;
+  wait_cycles(20);
+  while (b2_keeper_busy[inst]) @(posedge clk);
+  b2_log_on[inst] = 1'b0;
+  b2_log[inst].delete();
+endtask
+
+task automatic test_rww_moves_both();
+  require_banks(2);
+  fork
+    b2_moves_instance(0);
+    b2_moves_instance(1);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_moves_both, test_rww_moves_both())
