@@ -1324,3 +1324,159 @@ task automatic test_rww_moves_both();
 endtask
 
 `LZF_TOP_TEST(rww_moves_both, test_rww_moves_both())
+
+// rww_retire: one bank with spares 30 and 31 left, the other with none, and an entry of the
+// other bank for the same slot number. Instance 0 has its spares in bank 0, instance 1 in bank 1.
+
+function automatic int b2_pulses_on(input int inst, input int bank, input int row);
+  int count = 0;
+  foreach (b2_log[inst][k]) begin
+    if (b2_log[inst][k].pulse && b2_log[inst][k].bank == bank && b2_log[inst][k].row == row) count++;
+  end
+  return count;
+endfunction
+
+function automatic int b2_spare_pulses(input int inst, input int bank);
+  int count = 0;
+  foreach (b2_log[inst][k]) begin
+    if (b2_log[inst][k].pulse && b2_log[inst][k].bank == bank &&
+        b2_log[inst][k].row >= B2_SPARE_ROW) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+task automatic b2_causes(input int inst, input int expected, input string what);
+  b2_expect(inst, REG_IRQ_STATUS, 'h1ff, expected, {what, ": causes"});
+  b2_wr(inst, REG_IRQ_STATUS, 'h1ff);
+endtask
+
+task automatic b2_retire_instance(input int inst, input int spare_bank);
+  string what = $sformatf("rww_retire instance %0d", inst);
+  int none_bank = 1 - spare_bank;
+  int slot_s = 200;
+  int la_other = bank_la(none_bank, slot_s);
+  int la[4];
+  int slots[4] = '{200, 300, 400, 401};
+  int fmt;
+  int value;
+  line_t data[4];
+  line_t other_data = random_line();
+  lzf_axi_txn txn;
+  resid_entry_t entries[$];
+
+  for (int k = 0; k < 4; k++) begin
+    la[k] = bank_la(k < 2 ? spare_bank : none_bank, slots[k]);
+    data[k] = random_line();
+  end
+
+  // Spares 30 and 31 left in one bank, none in the other, whose slot 200 is in its spare 5
+  b2_wr(inst, b2_spare_reg(spare_bank), 30);
+  b2_wr(inst, b2_spare_reg(none_bank), 32);
+  b2_wr(inst, REG_RETIRE0, b2_retire(none_bank, 5, slot_s));
+  preload_line(inst, la_other, other_data);
+  if (line_row(inst, la_other) != tb_row(none_bank, B2_SPARE_ROW + 5)) begin
+    report_error($sformatf("%s: set-up: line 0x%04x not in spare 5 of bank %0d", what, la_other,
+                           none_bank));
+  end
+  b2_wr(inst, REG_IRQ_ENABLE, 'h1ff);
+  b2_log_on[inst] = 1'b1;
+  bring_up(inst);
+
+  // Slot 200 of the bank with spares, one wrong odd bit: reruns on spare 30 and retires there
+  fmt = line_fmt(inst, la[0]);
+  b2_stick_odd(inst, line_row(inst, la[0]), data[0], fmt, 1);
+  txn = write_line(inst, 0, la[0], data[0]);
+  wait_write(inst, txn, RESP_OKAY, {what, ": program rerun on spare 30"});
+  wait_quiet(inst);
+  b2_expect(inst, b2_spare_reg(spare_bank), -1, 31, {what, ": pointer after spare 30"});
+  b2_expect(inst, REG_RETIRE0, -1, b2_retire(none_bank, 5, slot_s), {what, ": other bank's entry"});
+  b2_expect(inst, REG_RETIRE0 + 4, -1, b2_retire(spare_bank, 30, slot_s),
+            {what, ": entry of slot 200 in the bank with spares"});
+  b2_expect(inst, REG_MAP_SEQ, -1, 1, {what, ": MAP_SEQ after the retirement"});
+  if (b2_pulses_on(inst, spare_bank, B2_SPARE_ROW + 30) == 0) begin
+    report_error($sformatf("%s: no pulse on spare 30 (row %0d) of bank %0d", what,
+                           B2_SPARE_ROW + 30, spare_bank));
+  end
+  b2_adopt_map(inst);
+  expect_resid(inst, la[0], line_row(inst, la[0]), data[0], fmt, {what, ": rerun on spare 30"});
+  b2_causes(inst, (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE), {what, ": rerun on spare 30"});
+
+  // Slot 300 and spare 31 both with a wrong odd bit: the last spare is claimed and the program
+  // ends over the limit on it
+  fmt = line_fmt(inst, la[1]);
+  b2_stick_odd(inst, line_row(inst, la[1]), data[1], fmt, 1);
+  b2_stick_odd(inst, tb_row(spare_bank, B2_SPARE_ROW + 31), data[1], fmt, 1);
+  txn = write_line(inst, 1, la[1], data[1]);
+  wait_write(inst, txn, RESP_OKAY, {what, ": program over the limit on spare 31"});
+  wait_quiet(inst);
+  b2_expect(inst, b2_spare_reg(spare_bank), -1, 32, {what, ": pointer after spare 31"});
+  b2_expect(inst, REG_RETIRE0 + 8, -1, b2_retire(spare_bank, 31, slots[1]),
+            {what, ": entry of slot 300"});
+  b2_expect(inst, REG_MAP_SEQ, -1, 2, {what, ": MAP_SEQ after the second retirement"});
+  if (b2_pulses_on(inst, spare_bank, B2_SPARE_ROW + 31) == 0) begin
+    report_error($sformatf("%s: no pulse on spare 31 of bank %0d", what, spare_bank));
+  end
+  b2_adopt_map(inst);
+  expect_resid(inst, la[1], tb_row(spare_bank, B2_SPARE_ROW + 31), data[1], fmt,
+               {what, ": over the limit on spare 31"});
+  b2_causes(inst, (1 << IRQ_MAP_CHANGE) | (1 << IRQ_RETIRE) | (1 << IRQ_WRITE_FAIL) |
+            (1 << IRQ_RESIDUAL), {what, ": over the limit on spare 31"});
+
+  // The bank with no spare left: one wrong odd bit stays within the code, two go past it
+  for (int k = 2; k < 4; k++) begin
+    string case_what = $sformatf("%s: %0d stuck odd bit(s) with no spare left", what, k - 1);
+    fmt = line_fmt(inst, la[k]);
+    b2_stick_odd(inst, line_row(inst, la[k]), data[k], fmt, k - 1);
+    if (k == 3) lzf_txn_allow_program_fail(inst, la[k], 1);
+    txn = write_line(inst, k, la[k], data[k]);
+    wait_write(inst, txn, k == 2 ? RESP_OKAY : RESP_SLVERR, case_what);
+    wait_quiet(inst);
+    b2_expect(inst, b2_spare_reg(none_bank), -1, 32, {case_what, ": pointer"});
+    b2_expect(inst, REG_RETIRE0 + 12, -1, 0, {case_what, ": no new entry"});
+    b2_expect(inst, REG_MAP_SEQ, -1, 2, {case_what, ": no map change"});
+    expect_resid(inst, la[k], line_row(inst, la[k]), data[k], fmt, case_what);
+    b2_causes(inst, (1 << IRQ_WRITE_FAIL) | (1 << IRQ_RESIDUAL), case_what);
+  end
+  if (b2_spare_pulses(inst, none_bank) != 0) begin
+    report_error($sformatf("%s: %0d pulses on spares of bank %0d, which has none left", what,
+                           b2_spare_pulses(inst, none_bank), none_bank));
+  end
+
+  // The lost line reads as uncorrectable and is logged with its bank bit
+  txn = read_line(inst, 4, la[3]);
+  axi[inst].wait_txn(txn);
+  check_all_slverr(txn);
+  b2_causes(inst, 1 << IRQ_UNCORR_READ, {what, ": read of the lost line"});
+  b2_expect(inst, REG_LOG_STATUS, 'h10f, 1, {what, ": error log"});
+  b2_rd(inst, REG_LOG_POP, value);
+  if (value != la[3] * 64 || ((value >> 20) & 1) != none_bank) begin
+    report_error($sformatf("%s: LOG_POP 0x%06x, expected 0x%06x with bit 20 %0d", what, value,
+                           la[3] * 64, none_bank));
+  end
+
+  // Slot 200 of each bank leads to that bank's own spare
+  if (line_row(inst, la[0]) != tb_row(spare_bank, B2_SPARE_ROW + 30)) begin
+    report_error($sformatf("%s: line 0x%04x translates to row %0d", what, la[0], line_row(inst, la[0])));
+  end
+  read_expect(inst, 5, la[0], data[0], {what, ": slot 200 of the bank with spares"});
+  read_expect(inst, 6, la_other, other_data, {what, ": slot 200 of the bank with none"});
+  read_expect(inst, 7, la[1], data[1], {what, ": slot 300 on spare 31"});
+  read_expect(inst, 8, la[2], data[2], {what, ": residual within the code"});
+  wait_quiet(inst);
+  scan_map(inst, what);
+  $display("%s: spares 30 and 31 of bank %0d claimed, bank %0d with none left, %0d pulses on its spares",
+           what, spare_bank, none_bank, b2_spare_pulses(inst, none_bank));
+  b2_log_on[inst] = 1'b0;
+endtask
+
+task automatic test_rww_retire();
+  require_banks(2);
+  fork
+    b2_retire_instance(0, 0);
+    b2_retire_instance(1, 1);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_retire, test_rww_retire())
