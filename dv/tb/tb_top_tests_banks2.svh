@@ -1072,6 +1072,10 @@ longint unsigned b2_ack_cycle[INSTANCES][int];
 bit b2_keeper_hold[INSTANCES];
 bit b2_keeper_busy[INSTANCES];
 
+// A saved REWRITE value at which the keeper stops acknowledging
+int b2_keeper_stop_at[INSTANCES];
+bit b2_keeper_stopped[INSTANCES];
+
 task automatic b2_keeper(input int inst);
   int seq;
   int again;
@@ -1087,8 +1091,11 @@ task automatic b2_keeper(input int inst);
         again = seq;
         b2_rd(inst, REG_MAP_SEQ, seq);
       end while (again != seq);
+      if (b2_keeper_stop_at[inst] != 0 && b2_saved[inst][REG_REWRITE] == b2_keeper_stop_at[inst]) begin
+        b2_keeper_stopped[inst] = 1'b1;
+      end
       if (b2_keeper_delay[inst] > 0) wait_cycles(b2_keeper_delay[inst]);
-      if (!b2_keeper_hold[inst] && rst_n[inst] === 1'b1) begin
+      if (!b2_keeper_hold[inst] && !b2_keeper_stopped[inst] && rst_n[inst] === 1'b1) begin
         b2_wr(inst, REG_MAP_ACK, seq);
         b2_wr(inst, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
         b2_ack_cycle[inst][seq] = cycle;
@@ -1480,3 +1487,460 @@ task automatic test_rww_retire();
 endtask
 
 `LZF_TOP_TEST(rww_retire, test_rww_retire())
+
+// Traffic over lines of both banks, reset of one controller and recovery through the saved map
+
+bit b2_traffic_pause[INSTANCES];
+bit b2_traffic_stop[INSTANCES];
+int b2_lines[INSTANCES][$];
+
+task automatic b2_traffic(input int inst, input int ops, input int max_gap = 20);
+  int la;
+  for (int op = 0; op < ops && !b2_traffic_stop[inst]; op++) begin
+    while ((axi[inst].outstanding >= 4 || b2_traffic_pause[inst]) && !b2_traffic_stop[inst]) begin
+      @(posedge clk);
+    end
+    if (b2_traffic_stop[inst]) break;
+    la = b2_lines[inst][$urandom%b2_lines[inst].size()];
+    if ($urandom % 2 == 0) void'(random_write(inst, $urandom % 4, la, $urandom % 2 == 0));
+    else void'(random_read(inst, 4 + $urandom % 4, la, $urandom % 2 == 0));
+    wait_cycles($urandom % (max_gap + 1));
+  end
+endtask
+
+function automatic void b2_abort_allowed(input int inst, input bit on);
+  if (inst == 0) begin
+    g_inst[0].u_macro.set_abort_allowed(on);
+    g_inst[0].u_macro1.set_abort_allowed(on);
+  end else begin
+    g_inst[1].u_macro.set_abort_allowed(on);
+    g_inst[1].u_macro1.set_abort_allowed(on);
+  end
+endfunction
+
+// Reset one controller: an AR and an AW offered during the reset are valid in the first cycle
+// after it and get SLVERR; an APB access started in reset waits for PREADY
+task automatic b2_reset(input int inst, input string what);
+  lzf_axi_txn early[$];
+  int value;
+  b2_traffic_pause[inst] = 1'b1;
+  b2_keeper_hold[inst] = 1'b1;
+  while (b2_keeper_busy[inst]) @(posedge clk);
+  b2_abort_allowed(inst, 1'b1);
+  reset_assert(inst);
+  $display("%s: reset at cycle %0d", what, cycle);
+  @(posedge clk);
+  early.push_back(read_line(inst, 9, b2_lines[inst][0]));
+  early.push_back(write_line(inst, 9, b2_lines[inst][1], random_line()));
+  fork
+    b2_rd(inst, REG_ID, value);
+  join_none
+  wait_cycles(5);
+  reset_release(inst);
+  wait fork;
+  foreach (early[k]) axi[inst].wait_txn(early[k], 2000);
+  foreach (early[k]) begin
+    if (!early[k].done || (early[k].write ? early[k].bresp != RESP_SLVERR :
+                           early[k].resp[0] != RESP_SLVERR)) begin
+      report_error($sformatf("%s: %s in the first cycle after reset not SLVERR", what,
+                             early[k].describe()));
+    end
+  end
+  wait_cycles(4);
+  b2_abort_allowed(inst, 1'b0);
+endtask
+
+// After a reset: the saved map back, HOST_EN and MAP_SYNC set, and every known line of both
+// banks read back
+task automatic b2_recover(input int inst, input string what);
+  int la;
+  b2_restore(inst);
+  load_weights(inst);
+  b2_wr(inst, REG_WEAR, gap_interval[inst]);
+  b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  b2_keeper_hold[inst] = 1'b0;
+endtask
+
+task automatic b2_read_all(input int inst, input string what);
+  int la = lzf_txn_next_line(inst, -1);
+  int count = 0;
+  while (la >= 0) begin
+    void'(read_line(inst, count % 4, la));
+    count++;
+    while (axi[inst].outstanding >= 6) @(posedge clk);
+    la = lzf_txn_next_line(inst, la);
+  end
+  axi[inst].wait_idle();
+  $display("%s: %0d lines of both banks read back", what, count);
+endtask
+
+// rww_map_restore: MAP_SYNC and a keeper that saves the map of both banks on each change,
+// GAP_INTERVAL 3 and traffic over both banks with a line in each that retires. Each controller
+// is reset alone three times while its sibling runs: in the traffic, between a patrol save of a
+// bank-1 slot and its restore, and in the traffic again.
+
+task automatic b2_map_restore_instance(input int inst);
+  string what = $sformatf("rww_map_restore instance %0d", inst);
+  int slot = 9 + inst;
+  int saved_la;
+  int seq;
+  int gap_row;
+  int slot_row;
+  int value;
+  int bank0_reads;
+  bit done_ok;
+  longint unsigned seen;
+  longint unsigned host_on;
+  longint unsigned restore_first = 0;
+  longint unsigned restore_last = 0;
+  line_t data;
+  lzf_axi_txn txn;
+
+  mac_set_timing(inst, 2, 4, 24, 8);
+  gap_interval[inst] = 3;
+  map_sync[inst] = 1'b1;
+  for (int b = 0; b < 2; b++) begin
+    for (int k = 0; k < 16; k++) begin
+      int la = bank_la(b, B2_WRITES + 64 * inst + k);
+      preload_line(inst, la, random_line());
+      b2_lines[inst].push_back(la);
+    end
+  end
+  b2_stream_lines[inst] = b2_lines[inst];
+  b2_log_on[inst] = 1'b1;
+  b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  bring_up(inst);
+  b2_keeper_delay[inst] = 20;
+  b2_keeper_on[inst] = 1'b1;
+  fork
+    b2_keeper(inst);
+  join_none
+
+  // A line of each bank retires on its first program, and each bank gets moves
+  for (int b = 0; b < 2; b++) begin
+    int la = b2_lines[inst][16*b];
+    data = random_line();
+    b2_stick_odd(inst, line_row(inst, la), data, line_fmt(inst, la), 1);
+    txn = write_line(inst, b, la, data);
+    for (int k = 1; k < 4; k++) void'(write_line(inst, b, b2_lines[inst][16*b+k], random_line()));
+  end
+  axi[inst].wait_idle();
+  b2_rd(inst, REG_SPARE_PTR, value);
+  if (value != 1) report_error($sformatf("%s: SPARE_PTR %0d after a bank-0 retirement", what, value));
+  b2_rd(inst, B2_REG_SPARE_PTR1, value);
+  if (value != 1) report_error($sformatf("%s: SPARE_PTR1 %0d after a bank-1 retirement", what, value));
+  b2_rd(inst, REG_GAP, value);
+  if (value == B2_LINES) report_error({what, ": no move in bank 0 before the first reset"});
+  b2_rd(inst, B2_REG_GAP1, value);
+  if (value == B2_LINES) report_error({what, ": no move in bank 1 before the first reset"});
+
+  // First reset, in the traffic
+  fork
+    b2_traffic(inst, 200);
+    begin
+      wait_cycles(800 + $urandom % 800);
+      b2_reset(inst, {what, ": first reset"});
+      b2_traffic_stop[inst] = 1'b1;
+    end
+  join
+  b2_traffic_stop[inst] = 1'b0;
+  b2_traffic_pause[inst] = 1'b0;
+  b2_recover(inst, {what, ": first reset"});
+  b2_read_all(inst, {what, ": after the first reset"});
+  wait_quiet(inst);
+
+  // Patrol save of a bank-1 slot; the keeper saves the map with REWRITE set and does not
+  // acknowledge it, so the restore waits and the reset falls between the two jobs
+  saved_la = lzf_txn_slot_la_bank(inst, 1, slot);
+  data = random_line();
+  preload_line(inst, saved_la, data);
+  damage_line(inst, saved_la, 1, 0);
+  b2_keeper_stop_at[inst] = B2_REWRITE_VALID | B2_REWRITE_BANK | slot;
+  scrub_config(inst, 1, 1);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
+  seen = 0;
+  for (int waited = 0; waited < 800000 && !b2_keeper_stopped[inst]; waited += 16) wait_cycles(16);
+  if (!b2_keeper_stopped[inst]) begin
+    report_error($sformatf("%s: no patrol save of slot %0d of bank 1 was saved", what, slot));
+    b2_keeper_on[inst] = 1'b0;
+    return;
+  end
+  b2_reset(inst, {what, ": reset between the bank-1 save and its restore"});
+  b2_keeper_stop_at[inst] = 0;
+  b2_keeper_stopped[inst] = 1'b0;
+  b2_traffic_pause[inst] = 1'b0;
+  if (b2_saved[inst][REG_REWRITE] != (B2_REWRITE_VALID | B2_REWRITE_BANK | slot)) begin
+    report_error($sformatf("%s: saved REWRITE 0x%08x", what, b2_saved[inst][REG_REWRITE]));
+  end
+
+  // The restore goes first, before any read of bank 1, while bank-0 reads are served
+  gap_row = lzf_txn_slot_row_bank(inst, 1, b2_saved[inst][B2_REG_GAP1]);
+  slot_row = lzf_txn_slot_row_bank(inst, 1, slot);
+  host_on = cycle;
+  b2_recover(inst, {what, ": reset between save and restore"});
+  b2_stream_start(inst, 0);
+  b2_rd(inst, REG_MAP_SEQ, seq);
+  done_ok = 1'b0;
+  for (int waited = 0; waited < B2_LIMIT && !done_ok; waited += 8) begin
+    b2_rd(inst, REG_REWRITE, value);
+    done_ok = (value & B2_REWRITE_VALID) == 0;
+    wait_cycles(4);
+  end
+  b2_stream_stop(inst);
+  if (!done_ok) report_error({what, ": REWRITE.VALID stays set after the reset"});
+  b2_expect(inst, REG_REWRITE, -1, B2_REWRITE_BANK | slot, {what, ": REWRITE after the restore"});
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < host_on) continue;
+    if (entry.bank == 1 && !entry.stream && entry.row == slot_row) begin
+      if (restore_first == 0) restore_first = entry.cycle;
+      restore_last = entry.cycle;
+    end
+  end
+  bank0_reads = b2_reads_between(inst, 0, restore_first, restore_last);
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < host_on || entry.cycle > restore_last) continue;
+    if (entry.bank == 1 && entry.stream && entry.row != gap_row) begin
+      report_error($sformatf("%s: bank-1 row %0d sensed at %0d, before the restore's last command at %0d",
+                             what, entry.row, entry.cycle, restore_last));
+    end
+    if (!entry.stream && !(entry.bank == 1 && entry.row == slot_row)) begin
+      report_error($sformatf("%s: job command on bank %0d row %0d at %0d before the restore completed",
+                             what, entry.bank, entry.row, entry.cycle));
+    end
+  end
+  if (restore_first == 0) report_error({what, ": no restore program of the saved slot"});
+  if (bank0_reads == 0) report_error({what, ": no bank-0 read served during the restore"});
+  $display("%s: restore of bank-1 slot %0d from cycle %0d to %0d, %0d bank-0 reads during it",
+           what, slot, restore_first, restore_last, bank0_reads);
+  b2_read_all(inst, {what, ": after the restore"});
+  wait_quiet(inst);
+
+  // Third reset, in the traffic
+  fork
+    b2_traffic(inst, 200);
+    begin
+      wait_cycles(600 + $urandom % 1000);
+      b2_reset(inst, {what, ": third reset"});
+      b2_traffic_stop[inst] = 1'b1;
+    end
+  join
+  b2_traffic_stop[inst] = 1'b0;
+  b2_traffic_pause[inst] = 1'b0;
+  b2_recover(inst, {what, ": third reset"});
+  b2_read_all(inst, {what, ": after the third reset"});
+  wait_quiet(inst);
+  b2_keeper_on[inst] = 1'b0;
+  wait_cycles(20);
+  while (b2_keeper_busy[inst]) @(posedge clk);
+  b2_adopt_map(inst);
+  scan_map(inst, what);
+  b2_log_on[inst] = 1'b0;
+  b2_log[inst].delete();
+endtask
+
+task automatic test_rww_map_restore();
+  require_banks(2);
+  fork
+    b2_map_restore_instance(0);
+    b2_map_restore_instance(1);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_map_restore, test_rww_map_restore())
+
+// Power-down edges, the power-up wait of both banks and the first command after it, and the
+// cycles in which ARVALID rises
+longint unsigned b2_pd_rise[INSTANCES];
+longint unsigned b2_pd_fall[INSTANCES];
+longint unsigned b2_pd_u[INSTANCES];
+longint unsigned b2_pd_first_command[INSTANCES];
+bit b2_pd_prev[INSTANCES];
+bit b2_pd_wait_u[INSTANCES];
+int b2_t_pwrup[INSTANCES] = '{16, 16};
+longint unsigned b2_ar_rises[INSTANCES][$];
+bit b2_ar_prev[INSTANCES];
+
+always @(posedge clk) begin
+  for (int i = 0; i < INSTANCES; i++) begin
+    bit down = port_power_down[i][0] === 1'b1;
+    if (down && !b2_pd_prev[i]) b2_pd_rise[i] = cycle;
+    if (!down && b2_pd_prev[i]) begin
+      b2_pd_fall[i] = cycle;
+      b2_pd_wait_u[i] = 1'b1;
+      b2_pd_u[i] = 0;
+      b2_pd_first_command[i] = 0;
+    end
+    if (b2_pd_wait_u[i] && cycle >= b2_pd_fall[i] + b2_t_pwrup[i] && port_ready[i][0] === 1'b1 &&
+        port_ready[i][1] === 1'b1) begin
+      b2_pd_u[i] = cycle;
+      b2_pd_wait_u[i] = 1'b0;
+    end
+    if (!down && b2_pd_fall[i] != 0 && b2_pd_first_command[i] == 0 &&
+        (port_cmd_valid[i][0] === 1'b1 || port_cmd_valid[i][1] === 1'b1)) begin
+      b2_pd_first_command[i] = cycle;
+    end
+    b2_pd_prev[i] = down;
+    if (axi_vif[i].arvalid === 1'b1 && !b2_ar_prev[i]) b2_ar_rises[i].push_back(cycle);
+    b2_ar_prev[i] = axi_vif[i].arvalid === 1'b1 && axi_vif[i].arready !== 1'b1;
+  end
+end
+
+// rww_sleep: SLEEP_EN and PD_EN written while a program of the job's bank runs (in its fill
+// read, in a pause, in a pulse), with free-bank reads streaming and two job-bank reads parked.
+// The free bank is ready 3 cycles and the job's bank 30 cycles after power-down falls. The block
+// is woken by an AR of the free bank, an AR of the job's bank and by clearing PD_EN.
+
+task automatic b2_sleep_round(input int inst, input int bank, input int round);
+  string what = $sformatf("rww_sleep instance %0d round %0d", inst, round);
+  string moments[3] = '{"fill read", "pause", "pulse"};
+  int free_bank = 1 - bank;
+  int la = bank_la(bank, B2_WRITES + 8 * round);
+  int sleep_idle = 32;
+  int row;
+  int from;
+  int waited;
+  longint unsigned written = 0;
+  longint unsigned last_busy = 0;
+  longint unsigned rise;
+  longint unsigned wake_valid;
+  lzf_axi_txn job_write;
+  lzf_axi_txn parked[$];
+  lzf_axi_txn wake;
+  lzf_axi_txn reads[$];
+
+  b2_wr(inst, REG_ARB, ((round == 1 ? 4 : 0) << 8) | 8);
+  preload_line(inst, la, random_line());
+  row = bank_row(line_row(inst, la));
+  b2_stream_reads[inst].delete();
+  b2_stream_start(inst, 0);
+  wait_cycles(30);
+  from = b2_log[inst].size();
+  job_write = axi[inst].write(3, la * 64 + 16, 0, 3, BURST_INCR, no_beats, no_strobes);
+
+  // The moment: the fill sense, a lent read, or a pulse of the job
+  for (waited = 0; waited < 20000 && written == 0; waited++) begin
+    @(posedge clk);
+    if (round == 1 && parked.size() == 0) begin
+      for (int k = from; k < b2_log[inst].size(); k++) begin
+        if (b2_log[inst][k].bank == bank && b2_log[inst][k].verify_lo) begin
+          parked.push_back(read_line(inst, 1, b2_stream_lines[inst][0] ^ (1 << 14)));
+          parked.push_back(read_line(inst, 2, b2_stream_lines[inst][1] ^ (1 << 14)));
+          break;
+        end
+      end
+    end
+    for (int k = from; k < b2_log[inst].size(); k++) begin
+      b2_cmd_t entry = b2_log[inst][k];
+      bit hit = 1'b0;
+      if (entry.bank != bank) continue;
+      if (round == 0) hit = entry.stream && entry.row == row;
+      if (round == 1) hit = entry.stream && entry.row != row && parked.size() != 0;
+      if (round == 2) hit = entry.pulse;
+      if (hit) begin
+        if (round != 1) begin
+          parked.push_back(read_line(inst, 1, b2_stream_lines[inst][0] ^ (1 << 14)));
+          parked.push_back(read_line(inst, 2, b2_stream_lines[inst][1] ^ (1 << 14)));
+        end
+        b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1) | B2_CTRL_SLEEP_EN | B2_CTRL_PD_EN);
+        written = cycle;
+        break;
+      end
+    end
+    from = b2_log[inst].size();
+  end
+  if (written == 0) begin
+    report_error($sformatf("%s: corner not reached: no %s of the program", what, moments[round]));
+  end
+  wait_cycles(40);
+  b2_stream_on[inst] = 1'b0;
+
+  // Power-down after the job, the last free-bank read and the parked reads
+  for (waited = 0; waited < 40000 && port_power_down[inst][0] !== 1'b1; waited++) @(posedge clk);
+  if (port_power_down[inst][0] !== 1'b1) begin
+    report_error($sformatf("%s: no power-down after SLEEP_EN and PD_EN", what));
+    return;
+  end
+  if (axi[inst].outstanding != 0 || !job_write.done) begin
+    report_error($sformatf("%s: power-down at %0d with %0d AXI transactions open", what,
+                           b2_pd_rise[inst], axi[inst].outstanding));
+  end
+  reads = b2_stream_reads[inst];
+  foreach (parked[k]) reads.push_back(parked[k]);
+  reads.push_back(job_write);
+  foreach (reads[k]) begin
+    if (reads[k].done && b2_cycle_of(reads[k].done_ps) > last_busy) last_busy = b2_cycle_of(reads[k].done_ps);
+  end
+  foreach (b2_log[inst][k]) if (b2_log[inst][k].cycle > last_busy) last_busy = b2_log[inst][k].cycle;
+  if (b2_pd_rise[inst] <= last_busy || b2_pd_rise[inst] > last_busy + sleep_idle + 8) begin
+    report_error($sformatf("%s: power-down at %0d, last busy cycle %0d, SLEEP_IDLE %0d", what,
+                           b2_pd_rise[inst], last_busy, sleep_idle));
+  end
+  foreach (parked[k]) begin
+    if (!parked[k].done) report_error($sformatf("%s: parked read %0d open at the power-down", what, k));
+  end
+  if (job_write.bresp != RESP_OKAY) report_error($sformatf("%s: B response %0d", what, job_write.bresp));
+  wait_cycles(20 + $urandom % 40);
+
+  // Wake-up
+  b2_ar_rises[inst].delete();
+  if (round < 2) begin
+    wake = read_line(inst, 5, round == 0 ? b2_stream_lines[inst][2] : la);
+    axi[inst].wait_txn(wake, 2000);
+    if (!wake.done || b2_ar_rises[inst].size() == 0) begin
+      report_error($sformatf("%s: the waking read did not complete", what));
+    end else begin
+      wake_valid = b2_ar_rises[inst][0];
+      if (b2_cycle_of(wake.first_beat_ps) > wake_valid + 45) begin
+        report_error($sformatf("%s: waking read of bank %0d: valid at %0d, first beat at %0d, limit 45 cycles",
+                               what, round == 0 ? free_bank : bank, wake_valid,
+                               b2_cycle_of(wake.first_beat_ps)));
+      end
+      $display("%s: woken by a read of bank %0d, first beat %0d cycles after its valid", what,
+               round == 0 ? free_bank : bank, b2_cycle_of(wake.first_beat_ps) - wake_valid);
+    end
+  end else begin
+    b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1) | B2_CTRL_SLEEP_EN);
+    wait_cycles(60);
+    if (port_power_down[inst][0] === 1'b1) begin
+      report_error({what, ": power-down stays high after PD_EN was cleared"});
+    end
+    wake = read_line(inst, 5, la);
+    axi[inst].wait_txn(wake, 2000);
+  end
+  if (b2_pd_u[inst] == 0 || b2_pd_first_command[inst] < b2_pd_u[inst] + 2) begin
+    report_error($sformatf("%s: power-down fell at %0d, both banks ready at %0d, first command at %0d",
+                           what, b2_pd_fall[inst], b2_pd_u[inst], b2_pd_first_command[inst]));
+  end
+  $display("%s: SLEEP_EN and PD_EN written at %0d in the %s; power-down from %0d (last busy %0d) to %0d, both ready at %0d, first command at %0d",
+           what, written, moments[round], b2_pd_rise[inst], last_busy, b2_pd_fall[inst],
+           b2_pd_u[inst], b2_pd_first_command[inst]);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  axi[inst].wait_idle();
+  void'(b2_stream_latency(inst, t_sense, what));
+endtask
+
+task automatic b2_sleep_instance(input int inst, input int bank);
+  b2_pool(inst, 1 - bank);
+  for (int k = 0; k < 4; k++) preload_line(inst, b2_stream_lines[inst][k] ^ (1 << 14), random_line());
+  mac_set_pwrup_ready(inst, 1 - bank, 3);
+  mac_set_pwrup_ready(inst, bank, 30);
+  b2_wr(inst, REG_SLEEP, 32);
+  b2_log_on[inst] = 1'b1;
+  bring_up(inst);
+  for (int round = 0; round < 3; round++) b2_sleep_round(inst, bank, round);
+  b2_log_on[inst] = 1'b0;
+  b2_log[inst].delete();
+endtask
+
+task automatic test_rww_sleep();
+  require_banks(2);
+  fork
+    b2_sleep_instance(0, 1);
+    b2_sleep_instance(1, 0);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_sleep, test_rww_sleep())
