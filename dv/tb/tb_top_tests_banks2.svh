@@ -1944,3 +1944,221 @@ task automatic test_rww_sleep();
 endtask
 
 `LZF_TOP_TEST(rww_sleep, test_rww_sleep())
+
+// rww_reset: a map of both banks away from reset, and each controller reset alone while its
+// sibling runs: in a pulse of a program of bank 1 with bank-0 reads in flight and two bank-1
+// reads parked, in a fill read with a parked load of its line, in a gap move of bank 0 with
+// bank-1 reads, and in the restore of a bank-1 slot from a REWRITE record that software wrote.
+
+// Wait for a command of a bank from the log index on; 0 when none within the limit
+task automatic b2_wait_command(input int inst, input int bank, input int row, input bit pulse,
+                               input bit verify, inout int index, input int limit,
+                               output longint unsigned seen_cycle);
+  longint unsigned since = cycle;
+  seen_cycle = 0;
+  while (cycle - since < limit) begin
+    for (; index < b2_log[inst].size(); index++) begin
+      b2_cmd_t entry = b2_log[inst][index];
+      if (entry.bank != bank || (row >= 0 && entry.row != row)) continue;
+      if ((pulse && entry.pulse) || (verify && entry.verify_lo) ||
+          (!pulse && !verify && entry.stream)) begin
+        seen_cycle = entry.cycle;
+        index++;
+        return;
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic b2_reset_case_done(input int inst, input string what);
+  b2_recover(inst, what);
+  b2_read_all(inst, what);
+  wait_quiet(inst);
+  b2_traffic_pause[inst] = 1'b0;
+endtask
+
+task automatic b2_reset_instance(input int inst);
+  string what = $sformatf("rww_reset instance %0d", inst);
+  int index;
+  int la;
+  int slot = 12;
+  int gap_row;
+  int slot_row;
+  int value;
+  int fmt;
+  int bank0_reads;
+  bit done_ok;
+  longint unsigned seen;
+  longint unsigned host_on;
+  longint unsigned restore_first = 0;
+  longint unsigned restore_last = 0;
+  levels_t levels;
+  line_t data;
+  lzf_axi_txn txn;
+  lzf_axi_txn parked[$];
+
+  // A map away from reset in both banks: rotations, gaps, a t=4 region and a retirement each
+  b2_wr(inst, REG_START, 'h123);
+  b2_wr(inst, REG_GAP, 9000);
+  b2_wr(inst, B2_REG_START1, 'h321);
+  b2_wr(inst, B2_REG_GAP1, 7000);
+  b2_wr(inst, REG_REGION0 + 4 * 4, 1);
+  b2_wr(inst, REG_REGION0 + 4 * 20, 1);
+  b2_wr(inst, REG_SPARE_PTR, 4);
+  b2_wr(inst, B2_REG_SPARE_PTR1, 3);
+  b2_wr(inst, REG_RETIRE0 + 4 * 5, b2_retire(0, 2, 'h1040));
+  b2_wr(inst, REG_RETIRE0 + 4 * 6, b2_retire(1, 1, 'h1041));
+  b2_save(inst);
+  for (int b = 0; b < 2; b++) begin
+    for (int k = 0; k < 16; k++) begin
+      la = bank_la(b, B2_WRITES + k);
+      preload_line(inst, la, random_line());
+      b2_lines[inst].push_back(la);
+    end
+  end
+  map_sync[inst] = 1'b1;
+  gap_interval[inst] = 0;
+  b2_log_on[inst] = 1'b1;
+  b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  bring_up(inst);
+  b2_keeper_delay[inst] = 20;
+  b2_keeper_on[inst] = 1'b1;
+  fork
+    b2_keeper(inst);
+  join_none
+
+  // In a pulse of a bank-1 program, bank-0 reads in flight and two bank-1 reads parked
+  b2_traffic(inst, 60);
+  axi[inst].wait_idle();
+  b2_wr(inst, REG_ARB, 8);
+  b2_stream_lines[inst] = b2_lines[inst][0:15];
+  b2_stream_start(inst, 0);
+  index = b2_log[inst].size();
+  la = b2_lines[inst][16 + $urandom % 16];
+  txn = write_line(inst, 1, la, random_line());
+  b2_wait_command(inst, 1, -1, 1'b0, 1'b1, index, 20000, seen);
+  parked.push_back(read_line(inst, 2, b2_lines[inst][16 + $urandom % 16]));
+  parked.push_back(read_line(inst, 3, b2_lines[inst][16 + $urandom % 16]));
+  b2_wait_command(inst, 1, -1, 1'b1, 1'b0, index, 20000, seen);
+  while (port_pulse_en[inst][1] !== 1'b1 && cycle - seen < 100) @(posedge clk);
+  if (seen == 0 || port_pulse_en[inst][1] !== 1'b1) begin
+    report_error({what, ": corner not reached: no pulse of the bank-1 program"});
+  end
+  b2_stream_on[inst] = 1'b0;
+  b2_reset(inst, {what, ": in a pulse of a bank-1 program"});
+  if (txn.done) report_error({what, ": B of the program cut by the reset"});
+  foreach (parked[k]) if (parked[k].done) report_error({what, ": R of a read parked at the reset"});
+  b2_reset_case_done(inst, {what, ": after the reset in a pulse"});
+
+  // In a fill read, with a parked load of its line
+  b2_traffic(inst, 60);
+  axi[inst].wait_idle();
+  la = b2_lines[inst][16 + $urandom % 16];
+  index = b2_log[inst].size();
+  txn = axi[inst].write(1, la * 64 + 8, 0, 3, BURST_INCR, no_beats, no_strobes);
+  b2_wait_command(inst, 1, bank_row(line_row(inst, la)), 1'b0, 1'b0, index, 20000, seen);
+  if (seen == 0) report_error({what, ": corner not reached: no fill read"});
+  parked.delete();
+  parked.push_back(read_line(inst, 2, la));
+  wait_cycles(2);
+  b2_reset(inst, {what, ": in a fill read"});
+  if (txn.done) report_error({what, ": B of the program cut in its fill read"});
+  if (parked[0].done) report_error({what, ": R of the load parked at the reset"});
+  b2_reset_case_done(inst, {what, ": after the reset in a fill read"});
+
+  // In a gap move of bank 0, with bank-1 reads
+  b2_traffic(inst, 60);
+  axi[inst].wait_idle();
+  gap_interval[inst] = 1;
+  b2_wr(inst, REG_WEAR, 1);
+  b2_stream_lines[inst] = b2_lines[inst][16:31];
+  b2_stream_start(inst, 0);
+  index = b2_log[inst].size();
+  gap_row = lzf_txn_slot_row_bank(inst, 0, b2_model_reg(inst, REG_GAP));
+  txn = write_line(inst, 1, b2_lines[inst][$urandom % 16], random_line());
+  b2_wait_command(inst, 0, gap_row, 1'b1, 1'b0, index, 20000, seen);
+  if (seen == 0) report_error({what, ": corner not reached: no pulse of the bank-0 move"});
+  b2_stream_on[inst] = 1'b0;
+  b2_reset(inst, {what, ": in a bank-0 gap move"});
+  gap_interval[inst] = 0;
+  b2_reset_case_done(inst, {what, ": after the reset in a gap move"});
+
+  // In the restore of a bank-1 slot whose saved copy is in bank 1's gap row
+  b2_traffic(inst, 60);
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  b2_keeper_hold[inst] = 1'b1;
+  while (b2_keeper_busy[inst]) @(posedge clk);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b0, 1'b1));
+  la = lzf_txn_slot_la_bank(inst, 1, slot);
+  data = random_line();
+  preload_line(inst, la, data);
+  fmt = line_fmt(inst, la);
+  gap_row = lzf_txn_slot_row_bank(inst, 1, b2_model_reg(inst, B2_REG_GAP1));
+  slot_row = lzf_txn_slot_row_bank(inst, 1, slot);
+  lzf_ref_encode(data, 8'h00, 1'(fmt), levels);
+  mac_poke(inst, tb_row(1, gap_row), levels);
+  b2_wr(inst, REG_REWRITE, B2_REWRITE_VALID | B2_REWRITE_BANK | slot);
+  b2_save(inst);
+  b2_keeper_hold[inst] = 1'b0;
+  index = b2_log[inst].size();
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  b2_wait_command(inst, 1, slot_row, 1'b1, 1'b0, index, 20000, seen);
+  if (seen == 0) report_error({what, ": corner not reached: no pulse of the restore"});
+  b2_reset(inst, {what, ": in the restore of a bank-1 slot"});
+
+  // The restore again first, ahead of every bank-1 read, with bank-0 reads served
+  b2_stream_lines[inst] = b2_lines[inst];
+  host_on = cycle;
+  b2_recover(inst, {what, ": after the reset in a restore"});
+  b2_stream_start(inst, 0);
+  done_ok = 1'b0;
+  for (int waited = 0; waited < B2_LIMIT && !done_ok; waited += 8) begin
+    b2_rd(inst, REG_REWRITE, value);
+    done_ok = (value & B2_REWRITE_VALID) == 0;
+    wait_cycles(4);
+  end
+  b2_stream_stop(inst);
+  if (!done_ok) report_error({what, ": REWRITE.VALID stays set after the reset"});
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < host_on) continue;
+    if (entry.bank == 1 && !entry.stream && entry.row == slot_row) begin
+      if (restore_first == 0) restore_first = entry.cycle;
+      restore_last = entry.cycle;
+    end
+  end
+  bank0_reads = b2_reads_between(inst, 0, restore_first, restore_last);
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (entry.cycle < host_on || entry.cycle > restore_last) continue;
+    if (entry.bank == 1 && entry.stream && entry.row != gap_row) begin
+      report_error($sformatf("%s: bank-1 row %0d sensed at %0d, before the restore's last command at %0d",
+                             what, entry.row, entry.cycle, restore_last));
+    end
+  end
+  if (restore_first == 0) report_error({what, ": no restore after the reset"});
+  if (bank0_reads == 0) report_error({what, ": no bank-0 read served during the restore"});
+  $display("%s: restore of bank-1 slot %0d after the reset from %0d to %0d, %0d bank-0 reads during it",
+           what, slot, restore_first, restore_last, bank0_reads);
+  b2_read_all(inst, {what, ": after the restore"});
+  wait_quiet(inst);
+  b2_keeper_on[inst] = 1'b0;
+  wait_cycles(20);
+  while (b2_keeper_busy[inst]) @(posedge clk);
+  b2_adopt_map(inst);
+  scan_map(inst, what);
+  b2_log_on[inst] = 1'b0;
+  b2_log[inst].delete();
+endtask
+
+task automatic test_rww_reset();
+  require_banks(2);
+  fork
+    b2_reset_instance(0);
+    b2_reset_instance(1);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_reset, test_rww_reset())
