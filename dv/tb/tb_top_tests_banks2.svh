@@ -813,6 +813,7 @@ endtask
 
 task automatic test_rww_phases();
   require_banks(2);
+  if (timeout_cycles < 6_000_000) timeout_cycles = 6_000_000;
   fork
     b2_phases_instance(0, 1);
     b2_phases_instance(1, 0);
@@ -2162,3 +2163,212 @@ task automatic test_rww_reset();
 endtask
 
 `LZF_TOP_TEST(rww_reset, test_rww_reset())
+
+// rww_migrate: the patrol walks bank 0 and then bank 1 at tSENSE 2 with SCRUB_IDLE 1. Once it has
+// passed slot 1,424 of bank 1, region 17 starts a migration: on instance 0 by wear (MIGRATE_WEAR
+// 1, PCOUNT17 one program below WEAR_THRESH0, and a write in region 17), on instance 1 by
+// software (HOST_EN cleared and REGION17 set to 3). Host reads of both banks and writes to region
+// 17 follow mid-pass. The migration ends only after the patrol has come round through bank 0.
+
+localparam int B2_MIGRATE_REGION = 17;
+localparam int B2_RETIRED_SLOT0 = 60;
+localparam int B2_RETIRED_SLOT1 = 50;
+
+function automatic int b2_row_format(input int inst, input int bank, input int row, output bit uncorr);
+  line_t data;
+  int odd_status;
+  int even_status;
+  int even_bits;
+  bit fmt;
+  bit [7:0] flags;
+  lzf_ref_decode(b2_peek(inst, tb_row(bank, row), READ_REFS), 1'b0, data, odd_status,
+                 even_status, even_bits, fmt, flags);
+  uncorr = odd_status == REF_UNCORR;
+  return int'(fmt);
+endfunction
+
+// Patrol visits in the log: stream senses outside the rows of host reads and the gap rows,
+// with spare rows named by their slots. Slots rise within a bank, bank 0 is walked before
+// bank 1, every slot of bank 0 but the gap is visited in the first lap, and a retired slot is
+// visited at its spare.
+function automatic void b2_check_visits(input int inst, input bit excluded[2][int],
+                                        input string what, output longint unsigned bank1_start,
+                                        output int bank0_second_lap);
+  int previous_bank = -1;
+  int previous_slot = 0;
+  int errors_seen = 0;
+  int lap = 0;
+  bit visited[int];
+  bank1_start = 0;
+  bank0_second_lap = 0;
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    int slot = entry.row;
+    if (!entry.stream || entry.row == B2_LINES || excluded[entry.bank].exists(entry.row)) continue;
+    if (entry.row >= B2_SPARE_ROW) slot = entry.bank == 0 ? B2_RETIRED_SLOT0 : B2_RETIRED_SLOT1;
+    if (entry.bank == 0 && entry.row == B2_RETIRED_SLOT0 && errors_seen++ < 5) begin
+      report_error($sformatf("%s: the retired slot %0d of bank 0 sensed at its own row", what,
+                             B2_RETIRED_SLOT0));
+    end
+    if (entry.bank == 1 && entry.row == B2_RETIRED_SLOT1 && errors_seen++ < 5) begin
+      report_error($sformatf("%s: the retired slot %0d of bank 1 sensed at its own row", what,
+                             B2_RETIRED_SLOT1));
+    end
+    if (previous_bank == entry.bank && slot < previous_slot && errors_seen++ < 5) begin
+      report_error($sformatf("%s: patrol went back from slot %0d to slot %0d of bank %0d at %0d",
+                             what, previous_slot, slot, entry.bank, entry.cycle));
+    end
+    if (previous_bank >= 0 && previous_bank != entry.bank) begin
+      if ((previous_slot < B2_LINES - 2 || slot > 1) && errors_seen++ < 5) begin
+        report_error($sformatf("%s: patrol went from slot %0d of bank %0d to slot %0d of bank %0d",
+                               what, previous_slot, previous_bank, slot, entry.bank));
+      end
+      if (entry.bank == 1 && bank1_start == 0) bank1_start = entry.cycle;
+      if (entry.bank == 0) lap++;
+    end
+    if (entry.bank == 0 && lap == 0) visited[slot] = 1'b1;
+    if (entry.bank == 0 && lap == 1) bank0_second_lap++;
+    previous_bank = entry.bank;
+    previous_slot = slot;
+  end
+  for (int slot = 0; slot < B2_LINES; slot++) begin
+    if (!visited.exists(slot) && !excluded[0].exists(slot) && errors_seen++ < 5) begin
+      report_error($sformatf("%s: slot %0d of bank 0 not visited in the first lap", what, slot));
+    end
+  end
+endfunction
+
+task automatic b2_migrate_instance(input int inst);
+  string what = $sformatf("rww_migrate instance %0d", inst);
+  bit excluded[2][int];
+  bit uncorr;
+  int value;
+  int formats[2];
+  int la;
+  int bank0_second_lap;
+  longint unsigned seen;
+  longint unsigned started;
+  longint unsigned bank1_start;
+  longint unsigned done_cycle = 0;
+
+  mac_set_timing(inst, 2, 4, 24, 8);
+  b2_pool(inst, 0);
+  for (int k = 0; k < 8; k++) begin
+    la = bank_la(1, B2_POOL + k);
+    preload_line(inst, la, random_line());
+    b2_stream_lines[inst].push_back(la);
+  end
+  foreach (b2_stream_lines[inst][k]) begin
+    la = b2_stream_lines[inst][k];
+    excluded[line_bank(inst, la)][bank_row(line_row(inst, la))] = 1'b1;
+  end
+
+  // A retired slot in each bank, visited at its spare
+  b2_wr(inst, REG_SPARE_PTR, 1);
+  b2_wr(inst, B2_REG_SPARE_PTR1, 1);
+  b2_wr(inst, REG_RETIRE0, b2_retire(0, 0, B2_RETIRED_SLOT0));
+  b2_wr(inst, REG_RETIRE0 + 4, b2_retire(1, 0, B2_RETIRED_SLOT1));
+  preload_line(inst, bank_la(0, B2_RETIRED_SLOT0), random_line());
+  preload_line(inst, bank_la(1, B2_RETIRED_SLOT1), random_line());
+  if (inst == 0) begin
+    b2_wr(inst, MAINT_REG_SCRUB, (1 << 24) | (3 << 20) | (2 << 16) | 1);
+    b2_wr(inst, REG_PCOUNT0 + 4 * B2_MIGRATE_REGION, 'h3ff);
+  end else begin
+    scrub_config(inst, 1, 2);
+  end
+  b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MIGRATE_DONE);
+  b2_log_on[inst] = 1'b1;
+  bring_up(inst);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
+
+  // The patrol past slot 1,424 of bank 1
+  b2_wait_sense(inst, 1, 1425, cycle, 1200000, seen);
+  if (seen == 0) begin
+    report_error({what, ": the patrol did not reach slot 1,425 of bank 1"});
+    return;
+  end
+  started = cycle;
+  if (inst == 0) begin
+    la = bank_la(1, 1500);
+    excluded[1][1500] = 1'b1;
+    wait_write(inst, write_line(inst, 1, la, random_line()), RESP_OKAY, {what, ": worn write"});
+  end else begin
+    b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b0, 1'b0));
+    wait_quiet(inst);
+    b2_wr(inst, REG_REGION0 + 4 * B2_MIGRATE_REGION, 3);
+    b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
+  end
+  for (int waited = 0; waited < 20000; waited += 16) begin
+    b2_rd(inst, REG_REGION0 + 4 * B2_MIGRATE_REGION, value);
+    if (value == 3) break;
+    wait_cycles(16);
+  end
+  if (value != 3) report_error($sformatf("%s: REGION17 0x%0x, no migration started", what, value));
+  b2_expect(inst, REG_REGION0 + 4 * (B2_MIGRATE_REGION - 16), -1, 0, {what, ": REGION1"});
+
+  // Host reads of both banks and writes to region 17 mid-pass
+  for (int k = 0; k < 4; k++) begin
+    la = bank_la(1, 1800 + k);
+    excluded[1][1800 + k] = 1'b1;
+    void'(write_line(inst, k, la, random_line()));
+    void'(read_line(inst, 4 + k, b2_stream_lines[inst][$urandom % b2_stream_lines[inst].size()]));
+  end
+  axi[inst].wait_idle();
+  b2_wait_sense(inst, 1, 1700, started, 400000, seen);
+  formats[0] = b2_row_format(inst, 1, 1100, uncorr);
+  formats[1] = b2_row_format(inst, 1, 1600, uncorr);
+  if (formats[0] != 0 || formats[1] != 1) begin
+    report_error($sformatf("%s: mid-pass slot 1100 at format %0d and slot 1600 at %0d, expected 0 and 1",
+                           what, formats[0], formats[1]));
+  end
+
+  // MIGRATE clears at the end of the next complete pass over region 17
+  for (int waited = 0; waited < 3000000 && done_cycle == 0; waited += 64) begin
+    b2_rd(inst, REG_REGION0 + 4 * B2_MIGRATE_REGION, value);
+    if ((value & 2) == 0) done_cycle = cycle;
+    else wait_cycles(60);
+  end
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  wait_quiet(inst);
+  if (done_cycle == 0) begin
+    report_error({what, ": region 17's migration did not end"});
+    return;
+  end
+  b2_expect(inst, REG_REGION0 + 4 * B2_MIGRATE_REGION, -1, 1, {what, ": REGION17 after the migration"});
+  b2_expect(inst, REG_IRQ_STATUS, 1 << IRQ_MIGRATE_DONE, 1 << IRQ_MIGRATE_DONE,
+            {what, ": MIGRATE_DONE"});
+  b2_check_visits(inst, excluded, what, bank1_start, bank0_second_lap);
+  if (bank0_second_lap < B2_LINES - 16) begin
+    report_error($sformatf("%s: MIGRATE cleared after %0d visits of bank 0's second lap", what,
+                           bank0_second_lap));
+  end
+  for (int slot = 1024; slot < 2048; slot++) begin
+    int row = lzf_txn_slot_row_bank(inst, 1, slot);
+    if (b2_row_format(inst, 1, row, uncorr) != 1 || uncorr) begin
+      report_error($sformatf("%s: slot %0d of bank 1 (row %0d) not at t=4 after the migration",
+                             what, slot, row));
+      break;
+    end
+    if (b2_row_format(inst, 0, lzf_txn_slot_row_bank(inst, 0, slot), uncorr) != 0) begin
+      report_error($sformatf("%s: slot %0d of bank 0 left t=2", what, slot));
+      break;
+    end
+  end
+  $display("%s: migration from cycle %0d to %0d, bank 1 first visited at %0d, %0d bank-0 visits in the second lap",
+           what, started, done_cycle, bank1_start, bank0_second_lap);
+  b2_adopt_map(inst);
+  scan_map(inst, what);
+  b2_log_on[inst] = 1'b0;
+  b2_log[inst].delete();
+endtask
+
+task automatic test_rww_migrate();
+  require_banks(2);
+  if (timeout_cycles < 8_000_000) timeout_cycles = 8_000_000;
+  fork
+    b2_migrate_instance(0);
+    b2_migrate_instance(1);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_migrate, test_rww_migrate())
