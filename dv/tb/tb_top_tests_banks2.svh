@@ -1072,6 +1072,7 @@ int b2_keeper_delay[INSTANCES];
 longint unsigned b2_ack_cycle[INSTANCES][int];
 bit b2_keeper_hold[INSTANCES];
 bit b2_keeper_busy[INSTANCES];
+int b2_map_saves[INSTANCES];
 
 // A saved REWRITE value at which the keeper stops acknowledging
 int b2_keeper_stop_at[INSTANCES];
@@ -1092,6 +1093,7 @@ task automatic b2_keeper(input int inst);
         again = seq;
         b2_rd(inst, REG_MAP_SEQ, seq);
       end while (again != seq);
+      if ((b2_saved[inst][REG_REWRITE] & B2_REWRITE_VALID) != 0) b2_random_patrol_saves[inst]++;
       if (b2_keeper_stop_at[inst] != 0 && b2_saved[inst][REG_REWRITE] == b2_keeper_stop_at[inst]) begin
         b2_keeper_stopped[inst] = 1'b1;
       end
@@ -1100,6 +1102,7 @@ task automatic b2_keeper(input int inst);
         b2_wr(inst, REG_MAP_ACK, seq);
         b2_wr(inst, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
         b2_ack_cycle[inst][seq] = cycle;
+        b2_map_saves[inst]++;
         acked = seq;
       end
     end
@@ -2372,3 +2375,261 @@ task automatic test_rww_migrate();
 endtask
 
 `LZF_TOP_TEST(rww_migrate, test_rww_migrate())
+
+// rww_random: random traffic over lines of both banks on both controllers, with error bursts,
+// R and B stalls, stuck cells, aged lines that need two ladder steps, gap moves, MAP_SYNC with a
+// map keeper, the patrol in idle windows, PAUSE_READS and READ_RUN_LIMIT changing, and ready-low
+// windows in every bank model. A watchdog fails the run when transactions stay open for 20,000
+// cycles without a completion, and the run fails unless every dual-bank case was seen.
+
+// AR handshakes: cycle, bank and testbench row of the line under the model's map
+typedef struct {
+  longint unsigned cycle;
+  int bank;
+  int row;
+  int la;
+} b2_ar_t;
+
+b2_ar_t b2_ars[INSTANCES][$];
+bit b2_ar_log_on[INSTANCES];
+
+always @(posedge clk) begin
+  for (int i = 0; i < INSTANCES; i++) begin
+    if (b2_ar_log_on[i] && rst_n[i] === 1'b1 && axi_vif[i].arvalid === 1'b1 &&
+        axi_vif[i].arready === 1'b1 &&
+        lzf_txn_burst_legal(int'(axi_vif[i].araddr), int'(axi_vif[i].arlen),
+                            int'(axi_vif[i].arsize), int'(axi_vif[i].arburst)) != 0) begin
+      int la = int'(axi_vif[i].araddr) >> 6;
+      int trow = line_row(i, la);
+      b2_ars[i].push_back('{cycle: cycle, bank: row_bank(trow), row: bank_row(trow), la: la});
+    end
+  end
+end
+
+int b2_random_patrol_saves[INSTANCES];
+
+task automatic b2_watchdog(input int inst);
+  longint completed = axi[inst].completed;
+  longint unsigned since = cycle;
+  while (b2_keeper_on[inst]) begin
+    wait_cycles(100);
+    if (axi[inst].completed != completed || axi[inst].outstanding == 0) begin
+      completed = axi[inst].completed;
+      since = cycle;
+    end else if (cycle - since > 20000) begin
+      report_error($sformatf("rww_random instance %0d: %0d transactions open for 20,000 cycles with no completion",
+                             inst, axi[inst].outstanding));
+      since = cycle;
+    end
+  end
+endtask
+
+task automatic b2_settings_changer(input int inst);
+  while (b2_keeper_on[inst]) begin
+    wait_cycles(300 + $urandom % 3000);
+    if (!b2_keeper_on[inst]) break;
+    b2_wr(inst, REG_ARB, (($urandom % 9) << 8) | ($urandom % 9));
+  end
+endtask
+
+// Random ops with idle windows for the patrol, and stores followed at once by a load of the
+// same line, so that loads meet fill reads
+task automatic b2_random_traffic(input int inst, input int ops);
+  for (int done = 0; done < ops;) begin
+    int burst = 20 + $urandom % 60;
+    traffic(inst, burst);
+    done += burst;
+    if ($urandom % 3 == 0) begin
+      int la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
+      lzf_axi_txn store = axi[inst].write(random_id(), la * 64 + 4 * ($urandom % 16), 0, 2,
+                                          BURST_INCR, no_beats, no_strobes);
+      wait_cycles($urandom % 12);
+      void'(read_line(inst, random_id(), la));
+    end
+    if ($urandom % 4 == 0) begin
+      axi[inst].wait_idle();
+      wait_cycles(100 + $urandom % 500);
+    end
+  end
+  axi[inst].wait_idle();
+endtask
+
+// Spans of job commands on one row of a bank, and what the other commands did inside them
+task automatic b2_random_cover(input int inst, output int lent, output int free_reads,
+                               output int parked, output int merged);
+  int span_bank[$];
+  int span_row[$];
+  longint unsigned span_first[$];
+  longint unsigned span_last[$];
+  lent = 0;
+  free_reads = 0;
+  parked = 0;
+  merged = 0;
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    int s = -1;
+    if (entry.stream) continue;
+    for (int q = span_bank.size() - 1; q >= 0 && q >= span_bank.size() - 2; q--) begin
+      if (span_bank[q] == entry.bank && span_row[q] == entry.row &&
+          entry.cycle - span_last[q] < 2000) begin
+        s = q;
+        break;
+      end
+    end
+    if (s >= 0) span_last[s] = entry.cycle;
+    else begin
+      span_bank.push_back(entry.bank);
+      span_row.push_back(entry.row);
+      span_first.push_back(entry.cycle);
+      span_last.push_back(entry.cycle);
+    end
+  end
+  foreach (b2_log[inst][k]) begin
+    b2_cmd_t entry = b2_log[inst][k];
+    if (!entry.stream) continue;
+    foreach (span_bank[s]) begin
+      if (entry.cycle <= span_first[s] || entry.cycle >= span_last[s]) continue;
+      if (entry.bank == span_bank[s] && entry.row != span_row[s]) lent++;
+      if (entry.bank != span_bank[s]) free_reads++;
+      break;
+    end
+  end
+
+  // A read of a span's bank accepted inside the span and not sensed in the next two cycles
+  // waited parked; a load of the span's own row accepted before the span and after a sense of
+  // that row, with no sense of the row between them, completed from the job's entry
+  foreach (b2_ars[inst][a]) begin
+    b2_ar_t ar = b2_ars[inst][a];
+    foreach (span_bank[s]) begin
+      bit sensed = 1'b0;
+      if (span_bank[s] != ar.bank) continue;
+      if (ar.cycle > span_first[s] && ar.cycle < span_last[s] && ar.row != span_row[s]) begin
+        foreach (b2_log[inst][k]) begin
+          if (b2_log[inst][k].cycle > ar.cycle && b2_log[inst][k].cycle <= ar.cycle + 2 &&
+              b2_log[inst][k].bank == ar.bank && b2_log[inst][k].stream) begin
+            sensed = 1'b1;
+          end
+        end
+        if (!sensed) parked++;
+      end
+      if (ar.row == span_row[s] && ar.cycle < span_first[s] && span_first[s] - ar.cycle < 200) begin
+        bit fill_before = 1'b0;
+        bit sense_after = 1'b0;
+        foreach (b2_log[inst][k]) begin
+          b2_cmd_t entry = b2_log[inst][k];
+          if (!entry.stream || entry.bank != ar.bank || entry.row != ar.row) continue;
+          if (entry.cycle < ar.cycle && ar.cycle - entry.cycle < 100) fill_before = 1'b1;
+          if (entry.cycle > ar.cycle && entry.cycle < span_first[s]) sense_after = 1'b1;
+        end
+        if (fill_before && !sense_after) merged++;
+      end
+    end
+  end
+endtask
+
+task automatic b2_random_instance(input int inst, input int ops);
+  string what = $sformatf("rww_random instance %0d", inst);
+  int lent;
+  int free_reads;
+  int parked;
+  int merged;
+  int value;
+  int moves[2];
+  line_t data;
+
+  // Lines of both banks: neighbours, other regions, low bank-0 slots the patrol refreshes,
+  // stuck cells and aged lines
+  traffic_lines[inst].delete();
+  for (int k = 0; k < 24; k++) begin
+    int b = k % 2;
+    int line = k < 8 ? 'h10 + k : (k < 16 ? $urandom % B2_LINES : B2_LINES - 1 - k);
+    int la = bank_la(b, line);
+    traffic_lines[inst].push_back(la);
+    preload_line(inst, la, random_line());
+    if (k % 6 == 5) b2_stick_odd(inst, line_row(inst, la), random_line(), line_fmt(inst, la), 1);
+  end
+  mac_set_drift(inst, 0.11, 0.0, 1.0);
+  for (int k = 0; k < 4; k++) begin
+    int la = bank_la(k % 2, 'h300 + k);
+    bit found = 1'b0;
+    for (int draw = 0; draw < 40 && !found; draw++) begin
+      data = random_line();
+      preload_line(inst, la, data);
+      mac_set_age(inst, line_row(inst, la), 1000.0);
+      found = b2_decodes(inst, la, READ_REFS, data, 1'b0) &&
+          b2_decodes(inst, la, '{r2: 6'd40, r1: 6'd27, r0: 6'd17}, data, 1'b1);
+    end
+    if (found) traffic_lines[inst].push_back(la);
+    else preload_line(inst, la, random_line());
+  end
+  for (int slot = 2; slot < 6; slot++) begin
+    int la = bank_la(0, slot);
+    preload_line(inst, la, random_line());
+    damage_line(inst, la, 1, 0);
+  end
+  for (int b = 0; b < 2; b++) mac_set_ready_stalls(inst, b, 2, 6);
+
+  gap_interval[inst] = 2 + $urandom % 5;
+  map_sync[inst] = 1'b1;
+  b2_wr(inst, REG_LADDER_STEPS, 2);
+  b2_wr(inst, REG_LADDER0, 1 << 8);
+  b2_wr(inst, REG_LADDER0 + 4, 5 << 8);
+  scrub_config(inst, 8, 1);
+  b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
+  b2_log_on[inst] = 1'b1;
+  b2_ar_log_on[inst] = 1'b1;
+  bring_up(inst);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
+  axi[inst].r_ready_percent = 85;
+  axi[inst].b_ready_percent = 85;
+  b2_keeper_delay[inst] = 10;
+  b2_keeper_on[inst] = 1'b1;
+  fork
+    b2_keeper(inst);
+    b2_watchdog(inst);
+    b2_settings_changer(inst);
+  join_none
+
+  b2_random_traffic(inst, ops);
+  wait_quiet(inst);
+  b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
+  wait_cycles(200);
+  wait_quiet(inst);
+  b2_keeper_on[inst] = 1'b0;
+  wait_cycles(20);
+  while (b2_keeper_busy[inst]) @(posedge clk);
+  b2_adopt_map(inst);
+  for (int b = 0; b < 2; b++) begin
+    moves[b] = (B2_LINES - b2_model_reg(inst, b2_gap_reg(b))) +
+        B2_LINES * b2_model_reg(inst, b2_start_reg(b));
+  end
+  b2_rd(inst, REG_MAP_SEQ, value);
+  b2_random_cover(inst, lent, free_reads, parked, merged);
+  $display("%s: %0d ops, GAP_INTERVAL %0d, %0d lent reads, %0d free-bank reads in jobs, %0d parked reads, %0d loads completed at a merge, gap moved %0d and %0d slots, %0d patrol saves, MAP_SEQ %0d, %0d map saves",
+           what, ops, gap_interval[inst], lent, free_reads, parked, merged, moves[0], moves[1],
+           b2_random_patrol_saves[inst], value, b2_map_saves[inst]);
+  if (lent == 0) report_error({what, ": no lent read"});
+  if (free_reads == 0) report_error({what, ": no free-bank read during a job"});
+  if (parked == 0) report_error({what, ": no parked read"});
+  if (merged == 0) report_error({what, ": no load completed at a fill's merge"});
+  if (moves[0] == 0 || moves[1] == 0) report_error({what, ": no gap move in one of the banks"});
+  if (b2_random_patrol_saves[inst] == 0) report_error({what, ": no patrol save"});
+  scan_map(inst, what);
+  b2_log_on[inst] = 1'b0;
+  b2_ar_log_on[inst] = 1'b0;
+  b2_log[inst].delete();
+  b2_ars[inst].delete();
+endtask
+
+task automatic test_rww_random();
+  int ops = 1500;
+  void'($value$plusargs("OPS=%d", ops));
+  require_banks(2);
+  traffic_error_percent = 4;
+  fork
+    b2_random_instance(0, ops);
+    b2_random_instance(1, ops);
+  join
+endtask
+
+`LZF_TOP_TEST(rww_random, test_rww_random())
