@@ -420,6 +420,10 @@ function automatic void b2_check_phases(input b2_job_t job, input b2_span_t span
   for (int p = 0; p < B2_PHASES; p++) begin
     if (!span.job_has[p]) continue;
     text = {text, $sformatf(" %s %0d", b2_phase_name(p), span.free_reads[p])};
+
+    // The stream starts at the patrol's source sense, so the save's source part may pass
+    // before the first free-bank read is sensed
+    if (p == B2_SOURCE && job.name == "patrol save") continue;
     if (span.free_reads[p] == 0) begin
       report_error($sformatf("%s: %s: no free-bank read in its %s", what, job.name,
                              b2_phase_name(p)));
