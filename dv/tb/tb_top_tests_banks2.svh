@@ -1114,8 +1114,9 @@ task automatic b2_keeper(input int inst);
   end
 endtask
 
-// The saved map of both banks, with the counts and ages
+// The saved map of both banks, with the counts and ages where asked
 int b2_saved[INSTANCES][int];
+bit b2_save_counts[INSTANCES];
 
 task automatic b2_save(input int inst);
   int value;
@@ -1124,8 +1125,8 @@ task automatic b2_save(input int inst);
   for (int addr = REG_START; addr <= B2_REG_SPARE_PTR1; addr += 4) addrs.push_back(addr);
   for (int k = 0; k < 32; k++) addrs.push_back(REG_REGION0 + 4 * k);
   for (int k = 0; k < 64; k++) addrs.push_back(REG_RETIRE0 + 4 * k);
-  for (int k = 0; k < 32; k++) addrs.push_back(REG_PCOUNT0 + 4 * k);
-  for (int k = 0; k < 32; k++) addrs.push_back(REG_AGE0 + 4 * k);
+  for (int k = 0; k < 32 && b2_save_counts[inst]; k++) addrs.push_back(REG_PCOUNT0 + 4 * k);
+  for (int k = 0; k < 32 && b2_save_counts[inst]; k++) addrs.push_back(REG_AGE0 + 4 * k);
   foreach (addrs[k]) begin
     b2_rd(inst, addrs[k], value);
     b2_saved[inst][addrs[k]] = value;
@@ -1260,6 +1261,7 @@ endtask
 
 task automatic b2_moves_instance(input int inst);
   string what = $sformatf("rww_moves_both instance %0d", inst);
+  int value;
   lzf_axi_txn writes[$];
   int banks[$];
   int rows[$];
@@ -1315,6 +1317,8 @@ task automatic b2_moves_instance(input int inst);
   b2_moves_round(inst, 1, 1'b0, 1);
 
   // With MAP_SYNC the second move waits for the acknowledgement of the first one's change
+  b2_rd(inst, REG_MAP_SEQ, value);
+  b2_wr(inst, REG_MAP_ACK, value);
   map_sync[inst] = 1'b1;
   b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
   b2_keeper_delay[inst] = 500;
@@ -1608,6 +1612,7 @@ task automatic b2_map_restore_instance(input int inst);
   mac_set_timing(inst, 2, 4, 24, 8);
   gap_interval[inst] = 3;
   map_sync[inst] = 1'b1;
+  b2_save_counts[inst] = 1'b1;
   for (int b = 0; b < 2; b++) begin
     for (int k = 0; k < 16; k++) begin
       int la = bank_la(b, B2_WRITES + 64 * inst + k);
