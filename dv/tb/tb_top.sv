@@ -1,7 +1,7 @@
 // Top-level testbench: two controllers with their own macros and resets, one current budget
 `timescale 1ns / 1ps
 
-// The two-bank build defines LZF_BANKS as 2, and the controllers then get the parameter
+// The two-bank build defines LZF_BANKS as 2
 module tb_top #(
 `ifdef LZF_BANKS
     parameter int BANKS = `LZF_BANKS
@@ -116,10 +116,10 @@ module tb_top #(
 
     // Macro port of the controller, bank b at index b
     logic [BANKS-1:0] dut_cmd_valid;
-    logic [BANKS-1:0] dut_cmd_op;
+    macro_op_e [BANKS-1:0] dut_cmd_op;
     row_t [BANKS-1:0] dut_cmd_row;
     ref_set_t [BANKS-1:0] dut_cmd_refs;
-    logic [BANKS-1:0][1:0] dut_cmd_kind;
+    pulse_kind_e [BANKS-1:0] dut_cmd_kind;
     cell_mask_t [BANKS-1:0] dut_cmd_mask;
     logic [BANKS-1:0] dut_pulse_en;
     levels_t [BANKS-1:0] dut_levels;
@@ -129,10 +129,10 @@ module tb_top #(
     for (genvar b = 0; b < 2; b++) begin : g_port
       if (b < BANKS) begin : g_used
         assign port_cmd_valid[i][b] = dut_cmd_valid[b];
-        assign port_cmd_op[i][b] = macro_op_e'(dut_cmd_op[b]);
+        assign port_cmd_op[i][b] = dut_cmd_op[b];
         assign port_cmd_row[i][b] = dut_cmd_row[b];
         assign port_cmd_refs[i][b] = dut_cmd_refs[b];
-        assign port_cmd_kind[i][b] = pulse_kind_e'(dut_cmd_kind[b]);
+        assign port_cmd_kind[i][b] = dut_cmd_kind[b];
         assign port_cmd_mask[i][b] = dut_cmd_mask[b];
         assign port_pulse_en[i][b] = dut_pulse_en[b];
         assign port_power_down[i][b] = dut_power_down[b];
@@ -167,13 +167,9 @@ module tb_top #(
       apb_vif[i] = apb_bus;
     end
 
-    lzf_pcmc
-`ifdef LZF_BANKS
-    #(
+    lzf_pcmc #(
         .BANKS(BANKS)
-    )
-`endif
-    u_dut (
+    ) u_dut (
         .clk            (clk),
         .rst_n          (rst_n[i]),
         .s_axi_awid     (axi_bus.awid),
