@@ -202,7 +202,11 @@ module lzf_macro_model
   function automatic void protocol_error(input string text);
     error_count++;
     if (expect_errors) $display("%s: expected violation: %s", NAME, text);
-    else $error("%s: %s", NAME, text);
+    else begin
+      $error("%s: %s", NAME, text);
+      // A broken port repeats its fault every cycle, so the run ends before the log grows huge
+      if (error_count >= 200) $fatal(1, "%s: %0d protocol errors, run stopped", NAME, error_count);
+    end
   endfunction
 
   // Testbench interface
