@@ -86,6 +86,8 @@ package lzf_axi_bfm_pkg;
     bit aborted;
     int w_sent;
     longint start_ps;
+    longint valid_ps = -1;
+    longint aw_ps;
     longint first_beat_ps;
     longint done_ps;
     longint w_time_ps[$];
@@ -320,10 +322,15 @@ package lzf_axi_bfm_pkg;
         vif.awsize <= 3'(txn.size);
         vif.awburst <= 2'(txn.burst);
         vif.awlock <= txn.lock;
-        do @(posedge vif.clk); while (!(vif.awready === 1'b1) && epoch == my_epoch);
+        // valid_ps is the first edge that samples the request
+        do begin
+          @(posedge vif.clk);
+          if (txn.valid_ps < 0) txn.valid_ps = now_ps();
+        end while (!(vif.awready === 1'b1) && epoch == my_epoch);
         vif.awvalid <= 1'b0;
         if (epoch != my_epoch) continue;
         txn.aw_done = 1'b1;
+        txn.aw_ps = now_ps();
         txn.handle = lzf_txn_aw(inst, now_ps(), txn.id, txn.addr, txn.len, txn.size, txn.burst);
         write_open[txn.id].push_back(txn);
         cover_request(txn);
@@ -417,7 +424,10 @@ package lzf_axi_bfm_pkg;
         vif.arsize <= 3'(txn.size);
         vif.arburst <= 2'(txn.burst);
         vif.arlock <= txn.lock;
-        do @(posedge vif.clk); while (!(vif.arready === 1'b1) && epoch == my_epoch);
+        do begin
+          @(posedge vif.clk);
+          if (txn.valid_ps < 0) txn.valid_ps = now_ps();
+        end while (!(vif.arready === 1'b1) && epoch == my_epoch);
         vif.arvalid <= 1'b0;
         if (epoch != my_epoch) continue;
         txn.start_ps = now_ps();

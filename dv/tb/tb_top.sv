@@ -346,9 +346,13 @@ module tb_top #(
     ref_set_t refs;
     pulse_kind_e kind;
     int cells;
+    longint unsigned grant_waits;
   } port_cmd_t;
   port_cmd_t cmd_log[INSTANCES][$];
   bit cmd_log_on[INSTANCES];
+
+  // Cycles in which current was requested and none granted, since the start
+  longint unsigned grant_wait_cycles[INSTANCES];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -403,7 +407,8 @@ module tb_top #(
             cmd_log[i].push_back('{cycle: cycle, bank: b, pulse: port_cmd_op[i][b] != MOP_SENSE,
                                    row: int'(port_cmd_row[i][b]), refs: port_cmd_refs[i][b],
                                    kind: port_cmd_kind[i][b],
-                                   cells: $countones(port_cmd_mask[i][b])});
+                                   cells: $countones(port_cmd_mask[i][b]),
+                                   grant_waits: grant_wait_cycles[i]});
           end
           if (port_cmd_op[i][b] != MOP_SENSE) bank_pulses[i][b]++;
           else begin
@@ -421,6 +426,12 @@ module tb_top #(
             end
           end
         end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n[i] === 1'b1 && cur_req_units[i] != 0 && cur_grant_units[i] == 0) begin
+        grant_wait_cycles[i]++;
       end
     end
 
@@ -738,6 +749,16 @@ module tb_top #(
     end
     if (inst == 0) return g_inst[0].u_macro.peek_row(row, READ_REFS);
     return g_inst[1].u_macro.peek_row(row, READ_REFS);
+  endfunction
+
+  // Levels of a row as a sense with other references would return them
+  function automatic levels_t mac_peek_refs(input int inst, input int row, input ref_set_t refs);
+    if (row_bank(row) == 1) begin
+      if (inst == 0) return g_inst[0].u_macro1.peek_row(bank_row(row), refs);
+      return g_inst[1].u_macro1.peek_row(bank_row(row), refs);
+    end
+    if (inst == 0) return g_inst[0].u_macro.peek_row(row, refs);
+    return g_inst[1].u_macro.peek_row(row, refs);
   endfunction
 
   function automatic void mac_poke(input int inst, input int row, input levels_t levels);

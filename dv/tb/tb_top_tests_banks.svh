@@ -45,3 +45,823 @@
 // Scoreboard: the lzf_txn_* calls of lzf_txn_model_pkg, set to BANKS banks for both controllers
 //   before any traffic; lzf_txn_translate_bank, lzf_txn_gap_move_bank, lzf_txn_slot_row_bank and
 //   lzf_txn_map_check; job rules through lzf_txn_job_begin and lzf_txn_job_end.
+
+localparam int BANKS_SPARE_ROW = 16385;
+localparam int BANKS_READ_IDS = 4;
+localparam int BANKS_WRITE_ID = 8;
+
+function automatic longint banks_cycles(input longint from_ps, input longint to_ps);
+  return (to_ps - from_ps) / longint'(CLK_PERIOD * 1000.0);
+endfunction
+
+function automatic longint banks_ps_cycle(input longint time_ps);
+  return time_ps / longint'(CLK_PERIOD * 1000.0);
+endfunction
+
+// Stuck cell of a testbench row, kept in the maps of the flip tests so that the end-of-test scan
+// checks the flags of its line
+function automatic void banks_stick(input int inst, input int row, input int cell_index,
+                                    input int level);
+  mac_set_stuck(inst, row, cell_index, level);
+  if (!flip_stuck_mask[inst].exists(row)) begin
+    flip_stuck_mask[inst][row] = '0;
+    flip_stuck_levels[inst][row] = '0;
+  end
+  flip_stuck_mask[inst][row][cell_index] = 1'b1;
+  flip_stuck_levels[inst][row][2*cell_index+:2] = 2'(level);
+  stuck_injected[inst] = 1'b1;
+endfunction
+
+// The same stuck cells on the same row of the other controller
+function automatic void banks_copy_stuck(input int from, input int to, input int row);
+  if (!flip_stuck_mask[from].exists(row)) return;
+  for (int c = 0; c < CELLS; c++) begin
+    if (flip_stuck_mask[from][row][c]) banks_stick(to, row, c, int'(flip_stuck_levels[from][row][2*c+:2]));
+  end
+endfunction
+
+// Stuck cells in one or two subblocks of a line's row, and data for which the program flips a
+// subblock and stays within the code
+function automatic line_t banks_flip_setup(input int inst, input int la);
+  int row = line_row(inst, la);
+  int fmt = line_fmt(inst, la);
+  int flags;
+  int odd_bits;
+  int even_bits;
+  int ties;
+  int cell_index;
+  line_t data;
+  for (int attempt = 0; attempt < 50; attempt++) begin
+    int subblocks = 1 + $urandom % 2;
+    for (int k = 0; k < subblocks; k++) begin
+      int subblock = $urandom % 8;
+      for (int n = 0; n < 3; n++) begin
+        cell_index = 32 * subblock + $urandom % 32;
+        if (!flip_is_stuck(inst, row, cell_index)) banks_stick(inst, row, cell_index, $urandom % 4);
+      end
+    end
+    for (int tries = 0; tries < 200; tries++) begin
+      data = random_line();
+      flip_expect(inst, row, data, fmt, flags, odd_bits, even_bits, ties);
+      if (flags != 0 && within_code(fmt, odd_bits, even_bits)) return data;
+    end
+  end
+  report_error($sformatf("instance %0d: no flip set-up found for line 0x%04x", inst, la));
+  return data;
+endfunction
+
+// One stuck data cell with a wrong odd bit for the data, over RETIRE_ODD 0, so that the program
+// reruns on its bank's next spare
+function automatic void banks_spare_setup(input int inst, input int la, input line_t data);
+  levels_t target;
+  int row = line_row(inst, la);
+  int cell_index;
+  lzf_ref_encode(data, 8'h00, 1'(line_fmt(inst, la)), target);
+  do cell_index = $urandom % DATA_CELLS; while (flip_is_stuck(inst, row, cell_index));
+  banks_stick(inst, row, cell_index, int'(target[2*cell_index+:2] ^ 2'b11));
+endfunction
+
+// Distinct lines of a bank not yet used by the test
+int banks_used_lines[INSTANCES][int];
+
+function automatic int banks_fresh_line(input int inst, input int bank);
+  int la;
+  do la = bank_la(bank, $urandom % BANK_LINES); while (banks_used_lines[inst].exists(la));
+  banks_used_lines[inst][la] = 1;
+  return la;
+endfunction
+
+// A host write to be issued on one or both controllers: a whole line, or a partial burst
+class banks_write_t;
+  int la;
+  int addr;
+  int len;
+  int size;
+  int burst;
+  longint unsigned beats[$];
+  bit [7:0] strobes[$];
+  int kind;
+endclass
+
+localparam int BANKS_CLEAN = 0;
+localparam int BANKS_FLIP = 1;
+localparam int BANKS_SPARE = 2;
+
+// Plans a host program of a fresh line of a bank on the controllers from..to, with the same
+// stuck cells on each. A partial write goes to a line preloaded with clean data, so that its fill
+// read decodes.
+function automatic banks_write_t banks_plan_write(input int first_inst, input int last_inst,
+                                                  input int bank, input bit whole,
+                                                  input int kind);
+  banks_write_t w = new;
+  line_t data;
+  int la = banks_fresh_line(first_inst, bank);
+  for (int i = first_inst + 1; i <= last_inst; i++) banks_used_lines[i][la] = 1;
+  w.la = la;
+  w.kind = kind;
+  if (whole) begin
+    case (kind)
+      BANKS_FLIP: data = banks_flip_setup(first_inst, la);
+      BANKS_SPARE: begin
+        data = random_line();
+        banks_spare_setup(first_inst, la, data);
+      end
+      default: data = random_line();
+    endcase
+    for (int i = first_inst + 1; i <= last_inst; i++) banks_copy_stuck(first_inst, i, line_row(i, la));
+    w.addr = la * 64;
+    w.len = 7;
+    w.size = 3;
+    w.burst = BURST_INCR;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      w.beats.push_back(data[64*beat+:64]);
+      w.strobes.push_back(8'hff);
+    end
+  end else begin
+    data = random_line();
+    for (int i = first_inst; i <= last_inst; i++) preload_line(i, la, data);
+    lzf_axi_master::random_burst(la, 1'b0, w.addr, w.len, w.size, w.burst);
+    lzf_axi_master::random_strobes(w.addr, w.len, w.size, w.burst, 1'b0, w.strobes);
+    for (int beat = 0; beat <= w.len; beat++) w.beats.push_back({$urandom, $urandom});
+  end
+  return w;
+endfunction
+
+function automatic lzf_axi_txn banks_issue(input int inst, input int id, input banks_write_t w);
+  lzf_axi_txn txn = axi[inst].write(id, w.addr, w.len, w.size, w.burst, w.beats, w.strobes);
+  txn.w_early = 1'b1;
+  return txn;
+endfunction
+
+// Host programs, at most open_limit writes open, until every write is done or stop is set
+task automatic banks_run_writes(input int inst, input banks_write_t writes[$], input int open_limit,
+                                ref bit stop, ref lzf_axi_txn txns[$]);
+  int next = 0;
+  int open;
+  while (next < writes.size() && !stop) begin
+    open = 0;
+    foreach (txns[k]) if (!txns[k].done && !txns[k].aborted) open++;
+    if (open >= open_limit) begin
+      @(posedge clk);
+      continue;
+    end
+    txns.push_back(banks_issue(inst, BANKS_WRITE_ID + next % open_limit, writes[next]));
+    next++;
+  end
+  foreach (txns[k]) axi[inst].wait_txn(txns[k]);
+endtask
+
+// Saturating stream of 64-byte INCR reads of the given lines on one ID, eight open, until stop
+task automatic banks_stream(input int inst, input int id, input int lines[$], ref bit stop,
+                            ref lzf_axi_txn reads[$]);
+  lzf_axi_txn open[$];
+  while (!stop) begin
+    while (open.size() != 0 && (open[0].done || open[0].aborted)) void'(open.pop_front());
+    if (open.size() >= 8) begin
+      @(posedge clk);
+      continue;
+    end
+    open.push_back(read_line(inst, id, lines[$urandom%lines.size()]));
+    reads.push_back(open[$]);
+  end
+  foreach (open[k]) axi[inst].wait_txn(open[k]);
+endtask
+
+// Clean lines of a bank, preloaded
+function automatic void banks_clean_lines(input int inst, input int bank, input int count,
+                                          ref int lines[$]);
+  for (int k = 0; k < count; k++) begin
+    lines.push_back(banks_fresh_line(inst, bank));
+    preload_line(inst, lines[$], random_line());
+  end
+endfunction
+
+// Worst first-beat latency of reads, from the handshake or from ARVALID rising
+function automatic longint banks_worst(input lzf_axi_txn reads[$], input bit from_valid);
+  longint worst = 0;
+  foreach (reads[k]) begin
+    longint cycles;
+    if (!reads[k].done) continue;
+    cycles = banks_cycles(from_valid ? reads[k].valid_ps : reads[k].start_ps, reads[k].first_beat_ps);
+    if (cycles > worst) worst = cycles;
+  end
+  return worst;
+endfunction
+
+// Program parts of jobs in a bank, from the command log: a run of verify senses and pulses on one
+// row (its first command is the pre-read), with the stream senses of that bank inside it
+typedef struct {
+  int row;
+  longint unsigned first;
+  longint unsigned last;
+  int senses;
+  int pulses;
+  int lent;
+  int kinds[3];
+  bit second;
+  bit on_spare;
+  longint unsigned grant_waits;
+} banks_span_t;
+
+function automatic void banks_spans(input int inst, input int bank, input longint unsigned from,
+                                    ref banks_span_t spans[$]);
+  banks_span_t span;
+  bit open = 1'b0;
+  bit late_pulse = 1'b0;
+  int lent_pending = 0;
+  longint unsigned last_waits = 0;
+  spans.delete();
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.cycle < from || cmd.bank != bank) continue;
+    if (!cmd.pulse && stream_sense(inst, cmd.refs)) begin
+      if (open) lent_pending++;
+      continue;
+    end
+    if (!open || cmd.row != span.row) begin
+      if (open) begin
+        span.grant_waits = last_waits - span.grant_waits;
+        spans.push_back(span);
+      end
+      span = '{row: cmd.row, first: cmd.cycle, last: cmd.cycle, senses: 0, pulses: 0, lent: 0,
+               kinds: '{0, 0, 0}, second: 1'b0, on_spare: cmd.row >= BANKS_SPARE_ROW,
+               grant_waits: cmd.grant_waits};
+      open = 1'b1;
+      late_pulse = 1'b0;
+      lent_pending = 0;
+    end
+    span.lent += lent_pending;
+    lent_pending = 0;
+    span.last = cmd.cycle;
+    last_waits = cmd.grant_waits;
+    if (cmd.pulse) begin
+      span.pulses++;
+      span.kinds[int'(cmd.kind)]++;
+      if (cmd.kind == PK_SET && late_pulse) span.second = 1'b1;
+      if (cmd.kind != PK_SET) late_pulse = 1'b1;
+    end else span.senses++;
+  end
+  if (open) begin
+    span.grant_waits = last_waits - span.grant_waits;
+    spans.push_back(span);
+  end
+endfunction
+
+function automatic bit banks_in_span(input banks_span_t spans[$], input longint unsigned at);
+  foreach (spans[k]) if (at >= spans[k].first && at <= spans[k].last) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Released tests with two banks
+
+task automatic test_banks_perf_clean();
+  lzf_axi_txn reads[$];
+  int lines[$];
+  int count = 1000;
+  require_banks(2);
+  void'($value$plusargs("OPS=%d", count));
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  banks_clean_lines(0, 0, 32, lines);
+  banks_clean_lines(0, 1, 32, lines);
+  axi[0].r_ready_percent = 100;
+  wait_cycles(20);
+  axi[0].r_beats = 0;
+  for (int k = 0; k < count; k++) reads.push_back(read_line(0, 0, lines[$urandom%64]));
+  axi[0].wait_idle();
+  measure_reads(0, reads, "banks_perf_clean", t_sense + 5, 1'b1);
+  $display("banks_perf_clean: stream senses bank 0 %0d, bank 1 %0d", bank_stream_senses[0][0],
+           bank_stream_senses[0][1]);
+endtask
+
+task automatic test_banks_perf_corrected();
+  lzf_axi_txn txns[$];
+  lzf_axi_txn reads[$];
+  int lines[2][$];
+  require_banks(2);
+  for (int i = 0; i < INSTANCES; i++) begin
+    write_reg(i, REG_REGION0 + 4 * 1, 1);
+    write_reg(i, REG_REGION0 + 4 * 17, 1);
+  end
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+
+  // Half of each set in each bank: regions 0 and 16 at t=2, regions 1 and 17 at t=4
+  for (int k = 0; k < 16; k++) begin
+    lines[0].push_back(bank_la(k % 2, 'h040 + k));
+    lines[1].push_back(bank_la(k % 2, 'h440 + k));
+    txns.push_back(write_line(0, k, lines[0][k], random_line()));
+    txns.push_back(write_line(0, k, lines[1][k], random_line()));
+  end
+  axi[0].wait_idle();
+  wait_quiet(0);
+  for (int k = 0; k < 16; k++) begin
+    if (line_fmt(0, lines[0][k]) != 0 || line_fmt(0, lines[1][k]) != 1) begin
+      report_error($sformatf("banks_perf_corrected: lines 0x%04x and 0x%04x not at t=2 and t=4",
+                             lines[0][k], lines[1][k]));
+    end
+    damage_line(0, lines[0][k], 1, 2);
+    damage_line(0, lines[1][k], 1, 4);
+  end
+  axi[0].r_ready_percent = 100;
+  for (int fmt = 0; fmt < 2; fmt++) begin
+    reads.delete();
+    for (int pass = 0; pass < 13; pass++) begin
+      for (int k = 0; k < lines[fmt].size(); k++) reads.push_back(read_line(0, 0, lines[fmt][k]));
+    end
+    axi[0].wait_idle();
+    measure_reads(0, reads, fmt == 0 ? "banks_perf_corrected t=2" : "banks_perf_corrected t=4",
+                  t_sense + (fmt == 0 ? 36 : 52), 1'b0);
+  end
+endtask
+
+// Smoke traffic with two lines in each bank
+task automatic banks_smoke_instance(input int inst);
+  lzf_axi_txn txns[$];
+  int lines[$] = '{5, 'h401, 'h4006, 'h7ffe};
+  foreach (lines[k]) txns.push_back(write_line(inst, k, lines[k], random_line()));
+  foreach (txns[k]) axi[inst].wait_txn(txns[k]);
+  txns.delete();
+  foreach (lines[k]) txns.push_back(read_line(inst, 4 + k, lines[k]));
+  foreach (lines[k]) txns.push_back(random_write(inst, 8 + k, lines[k], 1'b0));
+  foreach (lines[k]) txns.push_back(random_read(inst, 12 + k, lines[k], 1'b0));
+  foreach (txns[k]) axi[inst].wait_txn(txns[k]);
+  foreach (lines[k]) txns.push_back(read_line(inst, k, lines[k]));
+  axi[inst].wait_idle();
+endtask
+
+task automatic test_banks_idle_activity();
+  localparam int SETTLE = 100;
+  localparam int WINDOW = 10000;
+  localparam real LIMIT = 2.0;
+  real percent;
+  longint unsigned started;
+  require_banks(2);
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  fork
+    banks_smoke_instance(0);
+    banks_smoke_instance(1);
+  join
+  for (int i = 0; i < INSTANCES; i++) begin
+    if (bank_senses[i][0] == 0 || bank_senses[i][1] == 0) begin
+      report_error($sformatf("banks_idle_activity: instance %0d sensed %0d and %0d rows in banks 0 and 1",
+                             i, bank_senses[i][0], bank_senses[i][1]));
+    end
+  end
+  for (int i = 0; i < INSTANCES; i++) wait_quiet(i);
+  for (int i = 0; i < INSTANCES; i++) begin
+    while (cycle < last_activity[i] + SETTLE) @(posedge clk);
+    @(posedge clk);
+    started = cycle;
+    lzf_act_pkg::start($sformatf("g_inst[%0d].u_dut.", i));
+    repeat (WINDOW) @(posedge clk);
+    lzf_act_pkg::stop();
+    percent = lzf_act_pkg::active_percent();
+    $display("banks_idle_activity: instance %0d: %0d of %0d flop-bit edges enabled over %0d cycles, %0.3f%% (limit %0.1f%%)",
+             i, lzf_act_pkg::active_bits, lzf_act_pkg::total_bits, WINDOW, percent, LIMIT);
+    if (last_activity[i] >= started) begin
+      report_error($sformatf("banks_idle_activity: instance %0d was active in the window (cycle %0d)",
+                             i, last_activity[i]));
+    end
+    if (lzf_act_pkg::total_bits == 0) begin
+      report_error($sformatf("banks_idle_activity: instance %0d: no lzf_reg counted", i));
+    end else if (percent > LIMIT) begin
+      report_error($sformatf("banks_idle_activity: instance %0d: %0.3f%% of flop enables active, limit %0.1f%%",
+                             i, percent, LIMIT));
+    end
+  end
+endtask
+
+// banks_error_rate: 10,000 lines in the t=2 regions of each bank, stored through the reference
+// encoder with persistent raw bit errors in every bank model, each read once
+task automatic test_banks_error_rate();
+  localparam real RAW_BER = 1.55e-3;
+  int per_bank = 10000;
+  int count;
+  string out_dir = ".";
+  lzf_axi_txn reads[$];
+  int las[];
+  line_t written[];
+  line_t decoded[];
+  bit [7:0] ref_flags[];
+  bit ref_fmt[];
+  int ref_odd[];
+  int ref_even[];
+  int odd_fail = 0;
+  int even_fail = 0;
+  int slverr = 0;
+  int mismatches = 0;
+  int ref_counts[4];
+  int hw_counts[4];
+  int fd;
+  longint unsigned cycles_before;
+  line_t even_mask;
+  line_t odd_mask;
+  require_banks(2);
+  for (int b = 0; b < LINE_BITS; b++) begin
+    even_mask[b] = b % 2 == 0;
+    odd_mask[b] = b % 2 == 1;
+  end
+  void'($value$plusargs("LINES=%d", per_bank));
+  void'($value$plusargs("OUT=%s", out_dir));
+  count = 2 * per_bank;
+  las = new[count];
+  written = new[count];
+  decoded = new[count];
+  ref_flags = new[count];
+  ref_fmt = new[count];
+  ref_odd = new[count];
+  ref_even = new[count];
+  ref_counts = '{0, 0, 0, 0};
+
+  mac_set_raw_ber(0, RAW_BER, seed);
+  for (int n = 0; n < count; n++) begin
+    levels_t levels;
+    int even_bits;
+    las[n] = bank_la(n % 2, n / 2);
+    written[n] = random_line();
+    lzf_ref_encode(written[n], 8'h00, 1'b0, levels);
+    mac_poke(0, line_row(0, las[n]), levels);
+    lzf_ref_decode(mac_peek(0, line_row(0, las[n])), 1'b0, decoded[n], ref_odd[n], ref_even[n],
+                   even_bits, ref_fmt[n], ref_flags[n]);
+  end
+  write_reg(0, REG_LADDER_STEPS, 0);
+  bring_up(0);
+
+  axi[0].r_ready_percent = 100;
+  cycles_before = cycle;
+  for (int n = 0; n < count; n++) begin
+    while (axi[0].outstanding >= 8) @(posedge clk);
+    reads.push_back(read_line(0, n % 4, las[n]));
+  end
+  axi[0].wait_idle();
+  $display("banks_error_rate: %0d lines read in %0d cycles, senses bank 0 %0d bank 1 %0d", count,
+           cycle - cycles_before, bank_senses[0][0], bank_senses[0][1]);
+
+  for (int n = 0; n < count; n++) begin
+    bit hw_slverr = reads[n].resp.size() != 0 && reads[n].resp[0] == RESP_SLVERR;
+    bit odd_uncorr = ref_odd[n] == REF_UNCORR;
+    bit even_uncorr = ref_even[n] == REF_UNCORR;
+    line_t flag_mask = '0;
+    line_t returned;
+    for (int j = 0; j < BEATS; j++) begin
+      if (ref_flags[n][j]) flag_mask[64*j+:64] = even_mask[63:0];
+    end
+    if (ref_odd[n] == REF_CORR) ref_counts[0]++;
+    if (ref_even[n] == REF_CORR) ref_counts[1]++;
+    if (odd_uncorr) ref_counts[2]++;
+    if (even_uncorr) ref_counts[3]++;
+    if (!reads[n].done || reads[n].data.size() != BEATS) begin
+      report_error($sformatf("banks_error_rate: read of line 0x%04x incomplete", las[n]));
+      continue;
+    end
+    if (hw_slverr) slverr++;
+    if (hw_slverr != (odd_uncorr || even_uncorr)) begin
+      mismatches++;
+      report_error($sformatf("banks_error_rate: line 0x%04x: SLVERR %0d, reference statuses odd %0d even %0d",
+                             las[n], hw_slverr, ref_odd[n], ref_even[n]));
+    end
+    for (int beat = 0; beat < BEATS; beat++) returned[64*beat+:64] = reads[n].data[beat];
+    if (!hw_slverr && returned != decoded[n]) begin
+      mismatches++;
+      report_error($sformatf("banks_error_rate: line 0x%04x: returned data differ from the reference decode",
+                             las[n]));
+    end
+    if (odd_uncorr || ((decoded[n] ^ written[n]) & odd_mask) != 0 || ref_flags[n] != 0 ||
+        ref_fmt[n] != 1'b0) begin
+      odd_fail++;
+    end
+    if (even_uncorr || ((decoded[n] ^ flag_mask ^ written[n]) & even_mask) != 0) even_fail++;
+  end
+
+  for (int k = 0; k < 4; k++) read_reg(0, REG_CNT_CORR_ODD + 4 * k, hw_counts[k]);
+  $display("banks_error_rate: counters corr odd %0d even %0d, uncorr odd %0d even %0d (reference %0d %0d %0d %0d)",
+           hw_counts[0], hw_counts[1], hw_counts[2], hw_counts[3], ref_counts[0], ref_counts[1],
+           ref_counts[2], ref_counts[3]);
+  for (int k = 0; k < 4; k++) begin
+    if (hw_counts[k] != ref_counts[k]) begin
+      report_error($sformatf("banks_error_rate: error counter %0d reads %0d, reference decoder gives %0d",
+                             k, hw_counts[k], ref_counts[k]));
+    end
+  end
+  $display("banks_error_rate: %0d lines, %0d SLVERR, failed halves odd %0d even %0d", count, slverr,
+           odd_fail, even_fail);
+
+  fd = $fopen({out_dir, "/error_rate.txt"}, "w");
+  if (fd == 0) begin
+    report_error($sformatf("banks_error_rate: cannot write %s/error_rate.txt", out_dir));
+    return;
+  end
+  $fdisplay(fd, "raw_ber %0.6e", RAW_BER);
+  $fdisplay(fd, "lines %0d", count);
+  $fdisplay(fd, "odd_fail %0d", odd_fail);
+  $fdisplay(fd, "even_fail %0d", even_fail);
+  $fdisplay(fd, "mismatches %0d", mismatches);
+  $fclose(fd);
+endtask
+
+// rww_latency: a saturating stream of clean bank-0 reads while bank 1 runs back-to-back host
+// programs, at tSENSE 8, 2 and 15
+task automatic rww_latency_phase(input int sense);
+  lzf_axi_txn reads[$];
+  lzf_axi_txn txns[$];
+  banks_write_t writes[$];
+  banks_span_t spans[$];
+  int lines[$];
+  bit stop = 1'b0;
+  bit writes_stop = 1'b0;
+  longint unsigned stream_begin;
+  longint unsigned stream_end;
+  longint stream_begin_ps;
+  longint stream_end_ps;
+  int programs_inside;
+  int fills_inside = 0;
+  int reruns_inside = 0;
+  int seconds_inside = 0;
+  int bank1_reads;
+  longint worst;
+  real busy;
+  string label = $sformatf("rww_latency tSENSE %0d", sense);
+
+  host_enable(0, 1'b0);
+  wait_quiet(0);
+  mac_set_timing(0, sense, 4, 24, 8);
+  host_enable(0, 1'b1);
+  banks_clean_lines(0, 0, 64, lines);
+  for (int k = 0; k < 80; k++) begin
+    int kind = BANKS_CLEAN;
+    bit whole = $urandom % 2 == 0;
+    if (k % 8 == 3) kind = BANKS_SPARE;
+    else if (k % 3 == 0) kind = BANKS_FLIP;
+    if (kind != BANKS_CLEAN) whole = 1'b1;
+    writes.push_back(banks_plan_write(0, 0, 1, whole, kind));
+  end
+  axi[0].r_ready_percent = 100;
+  axi[0].b_ready_percent = 100;
+  cmd_log[0].delete();
+  cmd_log_on[0] = 1'b1;
+  bank1_reads = bank_stream_senses[0][1];
+
+  fork
+    banks_run_writes(0, writes, 4, writes_stop, txns);
+    begin
+      wait_cycles(50);
+      axi[0].r_beats = 0;
+      stream_begin = cycle;
+      stream_begin_ps = now_ps();
+      fork
+        banks_stream(0, 0, lines, stop, reads);
+        begin
+          do begin
+            @(posedge clk);
+            programs_inside = 0;
+            foreach (txns[k]) if (txns[k].done && txns[k].done_ps >= stream_begin_ps) programs_inside++;
+          end while (!(reads.size() >= 1000 && programs_inside >= 20) && cycle < stream_begin + 400000);
+          stop = 1'b1;
+          stream_end = cycle;
+          stream_end_ps = now_ps();
+          writes_stop = 1'b1;
+        end
+      join
+    end
+  join
+  axi[0].wait_idle();
+  wait_quiet(0);
+  cmd_log_on[0] = 1'b0;
+
+  // Only reads of the stream's bank: the bank-1 stream senses are the programs' fill reads
+  worst = banks_worst(reads, 1'b0);
+  busy = real'(axi[0].r_beats) /
+      real'(banks_cycles(axi[0].r_first_ps, axi[0].r_last_ps) + 1);
+  banks_spans(0, 1, stream_begin, spans);
+  foreach (spans[k]) begin
+    if (spans[k].last > stream_end) continue;
+    if (spans[k].on_spare && spans[k].pulses != 0) reruns_inside++;
+    if (spans[k].second) seconds_inside++;
+  end
+  foreach (cmd_log[0][k]) begin
+    if (cmd_log[0][k].bank == 1 && !cmd_log[0][k].pulse && stream_sense(0, cmd_log[0][k].refs) &&
+        cmd_log[0][k].cycle >= stream_begin && cmd_log[0][k].cycle <= stream_end) begin
+      fills_inside++;
+    end
+  end
+  programs_inside = 0;
+  foreach (txns[k]) begin
+    if (txns[k].done && txns[k].done_ps >= stream_begin_ps && txns[k].done_ps <= stream_end_ps) begin
+      programs_inside++;
+    end
+    if (txns[k].done && txns[k].bresp != RESP_OKAY) begin
+      report_error($sformatf("%s: %s ended with BRESP %0d", label, txns[k].describe(), txns[k].bresp));
+    end
+  end
+  $display("%s: %0d reads, %0d programs in the stream (%0d fill senses, %0d second writes, %0d spare reruns), worst first beat %0d cycles (limit %0d), R utilization %0.1f%%",
+           label, reads.size(), programs_inside, fills_inside, seconds_inside, reruns_inside, worst,
+           sense + 5, 100.0 * busy);
+  if (reads.size() < 1000) report_error($sformatf("%s: only %0d reads", label, reads.size()));
+  if (programs_inside < 20) report_error($sformatf("%s: only %0d programs inside the stream", label, programs_inside));
+  if (worst > sense + 5) begin
+    report_error($sformatf("%s: free-bank first beat %0d cycles after the handshake, limit %0d", label,
+                           worst, sense + 5));
+  end
+  if (sense == 8 && busy < 0.80) report_error($sformatf("%s: R utilization %0.3f below 0.80", label, busy));
+  if (fills_inside == 0) report_error($sformatf("%s: no fill read inside the stream", label));
+  if (reruns_inside == 0) report_error($sformatf("%s: no rerun on a spare inside the stream", label));
+  if (seconds_inside == 0) report_error($sformatf("%s: no second write inside the stream", label));
+endtask
+
+task automatic test_rww_latency();
+  require_banks(2);
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  rww_latency_phase(8);
+  rww_latency_phase(2);
+  rww_latency_phase(15);
+endtask
+
+// rww_progress: the same host programs of bank 1 on both controllers, controller 1 beside a
+// saturating stream of clean bank-0 reads; controller 1 may take at most 1% longer, plus tSENSE
+// per source sense with partial lines
+
+// Bank-1 job commands of a controller from a cycle on: verify senses, pulses and source senses
+function automatic void banks_job_commands(input int inst, input longint unsigned from,
+                                           ref port_cmd_t commands[$]);
+  commands.delete();
+  foreach (cmd_log[inst][k]) begin
+    if (cmd_log[inst][k].bank == 1 && cmd_log[inst][k].cycle >= from) commands.push_back(cmd_log[inst][k]);
+  end
+endfunction
+
+// A line aged so that its fill read decodes only at ladder step 1 or 2, on both controllers
+function automatic bit banks_age_line(input int la, input ref_set_t steps[3], output line_t data);
+  for (int draw = 0; draw < 20; draw++) begin
+    bit ok = 1'b1;
+    data = random_line();
+    for (int i = 0; i < INSTANCES; i++) begin
+      preload_line(i, la, data);
+      mac_set_age(i, line_row(i, la), 1000.0);
+    end
+    for (int i = 0; i < INSTANCES && ok; i++) begin
+      bit good[3];
+      for (int step = 0; step < 3; step++) begin
+        line_t decoded;
+        int odd_status;
+        int even_status;
+        int even_bits;
+        bit fmt;
+        bit [7:0] flags;
+        lzf_ref_decode(mac_peek_refs(i, line_row(i, la), steps[step]), 1'(line_fmt(i, la)), decoded,
+                       odd_status, even_status, even_bits, fmt, flags);
+        good[step] = odd_status != REF_UNCORR && even_status != REF_UNCORR && decoded == data;
+      end
+      ok = !good[0] && (good[1] || good[2]);
+    end
+    if (ok) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+int rww_progress_lines[$];
+int rww_progress_limits[2] = '{8, 0};
+
+task automatic rww_progress_run(input string label, input banks_write_t writes[$], input bit partial);
+  lzf_axi_txn txns[INSTANCES][$];
+  lzf_axi_txn reads[$];
+  port_cmd_t commands[INSTANCES][$];
+  bit stop[INSTANCES];
+  bit stream_stop = 1'b0;
+  longint unsigned from = cycle;
+  longint first_aw[INSTANCES];
+  longint last_b[INSTANCES];
+  longint duration[INSTANCES];
+  int source_senses = 0;
+  real limit;
+  for (int i = 0; i < INSTANCES; i++) begin
+    cmd_log[i].delete();
+    cmd_log_on[i] = 1'b1;
+    axi[i].r_ready_percent = 100;
+    axi[i].b_ready_percent = 100;
+    stop[i] = 1'b0;
+  end
+  fork
+    banks_stream(1, 0, rww_progress_lines, stream_stop, reads);
+    begin
+      wait_cycles(40);
+      fork
+        banks_run_writes(0, writes, 4, stop[0], txns[0]);
+        banks_run_writes(1, writes, 4, stop[1], txns[1]);
+      join
+      stream_stop = 1'b1;
+    end
+  join
+  for (int i = 0; i < INSTANCES; i++) begin
+    axi[i].wait_idle();
+    wait_quiet(i);
+    cmd_log_on[i] = 1'b0;
+  end
+
+  for (int i = 0; i < INSTANCES; i++) begin
+    first_aw[i] = txns[i][0].aw_ps;
+    last_b[i] = txns[i][0].done_ps;
+    foreach (txns[i][k]) begin
+      if (txns[i][k].aw_ps < first_aw[i]) first_aw[i] = txns[i][k].aw_ps;
+      if (txns[i][k].done_ps > last_b[i]) last_b[i] = txns[i][k].done_ps;
+      if (txns[i][k].bresp != RESP_OKAY) begin
+        report_error($sformatf("%s: instance %0d: %s ended with BRESP %0d", label, i,
+                               txns[i][k].describe(), txns[i][k].bresp));
+      end
+    end
+    duration[i] = banks_cycles(first_aw[i], last_b[i]);
+    banks_job_commands(i, from, commands[i]);
+  end
+
+  // The same job commands on both controllers, in the same order
+  if (commands[0].size() != commands[1].size()) begin
+    report_error($sformatf("%s: %0d bank-1 commands on instance 0 and %0d on instance 1, unmatched",
+                           label, commands[0].size(), commands[1].size()));
+  end
+  for (int k = 0; k < commands[0].size() && k < commands[1].size(); k++) begin
+    port_cmd_t a = commands[0][k];
+    port_cmd_t b = commands[1][k];
+    if (a.pulse != b.pulse || a.row != b.row || a.refs != b.refs || (a.pulse && a.kind != b.kind) ||
+        a.cells != b.cells) begin
+      report_error($sformatf("%s: bank-1 command %0d differs: %s row %0d cells %0d on instance 0, %s row %0d cells %0d on instance 1, unmatched",
+                             label, k, a.pulse ? "pulse" : "sense", a.row, a.cells,
+                             b.pulse ? "pulse" : "sense", b.row, b.cells));
+      break;
+    end
+  end
+  foreach (commands[1][k]) begin
+    if (!commands[1][k].pulse && stream_sense(1, commands[1][k].refs)) source_senses++;
+  end
+  limit = 1.01 * real'(duration[0]) + (partial ? real'(t_sense * source_senses) : 0.0);
+  $display("%s: instance 0 %0d cycles alone, instance 1 %0d cycles beside %0d reads, ratio %0.4f, %0d source senses, limit %0.1f cycles",
+           label, duration[0], duration[1], reads.size(), real'(duration[1]) / real'(duration[0]),
+           source_senses, limit);
+  if (real'(duration[1]) > limit) begin
+    report_error($sformatf("%s: %0d cycles beside the stream, limit %0.1f", label, duration[1], limit));
+  end
+  if (reads.size() == 0) report_error($sformatf("%s: no bank-0 read in the stream", label));
+  for (int i = 0; i < INSTANCES; i++) save_map(i);
+endtask
+
+task automatic test_rww_progress();
+  banks_write_t writes[$];
+  ref_set_t steps[3];
+  int programs = 100;
+  int aged = 0;
+  require_banks(2);
+  void'($value$plusargs("OPS=%d", programs));
+  set_budget(256);
+  for (int i = 0; i < INSTANCES; i++) begin
+    mac_set_overshoot(i, 0.0);
+    mac_set_spread(i, 0, 0.17 / 2);
+    mac_set_spread(i, 1, 0.05 / 2);
+    mac_set_spread(i, 2, 0.008 / 2);
+    mac_set_spread(i, 3, 0.004 / 2);
+    bring_up(i);
+  end
+  banks_clean_lines(1, 0, 64, rww_progress_lines);
+
+  // Whole lines: a third with flips, one in eight rerunning on a spare
+  for (int k = 0; k < programs; k++) begin
+    int kind = (k % 8 == 5) ? BANKS_SPARE : (k % 3 == 0) ? BANKS_FLIP : BANKS_CLEAN;
+    writes.push_back(banks_plan_write(0, 1, 1, 1'b1, kind));
+  end
+  rww_progress_run("rww_progress whole lines", writes, 1'b0);
+
+  // Partial lines with gap moves and fill reads that need ladder steps
+  steps[0] = READ_REFS;
+  steps[1] = '{r2: 6'd40, r1: 6'd23, r0: 6'd17};
+  steps[2] = '{r2: 6'd40, r1: 6'd27, r0: 6'd17};
+  for (int i = 0; i < INSTANCES; i++) begin
+    host_enable(i, 1'b0);
+    wait_quiet(i);
+    gap_interval[i] = 25;
+    write_reg(i, REG_WEAR, 25);
+    write_reg(i, REG_LADDER_STEPS, 2);
+    write_reg(i, REG_LADDER0, 1 << 8);
+    write_reg(i, REG_LADDER0 + 4, 5 << 8);
+    mac_set_drift(i, 0.11, 0.0, 1.0);
+    host_enable(i, 1'b1);
+  end
+  foreach (rww_progress_limits[n]) begin
+    for (int i = 0; i < INSTANCES; i++) write_reg(i, REG_ARB, (4 << 8) | rww_progress_limits[n]);
+    writes.delete();
+    for (int k = 0; k < programs; k++) begin
+      banks_write_t w = banks_plan_write(0, 1, 1, 1'b0, BANKS_CLEAN);
+      if (k % 4 == 1) begin
+        line_t data;
+        if (banks_age_line(w.la, steps, data)) aged++;
+      end
+      writes.push_back(w);
+    end
+    rww_progress_run($sformatf("rww_progress partial lines, READ_RUN_LIMIT %0d", rww_progress_limits[n]),
+                     writes, 1'b1);
+  end
+  $display("rww_progress: %0d lines aged to need a ladder step", aged);
+  if (aged == 0) report_error("rww_progress: no line aged to need a ladder step");
+endtask
+
+`LZF_TOP_TEST(banks_perf_clean, test_banks_perf_clean())
+`LZF_TOP_TEST(banks_perf_corrected, test_banks_perf_corrected())
+`LZF_TOP_TEST(banks_error_rate, test_banks_error_rate())
+`LZF_TOP_TEST(banks_idle_activity, test_banks_idle_activity())
+`LZF_TOP_TEST(rww_latency, test_rww_latency())
+`LZF_TOP_TEST(rww_progress, test_rww_progress())
