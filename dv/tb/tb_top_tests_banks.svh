@@ -286,9 +286,10 @@ function automatic void banks_spans(input int inst, input int bank, input longin
       span = '{row: cmd.row, first: cmd.cycle, last: cmd.cycle, senses: 0, pulses: 0, lent: 0,
                kinds: '{0, 0, 0}, second: 1'b0, on_spare: cmd.row >= BANKS_SPARE_ROW,
                grant_waits: cmd.grant_waits};
+      // A rerun on a spare follows its job's first write, and the reads between them were lent
+      if (!span.on_spare) lent_pending = 0;
       open = 1'b1;
       late_pulse = 1'b0;
-      lent_pending = 0;
     end
     span.lent += lent_pending;
     lent_pending = 0;
@@ -859,9 +860,354 @@ task automatic test_rww_progress();
   if (aged == 0) report_error("rww_progress: no line aged to need a ladder step");
 endtask
 
+// rww_job_bank: single reads of bank 1 at random times while bank 1 runs host programs one at a
+// time, beside a saturating stream of clean bank-0 reads, against the job-bank bound
+int rww_job_bank_spares;
+
+task automatic rww_job_bank_setting(input int sense, input bit unit_widths, input int pause_reads,
+                                    input bit r_stalls);
+  lzf_axi_txn stream_reads[$];
+  lzf_axi_txn bank1_reads[$];
+  lzf_axi_txn txns[$];
+  banks_span_t spans[$];
+  int read_lines[$];
+  int stream_lines[$];
+  int widths[3];
+  int w_max;
+  int bound;
+  int counted = 0;
+  int lent = 0;
+  int pause_before;
+  int pause_after;
+  int programs = 0;
+  longint worst = 0;
+  longint from;
+  bit stop = 1'b0;
+  string label = $sformatf("rww_job_bank tSENSE %0d W %0d PAUSE_READS %0d%s", sense,
+                           unit_widths ? 1 : 24, pause_reads, r_stalls ? " RREADY stalls" : "");
+
+  widths = unit_widths ? '{1, 1, 1} : '{4, 24, 8};
+  w_max = unit_widths ? 1 : 24;
+  bound = ((sense + w_max + 2 > 3 * sense + 16) ? sense + w_max + 2 : 3 * sense + 16) +
+      (sense > 7 ? sense : 7) + sense + 5;
+  host_enable(0, 1'b0);
+  wait_quiet(0);
+  mac_set_timing(0, sense, widths[PK_RESET], widths[PK_SET], widths[PK_PSET]);
+  mac_set_min_widths(0, unit_widths ? 1 : 2, unit_widths ? 1 : 12, unit_widths ? 1 : 4);
+  write_reg(0, REG_ARB, (pause_reads << 8) | 8);
+  write_reg(0, REG_LADDER_STEPS, 0);
+  host_enable(0, 1'b1);
+  banks_clean_lines(0, 0, 32, stream_lines);
+  banks_clean_lines(0, 1, 16, read_lines);
+  read_reg(0, REG_PAUSE_COUNT, pause_before);
+  axi[0].r_ready_percent = 100;
+  axi[0].b_ready_percent = 100;
+  cmd_log[0].delete();
+  cmd_log_on[0] = 1'b1;
+  from = cycle;
+
+  fork
+    banks_stream(0, 0, stream_lines, stop, stream_reads);
+
+    // Host programs of bank 1, one at a time
+    begin
+      while (!stop) begin
+        int kind = BANKS_CLEAN;
+        bit whole = $urandom % 2 == 0;
+        banks_write_t w;
+        if (programs % 4 == 2 && rww_job_bank_spares < 24) begin
+          kind = BANKS_SPARE;
+          rww_job_bank_spares++;
+        end else if (programs % 4 == 0) kind = BANKS_FLIP;
+        if (kind != BANKS_CLEAN) whole = 1'b1;
+        w = banks_plan_write(0, 0, 1, whole, kind);
+        txns.push_back(banks_issue(0, BANKS_WRITE_ID, w));
+        axi[0].wait_txn(txns[$]);
+        programs++;
+      end
+    end
+
+    // Single reads of bank 1 on ID 1
+    begin
+      while (!stop) begin
+        wait_cycles($urandom % (2 * sense + 40));
+        bank1_reads.push_back(read_line(0, 1, read_lines[$urandom%read_lines.size()]));
+        axi[0].wait_txn(bank1_reads[$]);
+        banks_spans(0, 1, from, spans);
+        counted = 0;
+        foreach (bank1_reads[k]) begin
+          if (banks_in_span(spans, banks_ps_cycle(bank1_reads[k].valid_ps))) counted++;
+        end
+        if ((counted >= 10 && programs >= 8) || programs >= 60) stop = 1'b1;
+      end
+    end
+
+    // RREADY low for stretches of up to 200 cycles
+    if (r_stalls) begin
+      while (!stop) begin
+        axi[0].r_ready_percent = 0;
+        wait_cycles(1 + $urandom % 200);
+        axi[0].r_ready_percent = 100;
+        wait_cycles(1 + $urandom % 200);
+      end
+    end
+  join
+  axi[0].r_ready_percent = 100;
+  axi[0].wait_idle();
+  wait_quiet(0);
+  cmd_log_on[0] = 1'b0;
+  read_reg(0, REG_PAUSE_COUNT, pause_after);
+
+  // Conversions of the cycle of each event: the command log counts cycles from the start, and the
+  // read times are in picoseconds of the same clock
+  banks_spans(0, 1, from, spans);
+  counted = 0;
+  foreach (bank1_reads[k]) begin
+    longint cycles;
+    if (!banks_in_span(spans, banks_ps_cycle(bank1_reads[k].valid_ps))) continue;
+    counted++;
+    cycles = banks_cycles(bank1_reads[k].valid_ps, bank1_reads[k].first_beat_ps);
+    if (cycles > worst) worst = cycles;
+    if (!r_stalls && cycles > bound) begin
+      report_error($sformatf("%s: bank-1 read of line 0x%04x: first beat %0d cycles after ARVALID, bound %0d",
+                             label, bank1_reads[k].addr / 64, cycles, bound));
+    end
+  end
+  foreach (spans[k]) lent += spans[k].lent;
+  $display("%s: %0d programs, %0d bank-1 reads in program parts (of %0d), worst %0d cycles (bound %0d), %0d lent, PAUSE_COUNT up %0d, %0d bank-0 reads worst %0d cycles",
+           label, programs, counted, bank1_reads.size(), worst, bound, lent,
+           pause_after - pause_before, stream_reads.size(), banks_worst(stream_reads, 1'b0));
+  if (counted < 10) report_error($sformatf("%s: only %0d bank-1 reads in program parts", label, counted));
+  if (pause_after - pause_before != lent) begin
+    report_error($sformatf("%s: PAUSE_COUNT up %0d, %0d reads lent at the port", label,
+                           pause_after - pause_before, lent));
+  end
+  if (!r_stalls && banks_worst(stream_reads, 1'b0) > sense + 5) begin
+    report_error($sformatf("%s: bank-0 first beat %0d cycles after the handshake, limit %0d", label,
+                           banks_worst(stream_reads, 1'b0), sense + 5));
+  end
+
+  // With R held off, no job waits on R: each span within its own commands, its lent reads with
+  // their holds, its grant waits and 16 cycles per command
+  if (r_stalls) begin
+    foreach (spans[k]) begin
+      longint allowed = spans[k].senses * (sense + 1) + spans[k].kinds[PK_RESET] * (widths[PK_RESET] + 2) +
+          spans[k].kinds[PK_SET] * (widths[PK_SET] + 2) + spans[k].kinds[PK_PSET] * (widths[PK_PSET] + 2) +
+          spans[k].lent * (sense + 1 + (sense > 7 ? sense : 7)) + longint'(spans[k].grant_waits) +
+          16 * (spans[k].senses + spans[k].pulses);
+      if (longint'(spans[k].last - spans[k].first) > allowed) begin
+        report_error($sformatf("%s: program part of row %0d took %0d cycles, allowed %0d", label,
+                               spans[k].row, spans[k].last - spans[k].first, allowed));
+      end
+    end
+  end
+  foreach (txns[k]) begin
+    if (txns[k].bresp != RESP_OKAY) begin
+      report_error($sformatf("%s: %s ended with BRESP %0d", label, txns[k].describe(), txns[k].bresp));
+    end
+  end
+endtask
+
+task automatic test_rww_job_bank();
+  int senses[3] = '{2, 8, 15};
+  require_banks(2);
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  foreach (senses[n]) begin
+    for (int widths = 0; widths < 2; widths++) begin
+      rww_job_bank_setting(senses[n], widths == 0, 1, 1'b0);
+      rww_job_bank_setting(senses[n], widths == 0, 4, 1'b0);
+    end
+  end
+  rww_job_bank_setting(2, 1'b0, 4, 1'b1);
+endtask
+
+// rww_wrap: a wrap move of the job's bank (START 5, GAP 0) completes while reads of its lines on
+// both sides of the wrap wait, beside a stream of the other bank
+task automatic rww_wrap_run(input int inst, input int bank, input int pause_reads);
+  int free_bank = 1 - bank;
+  int start_reg = bank == 1 ? REG_START1 : REG_START;
+  int gap_reg = bank == 1 ? REG_GAP1 : REG_GAP;
+  int other_start_reg = bank == 1 ? REG_START : REG_START1;
+  int other_gap_reg = bank == 1 ? REG_GAP : REG_GAP1;
+  int watched[3];
+  line_t data[3];
+  int stream_lines[$];
+  lzf_axi_txn stream_reads[$];
+  lzf_axi_txn job_reads[$];
+  lzf_axi_txn write_txn;
+  banks_span_t spans[$];
+  int other_start;
+  int other_gap;
+  int value;
+  int seq_before;
+  int move_row;
+  longint unsigned from;
+  longint unsigned move_preread = 0;
+  longint unsigned move_last = 0;
+  longint unsigned first_after = 0;
+  int waited_through = 0;
+  int lent_in_move = 0;
+  int bad_rows = 0;
+  bit stop = 1'b0;
+  bit move_done = 1'b0;
+  string label = $sformatf("rww_wrap instance %0d bank %0d PAUSE_READS %0d", inst, bank, pause_reads);
+
+  // Map with the wrap move due next: START 5 and GAP 0, written with HOST_EN clear
+  host_enable(inst, 1'b0);
+  wait_quiet(inst);
+  read_reg(inst, other_start_reg, other_start);
+  read_reg(inst, other_gap_reg, other_gap);
+  write_reg(inst, start_reg, 5);
+  write_reg(inst, gap_reg, 0);
+  gap_interval[inst] = 1;
+  write_reg(inst, REG_WEAR, 1);
+  write_reg(inst, REG_ARB, (pause_reads << 8) | 1);
+  watched = '{bank_la(bank, 99), bank_la(bank, 100), bank_la(bank, 16378)};
+  foreach (watched[k]) begin
+    data[k] = random_line();
+    preload_line(inst, watched[k], data[k]);
+    banks_used_lines[inst][watched[k]] = 1;
+  end
+  if (bank_row(line_row(inst, watched[0])) != 105 || bank_row(line_row(inst, watched[1])) != 106 ||
+      bank_row(line_row(inst, watched[2])) != 16384) begin
+    report_error($sformatf("%s: lines 99, 100 and 16378 not in slots 105, 106 and 16384", label));
+  end
+  banks_clean_lines(inst, free_bank, 32, stream_lines);
+  read_reg(inst, REG_MAP_SEQ, seq_before);
+  host_enable(inst, 1'b1);
+  axi[inst].r_ready_percent = 100;
+  axi[inst].b_ready_percent = 100;
+  cmd_log[inst].delete();
+  cmd_log_on[inst] = 1'b1;
+  from = cycle;
+
+  fork
+    banks_stream(inst, 3, stream_lines, stop, stream_reads);
+    begin
+      int pulses_before = bank_pulses[inst][bank];
+      wait_cycles(30);
+      write_txn = write_line(inst, BANKS_WRITE_ID, banks_fresh_line(inst, bank), random_line());
+
+      // From the write's first pulse, a read of each line open on its own ID until after the move
+      while (bank_pulses[inst][bank] == pulses_before) @(posedge clk);
+      for (int k = 0; k < 3; k++) begin
+        fork
+          automatic int n = k;
+          while (!move_done) begin
+            lzf_axi_txn txn = read_line(inst, n, watched[n]);
+            job_reads.push_back(txn);
+            axi[inst].wait_txn(txn);
+          end
+        join_none
+      end
+      do begin
+        wait_cycles(20);
+        read_reg(inst, REG_MAP_SEQ, value);
+      end while (value == seq_before && cycle < from + 200000);
+      wait_cycles(100);
+      move_done = 1'b1;
+      wait fork;
+      stop = 1'b1;
+    end
+  join
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  cmd_log_on[inst] = 1'b0;
+  lzf_txn_gap_move_bank(inst, bank);
+  if (value == seq_before) report_error($sformatf("%s: no map change from the move", label));
+
+  // The move programs slot 0 of the bank, its last command ends its program part
+  move_row = tb_row(bank, 0);
+  banks_spans(inst, bank, from, spans);
+  foreach (spans[k]) begin
+    if (spans[k].row == 0) begin
+      move_preread = spans[k].first;
+      move_last = spans[k].last;
+    end
+  end
+  if (move_last == 0) report_error($sformatf("%s: no program of slot 0 seen", label));
+
+  // Senses of the job's bank: the rows of the watched lines under the map of their grant
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.pulse || !stream_sense(inst, cmd.refs)) continue;
+    if (cmd.bank == bank) begin
+      bit early = cmd.cycle <= move_last;
+      if (!(cmd.row == 105 || cmd.row == 106 || (early && cmd.row == 16384) ||
+            (!early && cmd.row == 0))) begin
+        bad_rows++;
+        report_error($sformatf("%s: stream sense of row %0d at cycle %0d, %s the move's last command",
+                               label, cmd.row, cmd.cycle, early ? "before" : "after"));
+      end
+      if (cmd.cycle > move_preread && cmd.cycle < move_last) lent_in_move++;
+      if (cmd.cycle > move_last && first_after == 0) first_after = cmd.cycle;
+    end
+  end
+  if (pause_reads == 0 && lent_in_move != 0) begin
+    report_error($sformatf("%s: %0d reads of the job's bank sensed inside the move with PAUSE_READS 0",
+                           label, lent_in_move));
+  end
+
+  // Reads accepted before the move's last command and sensed after it
+  foreach (job_reads[k]) begin
+    if (job_reads[k].done && banks_ps_cycle(job_reads[k].start_ps) < move_last &&
+        banks_ps_cycle(job_reads[k].first_beat_ps) > move_last + sense_cycles[inst]) begin
+      waited_through++;
+    end
+  end
+  if (waited_through == 0) report_error($sformatf("%s: no read of the job's bank waited through the move's completion", label));
+
+  // Free-bank senses at every opening from the move's last verify to the first sense in the
+  // job's bank after it, so free-bank reads were decided in the completion cycle
+  begin
+    longint last = -1;
+    foreach (cmd_log[inst][k]) begin
+      port_cmd_t cmd = cmd_log[inst][k];
+      if (cmd.bank != free_bank || cmd.pulse || !stream_sense(inst, cmd.refs)) continue;
+      if (cmd.cycle + sense_cycles[inst] + 1 < move_last) continue;
+      if (first_after != 0 && cmd.cycle > first_after) break;
+      if (last >= 0 && longint'(cmd.cycle) - last > sense_cycles[inst] + 1) begin
+        report_error($sformatf("%s: free-bank senses at cycles %0d and %0d around the move's completion at %0d",
+                               label, last, cmd.cycle, move_last));
+      end
+      last = longint'(cmd.cycle);
+    end
+  end
+
+  // Map after the wrap: START 6 and GAP 16,384 in the job's bank, the other bank unchanged
+  read_reg(inst, start_reg, value);
+  if (value != 6) report_error($sformatf("%s: START of the bank reads %0d after the wrap, expected 6", label, value));
+  read_reg(inst, gap_reg, value);
+  if (value != 16384) report_error($sformatf("%s: GAP of the bank reads %0d after the wrap, expected 16384", label, value));
+  read_reg(inst, other_start_reg, value);
+  if (value != other_start) report_error($sformatf("%s: START of the other bank changed to %0d", label, value));
+  read_reg(inst, other_gap_reg, value);
+  if (value != other_gap) report_error($sformatf("%s: GAP of the other bank changed to %0d", label, value));
+  if (bank_row(line_row(inst, watched[2])) != 0) report_error($sformatf("%s: line 16378 not in slot 0 in the model", label));
+  scan_map(inst, label);
+  $display("%s: %0d reads of the job's bank, %0d waited through the completion, %0d sensed inside the move, %0d free-bank reads, move %0d to %0d",
+           label, job_reads.size(), waited_through, lent_in_move, stream_reads.size(), move_preread,
+           move_last);
+endtask
+
+task automatic test_rww_wrap();
+  require_banks(2);
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  fork
+    rww_wrap_run(0, 1, 0);
+    rww_wrap_run(1, 1, 4);
+  join
+  fork
+    rww_wrap_run(0, 0, 0);
+    rww_wrap_run(1, 0, 4);
+  join
+endtask
+
 `LZF_TOP_TEST(banks_perf_clean, test_banks_perf_clean())
 `LZF_TOP_TEST(banks_perf_corrected, test_banks_perf_corrected())
 `LZF_TOP_TEST(banks_error_rate, test_banks_error_rate())
 `LZF_TOP_TEST(banks_idle_activity, test_banks_idle_activity())
 `LZF_TOP_TEST(rww_latency, test_rww_latency())
 `LZF_TOP_TEST(rww_progress, test_rww_progress())
+`LZF_TOP_TEST(rww_job_bank, test_rww_job_bank())
+`LZF_TOP_TEST(rww_wrap, test_rww_wrap())
