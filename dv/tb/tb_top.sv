@@ -1,7 +1,7 @@
 // Top-level testbench: two controllers with their own macros and resets, one current budget
 `timescale 1ns / 1ps
 
-// The two-bank build defines LZF_BANKS as 2, and the controllers then get the parameter
+// The two-bank build defines LZF_BANKS as 2
 module tb_top #(
 `ifdef LZF_BANKS
     parameter int BANKS = `LZF_BANKS
@@ -116,10 +116,10 @@ module tb_top #(
 
     // Macro port of the controller, bank b at index b
     logic [BANKS-1:0] dut_cmd_valid;
-    logic [BANKS-1:0] dut_cmd_op;
+    macro_op_e [BANKS-1:0] dut_cmd_op;
     row_t [BANKS-1:0] dut_cmd_row;
     ref_set_t [BANKS-1:0] dut_cmd_refs;
-    logic [BANKS-1:0][1:0] dut_cmd_kind;
+    pulse_kind_e [BANKS-1:0] dut_cmd_kind;
     cell_mask_t [BANKS-1:0] dut_cmd_mask;
     logic [BANKS-1:0] dut_pulse_en;
     levels_t [BANKS-1:0] dut_levels;
@@ -129,10 +129,10 @@ module tb_top #(
     for (genvar b = 0; b < 2; b++) begin : g_port
       if (b < BANKS) begin : g_used
         assign port_cmd_valid[i][b] = dut_cmd_valid[b];
-        assign port_cmd_op[i][b] = macro_op_e'(dut_cmd_op[b]);
+        assign port_cmd_op[i][b] = dut_cmd_op[b];
         assign port_cmd_row[i][b] = dut_cmd_row[b];
         assign port_cmd_refs[i][b] = dut_cmd_refs[b];
-        assign port_cmd_kind[i][b] = pulse_kind_e'(dut_cmd_kind[b]);
+        assign port_cmd_kind[i][b] = dut_cmd_kind[b];
         assign port_cmd_mask[i][b] = dut_cmd_mask[b];
         assign port_pulse_en[i][b] = dut_pulse_en[b];
         assign port_power_down[i][b] = dut_power_down[b];
@@ -167,13 +167,9 @@ module tb_top #(
       apb_vif[i] = apb_bus;
     end
 
-    lzf_pcmc
-`ifdef LZF_BANKS
-    #(
+    lzf_pcmc #(
         .BANKS(BANKS)
-    )
-`endif
-    u_dut (
+    ) u_dut (
         .clk            (clk),
         .rst_n          (rst_n[i]),
         .s_axi_awid     (axi_bus.awid),
@@ -350,9 +346,13 @@ module tb_top #(
     ref_set_t refs;
     pulse_kind_e kind;
     int cells;
+    longint unsigned grant_waits;
   } port_cmd_t;
   port_cmd_t cmd_log[INSTANCES][$];
   bit cmd_log_on[INSTANCES];
+
+  // Cycles in which current was requested and none granted, since the start
+  longint unsigned grant_wait_cycles[INSTANCES];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -407,7 +407,8 @@ module tb_top #(
             cmd_log[i].push_back('{cycle: cycle, bank: b, pulse: port_cmd_op[i][b] != MOP_SENSE,
                                    row: int'(port_cmd_row[i][b]), refs: port_cmd_refs[i][b],
                                    kind: port_cmd_kind[i][b],
-                                   cells: $countones(port_cmd_mask[i][b])});
+                                   cells: $countones(port_cmd_mask[i][b]),
+                                   grant_waits: grant_wait_cycles[i]});
           end
           if (port_cmd_op[i][b] != MOP_SENSE) bank_pulses[i][b]++;
           else begin
@@ -425,6 +426,12 @@ module tb_top #(
             end
           end
         end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n[i] === 1'b1 && cur_req_units[i] != 0 && cur_grant_units[i] == 0) begin
+        grant_wait_cycles[i]++;
       end
     end
 
@@ -742,6 +749,16 @@ module tb_top #(
     end
     if (inst == 0) return g_inst[0].u_macro.peek_row(row, READ_REFS);
     return g_inst[1].u_macro.peek_row(row, READ_REFS);
+  endfunction
+
+  // Levels of a row as a sense with other references would return them
+  function automatic levels_t mac_peek_refs(input int inst, input int row, input ref_set_t refs);
+    if (row_bank(row) == 1) begin
+      if (inst == 0) return g_inst[0].u_macro1.peek_row(bank_row(row), refs);
+      return g_inst[1].u_macro1.peek_row(bank_row(row), refs);
+    end
+    if (inst == 0) return g_inst[0].u_macro.peek_row(row, refs);
+    return g_inst[1].u_macro.peek_row(row, refs);
   endfunction
 
   function automatic void mac_poke(input int inst, input int row, input levels_t levels);
