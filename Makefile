@@ -34,18 +34,21 @@ ci:
 
 all: lint test elab
 
-# Lint every shipped build
+# Lint every shipped build, with one bank and with two
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module lzf_pcmc
+	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module lzf_pcmc -GBANKS=2
 
 lint-slang:
 	slang --top lzf_pcmc -f $(RTL_F) --error-limit=50 -Werror
+	slang --top lzf_pcmc -f $(RTL_F) --error-limit=50 -Werror -G BANKS=2
 
-# Synthesis lint: latches, loops, undriven and multiply driven nets
+# Synthesis lint, with one bank and with two: latches, loops, undriven and multiply driven nets
 elab:
 	$(ELAB) -f $(RTL_F)
+	$(ELAB) $(call ELAB_PARAM_OPT,BANKS=2) -f $(RTL_F)
 
 # Tests
 test: test-py test-sw test-units test-top test-verilator
