@@ -1085,13 +1085,12 @@ bit b2_keeper_stopped[INSTANCES];
 task automatic b2_keeper(input int inst);
   int seq;
   int again;
-  int acked = -1;
   while (b2_keeper_on[inst]) begin
     wait_cycles(8);
     if (b2_keeper_hold[inst] || rst_n[inst] !== 1'b1) continue;
     b2_keeper_busy[inst] = 1'b1;
     b2_rd(inst, REG_MAP_SEQ, seq);
-    if (seq != acked && seq != b2_model_reg(inst, REG_MAP_ACK)) begin
+    if (seq != b2_model_reg(inst, REG_MAP_ACK)) begin
       do begin
         b2_save(inst);
         again = seq;
@@ -1107,7 +1106,6 @@ task automatic b2_keeper(input int inst);
         b2_wr(inst, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
         b2_ack_cycle[inst][seq] = cycle;
         b2_map_saves[inst]++;
-        acked = seq;
       end
     end
     b2_keeper_busy[inst] = 1'b0;
