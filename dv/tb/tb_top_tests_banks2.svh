@@ -452,6 +452,9 @@ endtask
 task automatic b2_expect(input int inst, input int addr, input int mask, input int value,
                          input string what);
   int seen;
+
+  // The test gives the value of a map register here, so the model's copy is not compared
+  if (addr >= REG_START && addr < 'h400) lzf_txn_map_hw_changed(inst);
   b2_rd(inst, addr, seen);
   if ((seen & mask) != (value & mask)) begin
     report_error($sformatf("instance %0d: %s: register 0x%03x reads 0x%08x, expected 0x%08x under 0x%08x",
