@@ -1170,6 +1170,7 @@ task automatic b2_moves_round(input int inst, input int first_bank, input bit sy
   longint unsigned last[$];
   longint unsigned host_on;
   longint unsigned done;
+  longint unsigned second_ready;
   longint unsigned source[2];
   longint unsigned end_of[2];
   int source_row[2];
@@ -1229,9 +1230,17 @@ task automatic b2_moves_round(input int inst, input int first_bank, input bit sy
     report_error($sformatf("%s: %0d reads of bank %0d passed its move, READ_RUN_LIMIT 2", what,
                            b2_reads_between(inst, first_bank, host_on, source[0]), first_bank));
   end
-  if (b2_reads_between(inst, second_bank, end_of[0], source[1]) > 2) begin
+
+  // The reads that pass the second move count from the first one's completion, which comes
+  // at most tSENSE + 13 cycles after its last verify sense, and with MAP_SYNC from the
+  // acknowledgement of its change
+  second_ready = end_of[0] + t_sense + 13;
+  if (sync && b2_ack_cycle[inst].exists(seq + 1) && b2_ack_cycle[inst][seq+1] > second_ready) begin
+    second_ready = b2_ack_cycle[inst][seq+1];
+  end
+  if (b2_reads_between(inst, second_bank, second_ready, source[1]) > 2) begin
     report_error($sformatf("%s: %0d reads of bank %0d passed its move, READ_RUN_LIMIT 2", what,
-                           b2_reads_between(inst, second_bank, end_of[0], source[1]),
+                           b2_reads_between(inst, second_bank, second_ready, source[1]),
                            second_bank));
   end
   if (sync) begin
@@ -1255,7 +1264,7 @@ task automatic b2_moves_round(input int inst, input int first_bank, input bit sy
   $display("%s: moves of bank %0d (source %0d to %0d) and bank %0d (source %0d to %0d), %0d and %0d reads passed them",
            what, first_bank, source[0], end_of[0], second_bank, source[1], end_of[1],
            b2_reads_between(inst, first_bank, host_on, source[0]),
-           b2_reads_between(inst, second_bank, end_of[0], source[1]));
+           b2_reads_between(inst, second_bank, second_ready, source[1]));
   wait_quiet(inst);
   scan_map(inst, what);
 endtask
@@ -1873,6 +1882,7 @@ task automatic b2_sleep_round(input int inst, input int bank, input int round);
 
   // Power-down after the job, the last free-bank read and the parked reads
   for (waited = 0; waited < 40000 && port_power_down[inst][0] !== 1'b1; waited++) @(posedge clk);
+  @(posedge clk);
   if (port_power_down[inst][0] !== 1'b1) begin
     report_error($sformatf("%s: no power-down after SLEEP_EN and PD_EN", what));
     return;
@@ -1941,7 +1951,7 @@ task automatic b2_sleep_instance(input int inst, input int bank);
   for (int k = 0; k < 4; k++) preload_line(inst, b2_stream_lines[inst][k] ^ (1 << 14), random_line());
   mac_set_pwrup_ready(inst, 1 - bank, 3);
   mac_set_pwrup_ready(inst, bank, 30);
-  b2_wr(inst, REG_SLEEP, 32);
+  pwr_set_sleep_idle(inst, 32);
   b2_log_on[inst] = 1'b1;
   bring_up(inst);
   for (int round = 0; round < 3; round++) b2_sleep_round(inst, bank, round);
