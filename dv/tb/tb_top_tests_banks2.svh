@@ -1545,6 +1545,7 @@ endfunction
 task automatic b2_reset(input int inst, input string what);
   lzf_axi_txn early[$];
   int value;
+  bit id_read;
   b2_traffic_pause[inst] = 1'b1;
   b2_keeper_hold[inst] = 1'b1;
   while (b2_keeper_busy[inst]) @(posedge clk);
@@ -1554,12 +1555,17 @@ task automatic b2_reset(input int inst, input string what);
   @(posedge clk);
   early.push_back(read_line(inst, 9, b2_lines[inst][0]));
   early.push_back(write_line(inst, 9, b2_lines[inst][1], random_line()));
+  id_read = 1'b0;
   fork
-    b2_rd(inst, REG_ID, value);
+    begin
+      b2_rd(inst, REG_ID, value);
+      id_read = 1'b1;
+    end
   join_none
   wait_cycles(5);
   reset_release(inst);
-  wait fork;
+  for (int waited = 0; waited < 200 && !id_read; waited++) @(posedge clk);
+  if (!id_read) report_error({what, ": the APB read started in reset did not complete"});
   foreach (early[k]) axi[inst].wait_txn(early[k], 2000);
   foreach (early[k]) begin
     if (!early[k].done || (early[k].write ? early[k].bresp != RESP_SLVERR :
