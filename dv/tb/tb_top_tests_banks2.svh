@@ -2105,7 +2105,11 @@ task automatic b2_reset_instance(input int inst);
   b2_stream_lines[inst] = b2_lines[inst][16:31];
   b2_stream_start(inst, 0);
   index = b2_log[inst].size();
-  gap_row = lzf_txn_slot_row_bank(inst, 0, b2_model_reg(inst, REG_GAP));
+  value = b2_model_reg(inst, REG_GAP);
+  gap_row = lzf_txn_slot_row_bank(inst, 0, value);
+
+  // The line that the move copies differs from what the gap row holds, so the move pulses
+  preload_line(inst, lzf_txn_slot_la_bank(inst, 0, value - 1), random_line());
   txn = write_line(inst, 1, b2_lines[inst][$urandom % 16], random_line());
   b2_wait_command(inst, 0, gap_row, 1'b1, 1'b0, index, 20000, seen);
   if (seen == 0) report_error({what, ": corner not reached: no pulse of the bank-0 move"});
@@ -2129,6 +2133,10 @@ task automatic b2_reset_instance(input int inst);
   slot_row = lzf_txn_slot_row_bank(inst, 1, slot);
   lzf_ref_encode(data, 8'h00, 1'(fmt), levels);
   mac_poke(inst, tb_row(1, gap_row), levels);
+
+  // Slot S holds other levels, as a restore cut short leaves them, so that the restore pulses
+  lzf_ref_encode(random_line(), 8'h00, 1'(fmt), levels);
+  mac_poke(inst, tb_row(1, slot_row), levels);
   b2_wr(inst, REG_REWRITE, B2_REWRITE_VALID | B2_REWRITE_BANK | slot);
   b2_save(inst);
   b2_keeper_hold[inst] = 1'b0;
