@@ -1180,6 +1180,7 @@ task automatic b2_moves_round(input int inst, input int first_bank, input bit sy
   for (int b = 0; b < 2; b++) begin
     gaps[b] = b2_model_reg(inst, b2_gap_reg(b));
     source_row[b] = lzf_txn_slot_row_bank(inst, b, gaps[b] - 1);
+    preload_line(inst, lzf_txn_slot_la_bank(inst, b, gaps[b] - 1), random_line());
   end
   b2_rd(inst, REG_MAP_SEQ, seq);
 
