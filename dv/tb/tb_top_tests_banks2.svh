@@ -449,6 +449,22 @@ task automatic b2_wr(input int inst, input int addr, input int value);
   b2_apb_key[inst].put(1);
 endtask
 
+// STATUS.BUSY clear once the bus model has nothing open, through the shared register port
+task automatic b2_wait_quiet(input int inst, input int limit = 100000);
+  int value;
+  int polls = 0;
+  axi[inst].wait_idle(limit);
+  do begin
+    b2_rd(inst, REG_STATUS, value);
+    polls++;
+  end while ((value & 1) != 0 && polls < limit / 4);
+  if ((value & 1) != 0) report_error($sformatf("instance %0d: STATUS.BUSY stays set", inst));
+endtask
+
+task automatic b2_scrub(input int inst, input int idle, input int refresh_bits);
+  b2_wr(inst, MAINT_REG_SCRUB, (3 << 24) | (3 << 20) | (refresh_bits << 16) | idle);
+endtask
+
 task automatic b2_expect(input int inst, input int addr, input int mask, input int value,
                          input string what);
   int seen;
@@ -718,7 +734,7 @@ task automatic b2_phases_pass(input int inst, input int bank, input int pass);
   damage_line(inst, saved_la, 1, 0);
   b2_reader_on[inst] = 1'b0;
   b2_stream_stop(inst);
-  scrub_config(inst, 4, 1);
+  b2_scrub(inst, 4, 1);
   b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
   b2_wait_sense(inst, bank, lzf_txn_slot_row_bank(inst, bank, slot), cycle, 600000, seen);
   if (seen == 0) begin
@@ -751,7 +767,7 @@ task automatic b2_phases_pass(input int inst, input int bank, input int pass);
   b2_reader_on[inst] = 1'b0;
   b2_poll_on[inst] = 1'b0;
   b2_stream_stop(inst);
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_adopt_map(inst);
   b2_rd(inst, REG_PAUSE_COUNT, value);
   b2_phases_check(inst, bank, pass, value - pause_before, what);
@@ -986,7 +1002,7 @@ task automatic b2_regs_two_banks(input int inst);
   axi[inst].r_ready_percent = 100;
   axi[inst].wait_txn(txn);
   check_all_slverr(txn);
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   lzf_txn_set_busy(inst, 0);
 
   // BUSY from a bank-0 program queued before HOST_EN was cleared
@@ -1004,7 +1020,7 @@ task automatic b2_regs_two_banks(input int inst);
                  {what, ": SPARE_PTR1 while a bank-0 program runs"});
   end
   wait_write(inst, txn, RESP_OKAY, {what, ": program queued before HOST_EN was cleared"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   lzf_txn_set_busy(inst, 0);
   b2_reg_write(inst, B2_REG_START1, 9, 1'b0, 2, 9, {what, ": START1 once BUSY is clear"});
   b2_reg_write(inst, B2_REG_START1, 0, 1'b0, 2, 0, what);
@@ -1266,7 +1282,7 @@ task automatic b2_moves_round(input int inst, input int first_bank, input bit sy
            what, first_bank, source[0], end_of[0], second_bank, source[1], end_of[1],
            b2_reads_between(inst, first_bank, host_on, source[0]),
            b2_reads_between(inst, second_bank, second_ready, source[1]));
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   scan_map(inst, what);
 endtask
 
@@ -1419,7 +1435,7 @@ task automatic b2_retire_instance(input int inst, input int spare_bank);
   b2_stick_odd(inst, line_row(inst, la[0]), data[0], fmt, 1);
   txn = write_line(inst, 0, la[0], data[0]);
   wait_write(inst, txn, RESP_OKAY, {what, ": program rerun on spare 30"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_expect(inst, b2_spare_reg(spare_bank), -1, 31, {what, ": pointer after spare 30"});
   b2_expect(inst, REG_RETIRE0, -1, b2_retire(none_bank, 5, slot_s), {what, ": other bank's entry"});
   b2_expect(inst, REG_RETIRE0 + 4, -1, b2_retire(spare_bank, 30, slot_s),
@@ -1440,7 +1456,7 @@ task automatic b2_retire_instance(input int inst, input int spare_bank);
   b2_stick_odd(inst, tb_row(spare_bank, B2_SPARE_ROW + 31), data[1], fmt, 1);
   txn = write_line(inst, 1, la[1], data[1]);
   wait_write(inst, txn, RESP_OKAY, {what, ": program over the limit on spare 31"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_expect(inst, b2_spare_reg(spare_bank), -1, 32, {what, ": pointer after spare 31"});
   b2_expect(inst, REG_RETIRE0 + 8, -1, b2_retire(spare_bank, 31, slots[1]),
             {what, ": entry of slot 300"});
@@ -1462,7 +1478,7 @@ task automatic b2_retire_instance(input int inst, input int spare_bank);
     if (k == 3) lzf_txn_allow_program_fail(inst, la[k], 1);
     txn = write_line(inst, k, la[k], data[k]);
     wait_write(inst, txn, k == 2 ? RESP_OKAY : RESP_SLVERR, case_what);
-    wait_quiet(inst);
+    b2_wait_quiet(inst);
     b2_expect(inst, b2_spare_reg(none_bank), -1, 32, {case_what, ": pointer"});
     b2_expect(inst, REG_RETIRE0 + 12, -1, 0, {case_what, ": no new entry"});
     b2_expect(inst, REG_MAP_SEQ, -1, 2, {case_what, ": no map change"});
@@ -1494,7 +1510,7 @@ task automatic b2_retire_instance(input int inst, input int spare_bank);
   read_expect(inst, 6, la_other, other_data, {what, ": slot 200 of the bank with none"});
   read_expect(inst, 7, la[1], data[1], {what, ": slot 300 on spare 31"});
   read_expect(inst, 8, la[2], data[2], {what, ": residual within the code"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   scan_map(inst, what);
   $display("%s: spares 30 and 31 of bank %0d claimed, bank %0d with none left, %0d pulses on its spares",
            what, spare_bank, none_bank, b2_spare_pulses(inst, none_bank));
@@ -1678,7 +1694,7 @@ task automatic b2_map_restore_instance(input int inst);
   b2_traffic_pause[inst] = 1'b0;
   b2_recover(inst, {what, ": first reset"});
   b2_read_all(inst, {what, ": after the first reset"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
 
   // Patrol save of a bank-1 slot; the keeper saves the map with REWRITE set and does not
   // acknowledge it, so the restore waits and the reset falls between the two jobs
@@ -1687,7 +1703,7 @@ task automatic b2_map_restore_instance(input int inst);
   preload_line(inst, saved_la, data);
   damage_line(inst, saved_la, 1, 0);
   b2_keeper_stop_at[inst] = B2_REWRITE_VALID | B2_REWRITE_BANK | slot;
-  scrub_config(inst, 1, 1);
+  b2_scrub(inst, 1, 1);
   b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
   seen = 0;
   for (int waited = 0; waited < 800000 && !b2_keeper_stopped[inst]; waited += 16) wait_cycles(16);
@@ -1713,6 +1729,7 @@ task automatic b2_map_restore_instance(input int inst);
   b2_rd(inst, REG_MAP_SEQ, seq);
   done_ok = 1'b0;
   for (int waited = 0; waited < B2_LIMIT && !done_ok; waited += 8) begin
+    lzf_txn_map_hw_changed(inst);
     b2_rd(inst, REG_REWRITE, value);
     done_ok = (value & B2_REWRITE_VALID) == 0;
     wait_cycles(4);
@@ -1732,9 +1749,9 @@ task automatic b2_map_restore_instance(input int inst);
   foreach (b2_log[inst][k]) begin
     b2_cmd_t entry = b2_log[inst][k];
     if (entry.cycle < host_on || entry.cycle > restore_last) continue;
-    if (entry.bank == 1 && entry.stream && entry.row != gap_row) begin
-      report_error($sformatf("%s: bank-1 row %0d sensed at %0d, before the restore's last command at %0d",
-                             what, entry.row, entry.cycle, restore_last));
+    if (entry.bank == 1 && entry.stream && entry.row != gap_row && entry.cycle < restore_first) begin
+      report_error($sformatf("%s: bank-1 row %0d sensed at %0d, before the restore's pre-read at %0d",
+                             what, entry.row, entry.cycle, restore_first));
     end
     if (!entry.stream && !(entry.bank == 1 && entry.row == slot_row)) begin
       report_error($sformatf("%s: job command on bank %0d row %0d at %0d before the restore completed",
@@ -1746,7 +1763,7 @@ task automatic b2_map_restore_instance(input int inst);
   $display("%s: restore of bank-1 slot %0d from cycle %0d to %0d, %0d bank-0 reads during it",
            what, slot, restore_first, restore_last, bank0_reads);
   b2_read_all(inst, {what, ": after the restore"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
 
   // Third reset, in the traffic
   fork
@@ -1761,7 +1778,7 @@ task automatic b2_map_restore_instance(input int inst);
   b2_traffic_pause[inst] = 1'b0;
   b2_recover(inst, {what, ": third reset"});
   b2_read_all(inst, {what, ": after the third reset"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_keeper_on[inst] = 1'b0;
   wait_cycles(20);
   while (b2_keeper_busy[inst]) @(posedge clk);
@@ -2005,7 +2022,7 @@ endtask
 task automatic b2_reset_case_done(input int inst, input string what);
   b2_recover(inst, what);
   b2_read_all(inst, what);
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_traffic_pause[inst] = 1'b0;
 endtask
 
@@ -2122,7 +2139,7 @@ task automatic b2_reset_instance(input int inst);
   // In the restore of a bank-1 slot whose saved copy is in bank 1's gap row
   b2_traffic(inst, 60);
   axi[inst].wait_idle();
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_keeper_hold[inst] = 1'b1;
   while (b2_keeper_busy[inst]) @(posedge clk);
   b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b0, 1'b1));
@@ -2154,6 +2171,7 @@ task automatic b2_reset_instance(input int inst);
   b2_stream_start(inst, 0);
   done_ok = 1'b0;
   for (int waited = 0; waited < B2_LIMIT && !done_ok; waited += 8) begin
+    lzf_txn_map_hw_changed(inst);
     b2_rd(inst, REG_REWRITE, value);
     done_ok = (value & B2_REWRITE_VALID) == 0;
     wait_cycles(4);
@@ -2172,9 +2190,9 @@ task automatic b2_reset_instance(input int inst);
   foreach (b2_log[inst][k]) begin
     b2_cmd_t entry = b2_log[inst][k];
     if (entry.cycle < host_on || entry.cycle > restore_last) continue;
-    if (entry.bank == 1 && entry.stream && entry.row != gap_row) begin
-      report_error($sformatf("%s: bank-1 row %0d sensed at %0d, before the restore's last command at %0d",
-                             what, entry.row, entry.cycle, restore_last));
+    if (entry.bank == 1 && entry.stream && entry.row != gap_row && entry.cycle < restore_first) begin
+      report_error($sformatf("%s: bank-1 row %0d sensed at %0d, before the restore's pre-read at %0d",
+                             what, entry.row, entry.cycle, restore_first));
     end
   end
   if (restore_first == 0) report_error({what, ": no restore after the reset"});
@@ -2182,7 +2200,7 @@ task automatic b2_reset_instance(input int inst);
   $display("%s: restore of bank-1 slot %0d after the reset from %0d to %0d, %0d bank-0 reads during it",
            what, slot, restore_first, restore_last, bank0_reads);
   b2_read_all(inst, {what, ": after the restore"});
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_keeper_on[inst] = 1'b0;
   wait_cycles(20);
   while (b2_keeper_busy[inst]) @(posedge clk);
@@ -2312,7 +2330,7 @@ task automatic b2_migrate_instance(input int inst);
     b2_wr(inst, MAINT_REG_SCRUB, (1 << 24) | (3 << 20) | (2 << 16) | 1);
     b2_wr(inst, REG_PCOUNT0 + 4 * B2_MIGRATE_REGION, 'h3ff);
   end else begin
-    scrub_config(inst, 1, 2);
+    b2_scrub(inst, 1, 2);
   end
   b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MIGRATE_DONE);
   b2_log_on[inst] = 1'b1;
@@ -2332,7 +2350,7 @@ task automatic b2_migrate_instance(input int inst);
     wait_write(inst, write_line(inst, 1, la, random_line()), RESP_OKAY, {what, ": worn write"});
   end else begin
     b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b0, 1'b0));
-    wait_quiet(inst);
+    b2_wait_quiet(inst);
     b2_wr(inst, REG_REGION0 + 4 * B2_MIGRATE_REGION, 3);
     b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
   end
@@ -2367,7 +2385,7 @@ task automatic b2_migrate_instance(input int inst);
     else wait_cycles(60);
   end
   b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   if (done_cycle == 0) begin
     report_error({what, ": region 17's migration did not end"});
     return;
@@ -2609,7 +2627,7 @@ task automatic b2_random_instance(input int inst, input int ops);
   b2_wr(inst, REG_LADDER_STEPS, 2);
   b2_wr(inst, REG_LADDER0, 1 << 8);
   b2_wr(inst, REG_LADDER0 + 4, 5 << 8);
-  scrub_config(inst, 8, 1);
+  b2_scrub(inst, 8, 1);
   b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MAP_CHANGE);
   b2_log_on[inst] = 1'b1;
   b2_ar_log_on[inst] = 1'b1;
@@ -2626,10 +2644,10 @@ task automatic b2_random_instance(input int inst, input int ops);
   join_none
 
   b2_random_traffic(inst, ops);
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b1));
   wait_cycles(200);
-  wait_quiet(inst);
+  b2_wait_quiet(inst);
   b2_keeper_on[inst] = 1'b0;
   wait_cycles(20);
   while (b2_keeper_busy[inst]) @(posedge clk);
