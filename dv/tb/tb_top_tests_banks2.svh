@@ -74,7 +74,7 @@ task automatic b2_adopt_map(input int inst);
   for (int k = 0; k < 32; k++) addrs.push_back(REG_REGION0 + 4 * k);
   for (int k = 0; k < 64; k++) addrs.push_back(REG_RETIRE0 + 4 * k);
   foreach (addrs[k]) begin
-    read_reg(inst, addrs[k], value);
+    b2_rd(inst, addrs[k], value);
     lzf_txn_map_adopt(inst, addrs[k], value);
   end
 endtask
