@@ -1595,10 +1595,27 @@ task automatic b2_reset(input int inst, input string what);
   b2_abort_allowed(inst, 1'b0);
 endtask
 
-// After a reset: the saved map back, HOST_EN and MAP_SYNC set, and every known line of both
+int b2_timing0[INSTANCES];
+int b2_timing1[INSTANCES];
+
+task automatic b2_set_timing(input int inst, input int sense, input int reset_width,
+                             input int set_width, input int pset_width);
+  mac_set_timing(inst, sense, reset_width, set_width, pset_width);
+  b2_timing0[inst] = (16 << 8) | sense;
+  b2_timing1[inst] = (pset_width << 16) | (set_width << 8) | reset_width;
+endtask
+
+// After a reset: the timing and the saved map back, HOST_EN and MAP_SYNC set, and every known line of both
 // banks read back
 task automatic b2_recover(input int inst, input string what);
   int la;
+
+  // The macro models keep their timing across the controller's reset, so software sets the
+  // controller's again
+  if (b2_timing0[inst] != 0) begin
+    b2_wr(inst, REG_TIMING0, b2_timing0[inst]);
+    b2_wr(inst, REG_TIMING1, b2_timing1[inst]);
+  end
   b2_restore(inst);
   load_weights(inst);
   b2_wr(inst, REG_WEAR, gap_interval[inst]);
@@ -1642,7 +1659,7 @@ task automatic b2_map_restore_instance(input int inst);
   line_t data;
   lzf_axi_txn txn;
 
-  mac_set_timing(inst, 2, 4, 24, 8);
+  b2_set_timing(inst, 2, 4, 24, 8);
   gap_interval[inst] = 3;
   map_sync[inst] = 1'b1;
   b2_save_counts[inst] = 1'b1;
