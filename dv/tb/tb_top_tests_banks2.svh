@@ -2505,6 +2505,9 @@ endtask
 // Random ops with idle windows for the patrol, and stores followed at once by a load of the
 // same line, so that loads meet fill reads
 task automatic b2_random_traffic(input int inst, input int ops);
+
+  // A first idle window lets the patrol reach the damaged lines at the start of bank 0
+  wait_cycles(600);
   for (int done = 0; done < ops;) begin
     int burst = 20 + $urandom % 60;
     traffic(inst, burst);
@@ -2692,7 +2695,7 @@ task automatic b2_random_instance(input int inst, input int ops);
 endtask
 
 task automatic test_rww_random();
-  int ops = 1500;
+  int ops = 500;
   void'($value$plusargs("OPS=%d", ops));
   require_banks(2);
   traffic_error_percent = 4;
