@@ -2352,6 +2352,9 @@ task automatic b2_migrate_instance(input int inst);
   b2_wr(inst, REG_IRQ_ENABLE, 1 << IRQ_MIGRATE_DONE);
   b2_log_on[inst] = 1'b1;
   bring_up(inst);
+
+  // The patrol's saves and the migration change the map from here on
+  lzf_txn_map_hw_changed(inst);
   b2_wr(inst, REG_CTRL, b2_ctrl(inst, 1'b1, 1'b0));
 
   // The patrol past slot 1,424 of bank 1
@@ -2514,9 +2517,17 @@ task automatic b2_random_traffic(input int inst, input int ops);
     done += burst;
     if ($urandom % 3 == 0) begin
       int la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
+      int trow = line_row(inst, la);
+      int index = b2_log[inst].size();
+      longint unsigned seen;
       lzf_axi_txn store = axi[inst].write(random_id(), la * 64 + 4 * ($urandom % 16), 0, 2,
                                           BURST_INCR, no_beats, no_strobes);
-      wait_cycles($urandom % 12);
+
+      // The load follows the store's fill sense, or comes at once
+      if ($urandom % 2 == 0) begin
+        b2_wait_command(inst, row_bank(trow), bank_row(trow), 1'b0, 1'b0, index, 3000, seen);
+        wait_cycles($urandom % 4);
+      end
       void'(read_line(inst, random_id(), la));
     end
     if ($urandom % 4 == 0) begin
