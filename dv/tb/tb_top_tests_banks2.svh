@@ -2414,7 +2414,7 @@ task automatic b2_migrate_instance(input int inst);
   b2_expect(inst, REG_IRQ_STATUS, 1 << IRQ_MIGRATE_DONE, 1 << IRQ_MIGRATE_DONE,
             {what, ": MIGRATE_DONE"});
   b2_check_visits(inst, excluded, what, bank1_start, bank0_second_lap);
-  if (bank0_second_lap < B2_LINES - 16) begin
+  if (bank0_second_lap < B2_LINES - excluded[0].size() - 16) begin
     report_error($sformatf("%s: MIGRATE cleared after %0d visits of bank 0's second lap", what,
                            bank0_second_lap));
   end
@@ -2515,7 +2515,7 @@ task automatic b2_random_traffic(input int inst, input int ops);
     int burst = 20 + $urandom % 60;
     traffic(inst, burst);
     done += burst;
-    if ($urandom % 3 == 0) begin
+    begin
       int la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
       int trow = line_row(inst, la);
       int index = b2_log[inst].size();
@@ -2524,7 +2524,7 @@ task automatic b2_random_traffic(input int inst, input int ops);
                                           BURST_INCR, no_beats, no_strobes);
 
       // The load follows the store's fill sense, or comes at once
-      if ($urandom % 2 == 0) begin
+      if ($urandom % 4 != 0) begin
         b2_wait_command(inst, row_bank(trow), bank_row(trow), 1'b0, 1'b0, index, 3000, seen);
         wait_cycles($urandom % 4);
       end
