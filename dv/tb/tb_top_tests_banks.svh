@@ -1203,6 +1203,415 @@ task automatic test_rww_wrap();
   join
 endtask
 
+// rww_park: parked reads of the job's bank under a long bank-1 program
+
+// A long program of a fresh bank-1 line (SET pulses of 200 cycles, a subblock flip); returns once
+// its first pulse has been sent
+task automatic park_long_program(input int inst, output lzf_axi_txn txn, output int row);
+  banks_write_t w = banks_plan_write(inst, inst, 1, 1'b1, BANKS_FLIP);
+  int pulses_before = bank_pulses[inst][1];
+  row = bank_row(line_row(inst, w.la));
+  txn = banks_issue(inst, BANKS_WRITE_ID, w);
+  while (bank_pulses[inst][1] == pulses_before && !txn.done) @(posedge clk);
+endtask
+
+// First and last command of the program of a bank-1 row after a cycle
+function automatic void park_job_window(input int inst, input int row, input longint unsigned from,
+                                        output longint unsigned first, output longint unsigned last,
+                                        output longint unsigned first_pulse);
+  first = 0;
+  last = 0;
+  first_pulse = 0;
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.cycle < from || cmd.bank != 1 || cmd.row != row) continue;
+    if (!cmd.pulse && stream_sense(inst, cmd.refs)) continue;
+    if (first == 0) first = cmd.cycle;
+    if (cmd.pulse && first_pulse == 0) first_pulse = cmd.cycle;
+    last = cmd.cycle;
+  end
+endfunction
+
+// Bank-1 rows sensed with the read references after a cycle, in order
+function automatic void park_read_senses(input int inst, input int bank, input longint unsigned from,
+                                         ref int rows[$], ref longint unsigned cycles[$]);
+  rows.delete();
+  cycles.delete();
+  foreach (cmd_log[inst][k]) begin
+    if (cmd_log[inst][k].cycle <= from || cmd_log[inst][k].bank != bank || cmd_log[inst][k].pulse) continue;
+    if (!stream_sense(inst, cmd_log[inst][k].refs)) continue;
+    rows.push_back(cmd_log[inst][k].row);
+    cycles.push_back(cmd_log[inst][k].cycle);
+  end
+endfunction
+
+task automatic park_setup(input int inst, input int pause_reads);
+  host_enable(inst, 1'b0);
+  wait_quiet(inst);
+  mac_set_timing(inst, 8, 4, 200, 8);
+  write_reg(inst, REG_ARB, (pause_reads << 8) | 8);
+  host_enable(inst, 1'b1);
+  axi[inst].r_ready_percent = 100;
+  axi[inst].b_ready_percent = 100;
+  cmd_log[inst].delete();
+  cmd_log_on[inst] = 1'b1;
+endtask
+
+// (a) Four reads parked, the fifth at the handshake holding the bank-0 reads behind it; then a
+// fourth parked read that waits for a slot held by R
+task automatic rww_park_a(input int inst);
+  lzf_axi_txn job;
+  lzf_axi_txn reads1[$];
+  lzf_axi_txn reads0[$];
+  int lines1[$];
+  int lines0[$];
+  int rows[$];
+  longint unsigned cycles[$];
+  int row;
+  longint unsigned from;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned first_pulse;
+  longint unsigned r_resumed;
+  string label = $sformatf("rww_park (a) instance %0d", inst);
+  park_setup(inst, 0);
+  banks_clean_lines(inst, 1, 8, lines1);
+  banks_clean_lines(inst, 0, 8, lines0);
+  from = cycle;
+  park_long_program(inst, job, row);
+  for (int k = 0; k < 5; k++) reads1.push_back(read_line(inst, 1 + k, lines1[k]));
+  for (int k = 0; k < 3; k++) reads0.push_back(read_line(inst, 0, lines0[k]));
+  axi[inst].wait_idle();
+  park_job_window(inst, row, from, first, last, first_pulse);
+  for (int k = 0; k < 4; k++) begin
+    if (banks_ps_cycle(reads1[k].start_ps) >= last) begin
+      report_error($sformatf("%s: bank-1 read %0d accepted at cycle %0d, not before the job's last command at %0d",
+                             label, k + 1, banks_ps_cycle(reads1[k].start_ps), last));
+    end
+  end
+  if (banks_ps_cycle(reads1[4].start_ps) <= last) begin
+    report_error($sformatf("%s: fifth bank-1 read accepted at cycle %0d, before the job's last command at %0d",
+                           label, banks_ps_cycle(reads1[4].start_ps), last));
+  end
+  foreach (reads0[k]) begin
+    if (reads0[k].start_ps < reads1[4].start_ps) begin
+      report_error($sformatf("%s: bank-0 read accepted ahead of the fifth bank-1 read", label));
+    end
+  end
+
+  // After the job: the parked reads sensed oldest first, then the fifth
+  park_read_senses(inst, 1, last, rows, cycles);
+  for (int k = 0; k < 5; k++) begin
+    int want = bank_row(line_row(inst, lines1[k]));
+    if (k >= rows.size() || rows[k] != want) begin
+      report_error($sformatf("%s: sense %0d of bank 1 after the job is row %0d, expected %0d (read %0d)",
+                             label, k, k < rows.size() ? rows[k] : -1, want, k + 1));
+      break;
+    end
+  end
+
+  // Eight slots in use: five bank-0 reads held in R, three bank-1 reads parked, and a fourth
+  // bank-1 read waiting for a slot
+  reads1.delete();
+  reads0.delete();
+  wait_quiet(inst);
+  from = cycle;
+  axi[inst].r_ready_percent = 0;
+  park_long_program(inst, job, row);
+  for (int k = 0; k < 5; k++) reads0.push_back(read_line(inst, 0, lines0[k]));
+  wait_cycles(40);
+  for (int k = 0; k < 4; k++) reads1.push_back(read_line(inst, 1 + k, lines1[4 + k]));
+  wait_cycles(150);
+  r_resumed = cycle;
+  axi[inst].r_ready_percent = 100;
+  axi[inst].wait_idle();
+  park_job_window(inst, row, from, first, last, first_pulse);
+  if (banks_ps_cycle(reads1[3].start_ps) < r_resumed) begin
+    report_error($sformatf("%s: fourth bank-1 read accepted at cycle %0d with every slot in use (R released at %0d)",
+                           label, banks_ps_cycle(reads1[3].start_ps), r_resumed));
+  end
+  if (banks_ps_cycle(reads1[3].start_ps) >= last) begin
+    report_error($sformatf("%s: fourth bank-1 read accepted at cycle %0d, not parked before the job's last command at %0d",
+                           label, banks_ps_cycle(reads1[3].start_ps), last));
+  end
+  if (last <= r_resumed) report_error($sformatf("%s: the job ended before R was released", label));
+  $display("%s: job %0d to %0d, fourth read accepted at %0d after R resumed at %0d", label, first,
+           last, banks_ps_cycle(reads1[3].start_ps), r_resumed);
+  cmd_log_on[inst] = 1'b0;
+endtask
+
+// (b) R order of one ID across the banks
+task automatic rww_park_b(input int inst);
+  lzf_axi_txn job;
+  lzf_axi_txn parked;
+  lzf_axi_txn same_id;
+  lzf_axi_txn other_id;
+  int lines1[$];
+  int lines0[$];
+  int row;
+  string label = $sformatf("rww_park (b) instance %0d", inst);
+  park_setup(inst, 0);
+  banks_clean_lines(inst, 1, 1, lines1);
+  banks_clean_lines(inst, 0, 2, lines0);
+  park_long_program(inst, job, row);
+  parked = read_line(inst, 3, lines1[0]);
+  same_id = read_line(inst, 3, lines0[0]);
+  other_id = read_line(inst, 6, lines0[1]);
+  axi[inst].wait_idle();
+  if (same_id.first_beat_ps <= parked.done_ps) begin
+    report_error($sformatf("%s: the ID 3 bank-0 burst came before the parked read's", label));
+  end
+  if (other_id.done_ps >= parked.first_beat_ps) begin
+    report_error($sformatf("%s: the ID 6 bank-0 burst did not pass the parked read", label));
+  end
+  cmd_log_on[inst] = 1'b0;
+endtask
+
+// (c) A load of a line whose program J is in its fill read: parked and completed from J's entry
+int park_from_entry;
+int park_sensed_ahead;
+int park_sensed_after;
+
+task automatic rww_park_c_round(input int inst, input int pause_reads, input bit second_store,
+                                input bit crowd, input bit uncorrectable);
+  lzf_axi_txn store;
+  lzf_axi_txn store2;
+  lzf_axi_txn load;
+  lzf_axi_txn others[$];
+  lzf_axi_txn stream_reads[$];
+  int lines1[$];
+  int lines0[$];
+  int la;
+  int row;
+  int offset;
+  int offset2;
+  int counters_before[5];
+  int counters_after[5];
+  int x_senses;
+  int rows[$];
+  longint unsigned cycles[$];
+  longint unsigned from;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned first_pulse;
+  longint unsigned fill_sense = 0;
+  line_t data;
+  line_t expected;
+  longint unsigned beats[$];
+  bit [7:0] strobes[$];
+  bit stop = 1'b0;
+  string label = $sformatf("rww_park (c) instance %0d PAUSE_READS %0d%s%s%s", inst, pause_reads,
+                           second_store ? ", second store" : "", crowd ? ", four loads behind" : "",
+                           uncorrectable ? ", uncorrectable fill" : "");
+  park_setup(inst, pause_reads);
+  la = banks_fresh_line(inst, 1);
+  row = bank_row(line_row(inst, la));
+  data = random_line();
+  preload_line(inst, la, data);
+  if (uncorrectable) begin
+    make_even_uncorrectable(inst, la);
+    lzf_txn_mark_bad(inst, la, now_ps());
+  end
+  banks_clean_lines(inst, 1, 4, lines1);
+  banks_clean_lines(inst, 0, 16, lines0);
+  for (int k = 0; k < 4; k++) read_reg(inst, REG_CNT_CORR_ODD + 4 * k, counters_before[k]);
+  read_reg(inst, REG_PAUSE_COUNT, counters_before[4]);
+  from = cycle;
+
+  // A 4-byte store, and in some rounds a second one to another word
+  offset = 4 * ($urandom % 16);
+  beats.push_back({$urandom, $urandom});
+  strobes.push_back(8'h0f << (offset % 8));
+  store = axi[inst].write(BANKS_WRITE_ID, la * 64 + offset, 0, 2, BURST_INCR, beats, strobes);
+  expected = data;
+  for (int b = 0; b < 4; b++) expected[8*(offset+b)+:8] = beats[0][8*((offset%8)+b)+:8];
+  if (second_store) begin
+    do offset2 = 4 * ($urandom % 16); while (offset2 == offset);
+    beats.delete();
+    strobes.delete();
+    beats.push_back({$urandom, $urandom});
+    strobes.push_back(8'h0f << (offset2 % 8));
+    store2 = axi[inst].write(BANKS_WRITE_ID + 1, la * 64 + offset2, 0, 2, BURST_INCR, beats, strobes);
+    for (int b = 0; b < 4; b++) expected[8*(offset2+b)+:8] = beats[0][8*((offset2%8)+b)+:8];
+  end
+
+  fork
+    if (crowd) banks_stream(inst, 0, lines0, stop, stream_reads);
+    begin
+      if (crowd) begin
+        // The load at the fill sense, four loads of bank 1 right behind it
+        while (fill_sense == 0) begin
+          @(posedge clk);
+          foreach (cmd_log[inst][k]) begin
+            if (cmd_log[inst][k].bank == 1 && cmd_log[inst][k].row == row && !cmd_log[inst][k].pulse &&
+                stream_sense(inst, cmd_log[inst][k].refs)) begin
+              fill_sense = cmd_log[inst][k].cycle;
+            end
+          end
+        end
+        load = read_line(inst, 1, la);
+        for (int k = 0; k < 4; k++) others.push_back(read_line(inst, 2 + k, lines1[k]));
+      end else begin
+        while (store.w_sent == 0) @(posedge clk);
+        wait_cycles($urandom % 10);
+        load = read_line(inst, 1, la);
+      end
+      axi[inst].wait_txn(load);
+      foreach (others[k]) axi[inst].wait_txn(others[k]);
+      axi[inst].wait_txn(store);
+      stop = 1'b1;
+    end
+  join
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  cmd_log_on[inst] = 1'b0;
+  park_job_window(inst, row, from, first, last, first_pulse);
+
+  if (uncorrectable) begin
+    if (store.bresp != RESP_SLVERR) report_error($sformatf("%s: store not SLVERR", label));
+    check_all_slverr(load);
+    park_read_senses(inst, 1, from, rows, cycles);
+    x_senses = 0;
+    foreach (rows[k]) if (rows[k] == row && cycles[k] >= banks_ps_cycle(store.done_ps) - 2) x_senses++;
+    if (x_senses == 0) report_error($sformatf("%s: the load was not sensed after the failed program", label));
+    return;
+  end
+  if (store.bresp != RESP_OKAY) report_error($sformatf("%s: store BRESP %0d", label, store.bresp));
+
+  // Senses of X's row with the read references before the pre-read: the fill, and a load that
+  // was sensed ahead of it
+  park_read_senses(inst, 1, from, rows, cycles);
+  x_senses = 0;
+  foreach (rows[k]) if (rows[k] == row && (first == 0 || cycles[k] < first)) x_senses++;
+  if (x_senses == 1) begin
+    longint unsigned beat = banks_ps_cycle(load.first_beat_ps);
+    park_from_entry++;
+    if (first_pulse != 0 && beat >= first_pulse) begin
+      report_error($sformatf("%s: load completed from the entry with its first beat at %0d, after the first pulse at %0d",
+                             label, beat, first_pulse));
+    end
+    for (int k = 0; k < BEATS && k < load.data.size(); k++) begin
+      if (load.data[k] != expected[64*k+:64]) begin
+        report_error($sformatf("%s: load beat %0d is 0x%016x, expected 0x%016x from the entry", label,
+                               k, load.data[k], expected[64*k+:64]));
+        break;
+      end
+    end
+  end else park_sensed_ahead++;
+  for (int k = 0; k < 4; k++) read_reg(inst, REG_CNT_CORR_ODD + 4 * k, counters_after[k]);
+  read_reg(inst, REG_PAUSE_COUNT, counters_after[4]);
+  if (!crowd) begin
+    for (int k = 0; k < 5; k++) begin
+      if (counters_after[k] != counters_before[k]) begin
+        report_error($sformatf("%s: counter %0d moved from %0d to %0d", label, k, counters_before[k],
+                               counters_after[k]));
+      end
+    end
+  end
+  if (crowd && pause_reads == 0 && others.size() == 4 && first_pulse != 0 &&
+      banks_ps_cycle(others[3].start_ps) >= first_pulse) begin
+    report_error($sformatf("%s: fifth bank-1 load accepted at cycle %0d, after the program's first pulse at %0d",
+                           label, banks_ps_cycle(others[3].start_ps), first_pulse));
+  end
+  $display("%s: %0d senses of the line before its pre-read, load first beat %0d, first pulse %0d", label,
+           x_senses, banks_ps_cycle(load.first_beat_ps), first_pulse);
+endtask
+
+// (d) A load of X parked under an earlier program K, X's store queued behind K
+task automatic rww_park_d_round(input int inst, input bit second_store);
+  lzf_axi_txn job;
+  lzf_axi_txn store;
+  lzf_axi_txn store2;
+  lzf_axi_txn load;
+  longint unsigned beats[$];
+  bit [7:0] strobes[$];
+  int rows[$];
+  longint unsigned cycles[$];
+  int la;
+  int row;
+  int job_row;
+  int x_senses = 0;
+  longint unsigned from;
+  string label = $sformatf("rww_park (d) instance %0d%s", inst, second_store ? ", second store" : "");
+  park_setup(inst, 0);
+  la = banks_fresh_line(inst, 1);
+  row = bank_row(line_row(inst, la));
+  preload_line(inst, la, random_line());
+  from = cycle;
+  park_long_program(inst, job, job_row);
+  beats.push_back({$urandom, $urandom});
+  strobes.push_back(8'hf0);
+  store = axi[inst].write(BANKS_WRITE_ID + 1, la * 64 + 12, 0, 2, BURST_INCR, beats, strobes);
+  wait_cycles(20);
+  load = read_line(inst, 1, la);
+  if (second_store) begin
+    wait_cycles(30);
+    beats[0] = {$urandom, $urandom};
+    store2 = axi[inst].write(BANKS_WRITE_ID + 2, la * 64 + 32, 0, 2, BURST_INCR, beats, '{8'h0f});
+  end
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  cmd_log_on[inst] = 1'b0;
+  park_read_senses(inst, 1, from, rows, cycles);
+  foreach (rows[k]) if (rows[k] == row) x_senses++;
+  if (x_senses >= 2) park_sensed_after++;
+  else park_from_entry++;
+  $display("%s: %0d senses of X's row", label, x_senses);
+endtask
+
+// (g) Four parked reads, then HOST_EN cleared
+task automatic rww_park_g(input int inst);
+  lzf_axi_txn job;
+  lzf_axi_txn parked[$];
+  lzf_axi_txn late;
+  int lines1[$];
+  int row;
+  string label = $sformatf("rww_park (g) instance %0d", inst);
+  park_setup(inst, 0);
+  banks_clean_lines(inst, 1, 5, lines1);
+  park_long_program(inst, job, row);
+  for (int k = 0; k < 4; k++) parked.push_back(read_line(inst, 1 + k, lines1[k]));
+  wait_cycles(40);
+  host_enable(inst, 1'b0);
+  late = read_line(inst, 5, lines1[4]);
+  axi[inst].wait_idle();
+  foreach (parked[k]) begin
+    if (!parked[k].done || parked[k].resp.size() == 0 || parked[k].resp[0] != RESP_OKAY) begin
+      report_error($sformatf("%s: parked read %0d did not return OKAY after HOST_EN was cleared", label, k));
+    end
+  end
+  check_all_slverr(late);
+  wait_quiet(inst);
+  host_enable(inst, 1'b1);
+  cmd_log_on[inst] = 1'b0;
+endtask
+
+task automatic test_rww_park();
+  require_banks(2);
+  for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  rww_park_a(0);
+  rww_park_b(1);
+  park_from_entry = 0;
+  park_sensed_ahead = 0;
+  for (int round = 0; round < 6; round++) rww_park_c_round(round % 2, 0, round >= 3, 1'b0, 1'b0);
+  rww_park_c_round(0, 0, 1'b0, 1'b1, 1'b0);
+  rww_park_c_round(1, 4, 1'b0, 1'b1, 1'b0);
+  rww_park_c_round(0, 0, 1'b0, 1'b0, 1'b1);
+  $display("rww_park (c): %0d loads completed from the entry, %0d sensed ahead of the fill",
+           park_from_entry, park_sensed_ahead);
+  if (park_from_entry == 0) report_error("rww_park (c): no load completed from the program's entry");
+  park_from_entry = 0;
+  park_sensed_after = 0;
+  for (int round = 0; round < 6; round++) rww_park_d_round(round % 2, round % 2 == 1);
+  $display("rww_park (d): %0d loads sensed after K, %0d completed from J's entry", park_sensed_after,
+           park_from_entry);
+  if (park_sensed_after == 0 || park_from_entry == 0) begin
+    report_error("rww_park (d): not both outcomes seen");
+  end
+  rww_park_g(0);
+  for (int i = 0; i < INSTANCES; i++) mac_set_timing(i, 8, 4, 24, 8);
+endtask
+
 `LZF_TOP_TEST(banks_perf_clean, test_banks_perf_clean())
 `LZF_TOP_TEST(banks_perf_corrected, test_banks_perf_corrected())
 `LZF_TOP_TEST(banks_error_rate, test_banks_error_rate())
@@ -1211,3 +1620,4 @@ endtask
 `LZF_TOP_TEST(rww_progress, test_rww_progress())
 `LZF_TOP_TEST(rww_job_bank, test_rww_job_bank())
 `LZF_TOP_TEST(rww_wrap, test_rww_wrap())
+`LZF_TOP_TEST(rww_park, test_rww_park())
