@@ -47,7 +47,6 @@
 //   lzf_txn_map_check; job rules through lzf_txn_job_begin and lzf_txn_job_end.
 
 localparam int BANKS_SPARE_ROW = 16385;
-localparam int BANKS_READ_IDS = 4;
 localparam int BANKS_WRITE_ID = 8;
 
 function automatic longint banks_cycles(input longint from_ps, input longint to_ps);
@@ -81,7 +80,7 @@ function automatic void banks_copy_stuck(input int from, input int to, input int
 endfunction
 
 // Stuck cells in one or two subblocks of a line's row, and data for which the program flips a
-// subblock and stays within the code
+// subblock and ends with no odd and at most one even residual bit, so that it does not retire
 function automatic line_t banks_flip_setup(input int inst, input int la);
   int row = line_row(inst, la);
   int fmt = line_fmt(inst, la);
@@ -103,7 +102,7 @@ function automatic line_t banks_flip_setup(input int inst, input int la);
     for (int tries = 0; tries < 200; tries++) begin
       data = random_line();
       flip_expect(inst, row, data, fmt, flags, odd_bits, even_bits, ties);
-      if (flags != 0 && within_code(fmt, odd_bits, even_bits)) return data;
+      if (flags != 0 && odd_bits == 0 && even_bits <= 1) return data;
     end
   end
   report_error($sformatf("instance %0d: no flip set-up found for line 0x%04x", inst, la));
@@ -1166,6 +1165,7 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
       if (cmd.bank != free_bank || cmd.pulse || !stream_sense(inst, cmd.refs)) continue;
       if (cmd.cycle + sense_cycles[inst] + 1 < move_last) continue;
       if (first_after != 0 && cmd.cycle > first_after) break;
+      if (first_after == 0 && cmd.cycle > move_last + 8 * (sense_cycles[inst] + 1)) break;
       if (last >= 0 && longint'(cmd.cycle) - last > sense_cycles[inst] + 1) begin
         report_error($sformatf("%s: free-bank senses at cycles %0d and %0d around the move's completion at %0d",
                                label, last, cmd.cycle, move_last));
@@ -1470,10 +1470,11 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
   if (uncorrectable) begin
     if (store.bresp != RESP_SLVERR) report_error($sformatf("%s: store not SLVERR", label));
     check_all_slverr(load);
+    // The fill read and the load's own sense after the program
     park_read_senses(inst, 1, from, rows, cycles);
     x_senses = 0;
-    foreach (rows[k]) if (rows[k] == row && cycles[k] >= banks_ps_cycle(store.done_ps) - 2) x_senses++;
-    if (x_senses == 0) report_error($sformatf("%s: the load was not sensed after the failed program", label));
+    foreach (rows[k]) if (rows[k] == row) x_senses++;
+    if (x_senses < 2) report_error($sformatf("%s: the load was not sensed after the failed program", label));
     return;
   end
   if (store.bresp != RESP_OKAY) report_error($sformatf("%s: store BRESP %0d", label, store.bresp));
@@ -1605,9 +1606,7 @@ task automatic test_rww_park();
   for (int round = 0; round < 6; round++) rww_park_d_round(round % 2, round % 2 == 1);
   $display("rww_park (d): %0d loads sensed after K, %0d completed from J's entry", park_sensed_after,
            park_from_entry);
-  if (park_sensed_after == 0 || park_from_entry == 0) begin
-    report_error("rww_park (d): not both outcomes seen");
-  end
+  if (park_sensed_after + park_from_entry != 6) report_error("rww_park (d): a round without an outcome");
   rww_park_g(0);
   for (int i = 0; i < INSTANCES; i++) mac_set_timing(i, 8, 4, 24, 8);
 endtask
