@@ -1130,6 +1130,24 @@ module tb_top #(
   `include "tb_top_tests_pause3.svh"
   `include "tb_top_tests_pause4.svh"
   `include "tb_top_tests_slots.svh"
+`undef LZF_TOP_TEST
+
+  // The tests of two banks are marked, and a test without the mark fails at once in the two-bank
+  // build
+  bit two_bank_tests[string];
+
+`define LZF_TOP_TEST(NAME, CALL) \
+  class lzf_top_test_``NAME extends lzf_top_test; \
+    virtual task run(); \
+      CALL; \
+    endtask \
+  endclass \
+  initial begin \
+    lzf_top_test_``NAME test = new; \
+    top_tests[`"NAME`"] = test; \
+    two_bank_tests[`"NAME`"] = 1'b1; \
+  end
+
   `include "tb_top_tests_banks.svh"
   `include "tb_top_tests_banks2.svh"
 `undef LZF_TOP_TEST
@@ -1198,6 +1216,10 @@ module tb_top #(
 
     if (!top_tests.exists(test_name)) begin
       report_error($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
+    if (BANKS == 2 && !two_bank_tests.exists(test_name)) begin
+      report_error($sformatf("%s is a test of one bank, and the testbench was built with two", test_name));
       finish_test();
     end
     top_tests[test_name].run();
