@@ -5,7 +5,9 @@
 // Configuration
 //   BANKS                           banks of both controllers (1 or 2), BANK_ROWS rows per bank
 //   require_banks(banks)            fails the test at once unless BANKS and VERSION.DUAL_BANK of
-//                                   both controllers give that many banks
+//                                   both controllers give that many banks. Tests registered in the
+//                                   two banks' files are marked, and any other test fails at once in
+//                                   the two-bank build.
 //   bank_la(bank, line)             LA of line 0 to 16,383 of a bank
 //   line_bank(inst, la)             bank of a line (0 with one bank)
 //
@@ -24,6 +26,7 @@
 //   mac_set_stuck(inst, tb_row, cell, level), mac_set_age(inst, tb_row, seconds)
 //   mac_set_ready_stalls(inst, bank, percent, max_cycles), mac_set_pwrup_ready(inst, bank, cycles)
 //   mac_errors(inst)                protocol errors counted by the bank models
+//   mac_peek_refs(inst, tb_row, refs)  levels a sense with other references would return
 //
 // Port monitors, [instance][bank], bank 1 idle with one bank
 //   port_cmd_valid, port_cmd_op, port_cmd_row, port_cmd_refs, port_cmd_kind, port_cmd_mask,
@@ -39,8 +42,16 @@
 //
 // AXI and APB (unchanged): axi[i].read/write, write_line, read_line, random_write, random_read,
 //   axi[i].wait_txn/wait_idle; lzf_axi_txn has valid_ps (first edge with ARVALID or AWVALID
-//   high), start_ps (handshake), first_beat_ps and done_ps. write_reg, read_reg, bring_up,
+//   high), start_ps (AR handshake; for a write, when it was queued), aw_ps (AW handshake),
+//   first_beat_ps and done_ps. write_reg, read_reg, bring_up,
 //   host_enable, wait_quiet, save_map, restore_map, measure_reads.
+//
+// Helpers of this file: banks_stick (stuck cell kept for the end-of-test flag check),
+//   banks_flip_setup, banks_spare_setup, banks_fresh_line, banks_plan_write and banks_issue
+//   (whole or partial writes with flips or spare reruns, W early), banks_run_writes,
+//   banks_stream (saturating 64-byte reads, eight open), banks_clean_lines, banks_worst,
+//   banks_spans (program parts of a bank's jobs from cmd_log, with their lent reads),
+//   park_long_program (a bank-1 program with 200-cycle SET pulses, returned at its first pulse).
 //
 // Scoreboard: the lzf_txn_* calls of lzf_txn_model_pkg, set to BANKS banks for both controllers
 //   before any traffic; lzf_txn_translate_bank, lzf_txn_gap_move_bank, lzf_txn_slot_row_bank and
