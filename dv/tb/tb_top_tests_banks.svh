@@ -203,43 +203,51 @@ function automatic lzf_axi_txn banks_issue(input int inst, input int id, input b
   return txn;
 endfunction
 
-// Host programs, at most open_limit writes open, until every write is done or stop is set
-task automatic banks_run_writes(input int inst, input banks_write_t writes[$], input int open_limit,
-                                ref bit stop, ref lzf_axi_txn txns[$]);
+// Host programs, at most open_limit writes open, until every write is done or
+// banks_writes_stop is set, into banks_write_txns. The processes share these through module
+// variables, because a task with ref arguments may not reach the module's signals.
+bit banks_writes_stop[INSTANCES];
+lzf_axi_txn banks_write_txns[INSTANCES][$];
+bit banks_stream_stop[INSTANCES];
+lzf_axi_txn banks_stream_reads[INSTANCES][$];
+
+task automatic banks_run_writes(input int inst, input banks_write_t writes[$], input int open_limit);
   int next = 0;
   int open;
-  while (next < writes.size() && !stop) begin
+  while (next < writes.size() && !banks_writes_stop[inst]) begin
     open = 0;
-    foreach (txns[k]) if (!txns[k].done && !txns[k].aborted) open++;
+    foreach (banks_write_txns[inst][k]) begin
+      if (!banks_write_txns[inst][k].done && !banks_write_txns[inst][k].aborted) open++;
+    end
     if (open >= open_limit) begin
       @(posedge clk);
       continue;
     end
-    txns.push_back(banks_issue(inst, BANKS_WRITE_ID + next % open_limit, writes[next]));
+    banks_write_txns[inst].push_back(banks_issue(inst, BANKS_WRITE_ID + next % open_limit, writes[next]));
     next++;
   end
-  foreach (txns[k]) axi[inst].wait_txn(txns[k]);
+  foreach (banks_write_txns[inst][k]) axi[inst].wait_txn(banks_write_txns[inst][k]);
 endtask
 
-// Saturating stream of 64-byte INCR reads of the given lines on one ID, eight open, until stop
-task automatic banks_stream(input int inst, input int id, input int lines[$], ref bit stop,
-                            ref lzf_axi_txn reads[$]);
+// Saturating stream of 64-byte INCR reads of the given lines on one ID, eight open, until
+// banks_stream_stop, into banks_stream_reads
+task automatic banks_stream(input int inst, input int id, input int lines[$]);
   lzf_axi_txn open[$];
-  while (!stop) begin
+  while (!banks_stream_stop[inst]) begin
     while (open.size() != 0 && (open[0].done || open[0].aborted)) void'(open.pop_front());
     if (open.size() >= 8) begin
       @(posedge clk);
       continue;
     end
     open.push_back(read_line(inst, id, lines[$urandom%lines.size()]));
-    reads.push_back(open[$]);
+    banks_stream_reads[inst].push_back(open[$]);
   end
   foreach (open[k]) axi[inst].wait_txn(open[k]);
 endtask
 
 // Clean lines of a bank, preloaded
 function automatic void banks_clean_lines(input int inst, input int bank, input int count,
-                                          ref int lines[$]);
+                                          inout int lines[$]);
   for (int k = 0; k < count; k++) begin
     lines.push_back(banks_fresh_line(inst, bank));
     preload_line(inst, lines[$], random_line());
@@ -274,7 +282,7 @@ typedef struct {
 } banks_span_t;
 
 function automatic void banks_spans(input int inst, input int bank, input longint unsigned from,
-                                    ref banks_span_t spans[$]);
+                                    output banks_span_t spans[$]);
   banks_span_t span;
   bit open = 1'b0;
   bit late_pulse = 1'b0;
@@ -577,8 +585,6 @@ task automatic rww_latency_phase(input int sense);
   banks_write_t writes[$];
   banks_span_t spans[$];
   int lines[$];
-  bit stop = 1'b0;
-  bit writes_stop = 1'b0;
   longint unsigned stream_begin;
   longint unsigned stream_end;
   longint stream_begin_ps;
@@ -611,29 +617,40 @@ task automatic rww_latency_phase(input int sense);
   cmd_log_on[0] = 1'b1;
   bank1_reads = bank_stream_senses[0][1];
 
+  banks_writes_stop[0] = 1'b0;
+  banks_write_txns[0].delete();
+  banks_stream_stop[0] = 1'b0;
+  banks_stream_reads[0].delete();
   fork
-    banks_run_writes(0, writes, 4, writes_stop, txns);
+    banks_run_writes(0, writes, 4);
     begin
       wait_cycles(50);
       axi[0].r_beats = 0;
       stream_begin = cycle;
       stream_begin_ps = now_ps();
       fork
-        banks_stream(0, 0, lines, stop, reads);
+        banks_stream(0, 0, lines);
         begin
           do begin
             @(posedge clk);
             programs_inside = 0;
-            foreach (txns[k]) if (txns[k].done && txns[k].done_ps >= stream_begin_ps) programs_inside++;
-          end while (!(reads.size() >= 1000 && programs_inside >= 20) && cycle < stream_begin + 400000);
-          stop = 1'b1;
+            foreach (banks_write_txns[0][k]) begin
+              if (banks_write_txns[0][k].done && banks_write_txns[0][k].done_ps >= stream_begin_ps) begin
+                programs_inside++;
+              end
+            end
+          end while (!(banks_stream_reads[0].size() >= 1000 && programs_inside >= 20) &&
+                     cycle < stream_begin + 400000);
+          banks_stream_stop[0] = 1'b1;
           stream_end = cycle;
           stream_end_ps = now_ps();
-          writes_stop = 1'b1;
+          banks_writes_stop[0] = 1'b1;
         end
       join
     end
   join
+  reads = banks_stream_reads[0];
+  txns = banks_write_txns[0];
   axi[0].wait_idle();
   wait_quiet(0);
   cmd_log_on[0] = 1'b0;
@@ -692,7 +709,7 @@ endtask
 
 // Bank-1 job commands of a controller from a cycle on: verify senses, pulses and source senses
 function automatic void banks_job_commands(input int inst, input longint unsigned from,
-                                           ref port_cmd_t commands[$]);
+                                           output port_cmd_t commands[$]);
   commands.delete();
   foreach (cmd_log[inst][k]) begin
     if (cmd_log[inst][k].bank == 1 && cmd_log[inst][k].cycle >= from) commands.push_back(cmd_log[inst][k]);
@@ -735,8 +752,6 @@ task automatic rww_progress_run(input string label, input banks_write_t writes[$
   lzf_axi_txn txns[INSTANCES][$];
   lzf_axi_txn reads[$];
   port_cmd_t commands[INSTANCES][$];
-  bit stop[INSTANCES];
-  bit stream_stop = 1'b0;
   longint unsigned from = cycle;
   longint first_aw[INSTANCES];
   longint last_b[INSTANCES];
@@ -748,19 +763,24 @@ task automatic rww_progress_run(input string label, input banks_write_t writes[$
     cmd_log_on[i] = 1'b1;
     axi[i].r_ready_percent = 100;
     axi[i].b_ready_percent = 100;
-    stop[i] = 1'b0;
+    banks_writes_stop[i] = 1'b0;
+    banks_write_txns[i].delete();
   end
+  banks_stream_stop[1] = 1'b0;
+  banks_stream_reads[1].delete();
   fork
-    banks_stream(1, 0, rww_progress_lines, stream_stop, reads);
+    banks_stream(1, 0, rww_progress_lines);
     begin
       wait_cycles(40);
       fork
-        banks_run_writes(0, writes, 4, stop[0], txns[0]);
-        banks_run_writes(1, writes, 4, stop[1], txns[1]);
+        banks_run_writes(0, writes, 4);
+        banks_run_writes(1, writes, 4);
       join
-      stream_stop = 1'b1;
+      banks_stream_stop[1] = 1'b1;
     end
   join
+  reads = banks_stream_reads[1];
+  for (int i = 0; i < INSTANCES; i++) txns[i] = banks_write_txns[i];
   for (int i = 0; i < INSTANCES; i++) begin
     axi[i].wait_idle();
     wait_quiet(i);
@@ -892,7 +912,6 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
   int programs = 0;
   longint worst = 0;
   longint from;
-  bit stop = 1'b0;
   string label = $sformatf("rww_job_bank tSENSE %0d W %0d PAUSE_READS %0d%s", sense,
                            unit_widths ? 1 : 24, pause_reads, r_stalls ? " RREADY stalls" : "");
 
@@ -916,12 +935,14 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
   cmd_log_on[0] = 1'b1;
   from = cycle;
 
+  banks_stream_stop[0] = 1'b0;
+  banks_stream_reads[0].delete();
   fork
-    banks_stream(0, 0, stream_lines, stop, stream_reads);
+    banks_stream(0, 0, stream_lines);
 
     // Host programs of bank 1, one at a time
     begin
-      while (!stop) begin
+      while (!banks_stream_stop[0]) begin
         int kind = BANKS_CLEAN;
         bit whole = $urandom % 2 == 0;
         banks_write_t w;
@@ -939,7 +960,7 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
 
     // Single reads of bank 1 on ID 1
     begin
-      while (!stop) begin
+      while (!banks_stream_stop[0]) begin
         wait_cycles($urandom % (2 * sense + 40));
         bank1_reads.push_back(read_line(0, 1, read_lines[$urandom%read_lines.size()]));
         axi[0].wait_txn(bank1_reads[$]);
@@ -948,13 +969,13 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
         foreach (bank1_reads[k]) begin
           if (banks_in_span(spans, banks_ps_cycle(bank1_reads[k].valid_ps))) counted++;
         end
-        if ((counted >= 10 && programs >= 8) || programs >= 60) stop = 1'b1;
+        if ((counted >= 10 && programs >= 8) || programs >= 60) banks_stream_stop[0] = 1'b1;
       end
     end
 
     // RREADY low for stretches of up to 200 cycles
     if (r_stalls) begin
-      while (!stop) begin
+      while (!banks_stream_stop[0]) begin
         axi[0].r_ready_percent = 0;
         wait_cycles(1 + $urandom % 200);
         axi[0].r_ready_percent = 100;
@@ -966,6 +987,7 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
   axi[0].wait_idle();
   wait_quiet(0);
   cmd_log_on[0] = 1'b0;
+  stream_reads = banks_stream_reads[0];
   read_reg(0, REG_PAUSE_COUNT, pause_after);
 
   // Conversions of the cycle of each event: the command log counts cycles from the start, and the
@@ -1058,7 +1080,6 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
   int waited_through = 0;
   int lent_in_move = 0;
   int bad_rows = 0;
-  bit stop = 1'b0;
   bit move_done = 1'b0;
   string label = $sformatf("rww_wrap instance %0d bank %0d PAUSE_READS %0d", inst, bank, pause_reads);
 
@@ -1091,8 +1112,10 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
   cmd_log_on[inst] = 1'b1;
   from = cycle;
 
+  banks_stream_stop[inst] = 1'b0;
+  banks_stream_reads[inst].delete();
   fork
-    banks_stream(inst, 3, stream_lines, stop, stream_reads);
+    banks_stream(inst, 3, stream_lines);
     begin
       int pulses_before = bank_pulses[inst][bank];
       wait_cycles(30);
@@ -1117,9 +1140,10 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
       wait_cycles(100);
       move_done = 1'b1;
       wait fork;
-      stop = 1'b1;
+      banks_stream_stop[inst] = 1'b1;
     end
   join
+  stream_reads = banks_stream_reads[inst];
   axi[inst].wait_idle();
   wait_quiet(inst);
   cmd_log_on[inst] = 1'b0;
@@ -1245,7 +1269,7 @@ endfunction
 
 // Bank-1 rows sensed with the read references after a cycle, in order
 function automatic void park_read_senses(input int inst, input int bank, input longint unsigned from,
-                                         ref int rows[$], ref longint unsigned cycles[$]);
+                                         output int rows[$], output longint unsigned cycles[$]);
   rows.delete();
   cycles.delete();
   foreach (cmd_log[inst][k]) begin
@@ -1410,7 +1434,6 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
   line_t expected;
   longint unsigned beats[$];
   bit [7:0] strobes[$];
-  bit stop = 1'b0;
   string label = $sformatf("rww_park (c) instance %0d PAUSE_READS %0d%s%s%s", inst, pause_reads,
                            second_store ? ", second store" : "", crowd ? ", four loads behind" : "",
                            uncorrectable ? ", uncorrectable fill" : "");
@@ -1446,8 +1469,10 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
     for (int b = 0; b < 4; b++) expected[8*(offset2+b)+:8] = beats[0][8*((offset2%8)+b)+:8];
   end
 
+  banks_stream_stop[inst] = 1'b0;
+  banks_stream_reads[inst].delete();
   fork
-    if (crowd) banks_stream(inst, 0, lines0, stop, stream_reads);
+    if (crowd) banks_stream(inst, 0, lines0);
     begin
       if (crowd) begin
         // The load at the fill sense, four loads of bank 1 right behind it
@@ -1470,7 +1495,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
       axi[inst].wait_txn(load);
       foreach (others[k]) axi[inst].wait_txn(others[k]);
       axi[inst].wait_txn(store);
-      stop = 1'b1;
+      banks_stream_stop[inst] = 1'b1;
     end
   join
   axi[inst].wait_idle();
