@@ -6,7 +6,9 @@
 // buffer holds for the line, and the decoded line fills the bytes the copy does not
 // cover. The line of a running host program is never sensed, because its row is
 // half written: a new read of it waits until the job's entry is full, and a retry
-// until the job completes. lzf_axi_rd_out turns finished slots into R beats.
+// until the job completes. With two banks an AR of the bank a job holds is parked in
+// a slot instead of waiting, and lzf_axi_rd_park offers it to the arbiter later.
+// lzf_axi_rd_out turns finished slots into R beats.
 module lzf_axi_rd
   import lzf_pkg::*;
 #(
@@ -73,11 +75,12 @@ module lzf_axi_rd
 
   typedef logic [RD_SLOTS-1:0] slot_vec_t;
 
-  typedef enum logic [1:0] {
-    RS_FREE  = 2'd0,
-    RS_SENSE = 2'd1,
-    RS_RETRY = 2'd2,
-    RS_DONE  = 2'd3
+  typedef enum logic [2:0] {
+    RS_FREE  = 3'd0,
+    RS_SENSE = 3'd1,
+    RS_RETRY = 3'd2,
+    RS_DONE  = 3'd3,
+    RS_PARK  = 3'd4
   } rd_state_e;
 
   typedef struct packed {
@@ -157,8 +160,19 @@ module lzf_axi_rd
   slot_vec_t retry_open;
   slot_vec_t slot_blocked;
   slot_vec_t slot_event;
+  slot_vec_t slot_parked;
+  slot_vec_t slot_open;
+  slot_vec_t slot_done;
+  slot_vec_t slot_err;
+  logic [RD_SLOTS-1:0][AXI_ID_W-1:0] slot_id;
+  logic [RD_SLOTS-1:0][LINE_OFFSET_W-1:0] slot_offset;
+  logic [RD_SLOTS-1:0][7:0] slot_len;
+  logic [RD_SLOTS-1:0][1:0] slot_size;
+  logic [RD_SLOTS-1:0][1:0] slot_burst;
   rd_slot_t free_idx;
   rd_slot_t retry_idx;
+  rd_slot_t park_idx;
+  rd_slot_t full_idx;
   rd_slot_t r_idx;
   rd_slot_t store_rd_addr;
 
@@ -168,6 +182,20 @@ module lzf_axi_rd
   logic ar_take_err;
   logic ar_take_hit;
   logic ar_take_sense;
+  logic ar_take_park;
+  logic ar_sense_ok;
+  logic ar_park_ok;
+  logic ar_count_fire;
+  logic park_room;
+  logic park_fire;
+  logic full_pend;
+  logic full_fire;
+  line_t full_data;
+  logic [11:0] deferred_beats;
+  la_t [RD_SLOTS-1:0] slot_la;
+  ladder_step_t [RD_SLOTS-1:0] slot_step;
+  logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older;
+  logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_same_id_older;
   logic ar_fire;
   logic sense_fire;
   logic hit_fire;
@@ -222,17 +250,16 @@ module lzf_axi_rd
       slot_free[i] = slot_q[i].state == RS_FREE;
       slot_retry[i] = slot_q[i].state == RS_RETRY;
       retry_open[i] = slot_retry[i] && !slot_prog_q[i];
+      slot_parked[i] = slot_q[i].state == RS_PARK;
       slot_event[i] = pv_rd_line_event_i.valid && slot_valid[i]
           && (slot_q[i].la == pv_rd_line_event_i.la);
+      slot_la[i] = slot_q[i].la;
+      slot_step[i] = slot_event[i] ? '0 : slot_q[i].step;
     end
-    free_idx  = '0;
-    retry_idx = '0;
+    free_idx = '0;
     for (int i = RD_SLOTS - 1; i >= 0; i--) begin
       if (slot_free[i]) begin
         free_idx = rd_slot_t'(i);
-      end
-      if (retry_open[i]) begin
-        retry_idx = rd_slot_t'(i);
       end
     end
   end
@@ -276,7 +303,7 @@ module lzf_axi_rd
   assign ar_valid = s_axi_arvalid && pwr_rd_host_open_i;
   assign ar_ok = ar_legal && cfg_i.host_en;
   assign rd_lb_acc_la_o = s_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
-  assign port_busy = dec_good || stage_q.valid;
+  assign port_busy = dec_good || stage_q.valid || full_pend;
 
   assign rd_arb_sense_o.valid = alive_q && ar_valid && ar_ok && !lb_rd_acc_hit_i
       && !lb_rd_acc_prog_i && slot_room && !stage_q.valid && r_room;
@@ -286,28 +313,66 @@ module lzf_axi_rd
 
   assign ar_take_err = !ar_ok;
   assign ar_take_hit = ar_ok && lb_rd_acc_hit_i && !port_busy;
+  // The arbiter's bits are selected by the AR's bank, address bit 20, so ARREADY still
+  // waits only on flops and the AR itself
+  assign ar_sense_ok = arb_rd_sense_ok_i[la_bank(rd_lb_acc_la_o, BANKS)];
+  assign ar_park_ok = arb_rd_park_ok_i[la_bank(rd_lb_acc_la_o, BANKS)];
+
   assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !lb_rd_acc_prog_i && !stage_q.valid && r_room
-      && arb_rd_sense_ok_i[0];
-  assign s_axi_arready = pwr_rd_host_open_i && alive_q && slot_room && (ar_take_err || ar_take_hit || ar_take_sense);
+      && ar_sense_ok;
+
+  // Parking, two banks only
+  // An AR of the bank a job holds that needs a sense and is not granted next cycle
+  // takes a slot without a grant. The line of a running program whose entry is
+  // still partial is parked the same way, to complete from the entry.
+  assign ar_take_park = (BANKS > 1) && ar_ok && !lb_rd_acc_hit_i && ar_park_ok && park_room
+      && !ar_take_sense;
+
+  assign s_axi_arready = pwr_rd_host_open_i && alive_q && slot_room
+      && (ar_take_err || ar_take_hit || ar_take_sense || ar_take_park);
   assign ar_fire = ar_valid && s_axi_arready;
   assign sense_fire = ar_fire && ar_take_sense;
   assign hit_fire = ar_fire && ar_take_hit;
+  assign ar_count_fire = ar_fire && !ar_take_park;
 
-  // Retry offer
-  always_comb begin
-    rd_arb_retry_o = '0;
-    rd_arb_retry_o[0] = '{
-        valid: alive_q && (|retry_open) && !stage_q.valid,
-        slot: retry_idx,
-        la: slot_q[retry_idx].la,
-        step: slot_event[retry_idx] ? '0 : slot_q[retry_idx].step
-    };
-  end
-
-  assign rd_arb_retry_older_o = 1'b0;
-  assign rd_arb_park_o = '0;
-  assign rd_arb_park_older_o = 1'b0;
-  assign retry_fire = rd_arb_retry_o[0].valid && arb_rd_retry_ack_i[0];
+  // Retry and parked offers
+  lzf_axi_rd_park #(
+      .BANKS(BANKS)
+  ) u_park (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .offer_ok_i          (alive_q && !stage_q.valid),
+      .slot_retry_i        (retry_open),
+      .slot_parked_i       (slot_parked),
+      .slot_prog_i         (slot_prog_q),
+      .slot_done_i         (slot_done),
+      .slot_la_i           (slot_la),
+      .slot_step_i         (slot_step),
+      .slot_len_i          (slot_len),
+      .slot_older_i        (slot_older),
+      .slot_same_id_older_i(slot_same_id_older),
+      .r_room_i            (r_room),
+      .rd_arb_retry_o      (rd_arb_retry_o),
+      .rd_arb_retry_older_o(rd_arb_retry_older_o),
+      .arb_rd_retry_ack_i  (arb_rd_retry_ack_i),
+      .rd_arb_park_o       (rd_arb_park_o),
+      .rd_arb_park_older_o (rd_arb_park_older_o),
+      .arb_rd_park_ack_i   (arb_rd_park_ack_i),
+      .arb_rd_hold_i       (arb_rd_hold_i),
+      .retry_fire_o        (retry_fire),
+      .retry_slot_o        (retry_idx),
+      .park_fire_o         (park_fire),
+      .park_slot_o         (park_idx),
+      .park_room_o         (park_room),
+      .lb_rd_full_i        (lb_rd_full_i),
+      .lb_rd_full_line_i   (lb_rd_full_line_i),
+      .full_write_ok_i     (!dec_good && !stage_q.valid),
+      .full_pend_o         (full_pend),
+      .full_fire_o         (full_fire),
+      .full_slot_o         (full_idx),
+      .full_data_o         (full_data),
+      .deferred_beats_o    (deferred_beats)
+  );
 
   // Retries held behind a host program of their line
   // The compare is registered to keep it off the offer. It lags the job's start
@@ -339,6 +404,10 @@ module lzf_axi_rd
       grant_d.valid = 1'b1;
       grant_d.slot = retry_idx;
       grant_d.la = slot_q[retry_idx].la;
+    end else if (park_fire) begin
+      grant_d.valid = 1'b1;
+      grant_d.slot = park_idx;
+      grant_d.la = slot_q[park_idx].la;
     end else begin
       grant_d.slot = grant_q.slot;
       grant_d.la   = grant_q.la;
@@ -350,7 +419,7 @@ module lzf_axi_rd
   ) u_grant (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (grant_q.valid || sense_fire || retry_fire),
+      .en   (grant_q.valid || sense_fire || retry_fire || park_fire),
       .d    (grant_d),
       .q    (grant_q)
   );
@@ -412,6 +481,9 @@ module lzf_axi_rd
       store_wr_addr = stage_q.slot;
       store_wr_data = stage_line_q.data;
       store_wr_en   = stage_line_q.mask;
+    end else if (full_pend) begin
+      store_wr_addr = full_idx;
+      store_wr_data = full_data;
     end else if (!(ar_valid && store_free_any)) begin
       store_wr_any = 1'b0;
     end
@@ -431,15 +503,6 @@ module lzf_axi_rd
   );
 
   // R beats
-  slot_vec_t slot_open;
-  slot_vec_t slot_done;
-  slot_vec_t slot_err;
-  logic [RD_SLOTS-1:0][AXI_ID_W-1:0] slot_id;
-  logic [RD_SLOTS-1:0][LINE_OFFSET_W-1:0] slot_offset;
-  logic [RD_SLOTS-1:0][7:0] slot_len;
-  logic [RD_SLOTS-1:0][1:0] slot_size;
-  logic [RD_SLOTS-1:0][1:0] slot_burst;
-
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
       slot_open[i] = slot_pick_q[i].open;
@@ -482,6 +545,8 @@ module lzf_axi_rd
       .r_last_o       (r_last),
       .r_slot_o       (r_idx),
       .slot_blocked_o (slot_blocked),
+      .slot_older_o   (slot_older),
+      .slot_same_id_older_o(slot_same_id_older),
       .out_valid_o    (out_valid_q),
       .skid_valid_o   (skid_valid_q),
       .stage_lasts_o  (stage_lasts),
@@ -494,15 +559,22 @@ module lzf_axi_rd
   );
 
   // R room for sense ARs
-  lzf_axi_rd_pace u_pace (
+  lzf_axi_rd_pace #(
+      .BANKS(BANKS)
+  ) u_pace (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_i             (cfg_i),
       .ar_valid_i        (ar_valid),
-      .ar_fire_i         (ar_fire),
+      .ar_fire_i         (ar_count_fire),
       .sense_fire_i      (sense_fire),
       .ar_len_i          (s_axi_arlen),
       .ar_slot_i         (free_idx),
+      .park_fire_i       (park_fire),
+      .park_slot_i       (park_idx),
+      .full_fire_i       (full_fire),
+      .full_slot_i       (full_idx),
+      .deferred_beats_i  (deferred_beats),
       .dec_finish_i      (dec_good || dec_fail),
       .dec_slot_i        (dec_slot),
       .slot_len_i        (slot_len),
@@ -540,7 +612,7 @@ module lzf_axi_rd
   // The status that an AR leaves in its slot is formed without the handshake. An
   // accepted AR that is legal and misses the line buffer is exactly a sense AR.
   assign ar_status = '{
-          state: (ar_ok && !lb_rd_acc_hit_i) ? RS_SENSE : RS_DONE,
+          state: (ar_ok && !lb_rd_acc_hit_i) ? (ar_take_park ? RS_PARK : RS_SENSE) : RS_DONE,
           err: !ar_ok,
           step: '0,
           restart: 1'b0
@@ -564,8 +636,14 @@ module lzf_axi_rd
         slot_d[i].restart = 1'b1;
         slot_change[i] = 1'b1;
       end
-      if (retry_fire && (retry_idx == rd_slot_t'(i))) begin
+      if ((retry_fire && (retry_idx == rd_slot_t'(i))) || (park_fire && (park_idx == rd_slot_t'(i)))) begin
         slot_d[i].state = RS_SENSE;
+        slot_change[i] = 1'b1;
+      end
+
+      // Completed from the job's entry, like a hit
+      if (full_fire && (full_idx == rd_slot_t'(i))) begin
+        slot_d[i].state = RS_DONE;
         slot_change[i] = 1'b1;
       end
       if (dec_host && (dec_slot == rd_slot_t'(i))) begin

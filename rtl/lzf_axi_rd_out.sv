@@ -41,6 +41,8 @@ module lzf_axi_rd_out
     output logic                    r_last_o,
     output rd_slot_t                r_slot_o,
     output logic     [RD_SLOTS-1:0] slot_blocked_o,
+    output logic     [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_o,
+    output logic     [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_same_id_older_o,
     output logic                    out_valid_o,
     output logic                    skid_valid_o,
     output logic     [         1:0] stage_lasts_o,
@@ -119,6 +121,7 @@ module lzf_axi_rd_out
       .id_i        (slot_id_i),
       .ready_i     (slot_done_i),
       .older_o     (slot_older),
+      .same_id_older_o(slot_same_id_older_o),
       .blocked_o   (slot_blocked_o),
       .late_valid_i(dec_finish),
       .late_idx_i  (dec_slot_i),
@@ -267,6 +270,7 @@ module lzf_axi_rd_out
   assign stage_lasts_o = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
 
   logic unused_out;
-  assign unused_out = ^{r_offset[BEAT_W-1:0], slot_older};
+  assign unused_out = ^r_offset[BEAT_W-1:0];
+  assign slot_older_o = slot_older;
 
 endmodule

@@ -6,10 +6,14 @@
 // tSENSE+3+beats from its handshake and is taken only when both counts end before
 // them. Each booked line is tracked to the cycle it should leave the decoder, and
 // a cycle in which the macro holds its sense back moves that cycle and the window
-// count by one.
+// count by one. With two banks the grant of a parked read books its window as a
+// sense AR's handshake does, and a parked read that completes from the job's entry
+// adds its beats as a line buffer hit does.
 module lzf_axi_rd_pace
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t cfg_i,
@@ -20,6 +24,13 @@ module lzf_axi_rd_pace
     input logic           sense_fire_i,
     input logic     [7:0] ar_len_i,
     input rd_slot_t       ar_slot_i,
+
+    // Parked reads granted or completed from the job's entry
+    input logic            park_fire_i,
+    input rd_slot_t        park_slot_i,
+    input logic            full_fire_i,
+    input rd_slot_t        full_slot_i,
+    input logic     [11:0] deferred_beats_i,
 
     // Lines leaving the decoder and beats leaving the beat logic
     input logic                         dec_finish_i,
@@ -59,6 +70,14 @@ module lzf_axi_rd_pace
     window_t window;
   } ar_late_t;
 
+  typedef struct packed {
+    logic    taken;
+    logic    sense;
+    work_t   park_beats;
+    work_t   full_beats;
+    window_t window;
+  } grant_late_t;
+
   book_t book_q[BOOKINGS];
   book_t book_d[BOOKINGS];
   logic [BOOKINGS-1:0] book_next;
@@ -83,6 +102,11 @@ module lzf_axi_rd_pace
   ar_late_t ar_late_q;
   work_t work_now;
   window_t window_now;
+  logic book_fire;
+  rd_slot_t book_slot;
+  grant_late_t grant_late_q;
+  work_t ar_taken_beats;
+  work_t grant_beats;
 
   // Reads that need no sense add their beats at once, and while a window is booked
   // they also extend it, because they may wait for its line behind an older read of
@@ -110,7 +134,9 @@ module lzf_axi_rd_pace
     end
   end
 
-  assign book_push = book_next & {BOOKINGS{sense_fire_i}};
+  assign book_fire = sense_fire_i || park_fire_i;
+  assign book_slot = park_fire_i ? park_slot_i : ar_slot_i;
+  assign book_push = book_next & {BOOKINGS{book_fire}};
 
   // Whether a line leaves the decoder now settles late, after the retry decision, so
   // the beats to drop are summed for both outcomes
@@ -130,9 +156,9 @@ module lzf_axi_rd_pace
       // tracker that is not valid are never read.
       book_d[k] = book_q[k];
       if (book_next[k]) begin
-        book_d[k].valid = sense_fire_i;
+        book_d[k].valid = book_fire;
         book_d[k].delay = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
-        book_d[k].slot  = ar_slot_i;
+        book_d[k].slot  = book_slot;
       end else if (book_end[k]) begin
         book_d[k].valid = 1'b0;
       end else if (!book_stall[k]) begin
@@ -178,13 +204,47 @@ module lzf_axi_rd_pace
       .q(ar_late_q)
   );
 
-  assign work_now = ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q;
+  // Parked reads granted or completed, registered like the AR. The two never meet a
+  // sense AR's booking in one cycle, because the arbiter grants one read a cycle.
+  if (BANKS > 1) begin : g_grant_late
+    lzf_reg #(
+        .T(grant_late_t)
+    ) u_grant_late (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(park_fire_i || full_fire_i || grant_late_q.taken),
+        .d(
+        '{
+            taken: park_fire_i || full_fire_i,
+            sense: park_fire_i,
+            park_beats: park_fire_i ? work_t'(slot_len_i[park_slot_i]) + work_t'(1) : '0,
+            full_beats: full_fire_i ? work_t'(slot_len_i[full_slot_i]) + work_t'(1) : '0,
+            window: window_start + window_t'(slot_len_i[park_slot_i])
+        }
+        ),
+        .q(grant_late_q)
+    );
+  end else begin : g_no_grant_late
+    assign grant_late_q = '0;
 
+    logic unused_grant_late;
+    assign unused_grant_late = ^{park_fire_i, park_slot_i, full_fire_i, full_slot_i};
+  end
+
+  assign ar_taken_beats = ar_late_q.taken ? ar_late_q.beats : '0;
+  assign grant_beats = grant_late_q.park_beats + grant_late_q.full_beats;
+  assign work_now = (BANKS > 1) ? r_work_q + ar_taken_beats + grant_beats
+      : (ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q);
+
+  // Beats that need no sense extend a window booked in the same cycle
   always_comb begin
     if (ar_late_q.sense) begin
-      window_now = ar_late_q.window;
-    end else if (ar_late_q.taken && (r_window_q != '0)) begin
-      window_now = r_window_q + window_t'(ar_late_q.beats);
+      window_now = ar_late_q.window + window_t'(grant_late_q.full_beats);
+    end else if (grant_late_q.sense) begin
+      window_now = grant_late_q.window + window_t'(ar_taken_beats)
+          + window_t'(grant_late_q.full_beats);
+    end else if ((ar_late_q.taken || grant_late_q.taken) && (r_window_q != '0)) begin
+      window_now = r_window_q + window_t'(ar_taken_beats) + window_t'(grant_late_q.full_beats);
     end else begin
       window_now = r_window_q;
     end
@@ -204,7 +264,7 @@ module lzf_axi_rd_pace
   ) u_r_work (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (ar_late_q.taken || r_fire_i || dec_late || (|book_drop)),
+      .en   (ar_late_q.taken || grant_late_q.taken || r_fire_i || dec_late || (|book_drop)),
       .d    (work_next[{dec_finish_i, r_fire_i}]),
       .q    (r_work_q)
   );
@@ -223,10 +283,12 @@ module lzf_axi_rd_pace
 
   // A full skid register may stall the beat logic now, which costs a cycle. A late
   // line finishing now is not in the count yet, so no sense AR is taken with it.
+  // With two banks the finished reads held behind a parked read of their ID are left
+  // out, because they leave R free until that read's own window.
   assign r_room_o = !dec_late && (window_now <= window_start)
-      && ((work_now + work_t'(skid_valid_i)) <= work_t'(window_start));
+      && ((work_now - work_t'(deferred_beats_i) + work_t'(skid_valid_i)) <= work_t'(window_start));
 
   assign work_count_o = work_now;
-  assign book_lost_o = sense_fire_i && (book_push == '0);
+  assign book_lost_o = book_fire && (book_push == '0);
 
 endmodule

@@ -94,6 +94,7 @@ module lzf_axi_wr
   wr_slot_ctl_t slot_d[WR_SLOTS];
   logic slot_en[WR_SLOTS];
   logic [WR_SLOTS-1:0][WR_SLOTS-1:0] slot_older_q;
+  logic [WR_SLOTS-1:0][WR_SLOTS-1:0] slot_same_id_older;
   logic [WR_SLOTS-1:0][AXI_ID_W-1:0] slot_id;
   logic [7:0] w_beat_q;
   open_t open_q;
@@ -296,6 +297,7 @@ module lzf_axi_wr
       .id_i        (slot_id),
       .ready_i     (slot_resp),
       .older_o     (slot_older_q),
+      .same_id_older_o(slot_same_id_older),
       .blocked_o   (slot_blocked),
       .late_valid_i(1'b0),
       .late_idx_i  ('0),
@@ -368,7 +370,7 @@ module lzf_axi_wr
 
   // B has no late candidate
   logic unused_b;
-  assign unused_b = ^{slot_blocked, b_early_idx, b_late_ok, b_late_pick, b_held, b_held_idx};
+  assign unused_b = ^{slot_blocked, slot_same_id_older, b_early_idx, b_late_ok, b_late_pick, b_held, b_held_idx};
 
   // Exclusive access is served as a normal write and answered OKAY
   logic unused_aw;

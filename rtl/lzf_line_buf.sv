@@ -78,6 +78,7 @@ module lzf_line_buf
   } entry_ctl_t;
 
   typedef logic [MAP_SEQ_W-1:0] map_seq_t;
+  typedef la_t [BANKS-1:0] start_vec_t;
 
   entry_ctl_t entry_ctl_q[LB_ENTRIES];
   entry_ctl_t entry_ctl_d[LB_ENTRIES];
@@ -128,7 +129,8 @@ module lzf_line_buf
   line_event_t prog_line;
   la_t entry_sum_q[LB_ENTRIES];
   la_t entry_sum_d[LB_ENTRIES];
-  la_t start_seen_q;
+  la_t entry_la[LB_ENTRIES];
+  start_vec_t start_seen_q;
   logic start_moved;
   logic open_fire;
   logic alive_q;
@@ -260,21 +262,22 @@ module lzf_line_buf
   // offered in that cycle, so a decision never takes a stale sum.
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      entry_sum_d[i] = (open_new[i] ? wr_lb_open_la_i : entry_ctl_q[i].la) + wl_lb_start_i[0];
+      entry_la[i] = open_new[i] ? wr_lb_open_la_i : entry_ctl_q[i].la;
+      entry_sum_d[i] = la_plus_start(entry_la[i], wl_lb_start_i[la_bank(entry_la[i], BANKS)], BANKS);
     end
   end
 
   lzf_reg #(
-      .T(la_t)
+      .T(start_vec_t)
   ) u_start_seen (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (start_moved),
-      .d    (wl_lb_start_i[0]),
+      .d    (wl_lb_start_i),
       .q    (start_seen_q)
   );
 
-  assign start_moved = (start_seen_q != wl_lb_start_i[0]);
+  assign start_moved = (start_seen_q != wl_lb_start_i);
 
   for (genvar i = 0; i < LB_ENTRIES; i++) begin : g_sum
     lzf_reg #(
@@ -526,9 +529,47 @@ module lzf_line_buf
     lb_pv_line_o.mask = entry_mask_q[pv_lb_rd_entry_i];
   end
 
-  // Completion of parked reads, two banks only
-  assign lb_rd_full_o = '0;
-  assign lb_rd_full_line_o = '0;
+  // Job's entry full
+  // With two banks a read of the running program's line that came while the entry
+  // was partial is parked, and it completes from the view of the line in the first
+  // cycle the job's entry is full. The view is that of the read lookups, the job's
+  // entry with the younger entry of its line over it.
+  if (BANKS > 1) begin : g_full
+    entry_vec_t full_line_hit;
+    entry_vec_t full_running;
+    entry_vec_t full_seen_q;
+
+    assign full_running = running & entry_full;
+
+    lzf_reg #(
+        .T(entry_vec_t)
+    ) u_full_seen (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (full_running != full_seen_q),
+        .d    (full_running),
+        .q    (full_seen_q)
+    );
+
+    always_comb begin
+      for (int i = 0; i < LB_ENTRIES; i++) begin
+        full_line_hit[i] = running[i] || (|(same_line[i] & running));
+      end
+      lb_rd_full_line_o = '0;
+      for (int i = 0; i < LB_ENTRIES; i++) begin
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          lb_rd_full_line_o.data[8*b+:8] |= entry_data_q[i][b/BEAT_BYTES][8*(b%BEAT_BYTES)+:8]
+              & {8{full_line_hit[i] && byte_top[i][b]}};
+        end
+        lb_rd_full_line_o.mask |= entry_mask_q[i] & {LINE_BYTES{full_line_hit[i]}};
+      end
+    end
+
+    assign lb_rd_full_o = '{valid: |(full_running & ~full_seen_q), la: prog_line.la};
+  end else begin : g_no_full
+    assign lb_rd_full_o = '0;
+    assign lb_rd_full_line_o = '0;
+  end
 
   // The completion status is answered by the write slots
   logic unused_done_slverr;

@@ -21,6 +21,7 @@ module lzf_oldest_pick #(
     input  logic [ENTRIES-1:0][   ID_W-1:0] id_i,
     input  logic [ENTRIES-1:0]              ready_i,
     output logic [ENTRIES-1:0][ENTRIES-1:0] older_o,
+    output logic [ENTRIES-1:0][ENTRIES-1:0] same_id_older_o,
     output logic [ENTRIES-1:0]              blocked_o,
 
     // Late candidate
@@ -109,6 +110,8 @@ module lzf_oldest_pick #(
       blocked_o[i] = |(older_same_id[i] & valid_i);
     end
   end
+
+  assign same_id_older_o = older_same_id;
 
   // Oldest early candidate
   assign eligible = ready_i & ~blocked_o;

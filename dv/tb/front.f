@@ -11,6 +11,7 @@ rtl/lzf_axi_beat.sv
 rtl/lzf_line_buf.sv
 rtl/lzf_axi_rd_pace.sv
 rtl/lzf_axi_rd_out.sv
+rtl/lzf_axi_rd_park.sv
 rtl/lzf_axi_rd.sv
 rtl/lzf_axi_wr.sv
 dv/chk/lzf_act_pkg.sv
