@@ -16,6 +16,7 @@ rtl/lzf_axi_burst.sv
 rtl/lzf_axi_beat.sv
 rtl/lzf_axi_rd_pace.sv
 rtl/lzf_axi_rd_out.sv
+rtl/lzf_axi_rd_park.sv
 rtl/lzf_axi_rd.sv
 rtl/lzf_axi_wr.sv
 rtl/lzf_line_buf.sv
