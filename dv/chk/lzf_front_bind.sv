@@ -1,5 +1,7 @@
 // Binds of the host front end checkers
-bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
+bind lzf_axi_rd lzf_axi_rd_chk #(
+    .BANKS(BANKS)
+) u_lzf_axi_rd_chk (
     .clk(clk),
     .rst_n(rst_n),
     .s_axi_arid(s_axi_arid),
@@ -14,8 +16,31 @@ bind lzf_axi_rd lzf_axi_rd_chk u_lzf_axi_rd_chk (
     .s_axi_rready(s_axi_rready),
     .rd_arb_sense_o(rd_arb_sense_o),
     .arb_rd_sense_ok_i(arb_rd_sense_ok_i),
+    .arb_rd_park_ok_i(arb_rd_park_ok_i),
     .rd_arb_retry_o(rd_arb_retry_o),
     .arb_rd_retry_ack_i(arb_rd_retry_ack_i),
+    .rd_arb_park_o(rd_arb_park_o),
+    .arb_rd_park_ack_i(arb_rd_park_ack_i),
+    .arb_rd_hold_i(arb_rd_hold_i),
+    .rd_arb_retry_older_o(rd_arb_retry_older_o),
+    .rd_arb_park_older_o(rd_arb_park_older_o),
+    .retry_slot(retry_idx),
+    .retry_la(slot_q[retry_idx].la),
+    .park_fire(park_fire),
+    .park_slot(park_idx),
+    .park_la(slot_q[park_idx].la),
+    .park_len(slot_q[park_idx].len),
+    .ar_take_park(ar_take_park),
+    .ar_la(rd_lb_acc_la_o),
+    .slot_parked(slot_parked),
+    .slot_older(slot_older),
+    .r_room(r_room),
+    .window_now(u_pace.window_now),
+    .full_fire(full_fire),
+    .full_pend(full_pend),
+    .full_slot(full_idx),
+    .full_data(full_data),
+    .lb_rd_full_i(lb_rd_full_i),
     .dec_rd_res_i(dec_rd_res_i),
     .slot_valid(slot_valid),
     .slot_free(slot_free),
@@ -96,7 +121,9 @@ bind lzf_axi_wr lzf_axi_wr_chk u_lzf_axi_wr_chk (
     .aw_ok             (aw_ok)
 );
 
-bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
+bind lzf_line_buf lzf_line_buf_chk #(
+    .BANKS(BANKS)
+) u_lzf_line_buf_chk (
     .clk(clk),
     .rst_n(rst_n),
     .valid(valid),
@@ -134,7 +161,9 @@ bind lzf_line_buf lzf_line_buf_chk u_lzf_line_buf_chk (
     .lb_rd_grant_hit_o(lb_rd_grant_hit_o),
     .lb_rd_grant_line_o(lb_rd_grant_line_o),
     .lb_rd_acc_prog_o(lb_rd_acc_prog_o),
-    .lb_rd_prog_line_o(lb_rd_prog_line_o)
+    .lb_rd_prog_line_o(lb_rd_prog_line_o),
+    .lb_rd_full_o(lb_rd_full_o),
+    .lb_rd_full_line_o(lb_rd_full_line_o)
 );
 
 bind lzf_age_order lzf_age_order_chk #(

@@ -16,7 +16,9 @@ endpackage
 // Read channels
 module lzf_axi_rd_chk
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic          [  AXI_ID_W-1:0] s_axi_arid,
@@ -30,9 +32,32 @@ module lzf_axi_rd_chk
     input logic                           s_axi_rvalid,
     input logic                           s_axi_rready,
     input rd_sense_req_t                  rd_arb_sense_o,
-    input logic                           arb_rd_sense_ok_i,
-    input rd_sense_req_t                  rd_arb_retry_o,
-    input logic                           arb_rd_retry_ack_i,
+    input logic          [     BANKS-1:0] arb_rd_sense_ok_i,
+    input logic          [     BANKS-1:0] arb_rd_park_ok_i,
+    input rd_sense_req_t [     BANKS-1:0] rd_arb_retry_o,
+    input logic          [     BANKS-1:0] arb_rd_retry_ack_i,
+    input rd_sense_req_t [     BANKS-1:0] rd_arb_park_o,
+    input logic          [     BANKS-1:0] arb_rd_park_ack_i,
+    input line_event_t                    arb_rd_hold_i,
+    input logic                           rd_arb_retry_older_o,
+    input logic                           rd_arb_park_older_o,
+    input rd_slot_t                       retry_slot,
+    input la_t                            retry_la,
+    input logic                           park_fire,
+    input rd_slot_t                       park_slot,
+    input la_t                            park_la,
+    input logic          [           7:0] park_len,
+    input logic                           ar_take_park,
+    input la_t                            ar_la,
+    input logic          [  RD_SLOTS-1:0] slot_parked,
+    input logic          [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older,
+    input logic                           r_room,
+    input logic          [           9:0] window_now,
+    input logic                           full_fire,
+    input logic                           full_pend,
+    input rd_slot_t                       full_slot,
+    input line_t                          full_data,
+    input line_event_t                    lb_rd_full_i,
     input dec_res_t                       dec_rd_res_i,
     input logic          [  RD_SLOTS-1:0] slot_valid,
     input logic          [  RD_SLOTS-1:0] slot_free,
@@ -116,7 +141,8 @@ module lzf_axi_rd_chk
   // A retry that restarted its ladder senses at step 0 again, and its line is late
   logic [RD_SLOTS-1:0] retried_q;
 
-  assign disturb = (ar_fire_any && !sense_fire) || (s_axi_rvalid && !s_axi_rready)
+  assign disturb = (ar_fire_any && !sense_fire && !ar_take_park) || full_fire
+      || (s_axi_rvalid && !s_axi_rready)
       || (beat_valid && !beat_ready) || (dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)
       && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0)
       || retried_q[dec_rd_res_i.tag.slot]));
@@ -139,8 +165,8 @@ module lzf_axi_rd_chk
         promised_q[stall_slot] <= 1'b0;
       end
       if (retry_fire) begin
-        promised_q[rd_arb_retry_o.slot] <= 1'b0;
-        retried_q[rd_arb_retry_o.slot]  <= 1'b1;
+        promised_q[retry_slot] <= 1'b0;
+        retried_q[retry_slot]  <= 1'b1;
       end
       if (sense_fire) begin
         retried_q[rd_arb_sense_o.slot] <= 1'b0;
@@ -148,6 +174,13 @@ module lzf_axi_rd_chk
       if (sense_fire) begin
         accept_q[rd_arb_sense_o.slot]   <= cycle_q;
         promised_q[rd_arb_sense_o.slot] <= 1'b1;
+      end
+
+      // The grant of a parked read counts as its handshake
+      if (park_fire) begin
+        retried_q[park_slot]  <= 1'b0;
+        accept_q[park_slot]   <= cycle_q;
+        promised_q[park_slot] <= 1'b1;
       end
       first_due_q <= dec_on_time;
       first_id_q <= dec_id;
@@ -299,14 +332,90 @@ module lzf_axi_rd_chk
       rd_arb_sense_o.valid |-> slot_free[rd_arb_sense_o.slot])
   else lzf_front_chk_pkg::fail("sense request names a busy slot");
 
-  a_retry_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_arb_retry_o.valid |-> slot_retry[rd_arb_retry_o.slot])
-  else lzf_front_chk_pkg::fail("retry offer names a slot not waiting for retry");
+  for (genvar b = 0; b < BANKS; b++) begin : g_offer
+    a_retry_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_arb_retry_o[b].valid |-> (slot_retry[rd_arb_retry_o[b].slot]
+        && (la_bank(rd_arb_retry_o[b].la, BANKS) == bank_t'(b))))
+    else lzf_front_chk_pkg::fail("retry offer names a slot not waiting for retry in its bank");
+
+    a_retry_ack_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_rd_retry_ack_i[b] |-> rd_arb_retry_o[b].valid)
+    else lzf_front_chk_pkg::fail("retry acknowledged with no retry offered");
+
+    a_park_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_arb_park_o[b].valid |-> (slot_parked[rd_arb_park_o[b].slot]
+        && (la_bank(rd_arb_park_o[b].la, BANKS) == bank_t'(b)) && r_room
+        && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == rd_arb_park_o[b].la))))
+    else lzf_front_chk_pkg::fail("parked offer names a slot that is not parked, or may not go");
+
+    a_park_ack_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_rd_park_ack_i[b] |-> rd_arb_park_o[b].valid)
+    else lzf_front_chk_pkg::fail("parked read acknowledged with no parked read offered");
+  end
+
+  if (BANKS > 1) begin : g_older
+    a_retry_older :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_arb_retry_older_o == (rd_arb_retry_o[0].valid && rd_arb_retry_o[1].valid
+        && slot_older[rd_arb_retry_o[0].slot][rd_arb_retry_o[1].slot]))
+    else lzf_front_chk_pkg::fail("retry older bit wrong");
+
+    a_park_older :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_arb_park_older_o == (rd_arb_park_o[0].valid && rd_arb_park_o[1].valid
+        && slot_older[rd_arb_park_o[0].slot][rd_arb_park_o[1].slot]))
+    else lzf_front_chk_pkg::fail("parked older bit wrong");
+  end else begin : g_one_bank
+    a_nothing_parked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (slot_parked == '0) && !rd_arb_park_o[0].valid && !full_pend)
+    else lzf_front_chk_pkg::fail("read parked with one bank");
+  end
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sense_fire && retry_fire))
-  else lzf_front_chk_pkg::fail("sense and retry granted in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({sense_fire, retry_fire, park_fire}))
+  else lzf_front_chk_pkg::fail("two reads granted in one cycle");
+
+  // Parked reads
+  a_park_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_parked) <= PARK_LIMIT)
+  else lzf_front_chk_pkg::fail("more than PARK_LIMIT reads parked");
+
+  a_park_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_fire_any && ar_take_park) |-> arb_rd_park_ok_i[la_bank(ar_la, BANKS)])
+  else lzf_front_chk_pkg::fail("read parked in a bank that no job holds");
+
+  a_park_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_fire_any && ar_take_park) |-> !sense_fire)
+  else lzf_front_chk_pkg::fail("parked read also granted at its handshake");
+
+  // The grant books the parked read's R window as a handshake would
+  a_park_booked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_fire |=> (window_now >= (10'(t_sense) + 10'd4 + 10'($past(park_len)))))
+  else lzf_front_chk_pkg::fail("parked read granted without its R window booked");
+
+  a_no_park_under_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_fire |-> !(prog_line.valid && (prog_line.la == park_la)))
+  else lzf_front_chk_pkg::fail("parked read of the running program's line granted");
+
+  // Completion from the job's entry, written whole like a hit
+  a_full_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      full_fire |-> (store_wr_any && (store_wr_en == '1) && (store_wr_addr == full_slot)
+      && (store_wr_data == full_data) && slot_parked[full_slot]))
+  else lzf_front_chk_pkg::fail("parked read completed without the entry written into its slot");
+
+  a_full_single :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_rd_full_i.valid |-> !full_pend)
+  else lzf_front_chk_pkg::fail("job's entry full again while parked reads still take the last one");
 
   // The R data path takes the start offset for every burst that is not held
   a_r_unheld_first_beat :
@@ -323,7 +432,8 @@ module lzf_axi_rd_chk
   else lzf_front_chk_pkg::fail("grant copy while another copy waits");
 
   a_store_port :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_fire |-> (!dec_good && !stage_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_fire |-> (!dec_good && !stage_valid && !full_pend))
   else lzf_front_chk_pkg::fail("line buffer hit copied while the store port is taken");
 
   // Reads of the line of a running host program
@@ -336,7 +446,7 @@ module lzf_axi_rd_chk
 
   a_no_retry_under_program :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_fire |-> !(prog_line.valid && (prog_line.la == rd_arb_retry_o.la)))
+      retry_fire |-> !(prog_line.valid && (prog_line.la == retry_la)))
   else lzf_front_chk_pkg::fail("retry granted for the line of a running program");
 
   // A hit writes the line buffer's view whole into the slot it takes
@@ -507,7 +617,9 @@ endmodule
 // Line buffer
 module lzf_line_buf_chk
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic                                         clk,
     input logic                                         rst_n,
     input logic        [LB_ENTRIES-1:0]                 valid,
@@ -520,7 +632,7 @@ module lzf_line_buf_chk
     input logic                                         wr_lb_beat_valid_i,
     input lb_idx_t                                      wr_lb_beat_entry_i,
     input lb_job_t                                      lb_arb_job_o,
-    input la_t                                          wl_lb_start_i,
+    input la_t         [     BANKS-1:0]                 wl_lb_start_i,
     input la_t                                          lb_wl_job_sum_o,
     input logic                                         arb_lb_start_valid_i,
     input lb_idx_t                                      arb_lb_start_entry_i,
@@ -538,7 +650,9 @@ module lzf_line_buf_chk
     input logic                                         lb_rd_grant_hit_o,
     input lb_line_t                                     lb_rd_grant_line_o,
     input logic                                         lb_rd_acc_prog_o,
-    input line_event_t                                  lb_rd_prog_line_o
+    input line_event_t                                  lb_rd_prog_line_o,
+    input line_event_t                                  lb_rd_full_o,
+    input lb_line_t                                     lb_rd_full_line_o
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -609,7 +723,9 @@ module lzf_line_buf_chk
 
   a_job_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_arb_job_o.valid |-> (lb_wl_job_sum_o == la_t'(lb_arb_job_o.la + wl_lb_start_i)))
+      lb_arb_job_o.valid |-> (lb_wl_job_sum_o == la_plus_start(
+      lb_arb_job_o.la, wl_lb_start_i[la_bank(lb_arb_job_o.la, BANKS)], BANKS
+  )))
   else lzf_front_chk_pkg::fail("job offered with a sum other than its line plus START");
 
   // A held entry keeps its line readable and takes no job or write until released
@@ -749,6 +865,41 @@ module lzf_line_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (acc_known && lb_rd_acc_hit_o) |-> (lb_rd_acc_line_o.data == acc_view.data))
   else lzf_front_chk_pkg::fail("acceptance data is not the youngest entry over the one below");
+
+  // The running program's entry full, shown once with the view of its line
+  view_t full_view;
+  logic running_full;
+  logic running_full_q;
+
+  always_comb begin
+    full_view = (running >= 0) ? line_view(entry_la[running]) : '0;
+    running_full = (running >= 0) && (entry_mask[running] == '1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_full_q <= 1'b0;
+    end else begin
+      running_full_q <= running_full;
+    end
+  end
+
+  if (BANKS > 1) begin : g_full
+    a_full_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lb_rd_full_o.valid == (running_full && !running_full_q))
+    else lzf_front_chk_pkg::fail("job's entry full not shown in exactly its first full cycle");
+
+    a_full_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lb_rd_full_o.valid |-> ((lb_rd_full_o.la == entry_la[running])
+        && (lb_rd_full_line_o.mask == '1) && (lb_rd_full_line_o.data == full_view.data)))
+    else lzf_front_chk_pkg::fail("job's full line is not the view of its line");
+  end else begin : g_one_bank
+    a_no_full_event :
+    assert property (@(posedge clk) disable iff (!rst_n) !lb_rd_full_o.valid)
+    else lzf_front_chk_pkg::fail("job's entry full shown with one bank");
+  end
 
   a_grant_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
