@@ -1,5 +1,7 @@
 // Unit testbench of the host front end with behavioural arbiter, sequencer and decoder
-module tb_front;
+module tb_front #(
+    parameter int BANKS = 1
+);
   import lzf_pkg::*;
 
   localparam int T_SENSE = 8;
@@ -56,9 +58,16 @@ module tb_front;
 
   // Between the units and the stand-ins
   rd_sense_req_t rd_arb_sense;
-  logic arb_rd_sense_ok;
-  rd_sense_req_t rd_arb_retry;
-  logic arb_rd_retry_ack;
+  logic [BANKS-1:0] arb_rd_sense_ok;
+  logic [BANKS-1:0] arb_rd_park_ok;
+  rd_sense_req_t [BANKS-1:0] rd_arb_retry;
+  logic rd_arb_retry_older;
+  logic [BANKS-1:0] arb_rd_retry_ack;
+  rd_sense_req_t [BANKS-1:0] rd_arb_park;
+  logic rd_arb_park_older;
+  logic [BANKS-1:0] arb_rd_park_ack;
+  line_event_t lb_rd_full;
+  lb_line_t lb_rd_full_line;
   la_t rd_lb_acc_la;
   logic lb_rd_acc_hit;
   lb_line_t lb_rd_acc_line;
@@ -103,7 +112,9 @@ module tb_front;
   end
 
   // Units under test
-  lzf_axi_rd u_axi_rd (
+  lzf_axi_rd #(
+      .BANKS(BANKS)
+  ) u_axi_rd (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_i             (cfg),
@@ -123,8 +134,14 @@ module tb_front;
       .s_axi_rready      (rready),
       .rd_arb_sense_o    (rd_arb_sense),
       .arb_rd_sense_ok_i (arb_rd_sense_ok),
+      .arb_rd_park_ok_i  (arb_rd_park_ok),
       .rd_arb_retry_o    (rd_arb_retry),
+      .rd_arb_retry_older_o(rd_arb_retry_older),
       .arb_rd_retry_ack_i(arb_rd_retry_ack),
+      .rd_arb_park_o     (rd_arb_park),
+      .rd_arb_park_older_o(rd_arb_park_older),
+      .arb_rd_park_ack_i (arb_rd_park_ack),
+      .arb_rd_hold_i     ('0),
       .rd_lb_acc_la_o    (rd_lb_acc_la),
       .lb_rd_acc_hit_i   (lb_rd_acc_hit),
       .lb_rd_acc_line_i  (lb_rd_acc_line),
@@ -133,6 +150,8 @@ module tb_front;
       .lb_rd_grant_line_i(lb_rd_grant_line),
       .lb_rd_acc_prog_i  (lb_rd_acc_prog),
       .lb_rd_prog_line_i (lb_rd_prog_line),
+      .lb_rd_full_i      (lb_rd_full),
+      .lb_rd_full_line_i (lb_rd_full_line),
       .dec_rd_res_i      (dec_res),
       .mp_rd_stall_i     (mp_rd_stall),
       .mp_rd_stall_slot_i(mp_rd_stall_slot),
@@ -179,7 +198,9 @@ module tb_front;
       .pwr_wr_host_open_i(1'b1)
   );
 
-  lzf_line_buf u_line_buf (
+  lzf_line_buf #(
+      .BANKS(BANKS)
+  ) u_line_buf (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_i               (cfg),
@@ -191,6 +212,8 @@ module tb_front;
       .lb_rd_grant_line_o  (lb_rd_grant_line),
       .lb_rd_acc_prog_o    (lb_rd_acc_prog),
       .lb_rd_prog_line_o   (lb_rd_prog_line),
+      .lb_rd_full_o        (lb_rd_full),
+      .lb_rd_full_line_o   (lb_rd_full_line),
       .wr_lb_open_valid_i  (wr_lb_open_valid),
       .wr_lb_open_la_i     (wr_lb_open_la),
       .lb_wr_open_ready_o  (lb_wr_open_ready),
@@ -730,6 +753,7 @@ module tb_front;
   int unsigned rng_arb = 32'h5eed_0001;
   int senses = 0;
   int jobs = 0;
+  int parked_grants = 0;
 
   // Macro stand-in holding a sense back with ready low: stall_pct percent of the
   // senses wait 1 to stall_max cycles, reported like the port does, a cycle late
@@ -766,11 +790,49 @@ module tb_front;
   assign lend = lend_reads && job_busy && (seq_state == S_PROG) && (cycle >= macro_free_at)
       && (grant_kind == G_NONE) && !arb_hold;
   assign read_allowed = (macro_free && !job_due) || lend;
-  assign arb_rd_retry_ack = read_allowed && rd_arb_retry.valid;
-  assign arb_rd_sense_ok = read_allowed && !rd_arb_retry.valid;
-  assign read_take = arb_rd_sense_ok && rd_arb_sense.valid;
-  assign job_decide = macro_free && job_ready && seq_idle
-      && (job_due || (!rd_arb_retry.valid && !rd_arb_sense.valid));
+
+  // With two banks the stream is free of the job, which holds only its own bank. Reads
+  // of that bank park, and go at the job's pause points when lending is on. Retries
+  // come first, then parked reads, then the AR, and the older bits pick the bank.
+  logic [BANKS-1:0] bank_held;
+  logic [BANKS-1:0] retry_go;
+  logic [BANKS-1:0] park_go;
+
+  function automatic logic [BANKS-1:0] pick_bank(input logic [BANKS-1:0] go, input logic older);
+    if (BANKS > 1 && go == '1) return older ? BANKS'(2) : BANKS'(1);
+    return go;
+  endfunction
+
+  if (BANKS == 1) begin : g_arb_one
+    assign bank_held = '0;
+    assign retry_go = '0;
+    assign park_go = '0;
+    assign arb_rd_retry_ack[0] = read_allowed && rd_arb_retry[0].valid;
+    assign arb_rd_sense_ok[0] = read_allowed && !rd_arb_retry[0].valid;
+    assign arb_rd_park_ok = '0;
+    assign arb_rd_park_ack = '0;
+    assign read_take = arb_rd_sense_ok[0] && rd_arb_sense.valid;
+    assign job_decide = macro_free && job_ready && seq_idle
+        && (job_due || (!rd_arb_retry[0].valid && !rd_arb_sense.valid));
+  end else begin : g_arb_two
+    logic stream_free;
+    logic [BANKS-1:0] may_go;
+
+    assign bank_held = job_busy ? (BANKS'(1) << la_bank(la_t'(seq_la), BANKS)) : '0;
+    assign stream_free = (cycle >= macro_free_at) && (grant_kind == G_NONE) && !arb_hold;
+    assign may_go = ~bank_held | {BANKS{lend}};
+    for (genvar b = 0; b < BANKS; b++) begin : g_go
+      assign retry_go[b] = stream_free && may_go[b] && rd_arb_retry[b].valid;
+      assign park_go[b] = stream_free && may_go[b] && rd_arb_park[b].valid;
+      assign arb_rd_sense_ok[b] = stream_free && may_go[b] && !(|retry_go) && !(|park_go);
+    end
+    assign arb_rd_retry_ack = pick_bank(retry_go, rd_arb_retry_older);
+    assign arb_rd_park_ack = (|retry_go) ? '0 : pick_bank(park_go, rd_arb_park_older);
+    assign arb_rd_park_ok = bank_held;
+    assign read_take = arb_rd_sense_ok[la_bank(rd_arb_sense.la, BANKS)] && rd_arb_sense.valid;
+    assign job_decide = !job_busy && (grant_kind == G_NONE) && !arb_hold && job_ready && seq_idle
+        && !(|retry_go) && !(|park_go) && !read_take;
+  end
   assign arb_lb_start_valid = (grant_kind == G_JOB) && lb_arb_job.valid
       && (lb_arb_job.entry == lb_idx_t'(grant_entry));
   assign arb_lb_start_entry = lb_idx_t'(grant_entry);
@@ -826,21 +888,26 @@ module tb_front;
       int pick;
 
       // Decision
-      if (arb_rd_retry_ack || read_take) begin
-        grant_kind <= G_READ;
-        if (arb_rd_retry_ack && rd_arb_retry.step == '0) restarted_retries++;
-        if (rd_arb_retry.valid) begin
-          grant_slot <= int'(rd_arb_retry.slot);
-          grant_step <= int'(rd_arb_retry.step);
-          grant_la   <= int'(rd_arb_retry.la);
-        end else begin
-          grant_slot <= int'(rd_arb_sense.slot);
-          grant_step <= 0;
-          grant_la   <= int'(rd_arb_sense.la);
+      if ((|arb_rd_retry_ack) || (|arb_rd_park_ack) || read_take) begin
+        rd_sense_req_t req;
+        req = rd_arb_sense;
+        for (int b = 0; b < BANKS; b++) begin
+          if (arb_rd_park_ack[b]) begin
+            req = rd_arb_park[b];
+            parked_grants++;
+          end
         end
+        for (int b = 0; b < BANKS; b++) begin
+          if (arb_rd_retry_ack[b]) req = rd_arb_retry[b];
+        end
+        grant_kind <= G_READ;
+        if ((|arb_rd_retry_ack) && req.step == '0) restarted_retries++;
+        grant_slot <= int'(req.slot);
+        grant_step <= (|arb_rd_retry_ack) ? int'(req.step) : 0;
+        grant_la   <= int'(req.la);
         macro_free_at <= cycle + t_sense + 1;
-        if (lend) lent_reads++;
-        else if (job_ready && pass_count < 255) pass_count <= pass_count + 1;
+        if (lend && (BANKS == 1 || bank_held[la_bank(req.la, BANKS)])) lent_reads++;
+        else if (BANKS == 1 && job_ready && pass_count < 255) pass_count <= pass_count + 1;
       end else if (job_decide) begin
         grant_kind <= G_JOB;
         grant_entry <= int'(lb_arb_job.entry);
@@ -915,6 +982,7 @@ module tb_front;
         if (lb_arb_job.partial) begin
           seq_state <= S_FILL;
           seq_time  <= cycle + t_sense + 4;
+          if (BANKS > 1 && macro_free_at < cycle + t_sense + 2) macro_free_at <= cycle + t_sense + 2;
           res = '0;
           res.valid = 1'b1;
           res.tag.src = SRC_JOB;
@@ -1112,6 +1180,121 @@ module tb_front;
     $display("own line over held: read served from three entries of the line");
   endtask
 
+
+  // Two banks: reads of the bank a job holds park in their slots, at most PARK_LIMIT
+  // of them, while reads of the other bank go on. The next AR of the held bank then
+  // waits at the handshake and holds the ARs behind it until the job completes.
+  int max_parked = 0;
+  int full_done = 0;
+  int deferred_cycles = 0;
+  int both_parked_offers = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && $countones(u_axi_rd.slot_parked) > max_parked) begin
+      max_parked = $countones(u_axi_rd.slot_parked);
+    end
+    if (rst_n && u_axi_rd.full_fire) full_done++;
+    if (rst_n && u_axi_rd.deferred_beats != '0) deferred_cycles++;
+    if (rst_n && (&park_go)) both_parked_offers++;
+  end
+
+  task automatic park_limit();
+    int job_la;
+    int r0;
+    int s0;
+    longint job_end;
+    int first_free[$];
+    wait_all("before park limit", 3000);
+    @(negedge clk);
+    lend_reads = 1'b0;
+    prog_delay_force = 400;
+    job_la = 15'h4100;
+    queue_write(1, job_la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+    while (!(job_busy && seq_state == S_PROG && seq_la == job_la)) @(posedge clk);
+    @(negedge clk);
+    max_parked = 0;
+    r0 = rd_done;
+
+    // Two of the held bank, three of the free bank behind them
+    queue_read(2, 15'h4201 * 64, 7, 3, INCR, 0);
+    queue_read(3, 15'h4202 * 64, 7, 3, INCR, 0);
+    for (int i = 0; i < 3; i++) begin
+      first_free.push_back(rd_serial);
+      queue_read(4 + i, (15'h0201 + i) * 64, 7, 3, INCR, 0);
+    end
+    while (rd_done < r0 + 3) begin
+      @(posedge clk);
+      if (!job_busy) begin
+        fail("park limit: free-bank reads waited for the job of the other bank");
+        break;
+      end
+    end
+
+    // Three more of the held bank: two park, the third waits at the handshake with a
+    // free-bank read behind it
+    queue_read(7, 15'h4203 * 64, 7, 3, INCR, 0);
+    queue_read(8, 15'h4204 * 64, 7, 3, INCR, 0);
+    queue_read(9, 15'h4205 * 64, 7, 3, INCR, 0);
+    s0 = rd_serial;
+    queue_read(10, 15'h0210 * 64, 7, 3, INCR, 0);
+    while (job_busy) @(posedge clk);
+    job_end = cycle;
+    if (max_parked != PARK_LIMIT) begin
+      fail($sformatf("park limit: %0d reads parked at most, expected %0d", max_parked, PARK_LIMIT));
+    end
+    wait_all("park limit", 3000);
+    if (rd_finish[s0] < job_end) fail("park limit: free-bank read passed a waiting AR");
+    prog_delay_force = 0;
+    $display("park limit: %0d reads parked at most, free-bank reads went on beside the job",
+             max_parked);
+  endtask
+
+  // A read of the program's line that arrives during the fill read is parked and
+  // completes from the job's entry, with a younger write laid over it, once the fill
+  // has merged and before the job completes. The line is never sensed meanwhile.
+  task automatic park_full_line(input bit younger);
+    int la;
+    int s0;
+    int senses_before;
+    int full0;
+    longint job_end;
+    wait_all("before parked read of the program's line", 3000);
+    @(negedge clk);
+    prog_delay_force = 200;
+    la = 15'h4300 + younger;
+    senses_before = sense_count.exists(la) ? sense_count[la] : 0;
+    full0 = full_done;
+    queue_write(1, la * 64 + 8, 0, 2, INCR, 0, 0, 0, 1'b0);
+    while (!(job_busy && seq_state == S_FILL && seq_la == la)) @(posedge clk);
+    @(negedge clk);
+    if (younger) queue_write(2, la * 64 + 16, 0, 3, INCR, 0, 0, 0, 1'b0);
+    s0 = rd_serial;
+    queue_read(3, la * 64, 7, 3, INCR, younger ? 3 : 0);
+    queue_read(4, 15'h0220 * 64, 7, 3, INCR, 0);
+    while (job_busy) @(posedge clk);
+    job_end = cycle;
+    wait_all("parked read of the program's line", 3000);
+    if (!rd_finish.exists(s0) || rd_finish[s0] >= job_end) begin
+      fail("parked read of the program's line waited for the job");
+    end
+    if ((sense_count.exists(la) ? sense_count[la] : 0) != senses_before) begin
+      fail("parked read of the program's line sensed the macro");
+    end
+    if (full_done != full0 + 1) begin
+      fail($sformatf("%0d reads completed from the job's entry, expected 1", full_done - full0));
+    end
+    prog_delay_force = 0;
+    $display("parked read of the program's line: completed %0d cycles before the job%s",
+             job_end - rd_finish[s0], younger ? ", younger write over it" : "");
+  endtask
+
+  // Two banks: both directed cases, then random traffic over lines of both banks
+  task automatic dual_bank_tests();
+    park_limit();
+    park_full_line(1'b0);
+    park_full_line(1'b1);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       rng_master = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
@@ -1153,6 +1336,11 @@ module tb_front;
                T_SENSE + 5);
       if (rd_latency[s] != T_SENSE + 5) fail("clean read first beat not at tSENSE+5");
     end
+
+    if (BANKS > 1) begin
+      dual_bank_tests();
+      line_set = '{15'h0010, 15'h4011, 15'h0400, 15'h7fff, 15'h1234, 15'h4001, 15'h2222, 15'h4abc};
+    end else begin
 
     // Saturating streams of clean 64-byte reads. At tSENSE 8 the macro paces them
     // (8 beats in 9 cycles); at small tSENSE the R channel does, and every read
@@ -1522,6 +1710,7 @@ module tb_front;
     end
 
     own_line_over_held();
+    end
 
     // Random traffic with backpressure and held senses
     rready_pct = 70;
@@ -1587,6 +1776,14 @@ module tb_front;
     $display(
         "random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d, lent %0d, overlay hits %0d",
         rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs, lent_reads, overlay_hits);
+    if (BANKS > 1) begin
+      $display(
+          "two banks: %0d parked grants, %0d completed from the job's entry, %0d parked at most, %0d cycles with reads behind a parked one of their ID, %0d with parked offers of both banks",
+          parked_grants, full_done, max_parked, deferred_cycles, both_parked_offers);
+      if (parked_grants == 0 || full_done == 0 || deferred_cycles == 0 || both_parked_offers == 0) begin
+        fail("two banks: random traffic missed parked grants, completions from the entry, reads behind parked ones or offers of both banks");
+      end
+    end
 
     // Reset in mid-traffic, then an access in the first cycle after it
     rready_pct = 100;
