@@ -517,45 +517,45 @@ module lzf_axi_rd
   end
 
   lzf_axi_rd_out u_out (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .alive_i        (alive_q),
-      .slot_valid_i   (slot_open),
-      .slot_done_i    (slot_done),
-      .slot_err_i     (slot_err),
-      .slot_offer_i   (slot_offer),
-      .take_id_i      (s_axi_arid),
-      .slot_id_i      (slot_id),
-      .slot_offset_i  (slot_offset),
-      .slot_len_i     (slot_len),
-      .slot_size_i    (slot_size),
-      .slot_burst_i   (slot_burst),
-      .dec_good_i     (dec_good),
-      .dec_fail_i     (dec_fail),
-      .dec_slot_i     (dec_slot),
-      .dec_mask_i     (dec_mask),
-      .dec_stage_hit_i(dec_stage_hit),
-      .dec_data_i     (dec_rd_res_i.data),
-      .stage_data_i   (stage_line_q.data),
-      .store_rd_addr_o(store_rd_addr),
-      .store_rd_data_i(store_rd_data),
-      .r_valid_o      (r_valid),
-      .r_stage_ready_o(r_stage_ready),
-      .r_fire_o       (r_fire),
-      .r_last_o       (r_last),
-      .r_slot_o       (r_idx),
-      .slot_blocked_o (slot_blocked),
-      .slot_older_o   (slot_older),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alive_i             (alive_q),
+      .slot_valid_i        (slot_open),
+      .slot_done_i         (slot_done),
+      .slot_err_i          (slot_err),
+      .slot_offer_i        (slot_offer),
+      .take_id_i           (s_axi_arid),
+      .slot_id_i           (slot_id),
+      .slot_offset_i       (slot_offset),
+      .slot_len_i          (slot_len),
+      .slot_size_i         (slot_size),
+      .slot_burst_i        (slot_burst),
+      .dec_good_i          (dec_good),
+      .dec_fail_i          (dec_fail),
+      .dec_slot_i          (dec_slot),
+      .dec_mask_i          (dec_mask),
+      .dec_stage_hit_i     (dec_stage_hit),
+      .dec_data_i          (dec_rd_res_i.data),
+      .stage_data_i        (stage_line_q.data),
+      .store_rd_addr_o     (store_rd_addr),
+      .store_rd_data_i     (store_rd_data),
+      .r_valid_o           (r_valid),
+      .r_stage_ready_o     (r_stage_ready),
+      .r_fire_o            (r_fire),
+      .r_last_o            (r_last),
+      .r_slot_o            (r_idx),
+      .slot_blocked_o      (slot_blocked),
+      .slot_older_o        (slot_older),
       .slot_same_id_older_o(slot_same_id_older),
-      .out_valid_o    (out_valid_q),
-      .skid_valid_o   (skid_valid_q),
-      .stage_lasts_o  (stage_lasts),
-      .s_axi_rid      (s_axi_rid),
-      .s_axi_rdata    (s_axi_rdata),
-      .s_axi_rresp    (s_axi_rresp),
-      .s_axi_rlast    (s_axi_rlast),
-      .s_axi_rvalid   (s_axi_rvalid),
-      .s_axi_rready   (s_axi_rready)
+      .out_valid_o         (out_valid_q),
+      .skid_valid_o        (skid_valid_q),
+      .stage_lasts_o       (stage_lasts),
+      .s_axi_rid           (s_axi_rid),
+      .s_axi_rdata         (s_axi_rdata),
+      .s_axi_rresp         (s_axi_rresp),
+      .s_axi_rlast         (s_axi_rlast),
+      .s_axi_rvalid        (s_axi_rvalid),
+      .s_axi_rready        (s_axi_rready)
   );
 
   // R room for sense ARs
@@ -593,12 +593,12 @@ module lzf_axi_rd
   // taken, and the slot that takes the AR holds them from then on. The slot taken
   // by the AR is decoded from flops, and the handshake gates it last.
   assign free_onehot = slot_vec_t'(1) << free_idx;
-  assign slot_take   = free_onehot & {RD_SLOTS{ar_fire}};
+  assign slot_take = free_onehot & {RD_SLOTS{ar_fire}};
 
   // The age rows of the R pick are written for the lowest free slot whenever an AR is
   // offered, taken or not. Every reader masks the rows and columns of a free slot, and
   // the cycle of the take writes them once more, so they need no handshake at all.
-  assign slot_offer  = free_onehot & slot_free & {RD_SLOTS{ar_valid}};
+  assign slot_offer = free_onehot & slot_free & {RD_SLOTS{ar_valid}};
 
   assign slot_ar_d = '{
           id: s_axi_arid,
@@ -638,13 +638,13 @@ module lzf_axi_rd
       end
       if ((retry_fire && (retry_idx == rd_slot_t'(i))) || (park_fire && (park_idx == rd_slot_t'(i)))) begin
         slot_d[i].state = RS_SENSE;
-        slot_change[i] = 1'b1;
+        slot_change[i]  = 1'b1;
       end
 
       // Completed from the job's entry, like a hit
       if (full_fire && (full_idx == rd_slot_t'(i))) begin
         slot_d[i].state = RS_DONE;
-        slot_change[i] = 1'b1;
+        slot_change[i]  = 1'b1;
       end
       if (dec_host && (dec_slot == rd_slot_t'(i))) begin
         if (dec_retry) begin
@@ -659,7 +659,7 @@ module lzf_axi_rd
       end
       if (r_fire && r_last && (r_idx == rd_slot_t'(i))) begin
         slot_d[i].state = RS_FREE;
-        slot_change[i] = 1'b1;
+        slot_change[i]  = 1'b1;
       end
       slot_en[i] = slot_change[i] || slot_take[i];
     end

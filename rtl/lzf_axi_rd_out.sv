@@ -35,17 +35,17 @@ module lzf_axi_rd_out
     input  line_t      store_rd_data_i,
 
     // Beat fired toward the output registers
-    output logic                    r_valid_o,
-    output logic                    r_stage_ready_o,
-    output logic                    r_fire_o,
-    output logic                    r_last_o,
-    output rd_slot_t                r_slot_o,
-    output logic     [RD_SLOTS-1:0] slot_blocked_o,
+    output logic                                  r_valid_o,
+    output logic                                  r_stage_ready_o,
+    output logic                                  r_fire_o,
+    output logic                                  r_last_o,
+    output rd_slot_t                              r_slot_o,
+    output logic     [RD_SLOTS-1:0]               slot_blocked_o,
     output logic     [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_o,
     output logic     [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_same_id_older_o,
-    output logic                    out_valid_o,
-    output logic                    skid_valid_o,
-    output logic     [         1:0] stage_lasts_o,
+    output logic                                  out_valid_o,
+    output logic                                  skid_valid_o,
+    output logic     [         1:0]               stage_lasts_o,
 
     // AXI read data
     output logic [  AXI_ID_W-1:0] s_axi_rid,
@@ -113,28 +113,28 @@ module lzf_axi_rd_out
       .ENTRIES(RD_SLOTS),
       .ID_W   (AXI_ID_W)
   ) u_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .valid_i     (slot_valid_i),
-      .take_i      (slot_offer_i),
-      .take_id_i   (take_id_i),
-      .id_i        (slot_id_i),
-      .ready_i     (slot_done_i),
-      .older_o     (slot_older),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .valid_i        (slot_valid_i),
+      .take_i         (slot_offer_i),
+      .take_id_i      (take_id_i),
+      .id_i           (slot_id_i),
+      .ready_i        (slot_done_i),
+      .older_o        (slot_older),
       .same_id_older_o(slot_same_id_older_o),
-      .blocked_o   (slot_blocked_o),
-      .late_valid_i(dec_finish),
-      .late_idx_i  (dec_slot_i),
-      .enable_i    (alive_i),
-      .fire_i      (r_fire),
-      .last_i      (r_last),
-      .valid_o     (r_valid),
-      .idx_o       (r_idx),
-      .early_idx_o (r_early_idx),
-      .late_ok_o   (dec_ok),
-      .late_pick_o (dec_pick),
-      .held_o      (r_held),
-      .held_idx_o  (r_held_idx)
+      .blocked_o      (slot_blocked_o),
+      .late_valid_i   (dec_finish),
+      .late_idx_i     (dec_slot_i),
+      .enable_i       (alive_i),
+      .fire_i         (r_fire),
+      .last_i         (r_last),
+      .valid_o        (r_valid),
+      .idx_o          (r_idx),
+      .early_idx_o    (r_early_idx),
+      .late_ok_o      (dec_ok),
+      .late_pick_o    (dec_pick),
+      .held_o         (r_held),
+      .held_idx_o     (r_held_idx)
   );
 
   assign r_read_idx = (dec_good_i && dec_ok) ? dec_slot_i : r_early_idx;
@@ -270,7 +270,7 @@ module lzf_axi_rd_out
   assign stage_lasts_o = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
 
   logic unused_out;
-  assign unused_out = ^r_offset[BEAT_W-1:0];
+  assign unused_out   = ^r_offset[BEAT_W-1:0];
   assign slot_older_o = slot_older;
 
 endmodule

@@ -42,12 +42,12 @@ module lzf_line_buf
     input  logic                     wr_lb_beat_last_i,
 
     // Program jobs
-    output lb_job_t lb_arb_job_o,
-    output logic    lb_arb_full_o,
+    output lb_job_t             lb_arb_job_o,
+    output logic                lb_arb_full_o,
     input  la_t     [BANKS-1:0] wl_lb_start_i,
-    output la_t     lb_wl_job_sum_o,
-    input  logic    arb_lb_start_valid_i,
-    input  lb_idx_t arb_lb_start_entry_i,
+    output la_t                 lb_wl_job_sum_o,
+    input  logic                arb_lb_start_valid_i,
+    input  lb_idx_t             arb_lb_start_entry_i,
 
     // Sequencer
     input  lb_idx_t   pv_lb_rd_entry_i,
@@ -263,7 +263,8 @@ module lzf_line_buf
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
       entry_la[i] = open_new[i] ? wr_lb_open_la_i : entry_ctl_q[i].la;
-      entry_sum_d[i] = la_plus_start(entry_la[i], wl_lb_start_i[la_bank(entry_la[i], BANKS)], BANKS);
+      entry_sum_d[i] =
+          la_plus_start(entry_la[i], wl_lb_start_i[la_bank(entry_la[i], BANKS)], BANKS);
     end
   end
 

@@ -34,6 +34,8 @@ bind lzf_axi_rd lzf_axi_rd_chk #(
     .ar_la(rd_lb_acc_la_o),
     .slot_parked(slot_parked),
     .slot_older(slot_older),
+    .slot_same_id_older(slot_same_id_older),
+    .slot_id(slot_id),
     .r_room(r_room),
     .window_now(u_pace.window_now),
     .full_fire(full_fire),

@@ -19,82 +19,84 @@ module lzf_axi_rd_chk
 #(
     parameter int unsigned BANKS = 1
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic          [  AXI_ID_W-1:0] s_axi_arid,
-    input logic          [           7:0] s_axi_arlen,
-    input logic                           s_axi_arvalid,
-    input logic                           s_axi_arready,
-    input logic          [  AXI_ID_W-1:0] s_axi_rid,
-    input logic          [AXI_DATA_W-1:0] s_axi_rdata,
-    input logic          [           1:0] s_axi_rresp,
-    input logic                           s_axi_rlast,
-    input logic                           s_axi_rvalid,
-    input logic                           s_axi_rready,
-    input rd_sense_req_t                  rd_arb_sense_o,
-    input logic          [     BANKS-1:0] arb_rd_sense_ok_i,
-    input logic          [     BANKS-1:0] arb_rd_park_ok_i,
-    input rd_sense_req_t [     BANKS-1:0] rd_arb_retry_o,
-    input logic          [     BANKS-1:0] arb_rd_retry_ack_i,
-    input rd_sense_req_t [     BANKS-1:0] rd_arb_park_o,
-    input logic          [     BANKS-1:0] arb_rd_park_ack_i,
-    input line_event_t                    arb_rd_hold_i,
-    input logic                           rd_arb_retry_older_o,
-    input logic                           rd_arb_park_older_o,
-    input rd_slot_t                       retry_slot,
-    input la_t                            retry_la,
-    input logic                           park_fire,
-    input rd_slot_t                       park_slot,
-    input la_t                            park_la,
-    input logic          [           7:0] park_len,
-    input logic                           ar_take_park,
-    input la_t                            ar_la,
-    input logic          [  RD_SLOTS-1:0] slot_parked,
-    input logic          [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older,
-    input logic                           r_room,
-    input logic          [           9:0] window_now,
-    input logic                           full_fire,
-    input logic                           full_pend,
-    input rd_slot_t                       full_slot,
-    input line_t                          full_data,
-    input line_event_t                    lb_rd_full_i,
-    input dec_res_t                       dec_rd_res_i,
-    input logic          [  RD_SLOTS-1:0] slot_valid,
-    input logic          [  RD_SLOTS-1:0] slot_free,
-    input logic          [  RD_SLOTS-1:0] slot_retry,
-    input logic          [  RD_SLOTS-1:0] slot_sense,
-    input logic          [  RD_SLOTS-1:0] slot_done_state,
-    input logic          [  RD_SLOTS-1:0] slot_pick_open,
-    input logic          [  RD_SLOTS-1:0] slot_pick_done,
-    input logic                           sense_fire,
-    input logic                           retry_fire,
-    input logic                           hit_fire,
-    input logic                           dec_good,
-    input logic                           stage_valid,
-    input logic                           grant_valid,
-    input logic                           grant_hit,
-    input logic          [           3:0] t_sense,
-    input logic          [  RD_SLOTS-1:0] slot_blocked,
-    input logic          [  AXI_ID_W-1:0] dec_id,
-    input logic                           ar_fire_any,
-    input logic                           beat_valid,
-    input logic                           beat_ready,
-    input logic                           out_valid,
-    input logic                           skid_valid,
-    input logic          [           1:0] stage_lasts,
-    input logic          [          11:0] work_count,
-    input logic                           book_lost,
-    input logic                           stall,
-    input rd_slot_t                       stall_slot,
-    input line_event_t                    prog_line,
-    input logic                           store_wr_any,
-    input logic          [LINE_BYTES-1:0] store_wr_en,
-    input rd_slot_t                       store_wr_addr,
-    input line_t                          store_wr_data,
-    input rd_slot_t                       free_idx,
-    input lb_line_t                       acc_line,
-    input logic                           r_held,
-    input logic          [           7:0] r_beat_count
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic          [  AXI_ID_W-1:0]               s_axi_arid,
+    input logic          [           7:0]               s_axi_arlen,
+    input logic                                         s_axi_arvalid,
+    input logic                                         s_axi_arready,
+    input logic          [  AXI_ID_W-1:0]               s_axi_rid,
+    input logic          [AXI_DATA_W-1:0]               s_axi_rdata,
+    input logic          [           1:0]               s_axi_rresp,
+    input logic                                         s_axi_rlast,
+    input logic                                         s_axi_rvalid,
+    input logic                                         s_axi_rready,
+    input rd_sense_req_t                                rd_arb_sense_o,
+    input logic          [     BANKS-1:0]               arb_rd_sense_ok_i,
+    input logic          [     BANKS-1:0]               arb_rd_park_ok_i,
+    input rd_sense_req_t [     BANKS-1:0]               rd_arb_retry_o,
+    input logic          [     BANKS-1:0]               arb_rd_retry_ack_i,
+    input rd_sense_req_t [     BANKS-1:0]               rd_arb_park_o,
+    input logic          [     BANKS-1:0]               arb_rd_park_ack_i,
+    input line_event_t                                  arb_rd_hold_i,
+    input logic                                         rd_arb_retry_older_o,
+    input logic                                         rd_arb_park_older_o,
+    input rd_slot_t                                     retry_slot,
+    input la_t                                          retry_la,
+    input logic                                         park_fire,
+    input rd_slot_t                                     park_slot,
+    input la_t                                          park_la,
+    input logic          [           7:0]               park_len,
+    input logic                                         ar_take_park,
+    input la_t                                          ar_la,
+    input logic          [  RD_SLOTS-1:0]               slot_parked,
+    input logic          [  RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older,
+    input logic          [  RD_SLOTS-1:0][RD_SLOTS-1:0] slot_same_id_older,
+    input logic          [  RD_SLOTS-1:0][AXI_ID_W-1:0] slot_id,
+    input logic                                         r_room,
+    input logic          [           9:0]               window_now,
+    input logic                                         full_fire,
+    input logic                                         full_pend,
+    input rd_slot_t                                     full_slot,
+    input line_t                                        full_data,
+    input line_event_t                                  lb_rd_full_i,
+    input dec_res_t                                     dec_rd_res_i,
+    input logic          [  RD_SLOTS-1:0]               slot_valid,
+    input logic          [  RD_SLOTS-1:0]               slot_free,
+    input logic          [  RD_SLOTS-1:0]               slot_retry,
+    input logic          [  RD_SLOTS-1:0]               slot_sense,
+    input logic          [  RD_SLOTS-1:0]               slot_done_state,
+    input logic          [  RD_SLOTS-1:0]               slot_pick_open,
+    input logic          [  RD_SLOTS-1:0]               slot_pick_done,
+    input logic                                         sense_fire,
+    input logic                                         retry_fire,
+    input logic                                         hit_fire,
+    input logic                                         dec_good,
+    input logic                                         stage_valid,
+    input logic                                         grant_valid,
+    input logic                                         grant_hit,
+    input logic          [           3:0]               t_sense,
+    input logic          [  RD_SLOTS-1:0]               slot_blocked,
+    input logic          [  AXI_ID_W-1:0]               dec_id,
+    input logic                                         ar_fire_any,
+    input logic                                         beat_valid,
+    input logic                                         beat_ready,
+    input logic                                         out_valid,
+    input logic                                         skid_valid,
+    input logic          [           1:0]               stage_lasts,
+    input logic          [          11:0]               work_count,
+    input logic                                         book_lost,
+    input logic                                         stall,
+    input rd_slot_t                                     stall_slot,
+    input line_event_t                                  prog_line,
+    input logic                                         store_wr_any,
+    input logic          [LINE_BYTES-1:0]               store_wr_en,
+    input rd_slot_t                                     store_wr_addr,
+    input line_t                                        store_wr_data,
+    input rd_slot_t                                     free_idx,
+    input lb_line_t                                     acc_line,
+    input logic                                         r_held,
+    input logic          [           7:0]               r_beat_count
 );
 
   // The first sampled edge can precede any reset edge in a run from a random start
@@ -336,7 +338,9 @@ module lzf_axi_rd_chk
     a_retry_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_arb_retry_o[b].valid |-> (slot_retry[rd_arb_retry_o[b].slot]
-        && (la_bank(rd_arb_retry_o[b].la, BANKS) == bank_t'(b))))
+        && (la_bank(
+        rd_arb_retry_o[b].la, BANKS
+    ) == bank_t'(b))))
     else lzf_front_chk_pkg::fail("retry offer names a slot not waiting for retry in its bank");
 
     a_retry_ack_offered :
@@ -347,8 +351,10 @@ module lzf_axi_rd_chk
     a_park_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_arb_park_o[b].valid |-> (slot_parked[rd_arb_park_o[b].slot]
-        && (la_bank(rd_arb_park_o[b].la, BANKS) == bank_t'(b)) && r_room
-        && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == rd_arb_park_o[b].la))))
+        && (la_bank(
+        rd_arb_park_o[b].la, BANKS
+    ) == bank_t'(b)) && r_room &&
+        !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == rd_arb_park_o[b].la))))
     else lzf_front_chk_pkg::fail("parked offer names a slot that is not parked, or may not go");
 
     a_park_ack_offered :
@@ -377,8 +383,27 @@ module lzf_axi_rd_chk
   end
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({sense_fire, retry_fire, park_fire}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sense_fire, retry_fire, park_fire}
+  ))
   else lzf_front_chk_pkg::fail("two reads granted in one cycle");
+
+  // The same-ID rows of the R pick name exactly the older open slots of a slot's ID
+  function automatic logic same_id_fault();
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      for (int j = 0; j < RD_SLOTS; j++) begin
+        if (slot_valid[i] && slot_valid[j]
+            && (slot_same_id_older[i][j] != (slot_older[i][j] && (slot_id[i] == slot_id[j])))) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  a_same_id_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) !same_id_fault())
+  else lzf_front_chk_pkg::fail("same-ID age rows disagree with the age order and the IDs");
 
   // Parked reads
   a_park_limit :
@@ -387,7 +412,9 @@ module lzf_axi_rd_chk
 
   a_park_bank_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ar_fire_any && ar_take_park) |-> arb_rd_park_ok_i[la_bank(ar_la, BANKS)])
+      (ar_fire_any && ar_take_park) |-> arb_rd_park_ok_i[la_bank(
+      ar_la, BANKS
+  )])
   else lzf_front_chk_pkg::fail("read parked in a bank that no job holds");
 
   a_park_not_granted :
@@ -398,7 +425,9 @@ module lzf_axi_rd_chk
   // The grant books the parked read's R window as a handshake would
   a_park_booked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_fire |=> (window_now >= (10'(t_sense) + 10'd4 + 10'($past(park_len)))))
+      park_fire |=> (window_now >= (10'(t_sense) + 10'd4 + 10'($past(
+      park_len
+  )))))
   else lzf_front_chk_pkg::fail("parked read granted without its R window booked");
 
   a_no_park_under_program :
@@ -868,8 +897,8 @@ module lzf_line_buf_chk
 
   // The running program's entry full, shown once with the view of its line
   view_t full_view;
-  logic running_full;
-  logic running_full_q;
+  logic  running_full;
+  logic  running_full_q;
 
   always_comb begin
     full_view = (running >= 0) ? line_view(entry_la[running]) : '0;

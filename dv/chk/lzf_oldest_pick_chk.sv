@@ -12,7 +12,6 @@ module lzf_oldest_pick_chk #(
     input logic [ENTRIES-1:0][   ID_W-1:0] id_i,
     input logic [ENTRIES-1:0]              ready_i,
     input logic [ENTRIES-1:0][ENTRIES-1:0] older_o,
-    input logic [ENTRIES-1:0][ENTRIES-1:0] same_id_older_o,
     input logic [ENTRIES-1:0]              blocked_o,
     input logic                            late_valid_i,
     input logic [  IDX_W-1:0]              late_idx_i,
@@ -44,23 +43,6 @@ module lzf_oldest_pick_chk #(
     end
     return 1'b0;
   endfunction
-
-  // An open slot's same-ID rows name exactly its older open slots of its ID
-  function automatic logic same_id_fault();
-    for (int i = 0; i < ENTRIES; i++) begin
-      for (int j = 0; j < ENTRIES; j++) begin
-        if (valid_i[i] && valid_i[j] && (same_id_older_o[i][j]
-            != (older_o[i][j] && (id_i[i] == id_i[j])))) begin
-          return 1'b1;
-        end
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  a_same_id_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) !same_id_fault())
-  else $error("pick: same-ID age rows disagree with the age order and the IDs");
 
   // Inputs
   a_known :

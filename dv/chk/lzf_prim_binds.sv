@@ -55,7 +55,6 @@ bind lzf_oldest_pick lzf_oldest_pick_chk #(
     .id_i        (id_i),
     .ready_i     (ready_i),
     .older_o     (older_o),
-    .same_id_older_o(same_id_older_o),
     .blocked_o   (blocked_o),
     .late_valid_i(late_valid_i),
     .late_idx_i  (late_idx_i),
