@@ -506,8 +506,9 @@ module lzf_line_buf
   // Line of the running host job
   // A held entry has completed its job, so only a started entry that is not held
   // is in its job. At most one line job runs. Until its fill has merged the job's
-  // entry is partial, and a read of its line waits at acceptance instead of asking
-  // for a sense, which could be granted once the row is being written.
+  // entry is partial, and a read of its line waits at acceptance (with two banks it
+  // is parked) instead of asking for a sense, which could be granted once the row is
+  // being written.
   always_comb begin
     prog_line = '0;
     for (int i = 0; i < LB_ENTRIES; i++) begin
