@@ -1288,9 +1288,51 @@ module tb_front #(
              job_end - rd_finish[s0], younger ? ", younger write over it" : "");
   endtask
 
+  // Free-bank reads behind a parked read of their ID wait for it on R, and their beats
+  // (16, more than an R window) must not close R to the reads of other IDs that
+  // follow, nor to the parked read itself.
+  task automatic park_same_id();
+    int job_la;
+    int s_park;
+    int s_behind;
+    int s_other[$];
+    longint job_end;
+    wait_all("before same ID behind a parked read", 3000);
+    @(negedge clk);
+    lend_reads = 1'b0;
+    prog_delay_force = 400;
+    job_la = 15'h4500;
+    queue_write(1, job_la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+    while (!(job_busy && seq_state == S_PROG && seq_la == job_la)) @(posedge clk);
+    @(negedge clk);
+    s_park = rd_serial;
+    queue_read(5, 15'h4501 * 64, 7, 3, INCR, 0);
+    s_behind = rd_serial;
+    queue_read(5, 15'h0501 * 64, 7, 3, INCR, 0);
+    queue_read(5, 15'h0509 * 64, 7, 3, INCR, 0);
+    for (int i = 0; i < 4; i++) begin
+      s_other.push_back(rd_serial);
+      queue_read(6 + i, (15'h0502 + i) * 64, 7, 3, INCR, 0);
+    end
+    while (job_busy) @(posedge clk);
+    job_end = cycle;
+    wait_all("same ID behind a parked read", 3000);
+    foreach (s_other[i]) begin
+      if (rd_finish[s_other[i]] >= job_end) begin
+        fail("same ID behind a parked read: reads of other IDs waited for the job");
+      end
+    end
+    if (rd_finish[s_behind] <= rd_finish[s_park]) begin
+      fail("same ID behind a parked read: R passed the parked read of its ID");
+    end
+    prog_delay_force = 0;
+    $display("same ID behind a parked read: other IDs went on, R kept the ID's order");
+  endtask
+
   // Two banks: both directed cases, then random traffic over lines of both banks
   task automatic dual_bank_tests();
     park_limit();
+    park_same_id();
     park_full_line(1'b0);
     park_full_line(1'b1);
   endtask
