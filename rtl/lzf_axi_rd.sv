@@ -345,6 +345,7 @@ module lzf_axi_rd
       .slot_retry_i        (retry_open),
       .slot_parked_i       (slot_parked),
       .slot_prog_i         (slot_prog_q),
+      .prog_line_i         (lb_rd_prog_line_i),
       .slot_done_i         (slot_done),
       .slot_la_i           (slot_la),
       .slot_step_i         (slot_step),

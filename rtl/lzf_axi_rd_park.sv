@@ -19,6 +19,7 @@ module lzf_axi_rd_park
     input logic         [RD_SLOTS-1:0]               slot_retry_i,
     input logic         [RD_SLOTS-1:0]               slot_parked_i,
     input logic         [RD_SLOTS-1:0]               slot_prog_i,
+    input line_event_t                               prog_line_i,
     input logic         [RD_SLOTS-1:0]               slot_done_i,
     input la_t          [RD_SLOTS-1:0]               slot_la_i,
     input ladder_step_t [RD_SLOTS-1:0]               slot_step_i,
@@ -108,12 +109,13 @@ module lzf_axi_rd_park
     assign deferred_beats_o = '0;
 
     logic unused_one;
-    assign unused_one = ^{clk, rst_n, slot_parked_i, slot_prog_i,
+    assign unused_one = ^{clk, rst_n, slot_parked_i, slot_prog_i, prog_line_i,
         slot_done_i, slot_len_i, slot_older_i, slot_same_id_older_i, r_room_i, arb_rd_park_ack_i,
         arb_rd_hold_i, lb_rd_full_i, lb_rd_full_line_i, full_write_ok_i};
   end else begin : g_two
     slot_vec_t slot_bank[BANKS];
     slot_vec_t slot_hold;
+    slot_vec_t slot_prog_now;
     slot_vec_t retry_cand;
     slot_vec_t park_cand;
     slot_vec_t full_pend_q;
@@ -134,14 +136,17 @@ module lzf_axi_rd_park
           slot_bank[b][i] = la_bank(slot_la_i[i], BANKS) == bank_t'(b);
         end
         slot_hold[i] = arb_rd_hold_i.valid && (slot_la_i[i] == arb_rd_hold_i.la);
+        slot_prog_now[i] = prog_line_i.valid && (slot_la_i[i] == prog_line_i.la);
       end
     end
 
     // Offers per bank
     // A parked read goes only into an R window that its grant can book, and never while
     // the running program owns its line or it waits to complete from that program's entry.
-    assign retry_cand = slot_retry_i & ~slot_hold;
-    assign park_cand  = slot_parked_i & ~slot_prog_i & ~slot_hold & ~full_pend_q;
+    // The registered line compare lags the job's start by a cycle, which a pause point of
+    // the other bank's job can meet, so the line is also compared as it is now.
+    assign retry_cand = slot_retry_i & ~slot_hold & ~slot_prog_now;
+    assign park_cand  = slot_parked_i & ~slot_prog_i & ~slot_prog_now & ~slot_hold & ~full_pend_q;
 
     always_comb begin
       for (int b = 0; b < BANKS; b++) begin

@@ -353,8 +353,8 @@ module lzf_axi_rd_chk
         rd_arb_park_o[b].valid |-> (slot_parked[rd_arb_park_o[b].slot]
         && (la_bank(
         rd_arb_park_o[b].la, BANKS
-    ) == bank_t'(b)) && r_room &&
-        !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == rd_arb_park_o[b].la))))
+    ) == bank_t'(b)) && r_room && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == rd_arb_park_o[b].la)
+        ) && !(prog_line.valid && (prog_line.la == rd_arb_park_o[b].la))))
     else lzf_front_chk_pkg::fail("parked offer names a slot that is not parked, or may not go");
 
     a_park_ack_offered :
