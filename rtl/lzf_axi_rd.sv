@@ -192,6 +192,7 @@ module lzf_axi_rd
   logic full_fire;
   line_t full_data;
   logic [11:0] deferred_beats;
+  logic [11:0] park_behind;
   la_t [RD_SLOTS-1:0] slot_la;
   ladder_step_t [RD_SLOTS-1:0] slot_step;
   logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older;
@@ -344,6 +345,7 @@ module lzf_axi_rd
       .offer_ok_i          (alive_q && !stage_q.valid),
       .slot_retry_i        (retry_open),
       .slot_parked_i       (slot_parked),
+      .slot_open_i         (slot_open),
       .slot_prog_i         (slot_prog_q),
       .prog_line_i         (lb_rd_prog_line_i),
       .slot_done_i         (slot_done),
@@ -365,6 +367,7 @@ module lzf_axi_rd
       .park_fire_o         (park_fire),
       .park_slot_o         (park_idx),
       .park_room_o         (park_room),
+      .park_behind_o       (park_behind),
       .lb_rd_full_i        (lb_rd_full_i),
       .lb_rd_full_line_i   (lb_rd_full_line_i),
       .full_write_ok_i     (!dec_good && !stage_q.valid),
@@ -573,6 +576,7 @@ module lzf_axi_rd
       .ar_slot_i         (free_idx),
       .park_fire_i       (park_fire),
       .park_slot_i       (park_idx),
+      .park_behind_i     (park_behind),
       .full_fire_i       (full_fire),
       .full_slot_i       (full_idx),
       .deferred_beats_i  (deferred_beats),

@@ -7,8 +7,9 @@
 // them. Each booked line is tracked to the cycle it should leave the decoder, and
 // a cycle in which the macro holds its sense back moves that cycle and the window
 // count by one. With two banks the grant of a parked read books its window as a
-// sense AR's handshake does, and a parked read that completes from the job's entry
-// adds its beats as a line buffer hit does.
+// sense AR's handshake does, stretched by the reads of its ID that wait behind it,
+// and a parked read that completes from the job's entry adds its beats as a line
+// buffer hit does.
 module lzf_axi_rd_pace
   import lzf_pkg::*;
 #(
@@ -28,6 +29,7 @@ module lzf_axi_rd_pace
     // Parked reads granted or completed from the job's entry
     input logic            park_fire_i,
     input rd_slot_t        park_slot_i,
+    input logic     [11:0] park_behind_i,
     input logic            full_fire_i,
     input rd_slot_t        full_slot_i,
     input logic     [11:0] deferred_beats_i,
@@ -219,16 +221,20 @@ module lzf_axi_rd_pace
             sense: park_fire_i,
             park_beats: park_fire_i ? work_t'(slot_len_i[park_slot_i]) + work_t'(1) : '0,
             full_beats: full_fire_i ? work_t'(slot_len_i[full_slot_i]) + work_t'(1) : '0,
-            window: window_start + window_t'(slot_len_i[park_slot_i])
+            window: window_start + window_t'(slot_len_i[park_slot_i]) + window_t'(park_behind_i)
         }
         ),
         .q(grant_late_q)
     );
+
+    // Eight reads of at most 64 beats wait behind a parked read, well inside a window
+    logic unused_behind;
+    assign unused_behind = ^park_behind_i[WORK_W-1:WINDOW_W];
   end else begin : g_no_grant_late
     assign grant_late_q = '0;
 
     logic unused_grant_late;
-    assign unused_grant_late = ^{park_fire_i, park_slot_i, full_fire_i, full_slot_i};
+    assign unused_grant_late = ^{park_fire_i, park_slot_i, park_behind_i, full_fire_i, full_slot_i};
   end
 
   assign ar_taken_beats = ar_late_q.taken ? ar_late_q.beats : '0;

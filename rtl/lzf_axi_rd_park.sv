@@ -20,6 +20,7 @@ module lzf_axi_rd_park
     input logic         [RD_SLOTS-1:0]               slot_parked_i,
     input logic         [RD_SLOTS-1:0]               slot_prog_i,
     input line_event_t                               prog_line_i,
+    input logic         [RD_SLOTS-1:0]               slot_open_i,
     input logic         [RD_SLOTS-1:0]               slot_done_i,
     input la_t          [RD_SLOTS-1:0]               slot_la_i,
     input ladder_step_t [RD_SLOTS-1:0]               slot_step_i,
@@ -38,11 +39,12 @@ module lzf_axi_rd_park
     input  line_event_t               arb_rd_hold_i,
 
     // Granted offers
-    output logic     retry_fire_o,
-    output rd_slot_t retry_slot_o,
-    output logic     park_fire_o,
-    output rd_slot_t park_slot_o,
-    output logic     park_room_o,
+    output logic            retry_fire_o,
+    output rd_slot_t        retry_slot_o,
+    output logic            park_fire_o,
+    output rd_slot_t        park_slot_o,
+    output logic            park_room_o,
+    output logic     [11:0] park_behind_o,
 
     // Completion from the job's entry
     input  line_event_t lb_rd_full_i,
@@ -102,6 +104,7 @@ module lzf_axi_rd_park
     assign park_fire_o = 1'b0;
     assign park_slot_o = '0;
     assign park_room_o = 1'b0;
+    assign park_behind_o = '0;
     assign full_pend_o = 1'b0;
     assign full_fire_o = 1'b0;
     assign full_slot_o = '0;
@@ -109,7 +112,7 @@ module lzf_axi_rd_park
     assign deferred_beats_o = '0;
 
     logic unused_one;
-    assign unused_one = ^{clk, rst_n, slot_parked_i, slot_prog_i, prog_line_i,
+    assign unused_one = ^{clk, rst_n, slot_open_i, slot_parked_i, slot_prog_i, prog_line_i,
         slot_done_i, slot_len_i, slot_older_i, slot_same_id_older_i, r_room_i, arb_rd_park_ack_i,
         arb_rd_hold_i, lb_rd_full_i, lb_rd_full_line_i, full_write_ok_i};
   end else begin : g_two
@@ -128,6 +131,7 @@ module lzf_axi_rd_park
     rd_slot_t full_idx;
     line_t full_line_q;
     work_t deferred_sum;
+    work_t behind_sum[BANKS];
 
     // Bank and hold line of each slot
     always_comb begin
@@ -173,20 +177,37 @@ module lzf_axi_rd_park
         && slot_older_i[park_idx[0]][park_idx[1]];
 
     // Grants
+    // Reads behind each parked offer
+    // The open reads of its ID that came after it take R only after its burst, so its
+    // grant books its window with their beats added. Those behind another parked read
+    // too are counted again at that read's grant, which only errs on the safe side.
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        behind_sum[b] = '0;
+        for (int i = 0; i < RD_SLOTS; i++) begin
+          if (slot_open_i[i] && !slot_parked_i[i] && slot_same_id_older_i[i][park_idx[b]]) begin
+            behind_sum[b] += work_t'(slot_len_i[i]) + work_t'(1);
+          end
+        end
+      end
+    end
+
     // The arbiter acknowledges one offer at most
     always_comb begin
-      retry_fire_o = 1'b0;
-      retry_slot_o = retry_idx[0];
-      park_fire_o  = 1'b0;
-      park_slot_o  = park_idx[0];
+      retry_fire_o  = 1'b0;
+      retry_slot_o  = retry_idx[0];
+      park_fire_o   = 1'b0;
+      park_slot_o   = park_idx[0];
+      park_behind_o = behind_sum[0];
       for (int b = 0; b < BANKS; b++) begin
         if (arb_rd_retry_ack_i[b] && rd_arb_retry_o[b].valid) begin
           retry_fire_o = 1'b1;
           retry_slot_o = retry_idx[b];
         end
         if (arb_rd_park_ack_i[b] && rd_arb_park_o[b].valid) begin
-          park_fire_o = 1'b1;
-          park_slot_o = park_idx[b];
+          park_fire_o   = 1'b1;
+          park_slot_o   = park_idx[b];
+          park_behind_o = behind_sum[b];
         end
       end
     end

@@ -1329,12 +1329,24 @@ module tb_front #(
     $display("same ID behind a parked read: other IDs went on, R kept the ID's order");
   endtask
 
-  // Two banks: both directed cases, then random traffic over lines of both banks
+  // Two banks: the directed cases at tSENSE 8 and at a small tSENSE, where R paces the
+  // stream, then random traffic over lines of both banks
   task automatic dual_bank_tests();
-    park_limit();
-    park_same_id();
-    park_full_line(1'b0);
-    park_full_line(1'b1);
+    for (int pass = 0; pass < 2; pass++) begin
+      wait_all("before two banks", 3000);
+      @(negedge clk);
+      t_sense = (pass == 0) ? T_SENSE : SMALL_SENSE[0];
+      cfg.timing.t_sense = 4'(t_sense);
+      $display("two banks at tSENSE %0d", t_sense);
+      park_limit();
+      park_same_id();
+      park_full_line(1'b0);
+      park_full_line(1'b1);
+    end
+    wait_all("after two banks", 3000);
+    @(negedge clk);
+    t_sense = T_SENSE;
+    cfg.timing.t_sense = 4'(t_sense);
   endtask
 
   initial begin
