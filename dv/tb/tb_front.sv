@@ -1773,8 +1773,13 @@ module tb_front #(
     stall_max = 20;
 
     // The second pass lends the macro to reads while jobs program
-    for (int pass = 0; pass < 2; pass++) begin
-      lend_reads = (pass == 1);
+    // With two banks a third pass lends at a small tSENSE, where R paces the stream
+    for (int pass = 0; pass < ((BANKS > 1) ? 3 : 2); pass++) begin
+      lend_reads = (pass >= 1);
+      if (pass == 2) begin
+        t_sense = SMALL_SENSE[0];
+        cfg.timing.t_sense = 4'(t_sense);
+      end
       for (int n = 0; n < (pass == 0 ? 1500 : 800); n++) begin
         int la;
         int size;
@@ -1827,6 +1832,8 @@ module tb_front #(
     end
     lend_reads = 1'b0;
     stall_pct = 0;
+    t_sense = T_SENSE;
+    cfg.timing.t_sense = 4'(t_sense);
     $display(
         "random: reads %0d, writes %0d, SLVERR reads %0d, SLVERR writes %0d, senses %0d, jobs %0d, lent %0d, overlay hits %0d",
         rd_done, wr_done, slverr_reads, slverr_writes, senses, jobs, lent_reads, overlay_hits);
