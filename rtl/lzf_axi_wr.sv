@@ -94,6 +94,7 @@ module lzf_axi_wr
   wr_slot_ctl_t slot_d[WR_SLOTS];
   logic slot_en[WR_SLOTS];
   logic [WR_SLOTS-1:0][WR_SLOTS-1:0] slot_older_q;
+  logic [WR_SLOTS-1:0][WR_SLOTS-1:0] slot_same_id_older;
   logic [WR_SLOTS-1:0][AXI_ID_W-1:0] slot_id;
   logic [7:0] w_beat_q;
   open_t open_q;
@@ -288,27 +289,28 @@ module lzf_axi_wr
       .ENTRIES(WR_SLOTS),
       .ID_W   (AXI_ID_W)
   ) u_b_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .valid_i     (slot_valid),
-      .take_i      (slot_alloc),
-      .take_id_i   (s_axi_awid),
-      .id_i        (slot_id),
-      .ready_i     (slot_resp),
-      .older_o     (slot_older_q),
-      .blocked_o   (slot_blocked),
-      .late_valid_i(1'b0),
-      .late_idx_i  ('0),
-      .enable_i    (alive_q),
-      .fire_i      (b_fire),
-      .last_i      (1'b1),
-      .valid_o     (s_axi_bvalid),
-      .idx_o       (b_idx),
-      .early_idx_o (b_early_idx),
-      .late_ok_o   (b_late_ok),
-      .late_pick_o (b_late_pick),
-      .held_o      (b_held),
-      .held_idx_o  (b_held_idx)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .valid_i        (slot_valid),
+      .take_i         (slot_alloc),
+      .take_id_i      (s_axi_awid),
+      .id_i           (slot_id),
+      .ready_i        (slot_resp),
+      .older_o        (slot_older_q),
+      .same_id_older_o(slot_same_id_older),
+      .blocked_o      (slot_blocked),
+      .late_valid_i   (1'b0),
+      .late_idx_i     ('0),
+      .enable_i       (alive_q),
+      .fire_i         (b_fire),
+      .last_i         (1'b1),
+      .valid_o        (s_axi_bvalid),
+      .idx_o          (b_idx),
+      .early_idx_o    (b_early_idx),
+      .late_ok_o      (b_late_ok),
+      .late_pick_o    (b_late_pick),
+      .held_o         (b_held),
+      .held_idx_o     (b_held_idx)
   );
 
   assign s_axi_bid = slot_q[b_idx].id;
@@ -368,7 +370,7 @@ module lzf_axi_wr
 
   // B has no late candidate
   logic unused_b;
-  assign unused_b = ^{slot_blocked, b_early_idx, b_late_ok, b_late_pick, b_held, b_held_idx};
+  assign unused_b = ^{slot_blocked, slot_same_id_older, b_early_idx, b_late_ok, b_late_pick, b_held, b_held_idx};
 
   // Exclusive access is served as a normal write and answered OKAY
   logic unused_aw;
