@@ -90,8 +90,8 @@ function automatic void banks_copy_stuck(input int from, input int to, input int
   end
 endfunction
 
-// Stuck cells in one or two subblocks of a line's row, and data for which the program flips a
-// subblock and ends with no odd and at most one even residual bit, so that it does not retire
+// Stuck cells in one subblock of a line's row with a right odd bit and a wrong even bit for the
+// data, so that the program flips the subblock and ends with no residual bit
 function automatic line_t banks_flip_setup(input int inst, input int la);
   int row = line_row(inst, la);
   int fmt = line_fmt(inst, la);
@@ -99,21 +99,29 @@ function automatic line_t banks_flip_setup(input int inst, input int la);
   int odd_bits;
   int even_bits;
   int ties;
-  int cell_index;
+  int cells[$];
+  bit [291:0] mask;
+  bit [583:0] levels;
+  levels_t target;
   line_t data;
-  for (int attempt = 0; attempt < 50; attempt++) begin
-    int subblocks = 1 + $urandom % 2;
-    for (int k = 0; k < subblocks; k++) begin
-      int subblock = $urandom % 8;
-      for (int n = 0; n < 3; n++) begin
-        cell_index = 32 * subblock + $urandom % 32;
-        if (!flip_is_stuck(inst, row, cell_index)) banks_stick(inst, row, cell_index, $urandom % 4);
-      end
+  for (int attempt = 0; attempt < 100; attempt++) begin
+    int subblock = $urandom % 8;
+    data = random_line();
+    lzf_ref_encode(data, 8'h00, 1'(fmt), target);
+    mask = flip_stuck_mask[inst].exists(row) ? flip_stuck_mask[inst][row] : '0;
+    levels = flip_stuck_levels[inst].exists(row) ? flip_stuck_levels[inst][row] : '0;
+    cells.delete();
+    while (cells.size() < 3) begin
+      int cell_index = 32 * subblock + $urandom % 32;
+      if (mask[cell_index]) continue;
+      mask[cell_index] = 1'b1;
+      levels[2*cell_index+:2] = target[2*cell_index+:2] ^ 2'b01;
+      cells.push_back(cell_index);
     end
-    for (int tries = 0; tries < 200; tries++) begin
-      data = random_line();
-      flip_expect(inst, row, data, fmt, flags, odd_bits, even_bits, ties);
-      if (flags != 0 && odd_bits == 0 && even_bits <= 1) return data;
+    lzf_flip_expect(data, fmt, mask, levels, flags, odd_bits, even_bits, ties);
+    if (flags != 0 && odd_bits == 0 && even_bits <= 1) begin
+      foreach (cells[k]) banks_stick(inst, row, cells[k], int'(levels[2*cells[k]+:2]));
+      return data;
     end
   end
   report_error($sformatf("instance %0d: no flip set-up found for line 0x%04x", inst, la));
