@@ -1484,7 +1484,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
     begin
       if (crowd) begin
         // The load at the fill sense, four loads of bank 1 right behind it
-        while (fill_sense == 0) begin
+        while (fill_sense == 0 && cycle < from + 20000) begin
           @(posedge clk);
           foreach (cmd_log[inst][k]) begin
             if (cmd_log[inst][k].bank == 1 && cmd_log[inst][k].row == row && !cmd_log[inst][k].pulse &&
@@ -1493,6 +1493,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
             end
           end
         end
+        if (fill_sense == 0) report_error($sformatf("%s: no fill sense of the line's row", label));
         load = read_line(inst, 1, la);
         for (int k = 0; k < 4; k++) others.push_back(read_line(inst, 2 + k, lines1[k]));
       end else begin
