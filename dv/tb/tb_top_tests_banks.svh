@@ -733,9 +733,11 @@ function automatic bit banks_age_line(input int la, input ref_set_t steps[3], ou
       preload_line(i, la, data);
       mac_set_age(i, line_row(i, la), 1000.0);
     end
+    // Step 0 must be uncorrectable, not miscorrected, and the first step that decodes must give
+    // the data, or the fill would merge wrong bytes
     for (int i = 0; i < INSTANCES && ok; i++) begin
-      bit good[3];
-      for (int step = 0; step < 3; step++) begin
+      bit decided = 1'b0;
+      for (int step = 0; step < 3 && !decided; step++) begin
         line_t decoded;
         int odd_status;
         int even_status;
@@ -744,9 +746,12 @@ function automatic bit banks_age_line(input int la, input ref_set_t steps[3], ou
         bit [7:0] flags;
         lzf_ref_decode(mac_peek_refs(i, line_row(i, la), steps[step]), 1'(line_fmt(i, la)), decoded,
                        odd_status, even_status, even_bits, fmt, flags);
-        good[step] = odd_status != REF_UNCORR && even_status != REF_UNCORR && decoded == data;
+        if (odd_status != REF_UNCORR && even_status != REF_UNCORR) begin
+          decided = 1'b1;
+          ok = step != 0 && decoded == data;
+        end
       end
-      ok = !good[0] && (good[1] || good[2]);
+      if (!decided) ok = 1'b0;
     end
     if (ok) return 1'b1;
   end
@@ -888,6 +893,13 @@ task automatic test_rww_progress();
       if (k % 4 == 1) begin
         line_t data;
         if (banks_age_line(w.la, steps, data)) aged++;
+        else begin
+          data = random_line();
+          for (int i = 0; i < INSTANCES; i++) begin
+            mac_set_age(i, line_row(i, w.la), 0.0);
+            preload_line(i, w.la, data);
+          end
+        end
       end
       writes.push_back(w);
     end
