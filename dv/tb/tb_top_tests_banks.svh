@@ -90,8 +90,8 @@ function automatic void banks_copy_stuck(input int from, input int to, input int
   end
 endfunction
 
-// Stuck cells in one or two subblocks of a line's row, and data for which the program flips a
-// subblock and ends with no odd and at most one even residual bit, so that it does not retire
+// Stuck cells in one subblock of a line's row with a right odd bit and a wrong even bit for the
+// data, so that the program flips the subblock and ends with no residual bit
 function automatic line_t banks_flip_setup(input int inst, input int la);
   int row = line_row(inst, la);
   int fmt = line_fmt(inst, la);
@@ -99,21 +99,29 @@ function automatic line_t banks_flip_setup(input int inst, input int la);
   int odd_bits;
   int even_bits;
   int ties;
-  int cell_index;
+  int cells[$];
+  bit [291:0] mask;
+  bit [583:0] levels;
+  levels_t target;
   line_t data;
-  for (int attempt = 0; attempt < 50; attempt++) begin
-    int subblocks = 1 + $urandom % 2;
-    for (int k = 0; k < subblocks; k++) begin
-      int subblock = $urandom % 8;
-      for (int n = 0; n < 3; n++) begin
-        cell_index = 32 * subblock + $urandom % 32;
-        if (!flip_is_stuck(inst, row, cell_index)) banks_stick(inst, row, cell_index, $urandom % 4);
-      end
+  for (int attempt = 0; attempt < 100; attempt++) begin
+    int subblock = $urandom % 8;
+    data = random_line();
+    lzf_ref_encode(data, 8'h00, 1'(fmt), target);
+    mask = flip_stuck_mask[inst].exists(row) ? flip_stuck_mask[inst][row] : '0;
+    levels = flip_stuck_levels[inst].exists(row) ? flip_stuck_levels[inst][row] : '0;
+    cells.delete();
+    while (cells.size() < 3) begin
+      int cell_index = 32 * subblock + $urandom % 32;
+      if (mask[cell_index]) continue;
+      mask[cell_index] = 1'b1;
+      levels[2*cell_index+:2] = target[2*cell_index+:2] ^ 2'b01;
+      cells.push_back(cell_index);
     end
-    for (int tries = 0; tries < 200; tries++) begin
-      data = random_line();
-      flip_expect(inst, row, data, fmt, flags, odd_bits, even_bits, ties);
-      if (flags != 0 && odd_bits == 0 && even_bits <= 1) return data;
+    lzf_flip_expect(data, fmt, mask, levels, flags, odd_bits, even_bits, ties);
+    if (flags != 0 && odd_bits == 0 && even_bits <= 1) begin
+      foreach (cells[k]) banks_stick(inst, row, cells[k], int'(levels[2*cells[k]+:2]));
+      return data;
     end
   end
   report_error($sformatf("instance %0d: no flip set-up found for line 0x%04x", inst, la));
@@ -725,9 +733,11 @@ function automatic bit banks_age_line(input int la, input ref_set_t steps[3], ou
       preload_line(i, la, data);
       mac_set_age(i, line_row(i, la), 1000.0);
     end
+    // Step 0 must be uncorrectable, not miscorrected, and the first step that decodes must give
+    // the data, or the fill would merge wrong bytes
     for (int i = 0; i < INSTANCES && ok; i++) begin
-      bit good[3];
-      for (int step = 0; step < 3; step++) begin
+      bit decided = 1'b0;
+      for (int step = 0; step < 3 && !decided; step++) begin
         line_t decoded;
         int odd_status;
         int even_status;
@@ -736,9 +746,12 @@ function automatic bit banks_age_line(input int la, input ref_set_t steps[3], ou
         bit [7:0] flags;
         lzf_ref_decode(mac_peek_refs(i, line_row(i, la), steps[step]), 1'(line_fmt(i, la)), decoded,
                        odd_status, even_status, even_bits, fmt, flags);
-        good[step] = odd_status != REF_UNCORR && even_status != REF_UNCORR && decoded == data;
+        if (odd_status != REF_UNCORR && even_status != REF_UNCORR) begin
+          decided = 1'b1;
+          ok = step != 0 && decoded == data;
+        end
       end
-      ok = !good[0] && (good[1] || good[2]);
+      if (!decided) ok = 1'b0;
     end
     if (ok) return 1'b1;
   end
@@ -880,6 +893,13 @@ task automatic test_rww_progress();
       if (k % 4 == 1) begin
         line_t data;
         if (banks_age_line(w.la, steps, data)) aged++;
+        else begin
+          data = random_line();
+          for (int i = 0; i < INSTANCES; i++) begin
+            mac_set_age(i, line_row(i, w.la), 0.0);
+            preload_line(i, w.la, data);
+          end
+        end
       end
       writes.push_back(w);
     end
@@ -1476,7 +1496,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
     begin
       if (crowd) begin
         // The load at the fill sense, four loads of bank 1 right behind it
-        while (fill_sense == 0) begin
+        while (fill_sense == 0 && cycle < from + 20000) begin
           @(posedge clk);
           foreach (cmd_log[inst][k]) begin
             if (cmd_log[inst][k].bank == 1 && cmd_log[inst][k].row == row && !cmd_log[inst][k].pulse &&
@@ -1485,6 +1505,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
             end
           end
         end
+        if (fill_sense == 0) report_error($sformatf("%s: no fill sense of the line's row", label));
         load = read_line(inst, 1, la);
         for (int k = 0; k < 4; k++) others.push_back(read_line(inst, 2 + k, lines1[k]));
       end else begin
