@@ -11,7 +11,10 @@ PYTHON ?= python3
 VENV := $(BUILD)/venv
 
 # Unit testbenches: name, top module, file list
-UNIT_TESTS := regs codec front arb pv models pwr scrub
+UNIT_TESTS := regs codec front arb pv models pwr scrub arb_banks
+
+# A unit test named <unit>_banks runs the testbench of <unit> with two banks, from its own file list
+unit_top = tb_$(patsubst %_banks,%,$(1))
 
 # Everything CI runs, the README's test command. The quick checks come first. Coverage pulls in
 # test-verilator, whose runs it measures, and the proofs and the sign-off of the synthesized
@@ -81,7 +84,7 @@ C_codec := dv/model/lzf_codec.c dv/model/lzf_codec_dpi.c
 define unit_test
 test-$(1):
 	mkdir -p $(BUILD)/unit/$(1)
-	$(SIM) $(SIM_FLAGS) -f dv/tb/$(1).f $(C_$(1)) $(SIM_TOP_OPT) tb_$(1) $(SIM_SEED_OPT) $(SEED) +seed=$(SEED) \
+	$(SIM) $(SIM_FLAGS) -f dv/tb/$(1).f $(C_$(1)) $(SIM_TOP_OPT) $(call unit_top,$(1)) $(SIM_SEED_OPT) $(SEED) +seed=$(SEED) \
 	  > $(BUILD)/unit/$(1)/run.log 2>&1; status=$$$$?; tail -n 15 $(BUILD)/unit/$(1)/run.log; \
 	  grep -q "^PASS" $(BUILD)/unit/$(1)/run.log && [ $$$$status -eq 0 ] || { echo "FAIL test-$(1)"; exit 1; }
 endef

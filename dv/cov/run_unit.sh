@@ -15,6 +15,8 @@ flags=${VERILATOR_FLAGS:-}
 obj=$out/obj
 [ -n "$flags" ] && obj=$out/obj$(echo "cover $flags" | cksum | cut -d' ' -f1)
 jobs=${VERILATOR_JOBS:-1}
+# A unit named <unit>_banks is the testbench of <unit> with two banks, from its own file list
+top=tb_${unit%_banks}
 cd "$root"
 
 # The codec testbench links its C model beside its file list, as in the Makefile
@@ -27,17 +29,17 @@ opt=-O1
 [ "$unit" = pv ] && opt=-O0
 
 mkdir -p "$obj"
-sources=$(grep -v '^[+-]' "dv/tb/$unit.f"; echo $extra dv/model/*.h dv/cov/coverage.vlt)
+sources=$(grep -h -v '^[+-]' "dv/tb/$unit.f" "dv/tb/${unit%_banks}.f"; echo $extra dv/model/*.h dv/cov/coverage.vlt)
 stale=1
-if [ -x "$obj/Vtb_$unit" ]; then
+if [ -x "$obj/V$top" ]; then
   stale=0
-  for f in $sources; do [ "$f" -nt "$obj/Vtb_$unit" ] && stale=1 && break; done
+  for f in $sources; do [ "$f" -nt "$obj/V$top" ] && stale=1 && break; done
 fi
 if [ $stale -eq 1 ]; then
   build_start=$SECONDS
-  rm -f "$obj/Vtb_$unit"
+  rm -f "$obj/V$top"
   verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
-    --coverage-line --coverage-user dv/cov/coverage.vlt --top-module "tb_$unit" -Mdir "$obj" \
+    --coverage-line --coverage-user dv/cov/coverage.vlt --top-module "$top" -Mdir "$obj" \
     -CFLAGS "-I$root/dv/model" $flags -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
     -f "dv/tb/$unit.f" $extra > "$out/build.log" 2>&1 || {
     tail -n 30 "$out/build.log"
@@ -49,7 +51,7 @@ fi
 
 status=0
 rm -f "$out/coverage.dat"
-(cd "$out" && "$obj/Vtb_$unit" +seed="$seed" +verilator+seed+"$seed" +verilator+error+limit+100 \
+(cd "$out" && "$obj/V$top" +seed="$seed" +verilator+seed+"$seed" +verilator+error+limit+100 \
   +verilator+coverage+file+"$out/coverage.dat" ${PLUSARGS:-}) > "$out/run.log" 2>&1 || status=$?
 tail -n 15 "$out/run.log"
 # A failed assertion of a checker is printed as an error line and the run goes on

@@ -1,6 +1,9 @@
 // Unit testbench for the arbiter, translation, read references and macro port
+`ifndef LZF_BANKS
+`define LZF_BANKS 1
+`endif
 module tb_arb #(
-    parameter int unsigned BANKS = 1
+    parameter int unsigned BANKS = `LZF_BANKS
 );
   import lzf_pkg::*;
 
