@@ -794,7 +794,8 @@ module tb_arb #(
   assign job_pause = '{
           point: pause_on && job_active && !job_cmd_out && (job_cmds_left != 0),
           current_wait: pause_on && job_active && job_grant_wait,
-          command: pv_sense.valid || cs_pulse.valid
+          command: pv_sense.valid || cs_pulse.valid,
+          stream: 1'b0
       };
 
   always @(posedge clk or negedge rst_n) begin
@@ -816,6 +817,7 @@ module tb_arb #(
       repeat (job_gap_cycles) @(posedge clk);
       pv_sense <= '{
           valid: 1'b1,
+          bank: '0,
           row: row_t'(100 + i),
           refs: cfg.verify_lo,
           tag: '{src: SRC_VERIFY, slot: '0, fmt: FMT_T2, step: '0}
@@ -842,6 +844,7 @@ module tb_arb #(
       repeat (job_gap_cycles) @(posedge clk);
       cs_pulse <= '{
           valid: 1'b1,
+          bank: '0,
           row: row_t'(200 + i),
           kind: pulse_kind_e'(i % 3),
           mask: {CELLS / 4{4'b1001}}
@@ -862,6 +865,7 @@ module tb_arb #(
     job_result <= '{
         valid: 1'b1,
         kind: job_now.kind,
+        bank: job_now.xl.bank,
         la: job_now.la,
         slot: job_now.xl.slot,
         programmed: job_programmed,
@@ -1380,7 +1384,7 @@ module tb_arb #(
     job_hold_cycles <= 0;
     job_gap_cycles = 3;
     job_saved <= 1'b1;
-    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
     wait_jobs(1);
     job_saved <= 1'b0;
     reads_left <= 100000;
@@ -1950,7 +1954,7 @@ module tb_arb #(
 
     // held back by reads and a ready host job
     reads_left <= 200;
-    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b1, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: visit, rewrite_all: 1'b1, migrating: 1'b0};
     repeat (300) @(posedge clk);
     if (maint_started != 0) fail("patrol job granted ahead of reads");
     lb_job <= '{valid: 1'b1, entry: 2'd1, la: la_t'(17), partial: 1'b0};
@@ -1970,7 +1974,7 @@ module tb_arb #(
     job_saved <= 1'b1;
     reads_left <= 100000;
     repeat (50) @(posedge clk);
-    patrol <= '{valid: 1'b1, slot: slot_t'(100), rewrite_all: 1'b0, migrating: 1'b1};
+    patrol <= '{valid: 1'b1, bank: '0, slot: slot_t'(100), rewrite_all: 1'b0, migrating: 1'b1};
     stop_reads();
     wait_jobs(3);
     lb_job <= '{valid: 1'b1, entry: 2'd2, la: la_t'(18), partial: 1'b0};
@@ -2029,7 +2033,7 @@ module tb_arb #(
     // save with MAP_SYNC: the restore waits for MAP_ACK, reads do not
     cfg.map_sync = 1'b1;
     cfg.map_ack = 16'(map_seq);
-    patrol <= '{valid: 1'b1, slot: slot_t'(800), rewrite_all: 1'b0, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: slot_t'(800), rewrite_all: 1'b0, migrating: 1'b0};
     job_saved <= 1'b1;
     wait_jobs(4);
     reads_left <= 100000;
@@ -2063,7 +2067,7 @@ module tb_arb #(
     cfg.map_sync = 1'b1;
     cfg.map_ack = 16'd0;
     host_job(2'd0, la_t'(3));
-    patrol <= '{valid: 1'b1, slot: slot_t'(5), rewrite_all: 1'b0, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: slot_t'(5), rewrite_all: 1'b0, migrating: 1'b0};
     repeat (40) @(posedge clk);
     if (maint_started != 0) fail("maintenance job with HOST_EN clear");
     cfg.host_en = 1'b1;
@@ -2120,11 +2124,11 @@ module tb_arb #(
     wait_up();
     cfg.host_en = 1'b1;
     job_senses <= 3;
-    patrol <= '{valid: 1'b1, slot: slot_t'(10), rewrite_all: 1'b0, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: slot_t'(10), rewrite_all: 1'b0, migrating: 1'b0};
     do @(posedge clk); while (maint_started != 1);
     reads_left <= 1;
     repeat (3) @(posedge clk);
-    patrol <= '{valid: 1'b1, slot: slot_t'(11), rewrite_all: 1'b0, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: slot_t'(11), rewrite_all: 1'b0, migrating: 1'b0};
     do @(posedge clk); while (maint_started != 2);
     if (reads_at_job_start != 1) fail("read waited for more than the patrol job");
     wait_idle();
@@ -2159,7 +2163,7 @@ module tb_arb #(
     // three reads of the visited line and a write of it wait behind the save
     job_saved <= 1'b1;
     job_hold_cycles <= 60;
-    patrol <= '{valid: 1'b1, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: visit, rewrite_all: 1'b0, migrating: 1'b0};
     do @(posedge clk); while (maint_started != 1);
     read_la_use_fixed <= 1'b1;
     read_la_fixed <= visit_la;
@@ -2187,7 +2191,7 @@ module tb_arb #(
       cfg.read_run_limit = 8'(limit);
       maint_before = maint_started;
       job_saved <= 1'b1;
-      patrol <= '{valid: 1'b1, slot: slot_t'(visit + 1 + limit), rewrite_all: 1'b0,
+      patrol <= '{valid: 1'b1, bank: '0, slot: slot_t'(visit + 1 + limit), rewrite_all: 1'b0,
                   migrating: 1'b0};
       do @(posedge clk); while (maint_started != maint_before + 1);
       reads_left <= 100000;
@@ -2244,7 +2248,7 @@ module tb_arb #(
     // once HOST_EN is back, because software may have written the record meanwhile
     maint_before = maint_started;
     job_saved <= 1'b1;
-    patrol <= '{valid: 1'b1, slot: slot_t'(visit + 9), rewrite_all: 1'b0, migrating: 1'b0};
+    patrol <= '{valid: 1'b1, bank: '0, slot: slot_t'(visit + 9), rewrite_all: 1'b0, migrating: 1'b0};
     do @(posedge clk); while (!rewrite_valid);
     @(negedge clk);
     cfg.host_en = 1'b0;
