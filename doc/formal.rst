@@ -247,6 +247,32 @@ read lent during a restore (step 4), an AR of the restore's line held until the 
 then granted (step 5), and a read lent in a current wait with the count already at PAUSE_READS
 (step 7). Depth 50 leaves room for two full command waits after a job's grant.
 
+Two banks
+---------
+
+With two banks the map and the arbiter each get proofs of their own beside the one-bank ones.
+
+The map proof runs the same harness with ``BANKS`` = 2 in two more tasks of
+``dv/formal/lzf_wear_lvl.sby``, ``table_banks`` and ``map_banks``. Each bank has its own START, GAP
+and spare pointer, and the retirement table is keyed by bank and slot, so the properties of the
+table and the map above are stated per bank: no bank and slot and no bank and spare twice among
+the valid entries, every valid spare below its own bank's pointer, and the two copies of the map
+translating two symbolic lines of either bank to different rows of their bank. The tasks run at
+the full size of the map, not a reduced one. Writing the proof found a wrap move that could take a
+bank's START to 16,384; the map unit now wraps it within the bank.
+
+The arbiter proof of two banks (``dv/formal/lzf_op_arb_banks.sby``, harness
+``lzf_op_arb_banks_formal.sv``) is the host-read property of the dual-bank review: no host read,
+whether new, parked or a retry, is sensed in the job's bank outside a pause point, so never in the
+job's source part nor between its last verify and its completion. The job's own source senses are
+stream senses of its bank and are left out. The harness also keeps the restore's line: no read of
+it is granted while the restore runs. The configuration is held to PAUSE_READS 0 to 3 and tSENSE
+2 to 4 as in the one-bank arbiter proof. The task ``prove`` proves the properties by k-induction
+at depth 20, ``bmc`` checks them to depth 30 and ``cover`` shows a lent read of the job's bank. The
+proof found an AR that was parked being taken for the next AR that waited at the handshake, which
+let a read of a restore's line through; the arbiter now clears its waiting flag when an AR is
+parked. Weakening the pause condition of the lending decision makes the proof fail.
+
 Assumptions
 -----------
 
