@@ -269,9 +269,8 @@ stream senses of its bank and are left out. The harness also keeps the restore's
 it is granted while the restore runs. The configuration is held to PAUSE_READS 0 to 3 and tSENSE
 2 to 4 as in the one-bank arbiter proof. The task ``prove`` proves the properties by k-induction
 at depth 20, ``bmc`` checks them to depth 30 and ``cover`` shows a lent read of the job's bank. The
-proof found an AR that was parked being taken for the next AR that waited at the handshake, which
-let a read of a restore's line through; the arbiter now clears its waiting flag when an AR is
-parked. Weakening the pause condition of the lending decision makes the proof fail.
+proof found that an AR which was parked made the next AR look like the same waiting one, which
+let a read of a restore's line through. An AR that may be parked no longer counts as waiting. Weakening the pause condition of the lending decision makes the proof fail.
 
 Assumptions
 -----------
