@@ -434,19 +434,28 @@ function automatic void b2_check_phases(input b2_job_t job, input b2_span_t span
 endfunction
 
 // Register access of these tests, one access at a time per controller across their threads
-semaphore b2_apb_key[INSTANCES];
-initial foreach (b2_apb_key[i]) b2_apb_key[i] = new(1);
+// A flag per controller rather than a semaphore, which Verilator does not take at module scope
+bit b2_apb_busy[INSTANCES];
+
+task automatic b2_apb_get(input int inst);
+  while (b2_apb_busy[inst]) @(b2_apb_busy[inst]);
+  b2_apb_busy[inst] = 1'b1;
+endtask
+
+task automatic b2_apb_put(input int inst);
+  b2_apb_busy[inst] = 1'b0;
+endtask
 
 task automatic b2_rd(input int inst, input int addr, output int value);
-  b2_apb_key[inst].get(1);
+  b2_apb_get(inst);
   read_reg(inst, addr, value);
-  b2_apb_key[inst].put(1);
+  b2_apb_put(inst);
 endtask
 
 task automatic b2_wr(input int inst, input int addr, input int value);
-  b2_apb_key[inst].get(1);
+  b2_apb_get(inst);
   write_reg(inst, addr, value);
-  b2_apb_key[inst].put(1);
+  b2_apb_put(inst);
 endtask
 
 // STATUS.BUSY clear once the bus model has nothing open, through the shared register port
@@ -853,7 +862,7 @@ endtask
 task automatic b2_apb(input int inst, input bit write, input int addr, input int wdata,
                       output int rdata, output bit slverr, output int access_cycles);
   virtual lzf_apb_if vif = apb_vif[inst];
-  b2_apb_key[inst].get(1);
+  b2_apb_get(inst);
   @(posedge clk);
   vif.psel <= 1'b1;
   vif.penable <= 1'b0;
@@ -873,7 +882,7 @@ task automatic b2_apb(input int inst, input bit write, input int addr, input int
   slverr = vif.pslverr === 1'b1;
   vif.psel <= 1'b0;
   vif.penable <= 1'b0;
-  b2_apb_key[inst].put(1);
+  b2_apb_put(inst);
 endtask
 
 // A write whose outcome the specification gives: refused or not, the access cycles, and the
