@@ -1108,6 +1108,18 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
   wait_quiet(inst);
   read_reg(inst, other_start_reg, other_start);
   read_reg(inst, other_gap_reg, other_gap);
+
+  // Writing START and GAP moves no data, so the lines this bank held under the old map are unknown
+  begin
+    int known_la;
+    int unknown_lines[$];
+    known_la = lzf_txn_next_line(inst, -1);
+    while (known_la >= 0) begin
+      if ((known_la >> 14) == bank) unknown_lines.push_back(known_la);
+      known_la = lzf_txn_next_line(inst, known_la);
+    end
+    foreach (unknown_lines[k]) lzf_txn_mark_unknown(inst, unknown_lines[k], now_ps());
+  end
   write_reg(inst, start_reg, 5);
   write_reg(inst, gap_reg, 0);
   gap_interval[inst] = 1;
@@ -1209,7 +1221,11 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
       waited_through++;
     end
   end
-  if (waited_through == 0) report_error($sformatf("%s: no read of the job's bank waited through the move's completion", label));
+  // With lending on, the reads of the job's bank are lent at the move's pause points and none need
+  // reach its completion, so only the run with lending off must have one
+  if (waited_through == 0 && pause_reads == 0) begin
+    report_error($sformatf("%s: no read of the job's bank waited through the move's completion", label));
+  end
 
   // Free-bank senses at every opening from the move's last verify to the first sense in the
   // job's bank after it, so free-bank reads were decided in the completion cycle
