@@ -11,7 +11,7 @@ PYTHON ?= python3
 VENV := $(BUILD)/venv
 
 # Unit testbenches: name, top module, file list
-UNIT_TESTS := regs codec front arb pv models pwr scrub arb_banks
+UNIT_TESTS := regs codec front arb pv models pwr scrub arb_banks front_banks
 
 # A unit test named <unit>_banks runs the testbench of <unit> with two banks, from its own file list
 unit_top = tb_$(patsubst %_banks,%,$(1))

@@ -1,6 +1,9 @@
 // Unit testbench of the host front end with behavioural arbiter, sequencer and decoder
+`ifndef LZF_BANKS
+`define LZF_BANKS 1
+`endif
 module tb_front #(
-    parameter int BANKS = 1
+    parameter int BANKS = `LZF_BANKS
 );
   import lzf_pkg::*;
 

@@ -1,0 +1,2 @@
++define+LZF_BANKS=2
+-f dv/tb/front.f
