@@ -12,8 +12,8 @@ ordering model of write pausing found in the plan after that review. D1 to D5 co
 of the dual-bank configuration, done the same way by one reviewer on the plan of that feature and
 the released specification.
 
-A row whose test is "not yet covered" names a feature or a run that has not landed. Such rows are
-also on the known-issues list.
+A row whose test fails names it as a known issue. Such rows are also on the README's known-issues
+list.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -256,10 +256,10 @@ also on the known-issues list.
      - A parked read of the program's line completes from the job's entry, with younger entries laid
        over it, as soon as the fill has merged, without a pause point. Among parked reads the oldest
        that may go is picked, so a read of a restore's line never holds the others.
-     - not yet covered, the dual-bank RTL has not landed: rww_park (a store then load of a bank-1
-       line during its fill read with four more bank-1 loads and bank-0 reads behind it, and a read
-       of a restore's line with parked reads behind it), and the bank runs of the ordering model
-       (``make model``)
+     - rww_park (a store then load of a bank-1 line during its fill read with four more bank-1
+       loads and bank-0 reads behind it, and a read of a restore's line with parked reads behind
+       it), which fails and is a known issue: the parked load completes from the entry a few cycles
+       after the program's first pulse. The bank runs of the ordering model (``make model``) pass
    * - D2
      - The plan kept reads from being granted in the cycle in which a move completes, but not from
        being decided in it. With START1 5 and GAP1 0 the wrap move of bank 1 completes in cycle c.
@@ -268,9 +268,9 @@ also on the known-issues list.
      - high
      - No read of the job's bank (new, parked or retry) is decided in the cycle in which the job
        completes. Reads of the free bank are, because nothing of their map changes.
-     - not yet covered, the dual-bank RTL has not landed: rww_wrap (reads of the job's bank parked
-       through wrap moves in each bank while the other bank's reads stream), the wrap case of the
-       ordering model's bank runs, and the completion-cycle checker
+     - rww_wrap (reads of the job's bank parked through wrap moves in each bank while the other
+       bank's reads stream), the wrap case of the ordering model's bank runs, and the arbiter's
+       checker that no read of the job's bank is decided in its completion cycle
    * - D3
      - A parked read granted at a pause point had no booked R window. With the free-bank stream
        R-limited at tSENSE 2, such a read finds its line decoded in cycle 16 but R busy with booked
@@ -279,8 +279,9 @@ also on the known-issues list.
      - A parked read's R beats are booked at its grant, as an AR's are at its handshake, and the job
        holds at a pause point only while a window is free. The bound is
        max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) + tSENSE + 5.
-     - not yet covered, the dual-bank RTL has not landed: rww_job_bank (the bound at tSENSE 2, 8
-       and 15 with pulse widths of 1 and the reset widths, beside a saturating bank-0 stream)
+     - rww_job_bank (the bound at tSENSE 2, 8 and 15 with pulse widths of 1 and the reset widths,
+       beside a saturating bank-0 stream), which fails and is a known issue: the first beat comes
+       up to 22 cycles past the bound at tSENSE 2 and 5 cycles past it at tSENSE 8
    * - D4
      - At the reset values, with bank-0 reads every 9 cycles, every partial program in bank 1
        waited for READ_RUN_LIMIT reads (8 reads, 72 cycles) before its fill read, which is 15% to
@@ -289,14 +290,14 @@ also on the known-issues list.
      - READ_RUN_LIMIT counts only reads of the job's bank, and a job's source sense takes the
        stream's next opening ahead of new reads of the free bank. The progress target is 1% for
        whole-line programs and a wait of at most tSENSE per source sense for partial ones.
-     - not yet covered, the dual-bank RTL has not landed: rww_progress (whole and partial lines
-       with and without a saturating bank-0 stream, the partial lines also at READ_RUN_LIMIT 0)
+     - rww_progress (whole and partial lines with and without a saturating bank-0 stream, the
+       partial lines also at READ_RUN_LIMIT 0)
    * - D5
      - The planned proof that a bank takes no stream sense while the job holds it outside a pause
        point fails on the first gap move, whose source sense is a stream sense in its own bank.
      - low
      - The property covers host reads only (new, parked and retry): none is sensed in the job's
        bank in its source part or between its last verify and its completion.
-     - not yet covered, the dual-bank RTL has not landed: the host-read proof of the operation
-       arbiter with two banks (``make formal``), its checker in simulation, and the source-part
-       check of the dual-bank tests
+     - the host-read proof of the operation arbiter with two banks (``lzf_op_arb_banks``, proven by
+       k-induction at depth 20 in ``make formal``), its checker in simulation, and the source-part
+       check of rww_phases
