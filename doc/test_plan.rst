@@ -1596,16 +1596,19 @@ Dual-bank tests
 ---------------
 
 Release 1.2 adds the dual-bank configuration (``BANKS`` = 2), in which host reads of one bank go on
-while a line job programs the other. The tests of this section are planned and not yet built,
-because the dual-bank RTL has not landed. They are written from the specification (its section on
-the dual-bank configuration, the dual-bank rows of its Ordering and Registers tables, and its
-Targets) and join ``make test`` in the landing that brings that RTL. Until then the top-level tests
-run only in the one-bank build, with the released list.
+while a line job programs the other. The tests of this section are written from the specification
+(its section on the dual-bank configuration, the dual-bank rows of its Ordering and Registers
+tables, and its Targets). They live in ``dv/tb/tb_top_tests_banks.svh`` and
+``dv/tb/tb_top_tests_banks2.svh`` and run in the two-bank build of the testbench. The two-bank
+versions of the released target tests are named banks_perf_clean, banks_perf_corrected,
+banks_error_rate and banks_idle_activity, so that the released tests keep their one-bank form.
+Known failing tests are listed in ``dv/tb/known_failing.txt`` and in the README.
 
 Building both configurations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_top`` gets a parameter ``BANKS`` (1 by default) and passes it to both controllers. The
+``tb_top`` has a parameter ``BANKS``, 1 unless the define ``LZF_BANKS`` of ``dv/tb/banks2.f`` sets
+it to 2, and passes it to both controllers. The
 testbench keeps its shape: two controllers, each with its own reset, against the one shared budget
 model. With ``BANKS`` = 2 each controller drives two macro models, one per bank on index b of every
 macro port, each with ROWS = 16,417 and a seed of its own, so that each bank keeps its own port
@@ -1624,9 +1627,12 @@ every command.
 ``dv/tb/run_top.sh`` takes the configuration from ``BANKS`` in its environment (1 by default). The
 dual-bank testbench is built into a folder of its own (``build/top_banks/``) for the simulator and
 for Verilator, so the second Verilator build never shares objects with the first.
-``dv/tb/top_tests_banks.txt`` lists the dual-bank tests and seeds, and ``make test`` runs it with
-``BANKS=2`` beside the released list, which keeps one bank. ``make coverage`` merges the points of
-both Verilator builds, and ``make test-long`` adds the seeds of ``dv/tb/long_tests_banks.txt``.
+``dv/tb/top_tests_banks.txt`` lists the dual-bank tests and seeds, and ``make test-top-banks``
+runs it with ``BANKS=2`` (``make ci`` runs it beside the released list, which keeps one bank).
+``make coverage`` merges the points of both Verilator builds. A long list of two-bank seeds
+(further seeds of rww_random) does not exist yet. The unit tests arb_banks and front_banks run the
+arbiter's and the front end's testbenches with two banks; the sequencer, power manager, register
+and patrol testbenches run both configurations in one run.
 
 Checks of every dual-bank test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1961,9 +1967,9 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
 Cases from the ordering model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ordering model of the read and job path is being extended to two banks (``dv/murphi``), and
-``doc/ordering_models.rst`` will list its bank runs and the traces they find. Each counterexample
-becomes a directed test. The cases that the plan names and the tests they become:
+The ordering model of the read and job path has a bank model (``dv/murphi/lzf_order_bank.m``), whose
+runs found no counterexample (``doc/ordering_models.rst``). The cases that the plan names and the
+tests that follow them:
 
 .. list-table:: Dual-bank cases of the ordering model
    :header-rows: 1
@@ -1984,8 +1990,9 @@ becomes a directed test. The cases that the plan names and the tests they become
    * - Two operations in one bank, and deadlock
      - the port checks of every dual-bank test, and the watchdog of rww_random
 
-A trace that none of these tests follows gets a directed test of its own and a row here before the
-dual-bank RTL lands.
+rww_park does not yet build its cases (e), the restore's line with parked reads behind it, and
+(f), a pending retry of the job's line, so the restore case of the model is followed only by the
+restore runs of rww_reset and rww_map_restore.
 
 Checkers and proofs
 ~~~~~~~~~~~~~~~~~~~
