@@ -1708,25 +1708,25 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
      - Stimulus
      - Checks beyond the scoreboard
      - Review or rule
-   * - perf_clean
+   * - banks_perf_clean
      - as perf_clean, with its 64 lines split between the banks and read in random order over both
      - first beat at most tSENSE + 5 cycles (13) after the handshake for every read, R utilization
        at least 80% from the first beat to the last, at least 1,000 reads
      - R4
-   * - perf_corrected
+   * - banks_perf_corrected
      - as perf_corrected, with half the lines of each set in each bank (regions 0 and 16 at t=2,
        regions 1 and 17 at t=4)
      - first beat at most tSENSE + 36 cycles after the handshake at t=2 and tSENSE + 52 at t=4, at
        least 200 reads of each format
      - R11
-   * - error_rate
+   * - banks_error_rate
      - as error_rate, with 10,000 lines in the t=2 regions of each bank and the raw error rate set
        in every bank model before the preload
      - failed odd halves 1,265 to 1,479 and failed even halves 145 to 225 of 20,000
        (``check_error_rate.py``); the block and the reference decoder agree on every SLVERR, on the
        returned data and on the four error counters
      - R12
-   * - idle_activity
+   * - banks_idle_activity
      - as idle_activity, with the smoke traffic spread over both banks of both controllers
      - at most 2% of ``lzf_reg`` enable bits over 10,000 cycles that start 100 cycles after the last
        activity, one controller at a time
