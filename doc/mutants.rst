@@ -123,6 +123,12 @@ When a file is rewritten, a row whose old text is no longer in it is reported as
 Without a file, ``draw.sh <unit> <seed> <class>`` draws from all the unit's files, which is how
 the rows before the per-file draws were replaced.
 
+A row whose line only changed its form, with the same statement and the same fault, follows the
+line instead: its line number and both texts are updated in place. Rows 19, 90 and 105 did so
+when the units took the bank. Row 19's phase command gained the bank field, row 90's retry became
+the one-bank view ``rd_retry`` of the per-bank retry offers, and row 105's port connection was
+realigned.
+
 Survivors
 ---------
 
