@@ -2477,13 +2477,15 @@ bit b2_ar_log_on[INSTANCES];
 
 always @(posedge clk) begin
   for (int i = 0; i < INSTANCES; i++) begin
-    if (b2_ar_log_on[i] && rst_n[i] === 1'b1 && axi_vif[i].arvalid === 1'b1 &&
-        axi_vif[i].arready === 1'b1 &&
-        lzf_txn_burst_legal(int'(axi_vif[i].araddr), int'(axi_vif[i].arlen),
-                            int'(axi_vif[i].arsize), int'(axi_vif[i].arburst)) != 0) begin
-      int la = int'(axi_vif[i].araddr) >> 6;
-      int trow = line_row(i, la);
-      b2_ars[i].push_back('{cycle: cycle, bank: row_bank(trow), row: bank_row(trow), la: la});
+    // The interface is tested apart, because Verilator does not cut the condition short
+    if (b2_ar_log_on[i] && rst_n[i] === 1'b1 && axi_vif[i] != null) begin
+      if (axi_vif[i].arvalid === 1'b1 && axi_vif[i].arready === 1'b1 &&
+          lzf_txn_burst_legal(int'(axi_vif[i].araddr), int'(axi_vif[i].arlen),
+                              int'(axi_vif[i].arsize), int'(axi_vif[i].arburst)) != 0) begin
+        int la = int'(axi_vif[i].araddr) >> 6;
+        int trow = line_row(i, la);
+        b2_ars[i].push_back('{cycle: cycle, bank: row_bank(trow), row: bank_row(trow), la: la});
+      end
     end
   end
 end
