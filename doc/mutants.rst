@@ -127,7 +127,11 @@ A row whose line only changed its form, with the same statement and the same fau
 line instead: its line number and both texts are updated in place. Rows 19, 90 and 105 did so
 when the units took the bank. Row 19's phase command gained the bank field, row 90's retry became
 the one-bank view ``rd_retry`` of the per-bank retry offers, and row 105's port connection was
-realigned.
+realigned. Rows 28 and 104 kept their text, but their files grew, so that the recorded line
+number came to pick another of the equal lines; their numbers now point at the statements they
+were drawn from (the clear of the region pass when HOST_EN falls, and the ladder restart of a read
+in the decoder). pause_retry, the top-level test of row 104, no longer catches the fault there, so
+the row now names pause_retry_own_line, which does.
 
 Survivors
 ---------
