@@ -167,9 +167,14 @@ module tb_top #(
       apb_vif[i] = apb_bus;
     end
 
+`ifdef LZF_NETLIST
+    // A netlist is synthesized for one configuration and keeps no parameter
+    lzf_pcmc u_dut (
+`else
     lzf_pcmc #(
         .BANKS(BANKS)
     ) u_dut (
+`endif
         .clk            (clk),
         .rst_n          (rst_n[i]),
         .s_axi_awid     (axi_bus.awid),
