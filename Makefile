@@ -27,7 +27,7 @@ ci:
 	$(MAKE) -k -j5 lint elab test-sw test-txn-model $(VENV)/done; first=$$?; \
 	  $(MAKE) -k -j2 formal signoff-ci & proofs=$$!; \
 	  nice -n 5 $(MAKE) -k coverage & coverage=$$!; \
-	  nice -n 10 $(MAKE) -k -j4 test-py test-units test-top mutants; second=$$?; \
+	  nice -n 10 $(MAKE) -k -j4 test-py test-units test-top test-top-banks mutants; second=$$?; \
 	  wait $$proofs; third=$$?; \
 	  wait $$coverage; fourth=$$?; \
 	  exit $$((first | second | third | fourth))

@@ -1837,8 +1837,9 @@ longint unsigned b2_ar_rises[INSTANCES][$];
 bit b2_ar_prev[INSTANCES];
 
 always @(posedge clk) begin
+  bit down;
   for (int i = 0; i < INSTANCES; i++) begin
-    bit down = port_power_down[i][0] === 1'b1;
+    down = port_power_down[i][0] === 1'b1;
     if (down && !b2_pd_prev[i]) b2_pd_rise[i] = cycle;
     if (!down && b2_pd_prev[i]) begin
       b2_pd_fall[i] = cycle;
@@ -2475,15 +2476,18 @@ typedef struct {
 b2_ar_t b2_ars[INSTANCES][$];
 bit b2_ar_log_on[INSTANCES];
 
+// The line and row are assigned, not initialized in their declarations, because a declaration in
+// an always block is initialized once, at time zero
 always @(posedge clk) begin
+  int la;
+  int trow;
   for (int i = 0; i < INSTANCES; i++) begin
-    // The interface is tested apart, because Verilator does not cut the condition short
     if (b2_ar_log_on[i] && rst_n[i] === 1'b1 && axi_vif[i] != null) begin
       if (axi_vif[i].arvalid === 1'b1 && axi_vif[i].arready === 1'b1 &&
           lzf_txn_burst_legal(int'(axi_vif[i].araddr), int'(axi_vif[i].arlen),
                               int'(axi_vif[i].arsize), int'(axi_vif[i].arburst)) != 0) begin
-        int la = int'(axi_vif[i].araddr) >> 6;
-        int trow = line_row(i, la);
+        la = int'(axi_vif[i].araddr) >> 6;
+        trow = line_row(i, la);
         b2_ars[i].push_back('{cycle: cycle, bank: row_bank(trow), row: bank_row(trow), la: la});
       end
     end
