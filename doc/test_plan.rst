@@ -1629,7 +1629,8 @@ dual-bank testbench is built into a folder of its own (``build/top_banks/``) for
 for Verilator, so the second Verilator build never shares objects with the first.
 ``dv/tb/top_tests_banks.txt`` lists the dual-bank tests and seeds, and ``make test-top-banks``
 runs it with ``BANKS=2`` (``make ci`` runs it beside the released list, which keeps one bank).
-``make coverage`` merges the points of both Verilator builds. A long list of two-bank seeds
+``make coverage`` does not take the two-bank runs yet, because they have not been run under
+Verilator (a known issue). A long list of two-bank seeds
 (further seeds of rww_random) does not exist yet. The unit tests arb_banks and front_banks run the
 arbiter's and the front end's testbenches with two banks; the sequencer, power manager, register
 and patrol testbenches run both configurations in one run.
