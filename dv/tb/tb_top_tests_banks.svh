@@ -217,6 +217,7 @@ endfunction
 bit banks_writes_stop[INSTANCES];
 lzf_axi_txn banks_write_txns[INSTANCES][$];
 bit banks_stream_stop[INSTANCES];
+bit banks_stream_hold[INSTANCES];
 lzf_axi_txn banks_stream_reads[INSTANCES][$];
 
 task automatic banks_run_writes(input int inst, input banks_write_t writes[$], input int open_limit);
@@ -238,12 +239,12 @@ task automatic banks_run_writes(input int inst, input banks_write_t writes[$], i
 endtask
 
 // Saturating stream of 64-byte INCR reads of the given lines on one ID, eight open, until
-// banks_stream_stop, into banks_stream_reads
+// banks_stream_stop, into banks_stream_reads. No new read is issued while banks_stream_hold is set.
 task automatic banks_stream(input int inst, input int id, input int lines[$]);
   lzf_axi_txn open[$];
   while (!banks_stream_stop[inst]) begin
     while (open.size() != 0 && (open[0].done || open[0].aborted)) void'(open.pop_front());
-    if (open.size() >= 8) begin
+    if (open.size() >= 8 || banks_stream_hold[inst]) begin
       @(posedge clk);
       continue;
     end
@@ -910,35 +911,329 @@ task automatic test_rww_progress();
   if (aged == 0) report_error("rww_progress: no line aged to need a ladder step");
 endtask
 
-// rww_job_bank: single reads of bank 1 at random times while bank 1 runs host programs one at a
-// time, beside a saturating stream of clean bank-0 reads, against the job-bank bound
+// rww_job_bank: reads of bank 1 while bank 1 runs host programs one at a time, beside a
+// saturating stream of clean bank-0 reads, against the job-bank bound. Instance 1 programs lines
+// of its own now and then against a budget of one full request, so that instance 0 waits for
+// current.
 int rww_job_bank_spares;
+
+// Kinds of program part in which a read's ARVALID rises, told from the pins: the job's next
+// command is a verify sense or a pulse, the budget model shows a request with no grant, or the
+// job is between its first write and the verify pair that opens its rerun on a spare
+localparam int JB_VERIFY = 0;
+localparam int JB_BUILD = 1;
+localparam int JB_CURRENT = 2;
+localparam int JB_SPARE = 3;
+localparam int JB_KINDS = 4;
+localparam int JB_OUTSIDE = -1;
+
+// What the reader aims at
+localparam int JB_AIM_RANDOM = 4;
+localparam int JB_AIM_BOOKED = 5;
+
+function automatic string jb_kind_name(input int kind);
+  case (kind)
+    JB_VERIFY: return "before a verify sense";
+    JB_BUILD: return "while pulses are built";
+    JB_CURRENT: return "in a current wait";
+    default: return "behind a rerun's pre-read";
+  endcase
+endfunction
+
+// Current waits of instance 0
+bit jb_log_on;
+bit jb_waiting;
+longint unsigned jb_wait_first[$];
+longint unsigned jb_wait_last[$];
+
+always @(posedge clk) begin
+  bit waiting;
+  waiting = jb_log_on && rst_n[0] === 1'b1 && cur_req_units[0] != 0 && cur_grant_units[0] == 0;
+  if (waiting && !jb_waiting) begin
+    jb_wait_first.push_back(cycle);
+    jb_wait_last.push_back(cycle);
+  end else if (waiting) begin
+    jb_wait_last[$] = cycle;
+  end
+  jb_waiting = waiting;
+end
+
+// Program parts of the bank-1 jobs from the command log. A rerun on a spare belongs to the job
+// before it, and the cycles from the first write's last command to the first command after the
+// rerun's pre-read are kept apart: a read that arrives there waits for the pre-read pair and its
+// evaluation.
+typedef struct {
+  longint unsigned first;
+  longint unsigned last;
+} jb_range_t;
+
+typedef struct {
+  jb_range_t windows[$];
+  jb_range_t reruns[$];
+  longint unsigned cycles[$];
+  bit pulses[$];
+} jb_jobs_t;
+
+function automatic void jb_jobs(input longint unsigned from, output jb_jobs_t jobs);
+  int row = -1;
+  int spare_commands = 0;
+  foreach (cmd_log[0][k]) begin
+    port_cmd_t cmd = cmd_log[0][k];
+    if (cmd.cycle < from || cmd.bank != 1) continue;
+    if (!cmd.pulse && stream_sense(0, cmd.refs)) continue;
+    if (cmd.row != row) begin
+      if (cmd.row >= BANKS_SPARE_ROW && jobs.windows.size() != 0) begin
+        jobs.reruns.push_back('{first: jobs.windows[$].last, last: cmd.cycle});
+        spare_commands = 0;
+      end else begin
+        jobs.windows.push_back('{first: cmd.cycle, last: cmd.cycle});
+      end
+      row = cmd.row;
+    end
+    if (row >= BANKS_SPARE_ROW && jobs.reruns.size() != 0 && spare_commands++ == 2) begin
+      jobs.reruns[$].last = cmd.cycle - 1;
+    end
+    jobs.windows[$].last = cmd.cycle;
+    jobs.cycles.push_back(cmd.cycle);
+    jobs.pulses.push_back(cmd.pulse);
+  end
+endfunction
+
+function automatic int jb_kind(input jb_jobs_t jobs, input longint unsigned rise);
+  bit in_window = 1'b0;
+  foreach (jobs.windows[k]) begin
+    if (rise >= jobs.windows[k].first && rise <= jobs.windows[k].last) in_window = 1'b1;
+  end
+  if (!in_window) return JB_OUTSIDE;
+  foreach (jobs.reruns[k]) begin
+    if (rise > jobs.reruns[k].first && rise <= jobs.reruns[k].last) return JB_SPARE;
+  end
+  foreach (jb_wait_first[k]) begin
+    if (rise >= jb_wait_first[k] && rise <= jb_wait_last[k]) return JB_CURRENT;
+  end
+  foreach (jobs.cycles[k]) begin
+    if (jobs.cycles[k] > rise) return jobs.pulses[k] ? JB_BUILD : JB_VERIFY;
+  end
+  return JB_VERIFY;
+endfunction
+
+// Reads of a setting by kind, with the worst first beat from ARVALID rising
+function automatic int jb_tally(input longint unsigned from, input lzf_axi_txn reads[$],
+                                output int counts[JB_KINDS], output longint worst[JB_KINDS]);
+  jb_jobs_t jobs;
+  int total = 0;
+  jb_jobs(from, jobs);
+  for (int kind = 0; kind < JB_KINDS; kind++) begin
+    counts[kind] = 0;
+    worst[kind] = 0;
+  end
+  foreach (reads[k]) begin
+    int kind;
+    longint cycles;
+    if (!reads[k].done) continue;
+    kind = jb_kind(jobs, banks_ps_cycle(reads[k].valid_ps));
+    if (kind == JB_OUTSIDE) continue;
+    cycles = banks_cycles(reads[k].valid_ps, reads[k].first_beat_ps);
+    counts[kind]++;
+    total++;
+    if (cycles > worst[kind]) worst[kind] = cycles;
+  end
+  return total;
+endfunction
+
+// Shared by the processes of a setting
+bit jb_spare_running;
+bit jb_spare_aimed;
+bit jb_spare_seen;
+int jb_programs;
+
+bit jb_aim_spares;
+
+// A rerun program has started and no read has been aimed at it yet
+function automatic bit jb_spare_due();
+  return jb_aim_spares && jb_spare_running && !jb_spare_aimed;
+endfunction
+
+function automatic bit jb_taken(input int bank);
+  return port_cmd_valid[0][bank] === 1'b1 && port_ready[0][bank] === 1'b1 &&
+      port_power_down[0][bank] !== 1'b1;
+endfunction
+
+// Waits for what the reader aims at, at most limit cycles
+task automatic jb_aim(input int aim, input int sense, input int w_max, input int limit);
+  int waited = 0;
+  case (aim)
+    JB_VERIFY: begin
+      // A pulse taken, then a random point of the pulse
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(jb_taken(1) && port_cmd_op[0][1] == MOP_PULSE) && waited < limit && !jb_spare_due());
+      if (!jb_spare_due()) wait_cycles($urandom % (w_max + 1));
+    end
+    JB_BUILD: begin
+      // The second sense of a verify pair, then its evaluation
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(jb_taken(1) && port_cmd_op[0][1] == MOP_SENSE &&
+                   port_cmd_refs[0][1] == verify_hi[0]) && waited < limit && !jb_spare_due());
+      if (!jb_spare_due()) wait_cycles(sense + $urandom % 4);
+    end
+    JB_CURRENT: begin
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(cur_req_units[0] != 0 && cur_grant_units[0] == 0) && waited < limit && !jb_spare_due());
+    end
+    JB_SPARE: begin
+      // The first command on a spare row opens the rerun's pre-read
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(jb_taken(1) && int'(port_cmd_row[0][1]) >= BANKS_SPARE_ROW) && waited < limit &&
+                 jb_spare_running);
+    end
+    JB_AIM_BOOKED: begin
+      // A command of the job, then the next bank-0 read sensed, whose burst R has just booked
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(jb_taken(1) && (port_cmd_op[0][1] == MOP_PULSE ||
+                                   !stream_sense(0, port_cmd_refs[0][1]))) && waited < limit && !jb_spare_due());
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(jb_taken(0) && port_cmd_op[0][0] == MOP_SENSE &&
+                   stream_sense(0, port_cmd_refs[0][0])) && waited < limit && !jb_spare_due());
+    end
+    default: begin
+      int pause = $urandom % (2 * sense + 40);
+      while (waited < pause && !jb_spare_due()) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+  endcase
+endtask
+
+// Five reads of bank 1 while the job starts a verify pair, so that four are parked when the fifth
+// arrives. The bound of the job's bank holds only while no other read of that bank waits, so it
+// covers the first of them alone. For the fifth the specification promises that it waits at the
+// handshake, holding the ARs behind it, until a parked read is granted and frees a place, and that
+// the parked reads are granted oldest first. Its first beat is checked against a bound of our
+// own: the first read's bound, then for each read ahead of it one command of the job (the first
+// term), the hold and the lent sense.
+int jb_park_reached;
+
+task automatic jb_park_five(input string label, input int sense, input int bound, input int term,
+                            input int hold, input int read_lines[$]);
+  lzf_axi_txn reads[$];
+  int lines[$];
+  longint unsigned senses[5];
+  longint unsigned rise[5];
+  longint unsigned accepted[5];
+  longint unsigned from;
+  longint queue_bound = bound + 4 * (term + hold + sense + 1);
+  int waited = 0;
+  bit reached;
+  lines = read_lines;
+  lines.shuffle();
+  banks_stream_hold[0] = 1'b1;
+  while (axi[0].ar_queue.size() != 0) @(posedge clk);
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(jb_taken(1) && port_cmd_op[0][1] == MOP_SENSE &&
+               port_cmd_refs[0][1] == verify_lo[0]) && waited < 20000);
+  from = cycle;
+  for (int k = 0; k < 5; k++) reads.push_back(read_line(0, 1 + k, lines[k]));
+  while (reads[4].handle < 0 && !reads[4].aborted) @(posedge clk);
+  banks_stream_hold[0] = 1'b0;
+  foreach (reads[k]) axi[0].wait_txn(reads[k]);
+
+  for (int k = 0; k < 5; k++) begin
+    int row = bank_row(line_row(0, lines[k]));
+    senses[k] = 0;
+    rise[k] = banks_ps_cycle(reads[k].valid_ps);
+    accepted[k] = banks_ps_cycle(reads[k].start_ps);
+    foreach (cmd_log[0][n]) begin
+      port_cmd_t cmd = cmd_log[0][n];
+      if (cmd.cycle > from && cmd.bank == 1 && !cmd.pulse && cmd.row == row &&
+          stream_sense(0, cmd.refs)) begin
+        senses[k] = cmd.cycle;
+        break;
+      end
+    end
+  end
+  reached = senses[0] > rise[4] + 1;
+  $display("%s: five reads of bank 1 at a verify pair, four parked when the fifth rose: %0s; first beats %0d %0d %0d %0d %0d cycles after ARVALID, fifth accepted %0d cycles after it rose, queue bound %0d",
+           label, reached ? "yes" : "no",
+           banks_cycles(reads[0].valid_ps, reads[0].first_beat_ps),
+           banks_cycles(reads[1].valid_ps, reads[1].first_beat_ps),
+           banks_cycles(reads[2].valid_ps, reads[2].first_beat_ps),
+           banks_cycles(reads[3].valid_ps, reads[3].first_beat_ps),
+           banks_cycles(reads[4].valid_ps, reads[4].first_beat_ps), accepted[4] - rise[4],
+           queue_bound);
+  if (banks_cycles(reads[0].valid_ps, reads[0].first_beat_ps) > bound) begin
+    report_error($sformatf("%s: first of the five reads: first beat %0d cycles after ARVALID, bound %0d",
+                           label, banks_cycles(reads[0].valid_ps, reads[0].first_beat_ps), bound));
+  end
+  if (!reached) return;
+  jb_park_reached++;
+  cover_hit("banks.park_limit");
+  for (int k = 1; k < 5; k++) begin
+    if (senses[k] <= senses[k-1]) begin
+      report_error($sformatf("%s: read %0d of the five sensed at %0d, not after read %0d at %0d",
+                             label, k + 1, senses[k], k, senses[k-1]));
+    end
+  end
+  if (accepted[4] + 1 < senses[0]) begin
+    report_error($sformatf("%s: fifth read accepted at %0d with four parked, before the first of them was granted (sensed at %0d)",
+                           label, accepted[4], senses[0]));
+  end
+  if (banks_cycles(reads[0].valid_ps, reads[4].first_beat_ps) > queue_bound) begin
+    report_error($sformatf("%s: fifth read: first beat %0d cycles after the first read's ARVALID, queue bound %0d",
+                           label, banks_cycles(reads[0].valid_ps, reads[4].first_beat_ps), queue_bound));
+  end
+endtask
 
 task automatic rww_job_bank_setting(input int sense, input bit unit_widths, input int pause_reads,
                                     input bit r_stalls);
   lzf_axi_txn stream_reads[$];
   lzf_axi_txn bank1_reads[$];
+  lzf_axi_txn booked_reads[$];
   lzf_axi_txn txns[$];
   banks_span_t spans[$];
+  jb_jobs_t jobs;
   int read_lines[$];
   int stream_lines[$];
   int widths[3];
+  int counts[JB_KINDS];
+  longint worst_kind[JB_KINDS];
   int w_max;
+  int term;
+  int hold;
   int bound;
   int counted = 0;
   int lent = 0;
   int pause_before;
   int pause_after;
-  int programs = 0;
+  int park_tries = 0;
+  int reached_before = jb_park_reached;
   longint worst = 0;
+  longint worst_booked = 0;
+  int booked_counted = 0;
   longint from;
+  string kinds_text = "";
   string label = $sformatf("rww_job_bank tSENSE %0d W %0d PAUSE_READS %0d%s", sense,
                            unit_widths ? 1 : 24, pause_reads, r_stalls ? " RREADY stalls" : "");
 
   widths = unit_widths ? '{1, 1, 1} : '{4, 24, 8};
   w_max = unit_widths ? 1 : 24;
-  bound = ((sense + w_max + 2 > 3 * sense + 16) ? sense + w_max + 2 : 3 * sense + 16) +
-      (sense > 7 ? sense : 7) + sense + 5;
+  term = (sense + w_max + 2 > 3 * sense + 16) ? sense + w_max + 2 : 3 * sense + 16;
+  hold = sense > 7 ? sense : 7;
+  bound = term + hold + sense + 5;
   host_enable(0, 1'b0);
   wait_quiet(0);
   mac_set_timing(0, sense, widths[PK_RESET], widths[PK_SET], widths[PK_PSET]);
@@ -951,45 +1246,87 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
   read_reg(0, REG_PAUSE_COUNT, pause_before);
   axi[0].r_ready_percent = 100;
   axi[0].b_ready_percent = 100;
+  if (!r_stalls) set_budget(128);
   cmd_log[0].delete();
   cmd_log_on[0] = 1'b1;
+  jb_wait_first.delete();
+  jb_wait_last.delete();
+  jb_log_on = 1'b1;
   from = cycle;
+  jb_programs = 0;
+  jb_spare_running = 1'b0;
+  jb_spare_seen = 1'b0;
+  jb_aim_spares = !r_stalls;
 
   banks_stream_stop[0] = 1'b0;
+  banks_stream_hold[0] = 1'b0;
   banks_stream_reads[0].delete();
   fork
     banks_stream(0, 0, stream_lines);
 
-    // Host programs of bank 1, one at a time
+    // Host programs of bank 1, one at a time, two in ten rerunning on a spare
     begin
       while (!banks_stream_stop[0]) begin
         int kind = BANKS_CLEAN;
         bit whole = $urandom % 2 == 0;
         banks_write_t w;
-        if (programs % 4 == 2 && rww_job_bank_spares < 24) begin
+        if ((jb_programs == 2 || jb_programs == 7 ||
+             ((jb_programs == 12 || jb_programs == 17) && !jb_spare_seen)) &&
+            rww_job_bank_spares < 30) begin
           kind = BANKS_SPARE;
           rww_job_bank_spares++;
-        end else if (programs % 4 == 0) kind = BANKS_FLIP;
+        end else if (jb_programs % 4 == 0) kind = BANKS_FLIP;
         if (kind != BANKS_CLEAN) whole = 1'b1;
         w = banks_plan_write(0, 0, 1, whole, kind);
+        jb_spare_aimed = 1'b0;
+        jb_spare_running = kind == BANKS_SPARE;
         txns.push_back(banks_issue(0, BANKS_WRITE_ID, w));
         axi[0].wait_txn(txns[$]);
-        programs++;
+        jb_spare_running = 1'b0;
+        jb_programs++;
       end
     end
 
-    // Single reads of bank 1 on ID 1
-    begin
+    // Programs of instance 1 now and then, which hold the budget
+    if (!r_stalls) begin
       while (!banks_stream_stop[0]) begin
-        wait_cycles($urandom % (2 * sense + 40));
-        bank1_reads.push_back(read_line(0, 1, read_lines[$urandom%read_lines.size()]));
-        axi[0].wait_txn(bank1_reads[$]);
-        banks_spans(0, 1, from, spans);
-        counted = 0;
-        foreach (bank1_reads[k]) begin
-          if (banks_in_span(spans, banks_ps_cycle(bank1_reads[k].valid_ps))) counted++;
+        lzf_axi_txn hog = banks_issue(1, BANKS_WRITE_ID, banks_plan_write(1, 1, 0, 1'b1, BANKS_CLEAN));
+        axi[1].wait_txn(hog);
+        wait_cycles($urandom % 400);
+      end
+    end
+
+    // Single reads of bank 1 on ID 1, in turn at random times and aimed at each kind of program
+    // part, and five at once twice per setting
+    begin
+      int aims[6] = '{JB_AIM_RANDOM, JB_VERIFY, JB_BUILD, JB_CURRENT, JB_AIM_BOOKED, JB_AIM_RANDOM};
+      int turn = 0;
+      while (!banks_stream_stop[0]) begin
+        int aim = r_stalls ? JB_AIM_RANDOM : aims[turn++ % 6];
+        lzf_axi_txn txn;
+        if (!r_stalls && park_tries < 2 && jb_programs >= 4 + 6 * park_tries) begin
+          jb_park_five(label, sense, bound, term, hold, read_lines);
+          park_tries++;
+          continue;
         end
-        if ((counted >= 10 && programs >= 8) || programs >= 60) banks_stream_stop[0] = 1'b1;
+        if (jb_spare_due()) begin
+          aim = JB_SPARE;
+          jb_spare_aimed = 1'b1;
+        end
+        jb_aim(aim, sense, w_max, 20000);
+        txn = read_line(0, 1, read_lines[$urandom%read_lines.size()]);
+        bank1_reads.push_back(txn);
+        if (aim == JB_AIM_BOOKED) booked_reads.push_back(txn);
+        axi[0].wait_txn(txn);
+        counted = jb_tally(from, bank1_reads, counts, worst_kind);
+        jb_spare_seen = counts[JB_SPARE] != 0;
+        if (r_stalls) begin
+          if ((counted >= 10 && jb_programs >= 8) || jb_programs >= 60) banks_stream_stop[0] = 1'b1;
+        end else if ((counted >= 30 && jb_programs >= 20 && park_tries >= 2 && counts[JB_VERIFY] != 0 &&
+                      counts[JB_BUILD] != 0 && counts[JB_CURRENT] != 0 && counts[JB_SPARE] != 0) ||
+                     jb_programs >= 60) begin
+          banks_stream_stop[0] = 1'b1;
+        end
       end
     end
 
@@ -1005,31 +1342,65 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
   join
   axi[0].r_ready_percent = 100;
   axi[0].wait_idle();
+  axi[1].wait_idle();
   wait_quiet(0);
+  wait_quiet(1);
+  set_budget(200);
   cmd_log_on[0] = 1'b0;
+  jb_log_on = 1'b0;
   stream_reads = banks_stream_reads[0];
   read_reg(0, REG_PAUSE_COUNT, pause_after);
 
   // Conversions of the cycle of each event: the command log counts cycles from the start, and the
   // read times are in picoseconds of the same clock
   banks_spans(0, 1, from, spans);
+  jb_jobs(from, jobs);
   counted = 0;
   foreach (bank1_reads[k]) begin
     longint cycles;
-    if (!banks_in_span(spans, banks_ps_cycle(bank1_reads[k].valid_ps))) continue;
+    int kind = jb_kind(jobs, banks_ps_cycle(bank1_reads[k].valid_ps));
+    if (kind == JB_OUTSIDE) continue;
     counted++;
     cycles = banks_cycles(bank1_reads[k].valid_ps, bank1_reads[k].first_beat_ps);
     if (cycles > worst) worst = cycles;
     if (!r_stalls && cycles > bound) begin
-      report_error($sformatf("%s: bank-1 read of line 0x%04x: first beat %0d cycles after ARVALID, bound %0d",
-                             label, bank1_reads[k].addr / 64, cycles, bound));
+      report_error($sformatf("%s: bank-1 read of line 0x%04x (row %0d), ARVALID %s at cycle %0d, accepted at %0d: first beat %0d cycles after ARVALID, bound %0d",
+                             label, bank1_reads[k].addr / 64, bank_row(line_row(0, bank1_reads[k].addr / 64)),
+                             jb_kind_name(kind), banks_ps_cycle(bank1_reads[k].valid_ps),
+                             banks_ps_cycle(bank1_reads[k].start_ps), cycles, bound));
     end
   end
+  foreach (booked_reads[k]) begin
+    longint cycles;
+    if (jb_kind(jobs, banks_ps_cycle(booked_reads[k].valid_ps)) == JB_OUTSIDE) continue;
+    booked_counted++;
+    cycles = banks_cycles(booked_reads[k].valid_ps, booked_reads[k].first_beat_ps);
+    if (cycles > worst_booked) worst_booked = cycles;
+  end
+  void'(jb_tally(from, bank1_reads, counts, worst_kind));
+  for (int kind = 0; kind < JB_KINDS; kind++) begin
+    kinds_text = {kinds_text, $sformatf("%s%s %0d (worst %0d)", kind == 0 ? "" : ", ",
+                                        jb_kind_name(kind), counts[kind], worst_kind[kind])};
+  end
   foreach (spans[k]) lent += spans[k].lent;
-  $display("%s: %0d programs, %0d bank-1 reads in program parts (of %0d), worst %0d cycles (bound %0d), %0d lent, PAUSE_COUNT up %0d, %0d bank-0 reads worst %0d cycles",
-           label, programs, counted, bank1_reads.size(), worst, bound, lent,
-           pause_after - pause_before, stream_reads.size(), banks_worst(stream_reads, 1'b0));
-  if (counted < 10) report_error($sformatf("%s: only %0d bank-1 reads in program parts", label, counted));
+  $display("%s: %0d programs (%0d reruns on a spare), %0d bank-1 reads in program parts (of %0d): %s; worst %0d cycles (bound %0d); %0d read just after a bank-0 read booked R, worst %0d; %0d lent, PAUSE_COUNT up %0d, %0d current waits, %0d bank-0 reads worst %0d cycles",
+           label, jb_programs, jobs.reruns.size(), counted, bank1_reads.size(), kinds_text, worst, bound, booked_counted,
+           worst_booked, lent, pause_after - pause_before, jb_wait_first.size(), stream_reads.size(),
+           banks_worst(stream_reads, 1'b0));
+  if (counted >= 1 && !r_stalls) cover_hit("banks.job_bank_bound");
+  if (lent >= 1 && !r_stalls) cover_hit("banks.lent_beside_stream");
+  if (!r_stalls) begin
+    if (jb_programs < 20) report_error($sformatf("%s: only %0d programs", label, jb_programs));
+    if (counted < 30) report_error($sformatf("%s: only %0d bank-1 reads in program parts", label, counted));
+    for (int kind = 0; kind < JB_KINDS; kind++) begin
+      if (counts[kind] == 0) begin
+        report_error($sformatf("%s: corner not reached: no bank-1 read %s", label, jb_kind_name(kind)));
+      end
+    end
+    if (booked_counted == 0) report_error($sformatf("%s: corner not reached: no read just after a bank-0 read booked R", label));
+  end else if (counted < 10) begin
+    report_error($sformatf("%s: only %0d bank-1 reads in program parts", label, counted));
+  end
   if (pause_after - pause_before != lent) begin
     report_error($sformatf("%s: PAUSE_COUNT up %0d, %0d reads lent at the port", label,
                            pause_after - pause_before, lent));
@@ -1063,13 +1434,18 @@ endtask
 task automatic test_rww_job_bank();
   int senses[3] = '{2, 8, 15};
   require_banks(2);
+  if (timeout_cycles < 6_000_000) timeout_cycles = 6_000_000;
   for (int i = 0; i < INSTANCES; i++) bring_up(i);
+  jb_park_reached = 0;
   foreach (senses[n]) begin
     for (int widths = 0; widths < 2; widths++) begin
       rww_job_bank_setting(senses[n], widths == 0, 1, 1'b0);
       rww_job_bank_setting(senses[n], widths == 0, 4, 1'b0);
     end
   end
+  $display("rww_job_bank: the fifth of five reads arrived with four parked in %0d of 24 tries",
+           jb_park_reached);
+  if (jb_park_reached == 0) report_error("rww_job_bank: corner not reached: no read arrived with four parked");
   rww_job_bank_setting(2, 1'b0, 4, 1'b1);
 endtask
 
@@ -1466,6 +1842,9 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
   longint unsigned last;
   longint unsigned first_pulse;
   longint unsigned fill_sense = 0;
+  longint unsigned fill_last = 0;
+  int pulses_before;
+  lzf_axi_txn hit;
   line_t data;
   line_t expected;
   longint unsigned beats[$];
@@ -1487,6 +1866,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
   for (int k = 0; k < 4; k++) read_reg(inst, REG_CNT_CORR_ODD + 4 * k, counters_before[k]);
   read_reg(inst, REG_PAUSE_COUNT, counters_before[4]);
   from = cycle;
+  pulses_before = bank_pulses[inst][1];
 
   // A 4-byte store, and in some rounds a second one to another word
   offset = 4 * ($urandom % 16);
@@ -1531,6 +1911,13 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
       end
       axi[inst].wait_txn(load);
       foreach (others[k]) axi[inst].wait_txn(others[k]);
+
+      // A line-buffer hit of X once J pulses, whose latency times the load from the entry
+      if (!crowd && !uncorrectable) begin
+        while (bank_pulses[inst][1] == pulses_before && !store.done) @(posedge clk);
+        hit = read_line(inst, 1, la);
+        axi[inst].wait_txn(hit);
+      end
       axi[inst].wait_txn(store);
       banks_stream_stop[inst] = 1'b1;
     end
@@ -1548,6 +1935,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
     x_senses = 0;
     foreach (rows[k]) if (rows[k] == row) x_senses++;
     if (x_senses < 2) report_error($sformatf("%s: the load was not sensed after the failed program", label));
+    else cover_hit("banks.fill_fail_parked");
     return;
   end
   if (store.bresp != RESP_OKAY) report_error($sformatf("%s: store BRESP %0d", label, store.bresp));
@@ -1556,10 +1944,53 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
   // was sensed ahead of it
   park_read_senses(inst, 1, from, rows, cycles);
   x_senses = 0;
-  foreach (rows[k]) if (rows[k] == row && (first == 0 || cycles[k] < first)) x_senses++;
+  foreach (rows[k]) begin
+    if (rows[k] == row && (first == 0 || cycles[k] < first)) begin
+      x_senses++;
+      fill_last = cycles[k];
+    end
+  end
   if (x_senses == 1) begin
     longint unsigned beat = banks_ps_cycle(load.first_beat_ps);
+    longint unsigned accepted = banks_ps_cycle(load.start_ps);
     park_from_entry++;
+    if (second_store) cover_hit("banks.fill_merge_younger");
+    else cover_hit("banks.fill_merge_read");
+
+    // The load completes in the first cycle m in which J's entry is full, like a line-buffer hit
+    // accepted in m (Reads of a line under a job with two banks). A hit of X accepted while J
+    // pulses gives the hit's latency L, so m is the load's first beat less L. The entry is full
+    // only after the levels of the last fill sense have returned, and it is full once the program
+    // part begins (Reads of the job's own line), so m lies after that sense's levels and no later
+    // than J's pre-read.
+    if (!crowd) begin
+      longint latency;
+      longint unsigned merge;
+      if (!hit.done || hit.done_ps >= store.done_ps || banks_ps_cycle(hit.start_ps) <= first) begin
+        report_error($sformatf("%s: the hit of X that times the load was not accepted while J ran", label));
+      end else begin
+        latency = banks_cycles(hit.start_ps, hit.first_beat_ps);
+        merge = beat - latency;
+        $display("%s: line-buffer hit latency %0d, entry full at %0d: %0d cycles after the fill sense at %0d, %0d before the pre-read at %0d",
+                 label, latency, merge, merge - fill_last, fill_last, longint'(first) - longint'(merge), first);
+        if (accepted <= fill_last + sense_cycles[inst] && (merge <= fill_last + sense_cycles[inst] || merge > first)) begin
+          report_error($sformatf("%s: load completed from the entry as a hit accepted at %0d, outside the cycles after the fill's levels (%0d) up to the pre-read (%0d)",
+                                 label, merge, fill_last + sense_cycles[inst], first));
+        end
+      end
+    end
+
+    // The fifth load waits at the handshake until the load of X frees its place, in cycle m or
+    // the one after it (Parked reads)
+    if (crowd && others.size() == 4) begin
+      longint unsigned fifth = banks_ps_cycle(others[3].start_ps);
+      $display("%s: fifth load accepted at %0d, fill sense at %0d, pre-read at %0d", label, fifth,
+               fill_last, first);
+      if (fifth <= fill_last + sense_cycles[inst] || fifth > first + 1) begin
+        report_error($sformatf("%s: fifth load accepted at %0d, not in the cycle after the load of X completed from the entry (after %0d, by %0d)",
+                               label, fifth, fill_last + sense_cycles[inst], first + 1));
+      end
+    end
     if (first_pulse != 0 && beat >= first_pulse) begin
       report_error($sformatf("%s: load completed from the entry with its first beat at %0d, after the first pulse at %0d",
                              label, beat, first_pulse));
@@ -1660,6 +2091,268 @@ task automatic rww_park_g(input int inst);
   cmd_log_on[inst] = 1'b0;
 endtask
 
+// (e) A read of a restore's line with parked reads behind it. Software writes a REWRITE record of
+// bank 1 with HOST_EN clear, as after a reset, with the saved line in bank 1's gap row and other
+// levels in slot S, so that the restore pulses. At the restore's pre-read come a read of S's line,
+// three reads of other bank-1 lines and a bank-0 stream.
+task automatic rww_park_e(input int inst);
+  lzf_axi_txn held;
+  lzf_axi_txn others[$];
+  lzf_axi_txn stream_reads[$];
+  int lines1[$];
+  int lines0[$];
+  int rows[$];
+  longint unsigned cycles[$];
+  int la;
+  int slot;
+  int gap_row;
+  int fmt;
+  int seq_before;
+  int seq_after;
+  int index = 0;
+  int bank0_accepted = 0;
+  longint unsigned from;
+  longint unsigned preread = 0;
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  longint unsigned held_sense = 0;
+  longint unsigned other_senses[3];
+  line_t data;
+  levels_t levels;
+  string label = $sformatf("rww_park (e) instance %0d", inst);
+  park_setup(inst, 4);
+  banks_clean_lines(inst, 1, 3, lines1);
+  banks_clean_lines(inst, 0, 16, lines0);
+  la = banks_fresh_line(inst, 1);
+  host_enable(inst, 1'b0);
+  wait_quiet(inst);
+  data = random_line();
+  preload_line(inst, la, data);
+  fmt = line_fmt(inst, la);
+  slot = bank_row(line_row(inst, la));
+  gap_row = lzf_txn_slot_row_bank(inst, 1, b2_model_reg(inst, B2_REG_GAP1));
+  lzf_ref_encode(data, 8'h00, 1'(fmt), levels);
+  mac_poke(inst, tb_row(1, gap_row), levels);
+  lzf_ref_encode(random_line(), 8'h00, 1'(fmt), levels);
+  mac_poke(inst, tb_row(1, slot), levels);
+  read_reg(inst, REG_MAP_SEQ, seq_before);
+  write_reg(inst, REG_REWRITE, B2_REWRITE_VALID | B2_REWRITE_BANK | slot);
+  cmd_log[inst].delete();
+  from = cycle;
+  host_enable(inst, 1'b1);
+
+  // The restore's pre-read
+  while (preread == 0 && cycle < from + 20000) begin
+    @(posedge clk);
+    for (; index < cmd_log[inst].size(); index++) begin
+      port_cmd_t cmd = cmd_log[inst][index];
+      if (cmd.bank == 1 && cmd.row == slot && !cmd.pulse && cmd.refs == verify_lo[inst]) begin
+        preread = cmd.cycle;
+        break;
+      end
+    end
+  end
+  if (preread == 0) begin
+    report_error($sformatf("%s: no pre-read of slot %0d", label, slot));
+    return;
+  end
+  held = read_line(inst, 1, la);
+  for (int k = 0; k < 3; k++) others.push_back(read_line(inst, 2 + k, lines1[k]));
+  banks_stream_stop[inst] = 1'b0;
+  banks_stream_hold[inst] = 1'b0;
+  banks_stream_reads[inst].delete();
+  fork
+    banks_stream(inst, 0, lines0);
+    begin
+      axi[inst].wait_txn(held);
+      foreach (others[k]) axi[inst].wait_txn(others[k]);
+      banks_stream_stop[inst] = 1'b1;
+    end
+  join
+  stream_reads = banks_stream_reads[inst];
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  cmd_log_on[inst] = 1'b0;
+
+  // The restore's commands on slot S, and the reads of bank 1 sensed around them
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.bank != 1 || cmd.row != slot || (!cmd.pulse && stream_sense(inst, cmd.refs))) continue;
+    if (first == 0) first = cmd.cycle;
+    last = cmd.cycle;
+  end
+  park_read_senses(inst, 1, from, rows, cycles);
+  foreach (other_senses[k]) other_senses[k] = 0;
+  foreach (rows[k]) begin
+    if (rows[k] == slot && cycles[k] > first && cycles[k] < last) begin
+      report_error($sformatf("%s: slot %0d sensed at %0d, inside the restore (%0d to %0d)", label,
+                             slot, cycles[k], first, last));
+    end
+    if (rows[k] == slot && cycles[k] > last && held_sense == 0) begin
+      held_sense = cycles[k];
+      if (cmd_log_refs(inst, 1, slot, cycles[k]) != READ_REFS) begin
+        report_error($sformatf("%s: the held read sensed slot %0d with other references than step 0",
+                               label, slot));
+      end
+    end
+    for (int n = 0; n < 3; n++) begin
+      if (rows[k] == bank_row(line_row(inst, lines1[n])) && other_senses[n] == 0) begin
+        other_senses[n] = cycles[k];
+      end
+    end
+  end
+  if (held_sense == 0) report_error($sformatf("%s: the held read was not sensed after the restore", label));
+  if (banks_ps_cycle(held.start_ps) >= last) begin
+    report_error($sformatf("%s: the read of S's line was accepted at %0d, not parked before the restore's last command at %0d",
+                           label, banks_ps_cycle(held.start_ps), last));
+  end
+  expect_read(held, data, {label, ": read of the restore's line"});
+  for (int n = 0; n < 3; n++) begin
+    if (other_senses[n] <= first || other_senses[n] >= last) begin
+      report_error($sformatf("%s: bank-1 read %0d behind the held one sensed at %0d, not lent inside the restore (%0d to %0d)",
+                             label, n + 1, other_senses[n], first, last));
+    end
+    if (n > 0 && other_senses[n] <= other_senses[n-1]) begin
+      report_error($sformatf("%s: bank-1 read %0d lent at %0d, before read %0d at %0d", label, n + 1,
+                             other_senses[n], n, other_senses[n-1]));
+    end
+  end
+  foreach (stream_reads[k]) begin
+    if (banks_ps_cycle(stream_reads[k].start_ps) < last) bank0_accepted++;
+  end
+  if (bank0_accepted == 0) report_error($sformatf("%s: no bank-0 read accepted during the restore", label));
+  if (banks_worst(stream_reads, 1'b0) > sense_cycles[inst] + 5) begin
+    report_error($sformatf("%s: bank-0 first beat %0d cycles after the handshake, limit %0d", label,
+                           banks_worst(stream_reads, 1'b0), sense_cycles[inst] + 5));
+  end
+  b2_expect(inst, REG_REWRITE, B2_REWRITE_VALID, 0, {label, ": REWRITE.VALID after the restore"});
+  read_reg(inst, REG_MAP_SEQ, seq_after);
+  if (((seq_after - seq_before) & 'hffff) != 1) begin
+    report_error($sformatf("%s: MAP_SEQ from %0d to %0d, expected one change", label, seq_before, seq_after));
+  end
+  b2_adopt_map(inst);
+  if (held_sense != 0 && other_senses[0] > first && other_senses[0] < last) cover_hit("banks.restore_line_parked");
+  $display("%s: restore of slot %0d from %0d to %0d, reads behind the held one lent at %0d %0d %0d, held read sensed at %0d, %0d bank-0 reads accepted during the restore",
+           label, slot, first, last, other_senses[0], other_senses[1], other_senses[2], held_sense,
+           bank0_accepted);
+endtask
+
+// References of the sense of a bank row taken in a cycle
+function automatic ref_set_t cmd_log_refs(input int inst, input int bank, input int row,
+                                          input longint unsigned at);
+  foreach (cmd_log[inst][k]) begin
+    if (cmd_log[inst][k].cycle == at && cmd_log[inst][k].bank == bank && cmd_log[inst][k].row == row &&
+        !cmd_log[inst][k].pulse) begin
+      return cmd_log[inst][k].refs;
+    end
+  end
+  return '{r2: 6'd0, r1: 6'd0, r0: 6'd0};
+endfunction
+
+// (f) A retry of bank-1 line X pending when X's program starts, and a retry of an aged bank-1 line
+// Y due behind it. X has two odd-bit errors, and its write arrives two cycles after its handshake,
+// so that X's program is granted while X's decode is still running at tSENSE 15. Y's first sense
+// fails and its sense with r1 raised by 5 decodes it.
+task automatic rww_park_f(input int inst);
+  lzf_axi_txn read_x;
+  lzf_axi_txn read_y;
+  lzf_axi_txn write_x;
+  int x;
+  int y;
+  int row_x;
+  int row_y;
+  int ahead = 0;
+  int during = 0;
+  longint unsigned from;
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  longint unsigned y_step1 = 0;
+  longint unsigned x_after = 0;
+  ref_set_t x_after_refs;
+  line_t data_x = random_line();
+  line_t data_y;
+  string label = $sformatf("rww_park (f) instance %0d", inst);
+  park_setup(inst, 4);
+  host_enable(inst, 1'b0);
+  wait_quiet(inst);
+  mac_set_timing(inst, 15, 4, 24, 8);
+  write_reg(inst, REG_LADDER_STEPS, 1);
+  write_reg(inst, REG_LADDER0, 5 << 8);
+  mac_set_drift(inst, 0.11, 0.0, 1.0);
+  host_enable(inst, 1'b1);
+  x = banks_fresh_line(inst, 1);
+  y = banks_fresh_line(inst, 1);
+  row_x = bank_row(line_row(inst, x));
+  row_y = bank_row(line_row(inst, y));
+  preload_line(inst, x, random_line());
+  damage_line(inst, x, 2, 0);
+  lzf_txn_mark_bad(inst, x, now_ps());
+  if (!b2_aged_line(inst, y, data_y)) report_error({label, ": set-up: no aged line"});
+  cmd_log[inst].delete();
+  from = cycle;
+  read_x = read_line(inst, 1, x);
+  read_y = read_line(inst, 2, y);
+  while (read_x.handle < 0) @(posedge clk);
+  wait_cycles(2);
+  write_x = write_line(inst, BANKS_WRITE_ID, x, data_x);
+  write_x.w_early = 1'b1;
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  cmd_log_on[inst] = 1'b0;
+
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.bank != 1 || cmd.row != row_x || (!cmd.pulse && stream_sense(inst, cmd.refs))) continue;
+    if (first == 0) first = cmd.cycle;
+    last = cmd.cycle;
+  end
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.bank != 1 || cmd.pulse || !stream_sense(inst, cmd.refs)) continue;
+    if (cmd.row == row_x) begin
+      if (cmd.cycle < first) ahead++;
+      else if (cmd.cycle < last) during++;
+      else if (x_after == 0) begin
+        x_after = cmd.cycle;
+        x_after_refs = cmd.refs;
+      end
+    end
+    if (cmd.row == row_y && cmd.refs == B2_STEP1_REFS && cmd.cycle > first && cmd.cycle < last) begin
+      y_step1 = cmd.cycle;
+    end
+  end
+  if (first == 0) begin
+    report_error({label, ": no program of X seen"});
+    return;
+  end
+  if (ahead != 1) begin
+    report_error($sformatf("%s: corner not reached: X's row sensed %0d times before its program, expected the first attempt alone",
+                           label, ahead));
+  end
+  if (during != 0) report_error($sformatf("%s: X's row sensed %0d times inside its program", label, during));
+  if (x_after == 0) report_error({label, ": no retry of X after its program"});
+  else if (x_after_refs != READ_REFS) report_error({label, ": X's retry after the program not at step 0"});
+  if (y_step1 == 0) begin
+    report_error($sformatf("%s: Y's step-1 sense not lent inside X's program (%0d to %0d)", label,
+                           first, last));
+  end else if (ahead == 1) begin
+    cover_hit("banks.retry_passes_held_retry");
+  end
+  expect_read(read_x, data_x, {label, ": read of X"});
+  expect_read(read_y, data_y, {label, ": read of Y"});
+  if (write_x.bresp != RESP_OKAY) report_error($sformatf("%s: write of X BRESP %0d", label, write_x.bresp));
+  $display("%s: X's program from %0d to %0d, X sensed %0d times before it and again at %0d, Y's step 1 lent at %0d",
+           label, first, last, ahead, x_after, y_step1);
+
+  // Y back to a fresh row, so that the end-of-test scan reads it at step 0
+  preload_line(inst, y, data_y);
+  mac_set_age(inst, line_row(inst, y), 0.0);
+  host_enable(inst, 1'b0);
+  wait_quiet(inst);
+  write_reg(inst, REG_LADDER_STEPS, 0);
+  host_enable(inst, 1'b1);
+endtask
+
 task automatic test_rww_park();
   require_banks(2);
   for (int i = 0; i < INSTANCES; i++) bring_up(i);
@@ -1680,6 +2373,8 @@ task automatic test_rww_park();
   $display("rww_park (d): %0d loads sensed after K, %0d completed from J's entry", park_sensed_after,
            park_from_entry);
   if (park_sensed_after + park_from_entry != 6) report_error("rww_park (d): a round without an outcome");
+  rww_park_e(1);
+  rww_park_f(0);
   rww_park_g(0);
   for (int i = 0; i < INSTANCES; i++) mac_set_timing(i, 8, 4, 24, 8);
 endtask
