@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Run every top-level test of a list (lines: test seed), a few at a time.
+# Run every top-level test of a list (lines: test seed [banks]), a few at a time.
+# A third field sets BANKS for that test alone, else BANKS of the environment holds.
 # Tests named in dv/tb/known_failing.txt are run and reported but do not fail the list.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -14,12 +15,12 @@ mkdir -p "$top_dir"
 results=$top_dir/results.txt
 
 grep -v -E '^\s*(#|$)' "$list" \
-  | xargs -P "$jobs" -L 1 bash -c 'if bash "'"$root"'/dv/tb/run_top.sh" "$0" "$1" > /dev/null 2>&1; then echo "PASS $0 $1"; else echo "FAIL $0 $1"; fi' \
+  | xargs -P "$jobs" -L 1 bash -c 'if BANKS=${2:-${BANKS:-1}} bash "'"$root"'/dv/tb/run_top.sh" "$0" "$1" > /dev/null 2>&1; then echo "PASS $0 $1${2:+ banks $2}"; else echo "FAIL $0 $1${2:+ banks $2}"; fi' \
   | sort > "$results"
 cat "$results"
 
 status=0
-while read -r verdict name seed; do
+while read -r verdict name seed extra; do
   [ "$verdict" = FAIL ] || continue
   if [ -f "$known" ] && grep -q -E "^$name( |$)" "$known"; then
     echo "known issue, not counted: $name seed $seed"
