@@ -236,7 +236,13 @@ function automatic int b2_stream_latency(input int inst, input int sense, input 
 endfunction
 
 // Gaps between the free-bank stream senses from one cycle to another: one opening per sense,
-// and one more for every stream sense of the other bank between two of them
+// and one more for every stream sense of the other bank between two of them. With the stream
+// saturated, clean lines and R free, every opening is taken, so two free-bank senses with n
+// job-bank senses between them are at most (n + 1) (tSENSE + 1) cycles apart. The port monitor
+// keeps every two stream senses at least tSENSE + 1 apart, so together the checks hold each
+// stream sense exactly tSENSE + 1 cycles after the one before: a source sense or ladder step of
+// the job takes the next opening, which is the free-bank read in flight (tSENSE cycles) and no
+// more, and the free-bank stream goes on at the opening after it.
 function automatic int b2_stream_gaps(input int inst, input int free_bank, input int sense,
                                       input longint unsigned from, input longint unsigned to,
                                       input string what);
@@ -818,8 +824,8 @@ function automatic void b2_phases_check(input int inst, input int bank, input in
                                b2_stream_to[inst][k], what);
       if (gap > worst) worst = gap;
     end
-    $display("%s: free-bank senses at most %0d cycles apart with no job sense between (limit %0d)",
-             what, worst, t_sense + 1);
+    $display("%s: free-bank senses at most %0d cycles apart with no job sense between (limit %0d, and (n + 1) x %0d across n job-bank senses)",
+             what, worst, t_sense + 1, t_sense + 1);
   end
   b2_stream_from[inst].delete();
   b2_stream_to[inst].delete();
