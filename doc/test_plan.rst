@@ -1630,8 +1630,9 @@ for Verilator, so the second Verilator build never shares objects with the first
 ``dv/tb/top_tests_banks.txt`` lists the dual-bank tests and seeds, and ``make test-top-banks``
 runs it with ``BANKS=2`` (``make ci`` runs it beside the released list, which keeps one bank).
 ``make coverage`` does not take the two-bank runs yet, because they have not been run under
-Verilator (a known issue). A long list of two-bank seeds
-(further seeds of rww_random) does not exist yet. The unit tests arb_banks and front_banks run the
+Verilator (a known issue). ``dv/tb/long_tests.txt`` holds further seeds of rww_random, marked
+with a third field of 2 on their lines, which ``dv/tb/run_list.sh`` takes as ``BANKS`` for that
+test alone. The unit tests arb_banks and front_banks run the
 arbiter's and the front end's testbenches with two banks; the sequencer, power manager, register
 and patrol testbenches run both configurations in one run.
 
@@ -1762,20 +1763,42 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
      - D4; ready job and reads of the other bank
    * - rww_job_bank
      - host programs one at a time in bank 1, whole and partial, a quarter with stuck cells that
-       call for flips and a quarter with a stuck odd bit that makes them rerun on a spare; a
-       saturating stream of 64-byte INCR reads of clean bank-0 lines on ID 0; single clean reads of
-       bank-1 lines on ID 1 at random times, one open at a time; ``LADDER_STEPS`` 0, RREADY always
-       high, ``PAUSE_READS`` 1 and 4; at tSENSE 2, 8 and 15, each with every pulse width 1 (the
-       minimum widths of both bank models set to 1) and with the reset widths (W 24). A last phase
-       at tSENSE 2 holds RREADY low for random stretches of up to 200 cycles
-     - every bank-1 read whose ARVALID rose in the program part of a bank-1 job has its first beat
-       within max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) + tSENSE + 5 cycles of ARVALID
-       rising (36 for W 1 and 42 for W 24 at tSENSE 2, 61 at tSENSE 8 and 96 at tSENSE 15 for both),
-       with at least 10 such reads per setting and the maximum printed; outside the last phase every
-       bank-0 first beat within tSENSE + 5 of its handshake; PAUSE_COUNT equal to the lent reads; in
-       the last phase each program's span no longer than its own commands (tSENSE + 1 per sense, the
-       width plus 2 per pulse), tSENSE + 1 + max(tSENSE, 7) cycles per lent read, its grant waits
-       and 16 cycles per command, so that no job waits on R
+       call for flips and two in the first ten with a stuck odd bit that makes them rerun on a
+       spare (a third and fourth when no read has yet come behind a rerun's pre-read); a saturating
+       stream of 64-byte INCR reads of clean bank-0 lines on ID 0; single clean reads of bank-1
+       lines on ID 1, one open at a time, in turn at random times and aimed at each kind of program
+       part (during a pulse, after a verify pair, at a request with no grant, at the first command
+       of a rerun, and at the first bank-0 sense after a job command, when R has just been booked
+       by the stream); twice per setting five bank-1 reads on IDs 1 to 5 issued at a VERIFY_LO
+       sense of the job, so that four are parked when the fifth arrives; controller 1 programs
+       bank-0 lines of its own now and then against a budget of 128 units, its full request, so
+       that controller 0 waits for current; ``LADDER_STEPS`` 0, RREADY always high,
+       ``PAUSE_READS`` 1 and 4; at tSENSE 2, 8 and 15, each with every pulse width 1 (the minimum
+       widths of both bank models set to 1) and with the reset widths (W 24), until at least 20
+       programs and 30 counted reads with every kind reached, or 60 programs. A last phase at
+       tSENSE 2 holds RREADY low for random stretches of up to 200 cycles
+     - every single bank-1 read whose ARVALID rose in the program part of a bank-1 job (from its
+       pre-read to its last verify, reruns included) has its first beat within
+       max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) + tSENSE + 5 cycles of ARVALID rising
+       (36 for W 1 and 42 for W 24 at tSENSE 2, 61 at tSENSE 8 and 96 at tSENSE 15 for both). Each
+       such read is sorted by what the pins show when ARVALID rises: a request with no grant is a
+       current wait, the cycles from a first write's last command to the first command after its
+       rerun's pre-read pair are behind a rerun's pre-read, and otherwise the job's next command
+       is a verify sense or a pulse (pulses being built). Per setting at least 20 programs, at
+       least 30 counted reads and one of each kind, the count and worst latency of each kind, of
+       the reads aimed just after R was booked and of all reads printed against the bound. Of the
+       five reads, the first meets the bound (no other read of the job's bank waits when it
+       arrives, and the bound covers no later one); when four are parked as the fifth arrives, the
+       fifth is accepted no earlier than the cycle before the first of them is sensed, the five are
+       sensed in AR order, and the fifth's first beat comes within the bound plus 4 (A + H +
+       tSENSE + 1) cycles of the first read's ARVALID, with A the first term of the bound and H
+       max(tSENSE, 7), which we derive from one command, one hold and one lent sense per read
+       ahead (the specification gives no figure); the case reached at least once over the
+       settings. Outside the last phase every bank-0 first beat within tSENSE + 5 of its
+       handshake; PAUSE_COUNT equal to the lent reads; in the last phase each program's span no
+       longer than its own commands (tSENSE + 1 per sense, the width plus 2 per pulse),
+       tSENSE + 1 + max(tSENSE, 7) cycles per lent read, its grant waits and 16 cycles per command,
+       so that no job waits on R
      - D3; stream senses at one opening
    * - rww_park
      - ``PAUSE_READS`` 0 unless stated, a long bank-1 program running in each case.
@@ -1795,12 +1818,16 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
        (d) A load of X parked under an earlier bank-1 program K, with X's store queued behind K and,
            in half the rounds, a second store to X whose data arrive while the load is parked.
 
-       (e) The patrol saves slot S of bank 1 (``REFRESH_BITS`` 1, one corrected bit), and at the
-           restore's pre-read come a read of S's line, three reads of other bank-1 lines and a
-           bank-0 stream, ``PAUSE_READS`` 4.
+       (e) Software writes REWRITE = {VALID, BANK 1, SLOT S} with ``HOST_EN`` clear, with S's line
+           in bank 1's gap row and other levels in slot S, so that the restore pulses (the patrol
+           would first walk all of bank 0, and rww_phases covers a patrol save and its restore).
+           At the restore's pre-read come a read of S's line, three reads of other bank-1 lines
+           and a bank-0 stream, ``PAUSE_READS`` 4.
 
-       (f) A retry of bank-1 line X pending when X's program starts (as pause_retry_own_line), and
-           an aged bank-1 line Y whose retry is due behind it, ``PAUSE_READS`` 4.
+       (f) A retry of bank-1 line X pending when X's program starts (as pause_retry_own_line:
+           tSENSE 15, X with two odd-bit errors, a full write to X two cycles after the AR
+           handshake), and an aged bank-1 line Y read right behind X, whose step-0 sense fails and
+           whose step-1 sense (``LADDER0`` r1 + 5) decodes, ``LADDER_STEPS`` 1, ``PAUSE_READS`` 4.
 
        (g) Four parked reads, then ``HOST_EN`` cleared.
      - (a) The first four accepted before the job's last command, the fifth only after it and the
@@ -1813,22 +1840,34 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
 
        (c) A load with no sense of X's row ahead of J's fill sense completes with no sense of that
            row but the fill senses, its first beat before J's first pulse and its bytes by the rule
-           above, and a load sensed ahead of the fill is counted apart; in the rounds with four
-           loads behind it and ``PAUSE_READS`` 0 the fifth bank-1 load is accepted before J's first
-           pulse and no bank-0 read is held; CNT_* and PAUSE_COUNT unchanged by X's load; the
-           uncorrectable fill gives B SLVERR, and X's load is sensed after J and gets SLVERR with
-           zero data.
+           above, and a load sensed ahead of the fill is counted apart. Its timing is checked
+           against the specification's rule that it completes in the first cycle m in which J's
+           entry is full, like a line-buffer hit accepted in m. In the rounds without the stream a
+           read of X accepted while J pulses is such a hit, and its latency L (handshake to first
+           beat) gives m as the load's first beat less L. The entry is full only after the levels
+           of the last fill sense have returned and it is full once the program part begins, so
+           m must lie after the fill sense's cycle plus tSENSE and no later than J's pre-read. In
+           the rounds with four loads behind it the fifth bank-1 load, which waits at the
+           handshake until X's load frees its place, is accepted in m or m + 1, so in the same
+           window plus one cycle, with ``PAUSE_READS`` 0 and 4; with ``PAUSE_READS`` 0 it is
+           accepted before J's first pulse and no bank-0 read is held; CNT_* and PAUSE_COUNT
+           unchanged by X's load; the uncorrectable fill gives B SLVERR, and X's load is sensed
+           after J and gets SLVERR with zero data.
 
        (d) X's load sensed after K, or completed from J's entry by the rule above with the second
            store's bytes on top, each outcome counted and each seen at least once.
 
        (e) No sense of slot S between the restore's first and last command, the held read sensed
            after the last one at step 0 with OKAY and the line's data, the other bank-1 reads lent
-           at the restore's pause points in AR order, no bank-0 read held, REWRITE.VALID clear and
-           ``MAP_SEQ`` 2 up.
+           at the restore's pause points in AR order, the held read accepted (parked) before the
+           restore's last command, bank-0 reads accepted during the restore with every first beat
+           within tSENSE + 5 of its handshake, REWRITE.VALID clear and ``MAP_SEQ`` one up (the
+           record written over APB counts as saved).
 
-       (f) Y's step-1 sense lent in X's program while X's retry waits for the job, X's retry sensed
-           at step 0 after the job, and X's read returns the written line.
+       (f) X's row sensed once with the read references before its program (else the corner was
+           not reached) and never inside it, Y's step-1 sense lent in X's program while X's retry
+           waits for the job, X's retry sensed at step 0 after the job, X's read returns the
+           written line and Y's read its line.
 
        (g) The parked reads return OKAY after the job, and new ARs get SLVERR.
      - D1; reads of one ID in both banks, read of a program's line in its fill, read of a restore's
@@ -1858,9 +1897,13 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
        of the job's bank at random times, among them reads of the moving and of the saved line
      - free-bank reads in the source part, in the pre-read, in the SET, RESET and partial-SET
        rounds, in the second write and in the rerun of each job kind, at least one in each; every
-       free-bank first beat within tSENSE + 5 of its handshake; in the first pass free-bank senses
-       at most tSENSE + 1 cycles apart while the stream runs, or 2 (tSENSE + 1) across each source
-       sense of the job, PAUSE_COUNT unchanged and STATUS.PAUSED never read set; in the second pass
+       free-bank first beat within tSENSE + 5 of its handshake; in the first pass, while the
+       stream runs, two free-bank senses with n stream senses of the job's bank between them (its
+       source senses and ladder steps) at most (n + 1) (tSENSE + 1) cycles apart, which with the
+       port monitor's minimum of tSENSE + 1 holds every stream sense exactly tSENSE + 1 cycles
+       after the one before (a source sense takes the next opening and waits only for the
+       free-bank sense in flight, tSENSE cycles), PAUSE_COUNT unchanged and STATUS.PAUSED never
+       read set; in the second pass
        the reads of the moving and saved lines sensed from the source row, lent reads only at pause
        points and PAUSE_COUNT equal to them; B OKAY, the flip, RETIREn with BANK 1 and SPARE_PTR1
        one up, START1 and GAP1 after the move, REWRITE.BANK 1 after the save, map scan
@@ -1991,9 +2034,8 @@ tests that follow them:
    * - Two operations in one bank, and deadlock
      - the port checks of every dual-bank test, and the watchdog of rww_random
 
-rww_park does not yet build its cases (e), the restore's line with parked reads behind it, and
-(f), a pending retry of the job's line, so the restore case of the model is followed only by the
-restore runs of rww_reset and rww_map_restore.
+rww_park (e) builds the restore case from a REWRITE record written by software, as after a
+reset, rather than from a patrol save, which rww_phases, rww_reset and rww_map_restore cover.
 
 Checkers and proofs
 ~~~~~~~~~~~~~~~~~~~
@@ -2074,7 +2116,7 @@ The tests print these in the ``COVER name count`` form of `Cover points`_.
    * - banks.park_limit, banks.slots_full
      - four parked reads and a fifth AR of the job's bank at the handshake, and eight slots in use
        with parked reads among them
-     - rww_park
+     - rww_park, rww_job_bank (park_limit)
    * - banks.same_id_after_parked, banks.passes_parked
      - a read with the ID of a parked read bursting after it, and one of another ID bursting first
      - rww_park

@@ -49,9 +49,11 @@
 // Helpers of this file: banks_stick (stuck cell kept for the end-of-test flag check),
 //   banks_flip_setup, banks_spare_setup, banks_fresh_line, banks_plan_write and banks_issue
 //   (whole or partial writes with flips or spare reruns, W early), banks_run_writes,
-//   banks_stream (saturating 64-byte reads, eight open), banks_clean_lines, banks_worst,
+//   banks_stream (saturating 64-byte reads, eight open, none issued while banks_stream_hold is
+//   set), banks_clean_lines, banks_worst,
 //   banks_spans (program parts of a bank's jobs from cmd_log, with their lent reads),
-//   park_long_program (a bank-1 program with 200-cycle SET pulses, returned at its first pulse).
+//   park_long_program (a bank-1 program with 200-cycle SET pulses, returned at its first pulse),
+//   jb_jobs and jb_kind (program parts of bank-1 jobs and the kind of part a read arrives in).
 //
 // Scoreboard: the lzf_txn_* calls of lzf_txn_model_pkg, set to BANKS banks for both controllers
 //   before any traffic; lzf_txn_translate_bank, lzf_txn_gap_move_bank, lzf_txn_slot_row_bank and
@@ -218,6 +220,7 @@ bit banks_writes_stop[INSTANCES];
 lzf_axi_txn banks_write_txns[INSTANCES][$];
 bit banks_stream_stop[INSTANCES];
 bit banks_stream_hold[INSTANCES];
+bit banks_stream_shallow[INSTANCES];
 lzf_axi_txn banks_stream_reads[INSTANCES][$];
 
 task automatic banks_run_writes(input int inst, input banks_write_t writes[$], input int open_limit);
@@ -239,12 +242,15 @@ task automatic banks_run_writes(input int inst, input banks_write_t writes[$], i
 endtask
 
 // Saturating stream of 64-byte INCR reads of the given lines on one ID, eight open, until
-// banks_stream_stop, into banks_stream_reads. No new read is issued while banks_stream_hold is set.
+// banks_stream_stop, into banks_stream_reads. No new read is issued while banks_stream_hold is set,
+// and with banks_stream_shallow none while another waits in the bus model's queue, so that a read
+// issued by another process waits behind two of the stream's at most.
 task automatic banks_stream(input int inst, input int id, input int lines[$]);
   lzf_axi_txn open[$];
   while (!banks_stream_stop[inst]) begin
     while (open.size() != 0 && (open[0].done || open[0].aborted)) void'(open.pop_front());
-    if (open.size() >= 8 || banks_stream_hold[inst]) begin
+    if (open.size() >= 8 || banks_stream_hold[inst] ||
+        (banks_stream_shallow[inst] && axi[inst].ar_queue.size() != 0)) begin
       @(posedge clk);
       continue;
     end
@@ -1087,12 +1093,26 @@ task automatic jb_aim(input int aim, input int sense, input int w_max, input int
       end while (!(cur_req_units[0] != 0 && cur_grant_units[0] == 0) && waited < limit && !jb_spare_due());
     end
     JB_SPARE: begin
-      // The first command on a spare row opens the rerun's pre-read
+      // The first command on a spare row opens the rerun's pre-read. After each verify pair the
+      // job may be at the end of its first write, so the stream's ARs are let drain for a while,
+      // and the read then reaches the AR channel within a few cycles of that command.
+      bit seen = 1'b0;
       do begin
         @(posedge clk);
         waited++;
-      end while (!(jb_taken(1) && int'(port_cmd_row[0][1]) >= BANKS_SPARE_ROW) && waited < limit &&
-                 jb_spare_running);
+        seen = jb_taken(1) && int'(port_cmd_row[0][1]) >= BANKS_SPARE_ROW;
+        if (!seen && jb_taken(1) && port_cmd_op[0][1] == MOP_SENSE &&
+            port_cmd_refs[0][1] == verify_hi[0]) begin
+          int drained = 0;
+          banks_stream_hold[0] = 1'b1;
+          while (drained < 2 * sense + 24 && !seen) begin
+            @(posedge clk);
+            drained++;
+            seen = jb_taken(1) && int'(port_cmd_row[0][1]) >= BANKS_SPARE_ROW;
+          end
+          if (!seen) banks_stream_hold[0] = 1'b0;
+        end
+      end while (!seen && waited < limit && jb_spare_running);
     end
     JB_AIM_BOOKED: begin
       // A command of the job, then the next bank-0 read sensed, whose burst R has just booked
@@ -1260,6 +1280,7 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
 
   banks_stream_stop[0] = 1'b0;
   banks_stream_hold[0] = 1'b0;
+  banks_stream_shallow[0] = 1'b1;
   banks_stream_reads[0].delete();
   fork
     banks_stream(0, 0, stream_lines);
@@ -1315,6 +1336,7 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
         end
         jb_aim(aim, sense, w_max, 20000);
         txn = read_line(0, 1, read_lines[$urandom%read_lines.size()]);
+        banks_stream_hold[0] = 1'b0;
         bank1_reads.push_back(txn);
         if (aim == JB_AIM_BOOKED) booked_reads.push_back(txn);
         axi[0].wait_txn(txn);
@@ -1341,6 +1363,7 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
     end
   join
   axi[0].r_ready_percent = 100;
+  banks_stream_shallow[0] = 1'b0;
   axi[0].wait_idle();
   axi[1].wait_idle();
   wait_quiet(0);
@@ -1739,6 +1762,8 @@ task automatic rww_park_a(input int inst);
   if (banks_ps_cycle(reads1[4].start_ps) <= last) begin
     report_error($sformatf("%s: fifth bank-1 read accepted at cycle %0d, before the job's last command at %0d",
                            label, banks_ps_cycle(reads1[4].start_ps), last));
+  end else begin
+    cover_hit("banks.park_limit");
   end
   foreach (reads0[k]) begin
     if (reads0[k].start_ps < reads1[4].start_ps) begin
@@ -1782,6 +1807,7 @@ task automatic rww_park_a(input int inst);
                            label, banks_ps_cycle(reads1[3].start_ps), last));
   end
   if (last <= r_resumed) report_error($sformatf("%s: the job ended before R was released", label));
+  else cover_hit("banks.slots_full");
   $display("%s: job %0d to %0d, fourth read accepted at %0d after R resumed at %0d", label, first,
            last, banks_ps_cycle(reads1[3].start_ps), r_resumed);
   cmd_log_on[inst] = 1'b0;
@@ -1807,9 +1833,13 @@ task automatic rww_park_b(input int inst);
   axi[inst].wait_idle();
   if (same_id.first_beat_ps <= parked.done_ps) begin
     report_error($sformatf("%s: the ID 3 bank-0 burst came before the parked read's", label));
+  end else begin
+    cover_hit("banks.same_id_after_parked");
   end
   if (other_id.done_ps >= parked.first_beat_ps) begin
     report_error($sformatf("%s: the ID 6 bank-0 burst did not pass the parked read", label));
+  end else begin
+    cover_hit("banks.passes_parked");
   end
   cmd_log_on[inst] = 1'b0;
 endtask
@@ -2083,6 +2113,8 @@ task automatic rww_park_g(input int inst);
   foreach (parked[k]) begin
     if (!parked[k].done || parked[k].resp.size() == 0 || parked[k].resp[0] != RESP_OKAY) begin
       report_error($sformatf("%s: parked read %0d did not return OKAY after HOST_EN was cleared", label, k));
+    end else begin
+      cover_hit("banks.parked_host_en_clear");
     end
   end
   check_all_slverr(late);
