@@ -1243,6 +1243,10 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
   int reached_before = jb_park_reached;
   longint worst = 0;
   longint worst_booked = 0;
+  int over = 0;
+  int over_index = 0;
+  int over_kind = 0;
+  longint over_worst = 0;
   int booked_counted = 0;
   longint from;
   string kinds_text = "";
@@ -1387,11 +1391,38 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
     cycles = banks_cycles(bank1_reads[k].valid_ps, bank1_reads[k].first_beat_ps);
     if (cycles > worst) worst = cycles;
     if (!r_stalls && cycles > bound) begin
-      report_error($sformatf("%s: bank-1 read of line 0x%04x (row %0d), ARVALID %s at cycle %0d, accepted at %0d: first beat %0d cycles after ARVALID, bound %0d",
-                             label, bank1_reads[k].addr / 64, bank_row(line_row(0, bank1_reads[k].addr / 64)),
-                             jb_kind_name(kind), banks_ps_cycle(bank1_reads[k].valid_ps),
-                             banks_ps_cycle(bank1_reads[k].start_ps), cycles, bound));
+      over++;
+      if (cycles > over_worst) begin
+        over_worst = cycles;
+        over_index = k;
+        over_kind = kind;
+      end
     end
+  end
+
+  // The worst read over the bound, with what the job did before its sense
+  if (over != 0) begin
+    lzf_axi_txn txn = bank1_reads[over_index];
+    longint unsigned rise = banks_ps_cycle(txn.valid_ps);
+    int row = bank_row(line_row(0, txn.addr / 64));
+    longint unsigned sensed = 0;
+    longint unsigned job_last = 0;
+    int job_commands = 0;
+    int free_reads = 0;
+    foreach (cmd_log[0][n]) begin
+      port_cmd_t cmd = cmd_log[0][n];
+      if (cmd.cycle <= rise || sensed != 0) continue;
+      if (cmd.bank == 1 && !cmd.pulse && stream_sense(0, cmd.refs) && cmd.row == row) sensed = cmd.cycle;
+      else if (cmd.bank == 1 && (cmd.pulse || !stream_sense(0, cmd.refs))) begin
+        job_commands++;
+        job_last = cmd.cycle;
+        free_reads = 0;
+      end else if (cmd.bank == 0 && !cmd.pulse && stream_sense(0, cmd.refs)) free_reads++;
+    end
+    report_error($sformatf("%s: %0d bank-1 reads over the bound of %0d cycles; the worst, of line 0x%04x (row %0d), ARVALID %s at cycle %0d, accepted at %0d, sensed at %0d after %0d job commands (the last at %0d) and %0d bank-0 senses since, first beat %0d cycles after ARVALID",
+                           label, over, bound, txn.addr / 64, row, jb_kind_name(over_kind), rise,
+                           banks_ps_cycle(txn.start_ps), sensed, job_commands, job_last, free_reads,
+                           over_worst));
   end
   foreach (booked_reads[k]) begin
     longint cycles;
