@@ -56,6 +56,14 @@ def main():
     longest = max(rows, key=lambda row: row[3])
     print(f"jobs {len(rows)}, proved {len(rows) - len(failed)}, longest {longest[0]} "
           f"{longest[3]:.1f} s, all jobs {total_ms / 1000:.1f} s of wall time")
+    # Parameters of the configuration that each reference took (module_params.sh)
+    taken = {}
+    for module in modules:
+        path = folder / module / "params.txt"
+        if path.exists() and path.read_text().strip():
+            taken.setdefault(path.read_text().strip(), []).append(module)
+    for parameters, names in sorted(taken.items()):
+        print(f"reference with {parameters} ({len(names)} jobs): {' '.join(names)}")
     reconnected = folder / "reconnected.txt"
     if reconnected.exists():
         print(f"split: {reconnected.read_text().strip()}")

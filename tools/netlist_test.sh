@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # One top-level test on the synthesized netlist: netlist_test.sh <test> <seed>
-# The make target sets SIM, NETLIST, CELL_MODELS, OUT, RANDOM_INIT_OPT and SIM_FAIL_PATTERN.
+# The make target sets SIM, NETLIST, CELL_MODELS, OUT, RANDOM_INIT_OPT and SIM_FAIL_PATTERN, and
+# CONFIG_LISTS with the file lists of a configuration other than the default (dv/tb/banks2.f).
 set -u
 
 test_name=${1:?usage: netlist_test.sh <test> <seed>}
@@ -25,7 +26,7 @@ start_opt=""
 # the packages that the testbench imports and the port checker, so no checker of a unit is bound.
 started=$(date +%s)
 status=0
-${SIM:?} -nospecify -f dv/tb/netlist.f \
+${SIM:?} -nospecify ${CONFIG_LISTS:-} -f dv/tb/netlist.f \
   -v "${CELL_MODELS:?}/sg13g2_udp.v" -v "$CELL_MODELS/sg13g2_stdcell.v" "$NETLIST" \
   -f dv/tb/top.f $c_sources --c-include dv/model --top tb_top --seed "$seed" $start_opt \
   +TEST="$test_name" +SEED="$seed" +OUT="$OUT" +NETLIST > "$OUT/run.log" 2>&1 || status=$?

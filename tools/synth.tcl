@@ -1,11 +1,16 @@
 # Synthesis of one top at the slow corner, and its reports
 # Words: top, file list, SDC, output folder, reset input, effort (medium if left out), a folder
 # for the inner stages and hints that guide eqcheck (none if left out), the modules that stay
-# whole in the netlist (none if left out), and parameters of the top as NAME=VALUE (none if left out)
+# whole in the netlist (none if left out), parameters of the top as NAME=VALUE (none if left out)
+# and the thread count (8 if left out). The netlist is the same at any thread count.
 
-lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir kept_modules parameters
+lassign $argv top file_list sdc_file out_dir reset_input effort stages_dir kept_modules parameters \
+  threads
 if {$effort eq ""} {
   set effort medium
+}
+if {$threads eq ""} {
+  set threads 8
 }
 if {$reset_input eq ""} {
   error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR RESET_INPUT"
@@ -44,7 +49,7 @@ read_lef -library $cell_dir/lef/sg13g2_stdcell.lef
 # Design and constraints
 set_design_rules -same_polarity
 set_reset_inputs $reset_input
-set_thread_count 8
+set_thread_count $threads
 
 # Each unit of the top stays a module with the ports of its text, built in place with the times
 # of the whole design, so that eqcheck can take the netlist one unit at a time

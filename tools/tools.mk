@@ -37,6 +37,8 @@ SYN_TOP ?= lzf_pcmc
 SYN_SDC ?= syn/lzf_pcmc.sdc
 SYN_RESET ?= rst_n
 SYN_EFFORT ?= medium
+# Threads of a synthesis run; the netlist does not depend on them
+SYN_THREADS ?= 8
 # SYN_BANKS=2 synthesizes the two-bank controller into a build folder of its own, and the
 # sign-off steps below then take that netlist
 SYN_BANKS ?= 1
@@ -57,7 +59,7 @@ SYN_UNITS ?= lzf_regs lzf_telemetry lzf_pwr_mgr lzf_axi_rd lzf_axi_wr lzf_line_b
 define syn_run
 	mkdir -p $(SYN_BUILD)
 	$(SYNTH) tools/synth.tcl $(SYN_TOP) $(RTL_F) $(SYN_SDC) $(SYN_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
-	  $(SYN_BUILD)/stages "$(SYN_UNITS)" "$(SYN_PARAMS)" > $(SYN_BUILD)/synth.log 2>&1 \
+	  $(SYN_BUILD)/stages "$(SYN_UNITS)" "$(SYN_PARAMS)" $(SYN_THREADS) > $(SYN_BUILD)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYN_BUILD)/synth.log; echo "FAIL synthesis"; exit 1; }
 endef
 
@@ -81,7 +83,7 @@ synth:
 LAYPNR ?= $(shell command -v laypnr)
 PNR_UNIT ?= lzf_regs
 PNR_CORES ?= 4
-PNR_BUILD = $(BUILD)/syn/pnr/$(PNR_UNIT)
+PNR_BUILD = $(SYN_BUILD)/pnr/$(PNR_UNIT)
 PNR_NETLIST = $(if $(filter $(SYN_TOP),$(PNR_UNIT)),$(SYN_NETLIST),$(PNR_BUILD)/$(PNR_UNIT).v)
 
 .PHONY: pnr
@@ -91,8 +93,10 @@ pnr: $(filter $(SYN_NETLIST),$(PNR_NETLIST))
 	mkdir -p $(PNR_BUILD)
 	@if [ "$(PNR_NETLIST)" != "$(SYN_NETLIST)" ]; then \
 	  echo "synthesis of $(PNR_UNIT)"; \
+	  params=$$(SYNTH=$(SYNTH) bash tools/module_params.sh $(PNR_UNIT) $(RTL_F) $(SYN_PARAMS)) \
+	    || { echo "FAIL synthesis of $(PNR_UNIT)"; exit 1; }; \
 	  $(SYNTH) tools/synth.tcl $(PNR_UNIT) $(RTL_F) $(SYN_SDC) $(PNR_BUILD) $(SYN_RESET) $(SYN_EFFORT) \
-	    > $(PNR_BUILD)/synth.log 2>&1 \
+	    "" "" "$$params" $(SYN_THREADS) > $(PNR_BUILD)/synth.log 2>&1 \
 	    || { tail -n 20 $(PNR_BUILD)/synth.log; echo "FAIL synthesis of $(PNR_UNIT)"; exit 1; }; \
 	fi
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/flow/config.mk) \
@@ -164,12 +168,17 @@ equiv: $(SIGNOFF_FILE)
 equiv-jobs: $(foreach module,$(EQUIV_MODULES),$(EQUIV_BUILD)/$(module)/status)
 
 # One job: its reference, its job file, then eqcheck. The status file holds the exit code and the
-# wall time in ms, and is written whatever the outcome, so that the summary judges every job.
+# wall time in ms, and is written whatever the outcome, so that the summary judges every job. The
+# reference of a module that has the parameters of the configuration (SYN_PARAMS, such as
+# BANKS=2) is elaborated with them, as the top instantiates it, and params.txt records them.
 $(EQUIV_BUILD)/%/status:
 	@start=$$(date +%s%N); \
-	$(SYNTH) ref --top $* --lib $(SYN_LIB) -o $(@D)/ref.v --findings $(@D)/findings.txt \
+	SYNTH=$(SYNTH) bash tools/module_params.sh $* $(RTL_F) $(SYN_PARAMS) \
+	  > $(@D)/params.txt 2> $(@D)/ref.log \
+	&& $(SYNTH) ref --top $* --lib $(SYN_LIB) -o $(@D)/ref.v --findings $(@D)/findings.txt \
+	  $$(for parameter in $$(cat $(@D)/params.txt); do echo "-G $$parameter"; done) \
 	  $(if $(filter $(SYN_TOP),$*),$(addprefix --blackbox ,$(SYN_UNITS))) \
-	  -f $(EQUIV_BUILD)/rtl.f > $(@D)/ref.log 2>&1 && ! grep -q '^stop' $(@D)/findings.txt; \
+	  -f $(EQUIV_BUILD)/rtl.f >> $(@D)/ref.log 2>&1 && ! grep -q '^stop' $(@D)/findings.txt; \
 	if [ $$? -ne 0 ]; then status=reference; else \
 	  python3 tools/equiv_job.py job --top $* --lib $(SYN_LIB) --out $(EQUIV_IN_BUILD) \
 	    --clock clk --wall $(EQUIV_WALL) --threads $(EQUIV_THREADS) \
@@ -184,8 +193,12 @@ $(EQUIV_BUILD)/%/status:
 # Top-level tests on the synthesized or routed netlist with the kit's cell models and no timing.
 # The netlist's flops start at x and the reset is applied by the testbench, and a checker bound
 # to the netlist's ports fails a run whose control outputs are unknown after reset. random_init
-# starts the netlist from random two-state values.
+# starts the netlist from random two-state values. The two-bank netlist runs the tests of
+# dv/tb/top_tests_banks.txt, with the testbench built from dv/tb/banks2.f as in its RTL runs.
 CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+NETLIST_CONFIG_LISTS = $(if $(SYN_PARAMS),-f dv/tb/banks$(SYN_BANKS).f)
+NETLIST_OUT = $(abspath $(BUILD))/netlist$(if $(SYN_PARAMS),_banks$(SYN_BANKS))_$(SIGNOFF_NETLIST)
+ifeq ($(SYN_PARAMS),)
 # The feature tests below take seconds on a netlist, random_init about three minutes each.
 NETLIST_FEATURE_TESTS = flip_visible_invisible:1 sleep_wake_ar:1 scrub_patrol:1
 ifeq ($(SIGNOFF_NETLIST),routed)
@@ -193,12 +206,15 @@ NETLIST_TESTS ?= smoke:1 rand_traffic:1 $(NETLIST_FEATURE_TESTS)
 else
 NETLIST_TESTS ?= smoke:1 rand_traffic:1 rand_traffic:2 $(NETLIST_FEATURE_TESTS) random_init:1 random_init:2
 endif
+else
+NETLIST_TESTS ?= banks_perf_clean:1 rww_random:1 rww_moves_both:1 rww_sleep:1 rww_reset:1
+endif
 
 .PHONY: netlist-test
 netlist-test: $(SIGNOFF_FILE)
 	status=0; for run in $(NETLIST_TESTS); do \
 	  SIM="$(SIM) $(SIM_FLAGS)" CELL_MODELS=$(CELL_MODELS) NETLIST=$(SIGNOFF_FILE) \
-	    RANDOM_INIT_OPT="$(call SIM_RANDOM_INIT_OPT,$${run##*:})" \
-	    SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' OUT=$(abspath $(BUILD))/netlist_$(SIGNOFF_NETLIST)/$${run%%:*}.$${run##*:} \
+	    CONFIG_LISTS="$(NETLIST_CONFIG_LISTS)" RANDOM_INIT_OPT="$(call SIM_RANDOM_INIT_OPT,$${run##*:})" \
+	    SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' OUT=$(NETLIST_OUT)/$${run%%:*}.$${run##*:} \
 	    bash tools/netlist_test.sh $${run%%:*} $${run##*:} || status=1; \
 	done; exit $$status
