@@ -1,37 +1,44 @@
 // Checker bound to lzf_pcmc in netlist runs: known outputs once the reset input is released
 module lzf_port_known_chk
   import lzf_pkg::*;
-(
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           s_axi_awready,
-    input logic                           s_axi_wready,
-    input logic [           AXI_ID_W-1:0] s_axi_bid,
-    input logic [                    1:0] s_axi_bresp,
-    input logic                           s_axi_bvalid,
-    input logic                           s_axi_arready,
-    input logic [           AXI_ID_W-1:0] s_axi_rid,
-    input logic [         AXI_DATA_W-1:0] s_axi_rdata,
-    input logic [                    1:0] s_axi_rresp,
-    input logic                           s_axi_rlast,
-    input logic                           s_axi_rvalid,
-    input logic                           psel,
-    input logic                           penable,
-    input logic                           pwrite,
-    input logic [         APB_DATA_W-1:0] prdata,
-    input logic                           pready,
-    input logic                           pslverr,
-    input logic                           irq,
-    input logic [     $bits(units_t)-1:0] cur_req_units,
-    input logic [     $bits(units_t)-1:0] cur_req_min,
-    input logic                           mac_cmd_valid,
-    input logic [  $bits(macro_op_e)-1:0] mac_cmd_op,
-    input logic [       $bits(row_t)-1:0] mac_cmd_row,
-    input logic [   $bits(ref_set_t)-1:0] mac_cmd_refs,
-    input logic [$bits(pulse_kind_e)-1:0] mac_cmd_kind,
-    input logic [ $bits(cell_mask_t)-1:0] mac_cmd_mask,
-    input logic                           mac_pulse_en,
-    input logic                           mac_power_down
+#(
+    // The two-bank build defines LZF_BANKS as 2, and the netlist then has a macro port per bank
+`ifdef LZF_BANKS
+    parameter int BANKS = `LZF_BANKS
+`else
+    parameter int BANKS = 1
+`endif
+) (
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               s_axi_awready,
+    input logic                                               s_axi_wready,
+    input logic [      AXI_ID_W-1:0]                          s_axi_bid,
+    input logic [               1:0]                          s_axi_bresp,
+    input logic                                               s_axi_bvalid,
+    input logic                                               s_axi_arready,
+    input logic [      AXI_ID_W-1:0]                          s_axi_rid,
+    input logic [    AXI_DATA_W-1:0]                          s_axi_rdata,
+    input logic [               1:0]                          s_axi_rresp,
+    input logic                                               s_axi_rlast,
+    input logic                                               s_axi_rvalid,
+    input logic                                               psel,
+    input logic                                               penable,
+    input logic                                               pwrite,
+    input logic [    APB_DATA_W-1:0]                          prdata,
+    input logic                                               pready,
+    input logic                                               pslverr,
+    input logic                                               irq,
+    input logic [$bits(units_t)-1:0]                          cur_req_units,
+    input logic [$bits(units_t)-1:0]                          cur_req_min,
+    input logic [         BANKS-1:0]                          mac_cmd_valid,
+    input logic [         BANKS-1:0][  $bits(macro_op_e)-1:0] mac_cmd_op,
+    input logic [         BANKS-1:0][       $bits(row_t)-1:0] mac_cmd_row,
+    input logic [         BANKS-1:0][   $bits(ref_set_t)-1:0] mac_cmd_refs,
+    input logic [         BANKS-1:0][$bits(pulse_kind_e)-1:0] mac_cmd_kind,
+    input logic [         BANKS-1:0][ $bits(cell_mask_t)-1:0] mac_cmd_mask,
+    input logic [         BANKS-1:0]                          mac_pulse_en,
+    input logic [         BANKS-1:0]                          mac_power_down
 );
 
   // Valids, readies and the current and power outputs
@@ -77,10 +84,18 @@ module lzf_port_known_chk
   ))
   else $error("APB read data unknown at completion");
 
-  a_mac_cmd_known :
-  assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid |-> !$isunknown(
-      {mac_cmd_op, mac_cmd_row, mac_cmd_refs, mac_cmd_kind, mac_cmd_mask}
-  ))
-  else $error("macro command unknown while valid");
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    a_mac_cmd_known :
+    assert property (@(posedge clk) disable iff (!rst_n) mac_cmd_valid[bank] |-> !$isunknown(
+        {
+          mac_cmd_op[bank],
+          mac_cmd_row[bank],
+          mac_cmd_refs[bank],
+          mac_cmd_kind[bank],
+          mac_cmd_mask[bank]
+        }
+    ))
+    else $error("macro command of bank %0d unknown while valid", bank);
+  end
 
 endmodule
