@@ -131,15 +131,22 @@ coverage-report:
 coverage-expr: $(VENV)/done
 	BUILD=$(BUILD) bash dv/cov/run_expr.sh $(VJOBS)
 
-# Sign-off for a release: the synthesized netlist proven equal to the RTL unit by unit, each job
-# within 900 s, and two top-level tests run on it from unknown flop values. The full set, and the
-# routed netlist, run on their own.
-signoff-ci:
-	$(MAKE) equiv EQUIV_WALL=900
-	$(MAKE) netlist-ci
+# Sign-off for a release, for each bank count of SIGNOFF_BANKS: the synthesized netlist proven
+# equal to the RTL unit by unit, each job within 900 s, and two top-level tests run on it from
+# unknown flop values. The full set, and the routed netlist, run on their own. SYN_BANKS=2 runs
+# any of these targets on the two-bank netlist, in build folders of its own.
+SIGNOFF_BANKS ?= 1 2
 
+.PHONY: signoff-ci-banks1 signoff-ci-banks2
+signoff-ci: $(addprefix signoff-ci-banks,$(SIGNOFF_BANKS))
+
+signoff-ci-banks1 signoff-ci-banks2: signoff-ci-banks%:
+	$(MAKE) equiv EQUIV_WALL=900 SYN_BANKS=$*
+	$(MAKE) netlist-ci SYN_BANKS=$*
+
+NETLIST_CI_TESTS = $(if $(filter-out 1,$(SYN_BANKS)),banks_perf_clean:1 rww_random:1,smoke:1 rand_traffic:1)
 netlist-ci:
-	$(MAKE) netlist-test NETLIST_TESTS="smoke:1 rand_traffic:1"
+	$(MAKE) netlist-test NETLIST_TESTS="$(NETLIST_CI_TESTS)"
 
 # Proofs of the current scheduler, the arbiter and the wear leveler, up to four tasks at once and
 # never more than there are cores. Each task is held to FORMAL_TIMEOUT seconds of wall time and
