@@ -133,16 +133,18 @@ coverage-expr: $(VENV)/done
 
 # Sign-off for a release, for each bank count of SIGNOFF_BANKS: the synthesized netlist proven
 # equal to the RTL unit by unit, each job within 900 s, and two top-level tests run on it from
-# unknown flop values. The full set, and the routed netlist, run on their own. SYN_BANKS=2 runs
-# any of these targets on the two-bank netlist, in build folders of its own.
+# unknown flop values, the tests also where the proof fails. The full set, and the routed netlist,
+# run on their own. SYN_BANKS=2 runs any of these targets on the two-bank netlist, in build
+# folders of its own.
 SIGNOFF_BANKS ?= 1 2
 
 .PHONY: signoff-ci-banks1 signoff-ci-banks2
 signoff-ci: $(addprefix signoff-ci-banks,$(SIGNOFF_BANKS))
 
 signoff-ci-banks1 signoff-ci-banks2: signoff-ci-banks%:
-	$(MAKE) equiv EQUIV_WALL=900 SYN_BANKS=$*
-	$(MAKE) netlist-ci SYN_BANKS=$*
+	$(MAKE) equiv EQUIV_WALL=900 SYN_BANKS=$*; equiv=$$?; \
+	  $(MAKE) netlist-ci SYN_BANKS=$*; netlist=$$?; \
+	  exit $$((equiv | netlist))
 
 NETLIST_CI_TESTS = $(if $(filter-out 1,$(SYN_BANKS)),banks_perf_clean:1 rww_random:1,smoke:1 rand_traffic:1)
 netlist-ci:
