@@ -899,16 +899,32 @@ rule "round ends"
   quiet() & (writes_used > 0 | reads_used > 0)
 ==>
 begin
+  -- Lines are also renamed to LA + START, which sets START to 0. Nothing is
+  -- in flight and every line is treated alike, so the renamed state behaves
+  -- as the old one does, and rounds do not differ in START alone.
   for r: row_t do
     for g: grp_t do
       if arr[r][g] != GARBAGE then
-        arr[r][g] := val_line[arr[r][g]];
+        arr[r][g] := (val_line[arr[r][g]] + start) % NLINE;
       end;
     end;
   end;
+  start := 0;
   writes_used := 0;
   reads_used := 0;
   moves := 0;
+
+  -- Every R and B has gone, so the per-ID counts start again from 0, which
+  -- keeps rounds from differing only in them
+  for i: id_t do
+    if ar_count[i] != r_count[i] | aw_count[i] != b_count[i] then
+      error "a round ends with an R or B still owed";
+    end;
+    ar_count[i] := 0;
+    r_count[i] := 0;
+    aw_count[i] := 0;
+    b_count[i] := 0;
+  end;
   for v: val_t do
     acked[v] := v < NLINE;
     if v >= NLINE then

@@ -240,6 +240,40 @@ begin
   undefine mac_slot;
 end;
 
+-- Lines are renamed to LA + START once a move has changed START, which sets
+-- START back to 0. Lines enter the rules only through equality and LA + START,
+-- so the renamed state behaves as the old one does. A registered sum keeps
+-- its value, so a sum formed with a stale START stays stale.
+procedure rename_lines();
+begin
+  for r: row_t do
+    if arr[r].valid then
+      arr[r].line := (arr[r].line + start) % NLINE;
+    end;
+  end;
+  for e: ent_t do
+    if lb[e].valid then
+      lb[e].line := (lb[e].line + start) % NLINE;
+    end;
+  end;
+  if awq_valid then
+    awq_line := (awq_line + start) % NLINE;
+  end;
+  if ar_valid then
+    ar_line := (ar_line + start) % NLINE;
+  end;
+  if grant_op = OP_READ | grant_op = OP_JOB then
+    grant_line := (grant_line + start) % NLINE;
+  end;
+  if hit_valid then
+    hit_line := (hit_line + start) % NLINE;
+  end;
+  if mac = MAC_SENSE | mac = MAC_HOST then
+    mac_line := (mac_line + start) % NLINE;
+  end;
+  start := 0;
+end;
+
 startstate "fresh map"
 begin
   start := 0;
@@ -558,6 +592,9 @@ begin
   if new_ar then
     ar_valid := true;
     ar_line := ar_in;
+  end;
+  if start != 0 then
+    rename_lines();
   end;
 end;
 end;
