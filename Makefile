@@ -32,7 +32,7 @@ ci:
 	  wait $$coverage; fourth=$$?; \
 	  exit $$((first | second | third | fourth))
 
-.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-top-banks test-long test-py test-sw test-txn-model elab model clean \
+.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-top-banks test-long test-py test-sw test-txn-model elab model model-long clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -150,9 +150,13 @@ FORMAL_TIMEOUT ?= 3000
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) bash dv/formal/run.sh $(BUILD)/formal
 
-# Ordering models, outside CI
+# Ordering models, outside CI: the short set within five minutes on one core,
+# and the larger runs
 model:
-	bash dv/murphi/run.sh $(BUILD)/murphi
+	bash dv/murphi/run.sh $(BUILD)/murphi short
+
+model-long:
+	bash dv/murphi/run.sh $(BUILD)/murphi long
 
 clean:
 	rm -rf $(BUILD)
