@@ -10,18 +10,57 @@ cycle, with the acceptance decision one cycle ahead of the grant and the AW
 registered one cycle ahead of the line buffer. The pause model
 (``dv/murphi/lzf_order_pause.m``) adds write pausing to the read and job path,
 and the bank model (``dv/murphi/lzf_order_bank.m``) the second bank of release
-1.2. All four run under Rumur, outside CI::
+1.2. All four run under Rumur, outside CI, in two sets::
 
-   dv/murphi/run.sh [build folder]      # default build/murphi
+   make model          # dv/murphi/run.sh build/murphi short
+   make model-long     # dv/murphi/run.sh build/murphi long
 
-The script generates each model variant, compiles it with ``-O2 -mcx16``
-(``-O1`` for the seeded faults of the bank model, which stop within seconds),
-runs it with a limit of 300 s, and exits nonzero on any error, deadlock,
-failed liveness property, cover property that is never reached, or time-out.
-It also runs every review fix turned off, and fails if the model does not
-catch the fault. ``MURPHI_THREADS`` limits the threads of each checker (by
-default it takes every core), and ``MURPHI_ONLY=pause`` runs only the variants
+The script generates each model variant, compiles it, runs it, and exits
+nonzero on any error, deadlock, failed liveness property, cover property that
+is never reached, or run that does not decide within its limit. It also runs
+every review fix turned off, and fails if the model does not catch the fault
+with the expected error. ``make model`` holds the seeded faults and the
+smaller runs, and ``make model-long`` the larger ones. The table of each
+model below gives the set of every run. In ``make model`` building takes
+longer than checking, so the seeded faults compile with ``-O0`` and the runs
+with ``-O1``. ``make model-long`` compiles with ``-O2``.
+
+Each checker runs on one thread and has a limit of 300 s of CPU time
+(``MURPHI_TIME_LIMIT``). We count CPU time rather than wall time so that the
+verdict does not depend on the load of a shared machine. A checker that gets
+less than a quarter of a core is stopped at four times the limit of wall
+time, and that fails the run as well. Every run must decide within half of
+its limit, so with 150 s to spare, and the script warns when a run comes
+past that. ``MURPHI_THREADS`` gives the checkers more threads, which spend
+the same CPU limit faster, and ``MURPHI_ONLY=pause`` runs only the variants
 whose names start with ``pause``.
+
+.. list-table:: Model sets
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - CPU time
+     - Wall time
+   * - ``make model``
+     - 21
+     - 223 s (3 min 43 s)
+     - 471 s (7 min 51 s)
+   * - ``make model-long``
+     - 18
+     - 880 s (14 min 40 s)
+     - 1175 s (19 min 35 s)
+
+The times were measured with one thread per checker on a shared machine of
+eight cores, the set times at a load of 45 to 55 and the times of the runs
+below at 30 to 45. A process gets well under a core there, so the wall times
+are about twice the CPU times, and the CPU time of one run differed by up to
+a fifth between measurements (pause_host took 50 s and 59 s). The times of
+the runs are CPU times of the checker alone. The set times include
+generating and compiling each variant, which takes 1 to 15 s of CPU time in
+``make model`` (Rumur alone takes about 7 s for the bank model) and 5 to 30 s
+in ``make model-long``. On a core of its own a set takes about its CPU time,
+so ``make model`` fits in five minutes there.
 
 Message model
 -------------
@@ -76,6 +115,17 @@ asks that from every state the block can drain. When everything has drained,
 the round ends: the array is relabelled with each line's initial value and the
 budgets start again, while the map keeps its state.
 
+Two steps at the end of a round keep rounds from multiplying the state space
+without leaving any behaviour out. The per-ID counts of AR, R, AW and B start
+again from 0, which is exact because every R and B has been sent (the model
+checks that). The lines are also renamed to LA + START, so START is 0 at the
+start of every round. Nothing is in flight then, and the rules see a line
+only through equality and LA + START, so a round that starts with START 1
+behaves as one with the lines swapped and START 0. In
+msg_map_r1w2 as it ran before (without W data waiting on reads and without
+the liveness property) the counts cut the state space from 24.2 million
+states to 2.2 million, and the renaming halves that to 1.1 million.
+
 One run with every feature does not finish in five minutes, so ``run.sh``
 runs the model in the variants below. A variant sets the number of reads and
 writes per round (``MAXR``, ``MAXW``) and turns on the features it covers.
@@ -87,57 +137,59 @@ writes per round (``MAXR``, ``MAXW``) and turns on the features it covers.
      - Features
      - Reads, writes per round
      - States
-     - Time
+     - CPU time
+     - Set
    * - msg_host_r2w1
      - W waiting on R
      - 2, 1
-     - 107,990
-     - 2 s
+     - 8,654
+     - 1 s
+     - ``make model``
    * - msg_host_r1w2
      - W waiting on R
      - 1, 2
-     - 739,748
-     - 11 s
+     - 59,932
+     - 3 s
+     - ``make model-long``
    * - msg_errors_r2w1
      - uncorrectable reads and fills
      - 2, 1
-     - 461,490
-     - 7 s
+     - 35,988
+     - 4 s
+     - ``make model``
    * - msg_errors_r1w2
      - uncorrectable reads and fills
      - 1, 2
-     - 1,606,172
-     - 30 s
+     - 136,678
+     - 6 s
+     - ``make model-long``
    * - msg_map_r2w1
      - W waiting on R, move, retirement, MAP_SYNC
      - 2, 1
-     - 2,656,521
-     - 67 s
+     - 227,302
+     - 12 s
+     - ``make model-long``
    * - msg_map_r1w2
-     - move, retirement, MAP_SYNC, without the liveness property
+     - W waiting on R, move, retirement, MAP_SYNC
      - 1, 2
-     - 24,160,718
-     - 173 s
+     - 1,617,894
+     - 106 s
+     - ``make model-long``
    * - msg_map_errors_r1w1
      - move, retirement, MAP_SYNC, uncorrectable reads and fills
      - 1, 1
-     - 1,414,076
-     - 19 s
+     - 51,966
+     - 3 s
+     - ``make model``
 
-The times were measured on an 8-thread machine shared with other jobs, with
-the models run one after another. The whole script, seeded faults included,
-takes about seven minutes. With ``MURPHI_THREADS=2`` msg_map_r1w2 needs
-600 s, past the limit of 300 s, so it must run with every core.
-The map variant with two writes is the largest. Run with W data waiting on
-reads it needed 36.8 million states and 271 s, too close to the limit, so it
-runs without them, and it relies on Rumur's deadlock check alone because the
-liveness fixpoint takes longer than the search.
+msg_map_r1w2 is the largest run. Before the two steps above it took 1,273 s
+of wall time on one core, far past its limit. It now runs with W data
+waiting on reads and with the liveness property, which it had left out.
 
 The model leaves out:
 
-* more than two reads or two writes in flight within one round, two reads
-  together with two writes in one round, and W data waiting on reads in a
-  round with map changes and two writes;
+* more than two reads or two writes in flight within one round, and two
+  reads together with two writes in one round;
 * the 8 read slots, 4 write slots and 4 entries of the design, and the read
   run limit above one;
 * narrow and wrapping bursts (a write is one or two byte groups), W beats
@@ -181,11 +233,18 @@ WLAST, that no W beat reaches an entry whose job has started, that a full-hit
 read copies a full entry of its line, the map bijection, one unstarted entry
 per line, and that the line buffer and the AW register can always drain.
 
-The pipeline model has 773,455 states and runs in about 45 s. It
-leaves out read slots and the R channel, B and the write slots' wait for it
-(two write slots are modelled, each held from the AW handshake to WLAST),
-W beats other than the last, retries, MAP_SYNC, decoder room, the read run
-limit, the fill read (a job is a fixed number of cycles) and data values.
+Once a wrap move has changed START, the lines are renamed to LA + START,
+which sets START back to 0. The rules see a line only through equality and
+through LA + START, so the renamed state behaves as the old one does, and a
+sum registered with a stale START stays stale (the second counterexample is
+still found). This halves the state space and leaves nothing out.
+
+The pipeline model (pipe, in ``make model-long``) has 401,791 states and
+takes 72 s of CPU time. It leaves out read slots and the R channel, B and the
+write slots' wait for it (two write slots are modelled, each held from the AW
+handshake to WLAST), W beats other than the last, retries, MAP_SYNC, decoder
+room, the read run limit, the fill read (a job is a fixed number of cycles)
+and data values.
 
 Pause model
 -----------
@@ -251,40 +310,47 @@ check cannot pass by never meeting its case.
    * - Variant
      - Features
      - States
-     - Time
+     - CPU time
+     - Set
    * - pause_host
      - host programs with reruns, two writes per round, one ID
      - 1,027,026
-     - 37 s
+     - 50 s
+     - ``make model-long``
    * - pause_host_ids
      - host programs, one write per round, two IDs
      - 279,613
      - 15 s
+     - ``make model-long``
    * - pause_writes
      - host programs, ``PAUSE_READS`` written at any time
      - 153,222
-     - 9 s
+     - 15 s
+     - ``make model``
    * - pause_errors
      - host programs, uncorrectable reads and fills
      - 265,890
      - 11 s
+     - ``make model-long``
    * - pause_moves
      - host programs and the gap moves they make due
      - 744,710
-     - 29 s
+     - 30 s
+     - ``make model-long``
    * - pause_rewrites
      - host programs, save and restore
      - 744,618
-     - 28 s
+     - 31 s
+     - ``make model-long``
    * - pause_maint_errors
      - gap moves, save and restore, uncorrectable reads, no writes
      - 1,234,062
-     - 45 s
+     - 53 s
+     - ``make model-long``
 
-The times were measured with ``MURPHI_THREADS=2`` on a shared machine. One
-run with every feature and two IDs does not finish in five minutes, so the
-features are split as above. ``PAUSE_READS`` is fixed at 1 in every run but
-pause_writes, which covers 0 to 2 and every change between them.
+One run with every feature and two IDs does not finish in five minutes, so
+the features are split as above. ``PAUSE_READS`` is fixed at 1 in every run
+but pause_writes, which covers 0 to 2 and every change between them.
 
 The pause model leaves out:
 
@@ -407,42 +473,44 @@ completion) rather than in every state, which roughly halves the run time.
    * - Variant
      - Features
      - States
-     - Time
+     - CPU time
+     - Set
    * - bank_host
      - host programs in both banks with reruns, R held by the master, one
        write per round
      - 374,688
-     - 13 s
+     - 11 s
+     - ``make model-long``
    * - bank_host_two_writes
      - host programs in bank 1, two writes per round, no reruns
      - 835,688
-     - 31 s
+     - 28 s
+     - ``make model-long``
    * - bank_errors
      - host programs without reruns, uncorrectable reads and fill reads, one
        write per round
      - 323,640
-     - 11 s
+     - 12 s
+     - ``make model-long``
    * - bank_moves_ids
      - gap moves, two IDs, no writes
      - 366,228
-     - 13 s
+     - 12 s
+     - ``make model-long``
    * - bank_moves_errors
      - gap moves, uncorrectable reads and source senses, no writes
      - 636,264
-     - 20 s
+     - 19 s
+     - ``make model-long``
    * - bank_restore_parked
      - save and restore, three read slots with two parked, reads of bank 1
        only
      - 265,005
-     - 12 s
+     - 10 s
+     - ``make model-long``
 
-The times were measured with ``MURPHI_THREADS=1`` on one core of a shared
-machine, with the load at 20 to 40 on eight cores. Generating and compiling a
-variant takes another 20 to 30 s there, longer than most runs, so the
-features are grouped into six runs rather than split further. The bank
-variants take six and a half minutes in all, and the whole script takes 34
-minutes on such a core, where msg_map_r1w2 does not finish within its limit.
-The seeded faults of the bank model are each caught within 2 s.
+Generating and compiling a bank variant takes longer than most of its runs,
+so the features are grouped into six runs rather than split further.
 
 The bank model leaves out:
 
@@ -534,6 +602,10 @@ found, the fix and the directed test it becomes. The first two pause rows are
 cases that the plan's own rules let through, and the specification now holds
 such retries. The other pause rows and the bank rows are seeded faults that
 show the models catch what the reviews found.
+
+The seeded faults run in ``make model``, each caught within 11 s of CPU
+time, except pipe_fault_done_bubble. Its trace needs a wrap move, which lies
+deep in the search, so it runs in ``make model-long`` (35 to 44 s).
 
 .. list-table::
    :header-rows: 1
