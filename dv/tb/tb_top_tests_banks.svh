@@ -1946,13 +1946,20 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
     for (int b = 0; b < 4; b++) expected[8*(offset2+b)+:8] = beats[0][8*((offset2%8)+b)+:8];
   end
 
+  // The stream keeps no AR queued in the bus model, so that the load of X reaches the AR channel
+  // while the fill read is in flight
   banks_stream_stop[inst] = 1'b0;
+  banks_stream_hold[inst] = crowd;
+  banks_stream_shallow[inst] = crowd;
   banks_stream_reads[inst].delete();
   fork
     if (crowd) banks_stream(inst, 0, lines0);
     begin
       if (crowd) begin
-        // The load at the fill sense, four loads of bank 1 right behind it
+        // The load at the fill sense, four loads of bank 1 right behind it. The stream starts
+        // once the load of X is taken, so that no bank-0 AR waits ahead of it and it reaches the
+        // AR channel while the fill read is in flight. The bank-0 reads then queue behind the
+        // fifth load, which holds the AR channel until the load of X leaves its park place.
         while (fill_sense == 0 && cycle < from + 20000) begin
           @(posedge clk);
           foreach (cmd_log[inst][k]) begin
@@ -1965,6 +1972,8 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
         if (fill_sense == 0) report_error($sformatf("%s: no fill sense of the line's row", label));
         load = read_line(inst, 1, la);
         for (int k = 0; k < 4; k++) others.push_back(read_line(inst, 2 + k, lines1[k]));
+        while (load.start_ps == 0 && !load.aborted) @(posedge clk);
+        banks_stream_hold[inst] = 1'b0;
       end else begin
         while (store.w_sent == 0) @(posedge clk);
         wait_cycles($urandom % 10);
@@ -1985,6 +1994,7 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
   join
   axi[inst].wait_idle();
   wait_quiet(inst);
+  banks_stream_shallow[inst] = 1'b0;
   cmd_log_on[inst] = 1'b0;
   park_job_window(inst, row, from, first, last, first_pulse);
 
@@ -2041,12 +2051,18 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
       end
     end
 
+    // The round times the load from the entry only if X's AR was taken before the pre-read
+    if (crowd && banks_ps_cycle(load.start_ps) >= first) begin
+      report_error($sformatf("%s: the load of X was accepted at %0d, after the pre-read at %0d, so the round does not test a parked load",
+                             label, banks_ps_cycle(load.start_ps), first));
+    end
+
     // The fifth load waits at the handshake until the load of X frees its place, in cycle m or
     // the one after it (Parked reads)
     if (crowd && others.size() == 4) begin
       longint unsigned fifth = banks_ps_cycle(others[3].start_ps);
-      $display("%s: fifth load accepted at %0d, fill sense at %0d, pre-read at %0d", label, fifth,
-               fill_last, first);
+      $display("%s: load of X rose at %0d and was accepted at %0d, fifth load accepted at %0d, fill sense at %0d, pre-read at %0d",
+               label, banks_ps_cycle(load.valid_ps), banks_ps_cycle(load.start_ps), fifth, fill_last, first);
       if (fifth <= fill_last + sense_cycles[inst] || fifth > first + 1) begin
         report_error($sformatf("%s: fifth load accepted at %0d, not in the cycle after the load of X completed from the entry (after %0d, by %0d)",
                                label, fifth, fill_last + sense_cycles[inst], first + 1));
