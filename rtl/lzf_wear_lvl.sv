@@ -63,11 +63,6 @@ module lzf_wear_lvl
   localparam int unsigned SPARE_FIELD_W = SPARE_PTR_W;
   localparam int unsigned SPARE1_FIELD_W = SPARE_W;
 
-  // Bank 1's map registers, after REWRITE
-  localparam logic [APB_ADDR_W-1:2] RA_START1 = RA_REWRITE + 10'd1;
-  localparam logic [APB_ADDR_W-1:2] RA_GAP1 = RA_REWRITE + 10'd2;
-  localparam logic [APB_ADDR_W-1:2] RA_SPARE_PTR1 = RA_REWRITE + 10'd3;
-
   typedef logic [SPARE_PTR_W-1:0] spare_ptr_t;
   typedef logic [SPARE_W-1:0] spare_t;
   typedef logic [APB_ADDR_W-1:2] word_addr_t;

@@ -38,9 +38,6 @@ module lzf_wear_lvl_chk
   localparam int unsigned BANK_SPARES = bank_spares(BANKS);
   localparam int unsigned BANK_ROWS = BANK_LINES + 1 + BANK_SPARES;
   localparam int unsigned START_MOD = BANK_LINES;
-  localparam logic [APB_ADDR_W-1:2] RA_START1 = RA_REWRITE + 10'd1;
-  localparam logic [APB_ADDR_W-1:2] RA_GAP1 = RA_REWRITE + 10'd2;
-  localparam logic [APB_ADDR_W-1:2] RA_SPARE_PTR1 = RA_REWRITE + 10'd3;
 
   typedef logic [SPARE_W:0] spare_ptr_t;
 
