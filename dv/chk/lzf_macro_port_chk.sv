@@ -151,6 +151,55 @@ module lzf_macro_port_chk
       end
     end
 
+    // Last cycle's values of the nets of this bank. Verilator shares the hidden register of a
+    // $past or |=> between the iterations of a generate loop when its operand is a net declared
+    // in the loop, so bank 1 would be checked against bank 0's history. We keep that history in
+    // flops of our own and write the properties below with |-> only.
+    typedef struct packed {
+      macro_op_e   op;
+      row_t        row;
+      ref_set_t    refs;
+      pulse_kind_e kind;
+      cell_mask_t  mask;
+    } pins_t;
+
+    logic  arb_here_q;
+    row_t  arb_row_q;
+    logic  issue_ok_q;
+    logic  issue_ok_before_q;
+    logic  pulse_issue_q;
+    logic  held_wait_q;
+    pins_t pins;
+    pins_t pins_q;
+
+    assign pins = '{
+            op: mac_cmd_op[b],
+            row: mac_cmd_row[b],
+            refs: mac_cmd_refs[b],
+            kind: mac_cmd_kind[b],
+            mask: mac_cmd_mask[b]
+        };
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arb_here_q <= 1'b0;
+        arb_row_q <= '0;
+        issue_ok_q <= 1'b0;
+        issue_ok_before_q <= 1'b0;
+        pulse_issue_q <= 1'b0;
+        held_wait_q <= 1'b0;
+        pins_q <= '0;
+      end else begin
+        arb_here_q <= arb_here;
+        arb_row_q <= arb_mp_sense_i.row;
+        issue_ok_q <= mp_arb_issue_ok_o[b];
+        issue_ok_before_q <= issue_ok_q;
+        pulse_issue_q <= issue && (mac_cmd_op[b] == MOP_PULSE);
+        held_wait_q <= held_q && !mac_ready[b];
+        pins_q <= pins;
+      end
+    end
+
     assign stream_issue[b] = issue && (mac_cmd_op[b] == MOP_SENSE) && (held_src_q != SRC_VERIFY);
     assign any_due_now[b] = (sense_due_q == 1);
     assign stream_due_now[b] = (sense_due_q == 1) && (due_src_q != SRC_VERIFY);
@@ -179,9 +228,7 @@ module lzf_macro_port_chk
     else $error("command taken from a source but not valid on the pins");
 
     a_held_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) (held_q && !mac_ready[b]) |=> $stable(
-        {mac_cmd_op[b], mac_cmd_row[b], mac_cmd_refs[b], mac_cmd_kind[b], mac_cmd_mask[b]}
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) held_wait_q |-> (pins == pins_q))
     else $error("command pins changed while the command waited for mac_ready");
 
     a_no_stacking :
@@ -207,9 +254,7 @@ module lzf_macro_port_chk
 
     a_pulse_after_cmd :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (mac_pulse_en[b] && (pulse_run_q == '0)) |-> $past(
-        issue && (mac_cmd_op[b] == MOP_PULSE)
-    ))
+        (mac_pulse_en[b] && (pulse_run_q == '0)) |-> pulse_issue_q)
     else $error("pulse enable without a pulse command before it");
 
     a_pulse_width :
@@ -225,15 +270,13 @@ module lzf_macro_port_chk
     // holds mac_ready low then
     a_arb_sense_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arb_here |=> mac_cmd_valid[b] && (mac_cmd_op[b] == MOP_SENSE)
-                     && (mac_cmd_row[b] == $past(
-        arb_mp_sense_i.row
-    )))
+        arb_here_q |-> mac_cmd_valid[b] && (mac_cmd_op[b] == MOP_SENSE)
+                       && (mac_cmd_row[b] == arb_row_q))
     else $error("arbiter sense not on the pins in the next cycle");
 
     a_issue_ok_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mp_arb_issue_ok_o[b] ##1 arb_here |=> mac_cmd_valid[b])
+        (issue_ok_before_q && arb_here_q) |-> mac_cmd_valid[b])
     else $error("issue-ok promise broken");
 
     // Readies are low in reset

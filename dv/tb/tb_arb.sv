@@ -2845,6 +2845,7 @@ module tb_arb #(
     logic job_partial_q;
     event job_go;
     job_grant_t job_now;
+    int unsigned job_grant_cycle;
 
     task automatic job_sense(row_t row, sense_src_e src, rd_slot_t slot, logic point_after);
       int unsigned t0;
@@ -2882,7 +2883,7 @@ module tb_arb #(
     task automatic run_job(job_grant_t job, logic partial);
       int unsigned t0;
       row_t row;
-      t0 = cycle;
+      t0 = job_grant_cycle;
       job_bank = job.xl.bank;
       row = job.xl.row;
       @(negedge clk);
@@ -2948,6 +2949,7 @@ module tb_arb #(
         if (job_running) fail("job granted while another runs");
         job_running = 1'b1;
         job_now = b_pv_job;
+        job_grant_cycle = cycle;
         job_taken <= 1'b1;
         job_partial_q = b_lb_job.partial;
         job_offered <= 1'b0;
