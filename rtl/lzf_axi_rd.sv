@@ -45,6 +45,7 @@ module lzf_axi_rd
     input  logic          [BANKS-1:0] arb_rd_retry_ack_i,
     output rd_sense_req_t [BANKS-1:0] rd_arb_park_o,
     output logic                      rd_arb_park_older_o,
+    output logic          [BANKS-1:0] rd_arb_park_wait_o,
     input  logic          [BANKS-1:0] arb_rd_park_ack_i,
     input  line_event_t               arb_rd_hold_i,
 
@@ -360,6 +361,7 @@ module lzf_axi_rd
       .arb_rd_retry_ack_i  (arb_rd_retry_ack_i),
       .rd_arb_park_o       (rd_arb_park_o),
       .rd_arb_park_older_o (rd_arb_park_older_o),
+      .rd_arb_park_wait_o  (rd_arb_park_wait_o),
       .arb_rd_park_ack_i   (arb_rd_park_ack_i),
       .arb_rd_hold_i       (arb_rd_hold_i),
       .retry_fire_o        (retry_fire),

@@ -35,6 +35,7 @@ module lzf_axi_rd_park
     input  logic          [BANKS-1:0] arb_rd_retry_ack_i,
     output rd_sense_req_t [BANKS-1:0] rd_arb_park_o,
     output logic                      rd_arb_park_older_o,
+    output logic          [BANKS-1:0] rd_arb_park_wait_o,
     input  logic          [BANKS-1:0] arb_rd_park_ack_i,
     input  line_event_t               arb_rd_hold_i,
 
@@ -99,6 +100,7 @@ module lzf_axi_rd_park
     assign rd_arb_retry_older_o = 1'b0;
     assign rd_arb_park_o = '0;
     assign rd_arb_park_older_o = 1'b0;
+    assign rd_arb_park_wait_o = '0;
     assign retry_fire_o = rd_arb_retry_o[0].valid && arb_rd_retry_ack_i[0];
     assign retry_slot_o = retry_idx;
     assign park_fire_o = 1'b0;
@@ -169,6 +171,12 @@ module lzf_axi_rd_park
             step: '0
         };
       end
+    end
+
+    // A parked read that waits only for R room, so the arbiter can hold a job for it and keep
+    // the R windows of the other bank from being booked meanwhile
+    for (genvar b = 0; b < BANKS; b++) begin : g_park_wait
+      assign rd_arb_park_wait_o[b] = offer_ok_i && (|(park_cand & slot_bank[b]));
     end
 
     assign rd_arb_retry_older_o = rd_arb_retry_o[0].valid && rd_arb_retry_o[1].valid
