@@ -25,6 +25,7 @@ module lzf_op_arb
     input  logic                          rd_arb_retry_older_i,
     output logic          [    BANKS-1:0] arb_rd_retry_ack_o,
     input  rd_sense_req_t [    BANKS-1:0] rd_arb_park_i,
+    input  logic          [    BANKS-1:0] rd_arb_park_wait_i,
     input  logic                          rd_arb_park_older_i,
     output logic          [    BANKS-1:0] arb_rd_park_ack_o,
     output line_event_t                   arb_rd_hold_o,
@@ -312,8 +313,9 @@ module lzf_op_arb
 
     logic unused_one_bank;
 
-    assign unused_one_bank = ^{rd_arb_retry_older_i, rd_arb_park_i, rd_arb_park_older_i,
-        mp_arb_stream_ok_i, pv_arb_pause_i.stream, grant_q.bank, grant_q.source};
+    assign unused_one_bank = ^{rd_arb_retry_older_i, rd_arb_park_i, rd_arb_park_wait_i,
+        rd_arb_park_older_i, mp_arb_stream_ok_i, pv_arb_pause_i.stream, grant_q.bank,
+        grant_q.source};
   end else begin : g_two_banks
     lzf_op_arb_stream #(
         .BANKS(BANKS)
@@ -328,6 +330,7 @@ module lzf_op_arb
         .rd_arb_retry_older_i(rd_arb_retry_older_i),
         .arb_rd_retry_ack_o  (arb_rd_retry_ack_o),
         .rd_arb_park_i       (rd_arb_park_i),
+        .rd_arb_park_wait_i  (rd_arb_park_wait_i),
         .rd_arb_park_older_i (rd_arb_park_older_i),
         .arb_rd_park_ack_o   (arb_rd_park_ack_o),
         .lb_arb_job_i        (lb_arb_job_i),

@@ -21,6 +21,7 @@ module lzf_op_arb_stream
     input  logic                      rd_arb_retry_older_i,
     output logic          [BANKS-1:0] arb_rd_retry_ack_o,
     input  rd_sense_req_t [BANKS-1:0] rd_arb_park_i,
+    input  logic          [BANKS-1:0] rd_arb_park_wait_i,
     input  logic                      rd_arb_park_older_i,
     output logic          [BANKS-1:0] arb_rd_park_ack_o,
     input  lb_job_t                   lb_arb_job_i,
@@ -140,12 +141,20 @@ module lzf_op_arb_stream
   // take a command, the job holds its next command and no read of the free bank is granted. Only
   // the cycles in which a command of the job waits count against the bound of max(tSENSE, 7) per
   // lent read, and a hold that runs out ends lending until the job's next command.
+  //
+  // A parked read that waits only for R room is held for as well, so the reads of the free bank
+  // stop booking R windows and its window comes within the hold. A hold of max(tSENSE, 7) cycles
+  // may still end in a grant in the next cycle, because a window booked in the cycle before the
+  // pause point frees R eight cycles later. That last cycle is held only when the read takes it,
+  // so the job never waits longer.
   hold_count_t hold_count_q;
   hold_count_t hold_limit;
   logic        hold_spent;
+  logic        hold_last;
   logic        lend_point;
   logic        job_retry;
   logic        job_park;
+  logic        job_park_wait;
   logic        job_ar;
   logic        hold;
   logic        lend_allowed;
@@ -155,13 +164,17 @@ module lzf_op_arb_stream
 
   assign hold_limit = (cfg_i.timing.t_sense > hold_count_t'(HOLD_MIN)) ? cfg_i.timing.t_sense
       : hold_count_t'(HOLD_MIN);
-  assign hold_spent = (hold_count_q >= hold_limit);
+  assign hold_spent = (hold_count_q > hold_limit);
+  assign hold_last = (hold_count_q == hold_limit);
   assign lend_point = job_busy_i && !pv_arb_done_i && pv_arb_pause_i.point && lend_room_i
       && !hold_spent;
   assign job_retry = rd_arb_retry_i[job_bank_q].valid;
   assign job_park = rd_arb_park_i[job_bank_q].valid;
+  assign job_park_wait = rd_arb_park_wait_i[job_bank_q];
   assign job_ar = ar_wait_i && (ar_bank_q == job_bank_q) && !sense_restore_hit_i;
-  assign hold = lend_point && mp_arb_issue_ok_i[job_bank_q] && (job_retry || job_park || job_ar);
+  assign hold = lend_point && mp_arb_issue_ok_i[job_bank_q]
+      && (hold_last ? (opening && (job_retry || job_park))
+      : (job_retry || job_park || job_park_wait || job_ar));
 
   // The hold keeps the job's command out of the port, so a lent sense never queues behind it.
   // Without a hold a command loading now ends the pause point, as with one bank.
@@ -279,10 +292,10 @@ module lzf_op_arb_stream
   logic patrol_reads;
 
   assign job_free = !job_busy_i && !job_granted_i;
-  assign host_reads = rd_arb_retry_i[host_bank].valid || rd_arb_park_i[host_bank].valid
+  assign host_reads = rd_arb_retry_i[host_bank].valid || rd_arb_park_wait_i[host_bank]
       || (rd_arb_sense_i.valid && (ar_bank == host_bank));
   assign patrol_reads = rd_arb_retry_i[wl_arb_maint_i.xl.bank].valid
-      || rd_arb_park_i[wl_arb_maint_i.xl.bank].valid
+      || rd_arb_park_wait_i[wl_arb_maint_i.xl.bank]
       || (rd_arb_sense_i.valid && (ar_bank == wl_arb_maint_i.xl.bank));
   assign job_decide_o = job_free && job_ready_i && !maint_first_i && (job_due_i || !host_reads);
   assign maint_decide_o = job_free && wl_arb_maint_i.valid

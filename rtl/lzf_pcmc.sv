@@ -105,6 +105,7 @@ module lzf_pcmc
   logic rd_arb_retry_older;
   logic [BANKS-1:0] arb_rd_retry_ack;
   rd_sense_req_t [BANKS-1:0] rd_arb_park;
+  logic [BANKS-1:0] rd_arb_park_wait;
   logic rd_arb_park_older;
   logic [BANKS-1:0] arb_rd_park_ack;
   line_event_t arb_rd_hold;
@@ -430,6 +431,7 @@ module lzf_pcmc
       .rd_arb_retry_older_o(rd_arb_retry_older),
       .arb_rd_retry_ack_i(arb_rd_retry_ack),
       .rd_arb_park_o     (rd_arb_park),
+      .rd_arb_park_wait_o(rd_arb_park_wait),
       .rd_arb_park_older_o(rd_arb_park_older),
       .arb_rd_park_ack_i (arb_rd_park_ack),
       .arb_rd_hold_i     (arb_rd_hold),
@@ -544,6 +546,7 @@ module lzf_pcmc
       .rd_arb_retry_older_i(rd_arb_retry_older),
       .arb_rd_retry_ack_o  (arb_rd_retry_ack),
       .rd_arb_park_i       (rd_arb_park),
+      .rd_arb_park_wait_i  (rd_arb_park_wait),
       .rd_arb_park_older_i (rd_arb_park_older),
       .arb_rd_park_ack_o   (arb_rd_park_ack),
       .arb_rd_hold_o       (arb_rd_hold),

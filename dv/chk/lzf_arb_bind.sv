@@ -12,6 +12,7 @@ bind lzf_op_arb lzf_arb_chk #(
     .rd_arb_retry_older_i  (rd_arb_retry_older_i),
     .retry_ack_all         (arb_rd_retry_ack_o),
     .park_all              (rd_arb_park_i),
+    .park_wait_all         (rd_arb_park_wait_i),
     .rd_arb_park_older_i   (rd_arb_park_older_i),
     .park_ack_all          (arb_rd_park_ack_o),
     .arb_rd_hold_o         (arb_rd_hold_o),

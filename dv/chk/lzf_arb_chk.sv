@@ -14,6 +14,7 @@ module lzf_arb_chk
     input logic                          rd_arb_retry_older_i,
     input logic          [    BANKS-1:0] retry_ack_all,
     input rd_sense_req_t [    BANKS-1:0] park_all,
+    input logic          [    BANKS-1:0] park_wait_all,
     input logic                          rd_arb_park_older_i,
     input logic          [    BANKS-1:0] park_ack_all,
     input line_event_t                   arb_rd_hold_o,
@@ -606,6 +607,32 @@ module lzf_arb_chk
     a_hold_bound :
     assert property (@(posedge clk) disable iff (!rst_n) hold_q <= PASS_W'(hold_limit))
     else $error("job held for a read longer than max(tSENSE, 7) cycles");
+
+    // A parked offer is a parked read that waits, and one of the job's bank that waits at a pause
+    // point where it may be lent holds the job, R room or not, until the hold is spent. While the
+    // job holds, no read of the free bank books a window.
+    logic lend_room;
+
+    assign lend_room = (cfg_i.pause_reads != '0)
+        && ((lent_q < PASS_W'(cfg_i.pause_reads)) || pv_arb_pause_i.current_wait);
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_park_wait
+      a_park_offer_waits :
+      assert property (@(posedge clk) disable iff (!rst_n) park_all[b].valid |-> park_wait_all[b])
+      else $error("parked read offered that does not wait");
+    end
+
+    a_park_wait_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (job_held_q && pv_arb_pause_i.point && !pv_arb_done_i && lend_room
+         && issue_ok_all[job_bank_q] && park_wait_all[job_bank_q]
+         && (hold_q < PASS_W'(hold_limit))) |-> arb_mp_hold_o)
+    else $error("parked read of the job's bank waits at a pause point without a hold");
+
+    a_hold_no_free_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (job_held_q && arb_mp_hold_o) |-> ((decided & ~(BANKS'(1) << job_bank_q)) == '0))
+    else $error("read of the free bank decided while the job holds for a read of its bank");
 
     a_restore_line_banks :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,7 @@ module lzf_op_arb_banks_formal
     input rd_sense_req_t           [BANKS-1:0] retry_free,
     input logic                                retry_older_free,
     input rd_sense_req_t           [BANKS-1:0] park_free,
+    input logic                    [BANKS-1:0] park_wait_free,
     input logic                                park_older_free,
     input lb_job_t                             lb_job_free,
     input logic                                lb_full_free,
@@ -119,6 +120,7 @@ module lzf_op_arb_banks_formal
       .rd_arb_retry_older_i  (retry_older_free),
       .arb_rd_retry_ack_o    (retry_ack),
       .rd_arb_park_i         (park_free),
+      .rd_arb_park_wait_i    (park_wait_free),
       .rd_arb_park_older_i   (park_older_free),
       .arb_rd_park_ack_o     (park_ack),
       .arb_rd_hold_o         (rd_hold),
@@ -252,6 +254,7 @@ module lzf_op_arb_banks_formal
       if (park_free[b].valid) begin
         assume (la_bank(park_free[b].la, BANKS) == bank_t'(b));
         assume (!(rd_hold.valid && (park_free[b].la == rd_hold.la)));
+        assume (park_wait_free[b]);
       end
     end
   end

@@ -111,6 +111,7 @@ module lzf_op_arb_formal
       .rd_arb_retry_older_i  (1'b0),
       .arb_rd_retry_ack_o    (retry_ack),
       .rd_arb_park_i         ('0),
+      .rd_arb_park_wait_i    ('0),
       .rd_arb_park_older_i   (1'b0),
       .arb_rd_park_ack_o     (),
       .arb_rd_hold_o         (),

@@ -122,6 +122,7 @@ module tb_arb #(
       .rd_arb_retry_older_i(1'b0),
       .arb_rd_retry_ack_o  (retry_ack),
       .rd_arb_park_i       ('0),
+      .rd_arb_park_wait_i  ('0),
       .rd_arb_park_older_i (1'b0),
       .arb_rd_park_ack_o   (),
       .arb_rd_hold_o       (),
@@ -2452,12 +2453,14 @@ module tb_arb #(
 
     logic rst2_n;
     rd_sense_req_t ar;
+    rd_sense_req_t ar_offer;
     logic [NB-1:0] b_sense_ok;
     logic [NB-1:0] b_park_ok;
     logic [NB-1:0] b_retry_ack;
     logic [NB-1:0] b_park_ack;
     rd_sense_req_t [NB-1:0] b_retry;
     rd_sense_req_t [NB-1:0] b_park;
+    logic [NB-1:0] b_park_wait;
     logic b_retry_older;
     logic b_park_older;
     line_event_t b_rd_hold;
@@ -2512,13 +2515,14 @@ module tb_arb #(
         .clk                   (clk),
         .rst_n                 (rst2_n),
         .cfg_i                 (cfg),
-        .rd_arb_sense_i        (ar),
+        .rd_arb_sense_i        (ar_offer),
         .arb_rd_sense_ok_o     (b_sense_ok),
         .arb_rd_park_ok_o      (b_park_ok),
         .rd_arb_retry_i        (b_retry),
         .rd_arb_retry_older_i  (b_retry_older),
         .arb_rd_retry_ack_o    (b_retry_ack),
         .rd_arb_park_i         (b_park),
+        .rd_arb_park_wait_i    (b_park_wait),
         .rd_arb_park_older_i   (b_park_older),
         .arb_rd_park_ack_o     (b_park_ack),
         .arb_rd_hold_o         (b_rd_hold),
@@ -2667,6 +2671,30 @@ module tb_arb #(
       end
     end
 
+    // R room: with r_model set, every AR granted and every parked read granted books R for eight
+    // cycles, as a line of eight beats does in the read front end. The AR at the handshake and the
+    // parked offers wait for the room, and a parked read that waits for it shows in park_wait.
+    logic r_model;
+    logic r_room;
+    int unsigned r_left;
+
+    assign r_room = !r_model || (r_left == 0);
+
+    always_comb begin
+      ar_offer = ar;
+      ar_offer.valid = ar.valid && r_room;
+    end
+
+    always @(posedge clk or negedge rst2_n) begin
+      if (!rst2_n) begin
+        r_left <= 0;
+      end else if ((ar_offer.valid && b_sense_ok[ar.la[BANK_LA_BIT]]) || (|(b_park_ack & b_park_wait))) begin
+        r_left <= 7;
+      end else if (r_left != 0) begin
+        r_left <= r_left - 1;
+      end
+    end
+
     // Read front end stand-in: eight slots, ARs in order, parking in a held bank, retries and
     // parked reads offered per bank oldest first
     rd_state_e rd_state[SLOTS];
@@ -2719,9 +2747,10 @@ module tb_arb #(
                          step: rd_step[pick[b]]};
         end
         if (ppick[b] >= 0) begin
-          b_park[b] = '{valid: 1'b1, slot: rd_slot_t'(ppick[b]), la: rd_la[ppick[b]],
+          b_park[b] = '{valid: r_room, slot: rd_slot_t'(ppick[b]), la: rd_la[ppick[b]],
                         step: rd_step[ppick[b]]};
         end
+        b_park_wait[b] = (ppick[b] >= 0);
       end
       b_retry_older = (pick[0] >= 0) && (pick[1] >= 0) && (rd_age[pick[1]] < rd_age[pick[0]]);
       b_park_older = (ppick[0] >= 0) && (ppick[1] >= 0) && (rd_age[ppick[1]] < rd_age[ppick[0]]);
@@ -2743,7 +2772,7 @@ module tb_arb #(
       end else begin
         grant_slot_q <= -1;
         grant_lent_q <= b_lend;
-        if (ar.valid && b_sense_ok[ar.la[BANK_LA_BIT]]) begin
+        if (ar_offer.valid && b_sense_ok[ar.la[BANK_LA_BIT]]) begin
           rd_state[ar.slot] <= RD_GRANTED;
           grant_slot_q <= ar.slot;
         end else if (ar.valid && b_park_ok[ar.la[BANK_LA_BIT]] && (parked_now < PARK_MAX)) begin
@@ -3040,6 +3069,7 @@ module tb_arb #(
       source_wait_max = 0;
       age_next = 0;
       ar_fixed = 1'b0;
+      r_model = 1'b0;
       cfg = default_cfg();
       cfg.timing.t_sense = 4'(t_sense);
       cfg.pause_reads = 8'd2;
@@ -3134,6 +3164,7 @@ module tb_arb #(
       b_pause = '0;
       b_pv_done = 1'b0;
       b_dec_ready = 1'b1;
+      r_model = 1'b0;
       wait (banks_start);
       test_banks_progress(8, 1'b0);
       test_banks_progress(2, 1'b0);
