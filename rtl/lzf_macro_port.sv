@@ -79,7 +79,9 @@ module lzf_macro_port
   logic                   stream_load_ok;
   logic                   pv_stream;
 
-  assign pv_stream = (BANKS > 1) && (pv_mp_sense_i.tag.src != SRC_VERIFY);
+  // The ready is also the arbiter's view of a job command loading, pulses included, so the tag of
+  // a sense that is not valid must not close it
+  assign pv_stream = (BANKS > 1) && pv_mp_sense_i.valid && (pv_mp_sense_i.tag.src != SRC_VERIFY);
 
   // The job's commands go to its bank, behind the arbiter's sense to that bank. With two banks
   // the arbiter may hold them while a read of the job's bank waits for the stream.

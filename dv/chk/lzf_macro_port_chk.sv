@@ -309,6 +309,12 @@ module lzf_macro_port_chk
       (pv_mp_sense_i.valid && !mp_pv_sense_ready_o) |=> pv_mp_sense_i.valid)
   else $error("sequencer sense dropped before it was taken");
 
+  // The arbiter takes the sense ready as its view of a job command loading, pulses included
+  a_job_ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pv_mp_sense_i.valid |-> (mp_pv_sense_ready_o == mp_cs_pulse_ready_o))
+  else $error("job's sense ready differs from its pulse ready with no sense offered");
+
   a_cs_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cs_mp_pulse_i.valid && !mp_cs_pulse_ready_o) |=> cs_mp_pulse_i.valid)

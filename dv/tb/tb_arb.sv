@@ -2716,6 +2716,10 @@ module tb_arb #(
     int unsigned reads_lent;
     int unsigned retries_done;
     int unsigned free_latency_max;
+    int unsigned rd_park_cycle[SLOTS];
+    logic rd_park_alone[SLOTS];
+    int unsigned park_wait_max;
+    int unsigned park_wait_count;
     int unsigned parked_now;
     la_t ar_la_fixed;
     logic ar_fixed;
@@ -2769,6 +2773,8 @@ module tb_arb #(
         reads_lent <= 0;
         retries_done <= 0;
         free_latency_max <= 0;
+        park_wait_max <= 0;
+        park_wait_count <= 0;
       end else begin
         grant_slot_q <= -1;
         grant_lent_q <= b_lend;
@@ -2778,6 +2784,9 @@ module tb_arb #(
         end else if (ar.valid && b_park_ok[ar.la[BANK_LA_BIT]] && (parked_now < PARK_MAX)) begin
           rd_state[ar.slot] <= RD_PARKED;
           reads_parked <= reads_parked + 1;
+          rd_park_cycle[ar.slot] <= cycle;
+          rd_park_alone[ar.slot] <= (oldest(RD_PARKED, ar.la[BANK_LA_BIT]) < 0)
+              && (oldest(RD_RETRY, ar.la[BANK_LA_BIT]) < 0) && job_running;
         end
         for (int b = 0; b < NB; b++) begin
           if (b_retry_ack[b]) begin
@@ -2789,6 +2798,12 @@ module tb_arb #(
             if (!b_park[b].valid) fail("parked read acknowledged without an offer");
             rd_state[b_park[b].slot] <= RD_GRANTED;
             grant_slot_q <= b_park[b].slot;
+            if (rd_park_alone[b_park[b].slot]) begin
+              park_wait_count <= park_wait_count + 1;
+              if (cycle - rd_park_cycle[b_park[b].slot] > park_wait_max) begin
+                park_wait_max <= cycle - rd_park_cycle[b_park[b].slot];
+              end
+            end
           end
         end
         if (b_lend) reads_lent <= reads_lent + 1;
@@ -3156,6 +3171,39 @@ module tb_arb #(
                t_sense, reads_done, reads_parked, reads_lent, retries_done, jobs_done);
     endtask
 
+    // Parked reads of the job's bank beside a stream of the free bank that books every R window.
+    // Each read parked while no other read of its bank waits is granted within the one-bank wait
+    // for a pause point and the hold, max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) cycles
+    // of its parking, whatever the stream does. The checker sees every pause point passed without
+    // a hold, every free-bank read booked during one and every hold over its limit.
+    task automatic test_banks_r_room(int unsigned t_sense, int unsigned width, int unsigned jobs,
+                                     int unsigned reads);
+      int unsigned bound;
+      banks_reset(t_sense);
+      r_model = 1'b1;
+      cfg.timing.t_reset = 8'(width);
+      cfg.timing.t_set = 8'(width);
+      cfg.timing.t_pset = 8'(width);
+      cfg.pause_reads = 8'd1;
+      bound = ((t_sense + width + 2 > 3 * t_sense + 16) ? t_sense + width + 2 : 3 * t_sense + 16)
+          + ((t_sense > 7) ? t_sense : 7);
+      ar_left = reads;
+      ar_rate = 1;
+      bank1_share = 12;
+      for (int j = 0; j < jobs; j++) job_queue.push_back(host_req(1, j % 2));
+      banks_wait_idle("R room");
+      if (reads_done != reads) fail($sformatf("%0d of %0d reads done", reads_done, reads));
+      if (jobs_done != jobs) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs));
+      if (park_wait_count == 0) fail("no parked read of the job's bank granted in R room test");
+      if (park_wait_max > bound) begin
+        fail($sformatf("parked read granted %0d cycles after its parking, bound %0d", park_wait_max,
+                       bound));
+      end
+      $display("banks R room tSENSE=%0d W=%0d: %0d reads (%0d parked, %0d lent), worst wait of a parked read %0d of %0d (bound %0d)",
+               t_sense, width, reads_done, reads_parked, reads_lent, park_wait_max, park_wait_count,
+               bound);
+    endtask
+
     initial begin
       rst2_n = 1'b0;
       b_usable = 1'b0;
@@ -3175,6 +3223,9 @@ module tb_arb #(
       test_banks_mixed(2, 20, 400, 5, 0);
       test_banks_mixed(15, 16, 300, 5, 6);
       test_banks_mixed(8, 30, 600, 4, 5);
+      test_banks_r_room(2, 1, 12, 500);
+      test_banks_r_room(2, 24, 12, 500);
+      test_banks_r_room(8, 24, 12, 400);
       banks_done = 1'b1;
     end
   end
