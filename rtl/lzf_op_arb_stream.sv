@@ -128,13 +128,15 @@ module lzf_op_arb_stream
 
   assign arb_rd_park_ok_o = held;
 
-  // Openings. The job's source sense goes first: from its grant, through its first cycle, and
-  // whenever the sequencer shows a stream sense waiting for the port.
+  // Openings. The job's source sense goes first: in its first cycle, and whenever the sequencer
+  // shows a stream sense waiting for the port. The sequencer offers that sense two cycles after
+  // the grant, so a read decided in the grant cycle is on the pins by then and delays it by at
+  // most tSENSE. Keeping the grant cycle's opening for the job instead would leave the stream idle
+  // for a cycle.
   logic source_first;
   logic opening;
 
-  assign source_first = (job_granted_i && grant_source_i) || (job_first_q && job_source_q)
-      || (job_busy_i && pv_arb_pause_i.stream);
+  assign source_first = (job_first_q && job_source_q) || (job_busy_i && pv_arb_pause_i.stream);
   assign opening = mp_arb_stream_ok_i && dec_arb_ready_i && !read_granted_i && !source_first;
 
   // Lending at a pause point. While a read of the job's bank waits there and the job's port could

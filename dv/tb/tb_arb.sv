@@ -2889,6 +2889,7 @@ module tb_arb #(
     logic job_partial_q;
     event job_go;
     job_grant_t job_now;
+    logic source_late;
     int unsigned job_grant_cycle;
 
     task automatic job_sense(row_t row, sense_src_e src, rd_slot_t slot, logic point_after);
@@ -2932,6 +2933,7 @@ module tb_arb #(
       row = job.xl.row;
       @(negedge clk);
       if ((job.kind != JOB_HOST) || partial) begin
+        if (source_late) @(negedge clk);
         job_sense(job.kind == JOB_HOST ? row : job.src.row, SRC_JOB, '0, 1'b0);
         wait_result(1'b0, '0, job.kind == JOB_HOST ? row : job.src.row,
                     '{r2: 6'd1, r1: 6'd2, r0: 6'd0});
@@ -3085,6 +3087,8 @@ module tb_arb #(
       age_next = 0;
       ar_fixed = 1'b0;
       r_model = 1'b0;
+      source_late = 1'b0;
+      spacing_on = 1'b0;
       cfg = default_cfg();
       cfg.timing.t_sense = 4'(t_sense);
       cfg.pause_reads = 8'd2;
@@ -3171,6 +3175,72 @@ module tb_arb #(
                t_sense, reads_done, reads_parked, reads_lent, retries_done, jobs_done);
     endtask
 
+    // Spacing of the free bank's stream senses: two of them are at most tSENSE + 1 cycles apart,
+    // plus tSENSE + 1 for every stream sense of the job's bank between them. Senses are counted
+    // where they load, one cycle before the pins.
+    logic spacing_on;
+    int unsigned spacing_prev;
+    int unsigned spacing_between;
+    int unsigned spacing_worst;
+    logic spacing_have;
+
+    always @(posedge clk) begin
+      if (!rst2_n) spacing_worst <= 0;
+      if (!rst2_n || !spacing_on) begin
+        spacing_have <= 1'b0;
+        spacing_between <= 0;
+      end else begin
+        int unsigned between;
+        between = spacing_between;
+        if (b_pv_sense.valid && b_pv_sense_ready && (b_pv_sense.tag.src == SRC_JOB)) between++;
+        if (b_arb_sense.valid && job_running && (b_arb_sense.bank == job_bank)) between++;
+        if (b_arb_sense.valid && !(job_running && (b_arb_sense.bank == job_bank))) begin
+          if (spacing_have) begin
+            if (cycle - spacing_prev > (between + 1) * (cfg.timing.t_sense + 1)) begin
+              fail($sformatf("free-bank senses loaded %0d cycles apart with %0d job-bank senses between",
+                             cycle - spacing_prev, between));
+            end
+            if ((between == 1) && (cycle - spacing_prev > spacing_worst)) begin
+              spacing_worst <= cycle - spacing_prev;
+            end
+          end
+          spacing_prev <= cycle;
+          spacing_have <= 1'b1;
+          between = 0;
+        end
+        spacing_between <= between;
+      end
+    end
+
+    // A stream of free-bank reads beside jobs of the other bank that begin with a source sense,
+    // offered two cycles after the grant as the sequencer does. The job's sense takes one opening
+    // and the stream loses no other cycle.
+    task automatic test_banks_spacing(int unsigned t_sense, int unsigned jobs);
+      banks_reset(t_sense);
+      source_late = 1'b1;
+      bank1_share = 0;
+      ar_left = 100000;
+      repeat (30) @(negedge clk);
+      spacing_on = 1'b1;
+      for (int j = 0; j < jobs; j++) begin
+        job_req_t req;
+        req = host_req(1, 1'b1);
+        if ((j % 2) == 1) req.maint = 1'b1;
+        repeat ($urandom_range(2 * t_sense + 2, 0)) @(negedge clk);
+        job_queue.push_back(req);
+        do @(negedge clk); while ((job_queue.size() != 0) || job_running);
+      end
+      spacing_on = 1'b0;
+      ar_left = 0;
+      banks_wait_idle("spacing");
+      if (jobs_done != jobs) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs));
+      if (source_wait_max > t_sense) begin
+        fail($sformatf("source sense waited %0d cycles for the stream", source_wait_max));
+      end
+      $display("banks spacing tSENSE=%0d: %0d jobs with a source sense, free-bank senses at most %0d cycles apart around one (limit %0d), source wait %0d",
+               t_sense, jobs_done, spacing_worst, 2 * (t_sense + 1), source_wait_max);
+    endtask
+
     // Parked reads of the job's bank beside a stream of the free bank that books every R window.
     // Each read parked while no other read of its bank waits is granted within the one-bank wait
     // for a pause point and the hold, max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) cycles
@@ -3213,6 +3283,8 @@ module tb_arb #(
       b_pv_done = 1'b0;
       b_dec_ready = 1'b1;
       r_model = 1'b0;
+      source_late = 1'b0;
+      spacing_on = 1'b0;
       wait (banks_start);
       test_banks_progress(8, 1'b0);
       test_banks_progress(2, 1'b0);
@@ -3226,6 +3298,9 @@ module tb_arb #(
       test_banks_r_room(2, 1, 12, 500);
       test_banks_r_room(2, 24, 12, 500);
       test_banks_r_room(8, 24, 12, 400);
+      test_banks_spacing(8, 40);
+      test_banks_spacing(2, 30);
+      test_banks_spacing(15, 30);
       banks_done = 1'b1;
     end
   end
