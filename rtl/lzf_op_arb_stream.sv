@@ -61,6 +61,11 @@ module lzf_op_arb_stream
     output logic                      job_hold_o
 );
 
+  // The bank vectors below index two banks by a one-bit bank number
+  if (BANKS != 2) begin : g_banks_check
+    $fatal(1, "lzf_op_arb_stream is built for two banks, BANKS is %0d", BANKS);
+  end
+
   localparam int unsigned HOLD_W = 4;
   localparam int unsigned HOLD_MIN = 7;
 
