@@ -581,6 +581,22 @@ module lzf_arb_chk
         !(arb_pv_job_o.valid && decided[arb_pv_job_o.xl.bank]))
     else $error("read of a job's bank decided in the job's grant cycle");
 
+    // The sequencer offers a job's first stream sense two cycles after its grant at the earliest,
+    // so the read that the arbiter may decide in the grant cycle loads before it
+    logic job_granted_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_granted_q <= 1'b0;
+      end else begin
+        job_granted_q <= arb_pv_job_o.valid;
+      end
+    end
+
+    a_source_after_first_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) job_granted_q |-> !pv_arb_pause_i.stream)
+    else $error("job's stream sense offered in the job's first cycle");
+
     a_source_first :
     assert property (@(posedge clk) disable iff (!rst_n)
         (job_held_q && pv_arb_pause_i.stream) |-> !any_read)

@@ -2869,8 +2869,9 @@ module tb_arb #(
       b_dec_ready <= (dec_drop_rate == 0) || ($urandom_range(dec_drop_rate - 1, 0) != 0);
     end
 
-    // Job stand-in: a source sense when the job has one, then verify pairs and pulses in its
-    // own bank with pause points between them and current waits now and then
+    // Job stand-in: a source sense when the job has one, offered two cycles after the grant as the
+    // sequencer does, then verify pairs and pulses in its own bank with pause points between them
+    // and current waits now and then
     typedef struct packed {
       logic  maint;
       logic  partial;
@@ -2889,7 +2890,6 @@ module tb_arb #(
     logic job_partial_q;
     event job_go;
     job_grant_t job_now;
-    logic source_late;
     int unsigned job_grant_cycle;
 
     task automatic job_sense(row_t row, sense_src_e src, rd_slot_t slot, logic point_after);
@@ -2933,7 +2933,7 @@ module tb_arb #(
       row = job.xl.row;
       @(negedge clk);
       if ((job.kind != JOB_HOST) || partial) begin
-        if (source_late) @(negedge clk);
+        @(negedge clk);
         job_sense(job.kind == JOB_HOST ? row : job.src.row, SRC_JOB, '0, 1'b0);
         wait_result(1'b0, '0, job.kind == JOB_HOST ? row : job.src.row,
                     '{r2: 6'd1, r1: 6'd2, r0: 6'd0});
@@ -3087,7 +3087,6 @@ module tb_arb #(
       age_next = 0;
       ar_fixed = 1'b0;
       r_model = 1'b0;
-      source_late = 1'b0;
       spacing_on = 1'b0;
       cfg = default_cfg();
       cfg.timing.t_sense = 4'(t_sense);
@@ -3212,12 +3211,10 @@ module tb_arb #(
       end
     end
 
-    // A stream of free-bank reads beside jobs of the other bank that begin with a source sense,
-    // offered two cycles after the grant as the sequencer does. The job's sense takes one opening
-    // and the stream loses no other cycle.
+    // A stream of free-bank reads beside jobs of the other bank that begin with a source sense.
+    // The job's sense takes one opening and the stream loses no other cycle.
     task automatic test_banks_spacing(int unsigned t_sense, int unsigned jobs);
       banks_reset(t_sense);
-      source_late = 1'b1;
       bank1_share = 0;
       ar_left = 100000;
       repeat (30) @(negedge clk);
@@ -3283,7 +3280,6 @@ module tb_arb #(
       b_pv_done = 1'b0;
       b_dec_ready = 1'b1;
       r_model = 1'b0;
-      source_late = 1'b0;
       spacing_on = 1'b0;
       wait (banks_start);
       test_banks_progress(8, 1'b0);
