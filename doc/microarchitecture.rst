@@ -979,6 +979,12 @@ Arrays are packed and indexed by bank. With one bank index 0 carries the one-ban
      - per bank, the oldest parked read that may go (not the line of ``arb_rd_hold``), offered
        only while R has a window for it, so that its grant can book it. Constant invalid with one
        bank
+   * - ``rd_arb_park_wait`` (read front end out)
+     - ``[BANKS-1:0]``
+     - bit b: a parked read of bank b that may go waits, with or without R room. A job holds at a
+       pause point for one of its bank, which stops the other bank's reads from booking R until
+       the read's window comes, and a job is not decided while one of its bank waits. Constant 0
+       with one bank
    * - ``rd_arb_park_older``
      - ``logic``
      - both parked offers valid and bank 1's is the older
@@ -1049,8 +1055,9 @@ Arrays are packed and indexed by bank. With one bank index 0 carries the one-ban
    * - ``arb_mp_hold`` (arbiter out)
      - ``logic``
      - the port loads no command of the job in this cycle, because a read of the job's bank is
-       waiting for the next opening at a pause point (at most max(tSENSE, 7) cycles per lent
-       read), or because the job's stream sense waits while the decoder has no room. A stream
+       waiting for the next opening and an R window at a pause point (at most max(tSENSE, 7)
+       cycles per lent read, and the cycle after them only when the read is granted in it), or
+       because the job's stream sense waits while the decoder has no room. A stream
        sense of the job follows no decision of the arbiter that checked the decoder's room, so
        the hold keeps it from overrunning the decoder. Constant 0 with one bank
    * - ``mp_pv_sense_ready``
