@@ -67,6 +67,8 @@ package lzf_pkg;
   // Queues
   localparam int unsigned RD_SLOTS = 8;
   localparam int unsigned RD_SLOT_W = 3;
+  // R beats owed by the read slots, with room for eight bursts of 256 beats
+  localparam int unsigned RD_WORK_W = 12;
   localparam int unsigned WR_SLOTS = 4;
   localparam int unsigned WR_SLOT_W = 2;
   localparam int unsigned LB_ENTRIES = 4;
