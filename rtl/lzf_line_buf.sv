@@ -129,7 +129,6 @@ module lzf_line_buf
   line_event_t prog_line;
   la_t entry_sum_q[LB_ENTRIES];
   la_t entry_sum_d[LB_ENTRIES];
-  la_t entry_la[LB_ENTRIES];
   start_vec_t start_seen_q;
   logic start_moved;
   logic open_fire;
@@ -259,12 +258,18 @@ module lzf_line_buf
   // The job's sum leaves us from flops, so the late merge only picks a finished
   // sum. Combinational sums would be shared by synthesis into one adder behind
   // the pick. The sums are redone in the cycle after START moves, and no job is
-  // offered in that cycle, so a decision never takes a stale sum.
+  // offered in that cycle, so a decision never takes a stale sum. The opening
+  // AW's sum is formed beside the entries' own, and the late open only selects.
+  la_t open_sum;
+
+  assign open_sum = la_plus_start(wr_lb_open_la_i, wl_lb_start_i[la_bank(wr_lb_open_la_i, BANKS)],
+                                  BANKS);
+
   always_comb begin
     for (int i = 0; i < LB_ENTRIES; i++) begin
-      entry_la[i] = open_new[i] ? wr_lb_open_la_i : entry_ctl_q[i].la;
-      entry_sum_d[i] =
-          la_plus_start(entry_la[i], wl_lb_start_i[la_bank(entry_la[i], BANKS)], BANKS);
+      entry_sum_d[i] = open_new[i] ? open_sum : la_plus_start(
+          entry_ctl_q[i].la, wl_lb_start_i[la_bank(entry_ctl_q[i].la, BANKS)], BANKS
+      );
     end
   end
 
