@@ -188,8 +188,12 @@ module lzf_axi_rd
   logic ar_count_fire;
   logic park_room;
   logic park_fire;
+  slot_vec_t full_done;
+  logic full_any;
+  slot_vec_t full_src;
+  logic [RD_WORK_W-1:0] full_beats;
   logic full_pend;
-  logic full_fire;
+  logic full_copy;
   line_t full_data;
   logic [11:0] deferred_beats;
   logic [11:0] park_behind;
@@ -306,8 +310,12 @@ module lzf_axi_rd
   assign rd_lb_acc_la_o = s_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
   assign port_busy = dec_good || stage_q.valid || full_pend;
 
+  // Reads that complete from the job's entry take their cycle as a hit taken then
+  // would, so no sense AR is taken beside them and its first beat keeps its time
+  assign full_any = |full_done;
+
   assign rd_arb_sense_o.valid = alive_q && ar_valid && ar_ok && !lb_rd_acc_hit_i
-      && !lb_rd_acc_prog_i && slot_room && !stage_q.valid && r_room;
+      && !lb_rd_acc_prog_i && slot_room && !stage_q.valid && r_room && !full_any;
   assign rd_arb_sense_o.slot = free_idx;
   assign rd_arb_sense_o.la = rd_lb_acc_la_o;
   assign rd_arb_sense_o.step = '0;
@@ -320,7 +328,7 @@ module lzf_axi_rd
   assign ar_park_ok = arb_rd_park_ok_i[la_bank(rd_lb_acc_la_o, BANKS)];
 
   assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !lb_rd_acc_prog_i && !stage_q.valid && r_room
-      && ar_sense_ok;
+      && !full_any && ar_sense_ok;
 
   // Parking, two banks only
   // An AR of the bank a job holds that needs a sense and is not granted next cycle
@@ -371,8 +379,11 @@ module lzf_axi_rd
       .lb_rd_full_i        (lb_rd_full_i),
       .lb_rd_full_line_i   (lb_rd_full_line_i),
       .full_write_ok_i     (!dec_good && !stage_q.valid),
+      .full_done_o         (full_done),
+      .full_beats_o        (full_beats),
+      .full_src_o          (full_src),
       .full_pend_o         (full_pend),
-      .full_fire_o         (full_fire),
+      .full_copy_o         (full_copy),
       .full_slot_o         (full_idx),
       .full_data_o         (full_data),
       .deferred_beats_o    (deferred_beats)
@@ -467,8 +478,10 @@ module lzf_axi_rd
   // A line buffer hit is written to the free slot whenever the port is idle and an
   // AR is offered, whether or not it is taken, so the write enable does not wait
   // for the burst checks. A free slot is never read, and the slot that takes a
-  // sense AR has its whole line written again by the copy and the decode.
+  // sense AR has its whole line written again by the copy and the decode. A read
+  // completed from the job's entry is read from the captured line until its copy.
   logic store_free_any;
+  line_t store_slot_data;
 
   assign store_free_any = |slot_free;
 
@@ -503,8 +516,10 @@ module lzf_axi_rd
       .wr_addr(store_wr_addr),
       .wr_data(store_wr_data),
       .rd_addr(store_rd_addr),
-      .rd_data(store_rd_data)
+      .rd_data(store_slot_data)
   );
+
+  assign store_rd_data = full_src[store_rd_addr] ? full_data : store_slot_data;
 
   // R beats
   always_comb begin
@@ -577,8 +592,8 @@ module lzf_axi_rd
       .park_fire_i       (park_fire),
       .park_slot_i       (park_idx),
       .park_behind_i     (park_behind),
-      .full_fire_i       (full_fire),
-      .full_slot_i       (full_idx),
+      .full_done_i       (full_any),
+      .full_beats_i      (full_beats),
       .deferred_beats_i  (deferred_beats),
       .dec_finish_i      (dec_good || dec_fail),
       .dec_slot_i        (dec_slot),
@@ -647,7 +662,7 @@ module lzf_axi_rd
       end
 
       // Completed from the job's entry, like a hit
-      if (full_fire && (full_idx == rd_slot_t'(i))) begin
+      if (full_done[i]) begin
         slot_d[i].state = RS_DONE;
         slot_change[i]  = 1'b1;
       end
@@ -768,7 +783,8 @@ module lzf_axi_rd
   // Seen only by the bound checker
   logic unused_observed;
   assign unused_observed = ^{arb_rd_park_ok_i, arb_rd_park_ack_i, arb_rd_hold_i, lb_rd_full_i,
-      lb_rd_full_line_i, arb_rd_sense_ok_i, arb_rd_retry_ack_i, slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire};
+      lb_rd_full_line_i, arb_rd_sense_ok_i, arb_rd_retry_ack_i, slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire,
+      full_copy};
 
   // Exclusive access is served as a normal read and answered OKAY
   logic unused_rd;

@@ -8,7 +8,7 @@
 // a cycle in which the macro holds its sense back moves that cycle and the window
 // count by one. With two banks the grant of a parked read books its window as a
 // sense AR's handshake does, stretched by the reads of its ID that wait behind it,
-// and a parked read that completes from the job's entry adds its beats as a line
+// and parked reads that complete from the job's entry add their beats as a line
 // buffer hit does.
 module lzf_axi_rd_pace
   import lzf_pkg::*;
@@ -30,8 +30,8 @@ module lzf_axi_rd_pace
     input logic            park_fire_i,
     input rd_slot_t        park_slot_i,
     input logic     [11:0] park_behind_i,
-    input logic            full_fire_i,
-    input rd_slot_t        full_slot_i,
+    input logic            full_done_i,
+    input logic     [11:0] full_beats_i,
     input logic     [11:0] deferred_beats_i,
 
     // Lines leaving the decoder and beats leaving the beat logic
@@ -214,13 +214,13 @@ module lzf_axi_rd_pace
     ) u_grant_late (
         .clk(clk),
         .rst_n(rst_n),
-        .en(park_fire_i || full_fire_i || grant_late_q.taken),
+        .en(park_fire_i || full_done_i || grant_late_q.taken),
         .d(
         '{
-            taken: park_fire_i || full_fire_i,
+            taken: park_fire_i || full_done_i,
             sense: park_fire_i,
             park_beats: park_fire_i ? work_t'(slot_len_i[park_slot_i]) + work_t'(1) : '0,
-            full_beats: full_fire_i ? work_t'(slot_len_i[full_slot_i]) + work_t'(1) : '0,
+            full_beats: full_done_i ? full_beats_i : '0,
             window: window_start + window_t'(slot_len_i[park_slot_i]) + window_t'(park_behind_i)
         }
         ),
@@ -234,7 +234,7 @@ module lzf_axi_rd_pace
     assign grant_late_q = '0;
 
     logic unused_grant_late;
-    assign unused_grant_late = ^{park_fire_i, park_slot_i, park_behind_i, full_fire_i, full_slot_i};
+    assign unused_grant_late = ^{park_fire_i, park_slot_i, park_behind_i, full_done_i, full_beats_i};
   end
 
   assign ar_taken_beats = ar_late_q.taken ? ar_late_q.beats : '0;

@@ -4,8 +4,8 @@
 // With one bank only the retry offer is left, the lowest waiting slot as released. With two banks
 // each bank offers its oldest retry and its oldest parked read, and the older bits let the
 // arbiter pick across the banks. A parked read of the running program's line is not offered. It
-// takes the job's entry in the first cycle that entry is full, and is written into its slot as
-// soon as the store port is free, one slot a cycle.
+// completes in the first cycle in which that program's entry is full, and R reads its line from a
+// capture register until the line has been copied into its slot.
 module lzf_axi_rd_park
   import lzf_pkg::*;
 #(
@@ -47,13 +47,16 @@ module lzf_axi_rd_park
     output logic     [11:0] park_behind_o,
 
     // Completion from the job's entry
-    input  line_event_t lb_rd_full_i,
-    input  lb_line_t    lb_rd_full_line_i,
-    input  logic        full_write_ok_i,
-    output logic        full_pend_o,
-    output logic        full_fire_o,
-    output rd_slot_t    full_slot_o,
-    output line_t       full_data_o,
+    input  line_event_t                  lb_rd_full_i,
+    input  lb_line_t                     lb_rd_full_line_i,
+    input  logic                         full_write_ok_i,
+    output logic        [RD_SLOTS-1:0]   full_done_o,
+    output logic        [RD_WORK_W-1:0]  full_beats_o,
+    output logic        [RD_SLOTS-1:0]   full_src_o,
+    output logic                         full_pend_o,
+    output logic                         full_copy_o,
+    output rd_slot_t                     full_slot_o,
+    output line_t                        full_data_o,
 
     // Beats of finished reads that wait behind a parked read of their ID
     output logic [11:0] deferred_beats_o
@@ -105,8 +108,11 @@ module lzf_axi_rd_park
     assign park_slot_o = '0;
     assign park_room_o = 1'b0;
     assign park_behind_o = '0;
+    assign full_done_o = '0;
+    assign full_beats_o = '0;
+    assign full_src_o = '0;
     assign full_pend_o = 1'b0;
-    assign full_fire_o = 1'b0;
+    assign full_copy_o = 1'b0;
     assign full_slot_o = '0;
     assign full_data_o = '0;
     assign deferred_beats_o = '0;
@@ -121,8 +127,9 @@ module lzf_axi_rd_park
     slot_vec_t slot_prog_now;
     slot_vec_t retry_cand;
     slot_vec_t park_cand;
-    slot_vec_t full_pend_q;
-    slot_vec_t full_pend_d;
+    slot_vec_t full_src_q;
+    slot_vec_t full_src_d;
+    slot_vec_t full_copy_pend;
     slot_vec_t full_match;
     slot_vec_t full_write;
     slot_vec_t deferred;
@@ -132,6 +139,7 @@ module lzf_axi_rd_park
     line_t full_line_q;
     work_t deferred_sum;
     work_t behind_sum[BANKS];
+    work_t full_sum;
 
     // Bank and hold line of each slot
     always_comb begin
@@ -146,11 +154,11 @@ module lzf_axi_rd_park
 
     // Offers per bank
     // A parked read goes only into an R window that its grant can book, and never while
-    // the running program owns its line or it waits to complete from that program's entry.
-    // The registered line compare lags the job's start by a cycle, which a pause point of
-    // the other bank's job can meet, so the line is also compared as it is now.
+    // the running program owns its line. The registered line compare lags the job's start
+    // by a cycle, which a pause point of the other bank's job can meet, so the line is also
+    // compared as it is now.
     assign retry_cand = slot_retry_i & ~slot_hold & ~slot_prog_now;
-    assign park_cand  = slot_parked_i & ~slot_prog_i & ~slot_prog_now & ~slot_hold & ~full_pend_q;
+    assign park_cand  = slot_parked_i & ~slot_prog_i & ~slot_prog_now & ~slot_hold;
 
     always_comb begin
       for (int b = 0; b < BANKS; b++) begin
@@ -214,28 +222,38 @@ module lzf_axi_rd_park
     assign park_room_o = $countones(slot_parked_i) < PARK_LIMIT;
 
     // Completion from the job's entry
-    // Every parked read of the line takes the view of that cycle. A read granted in the
-    // same cycle has left the parked state and senses the line instead.
+    // Every parked read of the line completes in the first cycle in which the entry is full,
+    // like a line buffer hit taken then, and none of them can be granted in that cycle because
+    // the line is the running program's. R reads the captured line until the store port is
+    // free to copy it into the slot, one slot a cycle. A job lasts far longer than those copies,
+    // so a new capture never meets one pending; if it ever did, its reads would stay parked and
+    // be sensed after the job.
     always_comb begin
+      full_sum = '0;
       for (int i = 0; i < RD_SLOTS; i++) begin
-        full_match[i] = lb_rd_full_i.valid && slot_parked_i[i] && !full_pend_q[i]
-            && (slot_la_i[i] == lb_rd_full_i.la) && !(park_fire_o && (park_slot_o == rd_slot_t'(i)));
+        full_match[i] = lb_rd_full_i.valid && slot_parked_i[i] && (slot_la_i[i] == lb_rd_full_i.la)
+            && !(|full_copy_pend);
+        if (full_match[i]) begin
+          full_sum += work_t'(slot_len_i[i]) + work_t'(1);
+        end
       end
     end
 
-    assign full_idx = lowest(full_pend_q);
-    assign full_fire_o = (|full_pend_q) && full_write_ok_i;
-    assign full_write = (slot_vec_t'(1) << full_idx) & {RD_SLOTS{full_fire_o}};
-    assign full_pend_d = (full_pend_q & ~full_write) | full_match;
+    // A slot whose burst has left R before its copy is freed, and needs none
+    assign full_copy_pend = full_src_q & slot_open_i;
+    assign full_idx = lowest(full_copy_pend);
+    assign full_copy_o = (|full_copy_pend) && full_write_ok_i;
+    assign full_write = (slot_vec_t'(1) << full_idx) & {RD_SLOTS{full_copy_o}};
+    assign full_src_d = (full_copy_pend & ~full_write) | full_match;
 
     lzf_reg #(
         .T(slot_vec_t)
-    ) u_full_pend (
+    ) u_full_src (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   ((|full_pend_q) || (|full_match)),
-        .d    (full_pend_d),
-        .q    (full_pend_q)
+        .en   ((|full_src_q) || (|full_match)),
+        .d    (full_src_d),
+        .q    (full_src_q)
     );
 
     lzf_reg #(
@@ -248,7 +266,10 @@ module lzf_axi_rd_park
         .q    (full_line_q)
     );
 
-    assign full_pend_o = |full_pend_q;
+    assign full_done_o = full_match;
+    assign full_beats_o = full_sum;
+    assign full_src_o = full_src_q;
+    assign full_pend_o = |full_copy_pend;
     assign full_slot_o = full_idx;
     assign full_data_o = full_line_q;
 

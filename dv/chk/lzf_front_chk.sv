@@ -55,11 +55,15 @@ module lzf_axi_rd_chk
     input logic          [  RD_SLOTS-1:0][AXI_ID_W-1:0] slot_id,
     input logic                                         r_room,
     input logic          [           9:0]               window_now,
-    input logic                                         full_fire,
+    input la_t           [  RD_SLOTS-1:0]               slot_la,
+    input logic          [  RD_SLOTS-1:0]               full_done,
+    input logic          [  RD_SLOTS-1:0]               full_src,
+    input logic                                         full_copy,
     input logic                                         full_pend,
     input rd_slot_t                                     full_slot,
     input line_t                                        full_data,
     input line_event_t                                  lb_rd_full_i,
+    input lb_line_t                                     lb_rd_full_line_i,
     input dec_res_t                                     dec_rd_res_i,
     input logic          [  RD_SLOTS-1:0]               slot_valid,
     input logic          [  RD_SLOTS-1:0]               slot_free,
@@ -134,6 +138,7 @@ module lzf_axi_rd_chk
   longint cycle_q;
   longint accept_q[RD_SLOTS];
   logic [RD_SLOTS-1:0] promised_q;
+  logic no_sense_take;
   logic disturb;
   logic dec_on_time;
   logic first_due_q;
@@ -143,7 +148,8 @@ module lzf_axi_rd_chk
   // A retry that restarted its ladder senses at step 0 again, and its line is late
   logic [RD_SLOTS-1:0] retried_q;
 
-  assign disturb = (ar_fire_any && !sense_fire && !ar_take_park) || full_fire
+  assign no_sense_take = (ar_fire_any && !sense_fire && !ar_take_park) || (full_done != '0);
+  assign disturb = no_sense_take
       || (s_axi_rvalid && !s_axi_rready)
       || (beat_valid && !beat_ready) || (dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST)
       && (dec_rd_res_i.solved || (dec_rd_res_i.tag.step != '0)
@@ -178,11 +184,12 @@ module lzf_axi_rd_chk
         promised_q[rd_arb_sense_o.slot] <= 1'b1;
       end
 
-      // The grant of a parked read counts as its handshake
+      // The grant of a parked read counts as its handshake. Beats that need no sense
+      // taken in that cycle go ahead of its window, as the R pacing books them.
       if (park_fire) begin
         retried_q[park_slot]  <= 1'b0;
         accept_q[park_slot]   <= cycle_q;
-        promised_q[park_slot] <= 1'b1;
+        promised_q[park_slot] <= !no_sense_take;
       end
       first_due_q <= dec_on_time;
       first_id_q <= dec_id;
@@ -351,7 +358,7 @@ module lzf_axi_rd_chk
     a_park_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_arb_park_o[b].valid |-> (slot_parked[rd_arb_park_o[b].slot]
-        && (la_bank(
+        && (rd_arb_park_o[b].la == slot_la[rd_arb_park_o[b].slot]) && (la_bank(
         rd_arb_park_o[b].la, BANKS
     ) == bank_t'(b)) && r_room && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == rd_arb_park_o[b].la)
         ) && !(prog_line.valid && (prog_line.la == rd_arb_park_o[b].la))))
@@ -435,16 +442,43 @@ module lzf_axi_rd_chk
       park_fire |-> !(prog_line.valid && (prog_line.la == park_la)))
   else lzf_front_chk_pkg::fail("parked read of the running program's line granted");
 
-  // Completion from the job's entry, written whole like a hit
+  // Completion from the job's entry
+  // Every parked read of the line is done in the cycle after the entry is full, as a line
+  // buffer hit taken in that cycle would be. R reads the captured line until the copy has
+  // written it whole into the slot.
+  for (genvar i = 0; i < RD_SLOTS; i++) begin : g_full
+    a_full_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lb_rd_full_i.valid && slot_parked[i] && (slot_la[i] == lb_rd_full_i.la))
+        |=> slot_done_state[i])
+    else lzf_front_chk_pkg::fail("parked read of the program's line not done after the entry filled");
+
+    a_full_src_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (full_src[i] && slot_valid[i]) |-> slot_done_state[i])
+    else lzf_front_chk_pkg::fail("slot read from the captured line is not done");
+  end
+
+  a_full_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (full_done != '0) |=> (full_data == $past(lb_rd_full_line_i.data)))
+  else lzf_front_chk_pkg::fail("captured line differs from the job's entry in its full cycle");
+
   a_full_store :
   assert property (@(posedge clk) disable iff (!rst_n)
-      full_fire |-> (store_wr_any && (store_wr_en == '1) && (store_wr_addr == full_slot)
-      && (store_wr_data == full_data) && slot_parked[full_slot]))
-  else lzf_front_chk_pkg::fail("parked read completed without the entry written into its slot");
+      full_copy |-> (store_wr_any && (store_wr_en == '1) && (store_wr_addr == full_slot)
+      && (store_wr_data == full_data) && full_src[full_slot] && slot_done_state[full_slot]))
+  else lzf_front_chk_pkg::fail("captured line not written whole into the slot it completed");
+
+  // A sense AR is never taken beside reads that complete from the entry, whose beats
+  // would go ahead of its window
+  a_full_no_sense :
+  assert property (@(posedge clk) disable iff (!rst_n) (full_done != '0) |-> !sense_fire)
+  else lzf_front_chk_pkg::fail("sense AR taken in the cycle reads completed from the job's entry");
 
   a_full_single :
   assert property (@(posedge clk) disable iff (!rst_n) lb_rd_full_i.valid |-> !full_pend)
-  else lzf_front_chk_pkg::fail("job's entry full again while parked reads still take the last one");
+  else lzf_front_chk_pkg::fail("job's entry full again while the last captured line is still being copied");
 
   // The R data path takes the start offset for every burst that is not held
   a_r_unheld_first_beat :

@@ -442,6 +442,8 @@ module tb_front #(
   longint wr_btime[int];
   longint rd_finish[int];
   longint rd_latency[int];
+  longint rd_accept[int];
+  longint rd_first[int];
   int r_beats = 0;
   longint r_first = -1;
   longint r_last_cycle = -1;
@@ -516,6 +518,7 @@ module tb_front #(
     end else begin
       if (arvalid && arready) begin
         ar_cur.ta = cycle;
+        rd_accept[ar_cur.serial] = cycle;
         rd_out[ar_cur.id].push_back(ar_cur);
       end
       if (!arvalid || arready) begin
@@ -628,6 +631,7 @@ module tb_front #(
           r_beat = 0;
           r_in_burst = 1'b1;
           rd_latency[r_txn.serial] = cycle - r_txn.ta;
+          rd_first[r_txn.serial] = cycle;
         end
       end else if (rid != 4'(r_txn.id)) begin
         fail("R bursts interleaved");
@@ -775,6 +779,12 @@ module tb_front #(
   bit miscorrect_line[int];
   bit line_written[int];
   int slow_decode[int];
+
+  // Lines whose next sense decodes in a given cycle, late and through the solver
+  longint decode_at[int];
+
+  // Fill reads that take this many cycles more
+  int fill_extra = 0;
   int miscorrections = 0;
   int restarted_retries = 0;
 
@@ -970,6 +980,12 @@ module tb_front #(
           extra = slow_decode[grant_la];
           res.solved = 1'b1;
         end
+        if (decode_at.exists(grant_la)) begin
+          extra = int'(decode_at[grant_la] - (cycle + t_sense + 3 + stall));
+          if (extra < 0) fail($sformatf("decode of line %h cannot come at cycle %0d", grant_la, decode_at[grant_la]));
+          res.solved = 1'b1;
+          decode_at.delete(grant_la);
+        end
         push_result(cycle + t_sense + 3 + extra + stall, res);
       end
 
@@ -984,14 +1000,14 @@ module tb_front #(
         rng_seq = xorshift(rng_seq);
         if (lb_arb_job.partial) begin
           seq_state <= S_FILL;
-          seq_time  <= cycle + t_sense + 4;
+          seq_time  <= cycle + t_sense + 4 + fill_extra;
           if (BANKS > 1 && macro_free_at < cycle + t_sense + 2) macro_free_at <= cycle + t_sense + 2;
           res = '0;
           res.valid = 1'b1;
           res.tag.src = SRC_JOB;
           res.data = array_line(grant_la);
           if (bad_steps.exists(grant_la)) res.odd_status = HALF_UNCORR;
-          push_result(cycle + t_sense + 4, res);
+          push_result(cycle + t_sense + 4 + fill_extra, res);
         end else begin
           seq_state <= S_PROG;
           seq_time <= cycle + ((prog_delay_force != 0) ? prog_delay_force : 20 + int'(rng_seq % 60));
@@ -1196,7 +1212,7 @@ module tb_front #(
     if (rst_n && $countones(u_axi_rd.slot_parked) > max_parked) begin
       max_parked = $countones(u_axi_rd.slot_parked);
     end
-    if (rst_n && u_axi_rd.full_fire) full_done++;
+    if (rst_n) full_done += $countones(u_axi_rd.full_done);
     if (rst_n && u_axi_rd.deferred_beats != '0) deferred_cycles++;
     if (rst_n && (&park_go)) both_parked_offers++;
   end
@@ -1332,6 +1348,96 @@ module tb_front #(
     $display("same ID behind a parked read: other IDs went on, R kept the ID's order");
   endtask
 
+  // Parked reads of the program's line complete in the first cycle in which the job's entry
+  // is full (cycle F), as line buffer hits taken in that cycle: every such slot is done in
+  // cycle F+1, whatever holds the store port in cycle F.
+  longint full_cycle = -1;
+  logic [RD_SLOTS-1:0] full_want = '0;
+  int full_checked = 0;
+  int full_port_taken = 0;
+
+  always @(posedge clk) begin
+    if (BANKS > 1 && rst_n) begin
+      if (full_cycle >= 0 && cycle == full_cycle + 1) begin
+        for (int i = 0; i < RD_SLOTS; i++) begin
+          if (full_want[i] && !u_axi_rd.slot_done[i]) begin
+            fail($sformatf("parked read in slot %0d not done in the cycle after the entry filled", i));
+          end
+        end
+      end
+      if (lb_rd_full.valid) begin
+        full_cycle = cycle;
+        for (int i = 0; i < RD_SLOTS; i++) begin
+          full_want[i] = u_axi_rd.slot_parked[i] && (u_axi_rd.slot_la[i] == lb_rd_full.la);
+        end
+        full_checked += $countones(full_want);
+        if ((full_want != '0) && (u_axi_rd.dec_good || u_axi_rd.stage_q.valid)) full_port_taken++;
+      end
+    end
+  end
+
+  // Two loads of the line X under program park during its fill read, with two loads of other
+  // lines of the bank, and a fifth load of the bank waits at the handshake. A read of the free
+  // bank decodes in cycle F + decode_offset (none when decode_offset is below -20). Both loads
+  // of X are done in F+1, the whole-line load sends its first beat in F+2 when R is free, and
+  // the fifth load parks in F+1.
+  task automatic park_full_timing(input int decode_offset, input int round);
+    int la;
+    int free_la;
+    int s_whole;
+    int s_fifth;
+    int checked0;
+    longint full_at;
+    wait_all("before parked completion timing", 3000);
+    @(negedge clk);
+    lend_reads = 1'b0;
+    prog_delay_force = 200;
+    fill_extra = 24;
+    la = 15'h4600 + 2 * round;
+    free_la = 15'h0600 + round;
+    checked0 = full_checked;
+    queue_write(1, la * 64 + 4, 0, 2, INCR, 0, 0, 0, 1'b0);
+    while (!(job_busy && seq_state == S_FILL && seq_la == la)) @(posedge clk);
+    @(negedge clk);
+
+    // The entry fills two cycles after the fill's result is due
+    full_at = seq_time + 2;
+    if (decode_offset >= -20) decode_at[free_la] = full_at + decode_offset;
+    queue_read(7, free_la * 64, 7, 3, INCR, 0);
+    s_whole = rd_serial;
+    queue_read(2, la * 64, 7, 3, INCR, 0);
+    queue_read(3, la * 64 + 16, 0, 3, INCR, 0);
+    queue_read(4, (la + 1) * 64, 7, 3, INCR, 0);
+    queue_read(5, (15'h4700 + round) * 64, 7, 3, INCR, 0);
+    s_fifth = rd_serial;
+    queue_read(6, (15'h4780 + round) * 64, 7, 3, INCR, 0);
+    while (job_busy) @(posedge clk);
+    wait_all("parked completion timing", 3000);
+    fill_extra = 0;
+    prog_delay_force = 0;
+    decode_at.delete();
+
+    if (full_cycle != full_at) begin
+      fail($sformatf("parked completion timing: entry full at %0d, expected %0d", full_cycle, full_at));
+    end
+    if (full_checked != checked0 + 2) begin
+      fail($sformatf("parked completion timing: %0d loads of the line parked at the fill, expected 2",
+                     full_checked - checked0));
+    end
+    if (rd_accept[s_fifth] != full_cycle + 1) begin
+      fail($sformatf("parked completion timing: fifth load accepted at %0d, expected %0d",
+                     rd_accept[s_fifth], full_cycle + 1));
+    end
+    if (decode_offset < -20 && rd_first[s_whole] != full_cycle + 2) begin
+      fail($sformatf("parked completion timing: first beat at %0d, expected %0d as a hit taken at %0d",
+                     rd_first[s_whole], full_cycle + 2, full_cycle));
+    end
+    $display("parked completion timing: entry full at %0d, free-bank decode at %0s, first beat %0d, fifth load parked at %0d",
+             full_cycle, (decode_offset < -20) ? "none" : $sformatf("F%s%0d", (decode_offset < 0) ? "-" : "+",
+             (decode_offset < 0) ? -decode_offset : decode_offset),
+             rd_first[s_whole], rd_accept[s_fifth]);
+  endtask
+
   // Two banks: the directed cases at tSENSE 8 and at a small tSENSE, where R paces the
   // stream, then random traffic over lines of both banks
   task automatic dual_bank_tests();
@@ -1345,7 +1451,10 @@ module tb_front #(
       park_same_id();
       park_full_line(1'b0);
       park_full_line(1'b1);
+      park_full_timing(-100, 0);
+      for (int offset = -1; offset <= 1; offset++) park_full_timing(offset, 2 + offset);
     end
+    if (full_port_taken == 0) fail("two banks: no entry filled while a decoded line took the store port");
     wait_all("after two banks", 3000);
     @(negedge clk);
     t_sense = T_SENSE;
