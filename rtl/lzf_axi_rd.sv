@@ -188,6 +188,11 @@ module lzf_axi_rd
   logic ar_count_fire;
   logic park_room;
   logic park_fire;
+  la_t park_la;
+  logic [RD_WORK_W-1:0] park_beats;
+  logic [RD_WORK_W-1:0] park_span;
+  slot_vec_t grant_slots;
+  logic park_r_room;
   slot_vec_t full_done;
   logic full_any;
   slot_vec_t full_src;
@@ -195,8 +200,7 @@ module lzf_axi_rd
   logic full_pend;
   logic full_copy;
   line_t full_data;
-  logic [11:0] deferred_beats;
-  logic [11:0] park_behind;
+  logic [RD_WORK_W-1:0] deferred_beats;
   la_t [RD_SLOTS-1:0] slot_la;
   ladder_step_t [RD_SLOTS-1:0] slot_step;
   logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older;
@@ -231,10 +235,11 @@ module lzf_axi_rd
   logic r_stage_ready;
   logic out_valid_q;
   logic skid_valid_q;
+  logic skid_next;
   logic [1:0] stage_lasts;
   logic r_room;
   logic slot_room;
-  logic [11:0] work_now;
+  logic [RD_WORK_W-1:0] work_now;
   logic book_lost;
 
   // Out of reset
@@ -362,7 +367,7 @@ module lzf_axi_rd
       .slot_len_i          (slot_len),
       .slot_older_i        (slot_older),
       .slot_same_id_older_i(slot_same_id_older),
-      .r_room_i            (r_room),
+      .park_r_room_i       (park_r_room),
       .rd_arb_retry_o      (rd_arb_retry_o),
       .rd_arb_retry_older_o(rd_arb_retry_older_o),
       .arb_rd_retry_ack_i  (arb_rd_retry_ack_i),
@@ -374,8 +379,11 @@ module lzf_axi_rd
       .retry_slot_o        (retry_idx),
       .park_fire_o         (park_fire),
       .park_slot_o         (park_idx),
+      .park_la_o           (park_la),
+      .park_beats_o        (park_beats),
+      .park_span_o         (park_span),
       .park_room_o         (park_room),
-      .park_behind_o       (park_behind),
+      .grant_slots_o       (grant_slots),
       .lb_rd_full_i        (lb_rd_full_i),
       .lb_rd_full_line_i   (lb_rd_full_line_i),
       .full_write_ok_i     (!dec_good && !stage_q.valid),
@@ -422,7 +430,7 @@ module lzf_axi_rd
     end else if (park_fire) begin
       grant_d.valid = 1'b1;
       grant_d.slot = park_idx;
-      grant_d.la = slot_q[park_idx].la;
+      grant_d.la = park_la;
     end else begin
       grant_d.slot = grant_q.slot;
       grant_d.la   = grant_q.la;
@@ -568,6 +576,7 @@ module lzf_axi_rd
       .slot_same_id_older_o(slot_same_id_older),
       .out_valid_o         (out_valid_q),
       .skid_valid_o        (skid_valid_q),
+      .skid_next_o         (skid_next),
       .stage_lasts_o       (stage_lasts),
       .s_axi_rid           (s_axi_rid),
       .s_axi_rdata         (s_axi_rdata),
@@ -591,18 +600,22 @@ module lzf_axi_rd
       .ar_slot_i         (free_idx),
       .park_fire_i       (park_fire),
       .park_slot_i       (park_idx),
-      .park_behind_i     (park_behind),
-      .full_done_i       (full_any),
+      .park_beats_i      (park_beats),
+      .park_span_i       (park_span),
+      .full_done_i       (|full_done),
       .full_beats_i      (full_beats),
       .deferred_beats_i  (deferred_beats),
+      .dec_host_i        (dec_host),
       .dec_finish_i      (dec_good || dec_fail),
       .dec_slot_i        (dec_slot),
       .slot_len_i        (slot_len),
       .r_fire_i          (r_fire),
       .skid_valid_i      (skid_valid_q),
+      .skid_next_i       (skid_next),
       .mp_rd_stall_i     (mp_rd_stall_i),
       .mp_rd_stall_slot_i(mp_rd_stall_slot_i),
       .r_room_o          (r_room),
+      .park_r_room_o     (park_r_room),
       .work_count_o      (work_now),
       .book_lost_o       (book_lost)
   );
@@ -656,7 +669,7 @@ module lzf_axi_rd
         slot_d[i].restart = 1'b1;
         slot_change[i] = 1'b1;
       end
-      if ((retry_fire && (retry_idx == rd_slot_t'(i))) || (park_fire && (park_idx == rd_slot_t'(i)))) begin
+      if (grant_slots[i]) begin
         slot_d[i].state = RS_SENSE;
         slot_change[i]  = 1'b1;
       end

@@ -45,6 +45,7 @@ module lzf_axi_rd_out
     output logic     [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_same_id_older_o,
     output logic                                  out_valid_o,
     output logic                                  skid_valid_o,
+    output logic                                  skid_next_o,
     output logic     [         1:0]               stage_lasts_o,
 
     // AXI read data
@@ -264,6 +265,7 @@ module lzf_axi_rd_out
 
   assign out_valid_o = out_valid_q;
   assign skid_valid_o = skid_valid_q;
+  assign skid_next_o = skid_load || (skid_valid_q && !out_take);
 
   // A slot is freed when its last beat enters the output stage, but the master
   // counts the read as open until RLAST, so those beats keep their slots booked.

@@ -9,7 +9,7 @@
 // count by one. With two banks the grant of a parked read books its window as a
 // sense AR's handshake does, stretched by the reads of its ID that wait behind it,
 // and parked reads that complete from the job's entry add their beats as a line
-// buffer hit does.
+// buffer hit does. The R room of a parked read is registered a cycle ahead.
 module lzf_axi_rd_pace
   import lzf_pkg::*;
 #(
@@ -27,30 +27,34 @@ module lzf_axi_rd_pace
     input rd_slot_t       ar_slot_i,
 
     // Parked reads granted or completed from the job's entry
-    input logic            park_fire_i,
-    input rd_slot_t        park_slot_i,
-    input logic     [11:0] park_behind_i,
-    input logic            full_done_i,
-    input logic     [11:0] full_beats_i,
-    input logic     [11:0] deferred_beats_i,
+    input logic                 park_fire_i,
+    input rd_slot_t             park_slot_i,
+    input logic [RD_WORK_W-1:0] park_beats_i,
+    input logic [RD_WORK_W-1:0] park_span_i,
+    input logic                 full_done_i,
+    input logic [RD_WORK_W-1:0] full_beats_i,
+    input logic [RD_WORK_W-1:0] deferred_beats_i,
 
     // Lines leaving the decoder and beats leaving the beat logic
+    input logic                         dec_host_i,
     input logic                         dec_finish_i,
     input rd_slot_t                     dec_slot_i,
     input logic     [RD_SLOTS-1:0][7:0] slot_len_i,
     input logic                         r_fire_i,
     input logic                         skid_valid_i,
+    input logic                         skid_next_i,
 
     // Host sense held by the macro
     input logic     mp_rd_stall_i,
     input rd_slot_t mp_rd_stall_slot_i,
 
-    output logic        r_room_o,
-    output logic [11:0] work_count_o,
-    output logic        book_lost_o
+    output logic                 r_room_o,
+    output logic                 park_r_room_o,
+    output logic [RD_WORK_W-1:0] work_count_o,
+    output logic                 book_lost_o
 );
 
-  localparam int unsigned WORK_W = 12;
+  localparam int unsigned WORK_W = RD_WORK_W;
   localparam int unsigned WINDOW_W = 10;
   localparam int unsigned BOOKINGS = 2;
   localparam int unsigned BOOK_DELAY_W = 5;
@@ -75,7 +79,8 @@ module lzf_axi_rd_pace
   typedef struct packed {
     logic    taken;
     logic    sense;
-    work_t   park_beats;
+    logic    full;
+    work_t   beats;
     work_t   full_beats;
     window_t window;
   } grant_late_t;
@@ -206,8 +211,11 @@ module lzf_axi_rd_pace
       .q(ar_late_q)
   );
 
-  // Parked reads granted or completed, registered like the AR. The two never meet a
-  // sense AR's booking in one cycle, because the arbiter grants one read a cycle.
+  // Parked reads granted or completed, registered like the AR. None of them meets a
+  // sense AR's booking or another of them in one cycle, because the arbiter grants one
+  // read a cycle and no parked read is offered while reads complete from the entry. The
+  // beats and span of a granted read come registered with its offer, so the grant only
+  // selects.
   if (BANKS > 1) begin : g_grant_late
     lzf_reg #(
         .T(grant_late_t)
@@ -219,26 +227,28 @@ module lzf_axi_rd_pace
         '{
             taken: park_fire_i || full_done_i,
             sense: park_fire_i,
-            park_beats: park_fire_i ? work_t'(slot_len_i[park_slot_i]) + work_t'(1) : '0,
+            full: full_done_i,
+            beats: park_fire_i ? park_beats_i : (full_done_i ? full_beats_i : '0),
             full_beats: full_done_i ? full_beats_i : '0,
-            window: window_start + window_t'(slot_len_i[park_slot_i]) + window_t'(park_behind_i)
+            window: window_start + window_t'(park_span_i)
         }
         ),
         .q(grant_late_q)
     );
 
     // Eight reads of at most 64 beats wait behind a parked read, well inside a window
-    logic unused_behind;
-    assign unused_behind = ^park_behind_i[WORK_W-1:WINDOW_W];
+    logic unused_span;
+    assign unused_span = ^park_span_i[WORK_W-1:WINDOW_W];
   end else begin : g_no_grant_late
     assign grant_late_q = '0;
 
     logic unused_grant_late;
-    assign unused_grant_late = ^{park_fire_i, park_slot_i, park_behind_i, full_done_i, full_beats_i};
+    assign unused_grant_late = ^{park_fire_i, park_slot_i, park_beats_i, park_span_i, full_done_i,
+        full_beats_i};
   end
 
   assign ar_taken_beats = ar_late_q.taken ? ar_late_q.beats : '0;
-  assign grant_beats = grant_late_q.park_beats + grant_late_q.full_beats;
+  assign grant_beats = grant_late_q.beats;
   assign work_now = (BANKS > 1) ? r_work_q + ar_taken_beats + grant_beats
       : (ar_late_q.taken ? r_work_q + ar_late_q.beats : r_work_q);
 
@@ -290,9 +300,69 @@ module lzf_axi_rd_pace
   // A full skid register may stall the beat logic now, which costs a cycle. A late
   // line finishing now is not in the count yet, so no sense AR is taken with it.
   // With two banks the finished reads held behind a parked read of their ID are left
-  // out, because they leave R free until that read's own window.
-  assign r_room_o = !dec_late && (window_now <= window_start)
-      && ((work_now - work_t'(deferred_beats_i) + work_t'(skid_valid_i)) <= work_t'(window_start));
+  // out, because they leave R free until that read's own window. Their count comes a
+  // cycle late, which is safe except after reads complete from the job's entry, so no
+  // sense AR is taken in the cycle after that. The registered terms of the count are
+  // moved to the limit's side, where they are summed from flops beside the AR's beats, so
+  // the comparison has the depth of the one-bank count.
+  if (BANKS > 1) begin : g_room_two
+    typedef logic signed [WORK_W:0] room_t;
+
+    room_t room_limit;
+    room_t room_need;
+
+    assign room_limit = room_t'(window_start) + room_t'(deferred_beats_i) - room_t'(grant_beats);
+    assign room_need = room_t'(r_work_q) + room_t'(ar_taken_beats);
+    assign r_room_o = !dec_late && !grant_late_q.full && (window_now <= window_start)
+        && ((room_need + room_t'(skid_valid_i)) <= room_limit);
+
+    // R room of a parked read, a cycle ahead
+    // The offer of a parked read comes from flops, so the room of the next cycle is formed
+    // now, from the counts and the skid register that the next cycle will hold if nothing is
+    // taken now. The work count settles late, so the room is formed for its four outcomes
+    // and they only select. Whatever is taken now, or a line finishing late in the next
+    // cycle, closes the offer then, and a parked read taken in the last cycle keeps it
+    // closed now, because the beats left out behind it are counted a cycle late. The room
+    // must not wait for the cycle in which a sense AR could be taken, because that AR would
+    // take it first, every time.
+    logic park_room_q;
+    logic park_room_d;
+    logic dec_maybe_late;
+    logic [3:0] room_next;
+    window_t window_next;
+
+    always_comb begin
+      for (int k = 0; k < 4; k++) begin
+        room_next[k] = (room_t'(work_next[k]) + room_t'(skid_next_i))
+            <= (room_t'(window_start) + room_t'(deferred_beats_i));
+      end
+    end
+
+    assign window_next = ((window_now == '0) || mp_rd_stall_i) ? window_now
+        : window_now - window_t'(1);
+    assign park_room_d = !grant_late_q.taken && (window_next <= window_start)
+        && room_next[{dec_finish_i, r_fire_i}];
+
+    lzf_reg #(
+        .T(logic)
+    ) u_park_room (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (park_room_q || park_room_d),
+        .d    (park_room_d),
+        .q    (park_room_q)
+    );
+
+    assign dec_maybe_late = dec_host_i && !(|book_match);
+    assign park_r_room_o = park_room_q && !ar_late_q.taken && !grant_late_q.taken && !dec_maybe_late;
+  end else begin : g_room_one
+    assign r_room_o = !dec_late && (window_now <= window_start)
+        && ((work_now - work_t'(deferred_beats_i) + work_t'(skid_valid_i)) <= work_t'(window_start));
+    assign park_r_room_o = 1'b0;
+
+    logic unused_room_one;
+    assign unused_room_one = ^{dec_host_i, grant_late_q.full, skid_next_i};
+  end
 
   assign work_count_o = work_now;
   assign book_lost_o = book_fire && (book_push == '0);

@@ -3,9 +3,11 @@
 //
 // With one bank only the retry offer is left, the lowest waiting slot as released. With two banks
 // each bank offers its oldest retry and its oldest parked read, and the older bits let the
-// arbiter pick across the banks. A parked read of the running program's line is not offered. It
-// completes in the first cycle in which that program's entry is full, and R reads its line from a
-// capture register until the line has been copied into its slot.
+// arbiter pick across the banks. These offers are registered a cycle ahead, a parked read's with
+// the R span its grant books, so only checks of the offered slot itself are left in the offer
+// cycle. A parked read of the running program's line is not offered. It completes in the first
+// cycle in which that program's entry is full, and R reads its line from a capture register
+// until the line has been copied into its slot.
 module lzf_axi_rd_park
   import lzf_pkg::*;
 #(
@@ -27,7 +29,7 @@ module lzf_axi_rd_park
     input logic         [RD_SLOTS-1:0][         7:0] slot_len_i,
     input logic         [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older_i,
     input logic         [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_same_id_older_i,
-    input logic                                      r_room_i,
+    input logic                                      park_r_room_i,
 
     // Arbiter
     output rd_sense_req_t [BANKS-1:0] rd_arb_retry_o,
@@ -39,12 +41,15 @@ module lzf_axi_rd_park
     input  line_event_t               arb_rd_hold_i,
 
     // Granted offers
-    output logic            retry_fire_o,
-    output rd_slot_t        retry_slot_o,
-    output logic            park_fire_o,
-    output rd_slot_t        park_slot_o,
-    output logic            park_room_o,
-    output logic     [11:0] park_behind_o,
+    output logic                         retry_fire_o,
+    output rd_slot_t                     retry_slot_o,
+    output logic                         park_fire_o,
+    output rd_slot_t                     park_slot_o,
+    output la_t                          park_la_o,
+    output logic     [RD_WORK_W-1:0]     park_beats_o,
+    output logic     [RD_WORK_W-1:0]     park_span_o,
+    output logic                         park_room_o,
+    output logic     [ RD_SLOTS-1:0]     grant_slots_o,
 
     // Completion from the job's entry
     input  line_event_t                  lb_rd_full_i,
@@ -59,11 +64,11 @@ module lzf_axi_rd_park
     output line_t                        full_data_o,
 
     // Beats of finished reads that wait behind a parked read of their ID
-    output logic [11:0] deferred_beats_o
+    output logic [RD_WORK_W-1:0] deferred_beats_o
 );
 
   typedef logic [RD_SLOTS-1:0] slot_vec_t;
-  typedef logic [11:0] work_t;
+  typedef logic [RD_WORK_W-1:0] work_t;
 
   function automatic rd_slot_t lowest(input slot_vec_t vec);
     lowest = '0;
@@ -82,6 +87,60 @@ module lzf_axi_rd_park
       pick[i] = vec[i] && !(|(vec & older[i]));
     end
     return lowest(pick);
+  endfunction
+
+  // Sums of beat counts go through a carry-save tree and a parallel-prefix adder, because
+  // synthesis builds a chain of additions as written
+  typedef logic [RD_SLOTS:0][RD_WORK_W-1:0] terms_t;
+
+  function automatic work_t add_prefix(input work_t a, input work_t b);
+    work_t carry_generate;
+    work_t carry_propagate;
+    work_t generate_next;
+    work_t propagate_next;
+
+    carry_generate  = a & b;
+    carry_propagate = a ^ b;
+    for (int span = 1; span < RD_WORK_W; span = span * 2) begin
+      generate_next  = carry_generate;
+      propagate_next = carry_propagate;
+      for (int i = span; i < RD_WORK_W; i++) begin
+        generate_next[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+        propagate_next[i] = carry_propagate[i] & carry_propagate[i-span];
+      end
+      carry_generate  = generate_next;
+      carry_propagate = propagate_next;
+    end
+    return (a ^ b) ^ {carry_generate[RD_WORK_W-2:0], 1'b0};
+  endfunction
+
+  function automatic terms_t compress(input terms_t terms, input int unsigned first);
+    terms_t out;
+    out = terms;
+    out[first] = terms[first] ^ terms[first+1] ^ terms[first+2];
+    out[first+1] = ((terms[first] & terms[first+1]) | (terms[first] & terms[first+2])
+        | (terms[first+1] & terms[first+2])) << 1;
+    out[first+2] = '0;
+    return out;
+  endfunction
+
+  // Nine terms: three, two, one and one rows of 3:2 compressors leave two
+  function automatic work_t beat_sum(input terms_t terms);
+    terms_t level;
+    level = compress(terms, 0);
+    level = compress(level, 3);
+    level = compress(level, 6);
+    level[2] = level[3];
+    level[3] = level[4];
+    level[4] = level[6];
+    level[5] = level[7];
+    level = compress(level, 0);
+    level = compress(level, 3);
+    level[2] = level[3];
+    level = compress(level, 0);
+    level[2] = level[4];
+    level = compress(level, 0);
+    return add_prefix(level[0], level[1]);
   endfunction
 
   if (BANKS == 1) begin : g_one
@@ -106,8 +165,11 @@ module lzf_axi_rd_park
     assign retry_slot_o = retry_idx;
     assign park_fire_o = 1'b0;
     assign park_slot_o = '0;
+    assign park_la_o = '0;
+    assign park_beats_o = '0;
+    assign park_span_o = '0;
     assign park_room_o = 1'b0;
-    assign park_behind_o = '0;
+    assign grant_slots_o = (slot_vec_t'(1) << retry_idx) & {RD_SLOTS{retry_fire_o}};
     assign full_done_o = '0;
     assign full_beats_o = '0;
     assign full_src_o = '0;
@@ -119,12 +181,25 @@ module lzf_axi_rd_park
 
     logic unused_one;
     assign unused_one = ^{clk, rst_n, slot_open_i, slot_parked_i, slot_prog_i, prog_line_i,
-        slot_done_i, slot_len_i, slot_older_i, slot_same_id_older_i, r_room_i, arb_rd_park_ack_i,
-        arb_rd_hold_i, lb_rd_full_i, lb_rd_full_line_i, full_write_ok_i};
+        slot_done_i, slot_len_i, slot_older_i, slot_same_id_older_i, park_r_room_i,
+        arb_rd_park_ack_i, arb_rd_hold_i, lb_rd_full_i, lb_rd_full_line_i, full_write_ok_i};
   end else begin : g_two
+    typedef struct packed {
+      logic     valid;
+      rd_slot_t slot;
+      la_t      la;
+    } retry_offer_t;
+
+    typedef struct packed {
+      logic     valid;
+      rd_slot_t slot;
+      la_t      la;
+      work_t    beats;
+      work_t    span;
+    } park_offer_t;
+
     slot_vec_t slot_bank[BANKS];
     slot_vec_t slot_hold;
-    slot_vec_t slot_prog_now;
     slot_vec_t retry_cand;
     slot_vec_t park_cand;
     slot_vec_t full_src_q;
@@ -138,8 +213,21 @@ module lzf_axi_rd_park
     rd_slot_t full_idx;
     line_t full_line_q;
     work_t deferred_sum;
-    work_t behind_sum[BANKS];
+    work_t deferred_q;
+    work_t beats[RD_SLOTS];
+    work_t span[RD_SLOTS];
     work_t full_sum;
+    terms_t span_terms[RD_SLOTS];
+    terms_t deferred_terms;
+    terms_t full_terms;
+    retry_offer_t retry_next[BANKS];
+    retry_offer_t retry_q[BANKS];
+    park_offer_t park_next[BANKS];
+    park_offer_t park_q[BANKS];
+    logic retry_older_q;
+    logic park_older_q;
+    logic [BANKS-1:0] retry_live;
+    logic [BANKS-1:0] park_live;
 
     // Bank and hold line of each slot
     always_comb begin
@@ -148,74 +236,149 @@ module lzf_axi_rd_park
           slot_bank[b][i] = la_bank(slot_la_i[i], BANKS) == bank_t'(b);
         end
         slot_hold[i] = arb_rd_hold_i.valid && (slot_la_i[i] == arb_rd_hold_i.la);
-        slot_prog_now[i] = prog_line_i.valid && (slot_la_i[i] == prog_line_i.la);
       end
     end
 
-    // Offers per bank
-    // A parked read goes only into an R window that its grant can book, and never while
-    // the running program owns its line. The registered line compare lags the job's start
-    // by a cycle, which a pause point of the other bank's job can meet, so the line is also
-    // compared as it is now.
-    assign retry_cand = slot_retry_i & ~slot_hold & ~slot_prog_now;
-    assign park_cand  = slot_parked_i & ~slot_prog_i & ~slot_prog_now & ~slot_hold;
+    // Offers, formed a cycle ahead
+    // Each bank's oldest retry and oldest parked read are registered with the line they name,
+    // and a parked read with the R span its grant books: its own beats and those of the open
+    // reads of its ID behind it, which take R only after its burst. Reads behind another
+    // parked read too are counted again at that read's grant, which only errs on the safe side.
+    // The spans of all slots are summed side by side with the age pick.
+    assign retry_cand = slot_retry_i & ~slot_hold;
+    assign park_cand  = slot_parked_i & ~slot_prog_i & ~slot_hold;
 
     always_comb begin
+      for (int i = 0; i < RD_SLOTS; i++) begin
+        beats[i] = work_t'(slot_len_i[i]) + work_t'(1);
+      end
+      for (int j = 0; j < RD_SLOTS; j++) begin
+        span_terms[j] = '0;
+        span_terms[j][RD_SLOTS] = work_t'(slot_len_i[j]);
+        for (int i = 0; i < RD_SLOTS; i++) begin
+          if (slot_open_i[i] && !slot_parked_i[i] && slot_same_id_older_i[i][j]) begin
+            span_terms[j][i] = beats[i];
+          end
+        end
+        span[j] = beat_sum(span_terms[j]);
+      end
       for (int b = 0; b < BANKS; b++) begin
         retry_idx[b] = oldest(retry_cand & slot_bank[b], slot_older_i);
         park_idx[b] = oldest(park_cand & slot_bank[b], slot_older_i);
-        rd_arb_retry_o[b] = '{
-            valid: offer_ok_i && (|(retry_cand & slot_bank[b])),
+        retry_next[b] = '{
+            valid: |(retry_cand & slot_bank[b]),
             slot: retry_idx[b],
-            la: slot_la_i[retry_idx[b]],
-            step: slot_step_i[retry_idx[b]]
+            la: slot_la_i[retry_idx[b]]
         };
-        rd_arb_park_o[b] = '{
-            valid: offer_ok_i && r_room_i && (|(park_cand & slot_bank[b])),
+        park_next[b] = '{
+            valid: |(park_cand & slot_bank[b]),
             slot: park_idx[b],
             la: slot_la_i[park_idx[b]],
+            beats: beats[park_idx[b]],
+            span: span[park_idx[b]]
+        };
+      end
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_offer
+      lzf_reg #(
+          .T(retry_offer_t)
+      ) u_retry (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (retry_q[b].valid || retry_next[b].valid),
+          .d    (retry_next[b]),
+          .q    (retry_q[b])
+      );
+
+      lzf_reg #(
+          .T(park_offer_t)
+      ) u_park (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (park_q[b].valid || park_next[b].valid),
+          .d    (park_next[b]),
+          .q    (park_q[b])
+      );
+    end
+
+    lzf_reg #(
+        .T(logic)
+    ) u_retry_older (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (retry_older_q || (retry_next[0].valid && retry_next[1].valid)),
+        .d    (slot_older_i[retry_idx[0]][retry_idx[1]]),
+        .q    (retry_older_q)
+    );
+
+    lzf_reg #(
+        .T(logic)
+    ) u_park_older (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (park_older_q || (park_next[0].valid && park_next[1].valid)),
+        .d    (slot_older_i[park_idx[0]][park_idx[1]]),
+        .q    (park_older_q)
+    );
+
+    // An offer goes only while its slot still waits and its line is still free. A parked read
+    // goes only into an R window that its grant can book, and not in a cycle in which reads
+    // complete from the job's entry, whose beats come first. The line of a program that
+    // started in the last cycle is not in the registered compare yet, so it is compared here
+    // as well. Whatever else changed in the last cycle makes an offer at most one cycle late:
+    // a read that started waiting then is never older than the one offered, and a booking
+    // then closes the R room for one cycle.
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        retry_live[b] = retry_q[b].valid && slot_retry_i[retry_q[b].slot]
+            && !(prog_line_i.valid && (prog_line_i.la == retry_q[b].la))
+            && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == retry_q[b].la));
+        park_live[b] = park_q[b].valid && slot_parked_i[park_q[b].slot]
+            && !(prog_line_i.valid && (prog_line_i.la == park_q[b].la))
+            && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == park_q[b].la));
+        rd_arb_retry_o[b] = '{
+            valid: offer_ok_i && retry_live[b],
+            slot: retry_q[b].slot,
+            la: retry_q[b].la,
+            step: slot_step_i[retry_q[b].slot]
+        };
+        rd_arb_park_o[b] = '{
+            valid: offer_ok_i && park_r_room_i && !lb_rd_full_i.valid && park_live[b],
+            slot: park_q[b].slot,
+            la: park_q[b].la,
             step: '0
         };
       end
     end
 
     assign rd_arb_retry_older_o = rd_arb_retry_o[0].valid && rd_arb_retry_o[1].valid
-        && slot_older_i[retry_idx[0]][retry_idx[1]];
-    assign rd_arb_park_older_o = rd_arb_park_o[0].valid && rd_arb_park_o[1].valid
-        && slot_older_i[park_idx[0]][park_idx[1]];
-
-    // Grants
-    // Reads behind each parked offer
-    // The open reads of its ID that came after it take R only after its burst, so its
-    // grant books its window with their beats added. Those behind another parked read
-    // too are counted again at that read's grant, which only errs on the safe side.
-    always_comb begin
-      for (int b = 0; b < BANKS; b++) begin
-        behind_sum[b] = '0;
-        for (int i = 0; i < RD_SLOTS; i++) begin
-          if (slot_open_i[i] && !slot_parked_i[i] && slot_same_id_older_i[i][park_idx[b]]) begin
-            behind_sum[b] += work_t'(slot_len_i[i]) + work_t'(1);
-          end
-        end
-      end
-    end
+        && retry_older_q;
+    assign rd_arb_park_older_o = rd_arb_park_o[0].valid && rd_arb_park_o[1].valid && park_older_q;
 
     // The arbiter acknowledges one offer at most
     always_comb begin
       retry_fire_o  = 1'b0;
-      retry_slot_o  = retry_idx[0];
+      retry_slot_o  = retry_q[0].slot;
       park_fire_o   = 1'b0;
-      park_slot_o   = park_idx[0];
-      park_behind_o = behind_sum[0];
+      park_slot_o   = park_q[0].slot;
+      park_la_o     = park_q[0].la;
+      park_beats_o  = park_q[0].beats;
+      park_span_o   = park_q[0].span;
+      grant_slots_o = '0;
       for (int b = 0; b < BANKS; b++) begin
         if (arb_rd_retry_ack_i[b] && rd_arb_retry_o[b].valid) begin
           retry_fire_o = 1'b1;
-          retry_slot_o = retry_idx[b];
+          retry_slot_o = retry_q[b].slot;
+          grant_slots_o |= slot_vec_t'(1) << retry_q[b].slot;
         end
         if (arb_rd_park_ack_i[b] && rd_arb_park_o[b].valid) begin
-          park_fire_o   = 1'b1;
-          park_slot_o   = park_idx[b];
-          park_behind_o = behind_sum[b];
+          park_fire_o  = 1'b1;
+          park_slot_o  = park_q[b].slot;
+          park_la_o    = park_q[b].la;
+          park_beats_o = park_q[b].beats;
+          park_span_o  = park_q[b].span;
+          grant_slots_o |= slot_vec_t'(1) << park_q[b].slot;
         end
       end
     end
@@ -229,14 +392,15 @@ module lzf_axi_rd_park
     // so a new capture never meets one pending; if it ever did, its reads would stay parked and
     // be sensed after the job.
     always_comb begin
-      full_sum = '0;
+      full_terms = '0;
       for (int i = 0; i < RD_SLOTS; i++) begin
         full_match[i] = lb_rd_full_i.valid && slot_parked_i[i] && (slot_la_i[i] == lb_rd_full_i.la)
             && !(|full_copy_pend);
         if (full_match[i]) begin
-          full_sum += work_t'(slot_len_i[i]) + work_t'(1);
+          full_terms[i] = beats[i];
         end
       end
+      full_sum = beat_sum(full_terms);
     end
 
     // A slot whose burst has left R before its copy is freed, and needs none
@@ -278,16 +442,30 @@ module lzf_axi_rd_park
     // grant, so their beats are left out of the R room until then. Otherwise they
     // would close R to the very grant they wait for.
     always_comb begin
-      deferred_sum = '0;
+      deferred_terms = '0;
       for (int i = 0; i < RD_SLOTS; i++) begin
         deferred[i] = |(slot_same_id_older_i[i] & slot_parked_i);
         if (deferred[i] && slot_done_i[i]) begin
-          deferred_sum += work_t'(slot_len_i[i]) + work_t'(1);
+          deferred_terms[i] = beats[i];
         end
       end
+      deferred_sum = beat_sum(deferred_terms);
     end
 
-    assign deferred_beats_o = deferred_sum;
+    // The sum is registered, which keeps it off the AR handshake. It lags by a cycle, in which
+    // it can only have grown, unless a parked read left its state then: the R room is closed
+    // in that cycle (by the window of its grant, or by the pace after a completion).
+    lzf_reg #(
+        .T(work_t)
+    ) u_deferred (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   ((deferred_q != '0) || (|slot_parked_i)),
+        .d    (deferred_sum),
+        .q    (deferred_q)
+    );
+
+    assign deferred_beats_o = deferred_q;
 
     logic unused_two;
     assign unused_two = ^lb_rd_full_line_i.mask;

@@ -55,7 +55,10 @@ module lzf_axi_rd_chk
     input logic          [  RD_SLOTS-1:0][AXI_ID_W-1:0] slot_id,
     input logic                                         r_room,
     input logic          [           9:0]               window_now,
+    input logic          [     RD_WORK_W-1:0]           park_span,
     input la_t           [  RD_SLOTS-1:0]               slot_la,
+    input logic          [  RD_SLOTS-1:0][         7:0] slot_len,
+    input logic          [  RD_SLOTS-1:0]               slot_prog,
     input logic          [  RD_SLOTS-1:0]               full_done,
     input logic          [  RD_SLOTS-1:0]               full_src,
     input logic                                         full_copy,
@@ -88,7 +91,7 @@ module lzf_axi_rd_chk
     input logic                                         out_valid,
     input logic                                         skid_valid,
     input logic          [           1:0]               stage_lasts,
-    input logic          [          11:0]               work_count,
+    input logic          [     RD_WORK_W-1:0]           work_count,
     input logic                                         book_lost,
     input logic                                         stall,
     input rd_slot_t                                     stall_slot,
@@ -437,6 +440,78 @@ module lzf_axi_rd_chk
   )))))
   else lzf_front_chk_pkg::fail("parked read granted without its R window booked");
 
+  // The span booked at a grant, registered with the offer a cycle ahead, is the parked read's
+  // beats and those of the open reads of its ID behind it as they are now
+  logic [RD_WORK_W-1:0] park_span_now;
+
+  always_comb begin
+    park_span_now = RD_WORK_W'(slot_len[park_slot]);
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      if (slot_valid[i] && !slot_parked[i] && slot_same_id_older[i][park_slot]) begin
+        park_span_now += RD_WORK_W'(slot_len[i]) + RD_WORK_W'(1);
+      end
+    end
+  end
+
+  a_park_span :
+  assert property (@(posedge clk) disable iff (!rst_n) park_fire |-> (park_span == park_span_now))
+  else lzf_front_chk_pkg::fail("parked read granted with a stale span of reads behind it");
+
+  // Each offer is the oldest retry or parked read of its bank that may go, among those that
+  // could go in the last cycle as well. A read that began to wait in the last cycle may wait
+  // one more.
+  logic [RD_SLOTS-1:0] retry_may_go;
+  logic [RD_SLOTS-1:0] retry_may_go_q;
+  logic [RD_SLOTS-1:0] park_may_go;
+  logic [RD_SLOTS-1:0] park_may_go_q;
+
+  always_comb begin
+    for (int i = 0; i < RD_SLOTS; i++) begin
+      park_may_go[i] = slot_parked[i] && !slot_prog[i]
+          && !(prog_line.valid && (prog_line.la == slot_la[i]))
+          && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == slot_la[i]));
+      retry_may_go[i] = slot_retry[i] && !slot_prog[i]
+          && !(prog_line.valid && (prog_line.la == slot_la[i]))
+          && !(arb_rd_hold_i.valid && (arb_rd_hold_i.la == slot_la[i]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_may_go_q <= '0;
+      park_may_go_q  <= '0;
+    end else begin
+      retry_may_go_q <= retry_may_go;
+      park_may_go_q  <= park_may_go;
+    end
+  end
+
+  if (BANKS > 1) begin : g_offer_order
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic [RD_SLOTS-1:0] older_retry;
+      logic [RD_SLOTS-1:0] older_parked;
+
+      always_comb begin
+        for (int i = 0; i < RD_SLOTS; i++) begin
+          older_retry[i] = retry_may_go[i] && retry_may_go_q[i]
+              && (la_bank(slot_la[i], BANKS) == bank_t'(b)) && slot_older[rd_arb_retry_o[b].slot][i];
+          older_parked[i] = park_may_go[i] && park_may_go_q[i]
+              && (la_bank(slot_la[i], BANKS) == bank_t'(b)) && slot_older[rd_arb_park_o[b].slot][i];
+        end
+      end
+
+      a_retry_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_arb_retry_o[b].valid |-> (older_retry == '0))
+      else lzf_front_chk_pkg::fail("retry offer passes an older retry of its bank that may go");
+
+      a_park_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_arb_park_o[b].valid |-> (older_parked == '0))
+      else lzf_front_chk_pkg::fail("parked offer passes an older parked read of its bank that may go");
+    end
+  end
+
   a_no_park_under_program :
   assert property (@(posedge clk) disable iff (!rst_n)
       park_fire |-> !(prog_line.valid && (prog_line.la == park_la)))
@@ -470,11 +545,15 @@ module lzf_axi_rd_chk
       && (store_wr_data == full_data) && full_src[full_slot] && slot_done_state[full_slot]))
   else lzf_front_chk_pkg::fail("captured line not written whole into the slot it completed");
 
-  // A sense AR is never taken beside reads that complete from the entry, whose beats
-  // would go ahead of its window
+  // Neither a sense AR nor a parked read is taken beside reads that complete from the
+  // entry, whose beats would go ahead of its window
   a_full_no_sense :
   assert property (@(posedge clk) disable iff (!rst_n) (full_done != '0) |-> !sense_fire)
   else lzf_front_chk_pkg::fail("sense AR taken in the cycle reads completed from the job's entry");
+
+  a_full_no_park :
+  assert property (@(posedge clk) disable iff (!rst_n) (full_done != '0) |-> !park_fire)
+  else lzf_front_chk_pkg::fail("parked read granted in the cycle reads completed from the job's entry");
 
   a_full_single :
   assert property (@(posedge clk) disable iff (!rst_n) lb_rd_full_i.valid |-> !full_pend)
