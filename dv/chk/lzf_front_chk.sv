@@ -863,6 +863,11 @@ module lzf_line_buf_chk
       lb_arb_job_o.valid |-> ready[lb_arb_job_o.entry])
   else lzf_front_chk_pkg::fail("job offered for an entry that is not ready");
 
+  a_job_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_arb_job_o.valid |-> (lb_arb_job_o.la == entry_la[lb_arb_job_o.entry]))
+  else lzf_front_chk_pkg::fail("job offered with the line of another entry");
+
   a_job_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       lb_arb_job_o.valid |-> (lb_wl_job_sum_o == la_plus_start(
