@@ -527,7 +527,14 @@ module lzf_axi_rd
       .rd_data(store_slot_data)
   );
 
-  assign store_rd_data = full_src[store_rd_addr] ? full_data : store_slot_data;
+  if (BANKS > 1) begin : g_store_full
+    assign store_rd_data = full_src[store_rd_addr] ? full_data : store_slot_data;
+  end else begin : g_store_one
+    assign store_rd_data = store_slot_data;
+
+    logic unused_store_full;
+    assign unused_store_full = ^{full_src, full_data};
+  end
 
   // R beats
   always_comb begin
