@@ -192,6 +192,7 @@ module lzf_axi_rd
   logic [RD_WORK_W-1:0] park_beats;
   logic [RD_WORK_W-1:0] park_span;
   slot_vec_t grant_slots;
+  slot_vec_t slot_granted;
   logic park_r_room;
   slot_vec_t full_done;
   logic full_any;
@@ -627,6 +628,21 @@ module lzf_axi_rd
       .book_lost_o       (book_lost)
   );
 
+  // Granted retries and parked reads
+  // With two banks the offer registers name the granted slot, so the late acknowledge
+  // only selects a decoded slot
+  if (BANKS > 1) begin : g_granted_two
+    assign slot_granted = grant_slots;
+  end else begin : g_granted_one
+    for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
+      assign slot_granted[i] = (retry_fire && (retry_idx == rd_slot_t'(i)))
+          || (park_fire && (park_idx == rd_slot_t'(i)));
+    end
+
+    logic unused_grant_slots;
+    assign unused_grant_slots = ^grant_slots;
+  end
+
   // Slot updates
   // The request fields of every free slot follow the AR on the bus, so they need
   // no enable from the late handshake. A slot's fields are read only while it is
@@ -676,7 +692,7 @@ module lzf_axi_rd
         slot_d[i].restart = 1'b1;
         slot_change[i] = 1'b1;
       end
-      if (grant_slots[i]) begin
+      if (slot_granted[i]) begin
         slot_d[i].state = RS_SENSE;
         slot_change[i]  = 1'b1;
       end

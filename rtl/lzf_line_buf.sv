@@ -404,9 +404,7 @@ module lzf_line_buf
     end
   end
 
-  // An AW of the oldest candidate's line always finds its entry, so the merge into it
-  // needs only the line compare and not the open handshake
-  assign first_merge = alive_q && wr_lb_open_valid_i && (|(first_pick & open_la_match));
+  assign first_merge = |(first_pick & open_merge);
   assign job_idx = first_merge ? second_idx : first_idx;
 
   assign lb_arb_job_o.valid = (|ready) && !start_moved;
