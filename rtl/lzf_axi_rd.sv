@@ -189,11 +189,20 @@ module lzf_axi_rd
   logic ar_count_fire;
   logic park_room;
   logic park_fire;
+  la_t park_la;
+  logic [RD_WORK_W-1:0] park_beats;
+  logic [RD_WORK_W-1:0] park_span;
+  slot_vec_t grant_slots;
+  slot_vec_t slot_granted;
+  logic park_r_room;
+  slot_vec_t full_done;
+  logic full_any;
+  slot_vec_t full_src;
+  logic [RD_WORK_W-1:0] full_beats;
   logic full_pend;
-  logic full_fire;
+  logic full_copy;
   line_t full_data;
-  logic [11:0] deferred_beats;
-  logic [11:0] park_behind;
+  logic [RD_WORK_W-1:0] deferred_beats;
   la_t [RD_SLOTS-1:0] slot_la;
   ladder_step_t [RD_SLOTS-1:0] slot_step;
   logic [RD_SLOTS-1:0][RD_SLOTS-1:0] slot_older;
@@ -228,10 +237,11 @@ module lzf_axi_rd
   logic r_stage_ready;
   logic out_valid_q;
   logic skid_valid_q;
+  logic skid_next;
   logic [1:0] stage_lasts;
   logic r_room;
   logic slot_room;
-  logic [11:0] work_now;
+  logic [RD_WORK_W-1:0] work_now;
   logic book_lost;
 
   // Out of reset
@@ -307,8 +317,12 @@ module lzf_axi_rd
   assign rd_lb_acc_la_o = s_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
   assign port_busy = dec_good || stage_q.valid || full_pend;
 
+  // Reads that complete from the job's entry take their cycle as a hit taken then
+  // would, so no sense AR is taken beside them and its first beat keeps its time
+  assign full_any = |full_done;
+
   assign rd_arb_sense_o.valid = alive_q && ar_valid && ar_ok && !lb_rd_acc_hit_i
-      && !lb_rd_acc_prog_i && slot_room && !stage_q.valid && r_room;
+      && !lb_rd_acc_prog_i && slot_room && !stage_q.valid && r_room && !full_any;
   assign rd_arb_sense_o.slot = free_idx;
   assign rd_arb_sense_o.la = rd_lb_acc_la_o;
   assign rd_arb_sense_o.step = '0;
@@ -321,7 +335,7 @@ module lzf_axi_rd
   assign ar_park_ok = arb_rd_park_ok_i[la_bank(rd_lb_acc_la_o, BANKS)];
 
   assign ar_take_sense = ar_ok && !lb_rd_acc_hit_i && !lb_rd_acc_prog_i && !stage_q.valid && r_room
-      && ar_sense_ok;
+      && !full_any && ar_sense_ok;
 
   // Parking, two banks only
   // An AR of the bank a job holds that needs a sense and is not granted next cycle
@@ -355,7 +369,7 @@ module lzf_axi_rd
       .slot_len_i          (slot_len),
       .slot_older_i        (slot_older),
       .slot_same_id_older_i(slot_same_id_older),
-      .r_room_i            (r_room),
+      .park_r_room_i       (park_r_room),
       .rd_arb_retry_o      (rd_arb_retry_o),
       .rd_arb_retry_older_o(rd_arb_retry_older_o),
       .arb_rd_retry_ack_i  (arb_rd_retry_ack_i),
@@ -368,13 +382,19 @@ module lzf_axi_rd
       .retry_slot_o        (retry_idx),
       .park_fire_o         (park_fire),
       .park_slot_o         (park_idx),
+      .park_la_o           (park_la),
+      .park_beats_o        (park_beats),
+      .park_span_o         (park_span),
       .park_room_o         (park_room),
-      .park_behind_o       (park_behind),
+      .grant_slots_o       (grant_slots),
       .lb_rd_full_i        (lb_rd_full_i),
       .lb_rd_full_line_i   (lb_rd_full_line_i),
       .full_write_ok_i     (!dec_good && !stage_q.valid),
+      .full_done_o         (full_done),
+      .full_beats_o        (full_beats),
+      .full_src_o          (full_src),
       .full_pend_o         (full_pend),
-      .full_fire_o         (full_fire),
+      .full_copy_o         (full_copy),
       .full_slot_o         (full_idx),
       .full_data_o         (full_data),
       .deferred_beats_o    (deferred_beats)
@@ -413,7 +433,7 @@ module lzf_axi_rd
     end else if (park_fire) begin
       grant_d.valid = 1'b1;
       grant_d.slot = park_idx;
-      grant_d.la = slot_q[park_idx].la;
+      grant_d.la = park_la;
     end else begin
       grant_d.slot = grant_q.slot;
       grant_d.la   = grant_q.la;
@@ -469,8 +489,10 @@ module lzf_axi_rd
   // A line buffer hit is written to the free slot whenever the port is idle and an
   // AR is offered, whether or not it is taken, so the write enable does not wait
   // for the burst checks. A free slot is never read, and the slot that takes a
-  // sense AR has its whole line written again by the copy and the decode.
+  // sense AR has its whole line written again by the copy and the decode. A read
+  // completed from the job's entry is read from the captured line until its copy.
   logic store_free_any;
+  line_t store_slot_data;
 
   assign store_free_any = |slot_free;
 
@@ -505,8 +527,17 @@ module lzf_axi_rd
       .wr_addr(store_wr_addr),
       .wr_data(store_wr_data),
       .rd_addr(store_rd_addr),
-      .rd_data(store_rd_data)
+      .rd_data(store_slot_data)
   );
+
+  if (BANKS > 1) begin : g_store_full
+    assign store_rd_data = full_src[store_rd_addr] ? full_data : store_slot_data;
+  end else begin : g_store_one
+    assign store_rd_data = store_slot_data;
+
+    logic unused_store_full;
+    assign unused_store_full = ^{full_src, full_data};
+  end
 
   // R beats
   always_comb begin
@@ -555,6 +586,7 @@ module lzf_axi_rd
       .slot_same_id_older_o(slot_same_id_older),
       .out_valid_o         (out_valid_q),
       .skid_valid_o        (skid_valid_q),
+      .skid_next_o         (skid_next),
       .stage_lasts_o       (stage_lasts),
       .s_axi_rid           (s_axi_rid),
       .s_axi_rdata         (s_axi_rdata),
@@ -578,21 +610,40 @@ module lzf_axi_rd
       .ar_slot_i         (free_idx),
       .park_fire_i       (park_fire),
       .park_slot_i       (park_idx),
-      .park_behind_i     (park_behind),
-      .full_fire_i       (full_fire),
-      .full_slot_i       (full_idx),
+      .park_beats_i      (park_beats),
+      .park_span_i       (park_span),
+      .full_done_i       (|full_done),
+      .full_beats_i      (full_beats),
       .deferred_beats_i  (deferred_beats),
+      .dec_host_i        (dec_host),
       .dec_finish_i      (dec_good || dec_fail),
       .dec_slot_i        (dec_slot),
       .slot_len_i        (slot_len),
       .r_fire_i          (r_fire),
       .skid_valid_i      (skid_valid_q),
+      .skid_next_i       (skid_next),
       .mp_rd_stall_i     (mp_rd_stall_i),
       .mp_rd_stall_slot_i(mp_rd_stall_slot_i),
       .r_room_o          (r_room),
+      .park_r_room_o     (park_r_room),
       .work_count_o      (work_now),
       .book_lost_o       (book_lost)
   );
+
+  // Granted retries and parked reads
+  // With two banks the offer registers name the granted slot, so the late acknowledge
+  // only selects a decoded slot
+  if (BANKS > 1) begin : g_granted_two
+    assign slot_granted = grant_slots;
+  end else begin : g_granted_one
+    for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
+      assign slot_granted[i] = (retry_fire && (retry_idx == rd_slot_t'(i)))
+          || (park_fire && (park_idx == rd_slot_t'(i)));
+    end
+
+    logic unused_grant_slots;
+    assign unused_grant_slots = ^grant_slots;
+  end
 
   // Slot updates
   // The request fields of every free slot follow the AR on the bus, so they need
@@ -643,13 +694,13 @@ module lzf_axi_rd
         slot_d[i].restart = 1'b1;
         slot_change[i] = 1'b1;
       end
-      if ((retry_fire && (retry_idx == rd_slot_t'(i))) || (park_fire && (park_idx == rd_slot_t'(i)))) begin
+      if (slot_granted[i]) begin
         slot_d[i].state = RS_SENSE;
         slot_change[i]  = 1'b1;
       end
 
       // Completed from the job's entry, like a hit
-      if (full_fire && (full_idx == rd_slot_t'(i))) begin
+      if (full_done[i]) begin
         slot_d[i].state = RS_DONE;
         slot_change[i]  = 1'b1;
       end
@@ -770,7 +821,8 @@ module lzf_axi_rd
   // Seen only by the bound checker
   logic unused_observed;
   assign unused_observed = ^{arb_rd_park_ok_i, arb_rd_park_ack_i, arb_rd_hold_i, lb_rd_full_i,
-      lb_rd_full_line_i, arb_rd_sense_ok_i, arb_rd_retry_ack_i, slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire};
+      lb_rd_full_line_i, arb_rd_sense_ok_i, arb_rd_retry_ack_i, slot_blocked, r_valid, r_stage_ready, work_now, book_lost, hit_fire,
+      full_copy};
 
   // Exclusive access is served as a normal read and answered OKAY
   logic unused_rd;
