@@ -110,12 +110,12 @@ MUTANT_JOBS ?= $(shell nproc)
 mutants:
 	SIM_FAIL_PATTERN='$(SIM_FAIL_PATTERN)' bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_JOBS)
 
-# Every unit testbench and every top-level test under Verilator, in one build each that also
-# counts coverage. VJOBS runs at once (CI gives it every core).
+# Every unit testbench and every top-level test of both configurations under Verilator, in one
+# build each that also counts coverage. VJOBS runs at once (CI gives it every core).
 VJOBS ?= 3
 
 test-verilator: $(VENV)/done
-	BUILD=$(BUILD) bash dv/cov/run_tests.sh dv/tb/top_tests.txt dv/cov/units.txt $(VJOBS)
+	BUILD=$(BUILD) bash dv/cov/run_tests.sh dv/tb/top_tests.txt dv/cov/units.txt $(VJOBS) dv/tb/top_tests_banks.txt
 
 # Line and branch coverage of the design and the cover points, from the runs of test-verilator,
 # merged and annotated in $(BUILD)/coverage. coverage-report judges the data already there.

@@ -1,4 +1,18 @@
 // Binds of the cover points
+// With two banks the job cover points take the map registers of the job's bank, the pause cover
+// points are left out (they follow one macro port) and the bank cover points come in
+`ifdef LZF_BANKS
+bind lzf_wear_lvl lzf_job_cov #(
+    .BANKS(BANKS)
+) u_lzf_job_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pv_job_result_i(pv_job_result_i),
+    .gap_q          (gap_bank[pv_job_result_i.bank]),
+    .start_q        (start_bank[pv_job_result_i.bank]),
+    .spare_ptr_q    (spare_ptr_bank[pv_job_result_i.bank])
+);
+`else
 bind lzf_wear_lvl lzf_job_cov u_lzf_job_cov (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -7,6 +21,7 @@ bind lzf_wear_lvl lzf_job_cov u_lzf_job_cov (
     .start_q        (start_q),
     .spare_ptr_q    (spare_ptr_q)
 );
+`endif
 
 bind lzf_line_dec lzf_dec_cov u_lzf_dec_cov (
     .clk      (clk),
@@ -32,6 +47,7 @@ bind lzf_flip_eng lzf_flip_cov u_lzf_flip_cov (
     .flip_pv_flags_o(flip_pv_flags_o)
 );
 
+`ifndef LZF_BANKS
 bind lzf_pcmc lzf_pause_cov u_lzf_pause_cov (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -49,4 +65,29 @@ bind lzf_pcmc lzf_pause_cov u_lzf_pause_cov (
     .s_axi_arready(s_axi_arready),
     .pv_arb_pause (pv_arb_pause),
     .arb_tel_lend (arb_tel_lend)
+);
+`else
+bind lzf_pcmc lzf_bank_cov u_lzf_bank_cov (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .arb_pv_job       (arb_pv_job),
+    .pv_arb_done      (pv_arb_done),
+    .pv_mp_sense      (pv_mp_sense),
+    .mp_pv_sense_ready(mp_pv_sense_ready),
+    .cs_mp_pulse      (cs_mp_pulse),
+    .mp_cs_pulse_ready(mp_cs_pulse_ready),
+    .arb_mp_sense     (arb_mp_sense),
+    .arb_tel_lend     (arb_tel_lend),
+    .rd_arb_park      (rd_arb_park),
+    .arb_rd_park_ack  (arb_rd_park_ack)
+);
+`endif
+
+bind lzf_axi_rd_park lzf_park_cov u_lzf_park_cov (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_parked_i(slot_parked_i),
+    .slot_la_i    (slot_la_i),
+    .arb_rd_hold_i(arb_rd_hold_i),
+    .full_fire_o  (full_fire_o)
 );

@@ -1,7 +1,12 @@
 // Cover points of the line jobs, the gap move and the spare pointer, bound to lzf_wear_lvl
+//
+// The gap, START and spare pointer come from the bank of the job, so with two banks the places
+// are those of one bank: slot 16,384 is the top and 32 the last spare.
 module lzf_job_cov
   import lzf_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 1
+) (
     input logic                 clk,
     input logic                 rst_n,
     input job_result_t          pv_job_result_i,
@@ -9,6 +14,9 @@ module lzf_job_cov
     input la_t                  start_q,
     input logic [SPARE_W:0]     spare_ptr_q
 );
+
+  localparam int unsigned BANK_LINES = LINES / BANKS;
+  localparam int unsigned BANK_SPARES = SPARES / BANKS;
 
   typedef enum logic [2:0] {
     OUT_NOT_PROGRAMMED = 3'd0,
@@ -35,8 +43,8 @@ module lzf_job_cov
     else outcome = OUT_NOT_PROGRAMMED;
   end
 
-  // Job kind and outcome
-  covergroup job_cg with function sample (job_kind_e kind, outcome_e result);
+  // Job kind and outcome, and the bank of each kind
+  covergroup job_cg with function sample (job_kind_e kind, outcome_e result, bank_t bank);
     cp_kind: coverpoint kind {
       bins host = {JOB_HOST};
       bins move = {JOB_MOVE};
@@ -50,31 +58,47 @@ module lzf_job_cov
       bins retired = {OUT_RETIRED};
       bins write_fail = {OUT_WRITE_FAIL};
     }
+    cp_bank: coverpoint bank {
+      bins bank0 = {1'b0};
+      bins bank1 = {1'b1};
+    }
     kind_x_outcome: cross cp_kind, cp_outcome;
+    kind_x_bank: cross cp_kind, cp_bank;
   endgroup
 
   // Spares claimed by one job and the spare pointer they leave
-  covergroup retire_cg with function sample (logic [RERUN_W-1:0] spares, int unsigned ptr_end);
+  covergroup retire_cg with function sample (logic [RERUN_W-1:0] spares, int unsigned ptr_end,
+                                             bank_t bank);
     cp_spares: coverpoint spares {
       bins one = {1};
       bins two = {2};
     }
     cp_ptr_end: coverpoint ptr_end {
       bins first = {1};
-      bins middle = {[2 : SPARES - 1]};
-      bins last = {SPARES};
-      bins exhausted = {[SPARES + 1 : SPARES + RERUNS_MAX]};
+      bins middle = {[2 : BANK_SPARES - 1]};
+      bins last = {BANK_SPARES};
+      bins exhausted = {[BANK_SPARES + 1 : BANK_SPARES + RERUNS_MAX]};
     }
+    cp_bank: coverpoint bank {
+      bins bank0 = {1'b0};
+      bins bank1 = {1'b1};
+    }
+    ptr_end_x_bank: cross cp_ptr_end, cp_bank;
   endgroup
 
   // Gap moves: the move from slot 0, which wraps the gap and steps START, and the move after it
-  covergroup gap_cg with function sample (gap_move_e place, logic start_wraps);
+  covergroup gap_cg with function sample (gap_move_e place, logic start_wraps, bank_t bank);
     cp_place: coverpoint place {
       bins other = {GAP_OTHER};
       bins wrap = {GAP_WRAP};
       bins top = {GAP_TOP};
     }
     cp_start_wrap: coverpoint start_wraps {bins start_wrap = {1'b1};}
+    cp_bank: coverpoint bank {
+      bins bank0 = {1'b0};
+      bins bank1 = {1'b1};
+    }
+    place_x_bank: cross cp_place, cp_bank;
   endgroup
 
   job_cg job_cov = new();
@@ -82,17 +106,20 @@ module lzf_job_cov
   gap_cg gap_cov = new();
 
   gap_move_e gap_place;
-  assign gap_place = (gap_q == '0) ? GAP_WRAP : ((gap_q == slot_t'(LINES)) ? GAP_TOP : GAP_OTHER);
+  bank_t job_bank;
+  assign gap_place = (gap_q == '0) ? GAP_WRAP
+      : ((gap_q == slot_t'(BANK_LINES)) ? GAP_TOP : GAP_OTHER);
+  assign job_bank = (BANKS > 1) ? pv_job_result_i.bank : '0;
 
   always @(posedge clk) begin
     if (rst_n && pv_job_result_i.valid) begin
-      job_cov.sample(pv_job_result_i.kind, outcome);
+      job_cov.sample(pv_job_result_i.kind, outcome, job_bank);
       if (pv_job_result_i.spares != '0) begin
         retire_cov.sample(pv_job_result_i.spares,
-                          int'(spare_ptr_q) + int'(pv_job_result_i.spares));
+                          int'(spare_ptr_q) + int'(pv_job_result_i.spares), job_bank);
       end
       if (pv_job_result_i.kind == JOB_MOVE) begin
-        gap_cov.sample(gap_place, (gap_q == '0) && (start_q == '1));
+        gap_cov.sample(gap_place, (gap_q == '0) && (start_q == la_t'(BANK_LINES - 1)), job_bank);
       end
     end
   end

@@ -38,7 +38,8 @@ grep "^FAIL" "$cov/summary.txt"
 
 # Bins of the cover points
 python3 dv/cov/cover_report.py "$cov/merged.dat" --waivers dv/cov/cover_waivers.txt \
-  --groups job_cg retire_cg gap_cg half_cg ladder_cg wake_cg flip_cg --rst "$cov/cover_points.rst" > "$cov/cover_points.txt" 2>&1 || status=1
+  --groups job_cg retire_cg gap_cg half_cg ladder_cg wake_cg flip_cg lend_cg count_cg own_cg \
+  free_cg job_bank_cg park_grant_cg park_cg --rst "$cov/cover_points.rst" > "$cov/cover_points.txt" 2>&1 || status=1
 echo
 cat "$cov/cover_points.txt"
 
