@@ -55,65 +55,72 @@ export -f run_top run_banks run_unit
 start=$SECONDS
 unit_jobs=$(( jobs >= 6 ? 2 : 1 ))
 top_jobs=$(( jobs - unit_jobs > 2 ? jobs - unit_jobs : 2 ))
+one_jobs=$top_jobs
+two_jobs=0
+if [ -n "$banks_list" ]; then
+  one_jobs=$(( (top_jobs + 1) / 2 ))
+  two_jobs=$(( top_jobs - one_jobs > 1 ? top_jobs - one_jobs : 1 ))
+fi
 echo "$units" | xargs -P "$unit_jobs" -L 1 bash -c 'run_unit "$0" "$1"' > "$results/units.txt" &
 units_pid=$!
 
 build_model() {
-  local banks=$1 compile_jobs=$2 log=$3
-  BANKS=$banks VERILATOR_JOBS=$compile_jobs VERILATOR_BUILD_ONLY=1 bash dv/tb/run_top.sh smoke 1 verilator \
-    > "$log" 2>&1
+  BANKS=$1 VERILATOR_JOBS=$2 VERILATOR_BUILD_ONLY=1 bash dv/tb/run_top.sh smoke 1 verilator > "$3" 2>&1
 }
+build_model 1 "$one_jobs" "$results/top_build.log" &
+one_pid=$!
+two_pid=""
 if [ -n "$banks_list" ]; then
-  one_jobs=$(( (top_jobs + 1) / 2 ))
-  two_jobs=$(( top_jobs - one_jobs > 1 ? top_jobs - one_jobs : 1 ))
-  build_model 1 "$one_jobs" "$results/top_build.log" & one_pid=$!
-  build_model 2 "$two_jobs" "$results/top_banks_build.log" & two_pid=$!
-  wait $one_pid; one_status=$?
-  wait $two_pid; two_status=$?
-else
-  build_model 1 "$top_jobs" "$results/top_build.log"; one_status=$?
-  two_status=0
+  build_model 2 "$two_jobs" "$results/top_banks_build.log" &
+  two_pid=$!
 fi
 
-# Runs of each model whose build passed, the two-bank runs first because the longest runs are
-# among them. A failed build fails every run of its list.
+# The top-level runs of a model are queued as soon as its build is done, and a pool runs them as
+# the builds and the unit testbenches give their jobs back (GNU xargs runs one more command at a
+# time for each SIGUSR1). Queued lines are short, so each one is written whole.
 : > "$results/top.txt"
-: > "$results/runs.txt"
-if [ $one_status -eq 0 ]; then
-  sed -n 's/^build seconds: /top-level build seconds: /p' "$results/top_build.log"
-  echo "$tests" | sed 's/^/run_top /' >> "$results/runs.txt"
-else
-  cat "$results/top_build.log"
-  echo "FAIL test-verilator: top-level build"
-  echo "$tests" | while read -r name seed; do echo "FAIL top $name $seed 0"; done >> "$results/top.txt"
-fi
-if [ -n "$banks_list" ]; then
-  if [ $two_status -eq 0 ]; then
-    sed -n 's/^build seconds: /two-bank top-level build seconds: /p' "$results/top_banks_build.log"
-    { echo "$banks_tests" | sed 's/^/run_banks /'; cat "$results/runs.txt"; } > "$results/runs.tmp"
-    mv "$results/runs.tmp" "$results/runs.txt"
+rm -f "$results/runs.fifo"
+mkfifo "$results/runs.fifo"
+xargs -P 1 -L 1 bash -c '"$0" "$1" "$2"' < "$results/runs.fifo" >> "$results/top.txt" &
+pool_pid=$!
+exec 8> "$results/runs.fifo"
+pool_jobs=0
+give_jobs() {
+  local n
+  for ((n = 0; n < $1 && pool_jobs < jobs; n++)); do
+    if [ $pool_jobs -gt 0 ]; then kill -USR1 $pool_pid 2> /dev/null; fi
+    pool_jobs=$((pool_jobs + 1))
+  done
+}
+queue_runs() {
+  local kind=$1 status=$2 log=$3 label=$4 runs=$5 name seed
+  if [ "$status" -eq 0 ]; then
+    sed -n "s/^build seconds: /$label build seconds: /p" "$log"
+    echo "$label build done after $((SECONDS - start)) s"
+    echo "$runs" | while read -r name seed; do echo "run_$kind $name $seed" >&8; done
   else
-    cat "$results/top_banks_build.log"
-    echo "FAIL test-verilator: two-bank top-level build"
-    echo "$banks_tests" | while read -r name seed; do echo "FAIL banks $name $seed 0"; done >> "$results/top.txt"
+    cat "$log"
+    echo "FAIL test-verilator: $label build"
+    echo "$runs" | while read -r name seed; do echo "FAIL $kind $name $seed 0"; done >> "$results/top.txt"
   fi
-fi
-echo "top-level builds done after $((SECONDS - start)) s"
+}
 
-# The runs take every job the unit testbenches leave, and the ones they free when they end
-# (GNU xargs runs one more command at a time for each SIGUSR1)
-if [ -s "$results/runs.txt" ]; then
-  run_jobs=$top_jobs
-  kill -0 $units_pid 2> /dev/null || run_jobs=$jobs
-  xargs -P "$run_jobs" -L 1 bash -c '"$0" "$1" "$2"' < "$results/runs.txt" >> "$results/top.txt" &
-  runs_pid=$!
-  if [ "$run_jobs" -lt "$jobs" ]; then
-    wait $units_pid
-    for _ in $(seq $(( jobs - run_jobs ))); do kill -USR1 $runs_pid 2> /dev/null; done
-  fi
-  wait $runs_pid
-fi
-wait $units_pid
+pending=($units_pid $one_pid $two_pid)
+while [ ${#pending[@]} -gt 0 ]; do
+  wait -n -p finished "${pending[@]}"
+  status=$?
+  case $finished in
+    "$units_pid") give_jobs "$unit_jobs" ;;
+    "$one_pid") queue_runs top "$status" "$results/top_build.log" "top-level" "$tests"
+      give_jobs "$one_jobs" ;;
+    "$two_pid") queue_runs banks "$status" "$results/top_banks_build.log" "two-bank top-level" "$banks_tests"
+      give_jobs "$two_jobs" ;;
+  esac
+  pending=($(for p in "${pending[@]}"; do [ "$p" = "$finished" ] || echo "$p"; done))
+done
+exec 8>&-
+wait $pool_pid
+rm -f "$results/runs.fifo"
 cat "$results/units.txt" "$results/top.txt" | sort -k2,2 -k3,3 -k4,4n > "$results/results.txt"
 echo "Verilator runs took $((SECONDS - start)) s on $jobs jobs"
 
