@@ -2,11 +2,12 @@ Code coverage
 =============
 
 Line and branch coverage of the design is measured with Verilator, because the team's simulator
-counts neither. Verilator builds the top-level testbench and each unit testbench once, with
-coverage counters in the RTL and the covergroups of ``dv/chk/cover.f`` compiled in. The same
-build gives the verdicts of ``make test-verilator`` and the data of ``make coverage``, so no test
-runs twice. Each run writes ``coverage.dat`` beside its log, and ``make coverage`` merges the data
-of every run with ``verilator_coverage`` and judges it.
+counts neither. Verilator builds the top-level testbench twice, with one bank and with two, and
+each unit testbench once, with coverage counters in the RTL and the covergroups of
+``dv/chk/cover.f`` compiled in. The same builds give the verdicts of ``make test-verilator`` and
+the data of ``make coverage``, so no test runs twice. Each run writes ``coverage.dat`` beside its
+log, and ``make coverage`` merges the data of every run of both configurations with
+``verilator_coverage`` and judges the merged figures.
 
 Build
 -----
@@ -32,22 +33,38 @@ Running), and the sequencer's testbench runs its jobs from one process that take
 so no generated function holds more than one test or job. (A class in the sequencer's testbench
 made Verilator lose the calls of its submodule into the budget model, hence the process there.)
 
+The two-bank model is built by ``BANKS=2 dv/tb/run_top.sh`` into ``build/top_banks/``, with
+``dv/tb/banks2.f`` added to the file lists. That list defines ``LZF_BANKS`` as 2, which sets the
+testbench's ``BANKS`` parameter and selects the two-bank binds of ``dv/chk/lzf_cov_bind.sv``. The
+unit tests arb_banks and front_banks are the arbiter's and the front end's testbenches built from
+``dv/tb/arb_banks.f`` and ``dv/tb/front_banks.f``, which add the same define, each into a folder of
+its own.
+
 A build is redone only when one of its sources is newer than the model.
 
 Running
 -------
 
-``make test-verilator`` runs ``dv/cov/run_tests.sh`` over ``dv/tb/top_tests.txt`` and the unit
-testbenches of ``dv/cov/units.txt`` (all eight, ``tb_models`` included, although it holds no
-design code). The top-level model is built first, on all but one or two of the ``VJOBS`` jobs
-and on two at least, while the unit testbenches build and run beside it, each on one job. Then the top-level tests run
-``VJOBS`` at a time. ``VJOBS`` is 3 by default, and ``.ci/run`` sets it to the number of cores.
-Verdicts and run times go to ``build/verilator/results.txt``. A test named in
-``dv/tb/known_failing.txt`` is reported but does not fail the target, as on the simulator.
+``make test-verilator`` runs ``dv/cov/run_tests.sh`` over the one-bank list
+``dv/tb/top_tests.txt``, the two-bank list ``dv/tb/top_tests_banks.txt`` and the unit
+testbenches of ``dv/cov/units.txt`` (all eight with one bank, ``tb_models`` included although it
+holds no design code, and arb_banks and front_banks). Of the ``VJOBS`` jobs, one or two (two from
+six jobs up) build and run the unit testbenches, one job each. The rest, two at least, compile the
+two top-level models side by side, each on half of them, because Verilator's own step is
+single-threaded and each compile job takes one group of files. The runs of a model are queued as
+soon as its build is done, two-bank runs first when both are ready, and a pool runs them, taking
+over each job that a build or the unit testbenches give back (``xargs`` adds one command at a time
+for each ``SIGUSR1``), so that no more than ``VJOBS`` jobs run at any time. ``VJOBS`` is 3 by
+default, and ``.ci/run`` sets it to the number of cores. Verdicts and run times go to
+``build/verilator/results.txt`` (kind ``top`` for one bank, ``banks`` for two, ``unit``), and the
+lists of the run to ``build/verilator/lists.txt``. A top-level test named in
+``dv/tb/known_failing.txt`` is run and reported but does not fail the target, as on the
+simulator, in either configuration. A unit testbench that fails always fails the target.
 
 ``make coverage`` first makes ``test-verilator``, then runs ``dv/cov/run.sh`` on the data it
-left (``make coverage-report`` judges the data already there). The script fails if any run of
-either list failed, is missing or left no data, if a record of the data cannot be parsed, if a
+left (``make coverage-report`` judges the data already there). The script counts the runs against
+the lists in ``lists.txt`` and fails if any run failed, is missing or left no data (a known
+failing test is left out of the data, and reported), if a record of the data cannot be parsed, if a
 file of ``rtl/lzf_pcmc.f`` is missing from the data and is not listed in
 ``dv/cov/no_points.txt``, if any file or the total is below 90% of its line points or of its
 branch points, or if a covergroup bin was missed and is not listed in
@@ -69,7 +86,8 @@ point fails it too. The results go to ``build/coverage/``:
    * - ``annotated/``
      - every RTL file with the count of each point (``%000000`` marks a point never hit)
 
-``bash dv/tb/run_top.sh TEST SEED verilator`` runs one top-level test in the same build and
+``bash dv/tb/run_top.sh TEST SEED verilator`` runs one top-level test in the same build (with
+``BANKS=2`` in the two-bank build) and
 ``bash dv/cov/run_unit.sh UNIT SEED`` one unit testbench, each leaving ``coverage.dat`` beside
 its log.
 
@@ -257,16 +275,30 @@ Exclusions
 
 ``dv/cov/exclusions.txt`` leaves these points out of the figures:
 
-* lzf_pwr_mgr line 165, the ``default`` arm of the power state case. The four states fill the
+* lzf_pwr_mgr line 169, the ``default`` arm of the power state case. The four states fill the
   two-bit code.
-* lzf_pv_seq line 692, the ``default`` arm of the sequencer state case. After reset the state
+* lzf_pv_seq line 705, the ``default`` arm of the sequencer state case. After reset the state
   register only loads the twelve named states. From a random start (random_init) it can hold one
   of the four unused codes until the reset reaches it, but the three seeds of the list did not
   draw one.
 
-The ``default`` arm of the current scheduler's state case (lzf_cur_sched line 618) is not
+An exclusion names its point by file, line number, kind and Verilator's comment, as
+``cov_summary.py`` keys the points, so both exclusions depend on their line numbers and must be
+moved with any change of the RTL above them. An exclusion that matches no point fails the coverage
+run, so a moved line is noticed rather than counted against the file. One that lands on another
+point of the same kind by chance would not be noticed, which is why the comment is given where
+Verilator writes one.
+
+The ``default`` arm of the current scheduler's state case (lzf_cur_sched line 631) is not
 excluded, because random_init seed 1 reaches it in the same way, with the state flops at an unused
 code before the reset.
+
+Until the two-bank runs joined the coverage, eight further points were excluded because only two
+banks reach them: the age pick of the parked and retry offers (``lzf_axi_rd_park``), the bank of a
+command in the macro port, and the booking, work count and window of a parked read's grant in the
+R pacing (``lzf_axi_rd_pace``). ``lzf_op_arb_stream.sv``, which only the two-bank build
+instantiates, was listed as holding no point. These exclusions are gone, and the points count like
+any other.
 
 Cover points
 ------------
@@ -335,6 +367,47 @@ spares it has already claimed is below 64, and SPARE_PTR cannot move while the j
 can write it only while HOST_EN and STATUS.BUSY are clear, and a job keeps BUSY set from its start
 to its completion, which is the only other place where SPARE_PTR advances. So SPARE_PTR plus the
 job's spares never passes 64.
+
+Two banks
+~~~~~~~~~
+
+With two banks, the job covergroups of ``lzf_job_cov`` take the gap, START and spare pointer of
+the bank of each job result, so the places are those of one bank (the top slot is 16,384, the last
+spare 32), and ``job_cg``, ``retire_cg`` and ``gap_cg`` gain the bank of the job as a coverpoint,
+crossed with the kind, the spare pointer and the place of the move. With one bank only the bank-0
+bins are hit. The pause covergroups follow one macro port and are bound in the one-bank build only.
+Their two-bank counterparts are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Group
+     - Sampled in
+     - Bins
+   * - ``free_cg``
+     - lzf_pcmc, every host read sensed in the free bank while a job runs
+     - job kind (host, move, patrol, restore) crossed with the job's phase (source part, pre-read,
+       RESET, SET and partial-SET rounds), the job's bank crossed with the phase, and a read
+       during a rerun on a spare
+   * - ``job_bank_cg``
+     - lzf_pcmc, every host read sensed in the job's bank while the job runs (a lent read)
+     - job kind, and the job's bank crossed with the phase of the program part
+   * - ``park_grant_cg``
+     - lzf_pcmc, every parked read granted
+     - granted at a pause point of its bank's job (lent) or once its bank is free, crossed with the
+       bank
+   * - ``park_cg``
+     - lzf_axi_rd_park, parked slots
+     - a parked read completed from the job's entry, the fourth parked read (the park limit), and a
+       parked read of the running restore's line
+
+``lzf_bank_cov`` follows the job from its grant to its done pulse, with its kind and bank from the
+grant. The phase is the source part (the fill read or source sense with its ladder steps) up to the
+job's first verify sense, then the pre-read, and after each pulse the kind of that pulse. A
+program command on another row than the job's first one starts a rerun on a spare. Both modules
+bind to unit ports and to the nets between the units, so they need no change when a unit's
+inside does.
 
 Uncovered
 ---------
