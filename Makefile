@@ -22,17 +22,21 @@ unit_top = tb_$(patsubst %_banks,%,$(1))
 # No verdict depends on wall time, except that a proof or an equivalence job that runs out of its
 # time is undecided and fails. Those two run at normal priority and the tests at lower ones, so
 # that a loaded machine slows the tests rather than pushing a proof past its limit. Coverage, whose
-# Verilator build is the longest chain of the run, comes before the other tests.
+# Verilator builds are the longest chain of the run, comes before the other tests, and its two
+# top-level models start building beside the quick checks. A model that fails to build there is
+# built again and reported by coverage.
 ci:
-	$(MAKE) -k -j5 lint elab test-sw test-txn-model $(VENV)/done; first=$$?; \
+	nice -n 5 $(MAKE) verilator-models & models=$$!; \
+	  $(MAKE) -k -j5 lint elab test-sw test-txn-model $(VENV)/done; first=$$?; \
 	  $(MAKE) -k -j2 formal signoff-ci & proofs=$$!; \
 	  nice -n 5 $(MAKE) -k coverage & coverage=$$!; \
 	  nice -n 10 $(MAKE) -k -j4 test-py test-units test-top test-top-banks mutants; second=$$?; \
 	  wait $$proofs; third=$$?; \
 	  wait $$coverage; fourth=$$?; \
+	  wait $$models; \
 	  exit $$((first | second | third | fourth))
 
-.PHONY: ci signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-top-banks test-long test-py test-sw test-txn-model elab model clean \
+.PHONY: ci verilator-models signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-top-banks test-long test-py test-sw test-txn-model elab model clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -116,6 +120,14 @@ VJOBS ?= 3
 
 test-verilator: $(VENV)/done
 	BUILD=$(BUILD) bash dv/cov/run_tests.sh dv/tb/top_tests.txt dv/cov/units.txt $(VJOBS) dv/tb/top_tests_banks.txt
+
+# The one-bank and two-bank top-level models of test-verilator, side by side on the compile jobs
+# that test-verilator gives them, so that CI can build them ahead of their runs
+verilator-models:
+	jobs=$$(( ($(VJOBS) >= 6 ? $(VJOBS) - 2 : $(VJOBS) - 1) / 2 )); [ $$jobs -ge 1 ] || jobs=1; \
+	  BUILD=$(BUILD) BANKS=1 VERILATOR_JOBS=$$jobs VERILATOR_BUILD_ONLY=1 bash dv/tb/run_top.sh smoke 1 verilator & one=$$!; \
+	  BUILD=$(BUILD) BANKS=2 VERILATOR_JOBS=$$jobs VERILATOR_BUILD_ONLY=1 bash dv/tb/run_top.sh smoke 1 verilator; two=$$?; \
+	  wait $$one; exit $$(( $$? | two ))
 
 # Line and branch coverage of the design and the cover points, from the runs of test-verilator,
 # merged and annotated in $(BUILD)/coverage. coverage-report judges the data already there.

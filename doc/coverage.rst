@@ -481,9 +481,10 @@ that is never hit names a term that no test set to the value that would have dec
 expression.
 
 ``make coverage-expr`` runs ``dv/cov/run_expr.sh``. It runs ``dv/cov/run_tests.sh`` over the
-same two lists as ``make test-verilator`` (``VJOBS`` jobs) with ``VERILATOR_FLAGS`` set to
-``--coverage-expr`` and ``BUILD/coverage_expr`` as its build folder, so the top-level testbench
-and every unit testbench get a build of their own beside those of the line and branch coverage.
+one-bank list and the unit list of ``make test-verilator`` (``VJOBS`` jobs), without the
+two-bank list, with ``VERILATOR_FLAGS`` set to ``--coverage-expr`` and ``BUILD/coverage_expr`` as
+its build folder, so the one-bank top-level testbench and every unit testbench get a build of their
+own beside those of the line and branch coverage.
 The data of every run are merged by ``verilator_coverage --filter-type expr``, which keeps the
 expression points only, and annotated into ``BUILD/coverage_expr/report/annotated``.
 ``dv/cov/expr_summary.py`` then counts the points of the five files, once per place in the
