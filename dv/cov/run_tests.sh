@@ -88,7 +88,8 @@ pool_jobs=0
 give_jobs() {
   local n
   for ((n = 0; n < $1 && pool_jobs < jobs; n++)); do
-    if [ $pool_jobs -gt 0 ]; then kill -USR1 $pool_pid 2> /dev/null; fi
+    # Signals that arrive together count once, so they are spaced
+    if [ $pool_jobs -gt 0 ]; then kill -USR1 $pool_pid 2> /dev/null; sleep 1; fi
     pool_jobs=$((pool_jobs + 1))
   done
 }
