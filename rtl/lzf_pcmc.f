@@ -23,6 +23,9 @@ rtl/lzf_line_buf.sv
 rtl/lzf_op_arb_stream.sv
 rtl/lzf_op_arb.sv
 rtl/lzf_maint_job.sv
+rtl/lzf_map_regs.sv
+rtl/lzf_map_xlate.sv
+rtl/lzf_map_jobs.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
 rtl/lzf_scrub.sv

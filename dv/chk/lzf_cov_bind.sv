@@ -3,9 +3,9 @@ bind lzf_wear_lvl lzf_job_cov u_lzf_job_cov (
     .clk            (clk),
     .rst_n          (rst_n),
     .pv_job_result_i(pv_job_result_i),
-    .gap_q          (gap_q),
-    .start_q        (start_q),
-    .spare_ptr_q    (spare_ptr_q)
+    .gap_q          (gap_bank[0]),
+    .start_q        (start_bank[0]),
+    .spare_ptr_q    (spare_ptr_bank[0])
 );
 
 bind lzf_line_dec lzf_dec_cov u_lzf_dec_cov (

@@ -254,17 +254,17 @@ module lzf_wear_lvl_formal
     assign bank_f = u_dut_a.retire_bank[entry_f];
 
     always @(posedge clk) begin
-      if (rst_n && u_dut_a.retire_q[entry_e].valid && u_dut_a.retire_q[entry_f].valid
+      if (rst_n && u_dut_a.retire_valid[entry_e] && u_dut_a.retire_valid[entry_f]
           && (bank_e == bank_f)) begin
-        assert (u_dut_a.retire_q[entry_e].slot != u_dut_a.retire_q[entry_f].slot);
-        assert (u_dut_a.retire_q[entry_e].spare != u_dut_a.retire_q[entry_f].spare);
+        assert (u_dut_a.retire_slot[entry_e] != u_dut_a.retire_slot[entry_f]);
+        assert (u_dut_a.retire_spare[entry_e] != u_dut_a.retire_spare[entry_f]);
       end
-      if (rst_n && u_dut_a.retire_q[entry_e].valid) begin
-        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_e].spare)
+      if (rst_n && u_dut_a.retire_valid[entry_e]) begin
+        assert ((SPARE_W + 1)'(u_dut_a.retire_spare[entry_e])
             < u_dut_a.spare_ptr_bank[bank_index(bank_e)]);
       end
-      if (rst_n && u_dut_a.retire_q[entry_f].valid) begin
-        assert ((SPARE_W + 1)'(u_dut_a.retire_q[entry_f].spare)
+      if (rst_n && u_dut_a.retire_valid[entry_f]) begin
+        assert ((SPARE_W + 1)'(u_dut_a.retire_spare[entry_f])
             < u_dut_a.spare_ptr_bank[bank_index(bank_f)]);
       end
       if (rst_n) begin
@@ -282,8 +282,8 @@ module lzf_wear_lvl_formal
     logic [RETIRE_INDEX_W-1:0] index_a;
     logic [RETIRE_INDEX_W-1:0] index_b;
 
-    assign hits_a = u_dut_a.retire_hit_grant;
-    assign hits_b = u_dut_b.retire_hit_grant;
+    assign hits_a = u_dut_a.u_map_xlate.retire_hit_grant;
+    assign hits_b = u_dut_b.u_map_xlate.retire_hit_grant;
 
     always_comb begin
       index_a = '0;
@@ -303,14 +303,14 @@ module lzf_wear_lvl_formal
         assume ((hits_a & (hits_a - 1'b1)) == '0);
         assume ((hits_b & (hits_b - 1'b1)) == '0);
         if (hits_a != '0) begin
-          assume ((SPARE_W + 1)'(u_dut_a.retire_q[index_a].spare) < (SPARE_W + 1)'(BANK_SPARES));
+          assume ((SPARE_W + 1)'(u_dut_a.retire_spare[index_a]) < (SPARE_W + 1)'(BANK_SPARES));
         end
         if (hits_b != '0) begin
-          assume ((SPARE_W + 1)'(u_dut_a.retire_q[index_b].spare) < (SPARE_W + 1)'(BANK_SPARES));
+          assume ((SPARE_W + 1)'(u_dut_a.retire_spare[index_b]) < (SPARE_W + 1)'(BANK_SPARES));
         end
         if (hits_a != '0 && hits_b != '0 && index_a != index_b
             && (u_dut_a.retire_bank[index_a] == u_dut_a.retire_bank[index_b])) begin
-          assume (u_dut_a.retire_q[index_a].spare != u_dut_a.retire_q[index_b].spare);
+          assume (u_dut_a.retire_spare[index_a] != u_dut_a.retire_spare[index_b]);
         end
       end
     end
@@ -369,15 +369,17 @@ module lzf_wear_lvl_formal
         assert ((u_dut_a.start_bank[b] & ~LINE_MASK) == '0);
       end
       if (grant_q) begin
-        assert (u_dut_a.pre_sum_q.host == u_dut_b.pre_sum_q.host);
-        assert (la_bank(u_dut_a.pre_sum_q.host_sum, BANKS) == bank_a);
-        assert (la_bank(u_dut_b.pre_sum_q.host_sum, BANKS) == bank_b);
-        assert (la_bank(u_dut_a.pre_sum_q.other_sum, BANKS) == bank_a);
-        assert (la_bank(u_dut_b.pre_sum_q.other_sum, BANKS) == bank_b);
+        assert (u_dut_a.u_map_xlate.pre_sum_q.host == u_dut_b.u_map_xlate.pre_sum_q.host);
+        assert (la_bank(u_dut_a.u_map_xlate.pre_sum_q.host_sum, BANKS) == bank_a);
+        assert (la_bank(u_dut_b.u_map_xlate.pre_sum_q.host_sum, BANKS) == bank_b);
+        assert (la_bank(u_dut_a.u_map_xlate.pre_sum_q.other_sum, BANKS) == bank_a);
+        assert (la_bank(u_dut_b.u_map_xlate.pre_sum_q.other_sum, BANKS) == bank_b);
         if (bank_a == bank_b) begin
-          assert ((la_t'(u_dut_a.pre_sum_q.host_sum - u_dut_b.pre_sum_q.host_sum) & LINE_MASK)
+          assert ((la_t'(u_dut_a.u_map_xlate.pre_sum_q.host_sum
+              - u_dut_b.u_map_xlate.pre_sum_q.host_sum) & LINE_MASK)
               == (la_t'(line_a - line_b) & LINE_MASK));
-          assert ((la_t'(u_dut_a.pre_sum_q.other_sum - u_dut_b.pre_sum_q.other_sum) & LINE_MASK)
+          assert ((la_t'(u_dut_a.u_map_xlate.pre_sum_q.other_sum
+              - u_dut_b.u_map_xlate.pre_sum_q.other_sum) & LINE_MASK)
               == (la_t'(line_a - line_b) & LINE_MASK));
         end
       end
@@ -387,7 +389,9 @@ module lzf_wear_lvl_formal
         assert (u_dut_a.spare_ptr_bank[b] == u_dut_b.spare_ptr_bank[b]);
       end
       for (int e = 0; e < SPARES; e++) begin
-        assert (u_dut_a.retire_q[e] == u_dut_b.retire_q[e]);
+        assert (u_dut_a.retire_valid[e] == u_dut_b.retire_valid[e]);
+        assert (u_dut_a.retire_slot[e] == u_dut_b.retire_slot[e]);
+        assert (u_dut_a.retire_spare[e] == u_dut_b.retire_spare[e]);
         assert (u_dut_a.retire_bank[e] == u_dut_b.retire_bank[e]);
       end
     end

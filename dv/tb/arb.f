@@ -7,6 +7,9 @@ rtl/lzf_clk_gate.sv
 rtl/lzf_op_arb_stream.sv
 rtl/lzf_op_arb.sv
 rtl/lzf_maint_job.sv
+rtl/lzf_map_regs.sv
+rtl/lzf_map_xlate.sv
+rtl/lzf_map_jobs.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
 rtl/lzf_macro_port.sv

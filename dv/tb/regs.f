@@ -8,6 +8,9 @@ rtl/lzf_regs_cfg.sv
 rtl/lzf_regs.sv
 rtl/lzf_telemetry.sv
 rtl/lzf_maint_job.sv
+rtl/lzf_map_regs.sv
+rtl/lzf_map_xlate.sv
+rtl/lzf_map_jobs.sv
 rtl/lzf_wear_lvl.sv
 rtl/lzf_read_ref.sv
 dv/chk/lzf_act_pkg.sv
