@@ -49,8 +49,8 @@ SYN_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow
 # one at a time. The reset synchronizer and the clock gates are wrappers of one or two cells and
 # belong to the top's own logic.
 SYN_UNITS ?= lzf_regs lzf_telemetry lzf_pwr_mgr lzf_axi_rd lzf_axi_wr lzf_line_buf lzf_op_arb \
-  lzf_wear_lvl lzf_read_ref lzf_scrub lzf_macro_port lzf_line_enc lzf_line_dec lzf_pv_seq \
-  lzf_cur_sched
+  lzf_map_regs lzf_map_xlate lzf_map_jobs lzf_read_ref lzf_scrub lzf_macro_port lzf_line_enc \
+  lzf_line_dec lzf_pv_seq lzf_cur_sched
 
 # Every synthesis of the whole design also writes its inner stages (SYN_BUILD/stages) and the
 # hints on its registers (SYN_BUILD/hints), which guide eqcheck
