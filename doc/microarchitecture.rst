@@ -47,10 +47,13 @@ Units
      - grant of the macro one cycle ahead, pre-translation request, reference selection, sense
        command for reads, host and maintenance job grants to the sequencer, patrol acknowledge
    * - Wear leveler
-     - ``lzf_wear_lvl`` with ``lzf_maint_job``
-     - START, GAP, SPARE_PTR, REWRITE, region and retirement tables, MAP_SEQ, translation, map
-       changes of job completions and region commands, gap-move count, the next maintenance job
-       with its two translations
+     - ``lzf_wear_lvl`` with ``lzf_map_regs``, ``lzf_map_xlate``, ``lzf_map_jobs``,
+       ``lzf_maint_job``
+     - ``lzf_map_regs``: START, GAP, SPARE_PTR, REWRITE, region and retirement tables, their APB
+       writes, write errors and readback. ``lzf_map_xlate``: translation of host and job
+       accesses. ``lzf_map_jobs``: map changes of job completions, MAP_SEQ, and in
+       ``lzf_maint_job`` the gap-move count and the next maintenance job with its two
+       translations. ``lzf_wear_lvl`` only connects the three
    * - Read references
      - ``lzf_read_ref``
      - region program counts and ages, buckets, per-region reference codes, ladder offsets
@@ -97,8 +100,8 @@ Register file
 
 ``lzf_regs`` decodes the APB bus and answers from four places. The configuration registers sit
 in ``lzf_regs_cfg``, which keeps them in flops and drives them to the units as one packed
-``cfg_t``. The map registers live in ``lzf_wear_lvl``, the region counters in ``lzf_read_ref`` and
-the telemetry registers in ``lzf_telemetry``. ID, VERSION, STATUS and MAP_SEQ are read-only words
+``cfg_t``. The map registers live in the wear leveler's ``lzf_map_regs``, the region counters in
+``lzf_read_ref`` and the telemetry registers in ``lzf_telemetry``. ID, VERSION, STATUS and MAP_SEQ are read-only words
 that the bus decode forms itself. The ID and release constants are in ``lzf_pkg``
 (``LZF_ID_VALUE``, ``LZF_VERSION_MAJOR``, ``LZF_VERSION_MINOR``), so a release changes only
 those lines.
