@@ -122,6 +122,7 @@ module tb_arb #(
       .rd_arb_retry_older_i(1'b0),
       .arb_rd_retry_ack_o  (retry_ack),
       .rd_arb_park_i       ('0),
+      .rd_arb_park_wait_i  ('0),
       .rd_arb_park_older_i (1'b0),
       .arb_rd_park_ack_o   (),
       .arb_rd_hold_o       (),
@@ -2452,12 +2453,14 @@ module tb_arb #(
 
     logic rst2_n;
     rd_sense_req_t ar;
+    rd_sense_req_t ar_offer;
     logic [NB-1:0] b_sense_ok;
     logic [NB-1:0] b_park_ok;
     logic [NB-1:0] b_retry_ack;
     logic [NB-1:0] b_park_ack;
     rd_sense_req_t [NB-1:0] b_retry;
     rd_sense_req_t [NB-1:0] b_park;
+    logic [NB-1:0] b_park_wait;
     logic b_retry_older;
     logic b_park_older;
     line_event_t b_rd_hold;
@@ -2512,13 +2515,14 @@ module tb_arb #(
         .clk                   (clk),
         .rst_n                 (rst2_n),
         .cfg_i                 (cfg),
-        .rd_arb_sense_i        (ar),
+        .rd_arb_sense_i        (ar_offer),
         .arb_rd_sense_ok_o     (b_sense_ok),
         .arb_rd_park_ok_o      (b_park_ok),
         .rd_arb_retry_i        (b_retry),
         .rd_arb_retry_older_i  (b_retry_older),
         .arb_rd_retry_ack_o    (b_retry_ack),
         .rd_arb_park_i         (b_park),
+        .rd_arb_park_wait_i    (b_park_wait),
         .rd_arb_park_older_i   (b_park_older),
         .arb_rd_park_ack_o     (b_park_ack),
         .arb_rd_hold_o         (b_rd_hold),
@@ -2667,6 +2671,30 @@ module tb_arb #(
       end
     end
 
+    // R room: with r_model set, every AR granted and every parked read granted books R for eight
+    // cycles, as a line of eight beats does in the read front end. The AR at the handshake and the
+    // parked offers wait for the room, and a parked read that waits for it shows in park_wait.
+    logic r_model;
+    logic r_room;
+    int unsigned r_left;
+
+    assign r_room = !r_model || (r_left == 0);
+
+    always_comb begin
+      ar_offer = ar;
+      ar_offer.valid = ar.valid && r_room;
+    end
+
+    always @(posedge clk or negedge rst2_n) begin
+      if (!rst2_n) begin
+        r_left <= 0;
+      end else if ((ar_offer.valid && b_sense_ok[ar.la[BANK_LA_BIT]]) || (|(b_park_ack & b_park_wait))) begin
+        r_left <= 7;
+      end else if (r_left != 0) begin
+        r_left <= r_left - 1;
+      end
+    end
+
     // Read front end stand-in: eight slots, ARs in order, parking in a held bank, retries and
     // parked reads offered per bank oldest first
     rd_state_e rd_state[SLOTS];
@@ -2688,6 +2716,10 @@ module tb_arb #(
     int unsigned reads_lent;
     int unsigned retries_done;
     int unsigned free_latency_max;
+    int unsigned rd_park_cycle[SLOTS];
+    logic rd_park_alone[SLOTS];
+    int unsigned park_wait_max;
+    int unsigned park_wait_count;
     int unsigned parked_now;
     la_t ar_la_fixed;
     logic ar_fixed;
@@ -2719,9 +2751,10 @@ module tb_arb #(
                          step: rd_step[pick[b]]};
         end
         if (ppick[b] >= 0) begin
-          b_park[b] = '{valid: 1'b1, slot: rd_slot_t'(ppick[b]), la: rd_la[ppick[b]],
+          b_park[b] = '{valid: r_room, slot: rd_slot_t'(ppick[b]), la: rd_la[ppick[b]],
                         step: rd_step[ppick[b]]};
         end
+        b_park_wait[b] = (ppick[b] >= 0);
       end
       b_retry_older = (pick[0] >= 0) && (pick[1] >= 0) && (rd_age[pick[1]] < rd_age[pick[0]]);
       b_park_older = (ppick[0] >= 0) && (ppick[1] >= 0) && (rd_age[ppick[1]] < rd_age[ppick[0]]);
@@ -2740,15 +2773,20 @@ module tb_arb #(
         reads_lent <= 0;
         retries_done <= 0;
         free_latency_max <= 0;
+        park_wait_max <= 0;
+        park_wait_count <= 0;
       end else begin
         grant_slot_q <= -1;
         grant_lent_q <= b_lend;
-        if (ar.valid && b_sense_ok[ar.la[BANK_LA_BIT]]) begin
+        if (ar_offer.valid && b_sense_ok[ar.la[BANK_LA_BIT]]) begin
           rd_state[ar.slot] <= RD_GRANTED;
           grant_slot_q <= ar.slot;
         end else if (ar.valid && b_park_ok[ar.la[BANK_LA_BIT]] && (parked_now < PARK_MAX)) begin
           rd_state[ar.slot] <= RD_PARKED;
           reads_parked <= reads_parked + 1;
+          rd_park_cycle[ar.slot] <= cycle;
+          rd_park_alone[ar.slot] <= (oldest(RD_PARKED, ar.la[BANK_LA_BIT]) < 0)
+              && (oldest(RD_RETRY, ar.la[BANK_LA_BIT]) < 0) && job_running;
         end
         for (int b = 0; b < NB; b++) begin
           if (b_retry_ack[b]) begin
@@ -2760,6 +2798,12 @@ module tb_arb #(
             if (!b_park[b].valid) fail("parked read acknowledged without an offer");
             rd_state[b_park[b].slot] <= RD_GRANTED;
             grant_slot_q <= b_park[b].slot;
+            if (rd_park_alone[b_park[b].slot]) begin
+              park_wait_count <= park_wait_count + 1;
+              if (cycle - rd_park_cycle[b_park[b].slot] > park_wait_max) begin
+                park_wait_max <= cycle - rd_park_cycle[b_park[b].slot];
+              end
+            end
           end
         end
         if (b_lend) reads_lent <= reads_lent + 1;
@@ -2825,8 +2869,9 @@ module tb_arb #(
       b_dec_ready <= (dec_drop_rate == 0) || ($urandom_range(dec_drop_rate - 1, 0) != 0);
     end
 
-    // Job stand-in: a source sense when the job has one, then verify pairs and pulses in its
-    // own bank with pause points between them and current waits now and then
+    // Job stand-in: a source sense when the job has one, offered two cycles after the grant as the
+    // sequencer does, then verify pairs and pulses in its own bank with pause points between them
+    // and current waits now and then
     typedef struct packed {
       logic  maint;
       logic  partial;
@@ -2845,6 +2890,7 @@ module tb_arb #(
     logic job_partial_q;
     event job_go;
     job_grant_t job_now;
+    int unsigned job_grant_cycle;
 
     task automatic job_sense(row_t row, sense_src_e src, rd_slot_t slot, logic point_after);
       int unsigned t0;
@@ -2882,11 +2928,12 @@ module tb_arb #(
     task automatic run_job(job_grant_t job, logic partial);
       int unsigned t0;
       row_t row;
-      t0 = cycle;
+      t0 = job_grant_cycle;
       job_bank = job.xl.bank;
       row = job.xl.row;
       @(negedge clk);
       if ((job.kind != JOB_HOST) || partial) begin
+        @(negedge clk);
         job_sense(job.kind == JOB_HOST ? row : job.src.row, SRC_JOB, '0, 1'b0);
         wait_result(1'b0, '0, job.kind == JOB_HOST ? row : job.src.row,
                     '{r2: 6'd1, r1: 6'd2, r0: 6'd0});
@@ -2948,6 +2995,7 @@ module tb_arb #(
         if (job_running) fail("job granted while another runs");
         job_running = 1'b1;
         job_now = b_pv_job;
+        job_grant_cycle = cycle;
         job_taken <= 1'b1;
         job_partial_q = b_lb_job.partial;
         job_offered <= 1'b0;
@@ -3038,6 +3086,8 @@ module tb_arb #(
       source_wait_max = 0;
       age_next = 0;
       ar_fixed = 1'b0;
+      r_model = 1'b0;
+      spacing_on = 1'b0;
       cfg = default_cfg();
       cfg.timing.t_sense = 4'(t_sense);
       cfg.pause_reads = 8'd2;
@@ -3124,6 +3174,103 @@ module tb_arb #(
                t_sense, reads_done, reads_parked, reads_lent, retries_done, jobs_done);
     endtask
 
+    // Spacing of the free bank's stream senses: two of them are at most tSENSE + 1 cycles apart,
+    // plus tSENSE + 1 for every stream sense of the job's bank between them. Senses are counted
+    // where they load, one cycle before the pins.
+    logic spacing_on;
+    int unsigned spacing_prev;
+    int unsigned spacing_between;
+    int unsigned spacing_worst;
+    logic spacing_have;
+
+    always @(posedge clk) begin
+      if (!rst2_n) spacing_worst <= 0;
+      if (!rst2_n || !spacing_on) begin
+        spacing_have <= 1'b0;
+        spacing_between <= 0;
+      end else begin
+        int unsigned between;
+        between = spacing_between;
+        if (b_pv_sense.valid && b_pv_sense_ready && (b_pv_sense.tag.src == SRC_JOB)) between++;
+        if (b_arb_sense.valid && job_running && (b_arb_sense.bank == job_bank)) between++;
+        if (b_arb_sense.valid && !(job_running && (b_arb_sense.bank == job_bank))) begin
+          if (spacing_have) begin
+            if (cycle - spacing_prev > (between + 1) * (cfg.timing.t_sense + 1)) begin
+              fail($sformatf("free-bank senses loaded %0d cycles apart with %0d job-bank senses between",
+                             cycle - spacing_prev, between));
+            end
+            if ((between == 1) && (cycle - spacing_prev > spacing_worst)) begin
+              spacing_worst <= cycle - spacing_prev;
+            end
+          end
+          spacing_prev <= cycle;
+          spacing_have <= 1'b1;
+          between = 0;
+        end
+        spacing_between <= between;
+      end
+    end
+
+    // A stream of free-bank reads beside jobs of the other bank that begin with a source sense.
+    // The job's sense takes one opening and the stream loses no other cycle.
+    task automatic test_banks_spacing(int unsigned t_sense, int unsigned jobs);
+      banks_reset(t_sense);
+      bank1_share = 0;
+      ar_left = 100000;
+      repeat (30) @(negedge clk);
+      spacing_on = 1'b1;
+      for (int j = 0; j < jobs; j++) begin
+        job_req_t req;
+        req = host_req(1, 1'b1);
+        if ((j % 2) == 1) req.maint = 1'b1;
+        repeat ($urandom_range(2 * t_sense + 2, 0)) @(negedge clk);
+        job_queue.push_back(req);
+        do @(negedge clk); while ((job_queue.size() != 0) || job_running);
+      end
+      spacing_on = 1'b0;
+      ar_left = 0;
+      banks_wait_idle("spacing");
+      if (jobs_done != jobs) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs));
+      if (source_wait_max > t_sense) begin
+        fail($sformatf("source sense waited %0d cycles for the stream", source_wait_max));
+      end
+      $display("banks spacing tSENSE=%0d: %0d jobs with a source sense, free-bank senses at most %0d cycles apart around one (limit %0d), source wait %0d",
+               t_sense, jobs_done, spacing_worst, 2 * (t_sense + 1), source_wait_max);
+    endtask
+
+    // Parked reads of the job's bank beside a stream of the free bank that books every R window.
+    // Each read parked while no other read of its bank waits is granted within the one-bank wait
+    // for a pause point and the hold, max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) cycles
+    // of its parking, whatever the stream does. The checker sees every pause point passed without
+    // a hold, every free-bank read booked during one and every hold over its limit.
+    task automatic test_banks_r_room(int unsigned t_sense, int unsigned width, int unsigned jobs,
+                                     int unsigned reads);
+      int unsigned bound;
+      banks_reset(t_sense);
+      r_model = 1'b1;
+      cfg.timing.t_reset = 8'(width);
+      cfg.timing.t_set = 8'(width);
+      cfg.timing.t_pset = 8'(width);
+      cfg.pause_reads = 8'd1;
+      bound = ((t_sense + width + 2 > 3 * t_sense + 16) ? t_sense + width + 2 : 3 * t_sense + 16)
+          + ((t_sense > 7) ? t_sense : 7);
+      ar_left = reads;
+      ar_rate = 1;
+      bank1_share = 12;
+      for (int j = 0; j < jobs; j++) job_queue.push_back(host_req(1, j % 2));
+      banks_wait_idle("R room");
+      if (reads_done != reads) fail($sformatf("%0d of %0d reads done", reads_done, reads));
+      if (jobs_done != jobs) fail($sformatf("%0d of %0d jobs done", jobs_done, jobs));
+      if (park_wait_count == 0) fail("no parked read of the job's bank granted in R room test");
+      if (park_wait_max > bound) begin
+        fail($sformatf("parked read granted %0d cycles after its parking, bound %0d", park_wait_max,
+                       bound));
+      end
+      $display("banks R room tSENSE=%0d W=%0d: %0d reads (%0d parked, %0d lent), worst wait of a parked read %0d of %0d (bound %0d)",
+               t_sense, width, reads_done, reads_parked, reads_lent, park_wait_max, park_wait_count,
+               bound);
+    endtask
+
     initial begin
       rst2_n = 1'b0;
       b_usable = 1'b0;
@@ -3132,6 +3279,8 @@ module tb_arb #(
       b_pause = '0;
       b_pv_done = 1'b0;
       b_dec_ready = 1'b1;
+      r_model = 1'b0;
+      spacing_on = 1'b0;
       wait (banks_start);
       test_banks_progress(8, 1'b0);
       test_banks_progress(2, 1'b0);
@@ -3142,6 +3291,12 @@ module tb_arb #(
       test_banks_mixed(2, 20, 400, 5, 0);
       test_banks_mixed(15, 16, 300, 5, 6);
       test_banks_mixed(8, 30, 600, 4, 5);
+      test_banks_r_room(2, 1, 12, 500);
+      test_banks_r_room(2, 24, 12, 500);
+      test_banks_r_room(8, 24, 12, 400);
+      test_banks_spacing(8, 40);
+      test_banks_spacing(2, 30);
+      test_banks_spacing(15, 30);
       banks_done = 1'b1;
     end
   end
