@@ -7,7 +7,8 @@
 # limit: the cycle watchdogs of the testbenches end every simulation. A row is
 # killed only when both of its tests catch it. A row of equivalent.tsv runs its equivalence proof
 # instead, and a row of waived.tsv (at most two) that survives is reported as WAIVED. A row whose
-# line is gone is reported as GONE and fails the run until it is replaced.
+# line is gone is reported as GONE and fails the run until it is replaced. A row whose tenth
+# column is 2 runs its top-level test in the two-bank build (BANKS=2 of run_top.sh).
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:?usage: run.sh <build folder> [jobs] [row id ...]}
@@ -72,7 +73,7 @@ watch_run() {
 }
 
 run_one() {
-  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 unit_test=$8 top_test=$9
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 unit_test=$8 top_test=$9 banks=${10:-1}
   local copy=$build/work/m$id
   local logs=$build/logs/m$id
   unset MAKEFLAGS MFLAGS MAKELEVEL
@@ -130,13 +131,25 @@ run_one() {
   # Top-level test, seed 1 unless the row gives one (name:seed)
   local top_name=${top_test%%:*} top_seed=1
   [ "$top_name" = "$top_test" ] || top_seed=${top_test#*:}
-  local top_cycles
+  # The bank count of the top-level build is 1 or 2, and anything else leaves the row without
+  # a verdict rather than letting run_top.sh's refusal count as a catch
+  local top_cycles top_dir=top
+  case $banks in
+    1) ;;
+    2) top_dir=top_banks ;;
+    *)
+      printf '%s\t%s\t%s\t%s\t%s\t-\tNO-VERDICT\n' "$id" "$unit" "$class" "$file" "$unit_verdict"
+      rm -rf "$copy"
+      return
+      ;;
+  esac
   top_cycles=$(awk -F'\t' -v t="$top_name" '$1 == t { print $2 }' "$root/dv/mutants/top_cycles.tsv")
   top_cycles=${top_cycles:-3000000}
-  BUILD="$copy/build" PLUSARGS="+TIMEOUT=$top_cycles" watch_run "$copy/build/top/sim/$top_name.$top_seed/run.log" \
+  BANKS=$banks BUILD="$copy/build" PLUSARGS="+TIMEOUT=$top_cycles" \
+    watch_run "$copy/build/$top_dir/sim/$top_name.$top_seed/run.log" \
     "^FAIL: $top_name" bash "$copy/dv/tb/run_top.sh" "$top_name" "$top_seed" > "$logs/top_run.log" 2>&1
   rc=$?
-  cp "$copy/build/top/sim/$top_name.$top_seed/run.log" "$logs/top.log" 2>/dev/null
+  cp "$copy/build/$top_dir/sim/$top_name.$top_seed/run.log" "$logs/top.log" 2>/dev/null
   local top_verdict
   top_verdict=$(verdict "$rc" "$logs/top.log" "^FAIL: $top_name")
 
@@ -155,11 +168,11 @@ export -f run_one verdict watch_run
 export build root fail_pattern temp_patterns
 
 start=$SECONDS
-grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit class file line old new unit_test top_test; do
+grep -P '^[0-9]+\t' "$table" | while IFS=$'\t' read -r id unit class file line old new unit_test top_test banks; do
   grep -qx "$unit" "$enabled" || continue
   [ "$only_rows" = "  " ] || [[ $only_rows == *" $id "* ]] || continue
-  printf '%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$unit_test" "$top_test"
-done | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ | sort -n > "$build/results.tsv"
+  printf '%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$unit_test" "$top_test" "${banks:-1}"
+done | xargs -0 -n 10 -P "$jobs" bash -c 'run_one "$@"' _ | sort -n > "$build/results.tsv"
 rmdir "$build/work" 2>/dev/null
 
 {
