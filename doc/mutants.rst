@@ -38,7 +38,15 @@ Table
    * - unit test
      - ``make`` target of the unit testbench, or ``-`` for the top module, which has none
    * - top-level test
-     - Test of ``dv/tb/top_tests.txt``, run with seed 1 unless written as ``name:seed``
+     - Test of ``dv/tb/top_tests.txt`` or ``dv/tb/top_tests_banks.txt``, run with seed 1 unless
+       written as ``name:seed``
+   * - banks
+     - ``2`` runs the top-level test in the two-bank build (``BANKS=2`` of ``run_top.sh``), and an
+       empty or missing column runs it with one bank. Any other value gives the row NO-VERDICT.
+
+A row whose line acts only with two banks names a two-bank unit test (``test-arb_banks`` or
+``test-front_banks``) and a two-bank top-level test with ``2`` in the banks column. A line that acts
+only with one bank, such as the one-bank branch of a ``BANKS`` generate, names one-bank tests.
 
 The line is found again by its text, and the recorded number only picks among equal lines. The
 top-level test runs with its cycle watchdog set from ``dv/mutants/top_cycles.tsv``, about twice
@@ -213,6 +221,11 @@ Rows that left the table
      - Its line (ARREADY gated by the power manager's host-open signal in ``lzf_pcmc.sv``) went
        when the AR and AW gates moved into the front end, which now takes the host-open signal
        as an input. Row 89 was drawn in its place (``draw.sh top lzf-top-2 control``).
+   * - 116
+     - operation arbiter
+     - No build: its line is the elaboration guard of ``lzf_op_arb_stream.sv``, and the mutated
+       condition stops every two-bank elaboration with ``$fatal``. Row 136 was drawn in its place
+       (``draw.sh --since bcf816d op_arb lzf-banks-2 control lzf_op_arb_stream.sv``).
 
 Row 24 of the register file names a line in ``lzf_telemetry.sv``, because the telemetry counters
 moved into their own unit after it was drawn. Rows 33 and 75 are caught by the testbench of
@@ -1087,6 +1100,244 @@ On the second run all seventeen rows were killed (61 s with two jobs).
      - ``lzf_axi_rd_pace.sv``
      - data
      - ``perf_clean``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+
+Rows for two banks
+~~~~~~~~~~~~~~~~~~
+
+Rows 114 to 136 were drawn from the lines that the two-bank work added or changed since commit
+``bcf816d``, the last one before it, with the seed ``lzf-banks`` and one draw per file and class,
+for example ``bash dv/mutants/draw.sh --since bcf816d wear_lvl lzf-banks data lzf_map_xlate.sv``.
+The files are those of the arbiter (``lzf_op_arb.sv`` and ``lzf_op_arb_stream.sv``, which joined
+the arbiter's unit in ``units.tsv``), the macro port, the wear leveler and its three map units,
+``lzf_maint_job.sv``, the sequencer, the patrol, the power manager and the register file. The
+read front end (``lzf_axi_rd*.sv`` and ``lzf_line_buf.sv``) was left out because it was still
+being changed at the time of the draw. The other files that the work touched (``lzf_pkg.sv``,
+``lzf_pcmc.sv``, ``lzf_pv_job.sv``, ``lzf_pv_ladder.sv``, ``lzf_cur_sched.sv``, ``lzf_axi_wr.sv``,
+``lzf_oldest_pick.sv`` and ``lzf_telemetry.sv``) were not drawn either.
+
+Two of the classes asked for have no candidate among the changed lines:
+
+* ``lzf_pwr_mgr.sv`` data: every changed statement but one names state or ready. The exception,
+  the fan-out of the power-down flag to the banks, holds no operator, and its aligned ``=`` is
+  not taken by the fallback.
+* ``lzf_regs.sv`` control: the changed lines are the DUAL_BANK flag and the VERSION read-back
+  item. The flag names no control state, and a case item is not a statement that the draw takes.
+
+Row 116 did not build and left the table (see above). Four rows mutate a ``BANKS`` condition or
+a line of a one-bank branch (114, 118, 132 and 135), so they act only with one bank and name
+one-bank tests. Rows 115, 117 and 136 act only with two banks, in the stream decisions of the
+arbiter, and name ``test-arb_banks`` and a two-bank top-level test. Rows 127 and 129 act with
+either count but are reached by the map restores of ``rww_map_restore``. ``rww_regs`` checks
+VERSION with either count, so row 135 runs it with one bank. The tests new to mutant runs got
+cycle watchdogs in ``top_cycles.tsv`` from clean runs with seed 1, after the rows were run. No
+verdict below came from a watchdog except that of row 114, whose test already had one.
+
+The rows were run with ``bash dv/mutants/run.sh <build folder> 3 <rows>`` in four runs (rows 114,
+130 and 131 in 58 s, the other nineteen in 368 s, then the changed rows in 79 s and 24 s, all
+with three jobs on a machine with a load of about 30). Every unit test but those of rows 115 and
+125 caught its row. The first choice of top-level test survived on rows 128, 129, 132, 134 and
+135, and each got another test chosen from its line. ``retire_spare`` ends before any move reads
+the retirement table, so row 128 now runs ``move_retires_gap``, which catches it. ``smoke``
+checks no VERSION bit, so row 135 now runs ``rww_regs``, which does. For the other three no test
+was found that catches the fault. Five rows survive, and each is a missing check, not an
+equivalent mutant:
+
+* Row 115 (``lzf_op_arb.sv`` line 336, the job's entry into the stream decisions, inverted)
+  moves a due job to the other bank, so the job blocks the reads of the free bank and lets those
+  of its own bank pass. ``rww_job_bank`` catches it by its bound on reads of the job's bank, but
+  ``test-arb_banks`` passes. The arbiter testbench should require that a due job holds only the
+  reads of its own bank.
+* Row 125 (``lzf_map_xlate.sv`` line 165, the region step of a line past the gap, made ``+ 0``)
+  keeps the last line of a region in that region when the gap shifts it into the first slot of
+  the next one. The start-gap model of the wear leveler's checker compares the region, but
+  neither ``test-arb`` nor ``rand_map_moves`` translates such a line. A directed translation of
+  line 2048 k - 1 past the gap in the arbiter testbench, and a top-level access to it with the
+  two regions in different formats, would catch it.
+* Row 129 (``lzf_maint_job.sv`` line 386, the REWRITE line after a map write, inverted) holds
+  programs and lent reads of the wrong line during a restore that software started.
+  ``test-arb`` catches it. ``rww_park`` catches it too in its part (e): the read of the
+  restore's line returns the old data, and a slot is sensed inside the restore. But ``rww_park``
+  fails on the clean tree in its part (c) (``dv/tb/known_failing.txt``), and ``run.sh`` would count
+  that failure as the catch, so the row names ``rww_map_restore``, which passes. Part (e) as a
+  test of its own would judge the row.
+* Row 132 (``lzf_scrub.sv`` line 199, the bank generate made true for one bank) lets the patrol
+  of a one-bank build flip its bank at the end of every pass, so the second pass carries bank 1,
+  and a retired slot then misses its spare in the maintenance job's translation. ``test-scrub`` catches it, but no one-bank top-level test
+  runs the patrol past its last slot. ``patrol_retired_slot`` with a second pass would.
+* Row 134 (``lzf_pwr_mgr.sv`` line 165, the end of a wake-up on T_PWRUP or ``mac_ready``) ends
+  a wake-up as soon as the macro is ready, so the block opens to AXI before T_PWRUP has passed.
+  ``test-pwr`` catches it. The macro is still not used early, because the usable flag keeps its
+  own condition, and ``power_down_mac_ready_early`` checks only the commands. It should also
+  require that no AR or AW is taken before f + T_PWRUP + 1.
+
+``make mutants`` runs these rows (their units are in ``ci_units.txt``) and fails on the five
+rows above until their checks exist. The other 17 new rows are killed. A row took about 58 s of
+one job in these runs, so the 22 rows add about 160 s to ``make mutants`` on eight cores.
+
+.. list-table:: Rows for two banks and their verdicts
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Top-level test
+     - Unit test
+     - Top-level
+     - Row
+   * - 114
+     - ``lzf_op_arb.sv``
+     - control
+     - ``rand_map_moves``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 115
+     - ``lzf_op_arb.sv``
+     - data
+     - ``rww_job_bank`` (two banks)
+     - SURVIVED
+     - CAUGHT
+     - SURVIVED
+   * - 117
+     - ``lzf_op_arb_stream.sv``
+     - data
+     - ``rww_phases`` (two banks)
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 118
+     - ``lzf_macro_port.sv``
+     - control
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 119
+     - ``lzf_macro_port.sv``
+     - data
+     - ``smoke``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 120
+     - ``lzf_wear_lvl.sv``
+     - control
+     - ``rand_map_moves``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 121
+     - ``lzf_wear_lvl.sv``
+     - data
+     - ``retire_spare``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 122
+     - ``lzf_map_regs.sv``
+     - control
+     - ``spare_ptr_restore_refused``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 123
+     - ``lzf_map_regs.sv``
+     - data
+     - ``telemetry``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 124
+     - ``lzf_map_xlate.sv``
+     - control
+     - ``rand_map_moves``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 125
+     - ``lzf_map_xlate.sv``
+     - data
+     - ``rand_map_moves``
+     - SURVIVED
+     - SURVIVED
+     - SURVIVED
+   * - 126
+     - ``lzf_map_jobs.sv``
+     - control
+     - ``retire_spare``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 127
+     - ``lzf_map_jobs.sv``
+     - data
+     - ``rww_map_restore`` (two banks)
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 128
+     - ``lzf_maint_job.sv``
+     - control
+     - ``move_retires_gap``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 129
+     - ``lzf_maint_job.sv``
+     - data
+     - ``rww_map_restore`` (two banks)
+     - CAUGHT
+     - SURVIVED
+     - SURVIVED
+   * - 130
+     - ``lzf_pv_seq.sv``
+     - control
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 131
+     - ``lzf_pv_seq.sv``
+     - data
+     - ``rand_damage``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 132
+     - ``lzf_scrub.sv``
+     - control
+     - ``patrol_retired_slot``
+     - CAUGHT
+     - SURVIVED
+     - SURVIVED
+   * - 133
+     - ``lzf_scrub.sv``
+     - data
+     - ``scrub_patrol``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 134
+     - ``lzf_pwr_mgr.sv``
+     - control
+     - ``power_down_mac_ready_early``
+     - CAUGHT
+     - SURVIVED
+     - SURVIVED
+   * - 135
+     - ``lzf_regs.sv``
+     - data
+     - ``rww_regs``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 136
+     - ``lzf_op_arb_stream.sv``
+     - control
+     - ``rww_job_bank`` (two banks)
      - CAUGHT
      - CAUGHT
      - KILLED
