@@ -1131,7 +1131,8 @@ a line of a one-bank branch (114, 118, 132 and 135), so they act only with one b
 one-bank tests. Rows 115, 117 and 136 act only with two banks, in the stream decisions of the
 arbiter, and name ``test-arb_banks`` and a two-bank top-level test. Rows 127 and 129 act with
 either count but are reached by the map restores of ``rww_map_restore``. ``rww_regs`` checks
-VERSION with either count, so row 135 runs it with one bank. The tests new to mutant runs got
+VERSION with either count, so row 135 runs it with one bank. Every top-level test that a row
+names passes on the clean tree with its seed. The tests new to mutant runs got
 cycle watchdogs in ``top_cycles.tsv`` from clean runs with seed 1, after the rows were run. No
 verdict below came from a watchdog except that of row 114, whose test already had one.
 
@@ -1153,7 +1154,8 @@ equivalent mutant:
 * Row 125 (``lzf_map_xlate.sv`` line 165, the region step of a line past the gap, made ``+ 0``)
   keeps the last line of a region in that region when the gap shifts it into the first slot of
   the next one. The start-gap model of the wear leveler's checker compares the region, but
-  neither ``test-arb`` nor ``rand_map_moves`` translates such a line. A directed translation of
+  neither ``test-arb`` nor ``rand_map_moves`` translates such a line, and ``gap_move_walk`` and
+  ``migrate_mixed`` pass with the fault too. A directed translation of
   line 2048 k - 1 past the gap in the arbiter testbench, and a top-level access to it with the
   two regions in different formats, would catch it.
 * Row 129 (``lzf_maint_job.sv`` line 386, the REWRITE line after a map write, inverted) holds
