@@ -1176,8 +1176,10 @@ equivalent mutant:
   require that no AR or AW is taken before f + T_PWRUP + 1.
 
 ``make mutants`` runs these rows (their units are in ``ci_units.txt``) and fails on the five
-rows above until their checks exist. The other 17 new rows are killed. A row took about 58 s of
-one job in these runs, so the 22 rows add about 160 s to ``make mutants`` on eight cores.
+rows above until their checks exist. The other 17 new rows are killed. A last run of the 22 rows
+with the final table (``run.sh <build folder> 3 114 ... 136``) gave the verdicts below in 269 s
+with three jobs, about 37 s of one job per row, so the rows add about 100 s to ``make mutants``
+on eight cores.
 
 .. list-table:: Rows for two banks and their verdicts
    :header-rows: 1
