@@ -1620,6 +1620,15 @@ module tb_arb #(
         if (n < 2) begin
           // the lines whose rotated slot sits just below and exactly at GAP
           la = la_t'((int'(model_gap) - n - int'(model_start) + 2 * LINES) % LINES);
+        end else if ((n < 4) && (model_gap < slot_t'(LINES - 1024))) begin
+          // the last line of a region at or past GAP, which the gap shifts into the first slot
+          // of the next region
+          int unsigned last;
+          last = $urandom_range(REGIONS - 1, (int'(model_gap) + 1024) / 1024) * 1024 - 1;
+          la = la_t'((int'(last) - int'(model_start) + 2 * LINES) % LINES);
+          if (model_region(la) != region_t'((last + 1) / 1024)) begin
+            fail($sformatf("model puts line %0d in region %0d", la, model_region(la)));
+          end
         end else if ((n % 2 == 1) && (entries != 0)) begin
           int unsigned k;
           slot_t slot;
@@ -3271,6 +3280,86 @@ module tb_arb #(
                bound);
     endtask
 
+    // Reads decided while a host job is offered and not yet granted, per bank, and the cycles
+    // from the offer to the grant
+    logic offer_wait_q;
+    int unsigned offer_reads[NB];
+    int unsigned offer_latency;
+
+    always @(posedge clk) begin
+      if (!rst2_n) begin
+        offer_wait_q <= 1'b0;
+        for (int b = 0; b < NB; b++) offer_reads[b] <= 0;
+      end else begin
+        offer_wait_q <= b_lb_job.valid && !job_running && !b_pv_job.valid;
+        if (offer_wait_q && b_arb_sense.valid) begin
+          offer_reads[b_arb_sense.bank] <= offer_reads[b_arb_sense.bank] + 1;
+        end
+      end
+    end
+
+    // Offer one full-line host job of the given bank and wait for its grant or for the reads to end
+    task automatic offer_job(int unsigned bank, output logic granted);
+      int unsigned offered;
+      for (int b = 0; b < NB; b++) offer_reads[b] <= 0;
+      job_grant_cycle = 0;
+      @(negedge clk);
+      job_queue.push_back(host_req(bank, 1'b0));
+      do @(posedge clk); while (!b_lb_job.valid);
+      offered = cycle;
+      do @(posedge clk);
+      while ((job_grant_cycle < offered) && ((ar_left != 0) || (cycle < offered + 200)));
+      @(negedge clk);
+      granted = (job_grant_cycle >= offered) && (ar_left != 0);
+      offer_latency = job_grant_cycle - offered;
+      @(negedge clk);
+    endtask
+
+    // A ready job holds only the reads of its own bank. Against a stream of the other bank it is
+    // decided at most one cycle later than alone, after at most the one read decided in its first
+    // ready cycle, whatever READ_RUN_LIMIT is (0 included). Against a stream of its own bank at
+    // most READ_RUN_LIMIT reads pass it.
+    task automatic test_banks_job_hold(int unsigned t_sense, int unsigned limit);
+      int unsigned alone;
+      logic granted;
+      banks_reset(t_sense);
+      cfg.read_run_limit = 8'(limit);
+      offer_job(1, granted);
+      alone = offer_latency;
+      if (job_grant_cycle == 0) fail("job of bank 1 not granted without reads");
+      banks_wait_idle("job hold alone");
+      for (int bank = 0; bank < NB; bank++) begin
+        banks_reset(t_sense);
+        cfg.read_run_limit = 8'(limit);
+        bank1_share = (bank == 0) ? 0 : 100;
+        ar_left = 400;
+        repeat (30) @(negedge clk);
+        spacing_on = 1'b1;
+        offer_job(1, granted);
+        if (bank == 0) begin
+          if (!granted) begin
+            fail($sformatf("job of bank 1 held while reads of bank 0 ran (limit %0d)", limit));
+          end else if (offer_latency > alone + 1) begin
+            fail($sformatf("job of bank 1 decided %0d cycles after its offer beside reads of bank 0, %0d alone",
+                           offer_latency, alone));
+          end
+          if (offer_reads[0] > 1) begin
+            fail($sformatf("%0d reads of bank 0 passed a ready job of bank 1", offer_reads[0]));
+          end
+        end else if ((limit != 0) && (offer_reads[1] > limit)) begin
+          fail($sformatf("%0d reads of the job's bank passed it, READ_RUN_LIMIT %0d",
+                         offer_reads[1], limit));
+        end
+        do @(posedge clk); while (job_running);
+        spacing_on = 1'b0;
+        ar_left = 0;
+        banks_wait_idle("job hold");
+        $display("banks job hold tSENSE=%0d limit %0d, reads of bank %0d: granted %0d, %0d cycles (%0d alone), %0d reads of bank 0 and %0d of bank 1 passed",
+                 t_sense, limit, bank, granted, offer_latency, alone, offer_reads[0],
+                 offer_reads[1]);
+      end
+    endtask
+
     initial begin
       rst2_n = 1'b0;
       b_usable = 1'b0;
@@ -3297,6 +3386,10 @@ module tb_arb #(
       test_banks_spacing(8, 40);
       test_banks_spacing(2, 30);
       test_banks_spacing(15, 30);
+      test_banks_job_hold(8, 0);
+      test_banks_job_hold(8, 3);
+      test_banks_job_hold(2, 8);
+      test_banks_job_hold(15, 1);
       banks_done = 1'b1;
     end
   end

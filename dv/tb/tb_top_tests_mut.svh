@@ -129,7 +129,73 @@ task automatic test_resid_overflow_pop();
   expect_reg(0, REG_RESID_STATUS, 'h10f, 0, {what, ": RESID_STATUS after the log emptied"});
 endtask
 
+// region_past_gap: the last line of a region at or past GAP is shifted into the first slot of
+// the next region and takes that region's format. The two regions are at t=2 and t=4, so a
+// line programmed in the format of the wrong region shows in its stored cells. The lines just
+// below and above it are written as well.
+task automatic test_region_past_gap();
+  int next = 1 + $urandom % (REGIONS - 1);
+  int gap = $urandom % (next * 1024 - 1);
+  int start = $urandom % LINES;
+  string what = "region_past_gap";
+
+  write_reg(0, REG_START, start);
+  write_reg(0, REG_GAP, gap);
+  write_reg(0, REG_REGION0 + 4 * (next - 1), 0);
+  write_reg(0, REG_REGION0 + 4 * next, 1);
+  bring_up(0);
+
+  for (int k = 0; k < 3; k++) begin
+    int base = next * 1024 - 2 + k;
+    int la = (base - start + LINES) % LINES;
+    int slot = base + ((base >= gap) ? 1 : 0);
+    int region = (slot >= LINES) ? REGIONS - 1 : slot / 1024;
+    int fmt = (region == next) ? 1 : 0;
+    int model_region;
+    int model_fmt;
+    int row;
+    int odd_status;
+    int even_status;
+    int even_bits;
+    bit decoded_fmt;
+    bit [7:0] flags;
+    bit [511:0] stored;
+    line_t old_data = random_line();
+    line_t data = random_line();
+    lzf_axi_txn txn;
+
+    row = line_place(0, la, model_region, model_fmt);
+    if ((row != slot) || (model_region != region) || (model_fmt != fmt)) begin
+      report_error($sformatf("%s: model puts line 0x%04x in row %0d region %0d format %0d, expected slot %0d region %0d format %0d",
+                             what, la, row, model_region, model_fmt, slot, region, fmt));
+    end
+
+    // A read of the preloaded line, then a program and a read of the new data
+    preload_line(0, la, old_data);
+    txn = read_line(0, 0, la);
+    axi[0].wait_txn(txn, 2000);
+    expect_read(txn, old_data, what);
+    txn = write_line(0, 1, la, data);
+    wait_write(0, txn, RESP_OKAY, what);
+    wait_quiet(0);
+    lzf_ref_decode(mac_peek(0, slot), 1'(fmt), stored, odd_status, even_status, even_bits,
+                   decoded_fmt, flags);
+    if ((odd_status == REF_UNCORR) || (even_status == REF_UNCORR) || (stored != data)) begin
+      report_error($sformatf("%s: line 0x%04x does not decode from slot %0d", what, la, slot));
+    end else if (int'(decoded_fmt) != fmt) begin
+      report_error($sformatf("%s: line 0x%04x in slot %0d (region %0d) programmed with format %0d, expected %0d",
+                             what, la, slot, region, decoded_fmt, fmt));
+    end
+    txn = read_line(0, 2, la);
+    axi[0].wait_txn(txn, 2000);
+    expect_read(txn, data, what);
+    $display("%s: line 0x%04x, START %0d GAP %0d, slot %0d region %0d format %0d", what, la,
+             start, gap, slot, region, fmt);
+  end
+endtask
+
 `LZF_TOP_TEST(gap_move_wrap_t4, test_gap_move_wrap_t4())
 `LZF_TOP_TEST(even_pad_t2, test_even_pad_t2())
 `LZF_TOP_TEST(even_error_t4_tail, test_even_error_t4_tail())
 `LZF_TOP_TEST(resid_overflow_pop, test_resid_overflow_pop())
+`LZF_TOP_TEST(region_past_gap, test_region_past_gap())
