@@ -1143,21 +1143,34 @@ with three jobs on a machine with a load of about 30). Every unit test but those
 135, and each got another test chosen from its line. ``retire_spare`` ends before any move reads
 the retirement table, so row 128 now runs ``move_retires_gap``, which catches it. ``smoke``
 checks no VERSION bit, so row 135 now runs ``rww_regs``, which does. For the other three no test
-was found that catches the fault. Five rows survive, and each is a missing check, not an
-equivalent mutant:
+was found that catches the fault. Rows 115 and 125 survived as well, and got the checks they
+lacked:
 
 * Row 115 (``lzf_op_arb.sv`` line 336, the job's entry into the stream decisions, inverted)
   moves a due job to the other bank, so the job blocks the reads of the free bank and lets those
-  of its own bank pass. ``rww_job_bank`` catches it by its bound on reads of the job's bank, but
-  ``test-arb_banks`` passes. The arbiter testbench should require that a due job holds only the
-  reads of its own bank.
+  of its own bank pass. ``rww_job_bank`` catches it by its bound on reads of the job's bank.
+  ``test-arb_banks`` now runs a job-hold test that offers a host job of bank 1 beside a stream of
+  reads of either bank, at several tSENSE and READ_RUN_LIMIT values (0 included). Beside reads of
+  bank 0 the job must be granted at most one cycle later than alone, after at most the one read
+  decided in its first ready cycle. Beside reads of bank 1 at most READ_RUN_LIMIT reads may pass
+  it. The fault delays the job's grant behind reads of bank 0 (7 cycles after its offer at
+  tSENSE 8, against 1 alone), which the first check catches in three of the four settings. In
+  the last run the row's unit test first failed an earlier R room bound, which the same fault
+  breaks only with some random streams.
 * Row 125 (``lzf_map_xlate.sv`` line 165, the region step of a line past the gap, made ``+ 0``)
   keeps the last line of a region in that region when the gap shifts it into the first slot of
   the next one. The start-gap model of the wear leveler's checker compares the region, but
-  neither ``test-arb`` nor ``rand_map_moves`` translates such a line, and ``gap_move_walk`` and
-  ``migrate_mixed`` pass with the fault too. A directed translation of
-  line 2048 k - 1 past the gap in the arbiter testbench, and a top-level access to it with the
-  two regions in different formats, would catch it.
+  neither ``test-arb`` nor ``rand_map_moves`` translated such a line, and ``gap_move_walk`` and
+  ``migrate_mixed`` pass with the fault too. ``test-arb`` now reads two such lines in each map of
+  its translation test (base slot 1,024 k - 1 at or past GAP), checked against its own start-gap
+  model. The new top-level test ``region_past_gap`` sets REGIONk-1 to t=2 and REGIONk to t=4,
+  then reads and writes the lines of base slots 1,024 k - 2 to 1,024 k with a random START and a
+  GAP below them. It requires every program to be stored in the format of its slot's region, and
+  the row now names it. Both tests catch the fault, through the checker's start-gap model and
+  their own checks.
+
+Three rows survive, and each is a missing check, not an equivalent mutant:
+
 * Row 129 (``lzf_maint_job.sv`` line 386, the REWRITE line after a map write, inverted) holds
   programs and lent reads of the wrong line during a restore that software started.
   ``test-arb`` catches it. ``rww_park`` catches it too in its part (e): the read of the
@@ -1175,11 +1188,12 @@ equivalent mutant:
   own condition, and ``power_down_mac_ready_early`` checks only the commands. It should also
   require that no AR or AW is taken before f + T_PWRUP + 1.
 
-``make mutants`` runs these rows (their units are in ``ci_units.txt``) and fails on the five
-rows above until their checks exist. The other 17 new rows are killed. A last run of the 22 rows
+``make mutants`` runs these rows (their units are in ``ci_units.txt``) and fails on the three
+rows above until their checks exist. The other 19 new rows are killed. A last run of the 22 rows
 with the final table (``run.sh <build folder> 3 114 ... 136``) gave the verdicts below in 269 s
 with three jobs, about 37 s of one job per row, so the rows add about 100 s to ``make mutants``
-on eight cores.
+on eight cores. Rows 115 and 125 were run again with their new checks (``run.sh <build folder> 2
+115 125``, 64 s with two jobs), and the table gives those verdicts.
 
 .. list-table:: Rows for two banks and their verdicts
    :header-rows: 1
@@ -1202,9 +1216,9 @@ on eight cores.
      - ``lzf_op_arb.sv``
      - data
      - ``rww_job_bank`` (two banks)
-     - SURVIVED
      - CAUGHT
-     - SURVIVED
+     - CAUGHT
+     - KILLED
    * - 117
      - ``lzf_op_arb_stream.sv``
      - data
@@ -1264,10 +1278,10 @@ on eight cores.
    * - 125
      - ``lzf_map_xlate.sv``
      - data
-     - ``rand_map_moves``
-     - SURVIVED
-     - SURVIVED
-     - SURVIVED
+     - ``region_past_gap``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
    * - 126
      - ``lzf_map_jobs.sv``
      - control
