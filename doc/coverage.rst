@@ -110,16 +110,47 @@ list of points hit in some variants only, under its instance name.
 Verdicts
 --------
 
-Every top-level test of ``dv/tb/top_tests.txt`` (145 runs of 137 tests) passes under Verilator with
-``--assert``, as it does on the simulator, and so do all eight unit testbenches. No test needed a
-change to run there, and none is left out, so the list of tests that cannot run under Verilator
-is empty.
+Every top-level test of ``dv/tb/top_tests.txt`` (145 runs of 137 tests) passed under Verilator
+with ``--assert`` in the CI run of commit ``e755219``, as it does on the simulator, and so did the
+eight one-bank unit testbenches. No test needed a change to run there.
+
+The two-bank runs do not pass under Verilator yet. With the macro port checker as it stands, every
+two-bank top-level run but rww_regs, and the unit test arb_banks, stops on ``a_arb_sense_taken`` of
+bank 1 (100 failed assertions, so the run leaves no data). The cause is in the checker, not in the
+RTL: Verilator shares the hidden register of a ``$past`` or ``|=>`` between the iterations of a
+generate loop when its operand is a net declared in the loop, so bank 1 was checked against the
+sense granted to bank 0. The fix keeps each bank's last-cycle values in flops of the checker and
+writes those properties with ``|->`` only. With that checker applied, the two-bank runs give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Verdict under Verilator
+   * - banks_perf_clean, banks_perf_corrected, banks_idle_activity, rww_latency, rww_progress
+     - pass
+   * - banks_error_rate
+     - passes, with its counts inside three sigma
+   * - rww_job_bank, rww_park
+     - fail as on the simulator (``dv/tb/known_failing.txt``): a bank-1 read 38 cycles after
+       ARVALID against 36, and a parked load completed from the entry after the program's first
+       pulse
+   * - rww_regs, rww_phases, rww_moves_both, rww_retire, rww_map_restore, rww_migrate,
+       rww_sleep, rww_reset, rww_random
+     - pass (rww_phases, which fails at seed 1 on the simulator, passes here)
+   * - rww_wrap, seeds 1 and 2
+     - not finished after 29 minutes of wall time at load averages near 50
+   * - front_banks
+     - passes
+   * - arb_banks
+     - fails on ``a_arb_sense_taken`` with the checker as it stands
 
 The times below come from two runs of ``bash .ci/run`` on clean clones, taken side by side on
 one machine of eight cores: one confined to six cores (commit ``e755219``) and one to the other
 two (commit ``6e2c4ac``, whose top-level build ran on one compile job). Both shared the machine
 with each other and with other work, at load averages of 20 to 55, so the times are upper bounds.
-In CI the Verilator build runs at a lower priority than the proofs and the equivalence jobs.
+In CI the Verilator build runs at a lower priority than the proofs and the equivalence jobs. They
+are from before the two-bank runs joined the coverage.
 
 .. list-table::
    :header-rows: 1
@@ -137,12 +168,42 @@ In CI the Verilator build runs at a lower priority than the proofs and the equiv
      - 2,735 s on six jobs
      - 5,529 s on two jobs
 
-Alone on an idle machine of eight cores, with eight compile jobs, the top-level build of commit
-``375147f`` took 336 s, 60 s in Verilator and 269 s in the C++ compiler, with at most 0.85 GB in
-Verilator and 7.1 GB over the eight compiles (sampled every 3 s). The dual-bank configuration
-will need a build of its own, which ``VERILATOR_FLAGS`` already gives a folder of its own. Two
-builds side by side then need at most about 16 GB at eight jobs each, within the 24 GiB of a CI
-machine, and CI can split its jobs between them.
+The two-bank model and its runs were timed on their own with the steps of ``make test-verilator``
+(the build of ``BANKS=2 dv/tb/run_top.sh`` with ``VERILATOR_BUILD_ONLY=1``, then each run), three
+jobs at most, on a machine of eight cores shared with other work at load averages of 25 to 70:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - two-bank top-level model on two compile jobs
+     - 2,251 s (Verilator 102 s, C++ 2,136 s); 2,563 s with the fixed checker
+   * - one-bank top-level model on one compile job, beside it
+     - 3,904 s (Verilator 215 s, C++ 3,661 s)
+   * - two-bank unit tests, build and run
+     - front_banks 141 s, arb_banks 118 s (failing)
+   * - two-bank top-level runs, processor time of the run
+     - rww_regs 0.8 s, rww_retire 2.3 s, banks_perf_clean 3.0 s, rww_moves_both 4.2 s,
+       banks_idle_activity 6.3 s, banks_perf_corrected 7.0 s, rww_park 7.1 s, rww_latency 14.4 s,
+       rww_job_bank 28.8 s, rww_progress 75.7 s, banks_error_rate 80.0 s, rww_phases 110.1 s,
+       rww_sleep 0.8 s, rww_reset 17.3 s, rww_random 39.9 s, rww_map_restore 74.3 s, rww_migrate
+       245.6 s; rww_wrap (two seeds) unfinished after 29 minutes of wall time each
+   * - one-bank unit testbenches, build and run
+     - pwr 41 s, scrub 114 s, regs 204 s, codec 236 s, front 278 s, models 287 s, arb 310 s,
+       pv 1,212 s
+
+The two-bank model compiles to about as much C++ as the one-bank model, about 2,200 processor
+seconds of the compiler, so it roughly doubles the build work of ``make test-verilator``. Alone on
+an idle machine of eight cores, with eight compile jobs, the one-bank build of commit ``375147f``
+took 336 s, 60 s in Verilator and 269 s in the C++ compiler, with at most 0.85 GB in Verilator and
+7.1 GB over the eight compiles (sampled every 3 s). A group of files compiled on fewer jobs takes
+more memory: a compile job of the two-bank model on two jobs held up to 3.9 GB. Two builds side by
+side at three or four jobs each stay within the 24 GiB of a CI machine.
+
+To keep the longest chain of CI short, ``make ci`` starts both top-level builds (``make
+verilator-models``) at the start, beside the quick checks, and ``dv/cov/run_tests.sh`` queues the
+runs of each model as soon as its own build is done.
 
 Before the tests were called through class methods, the one function that held them made the
 build the longest step of CI: 2,408 s of a CI run on eight cores, and in a run on a loaded machine
@@ -269,6 +330,28 @@ holds only instances and wires and has no point.
    * - Total
      - 399/399 (100.0%)
      - 406/408 (99.5%)
+
+Merged with two banks
+~~~~~~~~~~~~~~~~~~~~
+
+The merge of both configurations has not yet been judged in full by ``make coverage``, because
+the two-bank runs need the fixed checker and because the one-bank top-level runs did not finish in
+the time of this measurement. The merge of what did run, that is every unit testbench but
+arb_banks (nine) and 17 two-bank top-level runs with the fixed checker (rww_job_bank and rww_park
+left out as known failing, rww_wrap unfinished), without any one-bank top-level run, gives 443 of
+444 line points (99.8%) and 480 of 486 branch points (98.8%). Every file is at 90% or more of its
+line and branch points except ``lzf_read_ref.sv`` at 14 of 16 branches (87.5%), whose two missing
+arms are the saturating restores that the one-bank tests age_saturate and pcount_saturate were
+written for. ``lzf_op_arb_stream.sv`` has 6 of 6 line and 10 of 10 branch points, and every point
+that was excluded for want of the two-bank runs (the offer age pick, the command's bank in the
+macro port and the parked grant's booking, work count and window in the R pacing) is hit. The
+points not hit in that merge are ``lzf_axi_rd`` line 483, ``lzf_cur_sched`` lines 609 and 631,
+``lzf_pwr_mgr`` line 110, ``lzf_read_ref`` lines 146 and 171 and ``lzf_wear_lvl`` line 659. Line
+483 of ``lzf_axi_rd`` (the stage hit), line 609 of ``lzf_cur_sched`` (the phase with no cells) and
+line 146 of ``lzf_read_ref`` cannot be reached (see Uncovered). The others are one-bank cases:
+line 631 is reached by random_init, line 110 of ``lzf_pwr_mgr`` by sleep_idle_zero, line 171 of
+``lzf_read_ref`` by age_saturate and line 659 of ``lzf_wear_lvl`` by region_last_slot, as they were
+in the CI run of commit ``94ce7ea``.
 
 Exclusions
 ~~~~~~~~~~
@@ -421,7 +504,7 @@ These points of the RTL are hit by no test, unit or top level:
    * - Unit and place
      - What is not reached
      - Reason
-   * - lzf_axi_rd line 391
+   * - lzf_axi_rd line 483
      - The ``?:`` arm with ``dec_stage_hit``: a decoded line arriving for the slot whose
        line-buffer copy is still in the stage register.
      - Cannot be reached. The stage holds a copy for at most two cycles after its grant: the
@@ -429,7 +512,7 @@ These points of the RTL are hit by no test, unit or top level:
        store port in that cycle, because senses, and so decodes, are at least tSENSE+1 (3)
        cycles apart. The slot's own decoded line needs its sense (tSENSE, at least 2 cycles)
        and the decode after it, so it always arrives after the copy has left the stage.
-   * - lzf_cur_sched line 596
+   * - lzf_cur_sched line 609
      - A phase with no cells to pulse, which goes from the request straight to the return state.
      - Cannot be reached. The sequencer issues a phase only when the flag of its kind
        (``any_q`` in ``lzf_pv_seq``) is set, and that flag is taken from the same cell mask
