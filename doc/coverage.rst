@@ -138,12 +138,15 @@ writes those properties with ``|->`` only. With that checker applied, the two-ba
    * - rww_regs, rww_phases, rww_moves_both, rww_retire, rww_map_restore, rww_migrate,
        rww_sleep, rww_reset, rww_random
      - pass (rww_phases, which fails at seed 1 on the simulator, passes here)
-   * - rww_wrap, seeds 1 and 2
-     - not finished after 29 minutes of wall time at load averages near 50
+   * - rww_wrap, seed 1
+     - fails: the test times out after 3,000,000 cycles (1,074 s of processor time, 2 GB), while
+       it passes on the simulator; not yet investigated
+   * - rww_wrap, seed 2
+     - not finished in the time of the measurement
    * - front_banks
      - passes
    * - arb_banks
-     - fails on ``a_arb_sense_taken`` with the checker as it stands
+     - passes with the fixed checker and its testbench's job timing (190 s, build included)
 
 The times below come from two runs of ``bash .ci/run`` on clean clones, taken side by side on
 one machine of eight cores: one confined to six cores (commit ``e755219``) and one to the other
@@ -188,7 +191,7 @@ jobs at most, on a machine of eight cores shared with other work at load average
        banks_idle_activity 6.3 s, banks_perf_corrected 7.0 s, rww_park 7.1 s, rww_latency 14.4 s,
        rww_job_bank 28.8 s, rww_progress 75.7 s, banks_error_rate 80.0 s, rww_phases 110.1 s,
        rww_sleep 0.8 s, rww_reset 17.3 s, rww_random 39.9 s, rww_map_restore 74.3 s, rww_migrate
-       245.6 s; rww_wrap (two seeds) unfinished after 29 minutes of wall time each
+       245.6 s; rww_wrap seed 1 1,074 s to its time-out, seed 2 unfinished
    * - one-bank unit testbenches, build and run
      - pwr 41 s, scrub 114 s, regs 204 s, codec 236 s, front 278 s, models 287 s, arb 310 s,
        pv 1,212 s
