@@ -1531,6 +1531,7 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
   int lent_in_move = 0;
   int bad_rows = 0;
   bit move_done = 1'b0;
+  int watch_loops_done = 0;
   string label = $sformatf("rww_wrap instance %0d bank %0d PAUSE_READS %0d", inst, bank, pause_reads);
 
   // Map with the wrap move due next: START 5 and GAP 0, written with HOST_EN clear
@@ -1588,10 +1589,13 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
       for (int k = 0; k < 3; k++) begin
         fork
           automatic int n = k;
-          while (!move_done) begin
-            lzf_axi_txn txn = read_line(inst, n, watched[n]);
-            job_reads.push_back(txn);
-            axi[inst].wait_txn(txn);
+          begin
+            while (!move_done) begin
+              lzf_axi_txn txn = read_line(inst, n, watched[n]);
+              job_reads.push_back(txn);
+              axi[inst].wait_txn(txn);
+            end
+            watch_loops_done++;
           end
         join_none
       end
@@ -1601,7 +1605,10 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
       end while (value == seq_before && cycle < from + 200000);
       wait_cycles(100);
       move_done = 1'b1;
-      wait fork;
+
+      // The three read loops are counted out rather than joined, because Verilator's wait fork
+      // also waits for the stream beside this block
+      wait (watch_loops_done == 3);
       banks_stream_stop[inst] = 1'b1;
     end
   join
