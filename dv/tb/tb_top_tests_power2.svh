@@ -29,15 +29,34 @@ bit pwr2_ready_low_at_reset[INSTANCES];
 int unsigned pwr2_resets_in_stall[INSTANCES];
 int unsigned pwr2_entries_in_stall[INSTANCES];
 
+// AXI closed during a wake-up
+//
+// After a power-down the block stays closed to AXI until it is in Run, which it enters at the end
+// of u, the first cycle at or after f + T_PWRUP with mac_ready high (Power states, Wake-up, in
+// doc/interface.rst). No AR or AW handshake may come before u + 1, so never before
+// f + T_PWRUP + 1, however early the macro is ready. A wake-up after a reset is not one, because
+// the block leaves reset in Run. Checked while pwr2_axi_check is set.
+bit pwr2_axi_check[INSTANCES];
+bit pwr2_axi_closed[INSTANCES];
+bit pwr2_axi_waiting[INSTANCES];
+longint unsigned pwr2_axi_from[INSTANCES];
+int unsigned pwr2_axi_held[INSTANCES];
+int unsigned pwr2_axi_violations[INSTANCES];
+
 for (genvar i = 0; i < INSTANCES; i++) begin : g_power2_mon
   logic down_q;
   logic in_reset_q = 1'b1;
   always @(posedge clk) begin
     bit start;
     bit after_reset;
+    bit ar_hs;
+    bit aw_hs;
     start = 1'b0;
     after_reset = 1'b0;
+    ar_hs = g_inst[i].axi_bus.arvalid === 1'b1 && g_inst[i].axi_bus.arready === 1'b1;
+    aw_hs = g_inst[i].axi_bus.awvalid === 1'b1 && g_inst[i].axi_bus.awready === 1'b1;
     if (rst_n[i] !== 1'b1) begin
+      pwr2_axi_closed[i] = 1'b0;
       if (in_reset_q !== 1'b1) begin
         pwr2_reset_at[i] = cycle;
         pwr2_ready_low_at_reset[i] = mac_ready[i] !== 1'b1;
@@ -76,6 +95,29 @@ for (genvar i = 0; i < INSTANCES; i++) begin : g_power2_mon
         pwr2_waits[i]++;
         if (after_reset) pwr2_reset_waits[i]++;
       end
+      // No AR or AW taken from f to u
+      if (start && !after_reset) begin
+        pwr2_axi_closed[i] = 1'b1;
+        pwr2_axi_waiting[i] = 1'b0;
+        pwr2_axi_from[i] = cycle;
+      end
+      if (pwr2_axi_closed[i]) begin
+        if (pwr2_axi_check[i] && (ar_hs || aw_hs)) begin
+          pwr2_axi_violations[i]++;
+          report_error($sformatf(
+                       "instance %0d: %s taken %0d cycles after power-down fell, before the wake-up ended (T_PWRUP %0d)",
+                       i, ar_hs ? "AR" : "AW", cycle - pwr2_axi_from[i], pwr_t_pwrup[i]));
+        end
+        if (pwr2_axi_check[i] && !pwr2_axi_waiting[i] &&
+            (g_inst[i].axi_bus.arvalid === 1'b1 || g_inst[i].axi_bus.awvalid === 1'b1)) begin
+          pwr2_axi_waiting[i] = 1'b1;
+          pwr2_axi_held[i]++;
+        end
+        if (cycle >= pwr2_axi_from[i] + pwr_t_pwrup[i] && mac_ready[i] === 1'b1) begin
+          pwr2_axi_closed[i] = 1'b0;
+        end
+      end
+
       if (pwr2_wait_active[i] && cycle >= pwr2_wait_from[i]) begin
         if (mac_cmd_valid[i] === 1'b1) begin
           pwr2_wait_violations[i]++;
@@ -162,6 +204,7 @@ task automatic ready_early_instance(input int inst);
   int pwrups[6] = '{PWR_T_PWRUP_RESET, 40, 24, 8, 60, 16};
   int readies[6] = '{3, 1, 10, 2, 5, 0};
   pwr_set_sleep_idle(inst, 20);
+  pwr2_axi_check[inst] = 1'b1;
   for (int round = 0; round < 12; round++) begin
     int kind = round % 3;
     int la = traffic_lines[inst][round % traffic_lines[inst].size()];
@@ -214,7 +257,14 @@ task automatic ready_early_instance(input int inst);
                what, inst, pwr_up_gaps[inst][$], pwrups[round%6], readies[round%6]);
     end
   end
+  pwr2_axi_check[inst] = 1'b0;
   pwr_set_pwrup(inst, PWR_T_PWRUP_RESET);
+
+  // Reads and writes issued while powered down must have waited in some of the wake-ups
+  if (pwr2_axi_held[inst] == 0) begin
+    report_error($sformatf("instance %0d: power_down_mac_ready_early: no AR or AW was held in a wake-up",
+                           inst));
+  end
 endtask
 
 task automatic test_power_down_mac_ready_early();
@@ -227,8 +277,9 @@ task automatic test_power_down_mac_ready_early();
     ready_early_instance(1);
   join
   for (int i = 0; i < INSTANCES; i++) begin
-    $display("power_down_mac_ready_early: instance %0d: %0d power-up waits, %0d with ready early, %0d commands in a wait",
-             i, pwr2_waits[i], pwr2_early_waits[i], pwr2_wait_violations[i]);
+    $display("power_down_mac_ready_early: instance %0d: %0d power-up waits, %0d with ready early, %0d commands in a wait, %0d with AR or AW held, %0d taken early",
+             i, pwr2_waits[i], pwr2_early_waits[i], pwr2_wait_violations[i], pwr2_axi_held[i],
+             pwr2_axi_violations[i]);
   end
 endtask
 
