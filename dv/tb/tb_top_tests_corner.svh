@@ -201,7 +201,30 @@ endtask
 // error, and another retired slot's spare holds a clean line. The patrol visits both at their
 // spares in slot order, and refreshes S through the gap row: save, restore to the spare, two map
 // changes, REWRITE.SLOT left at S. The retired slots' own rows, which hold stale lines, are never
-// sensed or pulsed, and no retirement changes.
+// sensed or pulsed, and no retirement changes. The patrol then runs on past slot 32,768 with
+// two-cycle senses and SCRUB_IDLE 0, starts again at slot 0, and its second pass visits the
+// retired slots at their spares again, in slot order, and the lines read back right.
+localparam int PATROL_LAP_LIMIT = 1_500_000;
+
+// Index of the first patrol visit at or after from that senses a row in [low, high); -1 if none
+// comes within limit cycles
+task automatic patrol_wait_row(input int inst, input int from, input int low, input int high,
+                               input int limit, output int index);
+  longint unsigned since = cycle;
+  int c = from;
+  index = -1;
+  while (cycle - since < limit) begin
+    for (; c < maint_log[inst].size(); c++) begin
+      if (!maint_log[inst][c].pulse && maint_log[inst][c].refs == READ_REFS &&
+          maint_log[inst][c].row >= low && maint_log[inst][c].row < high) begin
+        index = c;
+        return;
+      end
+    end
+    wait_cycles(64);
+  end
+endtask
+
 task automatic patrol_retired_instance(input int inst);
   int slot = inst == 0 ? 6 : 9;
   int spare = inst == 0 ? 3 : 10;
@@ -213,6 +236,10 @@ task automatic patrol_retired_instance(input int inst);
   int rows[$];
   longint unsigned cycles[$];
   int visit_slot = -1;
+  int visits;
+  int lap_from;
+  int lap_end;
+  int second;
   levels_t stale;
   bit reached;
   bit in_order;
@@ -280,6 +307,62 @@ task automatic patrol_retired_instance(input int inst);
   axi[inst].wait_idle();
   save_map(inst);
   scan_map(inst, {what, ": after the refresh"});
+
+  // Second pass, after the patrol has passed slot 32,768
+  set_timing(inst, 2, 4, 24, 8);
+  scrub_config(inst, 0, 2);
+  lap_from = maint_log[inst].size();
+  maint_ctrl(inst, 1'b1, 1'b0);
+  patrol_wait_row(inst, lap_from, LINES - 16, LINES, PATROL_LAP_LIMIT, lap_end);
+  if (lap_end < 0) begin
+    report_error($sformatf("%s: the patrol did not reach the end of the array in %0d cycles", what,
+                           PATROL_LAP_LIMIT));
+    return;
+  end
+  patrol_wait_row(inst, lap_end + 1, last_slot, last_slot + 64, 40000, second);
+  if (second < 0) begin
+    report_error($sformatf("%s: the second pass did not reach slot %0d", what, last_slot));
+    return;
+  end
+  scrub_settle(inst);
+  patrol_visits(inst, lap_end + 1, last_slot, rows, cycles);
+  visit_slot = -1;
+  visits = 0;
+  foreach (rows[k]) begin
+    visit_slot = lzf_txn_patrol_next(inst, visit_slot);
+    if (visit_slot >= last_slot) break;
+    visits++;
+    if (rows[k] != lzf_txn_slot_row(inst, visit_slot)) begin
+      report_error($sformatf("%s: second pass visit %0d sensed row %0d, expected row %0d of slot %0d",
+                             what, k, rows[k], lzf_txn_slot_row(inst, visit_slot), visit_slot));
+      break;
+    end
+  end
+  if (visits < last_slot - 1) begin
+    report_error($sformatf("%s: %0d visits below slot %0d in the second pass", what, visits,
+                           last_slot));
+  end
+  for (int c = lap_from; c < maint_log[inst].size(); c++) begin
+    if (maint_log[inst][c].row == slot || maint_log[inst][c].row == clean_slot) begin
+      report_error($sformatf("%s: command on row %0d of a retired slot after the first pass", what,
+                             maint_log[inst][c].row));
+      break;
+    end
+  end
+  if (mac_peek(inst, slot) != stale || mac_peek(inst, clean_slot) != stale) begin
+    report_error({what, ": a retired slot's own row changed in the second pass"});
+  end
+  expect_reg(inst, REG_SPARE_PTR, -1, spare + 1, {what, ": SPARE_PTR after the second pass"});
+  expect_reg(inst, REG_RETIRE0 + 4 * 2, -1, retire_value(spare, slot),
+             {what, ": RETIRE2 after the second pass"});
+  expect_reg(inst, REG_RETIRE0 + 4 * 7, -1, retire_value(clean_spare, clean_slot),
+             {what, ": RETIRE7 after the second pass"});
+  $display("%s: first pass ended at cycle %0d, %0d commands since it was resumed", what,
+           maint_log[inst][lap_end].cycle, maint_log[inst].size() - lap_from);
+  for (int s = 1; s < last_slot; s++) txn = read_line(inst, s % 4, s);
+  axi[inst].wait_idle();
+  save_map(inst);
+  scan_map(inst, {what, ": after the second pass"});
 endtask
 
 task automatic test_patrol_retired_slot();
