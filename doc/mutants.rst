@@ -1130,7 +1130,8 @@ Row 116 did not build and left the table (see above). Four rows mutate a ``BANKS
 a line of a one-bank branch (114, 118, 132 and 135), so they act only with one bank and name
 one-bank tests. Rows 115, 117 and 136 act only with two banks, in the stream decisions of the
 arbiter, and name ``test-arb_banks`` and a two-bank top-level test. Rows 127 and 129 act with
-either count but are reached by the map restores of ``rww_map_restore``. ``rww_regs`` checks
+either count. Row 127 is reached by the map restores of ``rww_map_restore``, and row 129 by the
+restore that software starts in part (e) of ``rww_park``. ``rww_regs`` checks
 VERSION with either count, so row 135 runs it with one bank. Every top-level test that a row
 names passes on the clean tree with its seed. The tests new to mutant runs got
 cycle watchdogs in ``top_cycles.tsv`` from clean runs with seed 1, after the rows were run. No
@@ -1143,8 +1144,9 @@ with three jobs on a machine with a load of about 30). Every unit test but those
 135, and each got another test chosen from its line. ``retire_spare`` ends before any move reads
 the retirement table, so row 128 now runs ``move_retires_gap``, which catches it. ``smoke``
 checks no VERSION bit, so row 135 now runs ``rww_regs``, which does. For the other three no test
-was found that catches the fault. Five rows survive, and each is a missing check, not an
-equivalent mutant:
+was found that catches the fault at the time. These five rows survived, and each was a missing
+check or a mis-chosen test, not an equivalent mutant. Rows 129, 132 and 134 are now killed, and
+rows 115 and 125 still survive:
 
 * Row 115 (``lzf_op_arb.sv`` line 336, the job's entry into the stream decisions, inverted)
   moves a due job to the other bank, so the job blocks the reads of the free bank and lets those
@@ -1160,26 +1162,43 @@ equivalent mutant:
   two regions in different formats, would catch it.
 * Row 129 (``lzf_maint_job.sv`` line 386, the REWRITE line after a map write, inverted) holds
   programs and lent reads of the wrong line during a restore that software started.
-  ``test-arb`` catches it. ``rww_park`` catches it too in its part (e): the read of the
-  restore's line returns the old data, and a slot is sensed inside the restore. But ``rww_park``
-  fails on the clean tree in its part (c) (``dv/tb/known_failing.txt``), and ``run.sh`` would count
-  that failure as the catch, so the row names ``rww_map_restore``, which passes. Part (e) as a
-  test of its own would judge the row.
+  ``test-arb`` catches it, and ``rww_map_restore`` does not. ``rww_park`` catches it in its part
+  (e), where the read of the restore's line returns the old data. The row first named
+  ``rww_map_restore`` because ``rww_park`` failed on the clean tree in its part (c), and
+  ``run.sh`` would have counted that failure as the catch. ``rww_park`` now passes on the clean
+  tree with seed 1 (29,311 cycles), so the row names it with two banks and is killed. Its
+  watchdog in ``top_cycles.tsv`` is 78,622 cycles.
 * Row 132 (``lzf_scrub.sv`` line 199, the bank generate made true for one bank) lets the patrol
-  of a one-bank build flip its bank at the end of every pass, so the second pass carries bank 1,
-  and a retired slot then misses its spare in the maintenance job's translation. ``test-scrub`` catches it, but no one-bank top-level test
-  runs the patrol past its last slot. ``patrol_retired_slot`` with a second pass would.
+  of a one-bank build flip its bank at the end of every pass, so the second pass carries bank 1.
+  ``test-scrub`` catches it. No one-bank top-level test ran the patrol past its last slot, so
+  ``patrol_retired_slot`` now runs a second pass. After the checks of the first pass it sets
+  tSENSE to 2 and SCRUB_IDLE to 0, lets the patrol run past slot 32,768, and requires that the
+  second pass visits the slots in order with the retired slots at their spares, that no command
+  reaches either retired slot's own row, that the table and SPARE_PTR are unchanged and that the
+  lines read back. Under the fault these checks still pass, because the maintenance job of a
+  one-bank build takes every visit as bank 0, so the retired slots keep their spares. What
+  catches the row is the slot range assertion of the patrol's checker (``a_req_slot_range`` in
+  ``lzf_scrub_chk.sv``), which fires at the first visit of the second pass, now that the test
+  gets there. We did not find another effect of the fault at the pins. The lap makes the test
+  about 460,000 cycles long (its watchdog is now 942,342) and about 80 s on a loaded machine.
 * Row 134 (``lzf_pwr_mgr.sv`` line 165, the end of a wake-up on T_PWRUP or ``mac_ready``) ends
   a wake-up as soon as the macro is ready, so the block opens to AXI before T_PWRUP has passed.
   ``test-pwr`` catches it. The macro is still not used early, because the usable flag keeps its
-  own condition, and ``power_down_mac_ready_early`` checks only the commands. It should also
-  require that no AR or AW is taken before f + T_PWRUP + 1.
+  own condition, so ``power_down_mac_ready_early`` needed a check of the AXI side. It now
+  requires that no AR or AW handshake happens from the fall f of ``mac_power_down`` to u, the
+  first cycle at or after f + T_PWRUP with ``mac_ready`` high, because the block is in Run only
+  from u + 1 (the Wake-up section of ``interface.rst``). An AR or AW must also be held in at
+  least one wake, so that the check is not empty. Under the fault an AW is taken two cycles
+  after the fall with T_PWRUP 40.
 
-``make mutants`` runs these rows (their units are in ``ci_units.txt``) and fails on the five
-rows above until their checks exist. The other 17 new rows are killed. A last run of the 22 rows
+``make mutants`` runs these rows (their units are in ``ci_units.txt``) and fails on rows 115 and
+125 until their checks exist. The other 20 new rows are killed. A last run of the 22 rows
 with the final table (``run.sh <build folder> 3 114 ... 136``) gave the verdicts below in 269 s
 with three jobs, about 37 s of one job per row, so the rows add about 100 s to ``make mutants``
-on eight cores.
+on eight cores. Rows 129, 132 and 134 were run again once their checks were in
+(``run.sh <build folder> 2 129 132 134``, 85 s with two jobs), and their verdicts below come from
+that run. The second pass of ``patrol_retired_slot`` makes row 132 the longest of the rows, at
+about 80 s.
 
 .. list-table:: Rows for two banks and their verdicts
    :header-rows: 1
@@ -1292,10 +1311,10 @@ on eight cores.
    * - 129
      - ``lzf_maint_job.sv``
      - data
-     - ``rww_map_restore`` (two banks)
+     - ``rww_park`` (two banks)
      - CAUGHT
-     - SURVIVED
-     - SURVIVED
+     - CAUGHT
+     - KILLED
    * - 130
      - ``lzf_pv_seq.sv``
      - control
@@ -1315,8 +1334,8 @@ on eight cores.
      - control
      - ``patrol_retired_slot``
      - CAUGHT
-     - SURVIVED
-     - SURVIVED
+     - CAUGHT
+     - KILLED
    * - 133
      - ``lzf_scrub.sv``
      - data
@@ -1329,8 +1348,8 @@ on eight cores.
      - control
      - ``power_down_mac_ready_early``
      - CAUGHT
-     - SURVIVED
-     - SURVIVED
+     - CAUGHT
+     - KILLED
    * - 135
      - ``lzf_regs.sv``
      - data

@@ -838,7 +838,9 @@ high after a reset), to u + 1, where u is the first cycle at or after f + T_PWRU
        ready after 3, 1, 10, 2, 5 and 0 cycles; a wake by AR, by AW or by clearing PD_EN, then
        twelve random requests
      - the power-up wait rule below, the macro ready early in every wait, the first command at
-       least T_PWRUP + 2 cycles after the fall
+       least T_PWRUP + 2 cycles after the fall; no AR or AW handshake from the fall f to the
+       first cycle at or after f + T_PWRUP with the macro ready, and an AR or AW held in at least
+       one wake
    * - mac_ready_power_down
      - SLEEP_IDLE 24; the macro drops ready for up to 20 cycles at random while idle (25% a
        cycle, 100% across half of the wakes); ten rounds of traffic, power-down and a wake by AR
@@ -972,11 +974,13 @@ fails. They read the command log of `Gap moves and maintenance`_.
    * - patrol_retired_slot
      - slot 6 (instance 1: 9) retired to a spare holding a line with one odd and one even error,
        another retired slot with a clean line, stale lines in both slots' own rows,
-       ``REFRESH_BITS`` 2
+       ``REFRESH_BITS`` 2; then tSENSE 2 and ``SCRUB_IDLE`` 0 for a second pass after slot 32,768
      - visits in slot order with the retired slots at their spares; the spare saved to the gap
        row and restored to the spare, in that order, and clean after; two map changes, REWRITE
        reading the slot with VALID clear; the clean spare untouched; no command on either slot's
-       own row; table and SPARE_PTR unchanged; map scan
+       own row; table and SPARE_PTR unchanged; map scan. In the second pass the same visit order
+       and spares, still no command on the slots' own rows, table and SPARE_PTR unchanged, the
+       lines read back and a map scan
    * - migrate_during_patrol
      - tSENSE 2, ``SCRUB_IDLE`` 1. Instance 0: ``MIGRATE_WEAR`` 1, PCOUNT0 0xFFF, a write in region
        0 once the patrol has passed slot 400. Instance 1: ``HOST_EN`` cleared and REGION1 set to 3
