@@ -10,7 +10,8 @@ W1 to W4 come from the review of write pausing, in which one reviewer worked cas
 plan of that feature together with the released specification. P1 and P2 are the cases that the
 ordering model of write pausing found in the plan after that review. D1 to D5 come from the review
 of the dual-bank configuration, done the same way by one reviewer on the plan of that feature and
-the released specification.
+the released specification. E1 to E7 come from a code review of the dual-bank RTL and its tests,
+which read the units and took the failing tests apart at the pins.
 
 A row whose test fails names it as a known issue. Such rows are also on the README's known-issues
 list.
@@ -237,7 +238,7 @@ list.
      - high
      - No read is lent whose line translates to the slot the running job programs. The retry
        waits for the job and starts again at ladder step 0.
-     - pause_retry_own_line, and the pause runs of the ordering model (``make model``)
+     - pause_retry_own_line, and the pause runs of the ordering model (``make model-long``, and their seeded faults in ``make model``)
    * - P2
      - The same with a restore: the plan held a new read of the restored line but not a retry of
        it.
@@ -245,7 +246,7 @@ list.
      - The hold of the restored line covers retries as well as new reads.
      - pause_restore_retry (the retry held through the restore while reads of other lines are
        lent, then sensed at step 0 on the rewritten slot), and the pause runs of the ordering
-       model (``make model``)
+       model (``make model-long``, and their seeded faults in ``make model``)
    * - D1
      - A 4-byte store to line X in bank 1 starts program J with a fill read. A load of X needs a
        sense in J's bank and is parked, and once the fill has merged it waits for the whole program
@@ -258,8 +259,7 @@ list.
        that may go is picked, so a read of a restore's line never holds the others.
      - rww_park (a store then load of a bank-1 line during its fill read with four more bank-1
        loads and bank-0 reads behind it, and a read of a restore's line with parked reads behind
-       it), which fails and is a known issue: the parked load completes from the entry a few cycles
-       after the program's first pulse. The bank runs of the ordering model (``make model``) pass
+       it, see E2). The bank runs of the ordering model (``make model-long``) pass
    * - D2
      - The plan kept reads from being granted in the cycle in which a move completes, but not from
        being decided in it. With START1 5 and GAP1 0 the wrap move of bank 1 completes in cycle c.
@@ -280,8 +280,7 @@ list.
        holds at a pause point only while a window is free. The bound is
        max(tSENSE + W + 2, 3 tSENSE + 16) + max(tSENSE, 7) + tSENSE + 5.
      - rww_job_bank (the bound at tSENSE 2, 8 and 15 with pulse widths of 1 and the reset widths,
-       beside a saturating bank-0 stream), which fails and is a known issue: the first beat comes
-       up to 22 cycles past the bound at tSENSE 2 and 5 cycles past it at tSENSE 8
+       beside a saturating bank-0 stream, see E1)
    * - D4
      - At the reset values, with bank-0 reads every 9 cycles, every partial program in bank 1
        waited for READ_RUN_LIMIT reads (8 reads, 72 cycles) before its fill read, which is 15% to
@@ -301,3 +300,83 @@ list.
      - the host-read proof of the operation arbiter with two banks (``lzf_op_arb_banks``, proven by
        k-induction at depth 20 in ``make formal``), its checker in simulation, and the source-part
        check of rww_phases
+   * - E1
+     - A read of the job's bank came up to 22 cycles past its bound beside a saturating free-bank
+       stream (58 against 36 cycles at tSENSE 2). A parked read was offered only while R had a
+       window for it, and the free-bank reads booked every window as it came, so a pause point
+       passed without a hold and the next job of the bank was decided past the parked read. A
+       hold that reached max(tSENSE, 7) cycles also refused the grant that a window booked just
+       before the pause point allowed in the next cycle, and a pulse loaded beside a free-bank
+       read did not count as a job command, so a pause point could be missed.
+     - high
+     - The job holds at a pause point for any parked read of its bank that waits, with R room or
+       not, and no read of the free bank books a window during the hold. No job is decided while a
+       parked read of its bank waits. The cycle at the hold limit is held when the read takes it.
+       The macro port's sense ready depends on the stream only for a valid sense.
+     - rww_job_bank (12 settings at tSENSE 2, 8 and 15, pulse widths 1 and 24, PAUSE_READS 1 and 4,
+       21 programs and 96 to 140 reads of the job's bank in program parts each, every kind of
+       program part, worst 22, 38, 48 and 67 cycles against 36, 42, 61 and 96), the arbiter's
+       unit case test_banks_r_room (``make test-arb_banks``) and the checker's a_park_wait_held and
+       a_hold_no_free_read. An AR of the job's bank that cannot be parked still gets no hold, which
+       the bound allows because four reads of that bank wait ahead of it (known issue)
+   * - E2
+     - In rww_park a parked load of the running program's line completed 7 cycles after the
+       program's first pulse, and the fifth load of the bank was accepted after that pulse. The
+       review read this as slot writes queued behind the decode stream.
+     - medium
+     - The trace showed that the load reached the AR channel only after the pre-read, behind bank-0
+       ARs that the bus model had queued, and was served from the line buffer at acceptance, as
+       specified. The test now starts the bank-0 stream once the load is taken and fails a round
+       whose load came too late. The read front end was also changed so that a parked read of the
+       program's line is done in the first cycle in which the entry is full and R reads the captured
+       line until the slot store can take it.
+     - rww_park (c) with four loads behind (the load taken 3 cycles after the fill sense, the fifth
+       load accepted one cycle after the load completes), the front end's two-bank unit case of a
+       completion beside a decoded line (``make test-front_banks``) and the checker's completion
+       and capture properties
+   * - E3
+     - Around a gap move that starts with a source sense, two free-bank senses came 19 cycles apart
+       at tSENSE 8 against the specified 18. The arbiter kept the stream for the job from its grant
+       cycle, so an opening went unused.
+     - low
+     - No opening is kept for the job in its grant cycle. The sequencer never offers the job's
+       stream sense in the job's first cycle, and a checker asserts it.
+     - rww_phases (free-bank senses at most (n + 1)(tSENSE + 1) cycles apart across n job-bank
+       senses) and the arbiter's unit case test_banks_spacing
+   * - E4
+     - The arbiter's two-bank unit test failed under Verilator on a_arb_sense_taken for bank 1 and
+       passed on the simulator, and the two-bank runs were not in the coverage. The cause is in
+       Verilator 5.052, which shares the hidden register of ``$past`` and ``|=>`` on a net declared
+       in a generate loop across its iterations, so bank 1's property read bank 0's history.
+     - medium
+     - The macro port checker keeps each bank's history in flops of its own. The two-bank unit tests
+       and top-level list run under Verilator in ``make coverage`` and are merged with the one-bank
+       runs, and the covergroups gain bank bins. rww_wrap never ended under Verilator because its
+       ``wait fork`` also waited for the stream beside it, and now counts its read loops out.
+     - ``make coverage`` (both configurations), ``make test-arb_banks`` under Verilator
+   * - E5
+     - The two-bank synthesis missed 80 MHz by 1.829 ns in the R pacing of parked reads and by
+       0.822 ns in the map's START sum of a parked read's line.
+     - medium
+     - Retry and parked offers, their ages and the span of the reads behind them are formed from
+       flops a cycle ahead, with the one-bank path unchanged. The line buffer forms the opening
+       write's LA + START beside the entries' own.
+     - ``make synth SYN_BANKS=2``: the read front end meets the clock, but the START sum of the
+       map's translation still misses it by 1.298 ns after this second attempt (known issue)
+   * - E6
+     - ``make model`` did not finish within its limit (msg_map_r1w2 passed 300 s, 33 minutes in
+       all), and a run that did not finish could count as a pass.
+     - medium
+     - Exact reductions of the message and pipeline models, a CPU-time limit per run that fails
+       the target, and the longer runs in ``make model-long``.
+     - ``make model`` (21 runs, 223 s of CPU time) and ``make model-long`` (18 runs, 880 s)
+   * - E7
+     - The map unit kept bank 1's register addresses as its own constants, the stream decisions
+       were written for exactly two banks without saying so, and ``lzf_wear_lvl`` held about 615
+       lines of logic.
+     - low
+     - The addresses are in ``lzf_pkg`` and the C header test checks them. ``lzf_op_arb_stream``
+       stops elaboration unless BANKS is 2. The wear leveler is split into the map registers, the
+       translation and the map side of line jobs, each kept in synthesis and proven in
+       ``make equiv``.
+     - ``make test-sw``, ``make lint``, ``make equiv`` (one job per map unit)
