@@ -238,7 +238,8 @@ list.
      - high
      - No read is lent whose line translates to the slot the running job programs. The retry
        waits for the job and starts again at ladder step 0.
-     - pause_retry_own_line, and the pause runs of the ordering model (``make model-long``, and their seeded faults in ``make model``)
+     - pause_retry_own_line, and the pause runs of the ordering model (``make model-long``, and
+       their seeded faults in ``make model``)
    * - P2
      - The same with a restore: the plan held a new read of the restored line but not a retry of
        it.
