@@ -1633,8 +1633,8 @@ dual-bank testbench is built into a folder of its own (``build/top_banks/``) for
 for Verilator, so the second Verilator build never shares objects with the first.
 ``dv/tb/top_tests_banks.txt`` lists the dual-bank tests and seeds, and ``make test-top-banks``
 runs it with ``BANKS=2`` (``make ci`` runs it beside the released list, which keeps one bank).
-``make coverage`` does not take the two-bank runs yet, because they have not been run under
-Verilator (a known issue). ``dv/tb/long_tests.txt`` holds further seeds of rww_random, marked
+``make coverage`` runs the two-bank list under Verilator as well and merges its runs with the
+one-bank ones. ``dv/tb/long_tests.txt`` holds further seeds of rww_random, marked
 with a third field of 2 on their lines, which ``dv/tb/run_list.sh`` takes as ``BANKS`` for that
 test alone. The unit tests arb_banks and front_banks run the
 arbiter's and the front end's testbenches with two banks; the sequencer, power manager, register
