@@ -1327,8 +1327,12 @@ task automatic rww_job_bank_setting(input int sense, input bit unit_widths, inpu
       int aims[6] = '{JB_AIM_RANDOM, JB_VERIFY, JB_BUILD, JB_CURRENT, JB_AIM_BOOKED, JB_AIM_RANDOM};
       int turn = 0;
       while (!banks_stream_stop[0]) begin
-        int aim = r_stalls ? JB_AIM_RANDOM : aims[turn++ % 6];
+        int aim = JB_AIM_RANDOM;
         lzf_axi_txn txn;
+        if (!r_stalls) begin
+          aim = aims[turn % 6];
+          turn++;
+        end
         if (!r_stalls && park_tries < 2 && jb_programs >= 4 + 6 * park_tries) begin
           jb_park_five(label, sense, bound, term, hold, read_lines);
           park_tries++;
