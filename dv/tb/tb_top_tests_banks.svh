@@ -1509,6 +1509,12 @@ endtask
 
 // rww_wrap: a wrap move of the job's bank (START 5, GAP 0) completes while reads of its lines on
 // both sides of the wrap wait, beside a stream of the other bank
+// State that rww_wrap shares with the read loops it forks. It is kept outside the task, because
+// under Verilator a process forked with join_none gets its own copy of the task's variables.
+bit rww_wrap_move_done[INSTANCES];
+int rww_wrap_loops_done[INSTANCES];
+lzf_axi_txn rww_wrap_reads[INSTANCES][$];
+
 task automatic rww_wrap_run(input int inst, input int bank, input int pause_reads);
   int free_bank = 1 - bank;
   int start_reg = bank == 1 ? REG_START1 : REG_START;
@@ -1534,8 +1540,6 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
   int waited_through = 0;
   int lent_in_move = 0;
   int bad_rows = 0;
-  bit move_done = 1'b0;
-  int watch_loops_done = 0;
   string label = $sformatf("rww_wrap instance %0d bank %0d PAUSE_READS %0d", inst, bank, pause_reads);
 
   // Map with the wrap move due next: START 5 and GAP 0, written with HOST_EN clear
@@ -1590,16 +1594,20 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
 
       // From the write's first pulse, a read of each line open on its own ID until after the move
       while (bank_pulses[inst][bank] == pulses_before) @(posedge clk);
+      rww_wrap_move_done[inst] = 1'b0;
+      rww_wrap_loops_done[inst] = 0;
+      rww_wrap_reads[inst].delete();
       for (int k = 0; k < 3; k++) begin
         fork
           automatic int n = k;
+          automatic int la = watched[k];
           begin
-            while (!move_done) begin
-              lzf_axi_txn txn = read_line(inst, n, watched[n]);
-              job_reads.push_back(txn);
+            while (!rww_wrap_move_done[inst]) begin
+              lzf_axi_txn txn = read_line(inst, n, la);
+              rww_wrap_reads[inst].push_back(txn);
               axi[inst].wait_txn(txn);
             end
-            watch_loops_done++;
+            rww_wrap_loops_done[inst]++;
           end
         join_none
       end
@@ -1608,11 +1616,12 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
         read_reg(inst, REG_MAP_SEQ, value);
       end while (value == seq_before && cycle < from + 200000);
       wait_cycles(100);
-      move_done = 1'b1;
+      rww_wrap_move_done[inst] = 1'b1;
 
       // The three read loops are counted out rather than joined, because Verilator's wait fork
       // also waits for the stream beside this block
-      wait (watch_loops_done == 3);
+      wait (rww_wrap_loops_done[inst] == 3);
+      job_reads = rww_wrap_reads[inst];
       banks_stream_stop[inst] = 1'b1;
     end
   join
