@@ -337,24 +337,18 @@ holds only instances and wires and has no point.
 Merged with two banks
 ~~~~~~~~~~~~~~~~~~~~
 
-The merge of both configurations has not yet been judged in full by ``make coverage``, because
-the two-bank runs need the fixed checker and because the one-bank top-level runs did not finish in
-the time of this measurement. The merge of what did run, that is every unit testbench but
-arb_banks (nine) and 17 two-bank top-level runs with the fixed checker (rww_job_bank and rww_park
-left out as known failing, rww_wrap unfinished), without any one-bank top-level run, gives 443 of
-444 line points (99.8%) and 480 of 486 branch points (98.8%). Every file is at 90% or more of its
-line and branch points except ``lzf_read_ref.sv`` at 14 of 16 branches (87.5%), whose two missing
-arms are the saturating restores that the one-bank tests age_saturate and pcount_saturate were
-written for. ``lzf_op_arb_stream.sv`` has 6 of 6 line and 10 of 10 branch points, and every point
-that was excluded for want of the two-bank runs (the offer age pick, the command's bank in the
-macro port and the parked grant's booking, work count and window in the R pacing) is hit. The
-points not hit in that merge are ``lzf_axi_rd`` line 483, ``lzf_cur_sched`` lines 609 and 631,
-``lzf_pwr_mgr`` line 110, ``lzf_read_ref`` lines 146 and 171 and ``lzf_wear_lvl`` line 659. Line
-483 of ``lzf_axi_rd`` (the stage hit), line 609 of ``lzf_cur_sched`` (the phase with no cells) and
-line 146 of ``lzf_read_ref`` cannot be reached (see Uncovered). The others are one-bank cases:
-line 631 is reached by random_init, line 110 of ``lzf_pwr_mgr`` by sleep_idle_zero, line 171 of
-``lzf_read_ref`` by age_saturate and line 659 of ``lzf_wear_lvl`` by region_last_slot, as they were
-in the CI run of commit ``94ce7ea``.
+``make coverage-report`` on the data of ``bash .ci/run`` at commit ``dda526f`` merges every unit
+testbench, the one-bank list and the two-bank list under Verilator. In that run rww_random (a
+known failure under Verilator) and the two seeds of rww_wrap (which hung there and are fixed
+since) failed and were left out of the data. The merge covers 453 of 453 line points and 494 of
+496 branch points (99.6%), with every file at 90% or more of both. ``lzf_op_arb_stream.sv`` has 6
+of 6 line and 10 of 10 branch points, and every point that was excluded for want of the two-bank
+runs is hit. The two branch points not hit are ``lzf_axi_rd``'s stage hit and ``lzf_cur_sched``'s
+phase with no cells, which cannot be reached (see Uncovered). Of the 251 covergroup bins, 243
+were hit and 7 missed and are listed in ``dv/cov/cover_waivers.txt``. The one bin missed and not
+listed, ``gap_cg.place_x_bank.wrap_x_bank1``, is hit only by rww_wrap, so that run failed the
+coverage step. The split of the wear leveler moved its points into ``lzf_map_regs.sv``,
+``lzf_map_xlate.sv`` and ``lzf_map_jobs.sv``, each at 100% of both.
 
 Exclusions
 ~~~~~~~~~~
@@ -547,7 +541,7 @@ that wait may be unreachable there. age_saturate was written for the saturating 
 restore (``lzf_read_ref`` line 135), sleep_idle_zero for the idle count that is already at
 SLEEP_IDLE (``lzf_pwr_mgr`` line 104), and both are now hit. region_last_slot was written for
 the region of a line whose slot sum is the last slot of a region and lies past the gap
-(``lzf_wear_lvl`` line 593): with START 0 and GAP 100, line 1023 sits in slot 1024, and the test
+(``lzf_map_xlate`` line 165): with START 0 and GAP 100, line 1023 sits in slot 1024, and the test
 checks that it is stored in region 1's format and counted in PCOUNT1.
 
 Expression coverage
