@@ -337,18 +337,18 @@ holds only instances and wires and has no point.
 Merged with two banks
 ~~~~~~~~~~~~~~~~~~~~
 
-``make coverage-report`` on the data of ``bash .ci/run`` at commit ``dda526f`` merges every unit
-testbench, the one-bank list and the two-bank list under Verilator. In that run rww_random (a
-known failure under Verilator) and the two seeds of rww_wrap (which hung there and are fixed
-since) failed and were left out of the data. The merge covers 453 of 453 line points and 494 of
-496 branch points (99.6%), with every file at 90% or more of both. ``lzf_op_arb_stream.sv`` has 6
-of 6 line and 10 of 10 branch points, and every point that was excluded for want of the two-bank
-runs is hit. The two branch points not hit are ``lzf_axi_rd``'s stage hit and ``lzf_cur_sched``'s
-phase with no cells, which cannot be reached (see Uncovered). Of the 251 covergroup bins, 243
-were hit and 7 missed and are listed in ``dv/cov/cover_waivers.txt``. The one bin missed and not
-listed, ``gap_cg.place_x_bank.wrap_x_bank1``, is hit only by rww_wrap, so that run failed the
-coverage step. The split of the wear leveler moved its points into ``lzf_map_regs.sv``,
-``lzf_map_xlate.sv`` and ``lzf_map_jobs.sv``, each at 100% of both.
+``make coverage`` in ``bash .ci/run`` at commit ``58bd68c`` merged every unit testbench, the
+one-bank list and the two-bank list under Verilator. rww_random, a known failure under Verilator,
+was left out of the data. The merge covers 453 of 453 line points and 494 of 496 branch points
+(99.6%), with every file at 90% or more of both. ``lzf_op_arb_stream.sv`` has 6 of 6 line and 10
+of 10 branch points, and every point that was excluded for want of the two-bank runs is hit. The
+two branch points not hit are ``lzf_axi_rd``'s stage hit and ``lzf_cur_sched``'s phase with no
+cells, which cannot be reached (see Uncovered). Of the 251 covergroup bins, 244 were hit and the
+7 missed are listed in ``dv/cov/cover_waivers.txt``. The split of the wear leveler moved its
+points into ``lzf_map_regs.sv``, ``lzf_map_xlate.sv`` and ``lzf_map_jobs.sv``, each at 100% of
+both, and left ``lzf_wear_lvl.sv`` with none. That run failed its coverage step only because
+``dv/cov/no_points.txt`` did not yet list that file, and ``make coverage-report`` on the same data
+passes with the entry.
 
 Exclusions
 ~~~~~~~~~~
