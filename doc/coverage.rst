@@ -335,7 +335,7 @@ holds only instances and wires and has no point.
      - 406/408 (99.5%)
 
 Merged with two banks
-~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~
 
 ``make coverage`` in ``bash .ci/run`` at commit ``58bd68c`` merged every unit testbench, the
 one-bank list and the two-bank list under Verilator. rww_random, a known failure under Verilator,
