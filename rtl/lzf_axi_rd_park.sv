@@ -90,30 +90,9 @@ module lzf_axi_rd_park
     return lowest(pick);
   endfunction
 
-  // Sums of beat counts go through a carry-save tree and a parallel-prefix adder, because
+  // Sums of beat counts go through a carry-save tree and the parallel-prefix adder, because
   // synthesis builds a chain of additions as written
   typedef logic [RD_SLOTS:0][RD_WORK_W-1:0] terms_t;
-
-  function automatic work_t add_prefix(input work_t a, input work_t b);
-    work_t carry_generate;
-    work_t carry_propagate;
-    work_t generate_next;
-    work_t propagate_next;
-
-    carry_generate  = a & b;
-    carry_propagate = a ^ b;
-    for (int span = 1; span < RD_WORK_W; span = span * 2) begin
-      generate_next  = carry_generate;
-      propagate_next = carry_propagate;
-      for (int i = span; i < RD_WORK_W; i++) begin
-        generate_next[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
-        propagate_next[i] = carry_propagate[i] & carry_propagate[i-span];
-      end
-      carry_generate  = generate_next;
-      carry_propagate = propagate_next;
-    end
-    return (a ^ b) ^ {carry_generate[RD_WORK_W-2:0], 1'b0};
-  endfunction
 
   function automatic terms_t compress(input terms_t terms, input int unsigned first);
     terms_t out;
@@ -141,7 +120,7 @@ module lzf_axi_rd_park
     level = compress(level, 0);
     level[2] = level[4];
     level = compress(level, 0);
-    return add_prefix(level[0], level[1]);
+    return work_t'(prefix_add(prefix_add_t'(level[0]), prefix_add_t'(level[1])));
   endfunction
 
   if (BANKS == 1) begin : g_one

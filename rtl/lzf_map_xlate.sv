@@ -14,7 +14,9 @@ module lzf_map_xlate
     input  logic                              arb_wl_pre_host_i,
     input  logic                              arb_wl_pre_retry_i,
     input  la_t                               rd_wl_host_la_i,
-    input  la_t                               arb_wl_slot_la_i,
+    input  la_t    [  BANKS-1:0]              rd_wl_retry_la_i,
+    input  la_t    [  BANKS-1:0]              rd_wl_park_la_i,
+    input  slot_pick_t                        arb_wl_slot_pick_i,
     input  la_t                               lb_wl_job_sum_i,
     output xlate_t                            wl_xlate_o,
     input  la_t    [  BANKS-1:0]              start_i,
@@ -40,11 +42,10 @@ module lzf_map_xlate
   endfunction
 
   // Decision cycle: rotate by START
-  // The arbiter picks the AXI read late in the cycle, after the burst checks, so
-  // both sums are registered and the pick is applied in the grant cycle. With one
-  // register, synthesis shares a single adder behind the pick. The job's sum
-  // comes from the line buffer, and the retry's is added here, so the arbiter's
-  // choice between them only selects a finished sum.
+  // The arbiter picks the read late in the cycle, after the burst checks and the job's line, so
+  // LA + START is formed beside the AXI read and beside every retry and parked offer, and the
+  // pick only selects a finished sum. The job's sum comes from the line buffer. The sums are
+  // registered and the pick is applied in the grant cycle.
   typedef struct packed {
     logic host;
     la_t  host_sum;
@@ -54,54 +55,41 @@ module lzf_map_xlate
   pre_sum_t pre_sum_q;
   la_t sum_grant;
 
-  // The AR's LA reaches us late in the cycle, so the sums use a parallel-prefix
-  // carry rather than the ripple adder that synthesis builds at its default effort.
-  function automatic la_t add_la(la_t a, la_t b);
-    la_t carry_generate;
-    la_t carry_propagate;
-    la_t generate_next;
-    la_t propagate_next;
-
-    carry_generate  = a & b;
-    carry_propagate = a ^ b;
-    for (int span = 1; span < LA_W; span = span * 2) begin
-      generate_next  = carry_generate;
-      propagate_next = carry_propagate;
-      for (int i = span; i < LA_W; i++) begin
-        generate_next[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
-        propagate_next[i] = carry_propagate[i] & carry_propagate[i-span];
-      end
-      carry_generate  = generate_next;
-      carry_propagate = propagate_next;
-    end
-    return (a ^ b) ^ {carry_generate[LA_W-2:0], 1'b0};
-  endfunction
-
-  // LA + START of the line's bank. With two banks the sum wraps within the
-  // bank's lines and keeps the bank bit, and the AR's bank bit only picks one
-  // of two finished sums.
-  function automatic la_t bank_sum(la_t la, la_t start);
-    la_t sum;
-
-    sum = add_la(la, start);
-    if (BANKS > 1) begin
-      sum[BANK_LA_BIT] = la[BANK_LA_BIT];
-    end
-    return sum;
+  function automatic la_t offer_sum(la_t la, la_t [BANKS-1:0] start);
+    return la_plus_start(la, start[bank_index(la_bank(la, BANKS))], BANKS);
   endfunction
 
   la_t [BANKS-1:0] host_sum_bank;
   la_t host_sum;
+  la_t [BANKS-1:0] retry_sum;
   la_t slot_sum;
 
+  // With two banks the AR's bank bit only picks one of two finished sums
   for (genvar b = 0; b < BANKS; b++) begin : g_host_sum
-    assign host_sum_bank[b] = bank_sum(rd_wl_host_la_i, start_i[b]);
+    assign host_sum_bank[b] = la_plus_start(rd_wl_host_la_i, start_i[b], BANKS);
   end
 
   assign host_sum = host_sum_bank[bank_index(la_bank(rd_wl_host_la_i, BANKS))];
-  assign slot_sum = bank_sum(
-      arb_wl_slot_la_i, start_i[bank_index(la_bank(arb_wl_slot_la_i, BANKS))]
-  );
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_retry_sum
+    assign retry_sum[b] = offer_sum(rd_wl_retry_la_i[b], start_i);
+  end
+
+  if (BANKS > 1) begin : g_park_sum
+    la_t [BANKS-1:0] park_sum;
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      assign park_sum[b] = offer_sum(rd_wl_park_la_i[b], start_i);
+    end
+
+    assign slot_sum = arb_wl_slot_pick_i.park ? park_sum[arb_wl_slot_pick_i.bank]
+        : retry_sum[arb_wl_slot_pick_i.bank];
+  end else begin : g_retry_only
+    logic unused_park;
+
+    assign unused_park = ^{rd_wl_park_la_i, arb_wl_slot_pick_i};
+    assign slot_sum = retry_sum[0];
+  end
 
   lzf_reg #(
       .T(pre_sum_t)

@@ -37,7 +37,7 @@ module lzf_op_arb
     output logic                          arb_wl_pre_valid_o,
     output logic                          arb_wl_pre_host_o,
     output logic                          arb_wl_pre_retry_o,
-    output la_t                           arb_wl_slot_la_o,
+    output slot_pick_t                    arb_wl_slot_pick_o,
     input  xlate_t                        wl_xlate_i,
     output region_t                       arb_ref_region_o,
     output ladder_step_t                  arb_ref_step_o,
@@ -296,7 +296,7 @@ module lzf_op_arb
     assign arb_wl_pre_host_o = rd_arb_sense_i.valid
         && ((!rd_retry.valid && (job_busy_q || !job_due)) || retry_restore_hit);
     assign arb_wl_pre_retry_o = rd_retry_ack;
-    assign arb_wl_slot_la_o = rd_retry.la;
+    assign arb_wl_slot_pick_o = '{park: 1'b0, bank: '0};
 
     // The fields do not wait for the decision: slot and step serve only a read
     logic grant_retry;
@@ -364,7 +364,7 @@ module lzf_op_arb
         .read_pass_maint_o   (read_pass_maint),
         .pre_host_o          (arb_wl_pre_host_o),
         .pre_retry_o         (arb_wl_pre_retry_o),
-        .slot_la_o           (arb_wl_slot_la_o),
+        .slot_pick_o         (arb_wl_slot_pick_o),
         .grant_slot_o        (grant_slot),
         .grant_step_o        (grant_step),
         .job_hold_o          (job_hold)

@@ -55,7 +55,7 @@ module lzf_op_arb_stream
     output logic                      read_pass_maint_o,
     output logic                      pre_host_o,
     output logic                      pre_retry_o,
-    output la_t                       slot_la_o,
+    output slot_pick_t                slot_pick_o,
     output rd_slot_t                  grant_slot_o,
     output ladder_step_t              grant_step_o,
     output logic                      job_hold_o
@@ -249,8 +249,8 @@ module lzf_op_arb_stream
   assign arb_rd_retry_ack_o = retry_ack;
   assign arb_rd_park_ack_o  = park_ack;
 
-  // The retry or parked read that would be picked, from flops only, so the map adds START to
-  // its line in parallel with the AR's
+  // The retry or parked read that would be picked. The map has LA + START of every offer ready,
+  // so the pick, which waits on the job's bank and the hold, only selects a sum.
   always_comb begin
     slot_pick = 1'b1;
     slot_bank = job_bank_q;
@@ -278,7 +278,7 @@ module lzf_op_arb_stream
 
   assign pre_host_o = ar_granted_o;
   assign pre_retry_o = (|retry_ack) || (|park_ack);
-  assign slot_la_o = slot_read.la;
+  assign slot_pick_o = '{park: slot_park, bank: slot_bank};
   assign grant_slot_o = slot_pick ? slot_read.slot : rd_arb_sense_i.slot;
   assign grant_step_o = slot_pick ? slot_read.step : rd_arb_sense_i.step;
 
@@ -334,6 +334,6 @@ module lzf_op_arb_stream
 
   assign unused_cfg = ^cfg_i;
   assign unused_offer = ^{lb_arb_job_i, wl_arb_maint_i, pv_arb_pause_i.current_wait,
-      slot_read.valid};
+      slot_read.valid, slot_read.la};
 
 endmodule

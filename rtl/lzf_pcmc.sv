@@ -153,7 +153,9 @@ module lzf_pcmc
   logic arb_wl_pre_valid;
   logic arb_wl_pre_host;
   logic arb_wl_pre_retry;
-  la_t arb_wl_slot_la;
+  slot_pick_t arb_wl_slot_pick;
+  la_t [BANKS-1:0] rd_wl_retry_la;
+  la_t [BANKS-1:0] rd_wl_park_la;
   xlate_t wl_xlate;
   region_t arb_ref_region;
   ladder_step_t arb_ref_step;
@@ -558,7 +560,7 @@ module lzf_pcmc
       .arb_wl_pre_valid_o  (arb_wl_pre_valid),
       .arb_wl_pre_host_o   (arb_wl_pre_host),
       .arb_wl_pre_retry_o  (arb_wl_pre_retry),
-      .arb_wl_slot_la_o    (arb_wl_slot_la),
+      .arb_wl_slot_pick_o  (arb_wl_slot_pick),
       .wl_xlate_i          (wl_xlate),
       .arb_ref_region_o    (arb_ref_region),
       .arb_ref_step_o      (arb_ref_step),
@@ -584,6 +586,11 @@ module lzf_pcmc
   );
 
   // Translation
+  for (genvar b = 0; b < BANKS; b++) begin : g_offer_la
+    assign rd_wl_retry_la[b] = rd_arb_retry[b].la;
+    assign rd_wl_park_la[b]  = rd_arb_park[b].la;
+  end
+
   lzf_wear_lvl #(
       .BANKS(BANKS)
   ) u_wear_lvl (
@@ -594,7 +601,9 @@ module lzf_pcmc
       .arb_wl_pre_host_i (arb_wl_pre_host),
       .arb_wl_pre_retry_i(arb_wl_pre_retry),
       .rd_wl_host_la_i   (rd_lb_acc_la),
-      .arb_wl_slot_la_i  (arb_wl_slot_la),
+      .rd_wl_retry_la_i  (rd_wl_retry_la),
+      .rd_wl_park_la_i   (rd_wl_park_la),
+      .arb_wl_slot_pick_i(arb_wl_slot_pick),
       .lb_wl_job_sum_i   (lb_wl_job_sum),
       .wl_lb_start_o     (wl_lb_start),
       .wl_xlate_o        (wl_xlate),

@@ -372,6 +372,12 @@ package lzf_pkg;
     ladder_step_t step;
   } rd_sense_req_t;
 
+  // Retry or parked read taken by the arbiter, whose LA + START the map selects
+  typedef struct packed {
+    logic  park;
+    bank_t bank;
+  } slot_pick_t;
+
   // Program count update
   typedef struct packed {
     logic    valid;
@@ -535,11 +541,40 @@ package lzf_pkg;
     return (banks > 1) ? bank_t'(la[BANK_LA_BIT]) : '0;
   endfunction
 
+  // Parallel-prefix sum
+  // Synthesis builds a ripple adder for a plain + at its default effort, which is too slow where
+  // an operand arrives late. Narrower sums pass their operands zero-extended and keep the low
+  // bits, and synthesis drops the unused upper carries.
+  localparam int unsigned PREFIX_ADD_W = 16;
+
+  typedef logic [PREFIX_ADD_W-1:0] prefix_add_t;
+
+  function automatic prefix_add_t prefix_add(prefix_add_t a, prefix_add_t b);
+    prefix_add_t carry_generate;
+    prefix_add_t carry_propagate;
+    prefix_add_t generate_next;
+    prefix_add_t propagate_next;
+
+    carry_generate  = a & b;
+    carry_propagate = a ^ b;
+    for (int span = 1; span < PREFIX_ADD_W; span = span * 2) begin
+      generate_next  = carry_generate;
+      propagate_next = carry_propagate;
+      for (int i = span; i < PREFIX_ADD_W; i++) begin
+        generate_next[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+        propagate_next[i] = carry_propagate[i] & carry_propagate[i-span];
+      end
+      carry_generate  = generate_next;
+      carry_propagate = propagate_next;
+    end
+    return (a ^ b) ^ {carry_generate[PREFIX_ADD_W-2:0], 1'b0};
+  endfunction
+
   // LA + START within the line's bank, where start is the START of the line's bank. With two banks
   // START is below 16,384, and the carry out of the bank's lines must not reach the bank bit.
   function automatic la_t la_plus_start(la_t la, la_t start, int unsigned banks);
     la_t sum;
-    sum = la + start;
+    sum = la_t'(prefix_add(prefix_add_t'(la), prefix_add_t'(start)));
     if (banks > 1) begin
       sum[BANK_LA_BIT] = la[BANK_LA_BIT];
     end

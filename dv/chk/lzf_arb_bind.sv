@@ -24,7 +24,7 @@ bind lzf_op_arb lzf_arb_chk #(
     .arb_wl_pre_valid_o    (arb_wl_pre_valid_o),
     .arb_wl_pre_host_o     (arb_wl_pre_host_o),
     .arb_wl_pre_retry_o    (arb_wl_pre_retry_o),
-    .arb_wl_slot_la_o      (arb_wl_slot_la_o),
+    .arb_wl_slot_pick_o    (arb_wl_slot_pick_o),
     .wl_xlate_i            (wl_xlate_i),
     .arb_ref_region_o      (arb_ref_region_o),
     .dec_arb_ready_i       (dec_arb_ready_i),

@@ -26,7 +26,7 @@ module lzf_arb_chk
     input logic                          arb_wl_pre_valid_o,
     input logic                          arb_wl_pre_host_o,
     input logic                          arb_wl_pre_retry_o,
-    input la_t                           arb_wl_slot_la_o,
+    input slot_pick_t                    arb_wl_slot_pick_o,
     input xlate_t                        wl_xlate_i,
     input region_t                       arb_ref_region_o,
     input logic                          dec_arb_ready_i,
@@ -463,7 +463,14 @@ module lzf_arb_chk
   else $error("arbiter control output unknown");
 
   // Two banks: the sense stream and the banks of the reads
+  if (BANKS == 1) begin : g_one_bank_pick
+    a_slot_pick_one_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) arb_wl_slot_pick_o == '0)
+    else $error("one-bank arbiter picks a parked read or bank 1 for translation");
+  end
+
   if (BANKS > 1) begin : g_two_banks
+    la_t                slot_la;
     bank_t              ar_bank;
     logic               ar_take;
     logic  [ BANKS-1:0] decided;
@@ -478,6 +485,8 @@ module lzf_arb_chk
     logic               paused_q;
     logic  [       3:0] hold_limit;
 
+    assign slot_la = arb_wl_slot_pick_o.park ? park_all[arb_wl_slot_pick_o.bank].la
+        : retry_all[arb_wl_slot_pick_o.bank].la;
     assign ar_bank = la_bank(rd_arb_sense_i.la, BANKS);
     assign ar_take = rd_arb_sense_i.valid && sense_ok_all[ar_bank];
     for (genvar b = 0; b < BANKS; b++) begin : g_decided
@@ -553,10 +562,10 @@ module lzf_arb_chk
                      && (arb_wl_pre_retry_o == !ar_take))
     else $error("decided read translated with the wrong line");
 
-    a_slot_la :
+    a_slot_pick :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (|retry_ack_all || |park_ack_all) |-> (arb_wl_slot_la_o
-        == (|retry_ack_all ? retry_all[retry_ack_all[1]].la : park_all[park_ack_all[1]].la)))
+        (|retry_ack_all || |park_ack_all) |-> (arb_wl_slot_pick_o
+        == '{park: !(|retry_ack_all), bank: (|retry_ack_all ? retry_ack_all[1] : park_ack_all[1])}))
     else $error("retry or parked read translated with another line");
 
     a_read_stream_open :
@@ -653,7 +662,7 @@ module lzf_arb_chk
     a_restore_line_banks :
     assert property (@(posedge clk) disable iff (!rst_n)
         (job_held_q && restore_run_q && any_read) |-> (ar_take ? rd_arb_sense_i.la
-        : arb_wl_slot_la_o) != wl_arb_rewrite_la_i)
+        : slot_la) != wl_arb_rewrite_la_i)
     else $error("read of the line under restore decided during the restore");
 
     a_rd_hold :

@@ -11,7 +11,9 @@ module lzf_wear_lvl_chk
     input logic                                     arb_wl_pre_host_i,
     input logic                                     arb_wl_pre_retry_i,
     input la_t                                      rd_wl_host_la_i,
-    input la_t                                      arb_wl_slot_la_i,
+    input la_t         [    BANKS-1:0]              rd_wl_retry_la_i,
+    input la_t         [    BANKS-1:0]              rd_wl_park_la_i,
+    input slot_pick_t                               arb_wl_slot_pick_i,
     input la_t                                      lb_wl_job_sum_i,
     input xlate_t                                   wl_xlate_o,
     input map_wr_t                                  reg_unit_wr_i,
@@ -473,9 +475,17 @@ module lzf_wear_lvl_chk
     return line;
   endfunction
 
+  la_t slot_la;
   la_t sample_other_la;
 
-  assign sample_other_la = arb_wl_pre_retry_i ? arb_wl_slot_la_i : line_from_sum(lb_wl_job_sum_i);
+  if (BANKS > 1) begin : g_slot_la
+    assign slot_la = arb_wl_slot_pick_i.park ? rd_wl_park_la_i[arb_wl_slot_pick_i.bank]
+        : rd_wl_retry_la_i[arb_wl_slot_pick_i.bank];
+  end else begin : g_slot_la_one
+    assign slot_la = rd_wl_retry_la_i[0];
+  end
+
+  assign sample_other_la = arb_wl_pre_retry_i ? slot_la : line_from_sum(lb_wl_job_sum_i);
 
   logic sample_q;
   la_t sample_la_q;

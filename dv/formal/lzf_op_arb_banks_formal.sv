@@ -95,6 +95,7 @@ module lzf_op_arb_banks_formal
   logic pre_valid;
   logic pre_host;
   logic pre_retry;
+  slot_pick_t slot_pick;
   la_t slot_la;
   region_t ref_region;
   ladder_step_t ref_step;
@@ -132,7 +133,7 @@ module lzf_op_arb_banks_formal
       .arb_wl_pre_valid_o    (pre_valid),
       .arb_wl_pre_host_o     (pre_host),
       .arb_wl_pre_retry_o    (pre_retry),
-      .arb_wl_slot_la_o      (slot_la),
+      .arb_wl_slot_pick_o    (slot_pick),
       .wl_xlate_i            (xlate_free),
       .arb_ref_region_o      (ref_region),
       .arb_ref_step_o        (ref_step),
@@ -162,6 +163,8 @@ module lzf_op_arb_banks_formal
   la_t pick_la_q;
   logic pick_q = 1'b0;
   job_grant_t maint_q;
+
+  assign slot_la = slot_pick.park ? park_free[slot_pick.bank].la : retry_free[slot_pick.bank].la;
 
   always @(posedge clk) begin
     pick_q <= pre_valid;

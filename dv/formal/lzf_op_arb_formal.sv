@@ -123,7 +123,7 @@ module lzf_op_arb_formal
       .arb_wl_pre_valid_o    (pre_valid),
       .arb_wl_pre_host_o     (pre_host),
       .arb_wl_pre_retry_o    (),
-      .arb_wl_slot_la_o      (),
+      .arb_wl_slot_pick_o    (),
       .wl_xlate_i            (xlate_free),
       .arb_ref_region_o      (ref_region),
       .arb_ref_step_o        (ref_step),

@@ -52,7 +52,7 @@ module tb_arb #(
   la_t lb_job_sum;
   logic pre_host;
   logic pre_retry;
-  la_t slot_la;
+  slot_pick_t slot_pick;
   logic stream_ok;
   logic mp_hold;
   sense_res_t mp_verify;
@@ -134,7 +134,7 @@ module tb_arb #(
       .arb_wl_pre_valid_o  (pre_valid),
       .arb_wl_pre_host_o   (pre_host),
       .arb_wl_pre_retry_o  (pre_retry),
-      .arb_wl_slot_la_o    (slot_la),
+      .arb_wl_slot_pick_o  (slot_pick),
       .wl_xlate_i          (xlate),
       .arb_ref_region_o    (ref_region),
       .arb_ref_step_o      (ref_step),
@@ -170,7 +170,9 @@ module tb_arb #(
       .arb_wl_pre_host_i (pre_host),
       .arb_wl_pre_retry_i(pre_retry),
       .rd_wl_host_la_i   (rd_sense.la),
-      .arb_wl_slot_la_i  (slot_la),
+      .rd_wl_retry_la_i  (rd_retry.la),
+      .rd_wl_park_la_i   ('0),
+      .arb_wl_slot_pick_i(slot_pick),
       .lb_wl_job_sum_i   (lb_job_sum),
       .wl_lb_start_o     (wl_start),
       .wl_xlate_o        (xlate),
@@ -2479,6 +2481,7 @@ module tb_arb #(
     logic b_pre_valid;
     logic b_pre_host;
     logic b_pre_retry;
+    slot_pick_t b_slot_pick;
     la_t b_slot_la;
     xlate_t b_xlate;
     region_t b_ref_region;
@@ -2543,7 +2546,7 @@ module tb_arb #(
         .arb_wl_pre_valid_o    (b_pre_valid),
         .arb_wl_pre_host_o     (b_pre_host),
         .arb_wl_pre_retry_o    (b_pre_retry),
-        .arb_wl_slot_la_o      (b_slot_la),
+        .arb_wl_slot_pick_o    (b_slot_pick),
         .wl_xlate_i            (b_xlate),
         .arb_ref_region_o      (b_ref_region),
         .arb_ref_step_o        (b_ref_step),
@@ -2602,6 +2605,9 @@ module tb_arb #(
 
     // Translation stand-in: the line's bank is LA bit 14 and its row the rest
     la_t pick_la_q;
+
+    assign b_slot_la = b_slot_pick.park ? b_park[b_slot_pick.bank].la
+        : b_retry[b_slot_pick.bank].la;
 
     always @(posedge clk) begin
       if (b_pre_valid) begin
