@@ -143,9 +143,8 @@ module lzf_regs_chk
   logic ref_range;
 
   assign word_addr = paddr[APB_ADDR_W-1:2];
-  // The word after SPARE_PTR is REWRITE
   // With two banks the map registers of bank 1 follow REWRITE
-  localparam logic [APB_ADDR_W-1:2] MAP_LAST = RA_REWRITE + ((BANKS > 1) ? 10'd3 : 10'd0);
+  localparam logic [APB_ADDR_W-1:2] MAP_LAST = (BANKS > 1) ? RA_SPARE_PTR1 : RA_REWRITE;
 
   assign map_range = (word_addr inside {[RA_START : MAP_LAST]}) ||
       (word_addr inside {[RA_REGION0 : RA_REGION0 + 10'd31]}) ||
@@ -168,14 +167,14 @@ module lzf_regs_chk
   // wait state
   a_bank1_unmapped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((BANKS == 1) && access && (word_addr inside {[RA_REWRITE + 10'd1 : RA_REWRITE + 10'd3]}))
+      ((BANKS == 1) && access && (word_addr inside {RA_START1, RA_GAP1, RA_SPARE_PTR1}))
       |-> pslverr && (prdata == '0))
   else $error("bank 1 map register answered with one bank");
 
   a_bank1_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((BANKS == 1) && psel && !penable
-       && (paddr[APB_ADDR_W-1:2] inside {[RA_REWRITE + 10'd1 : RA_REWRITE + 10'd3]}))
+       && (paddr[APB_ADDR_W-1:2] inside {RA_START1, RA_GAP1, RA_SPARE_PTR1}))
       |=> pready)
   else $error("bank 1 map register took a wait state with one bank");
 
