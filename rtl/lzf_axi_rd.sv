@@ -74,6 +74,9 @@ module lzf_axi_rd
     input logic pwr_rd_host_open_i
 );
 
+  // Data store reads: the early R pick, and the slot of the line leaving the decoder
+  localparam int unsigned STORE_READS = 2;
+
   typedef logic [RD_SLOTS-1:0] slot_vec_t;
 
   typedef enum logic [2:0] {
@@ -230,6 +233,7 @@ module lzf_axi_rd
   rd_slot_t store_wr_addr;
   line_t store_wr_data;
   line_t store_rd_data;
+  line_t store_dec_data;
 
   logic r_fire;
   logic r_last;
@@ -491,8 +495,10 @@ module lzf_axi_rd
   // for the burst checks. A free slot is never read, and the slot that takes a
   // sense AR has its whole line written again by the copy and the decode. A read
   // completed from the job's entry is read from the captured line until its copy.
+  // The early R pick and the line leaving the decoder each read the store on a port
+  // of their own.
   logic store_free_any;
-  line_t store_slot_data;
+  line_t [STORE_READS-1:0] store_slot_data;
 
   assign store_free_any = |slot_free;
 
@@ -520,20 +526,23 @@ module lzf_axi_rd
   lzf_ram #(
       .DEPTH(RD_SLOTS),
       .WIDTH(LINE_BITS),
-      .LANES(LINE_BYTES)
+      .LANES(LINE_BYTES),
+      .READS(STORE_READS)
   ) u_store (
       .clk    (clk),
       .wr_en  (store_wr_en & {LINE_BYTES{store_wr_any}}),
       .wr_addr(store_wr_addr),
       .wr_data(store_wr_data),
-      .rd_addr(store_rd_addr),
+      .rd_addr({dec_slot, store_rd_addr}),
       .rd_data(store_slot_data)
   );
 
   if (BANKS > 1) begin : g_store_full
-    assign store_rd_data = full_src[store_rd_addr] ? full_data : store_slot_data;
+    assign store_rd_data  = full_src[store_rd_addr] ? full_data : store_slot_data[0];
+    assign store_dec_data = full_src[dec_slot] ? full_data : store_slot_data[1];
   end else begin : g_store_one
-    assign store_rd_data = store_slot_data;
+    assign store_rd_data  = store_slot_data[0];
+    assign store_dec_data = store_slot_data[1];
 
     logic unused_store_full;
     assign unused_store_full = ^{full_src, full_data};
@@ -576,6 +585,7 @@ module lzf_axi_rd
       .stage_data_i        (stage_line_q.data),
       .store_rd_addr_o     (store_rd_addr),
       .store_rd_data_i     (store_rd_data),
+      .store_dec_data_i    (store_dec_data),
       .r_valid_o           (r_valid),
       .r_stage_ready_o     (r_stage_ready),
       .r_fire_o            (r_fire),

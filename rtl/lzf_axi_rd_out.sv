@@ -33,6 +33,7 @@ module lzf_axi_rd_out
     input  line_t      stage_data_i,
     output rd_slot_t   store_rd_addr_o,
     input  line_t      store_rd_data_i,
+    input  line_t      store_dec_data_i,
 
     // Beat fired toward the output registers
     output logic                                  r_valid_o,
@@ -75,7 +76,6 @@ module lzf_axi_rd_out
   slot_vec_t slot_last;
   rd_slot_t r_idx;
   rd_slot_t r_early_idx;
-  rd_slot_t r_read_idx;
   logic r_held;
   rd_slot_t r_held_idx;
   logic dec_finish;
@@ -87,6 +87,7 @@ module lzf_axi_rd_out
   logic r_err;
   logic r_valid;
   logic [LINE_OFFSET_W-1:0] r_offset;
+  logic [LINE_OFFSET_W-1:0] r_dec_offset;
   word_t r_store_word;
   word_t r_copy_word;
   word_t r_dec_word;
@@ -105,9 +106,9 @@ module lzf_axi_rd_out
 
   // Slot choice
   // The line leaving the decoder is the late candidate, because whether it finishes
-  // is known only after the retry decision. The store is read at the decoded slot
-  // when that slot wins with a good line, so the read address never waits for the
-  // retry decision. A failed line sends zeros and needs no store data.
+  // is known only after the retry decision. The store has a read port at the early
+  // choice and one at the decoded slot, so no read address waits for the late pick,
+  // which only selects between finished words. A failed line sends zeros.
   assign dec_finish = dec_good_i || dec_fail_i;
 
   lzf_oldest_pick #(
@@ -138,8 +139,7 @@ module lzf_axi_rd_out
       .held_idx_o     (r_held_idx)
   );
 
-  assign r_read_idx = (dec_good_i && dec_ok) ? dec_slot_i : r_early_idx;
-  assign store_rd_addr_o = r_read_idx;
+  assign store_rd_addr_o = r_early_idx;
 
   // Beat
   // Every slot works out its beat offset and last flag from the shared beat count,
@@ -165,18 +165,20 @@ module lzf_axi_rd_out
     assign slot_last[i] = (r_beat_q == slot_len_i[i]);
   end
 
-  // The data path follows the read address, and the late pick only selects at its end.
-  // A burst that is not held has not fired a beat, so its offset is the start offset
-  // and needs no beat arithmetic behind the pick. A held burst is read at the held slot.
-  assign r_offset = r_held ? slot_offset[r_held_idx] : slot_offset_i[r_read_idx];
+  // Each data path follows its own read address. A burst that is not held has not
+  // fired a beat, so its offset is the start offset and needs no beat arithmetic behind
+  // the pick. A held burst is read at the held slot, and the late pick never takes a
+  // beat while a burst is held.
+  assign r_offset = r_held ? slot_offset[r_held_idx] : slot_offset_i[r_early_idx];
+  assign r_dec_offset = slot_offset_i[dec_slot_i];
 
   assign r_err = dec_pick ? (slot_err_i[dec_slot_i] || dec_fail_i) : slot_err_i[r_early_idx];
   assign r_store_word = store_rd_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
   assign r_copy_word = dec_stage_hit_i
-      ? stage_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W]
-      : r_store_word;
-  assign r_dec_word = dec_data_i[AXI_DATA_W*r_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
-  assign r_bypass_mask = dec_mask_i[BEAT_BYTES*r_offset[LINE_OFFSET_W-1:BEAT_W]+:BEAT_BYTES];
+      ? stage_data_i[AXI_DATA_W*r_dec_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W]
+      : store_dec_data_i[AXI_DATA_W*r_dec_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
+  assign r_dec_word = dec_data_i[AXI_DATA_W*r_dec_offset[LINE_OFFSET_W-1:BEAT_W]+:AXI_DATA_W];
+  assign r_bypass_mask = dec_mask_i[BEAT_BYTES*r_dec_offset[LINE_OFFSET_W-1:BEAT_W]+:BEAT_BYTES];
 
   always_comb begin
     for (int b = 0; b < BEAT_BYTES; b++) begin
@@ -272,7 +274,7 @@ module lzf_axi_rd_out
   assign stage_lasts_o = 2'(out_valid_q && out_q.last) + 2'(skid_valid_q && skid_q.last);
 
   logic unused_out;
-  assign unused_out   = ^r_offset[BEAT_W-1:0];
+  assign unused_out   = ^{r_offset[BEAT_W-1:0], r_dec_offset[BEAT_W-1:0], dec_ok};
   assign slot_older_o = slot_older;
 
 endmodule

@@ -1,16 +1,17 @@
-// Flop-array RAM: one write port with lane enables, one asynchronous read port
+// Flop-array RAM: one write port with lane enables, READS asynchronous read ports
 module lzf_ram #(
     parameter int unsigned DEPTH  = 8,
     parameter int unsigned WIDTH  = 64,
     parameter int unsigned LANES  = 1,
+    parameter int unsigned READS  = 1,
     parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic              clk,
-    input  logic [ LANES-1:0] wr_en,
-    input  logic [ADDR_W-1:0] wr_addr,
-    input  logic [ WIDTH-1:0] wr_data,
-    input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ WIDTH-1:0] rd_data
+    input  logic                          clk,
+    input  logic [ LANES-1:0]             wr_en,
+    input  logic [ADDR_W-1:0]             wr_addr,
+    input  logic [ WIDTH-1:0]             wr_data,
+    input  logic [ READS-1:0][ADDR_W-1:0] rd_addr,
+    output logic [ READS-1:0][ WIDTH-1:0] rd_data
 );
 
   localparam int unsigned LANE_W = WIDTH / LANES;
@@ -27,6 +28,8 @@ module lzf_ram #(
     end
   end
 
-  assign rd_data = mem_q[rd_addr];
+  for (genvar r = 0; r < READS; r++) begin : g_read
+    assign rd_data[r] = mem_q[rd_addr[r]];
+  end
 
 endmodule
