@@ -42,27 +42,27 @@ module lzf_axi_rd_park
     input  line_event_t               arb_rd_hold_i,
 
     // Granted offers
-    output logic                         retry_fire_o,
-    output rd_slot_t                     retry_slot_o,
-    output logic                         park_fire_o,
-    output rd_slot_t                     park_slot_o,
-    output la_t                          park_la_o,
-    output logic     [RD_WORK_W-1:0]     park_beats_o,
-    output logic     [RD_WORK_W-1:0]     park_span_o,
-    output logic                         park_room_o,
-    output logic     [ RD_SLOTS-1:0]     grant_slots_o,
+    output logic                     retry_fire_o,
+    output rd_slot_t                 retry_slot_o,
+    output logic                     park_fire_o,
+    output rd_slot_t                 park_slot_o,
+    output la_t                      park_la_o,
+    output logic     [RD_WORK_W-1:0] park_beats_o,
+    output logic     [RD_WORK_W-1:0] park_span_o,
+    output logic                     park_room_o,
+    output logic     [ RD_SLOTS-1:0] grant_slots_o,
 
     // Completion from the job's entry
-    input  line_event_t                  lb_rd_full_i,
-    input  lb_line_t                     lb_rd_full_line_i,
-    input  logic                         full_write_ok_i,
-    output logic        [RD_SLOTS-1:0]   full_done_o,
-    output logic        [RD_WORK_W-1:0]  full_beats_o,
-    output logic        [RD_SLOTS-1:0]   full_src_o,
-    output logic                         full_pend_o,
-    output logic                         full_copy_o,
-    output rd_slot_t                     full_slot_o,
-    output line_t                        full_data_o,
+    input  line_event_t                 lb_rd_full_i,
+    input  lb_line_t                    lb_rd_full_line_i,
+    input  logic                        full_write_ok_i,
+    output logic        [ RD_SLOTS-1:0] full_done_o,
+    output logic        [RD_WORK_W-1:0] full_beats_o,
+    output logic        [ RD_SLOTS-1:0] full_src_o,
+    output logic                        full_pend_o,
+    output logic                        full_copy_o,
+    output rd_slot_t                    full_slot_o,
+    output line_t                       full_data_o,
 
     // Beats of finished reads that wait behind a parked read of their ID
     output logic [RD_WORK_W-1:0] deferred_beats_o
@@ -417,12 +417,12 @@ module lzf_axi_rd_park
         .q    (full_line_q)
     );
 
-    assign full_done_o = full_match;
+    assign full_done_o  = full_match;
     assign full_beats_o = full_sum;
-    assign full_src_o = full_src_q;
-    assign full_pend_o = |full_copy_pend;
-    assign full_slot_o = full_idx;
-    assign full_data_o = full_line_q;
+    assign full_src_o   = full_src_q;
+    assign full_pend_o  = |full_copy_pend;
+    assign full_slot_o  = full_idx;
+    assign full_data_o  = full_line_q;
 
     // Finished reads behind a parked read of their ID
     // They cannot take R before the parked read, which books its own window at its
