@@ -8,24 +8,25 @@ module lzf_map_xlate
 #(
     parameter int unsigned BANKS = 1
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              arb_wl_pre_valid_i,
-    input  logic                              arb_wl_pre_host_i,
-    input  logic                              arb_wl_pre_retry_i,
-    input  la_t                               rd_wl_host_la_i,
-    input  la_t    [  BANKS-1:0]              rd_wl_retry_la_i,
-    input  la_t    [  BANKS-1:0]              rd_wl_park_la_i,
-    input  slot_pick_t                        arb_wl_slot_pick_i,
-    input  la_t                               lb_wl_job_sum_i,
-    output xlate_t                            wl_xlate_o,
-    input  la_t    [  BANKS-1:0]              start_i,
-    input  slot_t  [  BANKS-1:0]              gap_i,
-    input  logic   [ SPARES-1:0]              retire_valid_i,
-    input  bank_t  [ SPARES-1:0]              retire_bank_i,
-    input  slot_t  [ SPARES-1:0]              retire_slot_i,
-    input  logic   [ SPARES-1:0][SPARE_W-1:0] retire_spare_i,
-    input  logic   [REGIONS-1:0]              region_format_i
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  arb_wl_pre_valid_i,
+    input  logic                                  arb_wl_pre_load_i,
+    input  logic                                  arb_wl_pre_host_i,
+    input  logic                                  arb_wl_pre_retry_i,
+    input  la_t                                   rd_wl_host_la_i,
+    input  la_t        [  BANKS-1:0]              rd_wl_retry_la_i,
+    input  la_t        [  BANKS-1:0]              rd_wl_park_la_i,
+    input  slot_pick_t                            arb_wl_slot_pick_i,
+    input  la_t                                   lb_wl_job_sum_i,
+    output xlate_t                                wl_xlate_o,
+    input  la_t        [  BANKS-1:0]              start_i,
+    input  slot_t      [  BANKS-1:0]              gap_i,
+    input  logic       [ SPARES-1:0]              retire_valid_i,
+    input  bank_t      [ SPARES-1:0]              retire_bank_i,
+    input  slot_t      [ SPARES-1:0]              retire_slot_i,
+    input  logic       [ SPARES-1:0][SPARE_W-1:0] retire_spare_i,
+    input  logic       [REGIONS-1:0]              region_format_i
 );
 
   localparam region_t LAST_REGION = region_t'(REGIONS - 1);
@@ -45,14 +46,16 @@ module lzf_map_xlate
   // The arbiter picks the read late in the cycle, after the burst checks and the job's line, so
   // LA + START is formed beside the AXI read and beside every retry and parked offer, and the
   // pick only selects a finished sum. The job's sum comes from the line buffer. The sums are
-  // registered and the pick is applied in the grant cycle.
+  // registered whenever something is offered, because the decision itself settles too late to
+  // enable every bit of them, and only the translation of the grant cycle is used. The choice
+  // between the AXI read and the other sum is registered with the decision.
   typedef struct packed {
-    logic host;
-    la_t  host_sum;
-    la_t  other_sum;
+    la_t host_sum;
+    la_t other_sum;
   } pre_sum_t;
 
   pre_sum_t pre_sum_q;
+  logic pre_host_q;
   la_t sum_grant;
 
   function automatic la_t offer_sum(la_t la, la_t [BANKS-1:0] start);
@@ -96,18 +99,22 @@ module lzf_map_xlate
   ) u_sum (
       .clk(clk),
       .rst_n(rst_n),
-      .en(arb_wl_pre_valid_i),
-      .d(
-      '{
-          host: arb_wl_pre_host_i,
-          host_sum: host_sum,
-          other_sum: arb_wl_pre_retry_i ? slot_sum : lb_wl_job_sum_i
-      }
-      ),
+      .en(arb_wl_pre_load_i),
+      .d('{host_sum: host_sum, other_sum: arb_wl_pre_retry_i ? slot_sum : lb_wl_job_sum_i}),
       .q(pre_sum_q)
   );
 
-  assign sum_grant = pre_sum_q.host ? pre_sum_q.host_sum : pre_sum_q.other_sum;
+  lzf_reg #(
+      .T(logic)
+  ) u_pre_host (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arb_wl_pre_valid_i),
+      .d    (arb_wl_pre_host_i),
+      .q    (pre_host_q)
+  );
+
+  assign sum_grant = pre_host_q ? pre_sum_q.host_sum : pre_sum_q.other_sum;
 
   // Grant cycle: skip the gap
   // Both registered sums are compared with their bank's GAP, in halves, and give
@@ -173,8 +180,8 @@ module lzf_map_xlate
   assign past_other = is_past_gap(
       base_of(pre_sum_q.other_sum), gap_i[bank_index(la_bank(pre_sum_q.other_sum, BANKS))]
   );
-  assign past_gap = pre_sum_q.host ? past_host : past_other;
-  assign region_grant = pre_sum_q.host ? region_of(
+  assign past_gap = pre_host_q ? past_host : past_other;
+  assign region_grant = pre_host_q ? region_of(
       pre_sum_q.host_sum, past_host
   ) : region_of(
       pre_sum_q.other_sum, past_other

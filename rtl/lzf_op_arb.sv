@@ -35,6 +35,7 @@ module lzf_op_arb
     output lb_idx_t                       arb_lb_start_entry_o,
     input  logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
     output logic                          arb_wl_pre_valid_o,
+    output logic                          arb_wl_pre_load_o,
     output logic                          arb_wl_pre_host_o,
     output logic                          arb_wl_pre_retry_o,
     output slot_pick_t                    arb_wl_slot_pick_o,
@@ -404,6 +405,17 @@ module lzf_op_arb
   end
 
   assign arb_wl_pre_valid_o = read_decide || job_decide || maint_decide;
+
+  // Any offer that a decision could take. The map loads its sums on this rather than on
+  // the decision, which settles late and would have to reach every bit of the sums.
+  logic [BANKS-1:0] slot_offered;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_slot_offered
+    assign slot_offered[b] = rd_arb_retry_i[b].valid || rd_arb_park_i[b].valid;
+  end
+
+  assign arb_wl_pre_load_o = rd_arb_sense_i.valid || (|slot_offered) || lb_arb_job_i.valid
+      || wl_arb_maint_i.valid;
 
   lzf_reg #(
       .T(grant_kind_e)

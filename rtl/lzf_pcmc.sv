@@ -151,6 +151,7 @@ module lzf_pcmc
 
   // Arbiter, translation and references
   logic arb_wl_pre_valid;
+  logic arb_wl_pre_load;
   logic arb_wl_pre_host;
   logic arb_wl_pre_retry;
   slot_pick_t arb_wl_slot_pick;
@@ -558,6 +559,7 @@ module lzf_pcmc
       .arb_lb_start_entry_o(arb_lb_start_entry),
       .wl_map_seq_i        (wl_map_seq),
       .arb_wl_pre_valid_o  (arb_wl_pre_valid),
+      .arb_wl_pre_load_o   (arb_wl_pre_load),
       .arb_wl_pre_host_o   (arb_wl_pre_host),
       .arb_wl_pre_retry_o  (arb_wl_pre_retry),
       .arb_wl_slot_pick_o  (arb_wl_slot_pick),
@@ -598,6 +600,7 @@ module lzf_pcmc
       .rst_n             (rst_sync_n),
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(arb_wl_pre_valid),
+      .arb_wl_pre_load_i (arb_wl_pre_load),
       .arb_wl_pre_host_i (arb_wl_pre_host),
       .arb_wl_pre_retry_i(arb_wl_pre_retry),
       .rd_wl_host_la_i   (rd_lb_acc_la),

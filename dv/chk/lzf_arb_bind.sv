@@ -22,6 +22,7 @@ bind lzf_op_arb lzf_arb_chk #(
     .arb_lb_start_entry_o  (arb_lb_start_entry_o),
     .wl_map_seq_i          (wl_map_seq_i),
     .arb_wl_pre_valid_o    (arb_wl_pre_valid_o),
+    .arb_wl_pre_load_o     (arb_wl_pre_load_o),
     .arb_wl_pre_host_o     (arb_wl_pre_host_o),
     .arb_wl_pre_retry_o    (arb_wl_pre_retry_o),
     .arb_wl_slot_pick_o    (arb_wl_slot_pick_o),

@@ -24,6 +24,7 @@ module lzf_arb_chk
     input lb_idx_t                       arb_lb_start_entry_o,
     input logic          [MAP_SEQ_W-1:0] wl_map_seq_i,
     input logic                          arb_wl_pre_valid_o,
+    input logic                          arb_wl_pre_load_o,
     input logic                          arb_wl_pre_host_o,
     input logic                          arb_wl_pre_retry_o,
     input slot_pick_t                    arb_wl_slot_pick_o,
@@ -463,6 +464,11 @@ module lzf_arb_chk
   else $error("arbiter control output unknown");
 
   // Two banks: the sense stream and the banks of the reads
+  // The map loads its sums on any offer, so every decision must come with the load
+  a_pre_load :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_wl_pre_valid_o |-> arb_wl_pre_load_o)
+  else $error("decision without the map's load of its sums");
+
   if (BANKS == 1) begin : g_one_bank_pick
     a_slot_pick_one_bank :
     assert property (@(posedge clk) disable iff (!rst_n) arb_wl_slot_pick_o == '0)

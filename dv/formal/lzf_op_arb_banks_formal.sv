@@ -131,6 +131,7 @@ module lzf_op_arb_banks_formal
       .arb_lb_start_entry_o  (lb_start_entry),
       .wl_map_seq_i          (map_seq_free),
       .arb_wl_pre_valid_o    (pre_valid),
+      .arb_wl_pre_load_o     (),
       .arb_wl_pre_host_o     (pre_host),
       .arb_wl_pre_retry_o    (pre_retry),
       .arb_wl_slot_pick_o    (slot_pick),

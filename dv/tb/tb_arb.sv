@@ -48,6 +48,7 @@ module tb_arb #(
   logic [MAP_SEQ_W-1:0] map_seq;
   logic map_change;
   logic pre_valid;
+  logic pre_load;
   la_t wl_start;
   la_t lb_job_sum;
   logic pre_host;
@@ -132,6 +133,7 @@ module tb_arb #(
       .arb_lb_start_entry_o(lb_start_entry),
       .wl_map_seq_i        (map_seq),
       .arb_wl_pre_valid_o  (pre_valid),
+      .arb_wl_pre_load_o   (pre_load),
       .arb_wl_pre_host_o   (pre_host),
       .arb_wl_pre_retry_o  (pre_retry),
       .arb_wl_slot_pick_o  (slot_pick),
@@ -167,6 +169,7 @@ module tb_arb #(
       .rst_n             (rst_n),
       .cfg_i             (cfg),
       .arb_wl_pre_valid_i(pre_valid),
+      .arb_wl_pre_load_i (pre_load),
       .arb_wl_pre_host_i (pre_host),
       .arb_wl_pre_retry_i(pre_retry),
       .rd_wl_host_la_i   (rd_sense.la),
@@ -2479,6 +2482,7 @@ module tb_arb #(
     logic b_lb_start_valid;
     lb_idx_t b_lb_start_entry;
     logic b_pre_valid;
+    logic b_pre_load;
     logic b_pre_host;
     logic b_pre_retry;
     slot_pick_t b_slot_pick;
@@ -2544,6 +2548,7 @@ module tb_arb #(
         .arb_lb_start_entry_o  (b_lb_start_entry),
         .wl_map_seq_i          ('0),
         .arb_wl_pre_valid_o    (b_pre_valid),
+        .arb_wl_pre_load_o     (b_pre_load),
         .arb_wl_pre_host_o     (b_pre_host),
         .arb_wl_pre_retry_o    (b_pre_retry),
         .arb_wl_slot_pick_o    (b_slot_pick),

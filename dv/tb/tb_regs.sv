@@ -169,6 +169,7 @@ module tb_regs;
         .rst_n                 (rst_n),
         .cfg_i                 (regs_out[config_index].cfg),
         .arb_wl_pre_valid_i    (1'b0),
+        .arb_wl_pre_load_i     (1'b0),
         .arb_wl_pre_host_i     (1'b0),
         .arb_wl_pre_retry_i    (1'b0),
         .rd_wl_host_la_i       ('0),
