@@ -202,11 +202,15 @@ registers. A clean read runs through these cycles, counted from the AR handshake
        The arbiter answers from registered state whether it grants that read in the next cycle, and
        the handshake happens only then. The wear leveler registers LA + START for the line that
        the arbiter will grant next. The AXI read is known only late in the cycle, after the burst
-       checks, so the wear leveler adds START to the AR's LA and to the LA of a retry in parallel.
-       A program job's sum is not computed here at all: every line-buffer entry holds its own
-       LA + START in a register, redone in the cycle after START moves (no job is offered in that
-       cycle), and the buffer offers the picked entry's sum. The wear leveler registers the
-       candidate sums and the arbiter's pick, and applies the pick in cycle 1.
+       checks, so the wear leveler adds START to the AR's LA and to the LA of every retry offer
+       (and, with two banks, every parked offer) in parallel, and the arbiter's pick of a retry
+       only selects a finished sum. A program job's sum is not computed here at all: every
+       line-buffer entry holds its own LA + START in a register, redone in the cycle after START
+       moves (no job is offered in that cycle), and the buffer offers the picked entry's sum. The
+       wear leveler registers the candidate sums whenever anything is offered, because the
+       decision settles too late to enable all of their bits, and registers with the decision only
+       whether the AXI read was taken. It applies that choice in cycle 1, the only cycle whose
+       translation is used.
    * - 1
      - Grant. The wear leveler finishes the translation (GAP compare, +1, region, retirement CAM).
        Each registered sum is compared with GAP and gives its region for both outcomes, so the
@@ -271,9 +275,10 @@ slot that is not blocked wins, and the choice then holds on its slot until the l
 burst, or the B response, is taken. The write front end also orders W by the pick's age matrix.
 
 For R the line leaving the decoder is a late candidate, because whether it finishes is known only
-after the retry decision. Whether it would win is known early, so the data store is read at the
-decoded slot when its line is good and it wins, and otherwise at the held or the oldest finished
-slot. The retry decision then only selects at the end of the beat logic. A failed line needs no
+after the retry decision. The data store has two read ports for it: one at the held or the oldest
+finished slot, and one at the decoded slot. Each port's word is selected by its own slot's offset,
+so no read address waits for the late pick, and the retry decision only selects between two
+finished words at the end of the beat logic. A failed line needs no
 store data, because its beats carry zeros. The pick also reads its own registered copy of the open
 and done slot states, which keeps the state decode off the path to the store address. None of this
 costs a cycle, and a clean read still has its first beat at tSENSE+5.
@@ -1011,10 +1016,20 @@ Arrays are packed and indexed by bank. With one bank index 0 carries the one-ban
      - the decided read is the AR at the handshake (``rd_wl_host_la``), as with one bank
    * - ``arb_wl_pre_retry``
      - ``logic``
-     - the decided read is a retry or a parked read, whose LA is ``arb_wl_slot_la``
-   * - ``arb_wl_slot_la``
-     - ``la_t``
-     - LA of the decided retry or parked read (replaces the retry LA from the read front end)
+     - the decided read is a retry or a parked read, the one that ``arb_wl_slot_pick`` names
+   * - ``arb_wl_slot_pick``
+     - ``slot_pick_t``
+     - which offer the decided retry or parked read is (``park``, ``bank``); the map forms LA +
+       START beside each of ``rd_wl_retry_la`` and ``rd_wl_park_la`` and this only selects
+   * - ``rd_wl_retry_la``, ``rd_wl_park_la``
+     - ``la_t [BANKS-1:0]``
+     - LA of each bank's retry offer and parked offer (the LA fields of ``rd_arb_retry`` and
+       ``rd_arb_park``)
+   * - ``arb_wl_pre_load``
+     - ``logic``
+     - some offer is valid (an AR, a retry, a parked read, a job or a maintenance job); the map
+       registers its sums on this, a superset of the decision, and the decision registers only
+       ``arb_wl_pre_host``
    * - ``wl_xlate``
      - ``xlate_t``
      - translation with its bank; slot and row are the bank's

@@ -375,7 +375,7 @@ module lzf_wear_lvl_formal
         assert ((u_dut_a.start_bank[b] & ~LINE_MASK) == '0);
       end
       if (grant_q) begin
-        assert (u_dut_a.u_map_xlate.pre_sum_q.host == u_dut_b.u_map_xlate.pre_sum_q.host);
+        assert (u_dut_a.u_map_xlate.pre_host_q == u_dut_b.u_map_xlate.pre_host_q);
         assert (la_bank(u_dut_a.u_map_xlate.pre_sum_q.host_sum, BANKS) == bank_a);
         assert (la_bank(u_dut_b.u_map_xlate.pre_sum_q.host_sum, BANKS) == bank_b);
         assert (la_bank(u_dut_a.u_map_xlate.pre_sum_q.other_sum, BANKS) == bank_a);
