@@ -1646,7 +1646,7 @@ registers are marked "map": they are RW only while HOST_EN and BUSY are clear.
    0x010           IRQ_ENABLE         RW      0x00000000              interrupt enables
    0x014           MAP_SEQ            RO      0x00000000              map change count
    0x018           MAP_ACK            RW      0x00000000              map change acknowledge
-   0x01C           VERSION            RO      0x00000101              release of the block, dual-bank flag
+   0x01C           VERSION            RO      0x00000102              release of the block, dual-bank flag
    0x020           TIMING0            RW      0x00001008              sense and power-up times
    0x024           TIMING1            RW      0x00081804              pulse widths
    0x028           PV_LIMITS          RW      0x00010844              verify rounds and retirement limits
@@ -1697,7 +1697,7 @@ reset values are those of one bank. With two banks VERSION has DUAL_BANK set and
    Register                          Bits   Field           Access  Reset                   Meaning
    ================================  =====  ==============  ======  ======================  ============================================================================================================================================================================
    ID                                31:0   ID              RO      0x4C5A4601              identifies the block
-   VERSION                           7:0    MINOR           RO      1                       minor release number
+   VERSION                           7:0    MINOR           RO      2                       minor release number
    VERSION                           15:8   MAJOR           RO      1                       major release number
    VERSION                           16     DUAL_BANK       RO      BANKS - 1               1 with two banks, 0 with one, so software reads the number of banks as 1 + DUAL_BANK
    CTRL                              0      HOST_EN         RW      0                       AXI requests are served (clear: every request gets SLVERR and no maintenance job starts)

@@ -517,7 +517,7 @@ package lzf_pkg;
 
   // Release in VERSION
   localparam logic [7:0] LZF_VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] LZF_VERSION_MINOR = 8'd1;
+  localparam logic [7:0] LZF_VERSION_MINOR = 8'd2;
 
   // Ladder step references: each code moved by its signed offset, saturating at 0 and 63
   function automatic ref_code_t ladder_code(ref_code_t code, logic signed [REF_W-1:0] delta);

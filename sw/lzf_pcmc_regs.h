@@ -67,7 +67,7 @@
 
 /* VERSION */
 #define LZF_PCMC_VERSION_OFFSET                 0x01Cu
-#define LZF_PCMC_VERSION_RESET                  0x00000101u
+#define LZF_PCMC_VERSION_RESET                  0x00000102u
 #define LZF_PCMC_VERSION_MINOR_SHIFT            0u
 #define LZF_PCMC_VERSION_MINOR_MASK             0x000000FFu
 #define LZF_PCMC_VERSION_MAJOR_SHIFT            8u

@@ -38,7 +38,7 @@
 #define REG_AGE0 0x380
 #define REG_SPACE 0x1000
 #define ID_VALUE 0x4c5a4601u
-#define VERSION_VALUE 0x00000101u
+#define VERSION_VALUE 0x00000102u
 #define VERSION_DUAL_BANK 0x00010000u
 
 // Retirement entry fields

@@ -54,7 +54,7 @@ static void test_registers(void) {
 
   lzf_txn_init();
   CHECK(lzf_txn_apb_read(0, 0x000, &data, &mask) == 0 && data == 0x4c5a4601 && mask == -1);
-  CHECK(lzf_txn_apb_read(0, 0x01c, &data, &mask) == 0 && data == 0x101 && mask == -1);
+  CHECK(lzf_txn_apb_read(0, 0x01c, &data, &mask) == 0 && data == 0x102 && mask == -1);
   CHECK(lzf_txn_apb_write(0, 0x01c, 0x200, 0xf) == 1);
   CHECK(lzf_txn_apb_read(0, 0x06c, &data, &mask) == 1 && data == 0);
   CHECK(lzf_txn_apb_write(0, 0x000, 1, 0xf) == 1);
@@ -340,8 +340,8 @@ static void test_bank_registers(void) {
   CHECK(lzf_txn_set_banks(0, 2) == 0 && lzf_txn_banks(0) == 2);
 
   // VERSION.DUAL_BANK, reset values of both banks
-  CHECK(reads_as(0, 0x01c, 0x10101));
-  CHECK(reads_as(1, 0x01c, 0x101));
+  CHECK(reads_as(0, 0x01c, 0x10102));
+  CHECK(reads_as(1, 0x01c, 0x102));
   CHECK(reads_as(0, 0x104, 16384) && reads_as(0, 0x114, 16384));
   CHECK(reads_as(0, 0x100, 0) && reads_as(0, 0x110, 0) && reads_as(0, 0x118, 0));
   CHECK(reads_as(1, 0x104, 32768));
@@ -391,7 +391,7 @@ static void test_bank_registers(void) {
   CHECK(lzf_txn_apb_write(0, 0x114, 3, 0xf) == 1);
   lzf_txn_reset(0, 100);
   CHECK(lzf_txn_banks(0) == 2 && lzf_txn_banks(1) == 1);
-  CHECK(reads_as(0, 0x01c, 0x10101) && reads_as(0, 0x114, 16384) && reads_as(0, 0x110, 0));
+  CHECK(reads_as(0, 0x01c, 0x10102) && reads_as(0, 0x114, 16384) && reads_as(0, 0x110, 0));
   CHECK(reads_as(0, 0x204, 0));
 }
 

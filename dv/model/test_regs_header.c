@@ -49,13 +49,13 @@ int main(void)
     expect("LOG_OVERFLOW irq", LZF_PCMC_IRQ_LOG_OVERFLOW_MASK, 1u << 5);
     expect("ID reset", LZF_PCMC_ID_RESET, 0x4C5A4601u);
     expect("VERSION offset", LZF_PCMC_VERSION_OFFSET, 0x01Cu);
-    expect("VERSION reset", LZF_PCMC_VERSION_RESET, 0x00000101u);
+    expect("VERSION reset", LZF_PCMC_VERSION_RESET, 0x00000102u);
     expect("VERSION MAJOR reset", LZF_PCMC_FIELD_GET(LZF_PCMC_VERSION_RESET,
                                                      LZF_PCMC_VERSION_MAJOR_MASK,
                                                      LZF_PCMC_VERSION_MAJOR_SHIFT), 1u);
     expect("VERSION MINOR reset", LZF_PCMC_FIELD_GET(LZF_PCMC_VERSION_RESET,
                                                      LZF_PCMC_VERSION_MINOR_MASK,
-                                                     LZF_PCMC_VERSION_MINOR_SHIFT), 1u);
+                                                     LZF_PCMC_VERSION_MINOR_SHIFT), 2u);
     expect("SCRUB reset", LZF_PCMC_SCRUB_RESET, 0x03320400u);
     expect("MIGRATE_WEAR mask", LZF_PCMC_SCRUB_MIGRATE_WEAR_MASK, 7u << 24);
     expect("MIGRATE_WEAR reset", LZF_PCMC_FIELD_GET(LZF_PCMC_SCRUB_RESET,
@@ -85,7 +85,7 @@ int main(void)
     /* Two banks */
     expect("VERSION DUAL_BANK mask", LZF_PCMC_VERSION_DUAL_BANK_MASK, 1u << 16);
     expect("banks of one-bank VERSION", LZF_PCMC_BANKS(LZF_PCMC_VERSION_RESET), 1u);
-    expect("banks of two-bank VERSION", LZF_PCMC_BANKS(0x00010101u), 2u);
+    expect("banks of two-bank VERSION", LZF_PCMC_BANKS(0x00010102u), 2u);
     expect("REWRITE offset", LZF_PCMC_REWRITE_OFFSET, 0x10Cu);
     expect("START1 offset", LZF_PCMC_START1_OFFSET, 0x110u);
     expect("START1 reset", LZF_PCMC_START1_RESET, 0u);

@@ -404,7 +404,7 @@ module tb_regs;
     add_row("IRQ_ENABLE", 12'h010, ACC_RW, 32'h0, 32'h0000_01ff);
     add_row("MAP_SEQ", 12'h014, ACC_RO, 32'h0, 32'h0);
     add_row("MAP_ACK", 12'h018, ACC_RW, 32'h0, 32'h0000_ffff);
-    add_row("VERSION", 12'h01c, ACC_RO, 32'h0000_0101, 32'h0);
+    add_row("VERSION", 12'h01c, ACC_RO, 32'h0000_0102, 32'h0);
     add_row("TIMING0", 12'h020, ACC_RW, 32'h0000_1008, 32'h0000_ff0f);
     add_row("TIMING1", 12'h024, ACC_RW, 32'h0008_1804, 32'h00ff_ffff);
     add_row("PV_LIMITS", 12'h028, ACC_RW, 32'h0001_0844, 32'h0007_7fff);

@@ -921,7 +921,7 @@ task automatic b2_regs_one_bank(input int inst);
   bit slverr;
   int access_cycles;
   string what = $sformatf("rww_regs one bank, instance %0d", inst);
-  b2_expect(inst, B2_REG_VERSION, -1, 'h101, {what, ": VERSION"});
+  b2_expect(inst, B2_REG_VERSION, -1, 'h102, {what, ": VERSION"});
   for (int addr = B2_REG_START1; addr <= B2_REG_SPARE_PTR1; addr += 4) begin
     b2_apb(inst, 1'b0, addr, 0, rdata, slverr, access_cycles);
     if (!slverr || rdata != 0 || access_cycles != 1) begin
@@ -944,7 +944,7 @@ task automatic b2_regs_two_banks(input int inst);
   lzf_axi_txn txn;
 
   // Reset values
-  b2_expect(inst, B2_REG_VERSION, -1, 'h101 | B2_DUAL_BANK, {what, ": VERSION"});
+  b2_expect(inst, B2_REG_VERSION, -1, 'h102 | B2_DUAL_BANK, {what, ": VERSION"});
   b2_expect(inst, REG_START, -1, 0, {what, ": START at reset"});
   b2_expect(inst, REG_GAP, -1, B2_LINES, {what, ": GAP at reset"});
   b2_expect(inst, REG_SPARE_PTR, -1, 0, {what, ": SPARE_PTR at reset"});
