@@ -1898,7 +1898,6 @@ endtask
 // (c) A load of a line whose program J is in its fill read: parked and completed from J's entry
 int park_from_entry;
 int park_sensed_ahead;
-int park_sensed_after;
 
 task automatic rww_park_c_round(input int inst, input int pause_reads, input bit second_store,
                                 input bit crowd, input bit uncorrectable);
@@ -2119,46 +2118,313 @@ task automatic rww_park_c_round(input int inst, input int pause_reads, input bit
            x_senses, banks_ps_cycle(load.first_beat_ps), first_pulse);
 endtask
 
-// (d) A load of X parked under an earlier program K, X's store queued behind K
-task automatic rww_park_d_round(input int inst, input bit second_store);
+// (c) with a fill read that needs a ladder step. X is aged so that the fill's sense with the read
+// references is uncorrectable and the sense with r1 raised by 5 (LADDER0 5 << 8) decodes it. The
+// load of X comes load_delay cycles after fill sense load_step (0 or 1), beside a bank-0 stream.
+task automatic rww_park_c_ladder(input int inst, input int load_step, input int load_delay);
+  lzf_axi_txn store;
+  lzf_axi_txn load;
+  lzf_axi_txn stream_reads[$];
+  int lines0[$];
+  int la;
+  int row;
+  int offset;
+  int index = 0;
+  int counters_before[5];
+  int counters_after[5];
+  int stream_during = 0;
+  int late_stream = 0;
+  longint unsigned senses[$];
+  ref_set_t sense_refs[$];
+  longint unsigned from;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned first_pulse;
+  longint unsigned accepted;
+  longint unsigned beat;
+  longint unsigned step1_levels;
+  line_t data;
+  line_t expected;
+  longint unsigned beats[$];
+  bit [7:0] strobes[$];
+  string label = $sformatf("rww_park (c) instance %0d, fill with a ladder step, load %0d cycles after fill sense %0d",
+                           inst, load_delay, load_step);
+  park_setup(inst, 0);
+  host_enable(inst, 1'b0);
+  wait_quiet(inst);
+  write_reg(inst, REG_LADDER_STEPS, 1);
+  write_reg(inst, REG_LADDER0, 5 << 8);
+  host_enable(inst, 1'b1);
+  la = banks_fresh_line(inst, 1);
+  row = bank_row(line_row(inst, la));
+  mac_set_drift(inst, 0.11, 0.0, 1.0);
+  if (!b2_aged_line(inst, la, data)) report_error({label, ": set-up: no aged line"});
+  mac_set_drift(inst, 0.11, 0.4, 1.0);
+  banks_clean_lines(inst, 0, 16, lines0);
+  for (int k = 0; k < 4; k++) read_reg(inst, REG_CNT_CORR_ODD + 4 * k, counters_before[k]);
+  read_reg(inst, REG_PAUSE_COUNT, counters_before[4]);
+  cmd_log[inst].delete();
+  from = cycle;
+
+  offset = 4 * ($urandom % 16);
+  beats.push_back({$urandom, $urandom});
+  strobes.push_back(8'h0f << (offset % 8));
+  expected = data;
+  for (int b = 0; b < 4; b++) expected[8*(offset+b)+:8] = beats[0][8*((offset%8)+b)+:8];
+
+  // The stream is held from before the store to the load's handshake, so that no bank-0 AR waits
+  // ahead of the load in the bus model, except for one AR let through at the first fill sense
+  // unless the load goes at once. That read takes the opening between the two senses.
+  banks_stream_stop[inst] = 1'b0;
+  banks_stream_hold[inst] = 1'b0;
+  banks_stream_shallow[inst] = 1'b1;
+  banks_stream_reads[inst].delete();
+  fork
+    banks_stream(inst, 0, lines0);
+    begin
+      wait_cycles(40);
+      banks_stream_hold[inst] = 1'b1;
+      wait_cycles(2 * sense_cycles[inst] + 4);
+      store = axi[inst].write(BANKS_WRITE_ID, la * 64 + offset, 0, 2, BURST_INCR, beats, strobes);
+      while (senses.size() <= load_step && cycle < from + 20000) begin
+        @(posedge clk);
+        for (; index < cmd_log[inst].size(); index++) begin
+          port_cmd_t cmd = cmd_log[inst][index];
+          if (cmd.bank == 1 && cmd.row == row && !cmd.pulse && stream_sense(inst, cmd.refs)) begin
+            senses.push_back(cmd.cycle);
+            if (senses.size() == 1 && (load_step > 0 || load_delay > 0)) begin
+              int issued = banks_stream_reads[inst].size();
+              banks_stream_hold[inst] = 1'b0;
+              while (banks_stream_reads[inst].size() == issued) @(posedge clk);
+              banks_stream_hold[inst] = 1'b1;
+            end
+          end
+        end
+      end
+      if (senses.size() <= load_step) begin
+        report_error($sformatf("%s: no fill sense %0d of the line's row", label, load_step));
+      end
+      wait_cycles(load_delay);
+      load = read_line(inst, 1, la);
+      while (load.start_ps == 0 && !load.aborted) @(posedge clk);
+      banks_stream_hold[inst] = 1'b0;
+      axi[inst].wait_txn(load);
+      axi[inst].wait_txn(store);
+      banks_stream_stop[inst] = 1'b1;
+    end
+  join
+  stream_reads = banks_stream_reads[inst];
+  axi[inst].wait_idle();
+  wait_quiet(inst);
+  banks_stream_shallow[inst] = 1'b0;
+  cmd_log_on[inst] = 1'b0;
+  park_job_window(inst, row, from, first, last, first_pulse);
+  host_enable(inst, 1'b0);
+  wait_quiet(inst);
+  write_reg(inst, REG_LADDER_STEPS, 0);
+  host_enable(inst, 1'b1);
+
+  // The fill's senses of X's row before the pre-read: step 0, then step 1, and no sense of the load
+  senses.delete();
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.bank != 1 || cmd.row != row || cmd.pulse || !stream_sense(inst, cmd.refs)) continue;
+    if (first != 0 && cmd.cycle >= first) continue;
+    senses.push_back(cmd.cycle);
+    sense_refs.push_back(cmd.refs);
+  end
+  if (first == 0 || first_pulse == 0) begin
+    report_error($sformatf("%s: no program of X seen", label));
+    return;
+  end
+  if (senses.size() < 2 || sense_refs[0] != READ_REFS || sense_refs[1] != B2_STEP1_REFS) begin
+    report_error($sformatf("%s: corner not reached: %0d senses of X's row before the pre-read, expected step 0 then step 1",
+                           label, senses.size()));
+    return;
+  end
+  if (senses.size() > 2) begin
+    report_error($sformatf("%s: X's row sensed %0d times before the pre-read, expected the fill's two (the load was sensed)",
+                           label, senses.size()));
+  end
+  step1_levels = senses[1] + sense_cycles[inst];
+  accepted = banks_ps_cycle(load.start_ps);
+  beat = banks_ps_cycle(load.first_beat_ps);
+
+  // Parked during the fill: taken after the step-0 sense and before step 1's levels, so that
+  // the job's entry was still partial
+  if (accepted <= senses[0] || accepted > step1_levels) begin
+    report_error($sformatf("%s: the load of X was accepted at %0d, not between the fill's first sense at %0d and step 1's levels at %0d, so the round does not test a parked load",
+                           label, accepted, senses[0], step1_levels));
+  end
+
+  // Completed from the entry: not before step 1's levels, and before J's first pulse
+  if (beat <= step1_levels) begin
+    report_error($sformatf("%s: load first beat at %0d, no later than step 1's levels at %0d, so not from the merged entry",
+                           label, beat, step1_levels));
+  end
+  if (beat >= first_pulse) begin
+    report_error($sformatf("%s: load first beat at %0d, after J's first pulse at %0d", label, beat,
+                           first_pulse));
+  end
+  expect_read(load, expected, {label, ": load of X from the entry"});
+  if (store.bresp != RESP_OKAY) report_error($sformatf("%s: store BRESP %0d", label, store.bresp));
+  if (senses.size() == 2 && accepted > senses[0] && accepted <= step1_levels && beat > step1_levels &&
+      beat < first_pulse) begin
+    park_from_entry++;
+    cover_hit("banks.fill_merge_read");
+  end
+
+  // Bank-0 reads sensed between the fill's two senses. A bank-0 read accepted after both the
+  // load and the pre-read, so after the load completed from the entry like a hit, has its first
+  // beat tSENSE + 5 cycles after its handshake.
+  foreach (cmd_log[inst][k]) begin
+    port_cmd_t cmd = cmd_log[inst][k];
+    if (cmd.bank == 0 && !cmd.pulse && stream_sense(inst, cmd.refs) && cmd.cycle > senses[0] &&
+        cmd.cycle < senses[1]) begin
+      stream_during++;
+    end
+  end
+  foreach (stream_reads[k]) begin
+    longint unsigned taken = banks_ps_cycle(stream_reads[k].start_ps);
+    if (!stream_reads[k].done || taken <= first || taken <= accepted) continue;
+    if (banks_cycles(stream_reads[k].start_ps, stream_reads[k].first_beat_ps) > sense_cycles[inst] + 5) begin
+      late_stream++;
+    end
+  end
+  if (stream_during == 0) begin
+    report_error($sformatf("%s: no bank-0 read sensed between the fill's senses at %0d and %0d", label,
+                           senses[0], senses[1]));
+  end
+  if (late_stream != 0) begin
+    report_error($sformatf("%s: %0d bank-0 reads accepted after the load and the pre-read with a first beat later than tSENSE + 5",
+                           label, late_stream));
+  end
+
+  // Neither the fill nor the load counts, and nothing was lent
+  for (int k = 0; k < 4; k++) read_reg(inst, REG_CNT_CORR_ODD + 4 * k, counters_after[k]);
+  read_reg(inst, REG_PAUSE_COUNT, counters_after[4]);
+  for (int k = 0; k < 5; k++) begin
+    if (counters_after[k] != counters_before[k]) begin
+      report_error($sformatf("%s: counter %0d moved from %0d to %0d", label, k, counters_before[k],
+                             counters_after[k]));
+    end
+  end
+  $display("%s: fill senses at %0d and %0d, load raised at %0d and accepted at %0d, first beat %0d, pre-read %0d, first pulse %0d, %0d bank-0 reads sensed between the fill's senses",
+           label, senses[0], senses[1], banks_ps_cycle(load.valid_ps), accepted, beat, first, first_pulse,
+           stream_during);
+endtask
+
+// (d) A load of X parked under an earlier program K, X's store queued behind K, with READ_RUN_LIMIT
+// 2 and up to three parked loads of other bank-1 lines ahead of it. After K two reads may pass J,
+// the ready program of X, so with fewer than two ahead the load of X is sensed after K, and with
+// two or more J goes first and the load completes from J's entry.
+localparam int PARK_D_RUN_LIMIT = 2;
+int park_d_sensed;
+int park_d_from_entry;
+
+task automatic rww_park_d_round(input int inst, input bit second_store, input int ahead);
   lzf_axi_txn job;
   lzf_axi_txn store;
   lzf_axi_txn store2;
   lzf_axi_txn load;
+  lzf_axi_txn others[$];
   longint unsigned beats[$];
   bit [7:0] strobes[$];
+  int lines1[$];
   int rows[$];
   longint unsigned cycles[$];
+  longint unsigned x_cycles[$];
   int la;
   int row;
   int job_row;
-  int x_senses = 0;
   longint unsigned from;
-  string label = $sformatf("rww_park (d) instance %0d%s", inst, second_store ? ", second store" : "");
+  longint unsigned job_first;
+  longint unsigned job_last;
+  longint unsigned job_pulse;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned first_pulse;
+  longint unsigned beat;
+  bit from_entry_expected = ahead >= PARK_D_RUN_LIMIT;
+  line_t expected;
+  string label = $sformatf("rww_park (d) instance %0d, %0d loads ahead%s", inst, ahead,
+                           second_store ? ", second store" : "");
   park_setup(inst, 0);
+  write_reg(inst, REG_ARB, PARK_D_RUN_LIMIT);
   la = banks_fresh_line(inst, 1);
   row = bank_row(line_row(inst, la));
-  preload_line(inst, la, random_line());
+  expected = random_line();
+  preload_line(inst, la, expected);
+  banks_clean_lines(inst, 1, ahead, lines1);
   from = cycle;
   park_long_program(inst, job, job_row);
+  for (int k = 0; k < ahead; k++) others.push_back(read_line(inst, 2 + k, lines1[k]));
   beats.push_back({$urandom, $urandom});
   strobes.push_back(8'hf0);
   store = axi[inst].write(BANKS_WRITE_ID + 1, la * 64 + 12, 0, 2, BURST_INCR, beats, strobes);
+  expected[8*12+:32] = beats[0][63:32];
   wait_cycles(20);
   load = read_line(inst, 1, la);
   if (second_store) begin
     wait_cycles(30);
     beats[0] = {$urandom, $urandom};
     store2 = axi[inst].write(BANKS_WRITE_ID + 2, la * 64 + 32, 0, 2, BURST_INCR, beats, '{8'h0f});
+    expected[8*32+:32] = beats[0][31:0];
   end
   axi[inst].wait_idle();
   wait_quiet(inst);
   cmd_log_on[inst] = 1'b0;
+  park_job_window(inst, job_row, from, job_first, job_last, job_pulse);
+  park_job_window(inst, row, from, first, last, first_pulse);
   park_read_senses(inst, 1, from, rows, cycles);
-  foreach (rows[k]) if (rows[k] == row) x_senses++;
-  if (x_senses >= 2) park_sensed_after++;
-  else park_from_entry++;
-  $display("%s: %0d senses of X's row", label, x_senses);
+  foreach (rows[k]) if (rows[k] == row && (first == 0 || cycles[k] < first)) x_cycles.push_back(cycles[k]);
+  if (job_last == 0 || first == 0 || first_pulse == 0) begin
+    report_error($sformatf("%s: no program of K or of X seen", label));
+    return;
+  end
+  if (banks_ps_cycle(load.start_ps) >= job_last) begin
+    report_error($sformatf("%s: the load of X was accepted at %0d, not parked before K's last command at %0d",
+                           label, banks_ps_cycle(load.start_ps), job_last));
+  end
+  foreach (x_cycles[k]) begin
+    if (x_cycles[k] <= job_last) begin
+      report_error($sformatf("%s: X's row sensed at %0d, before K's last command at %0d", label,
+                             x_cycles[k], job_last));
+    end
+  end
+
+  // Two senses of X's row before J's pre-read: the load's after K, then J's fill. One: the fill
+  // alone, and the load completed from J's entry by the rule of (c).
+  beat = banks_ps_cycle(load.first_beat_ps);
+  if (x_cycles.size() == 2) begin
+    park_d_sensed++;
+  end else if (x_cycles.size() == 1) begin
+    park_d_from_entry++;
+    if (beat <= x_cycles[0] + sense_cycles[inst] || beat >= first_pulse) begin
+      report_error($sformatf("%s: load completed from J's entry with its first beat at %0d, not after the fill's levels at %0d and before J's first pulse at %0d",
+                             label, beat, x_cycles[0] + sense_cycles[inst], first_pulse));
+    end
+    if (second_store) cover_hit("banks.fill_merge_younger");
+    else cover_hit("banks.fill_merge_read");
+  end else begin
+    report_error($sformatf("%s: X's row sensed %0d times before J's pre-read, expected the load's and the fill's or the fill's alone",
+                           label, x_cycles.size()));
+  end
+  if (x_cycles.size() == 2 && from_entry_expected) begin
+    report_error($sformatf("%s: the load of X was sensed at %0d after %0d reads had passed J, READ_RUN_LIMIT %0d",
+                           label, x_cycles[0], ahead, PARK_D_RUN_LIMIT));
+  end
+  if (x_cycles.size() == 1 && !from_entry_expected) begin
+    report_error($sformatf("%s: J was granted ahead of the load of X with %0d reads passed, READ_RUN_LIMIT %0d",
+                           label, ahead, PARK_D_RUN_LIMIT));
+  end
+  expect_read(load, expected, {label, ": load of X"});
+  if (store.bresp != RESP_OKAY) report_error($sformatf("%s: store BRESP %0d", label, store.bresp));
+  if (second_store && store2.bresp != RESP_OKAY) begin
+    report_error($sformatf("%s: second store BRESP %0d", label, store2.bresp));
+  end
+  $display("%s: K's last command at %0d, load accepted at %0d, %0d senses of X's row before J's pre-read at %0d, load first beat %0d",
+           label, job_last, banks_ps_cycle(load.start_ps), x_cycles.size(), first, beat);
 endtask
 
 // (g) Four parked reads, then HOST_EN cleared
@@ -2462,16 +2728,21 @@ task automatic test_rww_park();
   for (int round = 0; round < 6; round++) rww_park_c_round(round % 2, 0, round >= 3, 1'b0, 1'b0);
   rww_park_c_round(0, 0, 1'b0, 1'b1, 1'b0);
   rww_park_c_round(1, 4, 1'b0, 1'b1, 1'b0);
+  rww_park_c_ladder(0, 0, 0);
+  rww_park_c_ladder(1, 0, 7);
+  rww_park_c_ladder(0, 1, 0);
+  rww_park_c_ladder(1, 1, 3);
   rww_park_c_round(0, 0, 1'b0, 1'b0, 1'b1);
   $display("rww_park (c): %0d loads completed from the entry, %0d sensed ahead of the fill",
            park_from_entry, park_sensed_ahead);
   if (park_from_entry == 0) report_error("rww_park (c): no load completed from the program's entry");
-  park_from_entry = 0;
-  park_sensed_after = 0;
-  for (int round = 0; round < 6; round++) rww_park_d_round(round % 2, round % 2 == 1);
-  $display("rww_park (d): %0d loads sensed after K, %0d completed from J's entry", park_sensed_after,
-           park_from_entry);
-  if (park_sensed_after + park_from_entry != 6) report_error("rww_park (d): a round without an outcome");
+  park_d_sensed = 0;
+  park_d_from_entry = 0;
+  for (int round = 0; round < 8; round++) rww_park_d_round(round % 2, round >= 4, round % 4);
+  $display("rww_park (d): %0d loads sensed after K, %0d completed from J's entry", park_d_sensed,
+           park_d_from_entry);
+  if (park_d_sensed == 0) report_error("rww_park (d): no load sensed after K");
+  if (park_d_from_entry == 0) report_error("rww_park (d): no load completed from J's entry");
   rww_park_e(1);
   rww_park_f(0);
   rww_park_g(0);
