@@ -2143,6 +2143,10 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
   longint unsigned accepted;
   longint unsigned beat;
   longint unsigned step1_levels;
+  longint unsigned merge = 0;
+  longint latency;
+  int pulses_before;
+  lzf_axi_txn hit;
   line_t data;
   line_t expected;
   longint unsigned beats[$];
@@ -2165,6 +2169,7 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
   read_reg(inst, REG_PAUSE_COUNT, counters_before[4]);
   cmd_log[inst].delete();
   from = cycle;
+  pulses_before = bank_pulses[inst][1];
 
   offset = 4 * ($urandom % 16);
   beats.push_back({$urandom, $urandom});
@@ -2172,9 +2177,9 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
   expected = data;
   for (int b = 0; b < 4; b++) expected[8*(offset+b)+:8] = beats[0][8*((offset%8)+b)+:8];
 
-  // The stream is held from before the store to the load's handshake, so that no bank-0 AR waits
-  // ahead of the load in the bus model, except for one AR let through at the first fill sense
-  // unless the load goes at once. That read takes the opening between the two senses.
+  // The stream is held from before the store to the load's first beat, so that no bank-0 AR
+  // waits ahead of the load in the bus model and R is idle when the load completes. One bank-0 AR
+  // is let through at the first fill sense to take the opening between the fill's senses.
   banks_stream_stop[inst] = 1'b0;
   banks_stream_hold[inst] = 1'b0;
   banks_stream_shallow[inst] = 1'b1;
@@ -2192,8 +2197,9 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
           port_cmd_t cmd = cmd_log[inst][index];
           if (cmd.bank == 1 && cmd.row == row && !cmd.pulse && stream_sense(inst, cmd.refs)) begin
             senses.push_back(cmd.cycle);
-            if (senses.size() == 1 && (load_step > 0 || load_delay > 0)) begin
+            if (senses.size() == 1) begin
               int issued = banks_stream_reads[inst].size();
+              if (load_step == 0 && load_delay == 0) load = read_line(inst, 1, la);
               banks_stream_hold[inst] = 1'b0;
               while (banks_stream_reads[inst].size() == issued) @(posedge clk);
               banks_stream_hold[inst] = 1'b1;
@@ -2204,15 +2210,21 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
       if (senses.size() <= load_step) begin
         report_error($sformatf("%s: no fill sense %0d of the line's row", label, load_step));
       end
-      wait_cycles(load_delay);
-      load = read_line(inst, 1, la);
-      while (load.start_ps == 0 && !load.aborted) @(posedge clk);
-      banks_stream_hold[inst] = 1'b0;
+      if (load == null) begin
+        wait_cycles(load_delay);
+        load = read_line(inst, 1, la);
+      end
       axi[inst].wait_txn(load);
-      axi[inst].wait_txn(store);
+      banks_stream_hold[inst] = 1'b0;
+      while (bank_pulses[inst][1] == pulses_before && !store.done) @(posedge clk);
       banks_stream_stop[inst] = 1'b1;
     end
   join
+
+  // A line-buffer hit of X while J pulses and R is idle, whose latency times the load
+  hit = read_line(inst, 1, la);
+  axi[inst].wait_txn(hit);
+  axi[inst].wait_txn(store);
   stream_reads = banks_stream_reads[inst];
   axi[inst].wait_idle();
   wait_quiet(inst);
@@ -2257,10 +2269,17 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
                            label, accepted, senses[0], step1_levels));
   end
 
-  // Completed from the entry: not before step 1's levels, and before J's first pulse
-  if (beat <= step1_levels) begin
-    report_error($sformatf("%s: load first beat at %0d, no later than step 1's levels at %0d, so not from the merged entry",
-                           label, beat, step1_levels));
+  // Completed from the entry in cycle m, after step 1's levels and no later than the pre-read,
+  // with m the load's first beat less the hit's latency
+  if (!hit.done || hit.done_ps >= store.done_ps || banks_ps_cycle(hit.start_ps) <= first) begin
+    report_error($sformatf("%s: the hit of X that times the load was not accepted while J ran", label));
+  end else begin
+    latency = banks_cycles(hit.start_ps, hit.first_beat_ps);
+    merge = beat - latency;
+    if (merge <= step1_levels || merge > first) begin
+      report_error($sformatf("%s: load completed from the entry as a hit accepted at %0d, outside the cycles after step 1's levels (%0d) up to the pre-read (%0d)",
+                             label, merge, step1_levels, first));
+    end
   end
   if (beat >= first_pulse) begin
     report_error($sformatf("%s: load first beat at %0d, after J's first pulse at %0d", label, beat,
@@ -2268,8 +2287,8 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
   end
   expect_read(load, expected, {label, ": load of X from the entry"});
   if (store.bresp != RESP_OKAY) report_error($sformatf("%s: store BRESP %0d", label, store.bresp));
-  if (senses.size() == 2 && accepted > senses[0] && accepted <= step1_levels && beat > step1_levels &&
-      beat < first_pulse) begin
+  if (senses.size() == 2 && accepted > senses[0] && accepted <= step1_levels && merge > step1_levels &&
+      merge <= first && beat < first_pulse) begin
     park_from_entry++;
     cover_hit("banks.fill_merge_read");
   end
@@ -2309,9 +2328,9 @@ task automatic rww_park_c_ladder(input int inst, input int load_step, input int 
                              counters_after[k]));
     end
   end
-  $display("%s: fill senses at %0d and %0d, load raised at %0d and accepted at %0d, first beat %0d, pre-read %0d, first pulse %0d, %0d bank-0 reads sensed between the fill's senses",
-           label, senses[0], senses[1], banks_ps_cycle(load.valid_ps), accepted, beat, first, first_pulse,
-           stream_during);
+  $display("%s: fill senses at %0d and %0d, load raised at %0d and accepted at %0d, first beat %0d, hit latency %0d, entry full at %0d, pre-read %0d, first pulse %0d, %0d bank-0 reads sensed between the fill's senses",
+           label, senses[0], senses[1], banks_ps_cycle(load.valid_ps), accepted, beat, latency, merge,
+           first, first_pulse, stream_during);
 endtask
 
 // (d) A load of X parked under an earlier program K, X's store queued behind K, with READ_RUN_LIMIT
