@@ -1817,10 +1817,18 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
            at a random cycle from the store's last W beat to the fill's levels, with and without a
            second store to X before the load; in other rounds the load of X at the fill sense with
            four loads of other bank-1 lines right behind it and a bank-0 stream, with
-           ``PAUSE_READS`` 0 and 4; one fill that needs a ladder step and one that is uncorrectable.
+           ``PAUSE_READS`` 0 and 4; one fill that is uncorrectable. Four rounds take an aged X whose
+           fill is uncorrectable at ladder step 0 and decodes at step 1 (``LADDER_STEPS`` 1,
+           ``LADDER0`` r1 + 5), with the load of X 0 or 7 cycles after the first fill sense or 0 or
+           3 cycles after the second. A bank-0 stream runs around them, held from before the store
+           to the load's first beat except for one read let through at the first fill sense, so
+           that no bank-0 AR waits ahead of the load and R is idle when it completes, and stopped
+           at J's first pulse for a line-buffer hit of X.
 
        (d) A load of X parked under an earlier bank-1 program K, with X's store queued behind K and,
            in half the rounds, a second store to X whose data arrive while the load is parked.
+           ``READ_RUN_LIMIT`` is 2, and zero to three loads of other bank-1 lines are parked ahead
+           of the load of X.
 
        (e) Software writes REWRITE = {VALID, BANK 1, SLOT S} with ``HOST_EN`` clear, with S's line
            in bank 1's gap row and other levels in slot S, so that the restore pulses (the patrol
@@ -1850,7 +1858,8 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
            read of X accepted while J pulses is such a hit, and its latency L (handshake to first
            beat) gives m as the load's first beat less L. The entry is full only after the levels
            of the last fill sense have returned and it is full once the program part begins, so
-           m must lie after the fill sense's cycle plus tSENSE and no later than J's pre-read. In
+           m must lie after the fill sense's cycle plus tSENSE and no later than J's pre-read.
+           No pin marks m itself, so the check stays a window. In
            the rounds with four loads behind it the fifth bank-1 load, which waits at the
            handshake until X's load frees its place, is accepted in m or m + 1, so in the same
            window plus one cycle, with ``PAUSE_READS`` 0 and 4; with ``PAUSE_READS`` 0 it is
@@ -1858,8 +1867,19 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
            unchanged by X's load; the uncorrectable fill gives B SLVERR, and X's load is sensed
            after J and gets SLVERR with zero data.
 
-       (d) X's load sensed after K, or completed from J's entry by the rule above with the second
-           store's bytes on top, each outcome counted and each seen at least once.
+           In the ladder rounds X's row is sensed exactly twice before the pre-read (step 0's
+           references, then step 1's), the load is accepted after the first sense and no later
+           than step 1's levels, and it completes in a cycle m after those levels and no later
+           than the pre-read (m from the hit's latency as above) with its first beat before J's
+           first pulse and its bytes by the rule above. A bank-0 read is sensed between the two fill
+           senses, every bank-0 read accepted after the load and the pre-read has its first beat
+           within tSENSE + 5 of its handshake, and CNT_* and PAUSE_COUNT are unchanged.
+
+       (d) Two reads may pass J, the ready program of X, so with fewer than two loads ahead X's
+           load is sensed after K (two senses of X's row before J's pre-read), and with two or
+           more it completes from J's entry (the fill's sense alone, first beat after its levels
+           and before J's first pulse). Either way it returns the line with the stores' bytes.
+           Each outcome is counted, and the test fails unless both are seen.
 
        (e) No sense of slot S between the restore's first and last command, the held read sensed
            after the last one at step 0 with OKAY and the line's data, the other bank-1 reads lent
