@@ -1208,7 +1208,9 @@ While no line job runs, the next job is the first ready one in the order of `Gra
 restore, then the gap moves in the order in which they became due, then the oldest ready host
 program, then the patrol. Only reads of that job's bank can pass it. READ_RUN_LIMIT and the rule for
 a full line buffer count only those reads, and reads of the other bank neither advance nor restart
-the count. The job is decided in the first cycle in which no read is decided, and no earlier than
+the count. A read of the job's bank that waits when the job becomes ready, a parked read or a retry
+included, passes it while the count allows, so a program whose line has a parked read of another
+of its bank's lines may start after that read is sensed. The job is decided in the first cycle in which no read is decided, and no earlier than
 the cycle after the previous job completed. Reads share one translation per cycle with the job, and
 they are decided at most once every tSENSE + 1 cycles, so a read of the other bank delays the job's
 decision by one cycle at most. The job's first command goes to its bank's port as soon as that
