@@ -67,7 +67,6 @@ module lzf_axi_rd_pace
     logic        valid;
     book_delay_t delay;
     rd_slot_t    slot;
-    work_t       beats;
   } book_t;
 
   typedef struct packed {
@@ -97,7 +96,6 @@ module lzf_axi_rd_pace
   logic [BOOKINGS-1:0] book_drop;
   logic [BOOKINGS-1:0] book_stall;
   logic dec_late;
-  work_t book_beats;
   work_t r_work_q;
   work_t work_idle;
   work_t work_done;
@@ -143,11 +141,8 @@ module lzf_axi_rd_pace
     end
   end
 
-  // A booking keeps the beats of its read, so the drop at its window needs no slot lookup. The
-  // slot of a sense AR is written in the cycle of the booking, so its beats come from the AR.
   assign book_fire = sense_fire_i || park_fire_i;
   assign book_slot = park_fire_i ? park_slot_i : ar_slot_i;
-  assign book_beats = park_fire_i ? work_t'(slot_len_i[park_slot_i]) + work_t'(1) : ar_beats;
   assign book_push = book_next & {BOOKINGS{book_fire}};
 
   // Whether a line leaves the decoder now settles late, after the retry decision, so
@@ -158,10 +153,10 @@ module lzf_axi_rd_pace
     for (int k = 0; k < BOOKINGS; k++) begin
       book_drop[k] = book_due[k] && !book_hit[k];
       if (book_due[k]) begin
-        drop_idle += book_q[k].beats;
+        drop_idle += work_t'(slot_len_i[book_q[k].slot]) + work_t'(1);
       end
       if (book_due[k] && !book_match[k]) begin
-        drop_done += book_q[k].beats;
+        drop_done += work_t'(slot_len_i[book_q[k].slot]) + work_t'(1);
       end
       // The tracker that a sense AR would take is loaded whether or not the AR is taken,
       // and the handshake only sets its valid bit and enables it. The fields of a
@@ -171,7 +166,6 @@ module lzf_axi_rd_pace
         book_d[k].valid = book_fire;
         book_d[k].delay = book_delay_t'(cfg_i.timing.t_sense) + book_delay_t'(3);
         book_d[k].slot  = book_slot;
-        book_d[k].beats = book_beats;
       end else if (book_end[k]) begin
         book_d[k].valid = 1'b0;
       end else if (!book_stall[k]) begin
