@@ -319,29 +319,95 @@ module lzf_axi_rd_pace
     // R room of a parked read, a cycle ahead
     // The offer of a parked read comes from flops, so the room of the next cycle is formed
     // now, from the counts and the skid register that the next cycle will hold if nothing is
-    // taken now. The work count settles late, so the room is formed for its four outcomes
-    // and they only select. Whatever is taken now, or a line finishing late in the next
-    // cycle, closes the offer then, and a parked read taken in the last cycle keeps it
-    // closed now, because the beats left out behind it are counted a cycle late. The room
-    // must not wait for the cycle in which a sense AR could be taken, because that AR would
-    // take it first, every time.
+    // taken now. Whatever is taken now, or a line finishing late in the next cycle, closes
+    // the offer then, and a parked read taken in the last cycle keeps it closed now, because
+    // the beats left out behind it are counted a cycle late. The room must not wait for the
+    // cycle in which a sense AR could be taken, because that AR would take it first, every
+    // time.
+    //
+    // The next count less the limit is summed in one carry-save tree for each decode
+    // outcome, with the beats that leave and the limit as negative terms, so the room is a
+    // sign and a small compare of one sum. The beat fire and the skid register settle late
+    // and only pick which compare applies: room means the next count, less one beat when one
+    // fires, plus one when the skid register fills, is at most the limit.
+    typedef logic [PREFIX_ADD_W-1:0] total_t;
+    typedef total_t [1:0] total_pair_t;
+
+    localparam int unsigned TOTAL_TERMS = 9;
+
+    function automatic total_pair_t compress(total_t a, total_t b, total_t c);
+      return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+    endfunction
+
+    // Nine terms: three, two, one and one rows of 3:2 compressors leave two
+    function automatic total_t total_of(total_t [TOTAL_TERMS-1:0] terms);
+      total_pair_t [2:0] level1;
+      total_pair_t [1:0] level2;
+      total_pair_t       level3;
+      total_pair_t       level4;
+
+      for (int g = 0; g < 3; g++) begin
+        level1[g] = compress(terms[3*g], terms[3*g+1], terms[3*g+2]);
+      end
+      level2[0] = compress(level1[0][0], level1[0][1], level1[1][0]);
+      level2[1] = compress(level1[1][1], level1[2][0], level1[2][1]);
+      level3 = compress(level2[0][0], level2[0][1], level2[1][0]);
+      level4 = compress(level3[0], level3[1], level2[1][1]);
+      return prefix_add(level4[0], level4[1]);
+    endfunction
+
+    function automatic logic room_of(total_t total, logic fire, logic skid);
+      logic below;
+      logic zero;
+      logic one;
+
+      below = total[PREFIX_ADD_W-1];
+      zero  = (total == '0);
+      one   = (total == total_t'(1));
+      case ({fire, skid})
+        2'b01:   return below;
+        2'b10:   return below || zero || one;
+        default: return below || zero;
+      endcase
+    endfunction
+
+    // A beat count less than 2^PREFIX_ADD_W is negated as its complement plus one, and the
+    // beats of a due booking, len + 1, as the complement of len
+    total_t [TOTAL_TERMS-1:0] idle_terms;
+    total_t [TOTAL_TERMS-1:0] done_terms;
+    total_t total_idle;
+    total_t total_done;
+
+    always_comb begin
+      idle_terms[0] = total_t'(r_work_q);
+      idle_terms[1] = total_t'(ar_taken_beats);
+      idle_terms[2] = total_t'(grant_beats);
+      idle_terms[3] = ~total_t'(window_start);
+      idle_terms[4] = ~total_t'(deferred_beats_i);
+      idle_terms[5] = total_t'(2);
+      idle_terms[6] = '0;
+      done_terms[5:0] = idle_terms[5:0];
+      done_terms[6] = total_t'(late_beats);
+      for (int k = 0; k < BOOKINGS; k++) begin
+        idle_terms[7+k] = book_due[k] ? ~total_t'(slot_len_i[book_q[k].slot]) : '0;
+        done_terms[7+k] = (book_due[k] && !book_match[k]) ? ~total_t'(slot_len_i[book_q[k].slot])
+            : '0;
+      end
+    end
+
+    assign total_idle = total_of(idle_terms);
+    assign total_done = total_of(done_terms);
+
     logic park_room_q;
     logic park_room_d;
     logic dec_maybe_late;
-    logic [3:0] room_next;
     window_t window_next;
-
-    always_comb begin
-      for (int k = 0; k < 4; k++) begin
-        room_next[k] = (room_t'(work_next[k]) + room_t'(skid_next_i))
-            <= (room_t'(window_start) + room_t'(deferred_beats_i));
-      end
-    end
 
     assign window_next = ((window_now == '0) || mp_rd_stall_i) ? window_now
         : window_now - window_t'(1);
     assign park_room_d = !grant_late_q.taken && (window_next <= window_start)
-        && room_next[{dec_finish_i, r_fire_i}];
+        && (dec_finish_i ? room_of(total_done, r_fire_i, skid_next_i)
+        : room_of(total_idle, r_fire_i, skid_next_i));
 
     lzf_reg #(
         .T(logic)
