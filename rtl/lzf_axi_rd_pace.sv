@@ -89,6 +89,7 @@ module lzf_axi_rd_pace
   book_t book_d[BOOKINGS];
   logic [BOOKINGS-1:0] book_next;
   logic [BOOKINGS-1:0] book_push;
+  logic book_load;
   logic [BOOKINGS-1:0] book_due;
   logic [BOOKINGS-1:0] book_match;
   logic [BOOKINGS-1:0] book_hit;
@@ -144,6 +145,7 @@ module lzf_axi_rd_pace
   assign book_fire = sense_fire_i || park_fire_i;
   assign book_slot = park_fire_i ? park_slot_i : ar_slot_i;
   assign book_push = book_next & {BOOKINGS{book_fire}};
+  assign book_load = (BANKS > 1) ? book_fire : ar_valid_i;
 
   // Whether a line leaves the decoder now settles late, after the retry decision, so
   // the beats to drop are summed for both outcomes
@@ -159,8 +161,9 @@ module lzf_axi_rd_pace
         drop_done += work_t'(slot_len_i[book_q[k].slot]) + work_t'(1);
       end
       // The tracker that a sense AR would take is loaded whether or not the AR is taken,
-      // and the handshake only sets its valid bit and enables it. The fields of a
-      // tracker that is not valid are never read.
+      // and the handshake only sets its valid bit. The fields of a tracker that is not
+      // valid are never read. With one bank a free tracker loads while an AR is offered,
+      // so the handshake, which settles late, does not enable its fields.
       book_d[k] = book_q[k];
       if (book_next[k]) begin
         book_d[k].valid = book_fire;
@@ -180,7 +183,7 @@ module lzf_axi_rd_pace
     ) u_book (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (book_q[k].valid || book_push[k]),
+        .en   (book_q[k].valid || (book_next[k] && book_load)),
         .d    (book_d[k]),
         .q    (book_q[k])
     );
