@@ -226,6 +226,14 @@ Rows that left the table
      - No build: its line is the elaboration guard of ``lzf_op_arb_stream.sv``, and the mutated
        condition stops every two-bank elaboration with ``$fatal``. Row 136 was drawn in its place
        (``draw.sh --since bcf816d op_arb lzf-banks-2 control lzf_op_arb_stream.sv``).
+   * - 69, 106
+     - primitives, read front end
+     - Their lines (the read of ``lzf_ram``, and the R beat offset at the read address that
+       followed the late pick) changed when the read data store got a second read port for the
+       decoded slot. Row 137 was drawn in the place of row 69
+       (``draw.sh prims lzf-prims-2 data lzf_ram.sv``) and drew the same inversion on the read of
+       each port. Row 138 was drawn in the place of row 106
+       (``draw.sh host_front lzf-host_front-5 data lzf_axi_rd_out.sv``).
 
 Row 24 of the register file names a line in ``lzf_telemetry.sv``, because the telemetry counters
 moved into their own unit after it was drawn. Rows 33 and 75 are caught by the testbench of
