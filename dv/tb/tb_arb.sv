@@ -2630,6 +2630,48 @@ module tb_arb #(
         };
     assign b_ref_codes = '{r2: 6'd40, r1: 6'(b_ref_region), r0: 6'(b_ref_step)};
 
+    // Two-bank translation beside the stand-in
+    // It sees the arbiter's choice and every retry and parked offer, and its bound checker
+    // compares each translation with the start-gap model. We keep the stand-in for the arbiter,
+    // because the map's own jobs would move lines under this block's row checks.
+    lzf_wear_lvl #(
+        .BANKS(NB)
+    ) u_wear_lvl_banks (
+        .clk                   (clk),
+        .rst_n                 (rst2_n),
+        .cfg_i                 (cfg),
+        .arb_wl_pre_valid_i    (b_pre_valid),
+        .arb_wl_pre_load_i     (b_pre_load),
+        .arb_wl_pre_host_i     (b_pre_host),
+        .arb_wl_pre_retry_i    (b_pre_retry),
+        .rd_wl_host_la_i       (ar_offer.la),
+        .rd_wl_retry_la_i      ({b_retry[1].la, b_retry[0].la}),
+        .rd_wl_park_la_i       ({b_park[1].la, b_park[0].la}),
+        .arb_wl_slot_pick_i    (b_slot_pick),
+        .lb_wl_job_sum_i       (b_lb_job.la),
+        .wl_lb_start_o         (),
+        .wl_xlate_o            (),
+        .reg_unit_wr_i         ('0),
+        .reg_unit_addr_i       ('0),
+        .wl_reg_rdata_o        (),
+        .wl_reg_hit_o          (),
+        .wl_reg_wr_err_o       (),
+        .wl_map_seq_o          (),
+        .wl_map_change_o       (),
+        .pv_job_result_i       ('0),
+        .scrub_wl_region_i     ('0),
+        .scrub_arb_patrol_i    ('0),
+        .arb_wl_maint_start_i  (1'b0),
+        .wl_arb_maint_o        (),
+        .wl_arb_maint_first_o  (),
+        .wl_arb_rewrite_valid_o(),
+        .wl_arb_rewrite_la_o   (),
+        .wl_pv_spare_ptr_o     (),
+        .wl_scrub_format_o     (),
+        .wl_scrub_migrate_o    (),
+        .wl_scrub_gap_o        ()
+    );
+
     // Macro banks, each busy for its own sense or pulse, with ready drops when asked
     int unsigned drop_rate;
     int unsigned mac_senses[NB];
