@@ -150,6 +150,19 @@ proof elaborates the unit with Yosys, flattens it, maps it to single-bit gates a
 logic, then asserts that no cell reads the nets that the mutated line drives. Because the mutated
 line changes nothing but those nets, no output of the unit can then depend on it. The same query
 must find readers of a live net of the unit, which guards against a query that selects nothing.
+The dead net must not be a constant in the proof's top, because the clean-up folds a constant
+into the cells that read it, and the query then finds no reader even where there is one. A
+net that a constant drives is therefore proven dead at the input port of the unit that reads it.
+
+A fault that is read but cannot change a result, such as one inside a function, is proven by
+comparison instead. Its row in ``equivalent.tsv`` gives ``=`` for the nets and ``-`` for the live
+net. The proof elaborates the top twice, once from the files as they are and once with the
+row's mutation applied, flattens both, and requires Yosys (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``) to prove every output and flop of the two equal. It fails when the mutation
+changes nothing in the file or when nothing is compared. A file whose name holds a folder is
+taken from the top of the tree, so a small wrapper in ``dv/mutants/equiv`` can put a package
+function on free inputs, which covers every call of it.
+
 At most two rows may be waived instead, each with its reason in ``dv/mutants/waived.tsv``. A
 waived row still runs and is reported.
 
@@ -243,7 +256,7 @@ register port, and the arbiter testbench the users of the slot's region).
 Results
 -------
 
-The table holds 84 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
+The table holds 137 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
 mutants`` runs it, with one job) was made before rows 90 to 96 were drawn. It took 774 s of
 wall-clock time on a machine that other jobs kept loaded, and passed. Every unit test caught its row (70 rows, the six rows of the top module
 having no unit test and row 50 running its proof instead), and the top-level tests caught 76
@@ -1379,5 +1392,207 @@ of ``patrol_retired_slot`` makes row 132 the longest of the rows, at about 80 s.
      - control
      - ``rww_job_bank`` (two banks)
      - CAUGHT
+     - CAUGHT
+     - KILLED
+
+Rows for the map's sums and the second store port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 139 to 152 were drawn after the map began to form LA + START beside every retry and parked
+offer, and the read data store got a read port for the decoded slot. Rows 141 to 152 come from
+the lines changed since commit ``6a21fa6``, the last one before that work, with one draw per unit
+and the unit's default seed, ``bash dv/mutants/draw.sh --since 6a21fa6 <unit>`` for the units
+wear_lvl, op_arb, host_front, prims, pkg and top. ``lzf_axi_rd_park.sv`` had been in no unit of
+``units.tsv``, so it never had a row. It joined host_front, and its rows 139 and 140 came from
+the plain draw of the files without rows (``bash dv/mutants/draw.sh host_front``) before the
+restricted draws. Rows 137 and 138 replace rows 69 and 106 (see above).
+
+Eight of the classes asked for have no candidate among the changed lines:
+
+* ``lzf_wear_lvl.sv`` control: the changed lines are the new ports and their connections, and
+  none names control state.
+* ``lzf_op_arb_stream.sv`` control and data: the changed statements are the pick's output, a
+  struct literal that the fallback does not take, and the sink of unused signals.
+* ``lzf_axi_rd_out.sv`` control: the store address, the two offsets and the copy words name no
+  control state.
+* ``lzf_axi_rd_park.sv`` control and data: the changed lines are output ports, the adder's
+  return, which holds no operator, and output assignments whose aligned ``=`` the fallback does
+  not take.
+* ``lzf_ram.sv`` control: the read of each port is its only changed statement.
+* ``lzf_pcmc.sv`` control: the changed lines connect the new ports and split out the offers'
+  LAs, and none names control state.
+
+Row 149 drew the same line and inversion as row 137, because the read of each port is the only
+data statement of ``lzf_ram.sv``. Both stay in the table.
+
+Rows 139, 141, 146 and 152 act only with two banks and name two-bank tests. Row 139 inverts the
+line captured for a parked read that completes from the job's entry, which part (c) of
+``rww_park`` reaches. Rows 141 and 152 invert the arbiter's pick on its way into the map, which
+the one-bank map does not read. Row 146 swaps the job's captured line and the store's decoded
+slot on the store read for a decoded line. ``rww_random`` reaches it with reads of lines that have
+a program waiting in the line buffer, whose bytes the R beat takes from the store. It passes on the simulator
+with seed 1 (109,952 cycles, so its watchdog is 239,904). Its known failure is under Verilator
+only. Row 144 leaves the retry offers out of the load of the sums, which matters only when a
+retry is offered alone, so it names ``retry_ladder``. Row 150 inverts every LA + START. The map
+stays one to one, so reads still return their data, and only the start-gap model of the wear
+leveler's checker sees the wrong slots. That checker is bound in ``test-arb`` and at the top
+level, and ``test-pv``, the package's default, does not call the function, so the row names
+``test-arb``.
+
+The first run (``bash dv/mutants/run.sh build/mutants 3 139 ... 152``) took 127 s with three jobs
+on a machine with a load of about 19. It killed eleven of the fourteen rows, and rows 137 and
+138 had been killed in a run of their own (19 s with two jobs). Row 145 writes a parked pick in
+the one-bank branch of the arbiter, which no one-bank map reads either, but both of its tests
+fail on ``a_slot_pick_one_bank`` of the arbiter's checker, which requires a one-bank pick of zero.
+Three rows survived:
+
+* Row 141 (``lzf_wear_lvl.sv`` line 126, the pick inverted on its way to the translation)
+  translates, for example, a parked read of bank 1 from the retry sum of bank 0. ``rww_park`` catches it, and
+  ``test-arb_banks`` did not reach it, because its two-bank part runs the arbiter against a
+  stand-in for the translation and no unit testbench translated reads with two banks. That part
+  of ``tb_arb`` now also holds a two-bank ``lzf_wear_lvl``, which takes the arbiter's decision
+  and pick and the AR, retry, parked and job offers of the stand-in front end. Its outputs go
+  nowhere, and the stand-in still serves the arbiter. The bound checker compares each of its
+  translations with the start-gap model, and ``a_xlate_model`` fires under the fault.
+* Row 140 (``lzf_axi_rd_park.sv`` line 141, the one-bank flag that the retry of bank 1 is older
+  set to 1) cannot change any behaviour. With one bank the arbiter is the only reader of the net
+  in ``lzf_pcmc.sv``, and its one-bank build leaves the input unused. The net is a constant, so
+  the proof is on the arbiter: no cell of ``lzf_op_arb`` reads ``rd_arb_retry_older_i``. The
+  unit testbench's stand-in arbiter reads the flag, but no check depends on it.
+* Row 151 (``lzf_pkg.sv`` line 562, the propagate bits below the span inverted in
+  ``prefix_add``) cannot change a sum. Those bits belong to groups that already reach bit 0, and
+  with no carry into bit 0 the propagate of such a group never reaches a generate bit. The row is
+  proven by comparison on ``lzf_prefix_add_equiv``, which puts ``prefix_add`` on two free 16-bit
+  operands, and all 16 sum bits are proven equal. The same proof fails when ``generate_next`` is
+  inverted instead (11 of the 16 bits are not proven).
+
+``make mutants`` runs these rows, because their units are in ``ci_units.txt``. The last run of
+the sixteen rows with the final table and testbench
+(``bash dv/mutants/run.sh build/mutants 3 137 ... 152``) passed in 68 s with three jobs and gave
+the verdicts below: fourteen rows killed and two proven equivalent. The unit tests are
+``test-front`` for the one-bank rows of the read front end and the primitives,
+``test-front_banks`` for rows 139 and 146, ``test-arb`` for the rows of the map and the arbiter
+and for row 150, and ``test-arb_banks`` for row 141.
+
+.. list-table:: Rows for the map's sums and the second store port, and their verdicts
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Top-level test
+     - Unit test
+     - Top-level
+     - Row
+   * - 137
+     - ``lzf_ram.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 138
+     - ``lzf_axi_rd_out.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 139
+     - ``lzf_axi_rd_park.sv``
+     - control
+     - ``rww_park`` (two banks)
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 140
+     - ``lzf_axi_rd_park.sv``
+     - data
+     - ``rand_traffic``
+     - -
+     - -
+     - EQUIVALENT
+   * - 141
+     - ``lzf_wear_lvl.sv``
+     - data
+     - ``rww_park`` (two banks)
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 142
+     - ``lzf_map_xlate.sv``
+     - control
+     - ``rand_map_moves``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 143
+     - ``lzf_map_xlate.sv``
+     - data
+     - ``rand_map_moves``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 144
+     - ``lzf_op_arb.sv``
+     - control
+     - ``retry_ladder``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 145
+     - ``lzf_op_arb.sv``
+     - data
+     - ``read_flood``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 146
+     - ``lzf_axi_rd.sv``
+     - control
+     - ``rww_random`` (two banks)
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 147
+     - ``lzf_axi_rd.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 148
+     - ``lzf_axi_rd_out.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 149
+     - ``lzf_ram.sv``
+     - data
+     - ``rand_traffic``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 150
+     - ``lzf_pkg.sv``
+     - control
+     - ``rand_map_moves``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 151
+     - ``lzf_pkg.sv``
+     - data
+     - ``retry_ladder``
+     - -
+     - -
+     - EQUIVALENT
+   * - 152
+     - ``lzf_pcmc.sv``
+     - data
+     - ``rww_park`` (two banks)
+     - none
      - CAUGHT
      - KILLED
