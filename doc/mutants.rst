@@ -1458,7 +1458,7 @@ Three rows survived:
   set to 1) cannot change any behaviour. With one bank the arbiter is the only reader of the net
   in ``lzf_pcmc.sv``, and its one-bank build leaves the input unused. The net is a constant, so
   the proof is on the arbiter: no cell of ``lzf_op_arb`` reads ``rd_arb_retry_older_i``. The
-  unit testbench's stand-in arbiter reads the flag, but no check depends on it.
+  one-bank stand-in arbiter of ``tb_front`` does not read the flag either, so both tests pass.
 * Row 151 (``lzf_pkg.sv`` line 562, the propagate bits below the span inverted in
   ``prefix_add``) cannot change a sum. Those bits belong to groups that already reach bit 0, and
   with no carry into bit 0 the propagate of such a group never reaches a generate bit. The row is
