@@ -1429,11 +1429,12 @@ Rows 139, 141, 146 and 152 act only with two banks and name two-bank tests. Row 
 line captured for a parked read that completes from the job's entry, which part (c) of
 ``rww_park`` reaches. Rows 141 and 152 invert the arbiter's pick on its way into the map, which
 the one-bank map does not read. Row 146 swaps the job's captured line and the store's decoded
-slot on the store read for a decoded line. ``rww_random`` reaches it with reads of lines that have
-a program waiting in the line buffer, whose bytes the R beat takes from the store. It passes on the simulator
-with seed 1 (109,952 cycles, so its watchdog is 239,904). Its known failure is under Verilator
-only. Row 144 leaves the retry offers out of the load of the sums, which matters only when a
-retry is offered alone, so it names ``retry_ladder``. Row 150 inverts every LA + START. The map
+slot on the store read for a decoded line. ``rww_random`` reaches it with reads of lines that
+have a program waiting in the line buffer, whose bytes the R beat takes from the store. It passes
+on the simulator with seed 1 (109,952 cycles, so its watchdog is 239,904). Its known failure is
+under Verilator only. Row 144 loads the sums for a retry or parked offer only when both are
+offered, so with one bank a retry that comes alone is translated from old sums, and the row names
+``retry_ladder``. Row 150 inverts every LA + START. The map
 stays one to one, so reads still return their data, and only the start-gap model of the wear
 leveler's checker sees the wrong slots. That checker is bound in ``test-arb`` and at the top
 level, and ``test-pv``, the package's default, does not call the function, so the row names
@@ -1447,12 +1448,12 @@ fail on ``a_slot_pick_one_bank`` of the arbiter's checker, which requires a one-
 Three rows survived:
 
 * Row 141 (``lzf_wear_lvl.sv`` line 126, the pick inverted on its way to the translation)
-  translates, for example, a parked read of bank 1 from the retry sum of bank 0. ``rww_park`` catches it, and
-  ``test-arb_banks`` did not reach it, because its two-bank part runs the arbiter against a
-  stand-in for the translation and no unit testbench translated reads with two banks. That part
-  of ``tb_arb`` now also holds a two-bank ``lzf_wear_lvl``, which takes the arbiter's decision
-  and pick and the AR, retry, parked and job offers of the stand-in front end. Its outputs go
-  nowhere, and the stand-in still serves the arbiter. The bound checker compares each of its
+  translates, for example, a parked read of bank 1 from the retry sum of bank 0. ``rww_park``
+  catches it, and ``test-arb_banks`` did not reach it, because its two-bank part runs the arbiter
+  against a stand-in for the translation and no unit testbench translated reads with two banks.
+  That part of ``tb_arb`` now also holds a two-bank ``lzf_wear_lvl``, which takes the arbiter's
+  decision and pick and the AR, retry, parked and job offers of the stand-in front end. Its
+  outputs go nowhere, and the stand-in still serves the arbiter. The bound checker compares each of its
   translations with the start-gap model, and ``a_xlate_model`` fires under the fault.
 * Row 140 (``lzf_axi_rd_park.sv`` line 141, the one-bank flag that the retry of bank 1 is older
   set to 1) cannot change any behaviour. With one bank the arbiter is the only reader of the net
