@@ -2526,9 +2526,32 @@ task automatic b2_settings_changer(input int inst);
   end
 endtask
 
+// Clean lines of each controller outside its traffic set, for the aimed store-and-load pairs
+int b2_fill_lines[INSTANCES][$];
+
+// An aimed pair: a 4-byte store to a line of b2_fill_lines on a drained channel, and a load of the
+// line as soon as the store's fill read is on the port. With nothing ahead of it the load is
+// parked at its handshake and completes at the merge. No other store reaches the line, so no
+// earlier job of its row joins this program's span in b2_random_cover.
+task automatic b2_fill_pair(input int inst, input int la);
+  int trow;
+  int index;
+  longint unsigned seen;
+  lzf_axi_txn store;
+  axi[inst].wait_idle();
+  trow = line_row(inst, la);
+  index = b2_log[inst].size();
+  store = axi[inst].write(random_id(), la * 64 + 4 * ($urandom % 16), 0, 2, BURST_INCR, no_beats,
+                          no_strobes);
+  b2_wait_command(inst, row_bank(trow), bank_row(trow), 1'b0, 1'b0, index, 3000, seen);
+  void'(read_line(inst, random_id(), la));
+endtask
+
 // Random ops with idle windows for the patrol, and stores followed at once by a load of the
-// same line, so that loads meet fill reads
+// same line, so that loads meet fill reads. The first pair and every fourth one after it are
+// aimed pairs, and the others go to the traffic lines among the random ops.
 task automatic b2_random_traffic(input int inst, input int ops);
+  int pairs = 0;
 
   // A first idle window lets the patrol reach the damaged lines at the start of bank 0
   wait_cycles(600);
@@ -2536,7 +2559,9 @@ task automatic b2_random_traffic(input int inst, input int ops);
     int burst = 20 + $urandom % 60;
     traffic(inst, burst);
     done += burst;
-    begin
+    if (pairs % 4 == 0) begin
+      b2_fill_pair(inst, b2_fill_lines[inst][(pairs / 4) % b2_fill_lines[inst].size()]);
+    end else begin
       int la = traffic_lines[inst][$urandom%traffic_lines[inst].size()];
       int trow = line_row(inst, la);
       int index = b2_log[inst].size();
@@ -2551,6 +2576,7 @@ task automatic b2_random_traffic(input int inst, input int ops);
       end
       void'(read_line(inst, random_id(), la));
     end
+    pairs++;
     if ($urandom % 4 == 0) begin
       axi[inst].wait_idle();
       wait_cycles(100 + $urandom % 500);
@@ -2671,6 +2697,13 @@ task automatic b2_random_instance(input int inst, input int ops);
     int la = bank_la(0, slot);
     preload_line(inst, la, random_line());
     damage_line(inst, la, 1, 0);
+  end
+  b2_fill_lines[inst].delete();
+  for (int line = 'h180; b2_fill_lines[inst].size() < 8; line++) begin
+    int la = bank_la(b2_fill_lines[inst].size() % 2, line);
+    if (la inside {traffic_lines[inst]}) continue;
+    b2_fill_lines[inst].push_back(la);
+    preload_line(inst, la, random_line());
   end
   for (int b = 0; b < 2; b++) mac_set_ready_stalls(inst, b, 2, 6);
 
