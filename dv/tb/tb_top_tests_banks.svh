@@ -1510,7 +1510,8 @@ endtask
 // rww_wrap: a wrap move of the job's bank (START 5, GAP 0) completes while reads of its lines on
 // both sides of the wrap wait, beside a stream of the other bank
 // State that rww_wrap shares with the read loops it forks. It is kept outside the task, because
-// under Verilator a process forked with join_none gets its own copy of the task's variables.
+// under Verilator the condition of a while loop in a process forked with join_none never sees a
+// later write by the forking task to one of its own variables, so the loops would not stop.
 bit rww_wrap_move_done[INSTANCES];
 int rww_wrap_loops_done[INSTANCES];
 lzf_axi_txn rww_wrap_reads[INSTANCES][$];
@@ -1618,8 +1619,7 @@ task automatic rww_wrap_run(input int inst, input int bank, input int pause_read
       wait_cycles(100);
       rww_wrap_move_done[inst] = 1'b1;
 
-      // The three read loops are counted out rather than joined, because Verilator's wait fork
-      // also waits for the stream beside this block
+      // The three read loops are counted out, which waits for exactly these processes
       wait (rww_wrap_loops_done[inst] == 3);
       job_reads = rww_wrap_reads[inst];
       banks_stream_stop[inst] = 1'b1;
