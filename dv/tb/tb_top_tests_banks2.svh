@@ -2529,8 +2529,8 @@ endtask
 // Clean lines of each controller outside its traffic set, for the aimed store-and-load pairs
 int b2_fill_lines[INSTANCES][$];
 
-// An aimed pair: a 4-byte store to a line of b2_fill_lines on a drained channel, and a load of the
-// line as soon as the store's fill read is on the port. With nothing ahead of it the load is
+// An aimed pair is a 4-byte store to a line of b2_fill_lines on a drained channel and a load of
+// that line as soon as the store's fill read is on the port. With nothing ahead of it the load is
 // parked at its handshake and completes at the merge. No other store reaches the line, so no
 // earlier job of its row joins this program's span in b2_random_cover.
 task automatic b2_fill_pair(input int inst, input int la);
