@@ -256,7 +256,7 @@ register port, and the arbiter testbench the users of the slot's region).
 Results
 -------
 
-The table holds 137 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
+The table holds 140 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
 mutants`` runs it, with one job) was made before rows 90 to 96 were drawn. It took 774 s of
 wall-clock time on a machine that other jobs kept loaded, and passed. Every unit test caught its row (70 rows, the six rows of the top module
 having no unit test and row 50 running its proof instead), and the top-level tests caught 76
@@ -1595,5 +1595,51 @@ and for row 150, and ``test-arb_banks`` for row 141.
      - data
      - ``rww_park`` (two banks)
      - none
+     - CAUGHT
+     - KILLED
+
+Rows for the R pacing of parked reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 153 to 155 were drawn after the R room of a parked read became one carry-save sum per decode
+outcome, and a free booking of the one-bank controller began to load while an AR is offered.
+Rows 153 and 154 come from ``draw.sh --since 5f36c14 host_front lzf-host_front-pace ""
+lzf_axi_rd_pace.sv`` and act only with two banks, so they name ``test-front_banks`` and a
+two-bank top-level test. Row 155 comes from ``draw.sh --lines`` over the two lines of the booking
+load, for the control class, and keeps the unit's one-bank tests. Row 153 first named
+``rww_park``, whose parked reads never met an AR taken in the cycle before the room is formed, and
+survived there. It now names ``rww_random``, which catches it. ``bash dv/mutants/run.sh
+build/mutants 3 153 154 155`` took 40 s, and ``bash dv/mutants/run.sh build/mutants 2 153`` 11 s
+for the second test of row 153.
+
+.. list-table:: Rows for the R pacing of parked reads and their verdicts
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Top-level test
+     - Unit test
+     - Top-level
+     - Row
+   * - 153
+     - ``lzf_axi_rd_pace.sv``
+     - control
+     - ``rww_random`` (two banks)
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 154
+     - ``lzf_axi_rd_pace.sv``
+     - data
+     - ``rww_park`` (two banks)
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 155
+     - ``lzf_axi_rd_pace.sv``
+     - control
+     - ``rand_traffic``
+     - CAUGHT
      - CAUGHT
      - KILLED
