@@ -352,11 +352,13 @@ list.
      - medium
      - The macro port checker keeps each bank's history in flops of its own. The two-bank unit tests
        and top-level list run under Verilator in ``make coverage`` and are merged with the one-bank
-       runs, and the covergroups gain bank bins. rww_wrap never ended under Verilator, whose forked
-       processes took copies of the task's variables and whose ``wait fork`` also waited for the
-       stream beside them, and now shares that state through variables outside the task.
-     - ``make coverage`` (both configurations), ``make test-arb_banks`` under Verilator.
-       rww_random fails under Verilator on its own scenario check and is a known issue
+       runs, and the covergroups gain bank bins. rww_wrap never ended under Verilator, where a
+       ``while`` loop in a process forked with ``join_none`` does not see later writes of the
+       forking task to the task's own variables, and now shares that state through variables
+       outside the task. rww_random aims some of its store-and-load pairs at clean lines of their
+       own on a drained channel, so a load reaches AR during the fill read under both simulators.
+     - ``make coverage`` (both configurations), ``make test-arb_banks`` under Verilator, rww_random
+       under Verilator (seeds 1 to 3)
    * - E5
      - The two-bank synthesis missed 80 MHz by 1.829 ns in the R pacing of parked reads and by
        0.822 ns in the map's START sum of a parked read's line.

@@ -2026,7 +2026,9 @@ cycles apart at least, and the walk takes about 164,000 cycles at tSENSE 8.
        steps, ``GAP_INTERVAL`` 2 to 6, ``MAP_SYNC`` with a map keeper, the patrol in idle windows
        (``SCRUB_IDLE`` 8, ``REFRESH_BITS`` 1), ``PAUSE_READS`` and ``READ_RUN_LIMIT`` written to
        random values from 0 to 8 every 300 to 3,300 cycles, ready-low windows in every bank model;
-       more seeds in the long list
+       the first store-and-load pair and every fourth one go to a clean line of their own on a
+       drained channel, and the load follows the fill read's command at once; more seeds in the
+       long list
      - no transaction open for 20,000 cycles without a completion; parked, lent and free-bank reads,
        a read completed at a fill's merge, moves in both banks and a patrol map change, each at
        least once or the run fails; map scan through the live map
