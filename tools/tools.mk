@@ -149,7 +149,9 @@ EQUIV_IN_BUILD = $(patsubst $(BUILD)/%,%,$(EQUIV_BUILD))
 
 # The reference reads the clock-gate wrapper of synthesis, so that both sides hold the kit's gate.
 # The split of the routed netlist ties unit input bits that the router left without a driver, and
-# that the unit reads nowhere, as in the synthesized netlist (equiv_job.py, reconnect_unread).
+# that the unit reads nowhere, as in the synthesized netlist (equiv_job.py, reconnect_unread). It
+# first drives unit output bits that lost their driver and that nothing in the top reads with the
+# constant of synthesis (tie_unread_outputs).
 .PHONY: equiv equiv-jobs
 equiv: $(SIGNOFF_FILE)
 	rm -rf $(EQUIV_BUILD)
