@@ -365,9 +365,12 @@ list.
      - medium
      - Retry and parked offers, their ages and the span of the reads behind them are formed from
        flops a cycle ahead, with the one-bank path unchanged. The line buffer forms the opening
-       write's LA + START beside the entries' own.
-     - ``make synth SYN_BANKS=2``: the read front end meets the clock, but the START sum of the
-       map's translation still misses it by 1.298 ns after this second attempt (known issue)
+       write's LA + START beside the entries' own. In a third attempt the map forms LA + START
+       beside every retry and parked offer and loads its sums on any offer, the read data store
+       has a read port per R candidate, and the R room of a parked read is one carry-save sum
+       per decode outcome.
+     - ``make synth SYN_BANKS=2``: +0.210 ns, and ``make synth`` +0.222 ns, on the RTL of release
+       1.2 (``5097559``); the second attempt had missed by 1.298 ns in the map's START sum
    * - E6
      - ``make model`` did not finish within its limit (msg_map_r1w2 passed 300 s, 33 minutes in
        all), and a run that did not finish could count as a pass.
