@@ -1643,3 +1643,9 @@ for the second test of row 153.
      - CAUGHT
      - CAUGHT
      - KILLED
+
+Row 102 inverts the AR valid into the R pacing, which since release 1.2 also loads a free
+booking of the one-bank controller. With that change ``perf_clean``, its top-level test until
+then, no longer caught it (``make ci`` of the release candidate): every line of that test decodes
+within its window, so the lost bookings change no beat of it. The row now names ``rand_traffic``,
+whose checker stops it at once (``bash dv/mutants/run.sh build/mut102 1 102``, 9 s, killed).
