@@ -350,6 +350,17 @@ both, and left ``lzf_wear_lvl.sv`` with none. That run failed its coverage step 
 ``dv/cov/no_points.txt`` did not yet list that file, and ``make coverage-report`` on the same data
 passes with the entry.
 
+``bash .ci/run`` at commit ``a871983``, which holds the RTL of release 1.2 and the testbench in
+which rww_random passes under Verilator, merged the same runs with rww_random in them. It covers
+451 of 454 line points and 500 of 502 branch points. Its coverage step failed on
+``lzf_axi_rd_pace.sv`` alone, at 17 of 20 line points: the three arms of the case statement in
+``room_of``, the function that picks the R room of a parked read, showed no count, while the case
+statement above them was counted 4,569,552 times. One of the three arms is taken at every count,
+so Verilator 5.052 loses the count of an arm that leaves the function through ``return``. The
+three arms are now excluded with that reason, and ``make coverage-report`` on the same data
+passes: 451 of 451 line points, 500 of 502 branch points (the two above), and 244 of 251 bins
+with the 7 missed listed.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -361,9 +372,12 @@ Exclusions
   register only loads the twelve named states. From a random start (random_init) it can hold one
   of the four unused codes until the reset reaches it, but the three seeds of the list did not
   draw one.
+* lzf_axi_rd_pace lines 371 to 373, the three arms of the case in ``room_of``. The function is
+  called from a continuous assignment and every arm ends in ``return``. Verilator counts the case
+  statement but none of the arms, although one of them is taken each time.
 
 An exclusion names its point by file, line number, kind and Verilator's comment, as
-``cov_summary.py`` keys the points, so both exclusions depend on their line numbers and must be
+``cov_summary.py`` keys the points, so the exclusions depend on their line numbers and must be
 moved with any change of the RTL above them. An exclusion that matches no point fails the coverage
 run, so a moved line is noticed rather than counted against the file. One that lands on another
 point of the same kind by chance would not be noticed, which is why the comment is given where
