@@ -180,7 +180,7 @@ module lzf_maint_job
   assign patrol_bank = (BANKS > 1) ? patrol_i.bank : '0;
   assign move_gap = gap_i[bank_index(move_bank)];
   assign gap_prev = (move_gap == '0) ? LAST_SLOT : move_gap - 1'b1;
-  assign patrol_ok = patrol_i.valid && host_en_i && !rewrite_valid_i && !any_move_due
+  assign patrol_ok = patrol_i.valid && host_en_i && !rewrite_valid_i && !any_move_due && !map_hold
       && (patrol_i.slot != gap_i[bank_index(
       patrol_bank
   )]) && (patrol_i.slot <= LAST_SLOT);
