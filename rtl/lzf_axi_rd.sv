@@ -281,8 +281,8 @@ module lzf_axi_rd
   end
 
   // Decoded line for a host slot
-  // A copy that covers the whole line makes the decode status irrelevant, so such a
-  // read completes cleanly even when the sense was uncorrectable.
+  // A copy that holds every word of the burst makes the decode status irrelevant, so
+  // such a read completes cleanly even when the sense was uncorrectable.
   assign dec_host = dec_rd_res_i.valid && (dec_rd_res_i.tag.src == SRC_HOST);
   assign dec_slot = dec_rd_res_i.tag.slot;
   assign dec_mask = slot_mask_q[dec_slot];
@@ -733,6 +733,15 @@ module lzf_axi_rd
     end
   end
 
+  // Words of the line buffer's copy that hold all their bytes
+  line_words_t grant_words_full;
+
+  always_comb begin
+    for (int w = 0; w < BEATS; w++) begin
+      grant_words_full[w] = &lb_rd_grant_line_i.mask[BEAT_BYTES*w+:BEAT_BYTES];
+    end
+  end
+
   for (genvar i = 0; i < RD_SLOTS; i++) begin : g_slot
     assign slot_mask_en[i] = grant_q.valid && (grant_q.slot == rd_slot_t'(i));
 
@@ -791,15 +800,21 @@ module lzf_axi_rd
         .q    (slot_mask_q[i])
     );
 
-    // A copy of the whole line, noted at grant to keep the mask reduction off the
-    // decode-to-R path
+    // A copy that holds every word the burst reads, noted at grant to keep the mask
+    // reduction off the decode-to-R path
+    line_words_t slot_words;
+
+    assign slot_words = burst_words(
+        slot_ar_q[i].offset, slot_ar_q[i].len[LINE_OFFSET_W-1:0], slot_ar_q[i].size, slot_ar_q[i].burst
+    );
+
     lzf_reg #(
         .T(logic)
     ) u_covered (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (slot_mask_en[i]),
-        .d    (lb_rd_grant_hit_i && (&lb_rd_grant_line_i.mask)),
+        .d    (lb_rd_grant_hit_i && (&(grant_words_full | ~slot_words))),
         .q    (slot_covered_q[i])
     );
   end

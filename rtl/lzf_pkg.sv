@@ -570,6 +570,36 @@ package lzf_pkg;
     return (a ^ b) ^ {carry_generate[PREFIX_ADD_W-2:0], 1'b0};
   endfunction
 
+  // Words of a line that a legal INCR or WRAP burst reads, one bit per 8-byte word. Every beat
+  // returns its whole word, so these are the bytes that the read returns.
+  typedef logic [BEATS-1:0] line_words_t;
+
+  function automatic line_words_t burst_words(logic [LINE_OFFSET_W-1:0] offset,
+                                              logic [LINE_OFFSET_W-1:0] len, logic [1:0] size,
+                                              logic [1:0] burst);
+    logic [LINE_OFFSET_W-1:0] size_mask;
+    logic [LINE_OFFSET_W-1:0] wrap_mask;
+    logic [LINE_OFFSET_W-1:0] incr_last;
+    logic [BEAT_W-1:0] first;
+    logic [BEAT_W-1:0] last;
+    line_words_t words;
+
+    size_mask = LINE_OFFSET_W'((1 << size) - 1);
+    wrap_mask = (len << size) | size_mask;
+    incr_last = ((offset & ~size_mask) + (len << size)) | size_mask;
+    if (burst == 2'b10) begin
+      first = BEAT_W'((offset & ~wrap_mask) >> BEAT_W);
+      last  = BEAT_W'((offset | wrap_mask) >> BEAT_W);
+    end else begin
+      first = BEAT_W'(offset >> BEAT_W);
+      last  = BEAT_W'(incr_last >> BEAT_W);
+    end
+    for (int w = 0; w < BEATS; w++) begin
+      words[w] = (BEAT_W'(w) >= first) && (BEAT_W'(w) <= last);
+    end
+    return words;
+  endfunction
+
   // LA + START within the line's bank, where start is the START of the line's bank. With two banks
   // START is below 16,384, and the carry out of the bank's lines must not reach the bank bit.
   function automatic la_t la_plus_start(la_t la, la_t start, int unsigned banks);
