@@ -378,6 +378,14 @@ module lzf_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n || TWO) job_take |-> !map_hold)
   else $error("job chosen while MAP_SYNC holds it");
 
+  // A gap move or patrol visit programs the gap row, which the saved map may still need, so it
+  // starts only from a decision taken while MAP_ACK equalled MAP_SEQ
+  a_gap_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_pv_job_o.valid && ((arb_pv_job_o.kind == JOB_MOVE) || (arb_pv_job_o.kind == JOB_PATROL)))
+      |-> !$past(map_hold))
+  else $error("gap move or patrol visit started while MAP_SYNC holds it");
+
   // Every line goes to the wear leveler on its own path, so the arbiter only marks
   // which one was picked: a new read by the host flag, a retry by its acknowledge
   a_job_pre_la :

@@ -2095,9 +2095,15 @@ module tb_arb #(
     if (reads_accepted < 4) fail("reads stopped behind a held move");
     stop_reads();
     cfg.map_ack = 16'(map_seq);
-    wait_jobs(4);
+    wait_jobs(3);
     if (job_log[2].kind != JOB_MOVE) fail("move not after MAP_ACK");
-    if (job_log[3].kind != JOB_PATROL) fail("patrol not after the move");
+    // the move made MAP_SEQ 2: the patrol, whose save would program the gap row, waits for MAP_ACK
+    wait_idle();
+    repeat (60) @(posedge clk);
+    if (maint_started != 2) fail("patrol while MAP_SYNC holds the move's change");
+    cfg.map_ack = 16'(map_seq);
+    wait_jobs(4);
+    if (job_log[3].kind != JOB_PATROL) fail("patrol not after the move's MAP_ACK");
     wait_idle();
     $display("maintenance blocking: restore, move, patrol in order, each on its condition");
   endtask
