@@ -135,6 +135,7 @@ module lzf_axi_rd
   rd_slot_ctl_t slot_q[RD_SLOTS];
   rd_slot_status_t slot_status_q[RD_SLOTS];
   rd_slot_status_t slot_d[RD_SLOTS];
+  rd_slot_status_t slot_upd[RD_SLOTS];
   rd_slot_status_t ar_status;
   rd_slot_pick_t slot_pick_q[RD_SLOTS];
   rd_slot_ar_t slot_ar_q[RD_SLOTS];
@@ -686,49 +687,50 @@ module lzf_axi_rd
           restart: 1'b0
       };
 
+  // A free slot takes only the AR's status, and none of the updates below applies to it, so the
+  // free slot's choice is made last. That keeps the arbiter's late answer, which picks between a
+  // sense and a parked status, one multiplexer from the slot register.
   always_comb begin
     for (int i = 0; i < RD_SLOTS; i++) begin
-      slot_d[i] = slot_status_q[i];
+      slot_upd[i] = slot_status_q[i];
       slot_change[i] = 1'b0;
-      if (slot_free[i]) begin
-        slot_d[i] = ar_status;
-      end
 
       // A line changed by a job restarts the ladder of every read of it whose
       // last attempt was granted before, including one still in the decoder
       if (slot_event[i] && (slot_q[i].state == RS_RETRY)) begin
-        slot_d[i].step = '0;
+        slot_upd[i].step = '0;
         slot_change[i] = 1'b1;
       end
       if (slot_event[i] && (slot_q[i].state == RS_SENSE)) begin
-        slot_d[i].restart = 1'b1;
+        slot_upd[i].restart = 1'b1;
         slot_change[i] = 1'b1;
       end
       if (slot_granted[i]) begin
-        slot_d[i].state = RS_SENSE;
+        slot_upd[i].state = RS_SENSE;
         slot_change[i]  = 1'b1;
       end
 
       // Completed from the job's entry, like a hit
       if (full_done[i]) begin
-        slot_d[i].state = RS_DONE;
+        slot_upd[i].state = RS_DONE;
         slot_change[i]  = 1'b1;
       end
       if (dec_host && (dec_slot == rd_slot_t'(i))) begin
         if (dec_retry) begin
-          slot_d[i].state = RS_RETRY;
-          slot_d[i].step  = dec_restart ? '0 : dec_rd_res_i.tag.step + 1'b1;
+          slot_upd[i].state = RS_RETRY;
+          slot_upd[i].step  = dec_restart ? '0 : dec_rd_res_i.tag.step + 1'b1;
         end else begin
-          slot_d[i].state = RS_DONE;
-          slot_d[i].err   = dec_fail;
+          slot_upd[i].state = RS_DONE;
+          slot_upd[i].err   = dec_fail;
         end
-        slot_d[i].restart = 1'b0;
+        slot_upd[i].restart = 1'b0;
         slot_change[i] = 1'b1;
       end
       if (r_fire && r_last && (r_idx == rd_slot_t'(i))) begin
-        slot_d[i].state = RS_FREE;
+        slot_upd[i].state = RS_FREE;
         slot_change[i]  = 1'b1;
       end
+      slot_d[i] = slot_free[i] ? ar_status : slot_upd[i];
       slot_en[i] = slot_change[i] || slot_take[i];
     end
   end
