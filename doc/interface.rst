@@ -164,24 +164,26 @@ Acceptance and timing
 
 ``s_axi_arready`` may depend on ``s_axi_arvalid`` and the AR fields in the same cycle. An AR whose
 line needs a sense is accepted only in a cycle in which the macro will be granted to it in the next
-cycle and the R channel will be free when its data arrive, so reads wait in front of the AR
-handshake while the macro or the R channel is busy. With two banks an AR of the bank of a running
-line job may instead be parked in a read slot (see `Parked reads`_). An AR whose line is served from
-the line buffer at acceptance (its youngest entry is full, or it is partial over the full entry of a
-running host program, see `Ordering`_) is accepted without waiting for the macro, also while a line
-job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted when a write
-slot is free and the AW before it has found its line-buffer entry, at the latest in the same cycle.
-The AW is registered and reaches the line buffer in the next cycle, where it merges into an entry
-for the same line whose job has not started or opens a free entry. While neither is possible it
-waits in the register.
+cycle and the reads booked or decoded by then leave the R channel free when its data arrive, so
+reads wait in front of the AR handshake while the macro or the R channel is busy. With two banks an
+AR of the bank of a running line job may instead be parked in a read slot (see `Parked reads`_). An
+AR whose line is served from the line buffer at acceptance (its youngest entry is full, or it is
+partial over the full entry of a running host program, see `Ordering`_) is accepted without waiting
+for the macro, also while a line job runs. An error burst is accepted as soon as a read slot is
+free. An AW is accepted when a write slot is free and the AW before it has found its line-buffer
+entry, at the latest in the same cycle. The AW is registered and reaches the line buffer in the next
+cycle, where it merges into an entry for the same line whose job has not started or opens a free
+entry. While neither is possible it waits in the register.
 
 For a clean line, with no R backpressure and with ``mac_ready`` high whenever the controller
 raises ``mac_cmd_valid``, the first R beat of a read comes tSENSE+5 cycles after the AR handshake,
 for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
 while that is at least 8, and every 8 cycles below, which keeps R busy at least 80% of the time
 (see `Targets`_). Reads that need the BCH solver take longer and can complete after later clean
-reads of other IDs. Such a late line, a line-buffer hit or an error burst can delay the first beat
-of clean reads accepted before it, but not of those accepted after it.
+reads of other IDs. A line-buffer hit or an error burst can delay the first beat of clean reads
+accepted before it, but not of those accepted after it. A late line counts from the cycle in which
+it leaves the decoder, so it can also delay clean reads of other IDs accepted while it is in the
+solver or waiting for a retry.
 
 These latency figures, and the targets that rest on them, hold only while the macro has
 ``mac_ready`` high when a command is raised. When the macro holds a read's sense back, the first
@@ -477,9 +479,9 @@ The count advances with every host program job that completes and programmed its
 read that failed does not count. When it reaches GAP_INTERVAL it restarts at 0 and one move becomes
 due. A move that is due waits, and stays due, while GAP_INTERVAL is 0. With MAP_SYNC set a due move
 waits, like a host program, until MAP_ACK equals MAP_SEQ, and reads go on meanwhile. While a move
-is due no patrol job starts. When no read is waiting, the move takes the macro within three cycles
-of the completion that made it due. Reads that are waiting go first, READ_RUN_LIMIT of them at most,
-and the move follows them.
+is due no patrol job starts. When no read is waiting, the move's source sense is taken within eight
+cycles of the completion that made it due. Reads that are waiting go first, READ_RUN_LIMIT of them
+at most, and the move follows them.
 
 Retirement
 ~~~~~~~~~~
@@ -811,15 +813,15 @@ Host latency behind maintenance jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The patrol runs only in idle windows and a gap move follows a host program, but a host read can
-arrive while such a job holds the macro. A read that needs a sense then waits with ARREADY low
-until the job completes, and no longer: it goes before the patrol, and before the restore or gap
-move that the job made ready. With write pausing on, a read can also be lent the macro at a pause
-point of the job and is then accepted earlier (see `Write pausing`_). The bounds below hold with
-LADDER_STEPS at 0, no read retry pending,
-no host program due, R free and ``mac_ready`` high whenever the controller raises a command. In
-every case the read's sense, if it is not lent, is the first command on the macro port after the
-job's last one, and
-the first R beat of a clean line follows tSENSE+5 cycles after the AR handshake.
+arrive while such a job holds the macro. A read that needs a sense then waits with ARREADY low until
+the job completes, and no longer: it goes before the patrol, and before the restore or gap move that
+the job made ready. The arbiter decides one cycle ahead, so an AR whose ARVALID rises in the two
+cycles before a job's first command waits for that job too. With write pausing on, a read can also
+be lent the macro at a pause point of the job and is then accepted earlier (see `Write pausing`_).
+The bounds below hold with LADDER_STEPS at 0, no read retry pending, no host program due, R free and
+``mac_ready`` high whenever the controller raises a command. In every case the read's sense, if it
+is not lent, is the first command on the macro port after the job's last one, and the first R beat
+of a clean line follows tSENSE+5 cycles after the AR handshake.
 
 A visit that does not rewrite its line is one sensing line job: one sense per ladder step and the
 decode of each. An AR whose ARVALID rises while such a visit holds the macro is accepted at most
@@ -1233,8 +1235,9 @@ in slot 106. A read of line 100 decided in the completion cycle would add the ol
 with the new GAP and sense slot 105, which holds line 99 and decodes clean. The read is decided in a
 later cycle instead and senses slot 106.
 
-When no read of its bank waits, a gap move takes its bank within three cycles of the completion that
-made it due, whatever the reads of the other bank do.
+When no read of its bank waits, a gap move's source sense is taken within eight cycles of the
+completion that made it due, and up to tSENSE cycles later while a read of the other bank is being
+sensed.
 
 Parked reads
 ~~~~~~~~~~~~
@@ -1433,7 +1436,7 @@ Gating costs no cycle. The enable of a group is formed in the same cycle as the 
 the group work, and the gate's latch passes it on to the rising edge that ends that cycle, so the
 edge that takes the request also clocks the group. For example, an AR that arrives while the front
 end is gated raises the front end's enable in its own cycle, the handshake happens at the end of
-that cycle as in an ungated block, and the first R beat of a clean read still comes tSENSE + 4
+that cycle as in an ungated block, and the first R beat of a clean read still comes tSENSE + 5
 cycles after the handshake. Seen from the ports, the block in Run behaves exactly as if it had no
 gates.
 
@@ -1467,14 +1470,14 @@ Wake-up
 Light sleep ends at the end of a cycle in which AR or AW is valid, the patrol is due (its idle
 count has reached SCRUB_IDLE with the patrol enabled), or SLEEP_EN is clear. The block is in Run
 from the next cycle, so an AR whose valid rises in sleeping cycle w can be taken in cycle w + 1,
-and the first R beat of a clean read comes in cycle w + tSENSE + 5, one cycle later than in Run.
+and the first R beat of a clean read comes in cycle w + tSENSE + 6, one cycle later than in Run.
 
 Power-down ends in the same way, and also when PD_EN is cleared. ``mac_power_down`` falls in the
 next cycle, f = w + 1. The block stays closed to AXI and sends the macro no command until it is
 in Run, which it enters at the end of the first cycle that is at least T_PWRUP cycles after f
 with ``mac_ready`` high, so no earlier than cycle f + T_PWRUP + 1. An AR whose valid rises in
 cycle w therefore gives its first R beat of a clean read no earlier than cycle
-w + T_PWRUP + tSENSE + 6 (cycle w + 30 at the reset values).
+w + T_PWRUP + tSENSE + 7 (cycle w + 31 at the reset values).
 
 A reset in any state returns the block to Run with ``mac_power_down`` low, and the first command
 to the macro follows the power-up wait of `Macro port`_, as after every reset.
