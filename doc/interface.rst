@@ -564,24 +564,24 @@ one host program job. The job runs these steps:
    is unchanged, and the FILL_FAIL cause is set.
 2. Encode with the destination region's format (REGIONn.FORMAT) and all flags clear.
 3. Pre-read the row with the verify references (two senses, see below).
-4. SET phase. Cells not at their target get SET ramp pulses, except cells at RESET whose target is
-   an intermediate level. This takes cells whose target is SET there directly, and it takes cells
-   that must leave an intermediate level to SET first. A verify follows each round of pulses, for
-   up to SET_MAX rounds.
+4. SET phase. Cells not at their target get SET ramp pulses when their target is SET or either
+   verify sense reads them at an intermediate level. This takes cells whose target is SET there
+   directly, and it takes cells that must leave an intermediate level to SET first. A verify follows
+   each round of pulses, for up to SET_MAX rounds.
 5. RESET phase. Cells whose target is RESET or an intermediate level, and which are not at RESET,
    get RESET pulses, each round followed by a verify, for up to RESET_MAX rounds.
 6. Partial-SET steps. Cells whose target is an intermediate level and which still read at a higher
    resistance get a partial-SET step and a verify, for up to PSET_MAX steps. A cell that overshoots
    to a lower resistance than its target goes back through one RESET pulse.
 7. Subblock flip. Cells still off target on either verify sense are stuck, and a stuck cell is
-   judged by the sense that differs from its target. Subblock j (cells 32j to 32j+31) is flipped
-   when, among its stuck cells, more have a wrong even bit than would have a wrong even bit after
-   inverting the subblock (the new target of a cell holding data bits (odd, even) is the Gray
-   level of (odd, not even)). A cell stuck at its old target is not stuck here, and after the flip
-   it stays as a residual stuck cell. If any flag is set the line is encoded again with those
-   flags and a second differential write (steps 4 to 6, without a new pre-read) runs from the
-   levels of the last verify, so a cell already at its new target is never pulsed. There is no
-   third write.
+   judged by the sense that differs from its target, by the VERIFY_LO sense when both differ.
+   Subblock j (cells 32j to 32j+31) is flipped when, among its stuck cells, more have a wrong even
+   bit than would have a wrong even bit after inverting the subblock (the new target of a cell
+   holding data bits (odd, even) is the Gray level of (odd, not even)). A cell stuck at its old
+   target is not stuck here, and after the flip it stays as a residual stuck cell. If any flag is
+   set the line is encoded again with those flags and a second differential write (steps 4 to 6,
+   without a new pre-read) runs from the levels of the last verify, so a cell already at its new
+   target is never pulsed. There is no third write.
 8. Residual check. The residual stuck cells of the last verify are counted per half: a stuck cell
    counts for the odd half when its odd bit is wrong (cells 0 to 274) and for the even half when
    its even bit is wrong (cells 0 to 273 at t=2, 0 to 291 at t=4), so pad bits do not count. The
@@ -1500,7 +1500,9 @@ patrol address arrive in the same cycle, the host address is logged first and th
 one cycle later. LOG_STATUS.COUNT gives the number of entries. Reading LOG_POP returns the oldest
 address and removes it, and reads 0 with no effect when the log is empty. An address that arrives
 while the log holds 8 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW cause.
-OVERFLOW clears when the read of LOG_POP that empties the log removes its last entry.
+OVERFLOW clears when the read of LOG_POP that empties the log removes its last entry. An address
+that arrives in the cycle of a LOG_POP read enters before the read, so a full log drops it and a log
+of one entry is not emptied. The residual log behaves the same with RESID_POP.
 
 The residual log is a FIFO of 8 entries, one for every line job whose last program ended with
 residual stuck cells (a job that reran on a spare logs its last program only). An entry holds the
@@ -1548,7 +1550,7 @@ that the order is free.
    Retry across a program                                  A retry is a new grant and translates again. It may see a program that completed between two attempts, whose data it may then return. A read whose line was programmed, moved or rewritten in place by a line job that completed after the grant of its last attempt starts its next attempt again at ladder step 0, so a row written since is never sensed with a ladder step meant for its old content.
    Gap move against reads                                  A read is translated at its grant, and the map changes only when the move completes, so every read uses the map of its own grant.
    Job completion and B                                    B is sent after the job that programmed the write completes. With MAP_SYNC and a map change made by that job, B waits for MAP_ACK.
-   APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set, and PAUSE_READS, which every lending decision compares as it reads in that cycle.
+   APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set, and PAUSE_READS, which every lending decision compares as it reads in that cycle. A count already at or above a lowered GAP_INTERVAL, SCRUB_IDLE or SLEEP_IDLE has reached it.
    Two banks: reads of one ID in both banks                R bursts in AR order, parked reads included. A read accepted after a parked read of its ID sends its burst after the parked read's (see Parked reads).
    Two banks: stream senses at one opening                 The job's source sense and its ladder steps first, then reads of the job's bank at a pause point, then the other reads. Among reads, retries before parked reads before the AR at the handshake, and among retries and among parked reads the oldest that may go (see Banks and the sense stream).
    Two banks: ready entries of both banks                  Programmed oldest first, one line job at a time, whatever their banks.
