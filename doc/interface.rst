@@ -1210,16 +1210,19 @@ While no line job runs, the next job is the first ready one in the order of `Gra
 restore, then the gap moves in the order in which they became due, then the oldest ready host
 program, then the patrol. Only reads of that job's bank can pass it. READ_RUN_LIMIT and the rule for
 a full line buffer count only those reads, and reads of the other bank neither advance nor restart
-the count. A read of the job's bank that waits when the job becomes ready, a parked read or a retry
-included, passes it while the count allows, so a program whose line has a parked read of another
-of its bank's lines may start after that read is sensed. The job is decided in the first cycle in which no read is decided, and no earlier than
-the cycle after the previous job completed. Reads share one translation per cycle with the job, and
-they are decided at most once every tSENSE + 1 cycles, so a read of the other bank delays the job's
-decision by one cycle at most. The job's first command goes to its bank's port as soon as that
-port is ready (a read of its bank granted just before may still be sensing), or, when it is a source
-sense, takes the next opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once
-however many reads of the other bank wait, and a job that begins with a source sense waits at most
-tSENSE cycles for it while the decoder has room.
+the count. While the count allows, a pending retry or a parked read of a host program's bank passes
+the program, and so does an AR of its bank at the handshake that has its R window, also while it
+waits for an opening. An AR that waits at the handshake for an R window does not hold the program
+back, and it is parked once the program has started. A restore or gap move is passed, while its
+count allows, only by a read of its bank decided in the same cycle. Apart from these reads, the job
+is decided in the first cycle in which no read is decided, and no earlier than the cycle after the
+previous job completed. Reads share one translation per cycle with the job, and they are decided at
+most once every tSENSE + 1 cycles, so a read of the other bank delays the job's decision by one
+cycle at most. The job's first command goes to its bank's port as soon as that port is ready (a read
+of its bank granted just before may still be sensing), or, when it is a source sense, takes the next
+opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once however
+many reads of the other bank wait, and a job that begins with a source sense waits at most tSENSE
+cycles for it while the decoder has room.
 
 For example, with reads of bank 0 arriving every 9 cycles at the reset values, a partial write to
 bank 1 is granted as soon as its entry is ready, and its fill read is sensed at most 8 cycles later
