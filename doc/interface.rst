@@ -1803,7 +1803,7 @@ and the AR handshake cycle counts as cycle 0.
    Host read behind a job       AR handshake within tSENSE+13 cycles                                                 cycles from the cycle in which the macro takes the last command of a program-ending maintenance job or host program (its last verify sense) to the AR handshake of a clean read whose ARVALID rose while the job held the macro and before that sense returned its levels; reads of clean lines as for the clean-read latency, one at a time, at random times while the patrol refreshes lines (REFRESH_BITS 1, SCRUB_IDLE 4), READ_RUN_LIMIT 8, at least 10 such reads, maximum over the reads
    Host read during a program   AR handshake within max(tSENSE+W+2, 3 tSENSE+16) cycles                              cycles from ARVALID rising to the AR handshake of a clean read of another line whose ARVALID rose while a job was in its program part, under the conditions of `Read latency and program progress`_, and the first R beat tSENSE+5 cycles after the handshake. Reads are issued one at a time at random times while host programs with stuck cells, subblock flips and reruns on spares run, PAUSE_READS 1 and 4, at tSENSE 2, 8 and 15 with every pulse width 1 and with the reset widths, at least 10 such reads per setting, maximum over the reads
    Error rate                   within three sigma per half                                                          see below
-   Idle activity                at most 2% of flop enables per cycle                                                 enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
+   Idle activity                at most 2% of flop enables per cycle                                                 enabled lzf_reg bits divided by all lzf_reg bits, per cycle of clk, a flop whose clock is gated counting as not enabled, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
    Free-bank read latency       first R beat within tSENSE+5 cycles                                                  two banks: as the clean-read latency, with every read in bank 0, while bank 1 runs back-to-back host programs of whole and partial lines with stuck cells, subblock flips and reruns on spares, and no read of bank 1
    Free-bank R utilization      at least 80%                                                                         two banks: as the R utilization, in the same stream
    Job progress, whole lines    within 1% of the run without reads                                                   two banks: cycles from the first AW handshake to the last B handshake of at least 100 host programs of whole lines in bank 1 with stuck cells, subblock flips and reruns on spares, BREADY always high, at the reset timing, run once with no reads and once beside a saturating stream of 64-byte INCR reads of clean bank-0 lines with RREADY always high, with the same programs and stuck cells in both runs

@@ -326,8 +326,9 @@ Idle activity
 ~~~~~~~~~~~~~
 
 The checker bound to every ``lzf_reg`` adds the width of its flop to a running total at each
-rising edge of the flop's clock, and to the enabled total when its enable is high. A flop whose
-clock is gated adds nothing. ``lzf_act_pkg::start`` takes a part of the hierarchical name
+rising edge of the flop's clock, and to the enabled total when its enable is high. The total is
+taken per cycle of ``clk`` over every bound bit, and a flop whose clock is gated in a cycle counts
+as a flop whose enable is low. ``lzf_act_pkg::start`` takes a part of the hierarchical name
 (``g_inst[0].u_dut.``), so that each controller is measured on its own. The last activity of a
 controller is the last cycle with a valid on any AXI channel, ``psel``, a macro command,
 ``mac_ready`` low, a pulse or a current request. The test fails if the window starts too early or

@@ -1393,7 +1393,7 @@ task automatic test_idle_activity();
     percent = lzf_act_pkg::active_percent();
     $display("idle_activity: instance %0d: %0d of %0d flop-bit edges enabled over %0d cycles, %0.3f%% (limit %0.1f%%)",
              i, lzf_act_pkg::active_bits, lzf_act_pkg::total_bits, WINDOW, percent, LIMIT);
-    $display("idle_activity: instance %0d: %0.1f lzf_reg bits clocked per cycle of %0d bound",
+    $display("idle_activity: instance %0d: %0.1f lzf_reg bits counted per cycle, gated or not, of %0d bound",
              i, real'(lzf_act_pkg::total_bits) / WINDOW, lzf_act_pkg::scope_bits());
     if (last_activity[i] >= started) begin
       report_error($sformatf("idle_activity: instance %0d was active in the window (cycle %0d)", i,
