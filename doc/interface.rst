@@ -690,7 +690,7 @@ migration change, and each set or clear of the REWRITE record advance it by one 
 writes to map registers do not advance it. Each change sets the MAP_CHANGE cause. A change numbered
 N (the value of MAP_SEQ just after it) is *covered* when (MAP_ACK - N) mod 65,536 is below 32,768.
 
-With ``CTRL.MAP_SYNC`` set, three rules keep the saved map at least as new as every acknowledged
+With ``CTRL.MAP_SYNC`` set, four rules keep the saved map at least as new as every acknowledged
 write:
 
 * No host program starts while MAP_ACK differs from MAP_SEQ. Such a held program counts as not
@@ -700,6 +700,9 @@ write:
   writes until MAP_ACK covers its change. Its line buffer entry stays valid and readable until
   then.
 * The restore job of an in-place rewrite waits until MAP_ACK covers its save job's change.
+* No patrol visit starts while MAP_ACK differs from MAP_SEQ, because a visit can save its line
+  into the gap row, to which a map saved before the last change may still translate a line. A due
+  gap move waits in the same way (see `Gap moves`_).
 
 STATUS.MAP_HOLD reads 1 while MAP_SYNC is set and MAP_ACK differs from MAP_SEQ.
 
@@ -744,7 +747,8 @@ been idle for SCRUB_IDLE cycles. The idle count is the number of consecutive cyc
 clear and no AR or AW valid. It stays at zero while the patrol is off and restarts at zero when a
 patrol job starts, so the patrol takes one line every SCRUB_IDLE idle cycles. The patrol asks for
 the macro in the cycle after the idle count has reached SCRUB_IDLE, and its job starts when the
-macro is granted to it, last in the grant order (see `Grant order`_). A request that is still
+macro is granted to it, last in the grant order (see `Grant order`_). With MAP_SYNC set the request
+waits while MAP_ACK differs from MAP_SEQ (see `Map persistence`_). A request that is still
 waiting when SCRUB_PAUSE is set or HOST_EN is cleared is withdrawn and comes again after SCRUB_IDLE
 further idle cycles. A patrol job that has started always completes, and so does one whose grant
 was already decided when the request was withdrawn, which starts at most two cycles later. With
@@ -1593,12 +1597,12 @@ is a program of the line in slot REWRITE.SLOT while REWRITE.VALID is set. A read
 granted only when the decoder has room for its result, and so is every maintenance job, because
 each senses its source first. A sensed line is therefore never lost.
 
-A patrol job starts only with HOST_EN set, REWRITE.VALID clear and no move due. A patrol request
-for the slot that is currently the gap (which a move can bring about while the request waits) is
-not granted until GAP has moved on. A read that arrives while a line job runs is granted at the
-job's next pause point when the job may lend the macro, and otherwise when the job completes, also
-when that job was a save or a host program and its restore or gap move is ready (see `Host latency
-behind maintenance jobs`_).
+A patrol job starts only with HOST_EN set, REWRITE.VALID clear, no move due and, with MAP_SYNC set,
+MAP_ACK equal to MAP_SEQ. A patrol request for the slot that is currently the gap (which a move can
+bring about while the request waits) is not granted until GAP has moved on. A read that arrives
+while a line job runs is granted at the job's next pause point when the job may lend the macro, and
+otherwise when the job completes, also when that job was a save or a host program and its restore or
+gap move is ready (see `Host latency behind maintenance jobs`_).
 
 While a line job runs, the macro is not free, and the order above does not apply. At a pause point
 of the job (see `Write pausing`_) the arbiter chooses between the job's next command and a lent
