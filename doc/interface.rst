@@ -164,24 +164,26 @@ Acceptance and timing
 
 ``s_axi_arready`` may depend on ``s_axi_arvalid`` and the AR fields in the same cycle. An AR whose
 line needs a sense is accepted only in a cycle in which the macro will be granted to it in the next
-cycle and the R channel will be free when its data arrive, so reads wait in front of the AR
-handshake while the macro or the R channel is busy. With two banks an AR of the bank of a running
-line job may instead be parked in a read slot (see `Parked reads`_). An AR whose line is served from
-the line buffer at acceptance (its youngest entry is full, or it is partial over the full entry of a
-running host program, see `Ordering`_) is accepted without waiting for the macro, also while a line
-job runs. An error burst is accepted as soon as a read slot is free. An AW is accepted when a write
-slot is free and the AW before it has found its line-buffer entry, at the latest in the same cycle.
-The AW is registered and reaches the line buffer in the next cycle, where it merges into an entry
-for the same line whose job has not started or opens a free entry. While neither is possible it
-waits in the register.
+cycle and the reads booked or decoded by then leave the R channel free when its data arrive, so
+reads wait in front of the AR handshake while the macro or the R channel is busy. With two banks an
+AR of the bank of a running line job may instead be parked in a read slot (see `Parked reads`_). An
+AR whose line is served from the line buffer at acceptance (its youngest entry is full, or it is
+partial over the full entry of a running host program, see `Ordering`_) is accepted without waiting
+for the macro, also while a line job runs. An error burst is accepted as soon as a read slot is
+free. An AW is accepted when a write slot is free and the AW before it has found its line-buffer
+entry, at the latest in the same cycle. The AW is registered and reaches the line buffer in the next
+cycle, where it merges into an entry for the same line whose job has not started or opens a free
+entry. While neither is possible it waits in the register.
 
 For a clean line, with no R backpressure and with ``mac_ready`` high whenever the controller
 raises ``mac_cmd_valid``, the first R beat of a read comes tSENSE+5 cycles after the AR handshake,
 for any tSENSE. Back-to-back clean reads of whole lines run every tSENSE+1 cycles
 while that is at least 8, and every 8 cycles below, which keeps R busy at least 80% of the time
 (see `Targets`_). Reads that need the BCH solver take longer and can complete after later clean
-reads of other IDs. Such a late line, a line-buffer hit or an error burst can delay the first beat
-of clean reads accepted before it, but not of those accepted after it.
+reads of other IDs. A line-buffer hit or an error burst can delay the first beat of clean reads
+accepted before it, but not of those accepted after it. A late line counts from the cycle in which
+it leaves the decoder, so it can also delay clean reads of other IDs accepted while it is in the
+solver or waiting for a retry.
 
 These latency figures, and the targets that rest on them, hold only while the macro has
 ``mac_ready`` high when a command is raised. When the macro holds a read's sense back, the first
@@ -477,9 +479,9 @@ The count advances with every host program job that completes and programmed its
 read that failed does not count. When it reaches GAP_INTERVAL it restarts at 0 and one move becomes
 due. A move that is due waits, and stays due, while GAP_INTERVAL is 0. With MAP_SYNC set a due move
 waits, like a host program, until MAP_ACK equals MAP_SEQ, and reads go on meanwhile. While a move
-is due no patrol job starts. When no read is waiting, the move takes the macro within three cycles
-of the completion that made it due. Reads that are waiting go first, READ_RUN_LIMIT of them at most,
-and the move follows them.
+is due no patrol job starts. When no read is waiting, the move's source sense is taken within eight
+cycles of the completion that made it due. Reads that are waiting go first, READ_RUN_LIMIT of them
+at most, and the move follows them.
 
 Retirement
 ~~~~~~~~~~
@@ -562,24 +564,24 @@ one host program job. The job runs these steps:
    is unchanged, and the FILL_FAIL cause is set.
 2. Encode with the destination region's format (REGIONn.FORMAT) and all flags clear.
 3. Pre-read the row with the verify references (two senses, see below).
-4. SET phase. Cells not at their target get SET ramp pulses, except cells at RESET whose target is
-   an intermediate level. This takes cells whose target is SET there directly, and it takes cells
-   that must leave an intermediate level to SET first. A verify follows each round of pulses, for
-   up to SET_MAX rounds.
+4. SET phase. Cells not at their target get SET ramp pulses when their target is SET or either
+   verify sense reads them at an intermediate level. This takes cells whose target is SET there
+   directly, and it takes cells that must leave an intermediate level to SET first. A verify follows
+   each round of pulses, for up to SET_MAX rounds.
 5. RESET phase. Cells whose target is RESET or an intermediate level, and which are not at RESET,
    get RESET pulses, each round followed by a verify, for up to RESET_MAX rounds.
 6. Partial-SET steps. Cells whose target is an intermediate level and which still read at a higher
    resistance get a partial-SET step and a verify, for up to PSET_MAX steps. A cell that overshoots
    to a lower resistance than its target goes back through one RESET pulse.
 7. Subblock flip. Cells still off target on either verify sense are stuck, and a stuck cell is
-   judged by the sense that differs from its target. Subblock j (cells 32j to 32j+31) is flipped
-   when, among its stuck cells, more have a wrong even bit than would have a wrong even bit after
-   inverting the subblock (the new target of a cell holding data bits (odd, even) is the Gray
-   level of (odd, not even)). A cell stuck at its old target is not stuck here, and after the flip
-   it stays as a residual stuck cell. If any flag is set the line is encoded again with those
-   flags and a second differential write (steps 4 to 6, without a new pre-read) runs from the
-   levels of the last verify, so a cell already at its new target is never pulsed. There is no
-   third write.
+   judged by the sense that differs from its target, by the VERIFY_LO sense when both differ.
+   Subblock j (cells 32j to 32j+31) is flipped when, among its stuck cells, more have a wrong even
+   bit than would have a wrong even bit after inverting the subblock (the new target of a cell
+   holding data bits (odd, even) is the Gray level of (odd, not even)). A cell stuck at its old
+   target is not stuck here, and after the flip it stays as a residual stuck cell. If any flag is
+   set the line is encoded again with those flags and a second differential write (steps 4 to 6,
+   without a new pre-read) runs from the levels of the last verify, so a cell already at its new
+   target is never pulsed. There is no third write.
 8. Residual check. The residual stuck cells of the last verify are counted per half: a stuck cell
    counts for the odd half when its odd bit is wrong (cells 0 to 274) and for the even half when
    its even bit is wrong (cells 0 to 273 at t=2, 0 to 291 at t=4), so pad bits do not count. The
@@ -688,7 +690,7 @@ migration change, and each set or clear of the REWRITE record advance it by one 
 writes to map registers do not advance it. Each change sets the MAP_CHANGE cause. A change numbered
 N (the value of MAP_SEQ just after it) is *covered* when (MAP_ACK - N) mod 65,536 is below 32,768.
 
-With ``CTRL.MAP_SYNC`` set, three rules keep the saved map at least as new as every acknowledged
+With ``CTRL.MAP_SYNC`` set, four rules keep the saved map at least as new as every acknowledged
 write:
 
 * No host program starts while MAP_ACK differs from MAP_SEQ. Such a held program counts as not
@@ -698,6 +700,9 @@ write:
   writes until MAP_ACK covers its change. Its line buffer entry stays valid and readable until
   then.
 * The restore job of an in-place rewrite waits until MAP_ACK covers its save job's change.
+* No patrol visit starts while MAP_ACK differs from MAP_SEQ, because a visit can save its line
+  into the gap row, to which a map saved before the last change may still translate a line. A due
+  gap move waits in the same way (see `Gap moves`_).
 
 STATUS.MAP_HOLD reads 1 while MAP_SYNC is set and MAP_ACK differs from MAP_SEQ.
 
@@ -742,7 +747,8 @@ been idle for SCRUB_IDLE cycles. The idle count is the number of consecutive cyc
 clear and no AR or AW valid. It stays at zero while the patrol is off and restarts at zero when a
 patrol job starts, so the patrol takes one line every SCRUB_IDLE idle cycles. The patrol asks for
 the macro in the cycle after the idle count has reached SCRUB_IDLE, and its job starts when the
-macro is granted to it, last in the grant order (see `Grant order`_). A request that is still
+macro is granted to it, last in the grant order (see `Grant order`_). With MAP_SYNC set the request
+waits while MAP_ACK differs from MAP_SEQ (see `Map persistence`_). A request that is still
 waiting when SCRUB_PAUSE is set or HOST_EN is cleared is withdrawn and comes again after SCRUB_IDLE
 further idle cycles. A patrol job that has started always completes, and so does one whose grant
 was already decided when the request was withdrawn, which starts at most two cycles later. With
@@ -811,15 +817,15 @@ Host latency behind maintenance jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The patrol runs only in idle windows and a gap move follows a host program, but a host read can
-arrive while such a job holds the macro. A read that needs a sense then waits with ARREADY low
-until the job completes, and no longer: it goes before the patrol, and before the restore or gap
-move that the job made ready. With write pausing on, a read can also be lent the macro at a pause
-point of the job and is then accepted earlier (see `Write pausing`_). The bounds below hold with
-LADDER_STEPS at 0, no read retry pending,
-no host program due, R free and ``mac_ready`` high whenever the controller raises a command. In
-every case the read's sense, if it is not lent, is the first command on the macro port after the
-job's last one, and
-the first R beat of a clean line follows tSENSE+5 cycles after the AR handshake.
+arrive while such a job holds the macro. A read that needs a sense then waits with ARREADY low until
+the job completes, and no longer: it goes before the patrol, and before the restore or gap move that
+the job made ready. The arbiter decides one cycle ahead, so an AR whose ARVALID rises in the two
+cycles before a job's first command waits for that job too. With write pausing on, a read can also
+be lent the macro at a pause point of the job and is then accepted earlier (see `Write pausing`_).
+The bounds below hold with LADDER_STEPS at 0, no read retry pending, no host program due, R free and
+``mac_ready`` high whenever the controller raises a command. In every case the read's sense, if it
+is not lent, is the first command on the macro port after the job's last one, and the first R beat
+of a clean line follows tSENSE+5 cycles after the AR handshake.
 
 A visit that does not rewrite its line is one sensing line job: one sense per ladder step and the
 decode of each. An AR whose ARVALID rises while such a visit holds the macro is accepted at most
@@ -1208,16 +1214,19 @@ While no line job runs, the next job is the first ready one in the order of `Gra
 restore, then the gap moves in the order in which they became due, then the oldest ready host
 program, then the patrol. Only reads of that job's bank can pass it. READ_RUN_LIMIT and the rule for
 a full line buffer count only those reads, and reads of the other bank neither advance nor restart
-the count. A read of the job's bank that waits when the job becomes ready, a parked read or a retry
-included, passes it while the count allows, so a program whose line has a parked read of another
-of its bank's lines may start after that read is sensed. The job is decided in the first cycle in which no read is decided, and no earlier than
-the cycle after the previous job completed. Reads share one translation per cycle with the job, and
-they are decided at most once every tSENSE + 1 cycles, so a read of the other bank delays the job's
-decision by one cycle at most. The job's first command goes to its bank's port as soon as that
-port is ready (a read of its bank granted just before may still be sensing), or, when it is a source
-sense, takes the next opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once
-however many reads of the other bank wait, and a job that begins with a source sense waits at most
-tSENSE cycles for it while the decoder has room.
+the count. While the count allows, a pending retry or a parked read of a host program's bank passes
+the program, and so does an AR of its bank at the handshake that has its R window, also while it
+waits for an opening. An AR that waits at the handshake for an R window does not hold the program
+back, and it is parked once the program has started. A restore or gap move is passed, while its
+count allows, only by a read of its bank decided in the same cycle. Apart from these reads, the job
+is decided in the first cycle in which no read is decided, and no earlier than the cycle after the
+previous job completed. Reads share one translation per cycle with the job, and they are decided at
+most once every tSENSE + 1 cycles, so a read of the other bank delays the job's decision by one
+cycle at most. The job's first command goes to its bank's port as soon as that port is ready (a read
+of its bank granted just before may still be sensing), or, when it is a source sense, takes the next
+opening under item 1 of `Banks and the sense stream`_. A ready job therefore starts at once however
+many reads of the other bank wait, and a job that begins with a source sense waits at most tSENSE
+cycles for it while the decoder has room.
 
 For example, with reads of bank 0 arriving every 9 cycles at the reset values, a partial write to
 bank 1 is granted as soon as its entry is ready, and its fill read is sensed at most 8 cycles later
@@ -1233,8 +1242,9 @@ in slot 106. A read of line 100 decided in the completion cycle would add the ol
 with the new GAP and sense slot 105, which holds line 99 and decodes clean. The read is decided in a
 later cycle instead and senses slot 106.
 
-When no read of its bank waits, a gap move takes its bank within three cycles of the completion that
-made it due, whatever the reads of the other bank do.
+When no read of its bank waits, a gap move's source sense is taken within eight cycles of the
+completion that made it due, and up to tSENSE cycles later while a read of the other bank is being
+sensed.
 
 Parked reads
 ~~~~~~~~~~~~
@@ -1433,7 +1443,7 @@ Gating costs no cycle. The enable of a group is formed in the same cycle as the 
 the group work, and the gate's latch passes it on to the rising edge that ends that cycle, so the
 edge that takes the request also clocks the group. For example, an AR that arrives while the front
 end is gated raises the front end's enable in its own cycle, the handshake happens at the end of
-that cycle as in an ungated block, and the first R beat of a clean read still comes tSENSE + 4
+that cycle as in an ungated block, and the first R beat of a clean read still comes tSENSE + 5
 cycles after the handshake. Seen from the ports, the block in Run behaves exactly as if it had no
 gates.
 
@@ -1467,14 +1477,14 @@ Wake-up
 Light sleep ends at the end of a cycle in which AR or AW is valid, the patrol is due (its idle
 count has reached SCRUB_IDLE with the patrol enabled), or SLEEP_EN is clear. The block is in Run
 from the next cycle, so an AR whose valid rises in sleeping cycle w can be taken in cycle w + 1,
-and the first R beat of a clean read comes in cycle w + tSENSE + 5, one cycle later than in Run.
+and the first R beat of a clean read comes in cycle w + tSENSE + 6, one cycle later than in Run.
 
 Power-down ends in the same way, and also when PD_EN is cleared. ``mac_power_down`` falls in the
 next cycle, f = w + 1. The block stays closed to AXI and sends the macro no command until it is
 in Run, which it enters at the end of the first cycle that is at least T_PWRUP cycles after f
 with ``mac_ready`` high, so no earlier than cycle f + T_PWRUP + 1. An AR whose valid rises in
 cycle w therefore gives its first R beat of a clean read no earlier than cycle
-w + T_PWRUP + tSENSE + 6 (cycle w + 30 at the reset values).
+w + T_PWRUP + tSENSE + 7 (cycle w + 31 at the reset values).
 
 A reset in any state returns the block to Run with ``mac_power_down`` low, and the first command
 to the macro follows the power-up wait of `Macro port`_, as after every reset.
@@ -1497,7 +1507,9 @@ patrol address arrive in the same cycle, the host address is logged first and th
 one cycle later. LOG_STATUS.COUNT gives the number of entries. Reading LOG_POP returns the oldest
 address and removes it, and reads 0 with no effect when the log is empty. An address that arrives
 while the log holds 8 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW cause.
-OVERFLOW clears when the read of LOG_POP that empties the log removes its last entry.
+OVERFLOW clears when the read of LOG_POP that empties the log removes its last entry. An address
+that arrives in the cycle of a LOG_POP read enters before the read, so a full log drops it and a log
+of one entry is not emptied. The residual log behaves the same with RESID_POP.
 
 The residual log is a FIFO of 8 entries, one for every line job whose last program ended with
 residual stuck cells (a job that reran on a spare logs its last program only). An entry holds the
@@ -1545,7 +1557,7 @@ that the order is free.
    Retry across a program                                  A retry is a new grant and translates again. It may see a program that completed between two attempts, whose data it may then return. A read whose line was programmed, moved or rewritten in place by a line job that completed after the grant of its last attempt starts its next attempt again at ladder step 0, so a row written since is never sensed with a ladder step meant for its old content.
    Gap move against reads                                  A read is translated at its grant, and the map changes only when the move completes, so every read uses the map of its own grant.
    Job completion and B                                    B is sent after the job that programmed the write completes. With MAP_SYNC and a map change made by that job, B waits for MAP_ACK.
-   APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set, and PAUSE_READS, which every lending decision compares as it reads in that cycle.
+   APB writes to configuration                             Take effect at the end of the access. A job in progress may use the old or the new value of a configuration field for its remaining steps, except the map registers, which cannot be written while BUSY is set, and PAUSE_READS, which every lending decision compares as it reads in that cycle. A count already at or above a lowered GAP_INTERVAL, SCRUB_IDLE or SLEEP_IDLE has reached it.
    Two banks: reads of one ID in both banks                R bursts in AR order, parked reads included. A read accepted after a parked read of its ID sends its burst after the parked read's (see Parked reads).
    Two banks: stream senses at one opening                 The job's source sense and its ladder steps first, then reads of the job's bank at a pause point, then the other reads. Among reads, retries before parked reads before the AR at the handshake, and among retries and among parked reads the oldest that may go (see Banks and the sense stream).
    Two banks: ready entries of both banks                  Programmed oldest first, one line job at a time, whatever their banks.
@@ -1585,12 +1597,12 @@ is a program of the line in slot REWRITE.SLOT while REWRITE.VALID is set. A read
 granted only when the decoder has room for its result, and so is every maintenance job, because
 each senses its source first. A sensed line is therefore never lost.
 
-A patrol job starts only with HOST_EN set, REWRITE.VALID clear and no move due. A patrol request
-for the slot that is currently the gap (which a move can bring about while the request waits) is
-not granted until GAP has moved on. A read that arrives while a line job runs is granted at the
-job's next pause point when the job may lend the macro, and otherwise when the job completes, also
-when that job was a save or a host program and its restore or gap move is ready (see `Host latency
-behind maintenance jobs`_).
+A patrol job starts only with HOST_EN set, REWRITE.VALID clear, no move due and, with MAP_SYNC set,
+MAP_ACK equal to MAP_SEQ. A patrol request for the slot that is currently the gap (which a move can
+bring about while the request waits) is not granted until GAP has moved on. A read that arrives
+while a line job runs is granted at the job's next pause point when the job may lend the macro, and
+otherwise when the job completes, also when that job was a save or a host program and its restore or
+gap move is ready (see `Host latency behind maintenance jobs`_).
 
 While a line job runs, the macro is not free, and the order above does not apply. At a pause point
 of the job (see `Write pausing`_) the arbiter chooses between the job's next command and a lent
@@ -1795,7 +1807,7 @@ and the AR handshake cycle counts as cycle 0.
    Host read behind a job       AR handshake within tSENSE+13 cycles                                                 cycles from the cycle in which the macro takes the last command of a program-ending maintenance job or host program (its last verify sense) to the AR handshake of a clean read whose ARVALID rose while the job held the macro and before that sense returned its levels; reads of clean lines as for the clean-read latency, one at a time, at random times while the patrol refreshes lines (REFRESH_BITS 1, SCRUB_IDLE 4), READ_RUN_LIMIT 8, at least 10 such reads, maximum over the reads
    Host read during a program   AR handshake within max(tSENSE+W+2, 3 tSENSE+16) cycles                              cycles from ARVALID rising to the AR handshake of a clean read of another line whose ARVALID rose while a job was in its program part, under the conditions of `Read latency and program progress`_, and the first R beat tSENSE+5 cycles after the handshake. Reads are issued one at a time at random times while host programs with stuck cells, subblock flips and reruns on spares run, PAUSE_READS 1 and 4, at tSENSE 2, 8 and 15 with every pulse width 1 and with the reset widths, at least 10 such reads per setting, maximum over the reads
    Error rate                   within three sigma per half                                                          see below
-   Idle activity                at most 2% of flop enables per cycle                                                 enabled lzf_reg bits divided by all lzf_reg bits, summed over the rising edges of each flop's own clock, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
+   Idle activity                at most 2% of flop enables per cycle                                                 enabled lzf_reg bits divided by all lzf_reg bits, per cycle of clk, a flop whose clock is gated counting as not enabled, counted by the checker bound to lzf_reg over 10,000 cycles that start 100 cycles after the last activity, with HOST_EN set, SCRUB_PAUSE set, SLEEP_EN clear and no AXI traffic
    Free-bank read latency       first R beat within tSENSE+5 cycles                                                  two banks: as the clean-read latency, with every read in bank 0, while bank 1 runs back-to-back host programs of whole and partial lines with stuck cells, subblock flips and reruns on spares, and no read of bank 1
    Free-bank R utilization      at least 80%                                                                         two banks: as the R utilization, in the same stream
    Job progress, whole lines    within 1% of the run without reads                                                   two banks: cycles from the first AW handshake to the last B handshake of at least 100 host programs of whole lines in bank 1 with stuck cells, subblock flips and reruns on spares, BREADY always high, at the reset timing, run once with no reads and once beside a saturating stream of 64-byte INCR reads of clean bank-0 lines with RREADY always high, with the same programs and stuck cells in both runs
