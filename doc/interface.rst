@@ -1715,7 +1715,7 @@ reset values are those of one bank. With two banks VERSION has DUAL_BANK set and
    VERSION                           15:8   MAJOR           RO      1                       major release number
    VERSION                           16     DUAL_BANK       RO      BANKS - 1               1 with two banks, 0 with one, so software reads the number of banks as 1 + DUAL_BANK
    CTRL                              0      HOST_EN         RW      0                       AXI requests are served (clear: every request gets SLVERR and no maintenance job starts)
-   CTRL                              1      MAP_SYNC        RW      0                       hold host programs and B responses for MAP_ACK
+   CTRL                              1      MAP_SYNC        RW      0                       hold host programs, gap moves, patrol visits, restores and B responses for MAP_ACK
    CTRL                              2      SCRUB_PAUSE     RW      1                       patrol stopped
    CTRL                              3      SLEEP_EN        RW      0                       light sleep after SLEEP_IDLE idle cycles
    CTRL                              4      PD_EN           RW      0                       power the macro down in sleep

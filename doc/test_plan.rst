@@ -325,14 +325,15 @@ own read, which finds a partial entry and merges it at grant.
 Idle activity
 ~~~~~~~~~~~~~
 
-The checker bound to every ``lzf_reg`` adds the width of its flop to a running total at each
-rising edge of the flop's clock, and to the enabled total when its enable is high. The total is
+The checker bound to every ``lzf_reg`` adds the width of its flop to the enabled total at each
+rising edge of the flop's clock at which its enable is high, and the power manager's checker adds
+every bound bit of its controller to the total in every cycle of ``clk``. The share is therefore
 taken per cycle of ``clk`` over every bound bit, and a flop whose clock is gated in a cycle counts
-as a flop whose enable is low. ``lzf_act_pkg::start`` takes a part of the hierarchical name
+as not enabled. ``lzf_act_pkg::start`` takes a part of the hierarchical name
 (``g_inst[0].u_dut.``), so that each controller is measured on its own. The last activity of a
 controller is the last cycle with a valid on any AXI channel, ``psel``, a macro command,
 ``mac_ready`` low, a pulse or a current request. The test fails if the window starts too early or
-any of these is seen inside it. It also prints how many of the bound bits were clocked per cycle.
+any of these is seen inside it. It also prints the number of bound bits counted per cycle.
 
 Error rate
 ~~~~~~~~~~
