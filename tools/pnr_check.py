@@ -8,6 +8,7 @@ from collections import defaultdict
 from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
+CORNERS = ("slow", "fast")
 END_LINE = re.compile(
     r"^(?P<end>\S+)(?: \((?P<cell>[^)]*)\))?\s+(?P<required>-?\d+\.\d+)\s+(?P<arrival>-?\d+\.\d+)"
     r"\s+(?P<slack>-?\d+\.\d+) \((?:MET|VIOLATED)\)$")
@@ -181,40 +182,51 @@ def main():
         utilization = metric(final, "finish__design__instance__utilization__stdcell")
         print(f"die {die / 1e6:.3f} mm2, core utilization {100 * utilization:.1f} %")
 
-        # Slack per corner, setup at the slow corner and hold at the fast one signed off
-        for corner, check, signed in (("slow", "setup", True), ("fast", "hold", True),
-                                      ("fast", "setup", False), ("slow", "hold", False)):
-            rows = endpoints(found, f"{check} {corner}")
-            end, slack, _ = min(rows, key=lambda row: row[1])
-            print(f"{check} {corner}: worst slack {slack:.3f} ns at {end}")
-            if signed and slack < 0:
-                failures.append(f"{check} fails at the {corner} corner by {-slack:.3f} ns at {end}")
-            # Recovery and removal of the reset are timed in a group of their own
-            reset_rows = [row for row in rows if row[2] == "asynchronous"]
-            if signed and not reset_rows:
-                failures.append(f"no reset {check} check at the {corner} corner")
-            elif reset_rows:
-                print(f"  reset {'recovery' if check == 'setup' else 'removal'}: worst slack "
-                      f"{min(row[1] for row in reset_rows):.3f} ns")
-            gate_titles = [title for title in found if title.startswith(f"{check} {corner} clock gate")]
-            if len(gate_titles) != 1:
-                raise ReportError(f"missing section '{check} {corner} clock gate enables'")
-            gate_count = int(re.search(r"\((\d+) gates\)", gate_titles[0])[1])
-            gate_rows = endpoints(found, gate_titles[0]) if gate_count else []
-            if len(gate_rows) != gate_count:
-                raise ReportError(f"{len(gate_rows)} enable checks for {gate_count} clock gates")
-            for end, slack, _ in gate_rows:
-                print(f"  clock gate enable {end}: {check} slack {slack:.3f} ns")
-                if signed and slack < 0:
-                    failures.append(f"clock gate enable {end} fails {check} at the {corner} corner")
-        for title in ("setup slow worst path", "hold fast worst path"):
-            lines = found.get(title, [])
-            named = [line.split(": ", 1)[1] for line in lines
-                     if line.startswith(("Startpoint:", "Endpoint:", "Path Group:"))]
-            if not named or len(named) % 3:
-                raise ReportError(f"missing or unparsed section '{title}'")
-            for start, end, group in zip(named[0::3], named[1::3], named[2::3]):
-                print(f"{title}, group {group}: {start} to {end}")
+        # Setup and hold at both corners, reset and clock gate enables included
+        for corner in CORNERS:
+            for check, reset_check in (("setup", "recovery"), ("hold", "removal")):
+                rows = endpoints(found, f"{check} {corner}")
+                end, slack, _ = min(rows, key=lambda row: row[1])
+                print(f"{check} {corner}: worst slack {slack:.3f} ns at {end}")
+                if slack < 0:
+                    failures.append(f"{check} fails at the {corner} corner by {-slack:.3f} ns "
+                                    f"at {end}")
+
+                # Recovery and removal of the reset are timed in a group of their own
+                reset_rows = [row for row in rows if row[2] == "asynchronous"]
+                if not reset_rows:
+                    failures.append(f"no reset {reset_check} check at the {corner} corner")
+                else:
+                    end, slack, _ = min(reset_rows, key=lambda row: row[1])
+                    print(f"  reset {reset_check}: worst slack {slack:.3f} ns at {end}")
+                    if slack < 0:
+                        failures.append(f"reset {reset_check} fails at the {corner} corner by "
+                                        f"{-slack:.3f} ns at {end}")
+
+                gate_titles = [title for title in found
+                               if title.startswith(f"{check} {corner} clock gate")]
+                if len(gate_titles) != 1:
+                    raise ReportError(f"missing section '{check} {corner} clock gate enables'")
+                gate_count = int(re.search(r"\((\d+) gates\)", gate_titles[0])[1])
+                gate_rows = endpoints(found, gate_titles[0]) if gate_count else []
+                if len(gate_rows) != gate_count:
+                    raise ReportError(f"{len(gate_rows)} enable checks for {gate_count} clock gates")
+                for end, slack, _ in gate_rows:
+                    print(f"  clock gate enable {end}: {check} slack {slack:.3f} ns")
+                    if slack < 0:
+                        failures.append(f"clock gate enable {end} fails {check} at the {corner} "
+                                        f"corner by {-slack:.3f} ns")
+
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                title = f"{check} {corner} worst path"
+                lines = found.get(title, [])
+                named = [line.split(": ", 1)[1] for line in lines
+                         if line.startswith(("Startpoint:", "Endpoint:", "Path Group:"))]
+                if not named or len(named) % 3:
+                    raise ReportError(f"missing or unparsed section '{title}'")
+                for start, end, group in zip(named[0::3], named[1::3], named[2::3]):
+                    print(f"{title}, group {group}: {start} to {end}")
 
         # Cells and clock trees of the routed netlist
         cells, loads = read_netlist(results / "6_final.v", unit)
