@@ -27,7 +27,7 @@ unit_top = tb_$(patsubst %_banks,%,$(1))
 # built again and reported by coverage.
 ci:
 	nice -n 5 $(MAKE) verilator-models & models=$$!; \
-	  $(MAKE) -k -j5 lint elab test-sw test-txn-model $(VENV)/done; first=$$?; \
+	  $(MAKE) -k -j5 lint elab test-sw test-pnr-check test-txn-model $(VENV)/done; first=$$?; \
 	  $(MAKE) -k -j2 formal signoff-ci & proofs=$$!; \
 	  nice -n 5 $(MAKE) -k coverage & coverage=$$!; \
 	  nice -n 10 $(MAKE) -k -j4 test-py test-units test-top test-top-banks mutants; second=$$?; \
@@ -36,7 +36,7 @@ ci:
 	  wait $$models; \
 	  exit $$((first | second | third | fourth))
 
-.PHONY: ci verilator-models signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-top-banks test-long test-py test-sw test-txn-model elab model model-long clean \
+.PHONY: ci verilator-models signoff-ci netlist-ci mutants formal coverage coverage-report coverage-expr test-verilator all lint lint-verilator lint-slang test test-units test-top test-top-banks test-long test-py test-sw test-pnr-check test-txn-model elab model model-long clean \
 	$(addprefix test-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -58,7 +58,7 @@ elab:
 	$(ELAB) $(call ELAB_PARAM_OPT,BANKS=2) -f $(RTL_F)
 
 # Tests
-test: test-py test-sw test-units test-top test-verilator
+test: test-py test-sw test-pnr-check test-units test-top test-verilator
 
 $(VENV)/done: dv/py/requirements.txt
 	$(PYTHON) -m venv $(VENV)
@@ -74,6 +74,10 @@ test-sw:
 	mkdir -p $(BUILD)/sw
 	$(CC) -O2 -Wall -Wextra -Werror -I sw -o $(BUILD)/sw/test_regs_header dv/model/test_regs_header.c
 	$(BUILD)/sw/test_regs_header
+
+# Layout reader against its fixture layout and the faults planted in it
+test-pnr-check:
+	python3 tools/pnr_check_test.py --work $(BUILD)/pnr_check
 
 # Reference model against its self-check, built with the DPI header that Verilator ships
 test-txn-model:

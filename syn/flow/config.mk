@@ -7,7 +7,7 @@ export PLATFORM = ihp-sg13g2
 export SYNTH_NETLIST_FILES = $(NETLIST)
 export SDC_FILE = $(SDC)
 
-# Setup is signed off at the slow corner and hold at the fast one
+# Setup and hold are signed off at both corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 

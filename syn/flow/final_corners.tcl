@@ -23,10 +23,12 @@ foreach corner $::env(CORNERS) {
 }
 
 # Worst paths in full
-corner_section $corner_report "setup slow worst path"
-report_checks -path_delay max -corner slow -fields {fanout} -digits 3 >> $corner_report
-corner_section $corner_report "hold fast worst path"
-report_checks -path_delay min -corner fast -fields {fanout} -digits 3 >> $corner_report
+foreach corner $::env(CORNERS) {
+  foreach {delay check} {max setup min hold} {
+    corner_section $corner_report "$check $corner worst path"
+    report_checks -path_delay $delay -corner $corner -fields {fanout} -digits 3 >> $corner_report
+  }
+}
 
 # Nets of two pins or more that have no wire
 set routed 0
