@@ -552,6 +552,35 @@ references. A retry may sense a row that a program has just written, and a code 
 margin then reads many cells wrong, which the code can miscorrect into OKAY with wrong data (the
 reference decoder does the same).
 
+Line-buffer copy of an uncorrectable line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read that needs the macro takes a copy of its line's youngest entry at grant, and when the copy
+holds every byte of each 8-byte word that the read's beats address, the read completes with OKAY
+and the copy's data even though its sense is uncorrectable. It still counts, logs the line and sets
+UNCORR_READ. The scoreboard accepts SLVERR for any read of a bad line, since it cannot tell which
+bytes were in the entry at grant, so this test checks every response itself. It is listed for both
+builds.
+
+.. list-table:: Line-buffer copy test
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - lbcopy_uncorr
+     - ``MAP_SYNC``, ``GAP_INTERVAL`` 1, ladder at reset; per bank, a line with two odd errors and a
+       whole-line write to another line whose gap move is left unacknowledged. Held partial writes
+       to the bad line: one beat of 0x0123456789ABCDEF to word 1, read with one beat about three
+       cycles after WLAST; then words 2 to 5, word 0 in 2-byte beats and bytes 56 to 59 in one
+       4-byte beat. Eleven more reads, six over whole words only (INCR, WRAP, 1-, 2- and 4-byte
+       beats) and five over word 6 or 7 (unwritten or partly written) or the whole line
+     - OKAY with the copy's data, or SLVERR and zero data, as the words decide; one sense per read;
+       after each read the four counters as the reference decode of the row gives them,
+       UNCORR_READ and one log entry of the line's address; after ``MAP_ACK`` B SLVERR for the four
+       writes, FILL_FAIL, no count or log entry for the fill read and the row unchanged
+
 Gap moves and maintenance
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
