@@ -23,8 +23,7 @@ endfunction
 // sense, the counters, the UNCORR_READ cause and one log entry
 task automatic lbcopy_read(input int la, input int addr, input int len, input int size,
                            input int burst, input bit covered, input line_t copy,
-                           input string what);
-  lzf_axi_txn txn;
+                           input string what, output lzf_axi_txn txn);
   int steps[4];
   bit odd_only;
   lbcopy_decode_steps(la, steps, odd_only);
@@ -65,18 +64,23 @@ task automatic lbcopy_round(input int la, input int trigger, input int seq, inpu
   int steps[4];
   bit odd_only;
   bit moved;
+  longint wlast_ps;
 
   preload_line(0, la, random_line());
   damage_line(0, la, 2, 0);
   lzf_txn_mark_bad(0, la, now_ps());
   lbcopy_decode_steps(la, steps, odd_only);
-  if (!odd_only) report_error($sformatf("%s: set-up: line 0x%04x is not odd-uncorrectable", what, la));
+  if (!odd_only) begin
+    report_error($sformatf("%s: set-up: line 0x%04x is not odd-uncorrectable", what, la));
+  end
   old_levels = mac_peek(0, line_row(0, la));
 
   // The move after the trigger's program is the change left unacknowledged
   txn = write_line(0, 0, trigger, random_line());
   axi[0].wait_txn(txn, 20000);
-  if (txn.bresp != RESP_OKAY) report_error($sformatf("%s: write of the trigger line not OKAY", what));
+  if (txn.bresp != RESP_OKAY) begin
+    report_error($sformatf("%s: write of the trigger line not OKAY", what));
+  end
   wait_map_seq(0, seq + 1, {what, ": gap move"}, moved);
   if (!moved) return;
   save_map(0);
@@ -88,9 +92,12 @@ task automatic lbcopy_round(input int la, input int trigger, input int seq, inpu
   writes.push_back(axi[0].write(1, base + 8, 0, 3, BURST_INCR, beats, strobes));
   copy = apply_write(copy, writes[0]);
   while (writes[0].w_sent == 0) @(posedge clk);
-  wait_cycles(3);
-  lbcopy_read(la, base + 8, 0, 3, BURST_INCR, 1'b1, copy, {what, ": one beat"});
+  wlast_ps = now_ps();
+  wait_cycles(2);
+  lbcopy_read(la, base + 8, 0, 3, BURST_INCR, 1'b1, copy, {what, ": one beat"}, txn);
   if (copy[127:64] != MAIN_DATA) report_error($sformatf("%s: copy of word 1 is wrong", what));
+  $display("%s: ARVALID %0d cycles after WLAST", what,
+           (txn.valid_ps - wlast_ps) / longint'(CLK_PERIOD * 1000.0));
 
   // More writes merge into the waiting entry
   writes.push_back(axi[0].write(2, base + 16, 3, 3, BURST_INCR, no_beats, no_strobes));
@@ -105,19 +112,24 @@ task automatic lbcopy_round(input int la, input int trigger, input int seq, inpu
   foreach (writes[k]) if (k > 0) copy = apply_write(copy, writes[k]);
 
   // Every addressed word written in full: OKAY with the copy
-  lbcopy_read(la, base + 8, 4, 3, BURST_INCR, 1'b1, copy, {what, ": INCR over words 1 to 5"});
-  lbcopy_read(la, base + 16, 3, 3, BURST_WRAP, 1'b1, copy, {what, ": WRAP over words 0 to 3"});
-  lbcopy_read(la, base + 40, 1, 3, BURST_WRAP, 1'b1, copy, {what, ": WRAP over words 4 and 5"});
-  lbcopy_read(la, base + 3, 0, 0, BURST_INCR, 1'b1, copy, {what, ": byte of word 0"});
-  lbcopy_read(la, base + 12, 3, 2, BURST_INCR, 1'b1, copy, {what, ": 4-byte beats over words 1 to 3"});
-  lbcopy_read(la, base + 34, 7, 1, BURST_WRAP, 1'b1, copy, {what, ": 2-byte WRAP over words 4 and 5"});
+  lbcopy_read(la, base + 8, 4, 3, BURST_INCR, 1'b1, copy, {what, ": INCR over words 1 to 5"}, txn);
+  lbcopy_read(la, base + 16, 3, 3, BURST_WRAP, 1'b1, copy, {what, ": WRAP over words 0 to 3"}, txn);
+  lbcopy_read(la, base + 40, 1, 3, BURST_WRAP, 1'b1, copy,
+              {what, ": WRAP over words 4 and 5"}, txn);
+  lbcopy_read(la, base + 3, 0, 0, BURST_INCR, 1'b1, copy, {what, ": byte of word 0"}, txn);
+  lbcopy_read(la, base + 12, 3, 2, BURST_INCR, 1'b1, copy,
+              {what, ": 4-byte beats over words 1 to 3"}, txn);
+  lbcopy_read(la, base + 34, 7, 1, BURST_WRAP, 1'b1, copy,
+              {what, ": 2-byte WRAP over words 4 and 5"}, txn);
 
   // A word partly or not written: uncorrectable
-  lbcopy_read(la, base + 56, 0, 3, BURST_INCR, 1'b0, copy, {what, ": partly written word 7"});
-  lbcopy_read(la, base + 56, 0, 2, BURST_INCR, 1'b0, copy, {what, ": written bytes of word 7"});
-  lbcopy_read(la, base + 48, 0, 0, BURST_INCR, 1'b0, copy, {what, ": byte of unwritten word 6"});
-  lbcopy_read(la, base + 32, 3, 3, BURST_WRAP, 1'b0, copy, {what, ": WRAP over words 4 to 7"});
-  lbcopy_read(la, base, 7, 3, BURST_INCR, 1'b0, copy, {what, ": whole line"});
+  lbcopy_read(la, base + 56, 0, 3, BURST_INCR, 1'b0, copy, {what, ": partly written word 7"}, txn);
+  lbcopy_read(la, base + 56, 0, 2, BURST_INCR, 1'b0, copy,
+              {what, ": written bytes of word 7"}, txn);
+  lbcopy_read(la, base + 48, 0, 0, BURST_INCR, 1'b0, copy,
+              {what, ": byte of unwritten word 6"}, txn);
+  lbcopy_read(la, base + 32, 3, 3, BURST_WRAP, 1'b0, copy, {what, ": WRAP over words 4 to 7"}, txn);
+  lbcopy_read(la, base, 7, 3, BURST_INCR, 1'b0, copy, {what, ": whole line"}, txn);
 
   foreach (writes[k]) begin
     if (writes[k].done) report_error($sformatf("%s: %s answered while held", what,
