@@ -228,7 +228,8 @@ endtask
 //
 // restore_write_fail: SPARE_PTR 64. Instance 0 has one stuck cell from the start, within the
 // code, so the line still reads its data. Instance 1 is held and gets two, past the code, so the
-// line is lost: a later read gets SLVERR, UNCORR_READ and its address in the error log.
+// line is lost: a later read gets SLVERR, UNCORR_READ and its address in the error log. The
+// patrol of instance 1 then waits for the acknowledge of the restore's change.
 task automatic restore_end_instance(input int inst, input bit write_fail, input bit held);
   int slot = inst == 0 ? 6 : 9;
   int last_slot = slot + 3;
@@ -292,6 +293,19 @@ task automatic restore_end_instance(input int inst, input bit write_fail, input 
     write_reg(inst, REG_MAP_ACK, 1);
     wait_map_seq(inst, 2, {what, ": restore"}, reached);
     if (!reached) return;
+    if (write_fail) begin
+      // The restore's change holds the patrol, whose save would program the gap row, until
+      // software has saved the map and acknowledged it
+      wait_cycles(2000);
+      for (int s = slot + 1; s <= last_slot; s++) begin
+        if (job_command_at(inst, s, 0, 1'b0) >= 0) begin
+          report_error($sformatf("%s: patrol sense of slot %0d before MAP_ACK covers the restore",
+                                 what, s));
+        end
+      end
+      save_map(inst);
+      write_reg(inst, REG_MAP_ACK, 2);
+    end
     if (!write_fail) begin
       // The waiting write is held while MAP_ACK is behind the retirement, and the block stays
       // busy with it, so the patrol waits too
