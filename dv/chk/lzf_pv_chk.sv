@@ -369,10 +369,24 @@ module lzf_pv_chk
       pv_write_fail_o |-> pv_arb_done_o && pv_ref_prog_o.valid)
   else report("pv: write failure without a program completion");
 
+  // Residual of the last program past the code: more than one odd bit, or more than t even bits
+  // for the job's format. The residual event comes in the done cycle, with the result and the
+  // completion. A write failure is no cause of its own, because a program over the retirement
+  // limits whose residual the code corrects completes with OKAY.
+  logic resid_beyond;
+
+  assign resid_beyond = pv_resid_event_o.valid && (int'(pv_resid_event_o.odd_count) > 1
+      || int'(pv_resid_event_o.even_count) > ((job.xl.fmt == FMT_T4) ? 4 : 2));
+
   a_slverr_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_job_done_o.valid && pv_job_done_o.slverr |-> pv_fill_fail_o || pv_write_fail_o)
+      pv_job_done_o.valid && pv_job_done_o.slverr |-> pv_fill_fail_o || resid_beyond)
   else report("pv: SLVERR completion without a cause");
+
+  a_slverr_beyond_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_job_done_o.valid && resid_beyond |-> pv_job_done_o.slverr)
+  else report("pv: OKAY completion of a program with a residual beyond the code");
 
   a_fill_fail_host :
   assert property (@(posedge clk) disable iff (!rst_n) pv_fill_fail_o |-> job.kind == JOB_HOST)
@@ -432,6 +446,10 @@ module lzf_pv_chk
 
   c_residual_event :
   cover property (@(posedge clk) disable iff (!rst_n) pv_resid_event_o.valid);
+
+  c_beyond_code_within_limits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pv_job_done_o.valid && resid_beyond && !pv_write_fail_o);
 
   c_sensed_levels_programmed :
   cover property (@(posedge clk) disable iff (!rst_n)
