@@ -446,6 +446,18 @@ a right even bit, which no flip helps, so the retirement tests use it for residu
      - the refusals of the Retirement section with PSLVERR and the table unchanged, the restore
        accepted, and the line of a restored entry read from its spare
      - R9
+   * - residual_slverr
+     - ``PV_LIMITS`` 0x00077844 (``RETIRE_ODD`` and ``RETIRE_EVEN`` 7); full writes of lines whose
+       even user bits are all zero, so that every BCH check bit is zero, onto stuck cells: cells
+       256 (flag 0) and 264 (format bit) at level 11 under line 0x123 at t=2, and cells 256, 259
+       and 262 at level 01 under line 0x124 at t=2 (in bank 1 with two banks) and line 0x525 at
+       t=4. Run in both builds
+     - B SLVERR for the two odd bits and for the three even bits at t=2, B OKAY at t=4; each time
+       RESIDUAL alone, one residual entry (line, flips 0, odd 2 or even 3), ``RESID_TOTAL_*``, and
+       ``MAP_SEQ`` and ``SPARE_PTR`` 0; a later read of each t=2 line returns SLVERR with zero
+       data, UNCORR_READ alone, the logged address and one more uncorrectable read of the failing
+       half, and the t=4 line reads its data
+     -
 
 A job puts one entry into the residual log when its last program ended with residual stuck
 cells, so a job that reruns on a clean spare logs nothing. Every retirement test checks the log,
