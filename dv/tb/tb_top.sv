@@ -1155,6 +1155,7 @@ module tb_top #(
 
   `include "tb_top_tests_banks.svh"
   `include "tb_top_tests_banks2.svh"
+  `include "tb_top_tests_maint2.svh"
 `undef LZF_TOP_TEST
 
   task automatic finish_test();
