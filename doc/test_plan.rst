@@ -1108,6 +1108,52 @@ PASS and exit status 0, because the runs continue past assertion errors
 (``+verilator+error+limit+100``) and the verdict counted only the testbench's own errors. A
 Verilator run whose log holds an error line now fails, for the unit testbenches too.
 
+Patrol saves behind MAP_ACK
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every patrol visit may turn into a save, and a save programs the gap row. With ``MAP_SYNC`` set,
+software's saved map can name that row as the home of a line, either through a REWRITE record or
+as the source of a gap move it has not yet saved. So no patrol job starts while ``MAP_ACK`` differs
+from ``MAP_SEQ``, and these tests (``dv/tb/tb_top_tests_maint2.svh``) check that rule and what it
+protects. They run in both builds, on bank 0, and read the command log of `Gap moves and
+maintenance`_. Nothing but the patrol uses the macro in the windows they watch, so any command
+there is a patrol command.
+
+The resets are placed at a fixed number of cycles after the map change that made ``MAP_ACK`` lag.
+These were measured on the RTL before the rule, where the patrol saved in that window: the verify
+point falls between the save's last verify sense and its completion, and the pulse point inside
+one of its pulses. ``+LAG_RESET_AT=n`` moves the reset for another measurement. On that RTL all
+three tests fail with seeds 1 to 4 in both builds, each with the data error below.
+
+.. list-table:: Patrol saves behind MAP_ACK
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - patrol_lag_reset_verify
+     - ``MAP_SYNC``, ``GAP_INTERVAL`` 0, ``SCRUB_IDLE`` 2, ``REFRESH_BITS`` 1, lines 0 and 1 with
+       one odd error each. The save of slot 0 is saved by software (REWRITE = {VALID, SLOT 0}) and
+       acknowledged, its restore is not. A reset 374 cycles after the restore, the saved map
+       written back, ``HOST_EN`` and ``MAP_SYNC`` with the patrol running, a read of line 3 at once
+     - no command between the restore and the reset; after it the first command senses the gap
+       row, REWRITE.VALID clear, no command for 400 cycles and ``MAP_HOLD``, line 0 read with its
+       own data while held. After ``MAP_ACK`` the patrol senses slot 0 within 60 cycles and
+       refreshes slot 1 (MAP_SEQ 2 and 3), both rows clean, lines 0 to 7 read back OKAY. Before
+       the rule line 0 read wrong data with OKAY
+   * - patrol_lag_reset_pulse
+     - as patrol_lag_reset_verify with the reset 188 cycles after the restore
+     - as patrol_lag_reset_verify. Before the rule line 0 read SLVERR
+   * - patrol_lag_move
+     - ``MAP_SYNC``, ``GAP_INTERVAL`` 1, line 5 with one odd error, the map saved before a
+       whole-line write to line 10, whose move copies the last line of the bank into the gap slot
+       (MAP_SEQ 1, ``MAP_ACK`` 0). ``SCRUB_PAUSE`` cleared, a reset 304 cycles later, the saved map
+       written back
+     - START and GAP after the move as the model moves them; no command between the unpause and
+       the reset; after it the last line read OKAY with its own data from its old slot, lines 0
+       to 11 read back. Before the rule the last line read SLVERR
+
 Write pausing cases from the ordering model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
