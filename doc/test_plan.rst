@@ -1137,9 +1137,10 @@ three tests fail with seeds 1 to 4 in both builds, each with the data error belo
        one odd error each. The save of slot 0 is saved by software (REWRITE = {VALID, SLOT 0}) and
        acknowledged, its restore is not. A reset 374 cycles after the restore, the saved map
        written back, ``HOST_EN`` and ``MAP_SYNC`` with the patrol running, a read of line 3 at once
-     - no command between the restore and the reset; after it the first command senses the gap
-       row, REWRITE.VALID clear, no command for 400 cycles and ``MAP_HOLD``, line 0 read with its
-       own data while held. After ``MAP_ACK`` the patrol senses slot 0 within 60 cycles and
+     - no command from the save to ``MAP_ACK`` 1 and from the restore to the reset; after it the
+       first command senses the gap row, REWRITE.VALID clear, ``MAP_HOLD``, and no command but the
+       host reads (at least 400 cycles) up to the ``MAP_ACK`` write, line 0 read with its own data
+       while held. After ``MAP_ACK`` the patrol senses slot 0 within 60 cycles and
        refreshes slot 1 (MAP_SEQ 2 and 3), both rows clean, lines 0 to 7 read back OKAY. Before
        the rule line 0 read wrong data with OKAY
    * - patrol_lag_reset_pulse

@@ -38,13 +38,6 @@ task automatic lag_wait_irq(input int inst, input string what, output bit seen,
                          limit));
 endtask
 
-// Save the map, clear the cause and acknowledge, as the interrupt handler does
-task automatic lag_acknowledge(input int inst, input int seq);
-  save_map(inst);
-  write_reg(inst, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
-  write_reg(inst, REG_MAP_ACK, seq);
-endtask
-
 // A read that completed with every beat OKAY
 function automatic bit lag_okay(input lzf_axi_txn txn);
   if (!txn.done || txn.resp.size() == 0) return 1'b0;
@@ -74,6 +67,15 @@ function automatic void lag_expect_none(input int inst, input longint unsigned f
     shown++;
   end
 endfunction
+
+// Save the map, clear the cause and acknowledge, as the interrupt handler does. With held_from
+// set, no command may have been taken from that cycle up to the MAP_ACK write.
+task automatic lag_acknowledge(input int inst, input int seq, input longint held_from = -1);
+  save_map(inst);
+  write_reg(inst, REG_IRQ_STATUS, 1 << IRQ_MAP_CHANGE);
+  if (held_from >= 0) lag_expect_none(inst, held_from, $sformatf("up to MAP_ACK %0d", seq));
+  write_reg(inst, REG_MAP_ACK, seq);
+endtask
 
 // The patrol senses bank 0's row of a slot with the read references within limit cycles
 task automatic lag_wait_patrol(input int inst, input int row, input string what,
@@ -166,7 +168,7 @@ task automatic test_patrol_lag_reset(input int reset_at);
   if (!seen) return;
   expect_reg(0, REG_MAP_SEQ, -1, 1, "MAP_SEQ after the save of slot 0");
   expect_reg(0, REG_REWRITE, -1, 32'h8000_0000, "REWRITE after the save of slot 0");
-  lag_acknowledge(0, 1);
+  lag_acknowledge(0, 1, changed_at);
 
   // Restore of slot 0, not acknowledged
   lag_wait_irq(0, "restore of slot 0", seen, changed_at);
@@ -187,7 +189,7 @@ task automatic test_patrol_lag_reset(input int reset_at);
   if (!lag_okay(txn)) report_error("read of line 0 after the restore not OKAY");
 
   // Acknowledged, the patrol comes back at slot 0 and refreshes slot 1
-  lag_acknowledge(0, 1);
+  lag_acknowledge(0, 1, cycle);
   lag_wait_patrol(0, slot_row(0, 0, 0), "patrol after MAP_ACK");
   wait_map_seq(0, 2, "save of slot 1", reached);
   if (!reached) return;
