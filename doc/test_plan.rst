@@ -1134,18 +1134,19 @@ three tests fail with seeds 1 to 4 in both builds, each with the data error belo
      - Checks beyond the scoreboard
    * - patrol_lag_reset_verify
      - ``MAP_SYNC``, ``GAP_INTERVAL`` 0, ``SCRUB_IDLE`` 2, ``REFRESH_BITS`` 1, lines 0 and 1 with
-       one odd error each. The save of slot 0 is saved by software (REWRITE = {VALID, SLOT 0}) and
-       acknowledged, its restore is not. A reset 374 cycles after the restore, the saved map
-       written back, ``HOST_EN`` and ``MAP_SYNC`` with the patrol running, a read of line 3 at once
+       one odd error each. Software saves the map after the save job of slot 0 (REWRITE =
+       {VALID, SLOT 0}) and acknowledges it, but not the restore. A reset 374 cycles after the
+       restore, the saved map written back, ``HOST_EN`` and ``MAP_SYNC`` with the patrol running,
+       a read of line 3 at once
      - no command from the save to ``MAP_ACK`` 1 and from the restore to the reset; after it the
        first command senses the gap row, REWRITE.VALID clear, ``MAP_HOLD``, and no command but the
        host reads (at least 400 cycles) up to the ``MAP_ACK`` write, line 0 read with its own data
        while held. After ``MAP_ACK`` the patrol senses slot 0 within 60 cycles and
-       refreshes slot 1 (MAP_SEQ 2 and 3), both rows clean, lines 0 to 7 read back OKAY. Before
-       the rule line 0 read wrong data with OKAY
+       refreshes slot 1 (MAP_SEQ 2 and 3), both rows clean, lines 0 to 7 read back OKAY. On the
+       RTL before the rule line 0 read wrong data with OKAY
    * - patrol_lag_reset_pulse
      - as patrol_lag_reset_verify with the reset 188 cycles after the restore
-     - as patrol_lag_reset_verify. Before the rule line 0 read SLVERR
+     - as patrol_lag_reset_verify. On the RTL before the rule line 0 read SLVERR
    * - patrol_lag_move
      - ``MAP_SYNC``, ``GAP_INTERVAL`` 1, line 5 with one odd error, the map saved before a
        whole-line write to line 10, whose move copies the last line of the bank into the gap slot
@@ -1153,7 +1154,7 @@ three tests fail with seeds 1 to 4 in both builds, each with the data error belo
        written back
      - START and GAP after the move as the model moves them; no command between the unpause and
        the reset; after it the last line read OKAY with its own data from its old slot, lines 0
-       to 11 read back. Before the rule the last line read SLVERR
+       to 11 read back. On the RTL before the rule the last line read SLVERR
 
 Write pausing cases from the ordering model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
