@@ -1157,6 +1157,7 @@ module tb_top #(
   `include "tb_top_tests_banks2.svh"
   `include "tb_top_tests_lbcopy.svh"
   `include "tb_top_tests_resid.svh"
+  `include "tb_top_tests_maint2.svh"
 `undef LZF_TOP_TEST
 
   task automatic finish_test();
