@@ -1799,6 +1799,28 @@ module tb_front #(
       wait_all("covering copy", 2000);
     end
 
+    // A copy that holds only the word a read returns covers it too. The one-beat write needs a
+    // fill read, which fails on the bad line, so the write itself gets SLVERR later.
+    begin
+      prog_delay_force = 20;
+      done_delay_force = 300;
+      queue_write(3, 15'h0b01 * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+      while (!(arb_lb_start_valid && grant_la == 15'h0b01)) @(posedge clk);
+      @(posedge clk);
+      while (job_busy) @(posedge clk);
+      @(negedge clk);
+      prog_delay_force = 0;
+      done_delay_force = 0;
+      bad_steps[15'h3005] = 9;
+      fill_fail_write[wr_serial] = 1'b1;
+      queue_write(3, 15'h3005 * 64 + 8, 0, 3, INCR, 0, 0, 21, 1'b0);
+      queue_read(4, 15'h3005 * 64 + 8, 0, 3, INCR, 4);
+      ar_queue[ar_queue.size()-1].bad = 1'b0;
+      wait_cycles(8);
+      hold_release[21] = 1'b1;
+      wait_all("copy of the read's word", 2000);
+    end
+
     // Retry ladder: lines bad below step 1 and 2 recover, step 3 fails with SLVERR
     queue_read(1, 15'h3000 * 64, 7, 3, INCR, 0);
     queue_read(1, 15'h3001 * 64 + 8, 3, 2, WRAP, 0);
