@@ -256,7 +256,7 @@ register port, and the arbiter testbench the users of the slot's region).
 Results
 -------
 
-The table holds 140 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
+The table holds 143 rows. The last full run (``dv/mutants/run.sh`` over every row, as ``make
 mutants`` runs it, with one job) was made before rows 90 to 96 were drawn. It took 774 s of
 wall-clock time on a machine that other jobs kept loaded, and passed. Every unit test caught its row (70 rows, the six rows of the top module
 having no unit test and row 50 running its proof instead), and the top-level tests caught 76
@@ -1649,3 +1649,46 @@ booking of the one-bank controller. With that change ``perf_clean``, its top-lev
 then, no longer caught it (``make ci`` of the release candidate): every line of that test decodes
 within its window, so the lost bookings change no beat of it. The row now names ``rand_traffic``,
 whose checker stops it at once (``bash dv/mutants/run.sh build/mut102 1 102``, 9 s, killed).
+
+Rows for the repairs after release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 156 to 158 each put back, on a copy, the fault of one repair made after release 1.2, so that
+the tests written for it are shown to catch it. Row 156 gives a host program SLVERR exactly when
+its residual is within the code, which the sequencer checker's cause property catches. Row 157
+lets a patrol visit start while MAP_SYNC holds the map, as the RTL did before the repair. Row 158
+marks a read as served from its line-buffer copy only when the copy holds the whole line, as
+before the repair; the front end testbench catches it with a one-beat read of a word that a held
+one-beat write covers. ``bash dv/mutants/run.sh build/mut_new 3 156 157 158`` killed all three.
+
+.. list-table:: Rows for the repairs after release 1.2 and their verdicts
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Class
+     - Top-level test
+     - Unit test
+     - Top-level
+     - Row
+   * - 156
+     - ``lzf_pv_job.sv``
+     - control
+     - ``residual_slverr``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 157
+     - ``lzf_maint_job.sv``
+     - control
+     - ``patrol_lag_reset_verify``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
+   * - 158
+     - ``lzf_axi_rd.sv``
+     - data
+     - ``lbcopy_uncorr``
+     - CAUGHT
+     - CAUGHT
+     - KILLED
