@@ -1135,7 +1135,8 @@ restore tests slot 6 (instance 1: 9) with one even error at ``REFRESH_BITS`` 1.
        two stuck cells, past the code
      - no spare pulsed; MAP_SEQ 2, no entry; MAP_CHANGE, WRITE_FAIL and RESIDUAL with a residual
        entry; instance 0 reads the line's data from the slot, instance 1 gets SLVERR on every
-       beat, UNCORR_READ and the address in the error log
+       beat, UNCORR_READ and the address in the error log; on instance 1 no patrol sense of the
+       next slots until software acknowledges the restore's change
 
 The specification leaves the outcome of a write fail in a maintenance job to the general rule: the
 job completes and makes its map change, and the line is as good as its residual. A save that fails
