@@ -1151,6 +1151,20 @@ module tb_front #(
   // Three entries of one line: a finished job's entry held for MAP_ACK, a second
   // job of the line in program above it and a partial write on top. A read of the
   // line is taken at acceptance from the view, without a sense.
+  // A whole-line job of line la left waiting for its done pulse keeps the sequencer busy, so an
+  // entry written next is not programmed meanwhile
+  task automatic hold_sequencer(input int la);
+    prog_delay_force = 20;
+    done_delay_force = 300;
+    queue_write(3, la * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
+    while (!(arb_lb_start_valid && grant_la == la)) @(posedge clk);
+    @(posedge clk);
+    while (job_busy) @(posedge clk);
+    @(negedge clk);
+    prog_delay_force = 0;
+    done_delay_force = 0;
+  endtask
+
   task automatic own_line_over_held();
     int la;
     int r0;
@@ -1778,18 +1792,9 @@ module tb_front #(
     end
 
     // A retry whose grant copy covers the whole line completes from the copy even
-    // though the line still decodes uncorrectable. A job left waiting for its done
-    // pulse keeps the sequencer busy, so the new entry is not programmed meanwhile.
+    // though the line still decodes uncorrectable.
     begin
-      prog_delay_force = 20;
-      done_delay_force = 300;
-      queue_write(3, 15'h0b00 * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
-      while (!(arb_lb_start_valid && grant_la == 15'h0b00)) @(posedge clk);
-      @(posedge clk);
-      while (job_busy) @(posedge clk);
-      @(negedge clk);
-      prog_delay_force = 0;
-      done_delay_force = 0;
+      hold_sequencer(15'h0b00);
       bad_steps[15'h3004] = 9;
       queue_write(3, 15'h3004 * 64, 7, 3, INCR, 0, 0, 20, 1'b0);
       queue_read(4, 15'h3004 * 64, 7, 3, INCR, 4);
@@ -1802,15 +1807,7 @@ module tb_front #(
     // A copy that holds only the word a read returns covers it too. The one-beat write needs a
     // fill read, which fails on the bad line, so the write itself gets SLVERR later.
     begin
-      prog_delay_force = 20;
-      done_delay_force = 300;
-      queue_write(3, 15'h0b01 * 64, 7, 3, INCR, 0, 0, 0, 1'b0);
-      while (!(arb_lb_start_valid && grant_la == 15'h0b01)) @(posedge clk);
-      @(posedge clk);
-      while (job_busy) @(posedge clk);
-      @(negedge clk);
-      prog_delay_force = 0;
-      done_delay_force = 0;
+      hold_sequencer(15'h0b01);
       bad_steps[15'h3005] = 9;
       fill_fail_write[wr_serial] = 1'b1;
       queue_write(3, 15'h3005 * 64 + 8, 0, 3, INCR, 0, 0, 21, 1'b0);
