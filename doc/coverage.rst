@@ -361,6 +361,13 @@ three arms are now excluded with that reason, and ``make coverage-report`` on th
 passes: 451 of 451 line points, 500 of 502 branch points (the two above), and 244 of 251 bins
 with the 7 missed listed.
 
+``bash .ci/run`` at commit ``b762990``, which holds release 1.2 with its repairs and their tests,
+covers 453 of 453 line points (the two more than at ``a871983`` are in ``lzf_axi_rd.sv``, the only
+file whose statements the repairs changed), 500 of 502 branch points (the two above), and 244
+of 251 bins with the 7 missed listed. The word mask of a burst is a function of ``lzf_pkg``, to
+which Verilator gives no point, so its INCR and WRAP arms are not counted; ``lbcopy_uncorr``
+reads through both.
+
 Exclusions
 ~~~~~~~~~~
 
